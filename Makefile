@@ -1,0 +1,126 @@
+SHELL := /bin/bash
+.SHELLFLAGS := -o pipefail -c
+.DEFAULT_GOAL := all
+export TMPDIR := /tmp
+
+BUILD ?= build
+RESULTS := $(BUILD)/results
+JOBS ?= $(shell n=$$(nproc); echo $$(( n > 2 ? n / 2 : 1 )))
+SEED ?= 1
+TEST_TIMEOUT ?= 900
+MODEL_TIMEOUT ?= 300
+
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+RUMUR ?= rumur
+
+RTL_SRCS := $(wildcard rtl/*.sv rtl/*.svh rtl/*.f rtl/*.vlt)
+MACRO_MODELS := syn/asap7_macros.v
+
+# SHIPPED BUILDS
+# Each entry is top:filelist[:flag,flag...]. A build that defines
+# LPW_ASAP7_MACROS also reads the macro models.
+LINT_BUILDS ?= $(if $(wildcard rtl/lpw.f),lpw_top:rtl/lpw.f) \
+  lpw_ram_1p:rtl/lpw_prims.f \
+  lpw_ram_1r1w:rtl/lpw_prims.f \
+  lpw_fifo:rtl/lpw_prims.f \
+  lpw_fifo:rtl/lpw_prims.f:-GDepth=512,-GWidth=64 \
+  lpw_sync:rtl/lpw_prims.f \
+  lpw_reset_sync:rtl/lpw_prims.f \
+  lpw_ram_1p:rtl/lpw_prims.f:-DLPW_ASAP7_MACROS,-GDepth=32768,-GWidth=200 \
+  lpw_ram_1r1w:rtl/lpw_prims.f:-DLPW_ASAP7_MACROS,-GDepth=32768,-GWidth=200
+
+# slang runs with its extra and pedantic groups, every warning an error.
+# --ignore-unknown-modules is not used, so a missing module fails lint.
+SLANG_FLAGS ?= -q -Wextra -Wpedantic -Werror
+
+# Splits $$b into top, list and flags, and sets extra to the macro models when needed
+define split_build
+IFS=: read -r top list flags <<< "$$b"; flags="$${flags//,/ }"; extra=; \
+if [[ "$$flags" == *LPW_ASAP7_MACROS* ]]; then extra=$(MACRO_MODELS); fi
+endef
+
+# SIMULATION
+VL_FLAGS := --binary --timing --assert -Wno-fatal --x-initial unique --x-assign unique \
+  --timescale 1ns/100ps -j 2
+
+# $(call vl_binary,dir,top,sources and file lists,extra flags) builds dir/top
+define vl_binary
+@mkdir -p $(1)
+@echo "verilator $(2) -> $(1)"
+@$(VERILATOR) $(VL_FLAGS) --Mdir $(1) --top-module $(2) -o $(2) \
+  $(foreach f,$(3),$(if $(filter %.f,$(f)),-f $(f),$(f))) $(4) > $(1)/build.log 2>&1 \
+  || { tail -n 30 $(1)/build.log; exit 1; }
+endef
+
+# $(call vl_run,test,binary,plusargs) runs a testbench and writes its result file
+define vl_run
+@mkdir -p $(RESULTS) $(BUILD)/logs
+@rm -f $(RESULTS)/$(1).result
+@log=$(BUILD)/logs/$(1).log; rc=0; \
+timeout $(TEST_TIMEOUT) $(2) +verilator+rand+reset+2 +verilator+seed+$(SEED) $(3) > $$log 2>&1 || rc=$$?; \
+if [ $$rc = 124 ]; then echo "FAIL timeout after $(TEST_TIMEOUT) s"; \
+elif [ $$rc = 0 ] && grep -q '^TEST PASSED' $$log; then echo "PASS $$(grep -m1 '^TEST PASSED' $$log | cut -c14-120)"; \
+else echo "FAIL $$(grep -m1 -E 'TEST FAILED|%Error|%Fatal|Assertion' $$log | cut -c1-160)"; fi > $(RESULTS)/$(1).result
+endef
+
+TESTS :=
+include $(wildcard dv/*/tests.mk dv/unit/*/tests.mk)
+
+.PHONY: all lint test elab model mutants clean $(addprefix test-,$(TESTS))
+
+all: lint test elab
+
+# LINT
+lint:
+	@fail=0; for b in $(LINT_BUILDS); do $(split_build); \
+	  echo "lint $$top $$list $$flags"; \
+	  $(VERILATOR) --lint-only -Wall rtl/lint.vlt -f $$list $$extra --top-module $$top $$flags || fail=1; \
+	  $(SLANG) $(SLANG_FLAGS) -f $$list $$extra --top $$top $$flags || fail=1; \
+	done; \
+	if [ $$fail = 0 ]; then echo "lint: passed"; else echo "lint: FAILED"; exit 1; fi
+
+# TEST
+test:
+	@rm -rf $(RESULTS)
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix test-,$(TESTS)) || true
+	@scripts/test_summary $(RESULTS) dv/known_issues.txt $(TESTS)
+
+# ELABORATION
+# Each build is read once for synthesis and once with the formal assertions.
+elab:
+	@mkdir -p $(BUILD)/elab; fail=0; n=0; for b in $(LINT_BUILDS); do $(split_build); n=$$((n + 1)); \
+	  for mode in synth formal; do \
+	    log=$(BUILD)/elab/$$n-$$top-$$mode.log; echo "elab $$mode $$top $$list $$flags"; \
+	    defs=; [ $$mode = formal ] && defs="--no-synthesis-define -DFORMAL"; \
+	    libs=; [ -n "$$extra" ] && libs="read_verilog -lib $$extra;"; \
+	    $(YOSYS) -q -l $$log -p "$$libs read_slang $$defs -f $$list --top $$top $$flags; \
+	      hierarchy -check -top $$top; script syn/elab.ys" > /dev/null \
+	      || { fail=1; grep -E -m5 'error:|ERROR|Warning|Found' $$log; }; \
+	  done; \
+	done; \
+	if [ $$fail = 0 ]; then echo "elab: passed"; else echo "elab: FAILED"; exit 1; fi
+
+# MODEL CHECKING
+MODELS ?= $(wildcard dv/murphi/*.m)
+
+model:
+	@command -v $(RUMUR) > /dev/null || { echo "model: rumur not found (apt package rumur)"; exit 1; }
+	@[ -n "$(MODELS)" ] || { echo "model: no models in dv/murphi"; exit 1; }
+	@mkdir -p $(BUILD)/murphi; fail=0; for m in $(MODELS); do \
+	  n=$(BUILD)/murphi/$$(basename $$m .m); rc=0; \
+	  { $(RUMUR) --output $$n.c $$m && cc -std=gnu11 -O2 -mcx16 -o $$n $$n.c -lpthread \
+	    && timeout $(MODEL_TIMEOUT) $$n; } > $$n.log 2>&1 || rc=$$?; \
+	  if [ $$rc = 0 ] && grep -q 'No error found' $$n.log; then \
+	    echo "model $$m: PASS $$(grep -E '^\s*[0-9]+ states, ' $$n.log | tail -n 1 | sed 's/^\s*//')"; \
+	  elif [ $$rc = 124 ]; then echo "model $$m: FAIL time-out after $(MODEL_TIMEOUT) s"; fail=1; \
+	  else echo "model $$m: FAIL (see $$n.log)"; tail -n 20 $$n.log; fail=1; fi; \
+	done; exit $$fail
+
+# MUTANTS
+mutants:
+	@JOBS=$(JOBS) scripts/mutant_run
+
+clean:
+	rm -rf $(BUILD) obj_dir

@@ -1,0 +1,119 @@
+// Random testbench for the two-port RAM wrapper.
+module tb_lpw_ram_1r1w #(
+  parameter int unsigned Depth = 64,
+  parameter int unsigned Width = 32,
+  parameter int Cycles = 20000
+);
+
+  localparam int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1;
+  localparam int unsigned Words = (Width + 31) / 32;
+
+  logic             clk = 1'b0;
+  logic             rst_ni = 1'b0;
+  logic             re = 1'b0;
+  logic [AddrW-1:0] raddr = '0;
+  logic [Width-1:0] rdata;
+  logic             we = 1'b0;
+  logic [AddrW-1:0] waddr = '0;
+  logic [Width-1:0] wdata = '0;
+
+  lpw_ram_1r1w #(
+    .Depth(Depth),
+    .Width(Width)
+  ) dut (
+    .clk_i  (clk),
+    .rst_ni (rst_ni),
+    .re_i   (re),
+    .raddr_i(raddr),
+    .rdata_o(rdata),
+    .we_i   (we),
+    .waddr_i(waddr),
+    .wdata_i(wdata)
+  );
+
+  always #5 clk = !clk;
+
+  // REFERENCE MODEL
+  logic [Width-1:0] model_mem             [Depth];
+  bit               model_known           [Depth];
+  logic [Width-1:0] expected;
+  bit               expected_valid = 1'b0;
+  int               checks = 0;
+  int               collisions = 0;
+  int               errors = 0;
+
+  function automatic logic [Width-1:0] random_word();
+    logic [Words*32-1:0] word;
+    for (int i = 0; i < Words; i++) word[i*32+:32] = $urandom();
+    return word[Width-1:0];
+  endfunction
+
+  initial begin
+    int seed;
+    int window;
+    int read_pct;
+    int write_pct;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    process::self().srandom(seed);
+
+    repeat (3) @(negedge clk);
+    rst_ni = 1'b1;
+
+    for (int cycle = 0; cycle < Cycles; cycle++) begin
+      @(negedge clk);
+
+      if (expected_valid) begin
+        checks++;
+        if (rdata !== expected) begin
+          errors++;
+          if (errors <= 5)
+            $display("ERROR cycle %0d: rdata %h expected %h", cycle, rdata, expected);
+        end
+      end
+
+      // Traffic mode every 500 cycles
+      if (cycle % 500 == 0) begin
+        window = ($urandom_range(0, 2) == 0) ? ((Depth < 4) ? Depth : 4) : Depth;
+        read_pct = $urandom_range(30, 100);
+        write_pct = $urandom_range(30, 100);
+      end
+
+      // Reset in mid-traffic, then an access in the first cycle after it
+      if (cycle % 6000 == 5000) begin
+        re = 1'b0;
+        we = 1'b0;
+        rst_ni = 1'b0;
+        repeat ($urandom_range(1, 3)) @(negedge clk);
+        rst_ni = 1'b1;
+        expected_valid = 1'b0;
+      end
+
+      re = ($urandom_range(0, 99) < read_pct);
+      we = ($urandom_range(0, 99) < write_pct);
+      raddr = AddrW'($urandom_range(0, window - 1));
+      waddr = AddrW'($urandom_range(0, window - 1));
+      wdata = random_word();
+
+      // Read first, so a read of the word being written sees the old data
+      if (re) begin
+        expected = model_mem[raddr];
+        expected_valid = model_known[raddr];
+        if (we && raddr == waddr && model_known[raddr]) collisions++;
+      end
+      if (we) begin
+        model_mem[waddr]   = wdata;
+        model_known[waddr] = 1'b1;
+      end
+    end
+
+    @(negedge clk);
+    if (errors == 0 && checks > Cycles / 4 && collisions > 0) begin
+      $display("TEST PASSED: %0d checks, %0d collisions", checks, collisions);
+      $finish;
+    end else begin
+      $display("TEST FAILED: %0d errors in %0d checks, %0d collisions", errors, checks, collisions);
+      $fatal(1);
+    end
+  end
+
+endmodule

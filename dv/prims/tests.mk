@@ -1,0 +1,28 @@
+PRIM_SRCS := $(RTL_SRCS) rtl/lpw_prims.f
+
+# $(call prim_test,name,testbench,seed,flags)
+define prim_test
+TESTS += prim_$(1)
+
+$(BUILD)/prims/$(1)/$(2): $(PRIM_SRCS) dv/prims/$(2).sv $(if $(findstring MACROS,$(4)),$(MACRO_MODELS))
+	$$(call vl_binary,$$(@D),$(2),rtl/lpw_prims.f $(if $(findstring MACROS,$(4)),$(MACRO_MODELS)) dv/prims/$(2).sv,$(4))
+
+test-prim_$(1): $(BUILD)/prims/$(1)/$(2)
+	$$(call vl_run,prim_$(1),$$<,+seed=$(3))
+endef
+
+$(eval $(call prim_test,ram_1p,tb_lpw_ram_1p,1,))
+$(eval $(call prim_test,ram_1p_odd,tb_lpw_ram_1p,2,-GDepth=37 -GWidth=9))
+$(eval $(call prim_test,ram_1p_macro,tb_lpw_ram_1p,3,-DLPW_ASAP7_MACROS -GDepth=300 -GWidth=70))
+$(eval $(call prim_test,ram_1p_macro_shallow,tb_lpw_ram_1p,4,-DLPW_ASAP7_MACROS -GDepth=40 -GWidth=200))
+$(eval $(call prim_test,ram_1r1w,tb_lpw_ram_1r1w,1,))
+$(eval $(call prim_test,ram_1r1w_odd,tb_lpw_ram_1r1w,2,-GDepth=5 -GWidth=3))
+$(eval $(call prim_test,ram_1r1w_macro,tb_lpw_ram_1r1w,3,-DLPW_ASAP7_MACROS -GDepth=300 -GWidth=70))
+$(eval $(call prim_test,fifo,tb_lpw_fifo,1,))
+$(eval $(call prim_test,fifo_depth1,tb_lpw_fifo,2,-GDepth=1 -GWidth=8))
+$(eval $(call prim_test,fifo_odd,tb_lpw_fifo,3,-GDepth=5 -GWidth=7))
+$(eval $(call prim_test,fifo_ram,tb_lpw_fifo,4,-GDepth=300 -GWidth=32))
+$(eval $(call prim_test,fifo_ram_macro,tb_lpw_fifo,5,-DLPW_ASAP7_MACROS -GDepth=300 -GWidth=32))
+$(eval $(call prim_test,sync,tb_lpw_sync,1,))
+$(eval $(call prim_test,sync_3,tb_lpw_sync,2,-GWidth=1 -GStages=3 -GResetValue=1))
+$(eval $(call prim_test,reset_sync,tb_lpw_reset_sync,1,))

@@ -1,0 +1,7 @@
++incdir+rtl
+rtl/lpw_pkg.sv
+rtl/lpw_ram_1p.sv
+rtl/lpw_ram_1r1w.sv
+rtl/lpw_fifo.sv
+rtl/lpw_sync.sv
+rtl/lpw_reset_sync.sv

@@ -1,0 +1,182 @@
+// Two-port RAM wrapper with one read port and one write port.
+`include "lpw_assert.svh"
+
+module lpw_ram_1r1w #(
+  parameter  int unsigned Depth = 64,
+  parameter  int unsigned Width = 32,
+  localparam int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1
+) (
+  input  logic             clk_i,
+  input  logic             rst_ni,
+  input  logic             re_i,
+  input  logic [AddrW-1:0] raddr_i,
+  output logic [Width-1:0] rdata_o,
+  input  logic             we_i,
+  input  logic [AddrW-1:0] waddr_i,
+  input  logic [Width-1:0] wdata_i
+);
+
+`ifdef LPW_ASAP7_MACROS
+  localparam bit MacrosEnabled = 1'b1;
+`else
+  localparam bit MacrosEnabled = 1'b0;
+`endif
+  localparam int unsigned MacroMinBits = 4096;
+  localparam bit UseMacro = MacrosEnabled && ((Depth * Width) > MacroMinBits);
+
+  // MACRO SHAPES
+  // fakeregfile shapes of the ASAP7 platform with their placed footprint
+  // (LEF size plus a 2 um halo on every side, in um^2).
+  localparam int NumShapes = 3;
+  localparam longint unsigned ShapeDepth[NumShapes] = '{32, 64, 128};
+  localparam longint unsigned ShapeWidth[NumShapes] = '{46, 64, 64};
+  localparam longint unsigned ShapeArea[NumShapes] = '{210, 396, 465};
+
+  // Pick the shape whose tiling places the least footprint, then the fewest tiles
+  function automatic int pick_shape();
+    longint unsigned best_area = '1;
+    longint unsigned best_tiles = '1;
+    int best = 0;
+    for (int s = 0; s < NumShapes; s++) begin
+      longint unsigned rows = (longint'(Depth) + ShapeDepth[s] - 1) / ShapeDepth[s];
+      longint unsigned cols = (longint'(Width) + ShapeWidth[s] - 1) / ShapeWidth[s];
+      longint unsigned tiles = rows * cols;
+      longint unsigned area = tiles * ShapeArea[s];
+      if (area < best_area || (area == best_area && tiles < best_tiles)) begin
+        best_area = area;
+        best_tiles = tiles;
+        best = s;
+      end
+    end
+    return best;
+  endfunction
+
+  localparam int Shape = pick_shape();
+
+  if (!UseMacro) begin : g_flops
+
+    logic [Width-1:0] mem_q[Depth];
+    logic [Width-1:0] rdata_q;
+
+    // A read of the address being written returns the old word
+    always_ff @(posedge clk_i) begin
+      if (we_i) begin
+        mem_q[waddr_i] <= wdata_i;
+      end
+      if (re_i) begin
+        rdata_q <= mem_q[raddr_i];
+      end
+    end
+
+    assign rdata_o = rdata_q;
+
+  end else begin : g_macro
+
+    localparam int unsigned TileDepth = 32'(ShapeDepth[Shape]);
+    localparam int unsigned TileWidth = 32'(ShapeWidth[Shape]);
+    localparam int unsigned TileAddrW = $clog2(TileDepth);
+    localparam int unsigned Rows = (Depth + TileDepth - 1) / TileDepth;
+    localparam int unsigned Cols = (Width + TileWidth - 1) / TileWidth;
+    localparam int unsigned RowW = (Rows > 1) ? $clog2(Rows) : 1;
+    localparam int unsigned WideAddrW = ((AddrW > TileAddrW) ? AddrW : TileAddrW) + 1;
+
+    logic [     WideAddrW-1:0] raddr_wide;
+    logic [     WideAddrW-1:0] waddr_wide;
+    logic [     TileAddrW-1:0] tile_raddr;
+    logic [     TileAddrW-1:0] tile_waddr;
+    logic [          RowW-1:0] rrow;
+    logic [          RowW-1:0] wrow;
+    logic [          RowW-1:0] rrow_q;
+    logic [Cols*TileWidth-1:0] wdata_wide;
+    logic [Cols*TileWidth-1:0] rdata_row  [Rows];
+
+    assign raddr_wide = WideAddrW'(raddr_i);
+    assign waddr_wide = WideAddrW'(waddr_i);
+    assign tile_raddr = raddr_wide[TileAddrW-1:0];
+    assign tile_waddr = waddr_wide[TileAddrW-1:0];
+    assign rrow = RowW'(raddr_wide >> TileAddrW);
+    assign wrow = RowW'(waddr_wide >> TileAddrW);
+
+    always_comb begin
+      wdata_wide = '0;
+      wdata_wide[Width-1:0] = wdata_i;
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (re_i) begin
+        rrow_q <= rrow;
+      end
+    end
+
+    assign rdata_o = rdata_row[rrow_q][Width-1:0];
+
+    // TILES
+    for (genvar r = 0; r < Rows; r++) begin : g_row
+      logic tile_re;
+      logic tile_we;
+      assign tile_re = re_i && (rrow == RowW'(r));
+      assign tile_we = we_i && (wrow == RowW'(r));
+
+      for (genvar c = 0; c < Cols; c++) begin : g_col
+        logic [TileWidth-1:0] tile_wdata;
+        logic [TileWidth-1:0] tile_rdata;
+        assign tile_wdata = wdata_wide[c*TileWidth+:TileWidth];
+        assign rdata_row[r][c*TileWidth+:TileWidth] = tile_rdata;
+
+        case (Shape)
+          0: begin : g_32x46
+            fakeregfile_32x46 u_macro (
+              .rclk     (clk_i),
+              .wclk     (clk_i),
+              .ren_in   (tile_re),
+              .raddr_in (tile_raddr),
+              .rdata_out(tile_rdata),
+              .wen_in   (tile_we),
+              .waddr_in (tile_waddr),
+              .wdata_in (tile_wdata),
+              .wmask_in ('1)
+            );
+          end
+          1: begin : g_64x64
+            fakeregfile_64x64 u_macro (
+              .rclk     (clk_i),
+              .wclk     (clk_i),
+              .ren_in   (tile_re),
+              .raddr_in (tile_raddr),
+              .rdata_out(tile_rdata),
+              .wen_in   (tile_we),
+              .waddr_in (tile_waddr),
+              .wdata_in (tile_wdata),
+              .wmask_in ('1)
+            );
+          end
+          2: begin : g_128x64
+            fakeregfile_128x64 u_macro (
+              .rclk     (clk_i),
+              .wclk     (clk_i),
+              .ren_in   (tile_re),
+              .raddr_in (tile_raddr),
+              .rdata_out(tile_rdata),
+              .wen_in   (tile_we),
+              .waddr_in (tile_waddr),
+              .wdata_in (tile_wdata),
+              .wmask_in ('1)
+            );
+          end
+        endcase
+      end
+    end
+
+  end
+
+  // ASSERTIONS
+  `LPW_ASSERT_STATIC(ShapeInRange_A, Shape < NumShapes)
+  `LPW_ASSERT_STATIC(DepthPositive_A, Depth > 0)
+  `LPW_ASSERT_STATIC(WidthPositive_A, Width > 0)
+  `LPW_ASSERT_KNOWN(EnableKnown_A, {re_i, we_i})
+  `LPW_ASSERT_KNOWN(RaddrKnown_A, (re_i ? raddr_i : '0))
+  `LPW_ASSERT_KNOWN(WaddrKnown_A, (we_i ? waddr_i : '0))
+  `LPW_ASSERT_IMPL(RaddrInRange_A, re_i, 32'(raddr_i) < Depth)
+  `LPW_ASSERT_IMPL(WaddrInRange_A, we_i, 32'(waddr_i) < Depth)
+
+endmodule

@@ -1,0 +1,40 @@
+# RAM macros for the ASAP7 flow
+
+The RAM wrappers keep arrays of 4,096 bits or less as flip-flops. When `LPW_ASAP7_MACROS` is defined, a larger array is tiled onto the ASAP7 platform's macros: `lpw_ram_1p` uses the single-port `fakeram7` macros and `lpw_ram_1r1w` uses the one-read, one-write `fakeregfile` macros. The upper address bits pick a row of tiles, every tile of a row shares the address, and a registered row select steers the read data. The last row and column can be partly used, and unused write data bits are tied to zero.
+
+For every array the wrapper picks the macro shape whose tiling places the least footprint. The footprint of one macro is its LEF size plus the 2 um halo on each side (`MACRO_PLACE_HALO = 2 2`). Where two shapes tie, the one with fewer tiles is taken. The choice is made at elaboration time from the tables in the wrappers, so every table is mapped by the same rule.
+
+| macro | ports | size (um) | footprint (um^2) |
+|---|---|---|---|
+| fakeram7_64x21 | 1 | 5.51 x 11.2 | 145 |
+| fakeram7_64x25 | 1 | 13.11 x 6.0 | 171 |
+| fakeram7_64x28 | 1 | 14.63 x 6.0 | 186 |
+| fakeram7_64x256 | 1 | 33.25 x 46.8 | 1,892 |
+| fakeram7_128x64 | 1 | 16.72 x 21.6 | 530 |
+| fakeram7_256x32 | 1 | 8.36 x 42.0 | 569 |
+| fakeram7_256x34 | 1 | 8.93 x 42.0 | 595 |
+| fakeram7_256x256 | 1 | 33.25 x 84.0 | 3,278 |
+| fakeram7_2048x39 | 1 | 20.33 x 166.6 | 4,151 |
+| fakeregfile_32x46 | 1R1W | 6.08 x 16.8 | 210 |
+| fakeregfile_64x64 | 1R1W | 8.36 x 28.0 | 396 |
+| fakeregfile_128x64 | 1R1W | 8.36 x 33.6 | 465 |
+
+Shapes seen in the wrapper tests and lint builds map as follows (counted with Yosys `stat`):
+
+| wrapper | depth x width | macro | tiles |
+|---|---|---|---|
+| lpw_ram_1p | 40 x 200 | fakeram7_64x25 | 1 x 8 |
+| lpw_ram_1p | 300 x 70 | fakeram7_64x25 | 5 x 3 |
+| lpw_ram_1p | 8,192 x 64 | fakeram7_2048x39 | 4 x 2 |
+| lpw_ram_1p | 32,768 x 200 | fakeram7_2048x39 | 16 x 6 |
+| lpw_ram_1r1w | 300 x 70 | fakeregfile_128x64 | 3 x 2 |
+| lpw_ram_1r1w | 4,096 x 64 | fakeregfile_128x64 | 32 x 1 |
+| lpw_ram_1r1w | 32,768 x 200 | fakeregfile_128x64 | 256 x 4 |
+
+The platform ships the macros without simulation models, so `asap7_macros.v` holds our own. Yosys reads it with `read_verilog -lib`, which keeps only the ports, and the macro-mode wrapper tests simulate with it. The libraries do not say what a read of the word being written returns. The models return the old word, which is what `lpw_ram_1r1w` promises. A `fakeram7` model also drives its output on a write, so `lpw_ram_1p` holds the last read word in its own register.
+
+To see the mapping of any build, elaborate it with the macros and count the cells:
+
+```
+yosys -p "read_verilog -lib syn/asap7_macros.v; read_slang -f rtl/lpw.f -DLPW_ASAP7_MACROS --top lpw_top; hierarchy -top lpw_top; flatten; stat"
+```
