@@ -1,0 +1,334 @@
+Message path
+============
+
+The message path carries strategy messages from the eight strategy ports to the eight session ports. It is
+built from two units. ``lpw_ingress`` takes the beats in, stages each 32-byte header, checks its framing,
+type and session, and grants one header per order cycle to the core. ``lpw_egress`` streams every forwarded
+message to the session named in beat 0, holds its final beat until the verdict, cuts messages with a late
+framing fault, and returns rejects to the strategies.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Module
+     - Contents
+   * - ``lpw_ingress``
+     - Eight ``lpw_ingress_port`` instances, the header arbiter and the op register
+   * - ``lpw_ingress_port``
+     - Beat count, header assembly and staging, header checks, input register, payload FIFO
+   * - ``lpw_hdr_arbiter``
+     - Round-robin pointer and the grant of the even cycle
+   * - ``lpw_egress``
+     - Per-port start, in-flight and verdict queues, discard state, kill barrier, late-abort
+       arbiter, release register, eight lanes and eight reject streams
+   * - ``lpw_egress_lane``
+     - One session lane: message start, streaming, final-beat hold, cuts and the walker cancel queue
+   * - ``lpw_egress_reject``
+     - One reject FIFO and its two-beat stream
+
+Cycle names follow the interface specification. *F* is the transfer of beat 0, *H* the transfer of the beat
+that completes the header, *G* the grant (always even) and *V* the cycle in which the verdict is visible.
+
+Ingress
+-------
+
+Strategy ports
+~~~~~~~~~~~~~~
+
+Every beat that a port takes is written into an input register and pushed into the port's payload FIFO in the
+next cycle. Every beat of every message goes into the FIFO, including the beats of messages that will not be
+forwarded, so that the FIFO holds whole messages in port order. Egress drops the beats of a message that is not
+forwarded.
+
+Header beats 0 to 2 are kept in assembly registers. The header completes on beat 3, or earlier on a beat with
+``tlast``, and that cycle is *H*. The complete header is written straight into the staging register, so it is
+staged from *H* + 1. If the staging register still holds an ungranted header, the new header is parked in the
+assembly registers and moves up at the end of the cycle in which the older one is granted. Header beats that a
+short message never sent read as zero.
+
+``strat_tready_o[p]`` is high when all of the following hold, and it depends on registers and ``init_i`` only:
+
+* the port is out of reset and ``init_i`` is low,
+* the payload FIFO level plus the beat in the input register is below ``PayloadDepth``,
+* no header is parked, unless the next beat is beat 4 or later of the current message,
+* on beat 0, fewer than ``PayloadDepth / 4`` messages are held in the input register and FIFO.
+
+The last condition bounds the messages in the FIFO, and with them the egress start queue. A port is first
+ready in cycle 0 after the init sweep.
+
+Header checks
+~~~~~~~~~~~~~
+
+The checks are made in *H* from the assembled header and ``tlast``. The first rule that applies gives the
+``framing_reason`` of the op.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 20 25
+
+   * - Condition
+     - Reason
+     - Forwarded
+   * - ``tlast`` before beat 3
+     - FRAMING
+     - no
+   * - Type not 1, 2 or 3
+     - BAD_TYPE
+     - no
+   * - Cancel without ``tlast`` on beat 3
+     - FRAMING
+     - no
+   * - New order or replace with ``tlast`` on beat 3
+     - FRAMING
+     - no
+   * - Session byte 8 or more
+     - BAD_SESSION
+     - no
+   * - Otherwise
+     - ACCEPT
+     - yes
+
+A message with a header-time fault is never forwarded, because its fault is known before its beat 0 could
+leave. SESSION_DISABLED is found by the core, so such a message is forwarded and leaves with ``tuser`` set.
+Length faults in the tail of a new order or replace are left to egress.
+
+Arbiter
+~~~~~~~
+
+The arbiter follows the rule of the interface specification. In an even cycle after the sweep the candidates
+are the ports with a staged header whose reject credit (``rej_credit_ok_i``) and audit space (``audit_ok_i``)
+are both high. The 3-bit pointer ``rr_q`` picks the first candidate from itself upward and then moves to the
+granted port plus 1. ``grant_o`` is a combinational pulse in *G*. The op register is loaded in *G* and valid
+in *G* + 1, with ``hold`` set when *H* was odd, and ``kill_global``, ``kill_session`` and ``bank`` sampled in
+*G*. A port that stays a candidate is passed over in at most seven consecutive slots, which an assertion
+checks in every run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Signal to egress
+     - Meaning
+   * - ``grant_o``, ``grant_port_o``
+     - Grant in *G*
+   * - ``grant_forward_o``
+     - The granted message is forwarded (reason ACCEPT at ingress)
+   * - ``grant_session_o``
+     - Session of a forwarded message, the low 3 bits of the session byte
+   * - ``pay_valid_o``, ``pay_ready_i``, ``pay_data_o``, ``pay_last_o``
+     - Head of each payload FIFO, first-word fall-through, ``pay_last_o`` as received
+
+Egress
+------
+
+Port queues
+~~~~~~~~~~~
+
+Each strategy port has three small queues in egress, all pushed in the grant cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Queue
+     - Depth
+     - Entry and use
+   * - start
+     - ``PayloadDepth / 4``
+     - Route (forward bit, session) of granted messages whose beat 0 has not yet left the payload FIFO
+   * - in-flight
+     - ``RejFifoDepth``
+     - Route of granted messages up to their verdict. Its level is ``inflight(p)`` of the credit rule.
+   * - verdict
+     - ``PayloadDepth / 4 + 2``
+     - Accept bit and lane of forwarded messages whose verdict came before their lane asked for it
+
+When the head of the start queue is a dropped message, the port enters a discard state in the next cycle and
+pops beats until the one with ``pay_last``. A forwarded head waits for its lane.
+
+Lanes
+~~~~~
+
+A lane is idle, streaming, waiting for the verdict of a held final beat, resolving a cut, or sending a walker
+cancel. An idle lane chooses in each cycle among the ports whose start-queue head is a forwarded message routed
+to it, whose port is neither streaming nor discarding, and whose FIFO head is valid, plus its own cancel queue.
+The choice is round robin over nine requesters (ports 0 to 7, then the cancel queue), and the pointer moves to
+the chosen requester plus 1. While ``kill_active_i`` is high and the cancel queue may send, the cancel queue
+wins.
+
+A granted message reaches its idle lane as follows, which gives beat 0 on the session port in *G* + 3.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Cycle
+     - Step
+   * - *G*
+     - Grant, start queue pushed
+   * - *G* + 1
+     - Lane choice registered, start queue popped
+   * - *G* + 2
+     - Beat 0 popped from the port FIFO through the 8:1 multiplexer into the lane output register
+   * - *G* + 3
+     - Beat 0 valid on the session port
+
+The lane then pops one beat per cycle while the port FIFO has one and the output register is empty or being
+taken. The output register is the only register between the FIFO heads and the session port, so the crossbar
+is one multiplexer deep.
+
+The final beat (beat 7 of a new order or replace, beat 3 of a cancel) is loaded into the output register with
+``tvalid`` low until the verdict is known. It is valid from max(load + 1, *V* + 1) with ``tuser`` set for a
+reject. The lane is free for a new choice as soon as the final beat is loaded with its verdict known, so the
+next message's beat 0 can follow one cycle after the final beat is taken. Beat 0 of a message that waited
+behind another on the same lane is therefore valid at the earliest two cycles after the earlier message's
+final beat became valid.
+
+Verdicts
+~~~~~~~~
+
+A verdict in *V* pops the port's in-flight queue. For a forwarded message it is offered to the lane named in
+the entry in the same cycle. The lane takes it if it holds a message of that port without a verdict.
+Otherwise it is pushed into the port's verdict queue, and the head of that queue is offered every cycle. Port
+order makes the offered verdict belong to the oldest message of the port that has not taken one, and that
+message is the one in the lane whenever the lane is busy with this port.
+
+Rejects and credit
+~~~~~~~~~~~~~~~~~~
+
+Every reject verdict pushes a 16-byte reject into the port's reject FIFO in *V*. Beat 0 is valid from *V* + 1
+when the FIFO is empty, and beat 1 holds ``time_i`` of *V*. A reject stays in the FIFO level until its second
+beat is taken. ``rej_credit_ok_o[p]`` is high when the FIFO level plus the in-flight level is at most
+``RejFifoDepth`` - 2, computed from registers at the start of the cycle.
+
+Late faults
+~~~~~~~~~~~
+
+Egress finds three faults in the tail of a forwarded new order or replace.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Fault
+     - Cut
+   * - ``tlast`` on beat 4, 5 or 6
+     - That beat leaves with ``tlast`` and ``tuser`` set, without waiting for the verdict
+   * - No ``tlast`` on beat 7
+     - Beat 7 leaves with ``tlast`` and ``tuser`` set, and the port discards the rest up to its ``tlast``
+   * - Stall
+     - A beat of zeros leaves with ``tlast`` and ``tuser`` set, and the port discards the rest when it
+       arrives
+
+The stall counter counts consecutive cycles in which the lane is streaming and its port FIFO shows no beat. It
+is cleared by every pop. With ``stall_limit_i`` = *L*, the cut beat is loaded in the *L*-th such cycle if the
+output register is free then, or in the first later cycle in which it is, and it is valid in the next cycle.
+With the session ready, the cut beat is valid *L* cycles after the last beat taken. *L* = 0 turns the timeout
+off.
+
+A cut lane waits for the message's verdict. If it is a reject, nothing more is sent, because the reject went
+out in *V*, and the lane is idle from max(cut load, *V*) + 2. If it is an accept, the lane asks
+for a late abort. The request is issued in cycle *I*, the first cycle from max(cut load + 1, *V* + 1) in which
+all of the following hold:
+
+* the release register is empty or is taken in *I*,
+* the port's reject FIFO level plus in-flight level is at most ``RejFifoDepth`` - 1,
+* no verdict for the same port arrives in *I*,
+* the round-robin pointer over the eight lanes picks this lane among the lanes that qualify.
+
+In *I* the LATE_ABORT reject is pushed with ``time_i`` of *I*, and the release register is loaded with the
+port, session, kind and token. ``release_valid_o`` is high from *I* + 1 until ``release_ready_i``, and
+``late_abort_o`` pulses in *I* + 1. The margin of one entry is the one the credit rule keeps, so a late abort
+never takes the place of a verdict reject of an earlier grant.
+
+Walker cancels and the kill barrier
+-----------------------------------
+
+Each lane has a cancel queue of ``CancelQueueDepth`` tokens. A cancel leaves as four beats: beat 0 holds
+type 3, the lane's session and the token, and beats 1 to 3 are zero. It has no verdict and ``tuser`` is 0.
+
+A kill's cancel must not overtake an order granted before the kill. Egress counts, per port and lane, the
+forwarded messages granted but not yet started. In a cycle with ``kill_event_i`` each count is copied, grants
+and starts of that cycle included, and the copy is decremented on each later start of that port on that lane.
+Because a port starts its messages in grant order, the first starts after the kill are the messages granted
+up to it. A lane sends a cancel only when every copy for the lane is zero. Every message granted up to the
+kill has then been loaded into the lane ahead of the cancel, so it leaves first. A later kill overwrites the
+copies, which can only delay cancels already queued.
+
+Parameters
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Parameter
+     - Default
+     - Use
+   * - ``PayloadDepth``
+     - 64
+     - Beats per payload FIFO. The start queue and message limit are ``PayloadDepth / 4``.
+   * - ``RejFifoDepth``
+     - 8
+     - Reject messages per port, and the in-flight queue depth
+   * - ``CancelQueueDepth``
+     - 16
+     - Walker cancels per lane
+
+Verification
+------------
+
+Two testbenches in ``dv/unit/msgpath`` build their expected values from the message rules, not from the RTL.
+``tb_lpw_ingress`` drives the ingress alone and predicts every grant, the round-robin pointer and the op
+contents from the observed header cycles, and checks every payload beat. ``tb_lpw_msgpath`` joins ingress and
+egress and replaces the core with a verdict model that answers in *V* = *G* + 10 + ``hold`` with a random
+verdict. Its scoreboard checks the content of every session message, including each kind of cut, the hold of
+the final beat until *V* + 1, beat 0 not before *G* + 3, per-port start order, every reject and its time,
+every release and LATE_ABORT reject, the reject credit in every cycle, and that no cancel overtakes a message
+granted before its kill. Both run random traffic on fixed seeds with random backpressure on every output, and
+stop on a cycle watchdog.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it adds
+   * - ``msgpath_arb_random``
+     - Mixed shapes, random credit, audit space, kill and bank inputs
+   * - ``msgpath_arb_fair``
+     - Eight saturated ports. Equal grant counts and a largest wait of exactly seven slots.
+   * - ``msgpath_arb_starve``
+     - Port 2 without credit for 4,000 cycles is never granted, then resumes within the bound
+   * - ``msgpath_arb_reset``
+     - Resets in mid-traffic, each followed by an init sweep
+   * - ``msgpath_arb_small_random``
+     - ``PayloadDepth`` = 8, so FIFO full and the message limit apply
+   * - ``msgpath_egress_latency``
+     - One message at a time: beat 0 exactly in *G* + 3, final beat exactly in *V* + 1, reject beat 0 in
+       *V* + 1, stall cut exactly *L* cycles after the last beat, release exactly in *I* + 1
+   * - ``msgpath_egress_random``
+     - Mixed shapes and sessions, drops, early and late ``tlast``, random kills and cancels
+   * - ``msgpath_egress_stall``
+     - Gaps in message tails above and below ``stall_limit_i`` = 40
+   * - ``msgpath_egress_backpressure``
+     - Sessions ready 25 % of cycles, and one strategy that stops reading rejects
+   * - ``msgpath_egress_rejstall``
+     - Reject streams ready 3 % of cycles with many late aborts, which fills the reject FIFOs
+   * - ``msgpath_egress_walker``
+     - A session stalled mid-message, an order behind it, a kill and a cancel; the order leaves first
+   * - ``msgpath_egress_reset``
+     - Resets in mid-traffic
+   * - ``msgpath_egress_small_*``
+     - ``PayloadDepth`` = 16, ``RejFifoDepth`` = 4, ``CancelQueueDepth`` = 2
+
+Limitations
+-----------
+
+* A cut lane that needs a late abort stays busy until the port's reject FIFO has room, so a strategy that stops
+  reading its rejects can hold one session lane. Its own grants stop first, through the credit rule.
+* A stall cut waits for the output register, so it can come later than *L* cycles when the session holds
+  ``tready`` low.
+* A kill delays every cancel queued on a lane until the lane's earlier messages have started, even cancels
+  queued before the kill.

@@ -1,0 +1,383 @@
+// Testbench for the strategy ports and the header arbiter.
+`timescale 1ns / 100ps
+
+module tb_lpw_ingress;
+
+  import lpw_pkg::*;
+  import msgpath_tb_pkg::*;
+
+  parameter int unsigned PayloadDepth = 64;
+
+  localparam int InitLength = 12;
+  localparam longint Watchdog = 400000;
+
+  // CLOCK AND DUT
+  logic clk = 1'b0;
+  always #5 clk = !clk;
+
+  logic                              rst_n;
+  logic                              init;
+  logic                              phase;
+  logic [   NumPorts-1:0]            strat_tvalid;
+  logic [   NumPorts-1:0]            strat_tready;
+  logic [   NumPorts-1:0][BeatW-1:0] strat_tdata;
+  logic [   NumPorts-1:0]            strat_tlast;
+  logic [   NumPorts-1:0]            rej_credit_ok;
+  logic                              audit_ok;
+  logic                              kill_global;
+  logic [NumSessions-1:0]            kill_session;
+  logic                              bank;
+  logic                              grant;
+  logic [      PortW-1:0]            grant_port;
+  logic                              grant_forward;
+  logic [   SessionW-1:0]            grant_session;
+  logic                              op_valid;
+  op_t                               op;
+  logic [   NumPorts-1:0]            pay_valid;
+  logic [   NumPorts-1:0]            pay_ready;
+  logic [   NumPorts-1:0][BeatW-1:0] pay_data;
+  logic [   NumPorts-1:0]            pay_last;
+
+  lpw_ingress #(
+      .PayloadDepth(PayloadDepth)
+  ) dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .init_i         (init),
+      .phase_i        (phase),
+      .strat_tvalid_i (strat_tvalid),
+      .strat_tready_o (strat_tready),
+      .strat_tdata_i  (strat_tdata),
+      .strat_tlast_i  (strat_tlast),
+      .rej_credit_ok_i(rej_credit_ok),
+      .audit_ok_i     (audit_ok),
+      .kill_global_i  (kill_global),
+      .kill_session_i (kill_session),
+      .bank_i         (bank),
+      .grant_o        (grant),
+      .grant_port_o   (grant_port),
+      .grant_forward_o(grant_forward),
+      .grant_session_o(grant_session),
+      .op_valid_o     (op_valid),
+      .op_o           (op),
+      .pay_valid_o    (pay_valid),
+      .pay_ready_i    (pay_ready),
+      .pay_data_o     (pay_data),
+      .pay_last_o     (pay_last)
+  );
+
+  // TESTBENCH STATE
+  string test_name;
+  int seed;
+  int msgs_per_port;
+  int errors = 0;
+  longint cycle = 0;  // cycles since the start of the run
+  longint run_cycle;  // cycles since the end of the last init sweep
+  int init_left;
+  bit in_reset;
+
+  tb_msg todo[NumPorts][$];
+  tb_msg current[NumPorts];
+  int beat_index[NumPorts];
+  int gap_left[NumPorts];
+  bit presenting[NumPorts];
+  tb_msg headers[NumPorts][$];
+  logic [BeatW:0] payload[NumPorts][$];
+  int rr;
+  bit op_due;
+  tb_msg op_msg;
+  op_t op_expected;
+  int wait_slots[NumPorts];
+  int max_wait;
+  int grants[NumPorts];
+  int lost;
+  int valid_percent;
+  int ready_percent;
+  int starve_port;
+  longint starve_from;
+  longint starve_to;
+  int reset_count;
+  longint reset_at[2];  // resets that every reset run has
+
+  function automatic void fail(string what);
+    errors++;
+    if (errors <= 20) $display("ERROR cycle %0d: %s", cycle, what);
+  endfunction
+
+  // STIMULUS
+  function automatic shape_e random_shape();
+    int weights[] = '{30, 10, 25, 5, 5, 5, 4, 4, 7, 5};
+    if (test_name == "fair") return ShapeCancel;
+    return shape_e'(pick_weighted(weights));
+  endfunction
+
+  function automatic void build_traffic();
+    for (int p = 0; p < NumPorts; p++) begin
+      for (int i = 0; i < msgs_per_port; i++) begin
+        todo[p].push_back(make_msg(p, i, random_shape(), int'($urandom_range(0, NumSessions - 1))));
+      end
+    end
+  endfunction
+
+  function automatic void flush_for_reset();
+    for (int p = 0; p < NumPorts; p++) begin
+      if (current[p] != null) lost++;
+      current[p] = null;
+      presenting[p] = 1'b0;
+      headers[p].delete();
+      payload[p].delete();
+      wait_slots[p] = 0;
+    end
+    rr = 0;
+    op_due = 1'b0;
+  endfunction
+
+  // Inputs for the coming cycle, set on the falling edge
+  task automatic drive();
+    rst_n = !in_reset;
+    init  = in_reset || (init_left > 0);
+    phase = (!init) && run_cycle[0];
+
+    for (int p = 0; p < NumPorts; p++) begin
+      if (current[p] == null && todo[p].size() != 0 && !in_reset) begin
+        current[p] = todo[p].pop_front();
+        beat_index[p] = 0;
+        gap_left[p] = int'($urandom_range(0, 3)) == 0 ? int'($urandom_range(0, 6)) : 0;
+      end
+      if (!presenting[p] && current[p] != null) begin
+        if (gap_left[p] > 0) begin
+          gap_left[p]--;
+        end else if (int'($urandom_range(0, 99)) < valid_percent) begin
+          presenting[p] = 1'b1;
+        end
+      end
+      strat_tvalid[p] = presenting[p];
+      strat_tdata[p] = presenting[p] ? current[p].beats[beat_index[p]] : {$urandom, $urandom};
+      strat_tlast[p] = presenting[p] && (beat_index[p] == current[p].len - 1);
+      pay_ready[p] = int'($urandom_range(0, 99)) < ready_percent;
+      rej_credit_ok[p] = (test_name == "fair") || (int'($urandom_range(0, 99)) < 90);
+      if (starve_port == p && cycle >= starve_from && cycle < starve_to) rej_credit_ok[p] = 1'b0;
+    end
+    audit_ok = (test_name == "fair") || (int'($urandom_range(0, 99)) < 95);
+    kill_global = ($urandom_range(0, 9) == 0);
+    kill_session = 8'($urandom);
+    bank = 1'($urandom);
+  endtask
+
+  // ARBITER MODEL
+  function automatic op_t expected_op(tb_msg m);
+    op_t e = '0;
+    order_hdr_t hdr = staged_header(m);
+    e.op_class = OP_ORDER;
+    e.port = PortW'(m.port);
+    e.kind = kind_of(hdr.msg_type);
+    e.hold = 1'(m.h_cycle);
+    e.bank = bank;
+    e.kill_global = kill_global;
+    e.kill_session = (hdr.session < 8) && kill_session[hdr.session[2:0]];
+    e.framing_reason = ingress_reason(m);
+    e.hdr = hdr;
+    return e;
+  endfunction
+
+  task automatic check_arbiter();
+    bit slot = rst_n && !init && !phase;
+    bit candidate[NumPorts];
+    int expect_port = -1;
+
+    for (int p = 0; p < NumPorts; p++) begin
+      candidate[p] = slot && headers[p].size() != 0 && headers[p][0].h_cycle <= run_cycle - 1 &&
+          rej_credit_ok[p] && audit_ok;
+    end
+    for (int k = 0; k < NumPorts; k++) begin
+      int p = (rr + k) % NumPorts;
+      if (expect_port < 0 && candidate[p]) expect_port = p;
+    end
+
+    // op register from last cycle's grant
+    if (op_due) begin
+      if (!op_valid) fail("op_valid missing in G+1");
+      else if (op !== op_expected) begin
+        fail($sformatf(
+             "op mismatch port %0d seq %0d: got %h expected %h",
+             op_msg.port,
+             op_msg.seq,
+             op,
+             op_expected
+             ));
+      end
+    end else if (op_valid === 1'b1) begin
+      fail("op_valid without a grant");
+    end
+    op_due = 1'b0;
+
+    if (expect_port < 0) begin
+      if (grant !== 1'b0) fail($sformatf("unexpected grant to port %0d", grant_port));
+    end else if (grant !== 1'b1 || int'(grant_port) != expect_port) begin
+      fail($sformatf(
+           "grant expected to port %0d, got %b/%0d (rr %0d)", expect_port, grant, grant_port, rr));
+    end else begin
+      tb_msg m = headers[expect_port].pop_front();
+      bit fwd = (ingress_reason(m) == RSN_ACCEPT);
+      if (grant_forward !== fwd)
+        fail($sformatf("grant_forward %b for shape %s", grant_forward, m.shape.name()));
+      if (fwd && grant_session !== m.session_byte() [2:0]) fail("grant_session");
+      if (test_name == "starve" && expect_port == starve_port && cycle >= starve_from &&
+          cycle < starve_to) begin
+        fail("starved port granted");
+      end
+      op_due = 1'b1;
+      op_msg = m;
+      op_expected = expected_op(m);
+      grants[expect_port]++;
+      rr = (expect_port + 1) % NumPorts;
+    end
+
+    // consecutive eligible slots passed over
+    for (int p = 0; p < NumPorts; p++) begin
+      if (slot) begin
+        if (candidate[p] && p != expect_port) begin
+          wait_slots[p]++;
+          if (wait_slots[p] > max_wait) max_wait = wait_slots[p];
+          if (wait_slots[p] > 7) fail($sformatf("port %0d waited %0d slots", p, wait_slots[p]));
+        end else begin
+          wait_slots[p] = 0;
+        end
+      end
+    end
+  endtask
+
+  // MONITORS
+  task automatic sample ();
+    if (in_reset || init) begin
+      if (strat_tready !== '0) fail("tready high in reset or init");
+      if (grant === 1'b1) fail("grant in reset or init");
+    end
+
+    check_arbiter();
+
+    for (int p = 0; p < NumPorts; p++) begin
+      // strategy side
+      if (strat_tvalid[p] && strat_tready[p]) begin
+        tb_msg m = current[p];
+        payload[p].push_back({strat_tlast[p], strat_tdata[p]});
+        if (beat_index[p] == header_last_beat(m)) begin
+          m.h_cycle = run_cycle;
+          headers[p].push_back(m);
+        end
+        presenting[p] = 1'b0;
+        beat_index[p]++;
+        if (beat_index[p] == m.len) current[p] = null;
+      end
+
+      // payload side
+      if (pay_valid[p] && pay_ready[p]) begin
+        if (payload[p].size() == 0) begin
+          fail($sformatf("port %0d payload beat with nothing expected", p));
+        end else begin
+          logic [BeatW:0] want = payload[p].pop_front();
+          if ({pay_last[p], pay_data[p]} !== want) begin
+            fail($sformatf("port %0d payload %h expected %h", p, {pay_last[p], pay_data[p]}, want));
+          end
+        end
+      end
+    end
+  endtask
+
+  function automatic bit all_done();
+    for (int p = 0; p < NumPorts; p++) begin
+      if (todo[p].size() != 0 || current[p] != null || headers[p].size() != 0 ||
+          payload[p].size() != 0) begin
+        return 1'b0;
+      end
+    end
+    return !op_due;
+  endfunction
+
+  // MAIN LOOP
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("msgs=%d", msgs_per_port)) msgs_per_port = 300;
+    void'($urandom(seed));
+    valid_percent = (test_name == "fair") ? 100 : 70;
+    ready_percent = (test_name == "fair") ? 100 : 75;
+    starve_port = (test_name == "starve") ? 2 : -1;
+    starve_from = 2000;
+    starve_to = 6000;
+    max_wait = 0;
+    lost = 0;
+    reset_count = 0;
+    rr = 0;
+    op_due = 1'b0;
+    for (int p = 0; p < NumPorts; p++) begin
+      current[p] = null;
+      presenting[p] = 1'b0;
+      wait_slots[p] = 0;
+      grants[p] = 0;
+    end
+    build_traffic();
+    reset_at[0] = longint'($urandom_range(300, 1200));
+    reset_at[1] = longint'($urandom_range(1500, 2500));
+
+    // reset is low from time zero, so the first rising edge applies it
+    rst_n = 1'b0;
+    init = 1'b1;
+    in_reset = 1'b1;
+    init_left = InitLength;
+    run_cycle = 0;
+
+    forever begin
+      @(negedge clk);
+      if (cycle == 3) in_reset = 1'b0;
+      if (test_name == "reset" && !in_reset && (cycle == reset_at[0] || cycle == reset_at[1] || $urandom_range(
+              0, 2999
+          ) == 0)) begin
+        in_reset = 1'b1;
+        reset_count++;
+        flush_for_reset();
+      end else if (in_reset && cycle > 3 && $urandom_range(0, 2) == 0) begin
+        in_reset  = 1'b0;
+        init_left = InitLength;
+      end
+      drive();
+      #1;
+      sample ();
+      @(posedge clk);
+      cycle++;
+      if (!in_reset) begin
+        if (init_left > 0) begin
+          init_left--;
+          run_cycle = 0;
+        end else begin
+          run_cycle++;
+        end
+      end
+      if (all_done() && !in_reset) break;
+      if (cycle > Watchdog) begin
+        fail("watchdog: traffic did not finish");
+        break;
+      end
+    end
+
+    if (test_name == "fair") begin
+      for (int p = 1; p < NumPorts; p++) begin
+        if (grants[p] != grants[0])
+          fail($sformatf("unfair: port %0d has %0d grants, port 0 %0d", p, grants[p], grants[0]));
+      end
+      if (max_wait != 7)
+        fail($sformatf("saturated ports waited at most %0d slots, not 7", max_wait));
+    end
+    if (test_name == "reset" && reset_count == 0) fail("no reset happened");
+
+    if (errors == 0) begin
+      $display("TEST PASSED: %s seed %0d: %0d cycles, max wait %0d slots, %0d resets", test_name,
+               seed, cycle, max_wait, reset_count);
+      $finish;
+    end else begin
+      $display("TEST FAILED: %0d errors in %s seed %0d", errors, test_name, seed);
+      $fatal(1);
+    end
+  end
+
+endmodule

@@ -1,0 +1,343 @@
+// One session lane: message start, streaming, final-beat hold and late cuts.
+`include "lpw_assert.svh"
+
+module lpw_egress_lane #(
+    parameter logic [lpw_pkg::SessionW-1:0] Session = '0,
+    parameter int unsigned CancelQueueDepth = lpw_pkg::CancelQueueDepth,
+    localparam int unsigned NumRequests = lpw_pkg::NumPorts + 1,
+    localparam int unsigned RequestW = $clog2(NumRequests)
+) (
+    input  logic                                                           clk_i,
+    input  logic                                                           rst_ni,
+    input  logic                                                           init_i,
+    input  logic               [                 31:0]                     stall_limit_i,
+    // port FIFO heads
+    input  logic               [lpw_pkg::NumPorts-1:0]                     start_req_i,
+    input  logic               [lpw_pkg::NumPorts-1:0]                     pay_valid_i,
+    input  logic               [lpw_pkg::NumPorts-1:0][lpw_pkg::BeatW-1:0] pay_data_i,
+    input  logic               [lpw_pkg::NumPorts-1:0]                     pay_last_i,
+    output logic               [lpw_pkg::NumPorts-1:0]                     start_o,
+    output logic               [lpw_pkg::NumPorts-1:0]                     pop_o,
+    output logic               [lpw_pkg::NumPorts-1:0]                     discard_o,
+    // current message
+    output logic               [   lpw_pkg::PortW-1:0]                     src_o,
+    output logic                                                           streaming_o,
+    output logic                                                           wait_verdict_o,
+    input  logic                                                           verdict_valid_i,
+    input  logic                                                           verdict_accept_i,
+    // late abort of an accepted message
+    output logic                                                           late_req_o,
+    input  logic                                                           late_ack_i,
+    output lpw_pkg::msg_kind_e                                             late_kind_o,
+    output logic               [                  7:0]                     late_type_o,
+    output logic               [                  7:0]                     late_session_o,
+    output logic               [  lpw_pkg::TokenW-1:0]                     late_token_o,
+    // walker cancels
+    input  logic                                                           barrier_ok_i,
+    input  logic                                                           kill_active_i,
+    input  logic                                                           cancel_valid_i,
+    output logic                                                           cancel_ready_o,
+    input  logic               [  lpw_pkg::TokenW-1:0]                     cancel_token_i,
+    // session order out
+    output logic                                                           tvalid_o,
+    input  logic                                                           tready_i,
+    output logic               [   lpw_pkg::BeatW-1:0]                     tdata_o,
+    output logic                                                           tlast_o,
+    output logic                                                           tuser_o
+);
+
+  import lpw_pkg::*;
+
+  typedef enum logic [2:0] {
+    LaneIdle,
+    LaneStream,
+    LaneFinal,
+    LaneCut,
+    LaneCancel
+  } lane_state_e;
+
+  localparam logic [RequestW-1:0] CancelRequest = RequestW'(NumPorts);
+
+  lane_state_e                                  state_q;
+  logic        [                     PortW-1:0] src_q;
+  logic        [                           2:0] beat_q;
+  logic        [                           2:0] final_beat_q;
+  msg_kind_e                                    kind_q;
+  logic        [                           7:0] type_q;
+  logic        [                           7:0] session_q;
+  logic        [                    TokenW-1:0] token_q;
+  logic                                         verdict_known_q;
+  logic                                         accept_q;
+  logic                                         late_done_q;
+  logic        [                          31:0] stall_q;
+  logic        [                  RequestW-1:0] rr_q;
+  logic                                         out_valid_q;
+  logic        [                     BeatW-1:0] out_data_q;
+  logic                                         out_last_q;
+  logic                                         out_user_q;
+  logic                                         enable_q;
+
+  // CANCEL QUEUE
+  logic                                         cancel_in_ready;
+  logic                                         cancel_head_valid;
+  logic        [                    TokenW-1:0] cancel_head;
+  logic                                         cancel_pop;
+  logic        [$clog2(CancelQueueDepth+1)-1:0] cancel_level;
+
+  lpw_fifo #(
+      .Width(TokenW),
+      .Depth(CancelQueueDepth)
+  ) u_cancel_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (cancel_valid_i && cancel_ready_o),
+      .in_ready_o (cancel_in_ready),
+      .in_data_i  (cancel_token_i),
+      .out_valid_o(cancel_head_valid),
+      .out_ready_i(cancel_pop),
+      .out_data_o (cancel_head),
+      .level_o    (cancel_level)
+  );
+
+  assign cancel_ready_o = enable_q && !init_i && cancel_in_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      enable_q <= 1'b0;
+    end else begin
+      enable_q <= 1'b1;
+    end
+  end
+
+  // MESSAGE START
+  logic [NumRequests-1:0] requests;
+  logic                   cancel_req;
+  logic                   pick_valid;
+  logic [   RequestW-1:0] pick;
+  logic [     RequestW:0] index;
+
+  assign cancel_req = cancel_head_valid && barrier_ok_i;
+  assign requests   = {cancel_req, start_req_i};
+
+  always_comb begin
+    pick_valid = 1'b0;
+    pick = '0;
+    index = '0;
+    if (kill_active_i && cancel_req) begin
+      pick_valid = 1'b1;
+      pick = CancelRequest;
+    end else begin
+      for (int k = NumRequests - 1; k >= 0; k--) begin
+        index = {1'b0, rr_q} + (RequestW + 1)'(k);
+        if (index >= (RequestW + 1)'(NumRequests)) begin
+          index = index - (RequestW + 1)'(NumRequests);
+        end
+        if (requests[index[RequestW-1:0]]) begin
+          pick_valid = 1'b1;
+          pick = index[RequestW-1:0];
+        end
+      end
+    end
+  end
+
+  logic start;
+  logic start_cancel;
+
+  assign start = (state_q == LaneIdle) && pick_valid;
+  assign start_cancel = start && (pick == CancelRequest);
+  assign cancel_pop = start_cancel;
+
+  always_comb begin
+    start_o = '0;
+    if (start && !start_cancel) begin
+      start_o[pick[PortW-1:0]] = 1'b1;
+    end
+  end
+
+  // STREAMING
+  logic                  can_take;
+  logic                  src_valid;
+  logic      [BeatW-1:0] src_data;
+  logic                  src_last;
+  logic                  pop;
+  logic                  at_final;
+  logic                  verdict_now;
+  logic                  accept_now;
+  logic                  stall_cut;
+  logic                  late_cut;
+  logic      [BeatW-1:0] start_data;
+  logic                  unused_start_data;
+  msg_kind_e             start_kind;
+
+  assign can_take = !out_valid_q || tready_i;
+  assign src_valid = pay_valid_i[src_q];
+  assign src_data = pay_data_i[src_q];
+  assign src_last = pay_last_i[src_q];
+  assign pop = (state_q == LaneStream) && src_valid && can_take;
+  assign at_final = (beat_q == final_beat_q);
+  assign verdict_now = verdict_known_q || verdict_valid_i;
+  assign accept_now = verdict_known_q ? accept_q : verdict_accept_i;
+  assign stall_cut = (state_q == LaneStream) && !src_valid && can_take &&
+      (stall_limit_i != '0) && (stall_q >= stall_limit_i - 1'b1);
+  assign late_cut = pop && !src_last && at_final;
+  assign start_data = pay_data_i[pick[PortW-1:0]];
+  assign start_kind = kind_of(start_data[7:0]);
+  assign unused_start_data = ^start_data[31:16];
+
+  always_comb begin
+    pop_o = '0;
+    discard_o = '0;
+    pop_o[src_q] = pop;
+    discard_o[src_q] = late_cut || stall_cut;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q         <= LaneIdle;
+      src_q           <= '0;
+      beat_q          <= '0;
+      final_beat_q    <= '0;
+      kind_q          <= KIND_INVALID;
+      type_q          <= '0;
+      session_q       <= '0;
+      token_q         <= '0;
+      verdict_known_q <= 1'b0;
+      accept_q        <= 1'b0;
+      late_done_q     <= 1'b0;
+      stall_q         <= '0;
+      rr_q            <= '0;
+      out_valid_q     <= 1'b0;
+      out_data_q      <= '0;
+      out_last_q      <= 1'b0;
+      out_user_q      <= 1'b0;
+    end else begin
+      if (out_valid_q && tready_i) begin
+        out_valid_q <= 1'b0;
+      end
+
+      if (verdict_valid_i) begin
+        verdict_known_q <= 1'b1;
+        accept_q        <= verdict_accept_i;
+      end
+
+      case (state_q)
+        LaneIdle: begin
+          if (start) begin
+            rr_q   <= (pick == CancelRequest) ? '0 : pick + 1'b1;
+            beat_q <= '0;
+            if (start_cancel) begin
+              state_q <= LaneCancel;
+              token_q <= cancel_head;
+            end else begin
+              state_q         <= LaneStream;
+              src_q           <= pick[PortW-1:0];
+              kind_q          <= start_kind;
+              final_beat_q    <= 3'(beats_of(start_kind) - 1);
+              type_q          <= start_data[7:0];
+              session_q       <= start_data[15:8];
+              token_q         <= start_data[63:32];
+              verdict_known_q <= 1'b0;
+              late_done_q     <= 1'b0;
+              stall_q         <= '0;
+            end
+          end
+        end
+
+        LaneStream: begin
+          if (pop) begin
+            stall_q    <= '0;
+            beat_q     <= beat_q + 1'b1;
+            out_data_q <= src_data;
+            if (src_last && at_final) begin
+              out_valid_q <= verdict_now;
+              out_last_q  <= 1'b1;
+              out_user_q  <= !accept_now;
+              state_q     <= verdict_now ? LaneIdle : LaneFinal;
+            end else if (src_last || at_final) begin
+              // early or missing tlast: cut here and abort
+              out_valid_q <= 1'b1;
+              out_last_q  <= 1'b1;
+              out_user_q  <= 1'b1;
+              state_q     <= LaneCut;
+            end else begin
+              out_valid_q <= 1'b1;
+              out_last_q  <= 1'b0;
+              out_user_q  <= 1'b0;
+            end
+          end else if (stall_cut) begin
+            out_valid_q <= 1'b1;
+            out_data_q  <= '0;
+            out_last_q  <= 1'b1;
+            out_user_q  <= 1'b1;
+            state_q     <= LaneCut;
+          end else if (!src_valid && (stall_q != '1)) begin
+            stall_q <= stall_q + 1'b1;
+          end
+        end
+
+        LaneFinal: begin
+          if (verdict_valid_i) begin
+            out_valid_q <= 1'b1;
+            out_user_q  <= !verdict_accept_i;
+            state_q     <= LaneIdle;
+          end
+        end
+
+        LaneCut: begin
+          if (late_ack_i) begin
+            late_done_q <= 1'b1;
+          end
+          if (verdict_known_q && (!accept_q || late_done_q)) begin
+            state_q <= LaneIdle;
+          end
+        end
+
+        LaneCancel: begin
+          if (can_take) begin
+            out_valid_q <= 1'b1;
+            out_data_q  <= (beat_q == '0) ? {token_q, 8'd0, 8'd0, 8'(Session), MSG_CANCEL} : '0;
+            out_last_q  <= (beat_q == 3'(CancelBeats - 1));
+            out_user_q  <= 1'b0;
+            beat_q      <= beat_q + 1'b1;
+            if (beat_q == 3'(CancelBeats - 1)) begin
+              state_q <= LaneIdle;
+            end
+          end
+        end
+
+        default: state_q <= LaneIdle;
+      endcase
+    end
+  end
+
+  // OUTPUTS
+  assign src_o = src_q;
+  assign streaming_o = (state_q == LaneStream);
+  assign wait_verdict_o = !verdict_known_q &&
+      ((state_q == LaneStream) || (state_q == LaneFinal) || (state_q == LaneCut));
+  assign late_req_o = (state_q == LaneCut) && verdict_known_q && accept_q && !late_done_q;
+  assign late_kind_o = kind_q;
+  assign late_type_o = type_q;
+  assign late_session_o = session_q;
+  assign late_token_o = token_q;
+
+  assign tvalid_o = out_valid_q;
+  assign tdata_o = out_data_q;
+  assign tlast_o = out_last_q;
+  assign tuser_o = out_user_q;
+
+  // ASSERTIONS
+  `LPW_ASSERT(CancelLevelBound_A, 32'(cancel_level) <= CancelQueueDepth)
+  `LPW_ASSERT(VerdictOnlyWhenWaiting_A, !verdict_valid_i || wait_verdict_o)
+  `LPW_ASSERT(LateAckOnlyOnRequest_A, !late_ack_i || late_req_o)
+  `LPW_ASSERT(UserOnlyOnLast_A, !tvalid_o || !tuser_o || tlast_o)
+  `LPW_ASSERT(StartFromValidHead_A, (start_o & ~pay_valid_i) == '0)
+  `LPW_ASSERT(NoCancelReadyInInit_A, !(init_i && cancel_ready_o))
+  `LPW_ASSERT_NEXT(OutStable_A, tvalid_o && !tready_i, tvalid_o && (tdata_o == $past(tdata_o)
+                   ) && (tlast_o == $past(tlast_o)) && (tuser_o == $past(tuser_o)))
+  `LPW_ASSERT_KNOWN(OutValidKnown_A, tvalid_o)
+  `LPW_COVER(StallCut_C, stall_cut)
+  `LPW_COVER(LateCut_C, late_cut)
+  `LPW_COVER(CancelBehindBarrier_C, cancel_head_valid && !barrier_ok_i)
+
+endmodule

@@ -1,0 +1,135 @@
+// Strategy order ports, header staging and the header arbiter.
+`include "lpw_assert.svh"
+
+module lpw_ingress #(
+    parameter int unsigned PayloadDepth = lpw_pkg::PayloadDepth
+) (
+    input  logic                                                        clk_i,
+    input  logic                                                        rst_ni,
+    input  logic                                                        init_i,
+    input  logic                                                        phase_i,
+    // strategy order in
+    input  logic         [   lpw_pkg::NumPorts-1:0]                     strat_tvalid_i,
+    output logic         [   lpw_pkg::NumPorts-1:0]                     strat_tready_o,
+    input  logic         [   lpw_pkg::NumPorts-1:0][lpw_pkg::BeatW-1:0] strat_tdata_i,
+    input  logic         [   lpw_pkg::NumPorts-1:0]                     strat_tlast_i,
+    // admission
+    input  logic         [   lpw_pkg::NumPorts-1:0]                     rej_credit_ok_i,
+    input  logic                                                        audit_ok_i,
+    // sampled at grant
+    input  logic                                                        kill_global_i,
+    input  logic         [lpw_pkg::NumSessions-1:0]                     kill_session_i,
+    input  logic                                                        bank_i,
+    // grant, in G
+    output logic                                                        grant_o,
+    output logic         [      lpw_pkg::PortW-1:0]                     grant_port_o,
+    output logic                                                        grant_forward_o,
+    output logic         [   lpw_pkg::SessionW-1:0]                     grant_session_o,
+    // order op, in G+1
+    output logic                                                        op_valid_o,
+    output lpw_pkg::op_t                                                op_o,
+    // payload toward egress
+    output logic         [   lpw_pkg::NumPorts-1:0]                     pay_valid_o,
+    input  logic         [   lpw_pkg::NumPorts-1:0]                     pay_ready_i,
+    output logic         [   lpw_pkg::NumPorts-1:0][lpw_pkg::BeatW-1:0] pay_data_o,
+    output logic         [   lpw_pkg::NumPorts-1:0]                     pay_last_o
+);
+
+  import lpw_pkg::*;
+  logic       [NumPorts-1:0] staged;
+  order_hdr_t [NumPorts-1:0] staged_hdr;
+  reason_e    [NumPorts-1:0] staged_reason;
+  logic       [NumPorts-1:0] staged_hold;
+  logic       [NumPorts-1:0] grant_onehot;
+
+  // STRATEGY PORTS
+  for (genvar p = 0; p < NumPorts; p++) begin : g_port
+    lpw_ingress_port #(
+        .PayloadDepth(PayloadDepth)
+    ) u_port (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .init_i         (init_i),
+        .phase_i        (phase_i),
+        .tvalid_i       (strat_tvalid_i[p]),
+        .tready_o       (strat_tready_o[p]),
+        .tdata_i        (strat_tdata_i[p]),
+        .tlast_i        (strat_tlast_i[p]),
+        .staged_o       (staged[p]),
+        .staged_hdr_o   (staged_hdr[p]),
+        .staged_reason_o(staged_reason[p]),
+        .staged_hold_o  (staged_hold[p]),
+        .grant_i        (grant_onehot[p]),
+        .pay_valid_o    (pay_valid_o[p]),
+        .pay_ready_i    (pay_ready_i[p]),
+        .pay_data_o     (pay_data_o[p]),
+        .pay_last_o     (pay_last_o[p])
+    );
+  end
+
+  // ARBITER
+  lpw_hdr_arbiter u_arbiter (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .init_i         (init_i),
+      .phase_i        (phase_i),
+      .staged_i       (staged),
+      .rej_credit_ok_i(rej_credit_ok_i),
+      .audit_ok_i     (audit_ok_i),
+      .grant_o        (grant_o),
+      .grant_port_o   (grant_port_o),
+      .grant_onehot_o (grant_onehot)
+  );
+
+  // GRANTED HEADER
+  order_hdr_t grant_hdr;
+  reason_e    grant_reason;
+  logic       session_valid;
+  op_t        op_d;
+  logic       op_valid_q;
+  op_t        op_q;
+
+  assign grant_hdr = staged_hdr[grant_port_o];
+  assign grant_reason = staged_reason[grant_port_o];
+  assign session_valid = grant_hdr.session < 8'(NumSessions);
+  assign grant_forward_o = (grant_reason == RSN_ACCEPT);
+  assign grant_session_o = grant_hdr.session[SessionW-1:0];
+
+  always_comb begin
+    op_d                = '0;
+    op_d.op_class       = OP_ORDER;
+    op_d.port           = grant_port_o;
+    op_d.kind           = kind_of(grant_hdr.msg_type);
+    op_d.hold           = staged_hold[grant_port_o];
+    op_d.bank           = bank_i;
+    op_d.kill_global    = kill_global_i;
+    op_d.kill_session   = session_valid && kill_session_i[grant_hdr.session[SessionW-1:0]];
+    op_d.framing_reason = grant_reason;
+    op_d.hdr            = grant_hdr;
+  end
+
+  // OP REGISTER
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      op_valid_q <= 1'b0;
+    end else begin
+      op_valid_q <= grant_o;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (grant_o) begin
+      op_q <= op_d;
+    end
+  end
+
+  assign op_valid_o = op_valid_q;
+  assign op_o = op_q;
+
+  // ASSERTIONS
+  `LPW_ASSERT(OpOnlyInOddCycle_A, !op_valid_q || phase_i)
+  `LPW_ASSERT_KNOWN(OpValidKnown_A, op_valid_o)
+  `LPW_ASSERT_KNOWN(OpKnown_A, op_valid_o ? op_o : '0)
+  `LPW_ASSERT(ForwardHasSession_A, !grant_o || !grant_forward_o || session_valid)
+
+endmodule
