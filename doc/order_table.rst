@@ -1,0 +1,410 @@
+Order table and execution path
+==============================
+
+The order table keeps every live order of the gate. It is one pipeline of ten
+stages that takes an order op in even cycles and a report op in odd cycles, so
+stage *s* always holds the op granted *s* cycles ago and every op is older than
+the ops below it. Each op looks up its key (session, token) in the token index,
+reads its record, decides, and writes record, index slot and walker entry in its
+own stage 10. Orders write in even cycles and reports in odd cycles, which gives
+every RAM exactly one write port user per cycle.
+
+The execution path stages 32-byte reports from the eight session ports, checks
+their framing and grants one of them in every odd cycle. It also holds a report
+while a replace of the same key is in flight, which is the only stall of the
+core.
+
+Structure
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``lpw_order_table``
+     - op decode, stage registers, forwarding, order and report decisions
+   * - ``lpw_token_index``
+     - two sub-tables of ``IdxBuckets`` buckets, one 1R1W RAM per slot (16 RAMs)
+   * - ``lpw_record_store``
+     - record RAM (``NumRecords`` words), walker view in eight banks, readback
+   * - ``lpw_free_list``
+     - count of never-used pointers and a FIFO of freed pointers in a 1R1W RAM
+   * - ``lpw_exec_path``
+     - input registers, staging, framing checks, report hold, arbiter
+
+An index slot holds a valid bit, the key and the record pointer. Because each
+slot has its own RAM, an insert or delete writes one slot without reading the
+bucket. The walker view has one entry per record (live, cancel pending, session,
+account) in eight banks of ``NumRecords / 8`` words, so the init sweep clears it
+in 4,096 cycles at full size. The record RAM is not swept. It is only read
+through an index hit, and a record whose walker entry is not live reads back as
+zero.
+
+Ports
+-----
+
+``lpw_order_table`` (parameters ``IdxBuckets``, ``NumRecords``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Cycle
+     - Meaning
+   * - ``init_i``, ``init_addr_i``, ``phase_i``
+     - in
+     -
+     - sweep and phase from the top
+   * - ``op_valid_i``, ``op_i``
+     - in
+     - G+1
+     - order op
+   * - ``replace_held_i``
+     - in
+     - G+1
+     - the replace in ``op_i`` names a key whose report is held
+   * - ``rpt_valid_i``, ``rpt_i``
+     - in
+     - R+1
+     - report or release op
+   * - ``ord_hit_o``, ``ord_account_o``
+     - out
+     - G+4
+     - early hit and record account
+   * - ``ord_view_o``
+     - out
+     - G+6
+     - record view with older ops forwarded
+   * - ``ord_struct_reason_o``
+     - out
+     - G+8
+     - lowest table reason, ``RSN_ACCEPT`` if none
+   * - ``ord_commit_valid_i``, ``ord_commit_i``
+     - in
+     - G+9
+     - accept, account, position and reservation from the core
+   * - ``rpt_effect_valid_o``, ``rpt_effect_o``
+     - out
+     - R+6
+     - exposure effect of the report
+   * - ``tbl_req_valid_i``, ``tbl_req_i``, ``tbl_rsp_valid_o``, ``tbl_rsp_o``
+     - both
+     -
+     - ``TBL_RECORD`` readback
+   * - ``live_count_o``, ``free_count_o``
+     - out
+     -
+     - live records and free pointers, registered
+   * - ``events_o``
+     - out
+     -
+     - one-cycle pulses, see Events
+
+``lpw_exec_path``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``rpt_tvalid_i``, ``rpt_tready_o``, ``rpt_tdata_i``, ``rpt_tlast_i``
+     - AXIS slave x8
+     - session report streams, port *p* carries session *p*
+   * - ``op_valid_i``, ``op_i``
+     - in
+     - order op in G+1, for the hold window
+   * - ``release_valid_i``, ``release_i``, ``release_ready_o``
+     - in, in, out
+     - late-abort release, taken when ``release_ready_o`` is high
+   * - ``rpt_valid_o``, ``rpt_o``
+     - out
+     - report or release op in R+1
+   * - ``replace_held_o``
+     - out
+     - combinational, in G+1, for ``op_i``
+   * - ``events_o``
+     - out
+     - one-cycle pulses, registered
+
+Pipeline
+--------
+
+Stage numbers count from the grant (G for an order, R for a report).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - 1
+     - decode, token hash, index read of both buckets
+   * - 2
+     - key compare, hit select, record read at the hit pointer
+   * - 3
+     - record data, low halves of the two reservation differences
+   * - 4
+     - order: ``ord_hit_o``. Report: leaves, fill sum, settle terms
+   * - 5
+     - report: over-fill, new filled quantity, ends, decrements
+   * - 6
+     - order: ``ord_view_o``. Report: ``rpt_effect_o``
+   * - 8
+     - order: structural reason, insert bucket and slot
+   * - 9
+     - write formation (order from ``ord_commit_i``)
+   * - 10
+     - record, walker, index and free-list writes
+
+Every stage register holds the op's own copy of its record. In every cycle the
+write of stage 10 is compared by key with each op in stages 1 to 9, and a match
+replaces that copy (pointer, index location and record). A freed record keeps
+its key with state ``REC_FREE``, so an op sees the free and a later reuse of the
+pointer by another key leaves it alone. A decision then adds the ops that are
+older but have not written yet:
+
+* the write of stage 10 in the same cycle,
+* the decided effect of every older report still in the pipeline.
+
+Visibility rules
+----------------
+
+The table behaves as if every op ran whole in serialization order (order of slot
+*k*, report of slot *k*, order of slot *k+1*) with two exceptions that the
+reference model applies:
+
+* A report granted in R does not see new orders granted in R-1, R-3 or R-5.
+  Their accepts are not known when the report decides. A report for a key that
+  only such an order makes live is counted as an unknown token and changes
+  nothing. A legitimate report cannot arrive this early, because the order's
+  final beat is held until its verdict.
+* The ``unexpected`` flag of an exchange reject of a cancel in ``rpt_effect_o``
+  does not see cancels granted in R-1, R-3 or R-5. The ``EVT_UNEXPECTED`` count
+  and the pending bit written back use the exact order, decided in stage 9.
+
+Replaces never race a report of their own key, because of the report hold. All
+other hazards are forwarded. Note that the early outputs do not see the order
+granted at G-2:
+
+* ``ord_hit_o`` and ``ord_account_o`` at G+4 also leave out the report of G-1.
+  A new order of the same key granted at G-2 or G-4 shows as a hit with account 0.
+* ``ord_view_o`` at G+6 shows a new order of the same key granted at G-2 as live,
+  with its header fields and zero account, position and reservation. Its pending
+  bits do not include a cancel or replace granted at G-2.
+
+Order checks
+------------
+
+``ord_struct_reason_o`` is the first of these that applies:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Op
+     - Checks in priority order
+   * - new
+     - ``DUP_TOKEN`` (key live), ``INDEX_FULL`` (both buckets hold eight), ``RECORDS_FULL``
+   * - cancel
+     - ``UNKNOWN_TOKEN``, ``NOT_OWNER`` (port differs from the owner), ``CANCEL_PENDING``
+   * - replace
+     - ``UNKNOWN_TOKEN``, ``NOT_OWNER``, ``REPLACE_MISMATCH`` (side byte or instrument),
+       ``REPLACE_PENDING``, ``CANCEL_PENDING``, ``REPLACE_HELD``, ``REPLACE_BELOW_FILLED`` (q' <= F)
+
+An op with a framing reason or an invalid kind takes no part and gets
+``RSN_ACCEPT``. A new order is inserted in the sub-table whose bucket holds
+fewer valid slots (sub-table 0 on a tie), in the lowest free slot. It takes the
+head of the freed-pointer FIFO, or the next never-used pointer when the FIFO is
+empty.
+
+A pointer or index slot freed by the report of slot *k* can be taken by the new
+order of slot *k+1*. The order decides in 2k+10 with the free counted and writes
+in 2k+12, one cycle after the free is written.
+
+Report effects
+--------------
+
+Leaves are ``max(0, max(q, q' if pending) - F)`` and the credit reservation is
+``max(N, N' if pending)``. The effect on a live record is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Report
+     - Record
+     - ``own_dec``
+     - ``other_dec``
+     - ``credit_dec``
+   * - fill of *f*
+     - F += min(f, leaves), ends when no leaves remain and no replace is pending
+     - 0
+     - min(f, leaves)
+     - reservation if it ends
+   * - cancel ack, unsolicited cancel, reject of new, release of new
+     - ends
+     - leaves
+     - 0
+     - reservation
+   * - replace ack
+     - terms := new, ends if q' <= F
+     - leaves before minus leaves after (all if it ends)
+     - 0
+     - reservation minus N' (all if it ends)
+   * - reject or release of replace
+     - terms kept, ends if q <= F
+     - as above with q
+     - 0
+     - reservation minus N (all if it ends)
+   * - reject or release of cancel
+     - clears cancel pending
+     - 0
+     - 0
+     - 0
+
+A fill above the leaves sets ``overfill``. A replace ack or replace reject with
+no replace pending, and a cancel reject with no cancel pending, set
+``unexpected`` and change nothing. A report whose key is not live gives
+``live = 0`` and an all-zero effect. An ending report frees the record, the
+index slot, the walker entry and the pointer in its stage 10.
+
+Report hold
+-----------
+
+A staged report for key K is not granted in odd cycle R while a replace of K
+granted in R-1, R-3, R-5, R-7 or R-9 is in flight, unless that replace was
+flagged ``replace_held_o``. A report blocked once is marked held.
+``replace_held_o`` is set for a replace in ``op_i`` whose key matches a held
+report of its session, or a held release. Such a replace gets ``REPLACE_HELD``
+(or a lower code) and does not enter the window, so a report first blocked in R is
+eligible again by R+10 at the latest, and then waits only for the round robin. Cancels and
+new orders do not hold reports. A release is held in the same way as a report.
+
+Execution path
+--------------
+
+Each port has an input register and a staging register for beats 0 to 2. A
+port's ``rpt_tready_o`` is low while its staging holds a report that has not
+been granted, during the init sweep and in reset. In every odd cycle the
+release request is granted if it is not held, otherwise the first eligible port
+from the round-robin pointer, which then moves past the granted port.
+
+A report is malformed if it is not exactly four beats, its type is outside
+0x11 to 0x15, its session byte differs from the port, an exchange reject names a
+type outside 1 to 3, or a fill has zero quantity. A malformed report is retired
+in an even cycle by its own round-robin, one per cycle, and raises
+``EVT_MALFORMED_RPT``.
+
+``rpt_o`` fields:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Report
+     - Release
+   * - ``op_class``
+     - ``OP_REPORT``
+     - ``OP_RELEASE``
+   * - ``port``
+     - session port
+     - ``release_i.port``
+   * - ``kind``
+     - rejected kind for an exchange reject, else ``KIND_INVALID``
+     - ``release_i.kind``
+   * - ``rpt_type``, ``hdr.msg_type``
+     - report type byte
+     - ``RPT_EXCH_REJECT``
+   * - ``rejected_type``
+     - rejected type byte
+     - message type of ``release_i.kind``
+   * - ``hdr.session``
+     - session byte
+     - ``release_i.session``
+   * - ``hdr.token``
+     - token
+     - ``release_i.token``
+   * - ``hdr.quantity``
+     - fill quantity
+     - 0
+   * - ``hdr.price``
+     - fill price
+     - 0
+   * - ``framing_reason``
+     - ``RSN_ACCEPT``
+     - ``RSN_ACCEPT``
+
+All other fields are zero.
+
+Readback and events
+-------------------
+
+A ``TBL_RECORD`` read of pointer *i* returns ``order_record_t`` in data bits
+322:0 and the walker entry from bit 352 (data word 11). A write or an index at
+or above ``NumRecords`` returns an error. The read uses a cycle in which no op
+reads the record RAM.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Source
+     - Raised
+   * - ``EVT_FILL`` to ``EVT_UNSOL_CANCEL``
+     - exec path
+     - R+1 of a granted report, by type
+   * - ``EVT_RELEASE``
+     - exec path
+     - R+1 of a granted release
+   * - ``EVT_MALFORMED_RPT``
+     - exec path
+     - cycle after a malformed report is retired
+   * - ``EVT_REPORT_HOLD``
+     - exec path
+     - cycle after an odd cycle with a blocked report
+   * - ``EVT_UNKNOWN_TOKEN``, ``EVT_UNEXPECTED``, ``EVT_OVERFILL``, ``EVT_ORDER_END``
+     - order table
+     - R+10
+
+Verification
+------------
+
+The unit testbench (``dv/unit/order_table``) drives both modules and stands in
+for ingress, the core and egress. Its model is written from the rules above, with
+its own CRC-32C. It checks every structural reason, every report effect, the
+view at G+6, the hold window and the grant wait of every report (64 cycles at
+most), each report op against the report that was sent, event counts, counts of
+live and free records, and every record and walker entry by readback at the end.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Size (buckets, records)
+     - Traffic
+   * - ``otab_random``
+     - 16, 64
+     - 20,000 slots, 8 sessions, malformed reports and releases
+   * - ``otab_races``
+     - 16, 64
+     - one session, two tokens: duplicates in flight, cancel in the next slot,
+       replace below filled racing fills, fills back to back
+   * - ``otab_reset``
+     - 16, 64
+     - random traffic with a reset in mid-traffic
+   * - ``otab_index_full``
+     - 2, 64
+     - bucket pairs full
+   * - ``otab_records_full``
+     - 16, 16
+     - free list empty and refilled
+   * - ``otab_rate``
+     - 16, 64
+     - an order in every slot and all ports loaded, at least 95 report grants per 100
+       report cycles (2,000 of 2,000 measured)
+   * - ``otab_hold_bound``
+     - 16, 64
+     - a replace in every slot against a held fill
+   * - ``otab_full_small``, ``otab_full``
+     - 16, 64 and 4,096, 32,768
+     - fill every record, one more refused, drain by cancel acks, refill half

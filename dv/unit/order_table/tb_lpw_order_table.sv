@@ -1,0 +1,1122 @@
+// Unit testbench for the order table and the execution report path.
+`timescale 1ns / 100ps
+
+module tb_lpw_order_table #(
+  parameter int unsigned IdxBuckets = 16,
+  parameter int unsigned NumRecords = 64
+);
+
+  import lpw_pkg::*;
+
+  localparam int unsigned Ports = 8;
+  localparam int unsigned Ring = 64;
+  localparam int unsigned WaitBound = 64;  // cycles from last report beat to grant
+
+  typedef logic [SessionW+TokenW-1:0] key_t;
+
+  // MODEL TYPES
+  typedef struct {
+    bit live;
+    int owner;
+    int account;
+    int pos_set;
+    int pos_way;
+    bit side;
+    int unsigned instrument;
+    int unsigned qty;
+    int unsigned new_qty;
+    int unsigned filled;
+    longint unsigned notional;
+    longint unsigned new_notional;
+    bit replace_pending;
+    bit cancel_pending;
+    int ins_slot;
+    int sub;
+    int bucket;
+  } model_rec_t;
+
+  typedef struct {
+    bit live;
+    bit unexpected;
+    bit ends;
+    bit overfill;
+    longint unsigned own_dec;
+    longint unsigned other_dec;
+    longint unsigned credit_dec;
+  } model_effect_t;
+
+  typedef struct packed {
+    logic [7:0][63:0] beats;
+    logic [3:0] length;
+    logic good;
+    op_t expect_op;
+  } message_t;
+
+  // CLOCK, RESET, SWEEP
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic init;
+  logic [11:0] init_addr;
+  logic phase;
+  always #1 clk = ~clk;
+
+  // DUT SIGNALS
+  logic op_valid;
+  op_t op;
+  logic replace_held;
+  logic rpt_valid;
+  op_t rpt;
+  logic [Ports-1:0] rpt_tvalid;
+  logic [Ports-1:0] rpt_tready;
+  logic [Ports-1:0][63:0] rpt_tdata;
+  logic [Ports-1:0] rpt_tlast;
+  logic release_valid;
+  release_req_t release_req;
+  logic release_ready;
+  logic ord_hit;
+  logic [AccountW-1:0] ord_account;
+  otab_view_t ord_view;
+  reason_e ord_reason;
+  logic commit_valid;
+  otab_commit_t commit;
+  logic effect_valid;
+  rpt_effect_t effect;
+  logic tbl_req_valid;
+  tbl_req_t tbl_req;
+  logic tbl_rsp_valid;
+  tbl_rsp_t tbl_rsp;
+  logic [RecPtrW:0] live_count;
+  logic [RecPtrW:0] free_count;
+  logic [NumEvents-1:0] table_events;
+  logic [NumEvents-1:0] exec_events;
+
+  lpw_exec_path u_exec (
+    .clk_i          (clk),
+    .rst_ni         (rst_n),
+    .init_i         (init),
+    .phase_i        (phase),
+    .rpt_tvalid_i   (rpt_tvalid),
+    .rpt_tready_o   (rpt_tready),
+    .rpt_tdata_i    (rpt_tdata),
+    .rpt_tlast_i    (rpt_tlast),
+    .op_valid_i     (op_valid),
+    .op_i           (op),
+    .release_valid_i(release_valid),
+    .release_i      (release_req),
+    .release_ready_o(release_ready),
+    .rpt_valid_o    (rpt_valid),
+    .rpt_o          (rpt),
+    .replace_held_o (replace_held),
+    .events_o       (exec_events)
+  );
+
+  lpw_order_table #(
+    .IdxBuckets(IdxBuckets),
+    .NumRecords(NumRecords)
+  ) u_table (
+    .clk_i              (clk),
+    .rst_ni             (rst_n),
+    .init_i             (init),
+    .init_addr_i        (init_addr),
+    .phase_i            (phase),
+    .op_valid_i         (op_valid),
+    .op_i               (op),
+    .replace_held_i     (replace_held),
+    .rpt_valid_i        (rpt_valid),
+    .rpt_i              (rpt),
+    .ord_hit_o          (ord_hit),
+    .ord_account_o      (ord_account),
+    .ord_view_o         (ord_view),
+    .ord_struct_reason_o(ord_reason),
+    .ord_commit_valid_i (commit_valid),
+    .ord_commit_i       (commit),
+    .rpt_effect_valid_o (effect_valid),
+    .rpt_effect_o       (effect),
+    .tbl_req_valid_i    (tbl_req_valid),
+    .tbl_req_i          (tbl_req),
+    .tbl_rsp_valid_o    (tbl_rsp_valid),
+    .tbl_rsp_o          (tbl_rsp),
+    .live_count_o       (live_count),
+    .free_count_o       (free_count),
+    .events_o           (table_events)
+  );
+
+  // TEST SETTINGS
+  string mode;
+  int unsigned seed;
+  int unsigned max_cycles;
+  int unsigned slots_to_run;
+  int unsigned sessions_used;
+  int unsigned token_pool;
+  int unsigned report_rate;  // percent per cycle per port
+  int unsigned release_rate;  // per mille per cycle
+  int unsigned accept_rate;  // percent of clean orders the core accepts
+  int unsigned order_rate;  // percent of slots with an order op
+  int unsigned min_report_rate;  // required report grants per hundred report cycles
+  int report_grants;
+  int order_ops;
+  int unsigned reset_at[$];
+  int errors = 0;
+  int t;  // cycle since the sweep ended
+
+  task automatic fail(string msg);
+    errors++;
+    if (errors < 20) $display("ERROR t=%0d: %s", t, msg);
+  endtask
+
+  // CRC-32C, written from the polynomial
+  function automatic logic [31:0] crc32c(logic [63:0] data, int nbytes);
+    logic [31:0] crc = 32'hFFFF_FFFF;
+    for (int b = 0; b < nbytes; b++) begin
+      crc ^= 32'(data[8*b+:8]);
+      for (int i = 0; i < 8; i++) crc = crc[0] ? (crc >> 1) ^ 32'h82F6_3B78 : crc >> 1;
+    end
+    return ~crc;
+  endfunction
+
+  function automatic int bucket_of(key_t key, int sub);
+    logic [31:0] h = crc32c({24'd0, 5'd0, key[34:32], key[31:0]}, 5);
+    return sub == 0 ? int'(h[11:0]) % IdxBuckets : int'(h[27:16]) % IdxBuckets;
+  endfunction
+
+  // MODEL STATE
+  model_rec_t model[key_t];
+  int occ[2][IdxBuckets];
+  int model_live;
+  int exp_events[NumEvents];
+  int dut_events[NumEvents];
+  int cover_dup_inflight, cover_cancel_next, cover_below_filled_race, cover_overfill;
+  int cover_index_full, cover_records_full, cover_held, cover_hold_wait, cover_unknown;
+  int cover_back_to_back_fill, cover_reuse;
+
+  function automatic bit visible(key_t key);
+    return model.exists(key) && model[key].live;
+  endfunction
+
+  function automatic longint unsigned leaves(model_rec_t r);
+    longint signed top = r.qty;
+    if (r.replace_pending && r.new_qty > r.qty) top = r.new_qty;
+    return (top > r.filled) ? longint'(top) - r.filled : 0;
+  endfunction
+
+  function automatic longint unsigned credit_res(model_rec_t r);
+    return (r.replace_pending && r.new_notional > r.notional) ? r.new_notional : r.notional;
+  endfunction
+
+  function automatic reason_e model_reason(op_t o, bit held);
+    key_t key = {o.hdr.session[2:0], o.hdr.token};
+    model_rec_t r;
+    if (o.framing_reason != RSN_ACCEPT || o.kind == KIND_INVALID) return RSN_ACCEPT;
+    if (visible(key)) r = model[key];
+    case (o.kind)
+      KIND_NEW: begin
+        int c0 = occ[0][bucket_of(key, 0)];
+        int c1 = occ[1][bucket_of(key, 1)];
+        if (visible(key)) return RSN_DUP_TOKEN;
+        if (c0 == IdxSlots && c1 == IdxSlots) return RSN_INDEX_FULL;
+        if (model_live == NumRecords) return RSN_RECORDS_FULL;
+      end
+      KIND_CANCEL: begin
+        if (!visible(key)) return RSN_UNKNOWN_TOKEN;
+        if (r.owner != o.port) return RSN_NOT_OWNER;
+        if (r.cancel_pending) return RSN_CANCEL_PENDING;
+      end
+      default: begin
+        if (!visible(key)) return RSN_UNKNOWN_TOKEN;
+        if (r.owner != o.port) return RSN_NOT_OWNER;
+        if (o.hdr.side != 8'(r.side) || o.hdr.instrument != r.instrument)
+          return RSN_REPLACE_MISMATCH;
+        if (r.replace_pending) return RSN_REPLACE_PENDING;
+        if (r.cancel_pending) return RSN_CANCEL_PENDING;
+        if (held) return RSN_REPLACE_HELD;
+        if (o.hdr.quantity <= r.filled) return RSN_REPLACE_BELOW_FILLED;
+      end
+    endcase
+    return RSN_ACCEPT;
+  endfunction
+
+  function automatic void model_end(key_t key);
+    model[key].live = 0;
+    occ[model[key].sub][model[key].bucket]--;
+    model_live--;
+    exp_events[EVT_ORDER_END]++;
+  endfunction
+
+  function automatic void model_order(op_t o, otab_commit_t c, int slot);
+    key_t key = {o.hdr.session[2:0], o.hdr.token};
+    case (o.kind)
+      KIND_NEW: begin
+        model_rec_t r;
+        int b0 = bucket_of(key, 0);
+        int b1 = bucket_of(key, 1);
+        r = '{
+            live: 1,
+            owner: o.port,
+            account: c.account,
+            pos_set: c.pos_set,
+            pos_way: c.pos_way,
+            side: o.hdr.side[0],
+            instrument: o.hdr.instrument,
+            qty: o.hdr.quantity,
+            new_qty: 0,
+            filled: 0,
+            notional: c.notional_res,
+            new_notional: 0,
+            replace_pending: 0,
+            cancel_pending: 0,
+            ins_slot: slot,
+            sub: 0,
+            bucket: b0
+        };
+        if (occ[1][b1] < occ[0][b0]) begin
+          r.sub = 1;
+          r.bucket = b1;
+        end
+        occ[r.sub][r.bucket]++;
+        model_live++;
+        model[key] = r;
+      end
+      KIND_CANCEL: model[key].cancel_pending = 1;
+      default: begin
+        model[key].replace_pending = 1;
+        model[key].new_qty = o.hdr.quantity;
+        model[key].new_notional = c.notional_res;
+      end
+    endcase
+  endfunction
+
+  // Reports do not see new orders of their own slot and the two before it
+  function automatic model_effect_t model_report(op_t o, int slot, output bit clear_cancel);
+    key_t key = {o.hdr.session[2:0], o.hdr.token};
+    model_effect_t e = '{default: 0};
+    model_rec_t r;
+    int action;  // 1 fill, 2 end, 3 settle new, 4 settle old, 5 clear cancel
+    clear_cancel = 0;
+    if (o.op_class == OP_RELEASE) action = o.kind == KIND_NEW ? 2 : o.kind == KIND_REPLACE ? 4 : 5;
+    else begin
+      case (o.rpt_type)
+        RPT_FILL: action = 1;
+        RPT_CANCEL_ACK, RPT_UNSOL_CANCEL: action = 2;
+        RPT_REPLACE_ACK: action = 3;
+        default: action = o.rejected_type == 1 ? 2 : o.rejected_type == 2 ? 4 : 5;
+      endcase
+    end
+    if (!visible(key) || model[key].ins_slot >= slot - 2) begin
+      exp_events[EVT_UNKNOWN_TOKEN]++;
+      cover_unknown++;
+      return e;
+    end
+    r = model[key];
+    e.live = 1;
+    case (action)
+      1: begin
+        longint unsigned l = leaves(r);
+        longint unsigned q = o.hdr.quantity;
+        longint unsigned eff = q > l ? l : q;
+        e.overfill = q > l;
+        if (e.overfill) begin
+          exp_events[EVT_OVERFILL]++;
+          cover_overfill++;
+        end
+        e.other_dec = eff;
+        model[key].filled = r.filled + int'(eff);
+        if (l == eff && !r.replace_pending) begin
+          e.ends = 1;
+          e.credit_dec = credit_res(r);
+        end
+      end
+      2: begin
+        e.ends = 1;
+        e.own_dec = leaves(r);
+        e.credit_dec = credit_res(r);
+      end
+      3, 4: begin
+        if (!r.replace_pending) begin
+          e.unexpected = 1;
+          exp_events[EVT_UNEXPECTED]++;
+        end else begin
+          model_rec_t after = r;
+          after.replace_pending = 0;
+          if (action == 3) begin
+            after.qty = r.new_qty;
+            after.notional = r.new_notional;
+          end
+          e.ends = after.qty <= r.filled;
+          e.own_dec = leaves(r) - (e.ends ? 0 : leaves(after));
+          e.credit_dec = credit_res(r) - (e.ends ? 0 : after.notional);
+          model[key] = after;
+        end
+      end
+      default: begin
+        clear_cancel = 1;
+        if (!r.cancel_pending) begin
+          e.unexpected = 1;
+          exp_events[EVT_UNEXPECTED]++;
+        end
+        model[key].cancel_pending = 0;
+      end
+    endcase
+    if (e.ends) model_end(key);
+    return e;
+  endfunction
+
+  // PER-SLOT BOOKKEEPING
+  bit slot_order[Ring];
+  op_t slot_op[Ring];
+  bit slot_held[Ring];
+  bit slot_report[Ring];
+  op_t slot_rpt[Ring];
+  bit slot_effect_valid[Ring];
+  rpt_effect_t slot_effect[Ring];
+  otab_view_t slot_view[Ring];
+  int fill_slot[key_t];  // last slot in which a fill of the key was applied
+
+  // REPORT SOURCES
+  message_t port_queue[Ports][$];
+  message_t expect_queue[Ports][$];
+  int expect_cycle[Ports][$];
+  int beat_index[Ports];
+  int malformed_sent;
+  int good_sent[NumEvents];
+  bit release_pending;
+  release_req_t release_next;
+  int quiet_reports;  // no new reports generated while set
+
+  bit running;
+  int slot_limit_reached;
+  int reset_count;
+
+  function automatic key_t pick_key(int session);
+    int unsigned token = 1 + $urandom_range(token_pool - 1);
+    return {3'(session), 32'(token)};
+  endfunction
+
+  function automatic op_t make_order(int slot);
+    op_t o = '0;
+    int unsigned roll = $urandom_range(99);
+    int session = $urandom_range(sessions_used - 1);
+    key_t key = pick_key(session);
+    o.op_class = OP_ORDER;
+    o.hdr.session = 8'(session);
+    o.hdr.token = key[31:0];
+    o.framing_reason = ($urandom_range(99) < 3) ? RSN_FRAMING : RSN_ACCEPT;
+    if (roll < 45) begin
+      o.kind = KIND_NEW;
+      o.hdr.msg_type = MSG_NEW;
+      o.port = 3'($urandom_range(Ports - 1));
+      o.hdr.side = 8'($urandom_range(1));
+      o.hdr.instrument = 32'($urandom_range(1, 4));
+      o.hdr.quantity = 32'($urandom_range(1, 200));
+      o.hdr.order_type = 8'($urandom_range(7));
+    end else begin
+      o.kind = (roll < 70) ? KIND_CANCEL : KIND_REPLACE;
+      o.hdr.msg_type = (roll < 70) ? MSG_CANCEL : MSG_REPLACE;
+      o.port = 3'($urandom_range(Ports - 1));
+      if (visible(key)) begin
+        model_rec_t r = model[key];
+        if ($urandom_range(99) < 90) o.port = 3'(r.owner);
+        o.hdr.side = 8'(r.side);
+        o.hdr.instrument = r.instrument;
+        if ($urandom_range(99) < 8) o.hdr.instrument = r.instrument + 1;
+        o.hdr.quantity = r.filled + 32'($urandom_range(60)) - 32'($urandom_range(3));
+      end else begin
+        o.hdr.side = 8'($urandom_range(1));
+        o.hdr.instrument = 32'($urandom_range(1, 4));
+        o.hdr.quantity = 32'($urandom_range(1, 200));
+      end
+    end
+    if (o.kind == KIND_CANCEL && slot > 0 && slot_order[(slot - 1) % Ring] &&
+        slot_op[(slot - 1) % Ring].kind == KIND_NEW &&
+        slot_op[(slot - 1) % Ring].hdr.token == o.hdr.token &&
+        slot_op[(slot - 1) % Ring].hdr.session == o.hdr.session)
+      cover_cancel_next++;
+    return o;
+  endfunction
+
+  function automatic longint unsigned random_notional();
+    case ($urandom_range(
+        3
+    ))
+      0: return {$urandom, $urandom} & 64'h7FFF_FFFF_FFFF_FFFF;
+      1: return 64'h7FFF_FFFF_FFFF_FFFF - 64'($urandom_range(3));
+      default: return 64'($urandom_range(1, 100000));
+    endcase
+  endfunction
+
+  function automatic void queue_report(int port, key_t key, int kind);
+    message_t m;
+    report_msg_t r = '0;
+    r.session = 8'(port);
+    r.token = key[31:0];
+    r.opaque3 = {$urandom, $urandom};
+    r.fill_price = {$urandom, $urandom};
+    case (kind)
+      0: begin
+        r.rpt_type = RPT_FILL;
+        r.fill_qty = 32'($urandom_range(1, 120));
+      end
+      1: r.rpt_type = RPT_CANCEL_ACK;
+      2: r.rpt_type = RPT_REPLACE_ACK;
+      3: begin
+        r.rpt_type = RPT_EXCH_REJECT;
+        r.rejected_type = 8'($urandom_range(1, 3));
+      end
+      default: r.rpt_type = RPT_UNSOL_CANCEL;
+    endcase
+    m = '0;
+    m.good = 1;
+    m.length = 4;
+    for (int b = 0; b < 4; b++) m.beats[b] = r[64*b+:64];
+    m.expect_op = '0;
+    m.expect_op.op_class = OP_REPORT;
+    m.expect_op.port = 3'(port);
+    m.expect_op.rpt_type = r.rpt_type;
+    m.expect_op.rejected_type = r.rejected_type;
+    m.expect_op.hdr.session = 8'(port);
+    m.expect_op.hdr.token = r.token;
+    m.expect_op.hdr.quantity = r.fill_qty;
+    m.expect_op.hdr.msg_type = r.rpt_type;
+    m.expect_op.hdr.price = r.fill_price;
+    m.expect_op.kind = (r.rpt_type == RPT_EXCH_REJECT) ? msg_kind_e'(r.rejected_type[1:0]) :
+                       KIND_INVALID;
+    m.expect_op.framing_reason = RSN_ACCEPT;
+    port_queue[port].push_back(m);
+  endfunction
+
+  function automatic void queue_malformed(int port);
+    message_t m;
+    report_msg_t r = '0;
+    int variant = $urandom_range(5);
+    int length = 4;
+    r.rpt_type = RPT_FILL;
+    r.session  = 8'(port);
+    r.fill_qty = 5;
+    case (variant)
+      0: length = $urandom_range(1, 3);
+      1: length = $urandom_range(5, 7);
+      2: r.session = 8'(port + 1);
+      3: r.rpt_type = 8'h16;
+      4: r.fill_qty = 0;
+      default: begin
+        r.rpt_type = RPT_EXCH_REJECT;
+        r.rejected_type = 8'h04;
+      end
+    endcase
+    m = '0;
+    m.length = 4'(length);
+    for (int b = 0; b < length; b++) m.beats[b] = b < 4 ? r[64*b+:64] : 64'hDEAD;
+    port_queue[port].push_back(m);
+  endfunction
+
+  // MAIN LOOP
+  // Inputs change after the clock edge, outputs are sampled at the edge.
+  initial begin
+    if (!$value$plusargs("mode=%s", mode)) mode = "random";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("slots=%d", slots_to_run)) slots_to_run = 20000;
+    if (!$value$plusargs("sessions=%d", sessions_used)) sessions_used = 8;
+    if (!$value$plusargs("pool=%d", token_pool)) token_pool = 16;
+    if (!$value$plusargs("report_rate=%d", report_rate)) report_rate = 12;
+    if (!$value$plusargs("release_rate=%d", release_rate)) release_rate = 5;
+    if (!$value$plusargs("accept=%d", accept_rate)) accept_rate = 90;
+    if (!$value$plusargs("order_rate=%d", order_rate)) order_rate = 85;
+    if (!$value$plusargs("min_report_rate=%d", min_report_rate)) min_report_rate = 0;
+    begin
+      int unsigned r;
+      if ($value$plusargs("reset_at=%d", r)) reset_at.push_back(r);
+    end
+    void'($urandom(seed));
+    begin
+      logic [31:0] c = ~32'h0;
+      byte unsigned s[9] = '{"1", "2", "3", "4", "5", "6", "7", "8", "9"};
+      foreach (s[i]) begin
+        c ^= 32'(s[i]);
+        for (int k = 0; k < 8; k++) c = c[0] ? (c >> 1) ^ 32'h82F6_3B78 : c >> 1;
+      end
+      if (~c != 32'hE306_9283) fail("crc32c check value");
+    end
+    if (mode == "full") begin
+      slots_to_run = 3 * NumRecords + 200;
+      token_pool   = 1;
+      report_rate  = 0;
+      release_rate = 0;
+      accept_rate  = 100;
+    end
+    if (mode == "hold") slots_to_run = 80;
+    max_cycles = 40 * slots_to_run + 8 * NumRecords + 200000;
+  end
+
+  // reset and sweep sequencer
+  int sweep_left;
+  int reset_hold;
+  longint unsigned cycle_count = 0;
+  localparam int unsigned SweepCycles = (IdxBuckets > NumRecords / 8) ? IdxBuckets : NumRecords / 8;
+
+  task automatic clear_state();
+    model.delete();
+    foreach (occ[s, b]) occ[s][b] = 0;
+    model_live = 0;
+    foreach (exp_events[i]) begin
+      exp_events[i] = 0;
+      dut_events[i] = 0;
+      good_sent[i]  = 0;
+    end
+    malformed_sent = 0;
+    foreach (slot_order[i]) begin
+      slot_order[i] = 0;
+      slot_report[i] = 0;
+      slot_effect_valid[i] = 0;
+    end
+    for (int p = 0; p < Ports; p++) begin
+      port_queue[p].delete();
+      expect_queue[p].delete();
+      expect_cycle[p].delete();
+      beat_index[p] = 0;
+    end
+    release_pending = 0;
+    fill_slot.delete();
+  endtask
+
+  // Full-table sequence state
+  int full_phase = 0;
+  int full_token = 0;
+  int full_acked = 0;
+  int ack_next[Ports] = '{0, 1, 2, 3, 4, 5, 6, 7};
+
+  always @(posedge clk) begin
+    cycle_count++;
+    if (cycle_count > max_cycles) begin
+      $display("TEST FAILED: watchdog after %0d cycles", cycle_count);
+      $fatal(1);
+    end
+
+    // RESET AND SWEEP
+    if (reset_hold > 0) begin
+      reset_hold--;
+      rst_n <= (reset_hold == 0);
+      if (reset_hold == 0) begin
+        init <= 1'b1;
+        init_addr <= '0;
+        sweep_left = SweepCycles;
+      end
+    end else if (init) begin
+      if (sweep_left == 1) begin
+        init  <= 1'b0;
+        phase <= 1'b0;
+        running = 1;
+        t = -1;
+      end
+      init_addr <= init_addr + 1'b1;
+      sweep_left--;
+    end
+
+    if (running && !init) begin
+      t++;
+      step();
+      phase <= ~phase;
+      if (reset_at.size() > 0 && t == int'(reset_at[0])) begin
+        void'(reset_at.pop_front());
+        reset_count++;
+        running = 0;
+        rst_n <= 1'b0;
+        reset_hold = 4;
+        op_valid <= 1'b0;
+        commit_valid <= 1'b0;
+        release_valid <= 1'b0;
+        rpt_tvalid <= '0;
+        clear_state();
+      end
+    end
+  end
+
+  initial begin
+    op_valid = 0;
+    op = '0;
+    commit_valid = 0;
+    commit = '0;
+    release_valid = 0;
+    release_req = '0;
+    rpt_tvalid = '0;
+    rpt_tdata = '0;
+    rpt_tlast = '0;
+    tbl_req_valid = 0;
+    tbl_req = '0;
+    init = 0;
+    init_addr = '0;
+    phase = 0;
+    running = 0;
+    reset_hold = 3;
+    clear_state();
+  end
+
+  // ONE CYCLE OF TRAFFIC AND CHECKS
+  task automatic step();
+    int k;
+
+    // events of this cycle
+    for (int i = 0; i < NumEvents; i++)
+      dut_events[i] += int'(table_events[i]) + int'(exec_events[i]);
+
+    // report op granted in t - 1, seen in t
+    if (rpt_valid) begin
+      k = (t - 2) / 2;
+      if (t % 2 != 0) fail("report op in an odd cycle");
+      slot_report[k%Ring] = 1;
+      slot_rpt[k%Ring] = rpt;
+      if (t >= 200 && t < 200 + int'(slots_to_run)) report_grants++;
+      check_grant(k, rpt);
+    end else if (t >= 2 && t % 2 == 0) begin
+      slot_report[((t-2)/2)%Ring] = 0;
+    end
+
+    // replace_held for the order op of this cycle
+    if (op_valid) slot_held[((t-1)/2)%Ring] = replace_held;
+
+    // report effect, R + 6
+    if (t >= 7 && t % 2 == 1) begin
+      k = (t - 7) / 2;
+      slot_effect_valid[k%Ring] = effect_valid;
+      slot_effect[k%Ring] = effect;
+      if (effect_valid != slot_report[k%Ring]) fail("effect valid does not follow the report");
+    end
+
+    // order decision at G + 8, then the commit, then the report of the same slot
+    if (t >= 8 && t % 2 == 0) begin
+      k = (t - 8) / 2;
+      settle_slot(k);
+      commit_valid <= slot_order[k%Ring];
+    end else begin
+      commit_valid <= 1'b0;
+    end
+
+    // view of the order at G + 6; order k-1 and report k-1 are applied by now
+    if (t >= 6 && t % 2 == 0) check_view((t - 6) / 2);
+
+    // next order op, valid in t + 1
+    op_valid <= 1'b0;
+    if (t % 2 == 0) begin
+      k = t / 2;
+      slot_order[k%Ring] = 0;
+      if (k < int'(slots_to_run)) begin
+        op_t o;
+        bit  issue;
+        issue = next_order(k, o);
+        if (issue) begin
+          slot_order[k%Ring] = 1;
+          slot_op[k%Ring] = o;
+          op <= o;
+          op_valid <= 1'b1;
+          if (t >= 200 && t < 200 + int'(slots_to_run)) order_ops++;
+        end
+      end
+    end
+
+    drive_reports();
+    drive_release();
+
+    if (t >= int'(2 * slots_to_run + 400)) readback();
+  endtask
+
+  // RECORD READBACK
+  // Every pointer is read through the table port once traffic has drained
+  int readback_ptr = 0;
+  bit readback_busy = 0;
+  int readback_live = 0;
+
+  task automatic readback();
+    tbl_req_valid <= 1'b0;
+    if (readback_busy && tbl_rsp_valid) begin
+      order_record_t r = tbl_rsp.rdata[$bits(order_record_t)-1:0];
+      walker_entry_t w = tbl_rsp.rdata[32*(($bits(order_record_t)+31)/32)+:$bits(walker_entry_t)];
+      key_t key = {r.session, r.token};
+      readback_busy = 0;
+      if (tbl_rsp.error) fail("readback error");
+      if (r.state == REC_LIVE) begin
+        readback_live++;
+        if (!visible(key))
+          fail($sformatf("record %0d live for key %0h, model free", readback_ptr, key));
+        else begin
+          model_rec_t m = model[key];
+          if (r.qty != m.qty || r.filled != m.filled || r.owner != 3'(m.owner) ||
+              r.account != 9'(m.account) || r.replace_pending != m.replace_pending ||
+              r.cancel_pending != m.cancel_pending || 64'(r.notional_res) != m.notional)
+            fail($sformatf("record %0d fields differ from the model", readback_ptr));
+        end
+      end
+      if (w.live != (r.state == REC_LIVE) || (w.live && (w.session != r.session ||
+          w.account != r.account || w.cancel_pending != r.cancel_pending)))
+        fail($sformatf("walker entry %0d differs from its record", readback_ptr));
+      readback_ptr++;
+    end else if (!readback_busy && readback_ptr < int'(NumRecords)) begin
+      tbl_req_valid <= 1'b1;
+      tbl_req <= '0;
+      tbl_req.table_id <= TBL_RECORD;
+      tbl_req.index <= 16'(readback_ptr);
+      readback_busy = 1;
+    end else if (readback_ptr == int'(NumRecords)) begin
+      if (readback_live != model_live)
+        fail($sformatf("readback found %0d live records, model %0d", readback_live, model_live));
+      readback_ptr++;
+      finish_test();
+    end
+  endtask
+
+  // ORDER SOURCE
+  function automatic bit next_order(int k, output op_t o);
+    o = '0;
+    if (mode == "full") return full_order(k, o);
+    if (mode == "hold") return hold_order(k, o);
+    if ($urandom_range(99) < order_rate) begin
+      o = make_order(k);
+      return 1;
+    end
+    return 0;
+  endfunction
+
+  // Fill every record, one more is refused, then cancel-acks empty the table
+  function automatic bit full_order(int k, output op_t o);
+    o = '0;
+    if (full_phase == 1 && full_acked == int'(NumRecords) && model_live == 0) begin
+      full_phase = 2;
+      full_token = 0;
+    end
+    if (full_phase == 2 && full_token < int'(NumRecords) / 2) begin
+      o.op_class = OP_ORDER;
+      o.kind = KIND_NEW;
+      o.framing_reason = RSN_ACCEPT;
+      o.port = 3'(full_token % Ports);
+      o.hdr.msg_type = MSG_NEW;
+      o.hdr.session = 8'(full_token % Ports);
+      o.hdr.token = 32'(100000 + full_token);
+      o.hdr.quantity = 5;
+      full_token++;
+      return 1;
+    end
+    if (full_phase == 0) begin
+      if (full_token > int'(NumRecords)) begin
+        full_phase = 1;
+        return 0;
+      end
+      o.op_class = OP_ORDER;
+      o.kind = KIND_NEW;
+      o.framing_reason = RSN_ACCEPT;
+      o.port = 3'(full_token % Ports);
+      o.hdr.msg_type = MSG_NEW;
+      o.hdr.session = 8'(full_token % Ports);
+      o.hdr.token = 32'(1000 + full_token);
+      o.hdr.side = 8'(full_token % 2);
+      o.hdr.instrument = 7;
+      o.hdr.quantity = 10;
+      full_token++;
+      return 1;
+    end
+    return 0;
+  endfunction
+
+  // One live order, a fill behind a stream of replaces of the same key
+  int hold_fill_cycle = -1;
+  function automatic bit hold_order(int k, output op_t o);
+    o = '0;
+    o.op_class = OP_ORDER;
+    o.framing_reason = RSN_ACCEPT;
+    o.port = 3'd2;
+    o.hdr.session = 8'd5;
+    o.hdr.token = 32'd77;
+    o.hdr.side = 8'd1;
+    o.hdr.instrument = 32'd9;
+    if (k == 0) begin
+      o.kind = KIND_NEW;
+      o.hdr.msg_type = MSG_NEW;
+      o.hdr.quantity = 32'd1000;
+      return 1;
+    end
+    if (k == 20) begin
+      queue_report(5, {3'd5, 32'd77}, 0);
+      hold_fill_cycle = t;
+    end
+    if (k >= 12) begin
+      o.kind = KIND_REPLACE;
+      o.hdr.msg_type = MSG_REPLACE;
+      o.hdr.quantity = 32'(900 + k);
+      return 1;
+    end
+    return 0;
+  endfunction
+
+  // CORE STAND-IN AND MODEL STEP
+  task automatic settle_slot(int k);
+    int i = k % Ring;
+    otab_commit_t c = '0;
+    if (slot_order[i]) begin
+      op_t o = slot_op[i];
+      key_t key = {o.hdr.session[2:0], o.hdr.token};
+      reason_e expected = model_reason(o, slot_held[i]);
+      if (ord_reason != expected)
+        fail(
+            $sformatf(
+            "slot %0d kind %0d key %0h: reason %0d, model %0d", k, o.kind, key, ord_reason, expected
+            ));
+      if (expected == RSN_DUP_TOKEN && model[key].ins_slot == k - 1) cover_dup_inflight++;
+      if (expected == RSN_INDEX_FULL) cover_index_full++;
+      if (expected == RSN_RECORDS_FULL) cover_records_full++;
+      if (expected == RSN_REPLACE_HELD) cover_held++;
+      if (expected == RSN_REPLACE_BELOW_FILLED && fill_slot.exists(key) && fill_slot[key] >= k - 3)
+        cover_below_filled_race++;
+      if (o.kind == KIND_NEW && expected == RSN_ACCEPT && model.exists(key)) cover_reuse++;
+      c.kind = o.kind;
+      c.account = 9'($urandom);
+      c.pos_set = 12'($urandom);
+      c.pos_way = 2'($urandom);
+      c.notional_res = 63'(random_notional());
+      c.accept = (ord_reason == RSN_ACCEPT) && (o.framing_reason == RSN_ACCEPT) &&
+                 (o.kind != KIND_INVALID) && ($urandom_range(99) < accept_rate);
+      // the hold test keeps the order free of pending replaces
+      if (mode == "hold" && o.kind == KIND_REPLACE) c.accept = 0;
+      if (c.accept) model_order(o, c, k);
+    end
+    commit <= c;
+
+    // report of slot k
+    if (slot_report[i]) begin
+      op_t r = slot_rpt[i];
+      key_t key = {r.hdr.session[2:0], r.hdr.token};
+      bit clear_cancel;
+      model_effect_t e;
+      bit was_fill = (r.op_class == OP_REPORT) && (r.rpt_type == RPT_FILL);
+      e = model_report(r, k, clear_cancel);
+      if (was_fill && e.live) begin
+        if (fill_slot.exists(key) && fill_slot[key] >= k - 3) cover_back_to_back_fill++;
+        fill_slot[key] = k;
+      end
+      check_effect(k, e, clear_cancel);
+    end
+  endtask
+
+  task automatic check_effect(int k, model_effect_t e, bit clear_cancel);
+    rpt_effect_t d = slot_effect[k%Ring];
+    if (!slot_effect_valid[k%Ring]) begin
+      fail($sformatf("slot %0d: no report effect", k));
+      return;
+    end
+    if (d.live != e.live || d.ends != e.ends || d.overfill != e.overfill ||
+        64'(d.own_dec) != e.own_dec || 64'(d.other_dec) != e.other_dec ||
+        64'(d.credit_dec) != e.credit_dec || (!clear_cancel && d.unexpected != e.unexpected))
+      fail($sformatf(
+           "slot %0d effect: live %0d/%0d ends %0d/%0d over %0d/%0d own %0d/%0d other %0d/%0d credit %0h/%0h unexp %0d/%0d",
+           k,
+           d.live,
+           e.live,
+           d.ends,
+           e.ends,
+           d.overfill,
+           e.overfill,
+           d.own_dec,
+           e.own_dec,
+           d.other_dec,
+           e.other_dec,
+           d.credit_dec,
+           e.credit_dec,
+           d.unexpected,
+           e.unexpected
+           ));
+  endtask
+
+  // The view leaves out the order granted two cycles before, so that case is skipped
+  task automatic check_view(int k);
+    int   i = k % Ring;
+    op_t  o;
+    key_t key;
+    op_t  prev;
+    if (!slot_order[i]) return;
+    o = slot_op[i];
+    if (o.kind == KIND_NEW || o.framing_reason != RSN_ACCEPT) return;
+    key  = {o.hdr.session[2:0], o.hdr.token};
+    prev = slot_op[(k-1)%Ring];
+    if (slot_order[(k - 1) % Ring] && prev.kind == KIND_NEW &&
+        {prev.hdr.session[2:0], prev.hdr.token} == key)
+      return;
+    if (ord_view.hit != visible(key)) begin
+      fail($sformatf("slot %0d view hit %0d, model %0d", k, ord_view.hit, visible(key)));
+      return;
+    end
+    if (visible(key)) begin
+      model_rec_t r = model[key];
+      if (ord_view.rec.qty != r.qty || ord_view.rec.filled != r.filled ||
+          64'(ord_view.rec.notional_res) != r.notional || ord_view.rec.owner != 3'(r.owner) ||
+          ord_view.rec.account != 9'(r.account) || ord_view.rec.instrument != r.instrument ||
+          ord_view.rec.side != r.side)
+        fail($sformatf("slot %0d view fields differ for key %0h", k, key));
+    end
+  endtask
+
+  // REPORT GRANTS
+  task automatic check_grant(int k, op_t r);
+    key_t key = {r.hdr.session[2:0], r.hdr.token};
+    // hold rule: no replace of the key granted in this slot or the four before, unless flagged
+    for (int j = k - 4; j <= k; j++) begin
+      if (j >= 0 && slot_order[j%Ring]) begin
+        op_t o = slot_op[j%Ring];
+        if (o.kind == KIND_REPLACE && o.framing_reason == RSN_ACCEPT && !slot_held[j % Ring] &&
+            {o.hdr.session[2:0], o.hdr.token} == key)
+          fail($sformatf("report of slot %0d granted inside the hold of slot %0d", k, j));
+      end
+    end
+    if (r.op_class == OP_RELEASE) begin
+      if (!release_pending || r.hdr.token != release_next.token ||
+          r.hdr.session[2:0] != release_next.session || r.kind != release_next.kind)
+        fail("release op does not match the request");
+      release_pending = 0;
+      return;
+    end
+    if (expect_queue[r.port].size() == 0) begin
+      fail($sformatf("report granted on port %0d with nothing staged", r.port));
+      return;
+    end
+    begin
+      message_t m = expect_queue[r.port].pop_front();
+      int since = expect_cycle[r.port].pop_front();
+      if (r != m.expect_op) fail($sformatf("report op mapping differs on port %0d", r.port));
+      if (t - since > int'(WaitBound))
+        fail($sformatf("report on port %0d waited %0d cycles", r.port, t - since));
+      if (t - since > 24) cover_hold_wait++;
+      case (r.rpt_type)
+        RPT_FILL: good_sent[EVT_FILL]++;
+        RPT_CANCEL_ACK: good_sent[EVT_CANCEL_ACK]++;
+        RPT_REPLACE_ACK: good_sent[EVT_REPLACE_ACK]++;
+        RPT_EXCH_REJECT: good_sent[EVT_EXCH_REJECT]++;
+        default: good_sent[EVT_UNSOL_CANCEL]++;
+      endcase
+    end
+  endtask
+
+  // REPORT STREAMS
+  task automatic drive_reports();
+    for (int p = 0; p < Ports; p++) begin
+      // transfer of the beat driven in this cycle
+      if (rpt_tvalid[p] && rpt_tready[p]) begin
+        message_t m = port_queue[p][0];
+        beat_index[p]++;
+        if (beat_index[p] == int'(m.length)) begin
+          if (m.good) begin
+            expect_queue[p].push_back(m);
+            expect_cycle[p].push_back(t);
+          end else begin
+            malformed_sent++;
+          end
+          void'(port_queue[p].pop_front());
+          beat_index[p] = 0;
+        end
+      end
+
+      // new traffic
+      if (mode == "random" && port_queue[p].size() < 2 && p < int'(sessions_used) && $urandom_range(
+              99
+          ) < report_rate && t < int'(2 * slots_to_run)) begin
+        int roll = $urandom_range(99);
+        if (roll < 5) queue_malformed(p);
+        else
+          queue_report(p, pick_key(p),
+                       roll < 50 ? 0 : roll < 62 ? 1 : roll < 77 ? 2 : roll < 92 ? 3 : 4);
+      end
+      if (mode == "full" && full_phase == 1 && port_queue[p].size() < 2 &&
+          ack_next[p] < int'(NumRecords)) begin
+        queue_report(p, {3'(p), 32'(1000 + ack_next[p])}, 1);
+        ack_next[p] += Ports;
+        full_acked++;
+      end
+
+      // drive the next beat unless one is waiting for tready
+      if (!(rpt_tvalid[p] && !rpt_tready[p])) begin
+        if (port_queue[p].size() > 0 && $urandom_range(99) < 80) begin
+          message_t m = port_queue[p][0];
+          rpt_tvalid[p] <= 1'b1;
+          rpt_tdata[p]  <= m.beats[beat_index[p]];
+          rpt_tlast[p]  <= (beat_index[p] == int'(m.length) - 1);
+        end else begin
+          rpt_tvalid[p] <= 1'b0;
+        end
+      end
+    end
+  endtask
+
+  task automatic drive_release();
+    if (release_valid && release_ready) release_valid <= 1'b0;
+    if (!release_pending && mode == "random" && t < int'(2 * slots_to_run) && $urandom_range(
+            999
+        ) < release_rate) begin
+      key_t key = pick_key($urandom_range(sessions_used - 1));
+      release_pending = 1;
+      release_next.port = 3'($urandom_range(Ports - 1));
+      release_next.session = key[34:32];
+      release_next.token = key[31:0];
+      release_next.kind = msg_kind_e'($urandom_range(1, 3));
+      release_req   <= release_next;
+      release_valid <= 1'b1;
+    end
+  endtask
+
+  // END OF TEST
+  task automatic finish_test();
+    int expect_malformed;
+    string missing = "";
+    if (live_count != (RecPtrW + 1)'(model_live))
+      fail($sformatf("live count %0d, model %0d", live_count, model_live));
+    if (free_count != (RecPtrW + 1)'(NumRecords - model_live))
+      fail($sformatf("free count %0d, model %0d", free_count, NumRecords - model_live));
+    foreach (good_sent[i]) exp_events[i] += good_sent[i];
+    exp_events[EVT_MALFORMED_RPT] = malformed_sent;
+    foreach (exp_events[i]) begin
+      if (i == EVT_REPORT_HOLD || i == EVT_RELEASE) continue;
+      if (dut_events[i] != exp_events[i])
+        fail($sformatf("event %0d count %0d, model %0d", i, dut_events[i], exp_events[i]));
+    end
+    for (int p = 0; p < Ports; p++)
+      if (expect_queue[p].size() != 0 || port_queue[p].size() != 0)
+        fail($sformatf("port %0d still holds reports", p));
+
+    if (mode == "random") begin
+      if (cover_unknown == 0) missing = {missing, " unknown"};
+      if (cover_overfill == 0) missing = {missing, " overfill"};
+      if (sessions_used == 1) begin
+        if (cover_dup_inflight == 0) missing = {missing, " dup_inflight"};
+        if (cover_cancel_next == 0) missing = {missing, " cancel_next"};
+        if (cover_below_filled_race == 0) missing = {missing, " below_filled_race"};
+        if (cover_back_to_back_fill == 0) missing = {missing, " back_to_back_fill"};
+      end
+    end
+    if (mode == "full") begin
+      if (cover_records_full == 0) missing = {missing, " records_full"};
+      if (full_phase != 2 || model_live != int'(NumRecords) / 2)
+        missing = {missing, " drain_refill"};
+    end
+    if (mode == "hold" && cover_held == 0) missing = {missing, " replace_held"};
+    if ($test$plusargs("need_index_full") && cover_index_full == 0)
+      missing = {missing, " index_full"};
+    if ($test$plusargs("need_records_full") && cover_records_full == 0)
+      missing = {missing, " records_full"};
+    if (missing != "") fail({"cases not reached:", missing});
+    if (min_report_rate > 0 && report_grants * 200 < int'(min_report_rate * slots_to_run))
+      fail($sformatf("%0d report grants in %0d report cycles", report_grants, slots_to_run / 2));
+
+    $display("cases: dup_inflight %0d cancel_next %0d below_filled_race %0d b2b_fill %0d",
+             cover_dup_inflight, cover_cancel_next, cover_below_filled_race,
+             cover_back_to_back_fill);
+    $display(
+        "cases: overfill %0d unknown %0d index_full %0d records_full %0d held %0d reuse %0d resets %0d",
+        cover_overfill, cover_unknown, cover_index_full, cover_records_full, cover_held,
+        cover_reuse, reset_count);
+    $display("rate: %0d report grants and %0d order ops in %0d cycles", report_grants, order_ops,
+             slots_to_run);
+    $display("events: fill %0d end %0d malformed %0d hold %0d release %0d", dut_events[EVT_FILL],
+             dut_events[EVT_ORDER_END], dut_events[EVT_MALFORMED_RPT], dut_events[EVT_REPORT_HOLD],
+             dut_events[EVT_RELEASE]);
+    if (errors == 0) begin
+      $display("TEST PASSED: mode %s seed %0d slots %0d", mode, seed, slots_to_run);
+      $finish;
+    end else begin
+      $display("TEST FAILED: %0d errors", errors);
+      $fatal(1);
+    end
+  endtask
+
+endmodule

@@ -1,0 +1,368 @@
+// Execution report intake: staging, framing checks, report hold and arbitration.
+`include "lpw_assert.svh"
+
+module lpw_exec_path
+  import lpw_pkg::*;
+(
+  input  logic                                 clk_i,
+  input  logic                                 rst_ni,
+  input  logic                                 init_i,
+  input  logic                                 phase_i,
+  // session report streams
+  input  logic         [NumSessions-1:0]       rpt_tvalid_i,
+  output logic         [NumSessions-1:0]       rpt_tready_o,
+  input  logic         [NumSessions-1:0][63:0] rpt_tdata_i,
+  input  logic         [NumSessions-1:0]       rpt_tlast_i,
+  // order op for the hold window (G+1)
+  input  logic                                 op_valid_i,
+  input  op_t                                  op_i,
+  // late-abort release from egress
+  input  logic                                 release_valid_i,
+  input  release_req_t                         release_i,
+  output logic                                 release_ready_o,
+  // report or release op (R+1)
+  output logic                                 rpt_valid_o,
+  output op_t                                  rpt_o,
+  output logic                                 replace_held_o,
+  output logic         [  NumEvents-1:0]       events_o
+);
+
+  localparam int unsigned HoldDepth = 4;  // replaces granted R-3 to R-9
+
+  typedef enum logic [1:0] {
+    ST_COLLECT,
+    ST_DROP,  // beats past the fourth, discarded up to tlast
+    ST_GOOD,
+    ST_BAD
+  } stage_state_e;
+
+  typedef struct packed {
+    logic valid;
+    logic [SessionW-1:0] session;
+    logic [TokenW-1:0] token;
+  } hold_entry_t;
+
+  // INPUT REGISTERS
+  logic         [NumSessions-1:0]       in_valid_q;
+  logic         [NumSessions-1:0][63:0] in_data_q;
+  logic         [NumSessions-1:0]       in_last_q;
+  logic                                 running_q;
+  logic         [NumSessions-1:0]       take;
+  stage_state_e                         state_q    [NumSessions];
+  logic         [NumSessions-1:0][ 1:0] beat_q;
+  logic         [NumSessions-1:0]       error_q;
+  report_msg_t  [NumSessions-1:0]       staged_q;
+  logic         [NumSessions-1:0]       good;
+  logic         [NumSessions-1:0]       bad;
+
+  for (genvar p = 0; p < NumSessions; p++) begin : g_port
+    assign take[p] = in_valid_q[p] && ((state_q[p] == ST_COLLECT) || (state_q[p] == ST_DROP));
+    assign rpt_tready_o[p] = running_q && !init_i && (!in_valid_q[p] || take[p]);
+    assign good[p] = (state_q[p] == ST_GOOD);
+    assign bad[p] = (state_q[p] == ST_BAD);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      running_q  <= 1'b0;
+      in_valid_q <= '0;
+      in_last_q  <= '0;
+    end else begin
+      running_q <= !init_i;
+      for (int p = 0; p < NumSessions; p++) begin
+        if (rpt_tready_o[p]) begin
+          in_valid_q[p] <= rpt_tvalid_i[p];
+          in_last_q[p]  <= rpt_tlast_i[p];
+        end else if (take[p]) begin
+          in_valid_q[p] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int p = 0; p < NumSessions; p++) begin
+      if (rpt_tready_o[p] && rpt_tvalid_i[p]) begin
+        in_data_q[p] <= rpt_tdata_i[p];
+      end
+    end
+  end
+
+  // STAGING AND CHECKS
+  logic [NumSessions-1:0] grant_good;
+  logic [NumSessions-1:0] grant_bad;
+
+  function automatic logic beat0_ok(logic [23:0] beat, logic [SessionW-1:0] port);
+    logic [7:0] rpt_type;
+    logic [7:0] session;
+    logic [7:0] rejected_type;
+    logic type_ok;
+    {rejected_type, session, rpt_type} = beat;
+    type_ok = (rpt_type >= RPT_FILL) && (rpt_type <= RPT_UNSOL_CANCEL);
+    if (rpt_type == RPT_EXCH_REJECT) begin
+      type_ok = type_ok && (rejected_type >= MSG_NEW) && (rejected_type <= MSG_CANCEL);
+    end
+    return type_ok && (session == {5'd0, port});
+  endfunction
+
+  // Errors so far, with the beat in the input register
+  logic [NumSessions-1:0] beat_error;
+
+  always_comb begin
+    for (int p = 0; p < NumSessions; p++) begin
+      beat_error[p] = error_q[p];
+      if (beat_q[p] == 2'd0) begin
+        beat_error[p] = !beat0_ok(in_data_q[p][23:0], SessionW'(p));
+      end
+      if ((beat_q[p] == 2'd1) && (staged_q[p].rpt_type == RPT_FILL) &&
+          (in_data_q[p][31:0] == '0)) begin
+        beat_error[p] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int p = 0; p < NumSessions; p++) begin
+        state_q[p] <= ST_COLLECT;
+      end
+      beat_q  <= '0;
+      error_q <= '0;
+    end else begin
+      for (int p = 0; p < NumSessions; p++) begin
+        case (state_q[p])
+          ST_COLLECT: begin
+            if (take[p]) begin
+              beat_q[p]  <= beat_q[p] + 1'b1;
+              error_q[p] <= beat_error[p];
+              if (in_last_q[p]) begin
+                beat_q[p]  <= '0;
+                state_q[p] <= (!beat_error[p] && (beat_q[p] == 2'd3)) ? ST_GOOD : ST_BAD;
+              end else if (beat_q[p] == 2'd3) begin
+                beat_q[p]  <= '0;
+                state_q[p] <= ST_DROP;
+              end
+            end
+          end
+          ST_DROP: begin
+            if (take[p] && in_last_q[p]) begin
+              state_q[p] <= ST_BAD;
+            end
+          end
+          ST_GOOD: begin
+            if (grant_good[p]) begin
+              state_q[p] <= ST_COLLECT;
+              error_q[p] <= 1'b0;
+            end
+          end
+          default: begin
+            if (grant_bad[p]) begin
+              state_q[p] <= ST_COLLECT;
+              error_q[p] <= 1'b0;
+            end
+          end
+        endcase
+      end
+    end
+  end
+
+  // Beats 0 to 2 carry every field the gate reads
+  always_ff @(posedge clk_i) begin
+    for (int p = 0; p < NumSessions; p++) begin
+      if (take[p] && (state_q[p] == ST_COLLECT) && (beat_q[p] != 2'd3)) begin
+        staged_q[p][64*beat_q[p]+:64] <= in_data_q[p];
+      end
+    end
+  end
+
+  // REPORT HOLD
+  // A report waits while a replace of its key is between grant and record
+  // write. The replace of this slot arrives in the arbitration cycle itself.
+  hold_entry_t [  HoldDepth-1:0] hold_q;
+  hold_entry_t                   hold_now;
+  logic        [NumSessions-1:0] held_q;
+  logic                          release_held_q;
+  logic        [NumSessions-1:0] blocked;
+  logic                          release_blocked;
+
+  function automatic logic key_held(hold_entry_t now, hold_entry_t [HoldDepth-1:0] past,
+                                    logic [SessionW-1:0] session, logic [TokenW-1:0] token);
+    logic hit;
+    hit = now.valid && (now.session == session) && (now.token == token);
+    for (int i = 0; i < HoldDepth; i++) begin
+      hit = hit || (past[i].valid && (past[i].session == session) && (past[i].token == token));
+    end
+    return hit;
+  endfunction
+
+  always_comb begin
+    logic [SessionW-1:0] session;
+    logic is_replace;
+    session = op_i.hdr.session[SessionW-1:0];
+    is_replace = op_valid_i && (op_i.op_class == OP_ORDER) && (op_i.kind == KIND_REPLACE) &&
+                 (op_i.framing_reason == RSN_ACCEPT);
+    replace_held_o = is_replace && (
+      (held_q[session] && good[session] && (staged_q[session].token == op_i.hdr.token)) ||
+      (release_held_q && release_valid_i && (release_i.session == session) &&
+       (release_i.token == op_i.hdr.token)));
+    hold_now.valid = is_replace && !replace_held_o;
+    hold_now.session = session;
+    hold_now.token = op_i.hdr.token;
+  end
+
+  for (genvar p = 0; p < NumSessions; p++) begin : g_blocked
+    assign blocked[p] = good[p] && key_held(hold_now, hold_q, SessionW'(p), staged_q[p].token);
+  end
+  assign release_blocked = release_valid_i && key_held(
+      hold_now, hold_q, release_i.session, release_i.token
+  );
+
+  // ARBITRATION
+  logic                   report_cycle;
+  logic                   release_grant;
+  logic [   SessionW-1:0] rr_q;
+  logic [   SessionW-1:0] bad_rr_q;
+  logic                   any_good;
+  logic [   SessionW-1:0] good_port;
+  logic                   any_bad;
+  logic [   SessionW-1:0] bad_port;
+  logic [NumSessions-1:0] eligible;
+
+  assign report_cycle = running_q && !init_i && phase_i;
+  assign eligible = good & ~blocked;
+  assign release_grant = report_cycle && release_valid_i && !release_blocked;
+  assign release_ready_o = release_grant;
+
+  always_comb begin
+    any_good  = 1'b0;
+    good_port = '0;
+    any_bad   = 1'b0;
+    bad_port  = '0;
+    for (int i = NumSessions - 1; i >= 0; i--) begin
+      logic [SessionW-1:0] p;
+      p = rr_q + SessionW'(i);
+      if (eligible[p]) begin
+        any_good  = 1'b1;
+        good_port = p;
+      end
+      p = bad_rr_q + SessionW'(i);
+      if (bad[p]) begin
+        any_bad  = 1'b1;
+        bad_port = p;
+      end
+    end
+    grant_good = '0;
+    grant_bad  = '0;
+    if (report_cycle && !release_grant && any_good) begin
+      grant_good[good_port] = 1'b1;
+    end
+    // Malformed reports are retired in order cycles, one per cycle, so each is counted
+    if (running_q && !init_i && !phase_i && any_bad) begin
+      grant_bad[bad_port] = 1'b1;
+    end
+  end
+
+  // OP FORMATION
+  op_t         rpt_next;
+  report_msg_t msg;
+  logic        staged_unused;
+
+  assign msg = staged_q[good_port];
+  assign staged_unused = ^{msg.opaque3, msg.opaque1, msg.reserved0};
+
+  always_comb begin
+    rpt_next = '0;
+    rpt_next.framing_reason = RSN_ACCEPT;
+    if (release_grant) begin
+      rpt_next.op_class = OP_RELEASE;
+      rpt_next.port = release_i.port;
+      rpt_next.kind = release_i.kind;
+      rpt_next.rpt_type = RPT_EXCH_REJECT;
+      rpt_next.rejected_type = {6'd0, release_i.kind};
+      rpt_next.hdr.msg_type = RPT_EXCH_REJECT;
+      rpt_next.hdr.session = {5'd0, release_i.session};
+      rpt_next.hdr.token = release_i.token;
+    end else begin
+      rpt_next.op_class = OP_REPORT;
+      rpt_next.port = good_port;
+      rpt_next.kind = (msg.rpt_type == RPT_EXCH_REJECT) ? kind_of(msg.rejected_type) : KIND_INVALID;
+      rpt_next.rpt_type = msg.rpt_type;
+      rpt_next.rejected_type = msg.rejected_type;
+      rpt_next.hdr.msg_type = msg.rpt_type;
+      rpt_next.hdr.session = msg.session;
+      rpt_next.hdr.token = msg.token;
+      rpt_next.hdr.quantity = msg.fill_qty;
+      rpt_next.hdr.price = msg.fill_price;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rr_q           <= '0;
+      bad_rr_q       <= '0;
+      hold_q         <= '0;
+      held_q         <= '0;
+      release_held_q <= 1'b0;
+      rpt_valid_o    <= 1'b0;
+      events_o       <= '0;
+    end else begin
+      rpt_valid_o <= release_grant || (grant_good != '0);
+      events_o    <= '0;
+
+      if (report_cycle) begin
+        hold_q <= {hold_q[HoldDepth-2:0], hold_now};
+        held_q <= (held_q | blocked) & ~grant_good;
+        release_held_q <= release_blocked;
+        events_o[EVT_REPORT_HOLD] <= (blocked != '0) || release_blocked;
+        if (release_grant) begin
+          events_o[EVT_RELEASE] <= 1'b1;
+        end else if (any_good) begin
+          rr_q <= good_port + 1'b1;
+          case (staged_q[good_port].rpt_type)
+            RPT_FILL: events_o[EVT_FILL] <= 1'b1;
+            RPT_CANCEL_ACK: events_o[EVT_CANCEL_ACK] <= 1'b1;
+            RPT_REPLACE_ACK: events_o[EVT_REPLACE_ACK] <= 1'b1;
+            RPT_EXCH_REJECT: events_o[EVT_EXCH_REJECT] <= 1'b1;
+            default: events_o[EVT_UNSOL_CANCEL] <= 1'b1;
+          endcase
+        end
+      end
+
+      if (grant_bad != '0) begin
+        bad_rr_q <= bad_port + 1'b1;
+        events_o[EVT_MALFORMED_RPT] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    rpt_o <= rpt_next;
+  end
+
+  // UNUSED INPUTS
+  // Only the key and class of an order op matter here, and the opaque
+  // fields of a report are not kept
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_inputs;
+  assign unused_inputs = ^{op_i.port, op_i.rpt_type, op_i.rejected_type, op_i.hold, op_i.bank,
+                           op_i.kill_global, op_i.kill_session, op_i.hdr.client_data,
+                           op_i.hdr.price, op_i.hdr.quantity, op_i.hdr.instrument,
+                           op_i.hdr.order_type, op_i.hdr.side, op_i.hdr.session[7:SessionW],
+                           op_i.hdr.msg_type, staged_unused};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ASSERTIONS
+  for (genvar p = 0; p < NumSessions; p++) begin : g_assert
+    `LPW_ASSERT_IMPL(TakeOnlyWhileCollecting_A, take[p], !good[p] && !bad[p])
+    `LPW_ASSERT_IMPL(GrantOnlyGood_A, grant_good[p], good[p] && !blocked[p])
+  end
+  `LPW_ASSERT_IMPL(ReadyLowInSweep_A, init_i, rpt_tready_o == '0)
+  `LPW_ASSERT_IMPL(GrantInReportCycle_A, grant_good != '0, phase_i)
+  `LPW_ASSERT(
+      OneGrant_A,
+      ((grant_good & (grant_good - 1'b1)) == '0) && ((grant_bad & (grant_bad - 1'b1)) == '0))
+  `LPW_ASSERT_IMPL(HeldReplaceNotInWindow_A, replace_held_o, !hold_now.valid)
+  `LPW_ASSERT_IMPL(OpInReportCycle_A, op_valid_i, phase_i)
+  `LPW_ASSERT_KNOWN(ReadyKnown_A, rpt_tready_o)
+
+endmodule
