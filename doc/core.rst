@@ -1,0 +1,389 @@
+Risk core
+=========
+
+The risk core checks every order op and applies every report op at one
+serialization point. It is a fixed pipeline from the grant to the verdict. Order
+ops enter in odd cycles (G+1) and report ops one cycle later, so each stage holds
+an order in one cycle and a report in the next. All exposure state goes through
+the serializer, a two-cycle loop that takes one op per cycle, and every in-flight
+update is forwarded to the ops behind it. Nothing in the core stalls.
+
+Structure
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``lpw_core``
+     - wiring, table responses, events
+   * - ``lpw_lookup``
+     - instrument hash, two-way cuckoo lookup (one single-port RAM per way and
+       slot, four in all), reference prices (four RAMs of the same shape),
+       position set hash, instrument table access and the move command
+   * - ``lpw_limits``
+     - session configuration, account limits and session rate parameters in two
+       banks of single-port RAMs, firm limit registers, account modes, commit
+       and background copy
+   * - ``lpw_order_check``
+     - stage registers G+2 to G+9, static checks, kill and mode, deltas
+   * - ``lpw_notional``
+     - \|price\| x quantity from eight 16x16 partial products
+   * - ``lpw_lot_check``
+     - lot size by the inverse of the odd part of the lot
+   * - ``lpw_collar``
+     - price collar in ticks or as a fraction of the reference price
+   * - ``lpw_exposure_store``
+     - the serializer, position tag and state RAMs, account state RAM, firm
+       register, readback
+   * - ``lpw_verdict``
+     - reason selection, order table commit, verdict register and hold
+
+Ports
+-----
+
+``lpw_core`` (parameters ``NumAccounts``, ``InstBuckets``, ``PosSets``).
+``InstBuckets`` must be a power of two and at least 2.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Cycle
+     - Meaning
+   * - ``init_i``, ``init_addr_i``, ``phase_i``
+     - in
+     -
+     - init sweep and phase from the top
+   * - ``op_valid_i``, ``op_i``
+     - in
+     - G+1
+     - order op from ingress
+   * - ``rpt_valid_i``, ``rpt_i``
+     - in
+     - R+1
+     - report op (not used, its effect comes from the order table)
+   * - ``ord_account_i``, ``ord_hit_i``
+     - in
+     - G+4
+     - record account of a cancel or replace and whether the key is live
+   * - ``ord_view_i``
+     - in
+     - G+6
+     - forwarded record view
+   * - ``ord_struct_reason_i``
+     - in
+     - G+8
+     - lowest structural reason from the order table
+   * - ``fail_closed_i``
+     - in
+     - G+8
+     - fail closed, sampled by each order in its G+8
+   * - ``ord_commit_valid_o``, ``ord_commit_o``
+     - out
+     - G+9
+     - accept, kind, account, position set and way, reservation of the new terms
+   * - ``rpt_effect_valid_i``, ``rpt_effect_i``
+     - in
+     - R+6
+     - report effect; applied when ``live`` is set and ``unexpected`` is clear
+   * - ``commit_req_i``, ``commit_busy_o``, ``bank_o``
+     - in, out, out
+     - W
+     - bank commit request, copy in progress, active bank
+   * - ``mode_we_i``, ``mode_addr_i``, ``mode_wdata_i``
+     - in
+     - W
+     - account mode write
+   * - ``mode_raddr_i``, ``mode_rdata_o``
+     - in, out
+     - any
+     - account mode read, combinational
+   * - ``tbl_req_valid_i``, ``tbl_req_i``, ``tbl_rsp_valid_o``, ``tbl_rsp_o``
+     - in, out
+     - any
+     - table access for every table except ``TBL_RECORD``
+   * - ``events_o``
+     - out
+     - any
+     - ``EVT_SATURATION`` and ``EVT_POSITION_FREE`` pulses, other bits zero
+   * - ``verdict_valid_o``, ``verdict_o``
+     - out
+     - V
+     - verdict, V = G+10, or G+11 when ``op.hold`` is set
+
+Stages
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 46 46
+
+   * - Cycle
+     - Order op
+     - Report op (R = G+1)
+   * - G+1
+     - instrument hash, header decode, notional partial products from the
+       header
+     -
+   * - G+2
+     - instrument and reference price reads, session configuration read from
+       bank ``op.bank``, notional carry-save reduction
+     -
+   * - G+3
+     - instrument key compare and slot select, account from the session
+       configuration, notional add of bits 31:0
+     -
+   * - G+4
+     - account select, account limit read, mode read, position set hash, lot
+       shift, collar partial products, notional add of bits 63:32
+     -
+   * - G+5
+     - maximum quantity, side and type permissions from the limit word, lot
+       partial products, collar carry-save form, notional add of bits 95:64
+     -
+   * - G+6
+     - credit delta low half, quantity delta, notional limit compare low half,
+       lot product, collar compare low half, state read (position set, account)
+     - R+6: report effect arrives, state read
+   * - G+7
+     - serializer cycle 1, credit delta high half, notional, lot and collar
+       results, reasons known before the serializer
+     - R+7: serializer cycle 1
+   * - G+8
+     - serializer cycle 2, ``fail_closed_i`` and ``ord_struct_reason_i``
+       sampled, accept
+     - R+8: serializer cycle 2
+   * - G+9
+     - result registered, ``ord_commit_o``, reason selected
+     - R+9: result registered
+   * - G+10
+     - verdict visible (G+11 with the hold bit), position and account writes
+     - R+10: position and account writes
+
+Every stage holds at most one 32-bit add or one 16x16 multiply on its longest
+path. The three-input compares (limit, notional and collar) are a carry-save
+layer followed by one 32-bit add, low half first. No multiply starts on a RAM
+output: the reference price and the instrument fields are registered at G+3
+before the collar and lot products start at G+4. The record stores the credit
+reservation of its terms, so a replace needs no multiply on record fields.
+The timing has not been run through synthesis yet.
+
+Serializer
+----------
+
+The state words are the long and short quantity and live count of each position
+way, the credit used of each account, and the firm total. The position tags,
+valid bits and state of a set are one RAM word each (two 1R1W RAMs of
+``PosSets`` words), the account word holds credit used and the rate bucket
+arrival time, and the firm total is a register that is written and read like a
+one-word RAM.
+
+An op reads its position set and account in the cycle before its cycle 1. In
+cycle 1 it forms the low halves of every sum and compare. In cycle 2 it forms the
+high halves, decides accept and selects its result. The result is registered
+(W1), written from the next register (W2) and kept one more cycle (W3). So order
+writes land in even cycles and report writes in odd cycles, which is asserted.
+
+Forwarding, in cycle 1, takes each word from the newest of:
+
+- the op in cycle 2, with the same position set and way, account, or for the
+  firm total any op,
+- W1, W2 and W3, by position set or account,
+- the RAM output.
+
+W3 is needed because a RAM read issued in the cycle of a write returns the old
+word. In cycle 2 the base words are replaced by W1 (the op that was in cycle 2)
+when its key matches.
+
+The op in cycle 2 has not resolved when the op behind it is in cycle 1, so every
+low-half sum is formed twice: on the value that op produces when it takes its
+computed result, and on its alternative. For an order the alternative is its
+old value (rejected, or the zero credit candidate taken). For a report it is the
+saturated value -2^63, whose low half is zero. Cycle 2 picks one by the
+registered outcome of the op ahead.
+
+A replace adds max(q' - q, 0) to its own word, which is exact at G+6, and
+max(N' - N, 0) to credit and firm. The serializer gets both credit candidates
+(N' - N and zero) and picks by the sign of N' - N in cycle 2.
+
+Rules
+-----
+
+Checks on a state word fail when state + delta > limit, and an order overflows
+when state + delta > 2^63-1 on its own word, credit or firm total. The limit
+check is made for every new order and replace whose account is known, also when
+its delta is zero. A report subtracts and saturates at -2^63, which is counted
+with ``EVT_SATURATION``. A report is never rejected.
+
+Positions:
+
+- A new order hits the valid way whose tag (account, instrument) equals its
+  key, found in cycle 1 on the forwarded set. Cycle 2 confirms the hit against
+  the valid bits left by the op ahead.
+- With no hit, the order takes the lowest invalid way of the set, and with none
+  it is rejected with POSITION_SET_FULL.
+- An accepted order always writes its tag and sets its way valid, a replace
+  included.
+- A report frees its way when it leaves live = 0, long = 0 and short = 0. The
+  way is free for the order of the next slot. An invalid way always holds zero,
+  so an order that hit a way freed just ahead of it computes the same sums.
+
+Account and mode:
+
+- A new order takes the account of the session configuration entry (port,
+  session) of bank ``op.bank``. A disabled entry, or an account at or above
+  ``NumAccounts``, gives SESSION_DISABLED.
+- A cancel or replace takes ``ord_account_i`` at G+4 and is known only when
+  ``ord_hit_i`` and ``ord_view_i.hit`` are both set. The limits, mode and state
+  of that account are used, so a change of session configuration never moves
+  a live order to another account.
+- Without a known account the account checks (mode, kill account, drain,
+  maximum quantity, notional, permissions, limits) are not made and the verdict
+  carries zero credit used.
+
+Sampling:
+
+- Kill flags come with the op (captured at grant), and the bank is ``op.bank``.
+- The mode array is read combinationally at G+4, so a mode write in cycle W is
+  seen by ops with G+4 >= W+1.
+- ``fail_closed_i`` and ``ord_struct_reason_i`` are sampled at G+8.
+- A commit in cycle W flips ``bank_o`` at the end of the first odd cycle at or
+  after W, so the first even cycle E >= W+1 grants with the new bank. Eight
+  cycles later the copy of the new active bank into the shadow starts. It reads
+  one entry of every banked RAM in each odd cycle and writes it in the next
+  cycle, for max(``NumAccounts``, 64) entries. ``commit_busy_o`` covers the
+  wait, the copy and a commit that arrived while busy, which flips after the
+  copy. Table requests to banked tables wait until the copy is done.
+
+Reasons:
+
+- Non-waivable: framing group (``op.framing_reason``, BAD_TYPE for an invalid
+  kind, SESSION_DISABLED), FAIL_CLOSED, the kills, DRAIN, UNKNOWN_INSTRUMENT,
+  the order table reasons, POSITION_SET_FULL and OVERFLOW.
+- Waivable in monitor mode: QTY_ZERO to TYPE_NOT_PERMITTED and POSITION_LIMIT to
+  FIRM_LIMIT.
+- In enforce mode the lowest code of both wins. In monitor mode a reject gives
+  the lowest non-waivable code and an accept the lowest waived code.
+- A cancel is checked for the framing group, fail closed and the order table
+  reasons only. Kill and drain pass it.
+- Drain rejects a new order and a replace with a positive quantity or credit
+  delta.
+- A side byte above 1 gives SIDE_NOT_PERMITTED and skips the collar. Order types
+  above 7 give TYPE_NOT_PERMITTED.
+- ``verdict_o.fail_closed`` is set exactly when the reason is FAIL_CLOSED.
+
+Arithmetic:
+
+- Notional N = min(\|p\| x q, 2^63-1). The magnitude of a negative price is
+  its inverse plus one, so one more partial-product row adds q. The signed
+  notional for the NOTIONAL check saturates to [-2^63, 2^63-1].
+- Lot: q[s-1:0] = 0 and ((q >> s) x lot_inv mod 2^32) <= lot_max.
+- Collar: band = collar_ticks, or floor(\|ref\| x collar_frac / 2^16). A buy
+  fails when p > ref + band and a sell when p < ref - band, in 68-bit signed
+  arithmetic. Collar mode 3 is off. A valid collar mode without a valid
+  reference price gives NO_REF_PRICE.
+
+Table access
+------------
+
+Host accesses to the instrument and reference price RAMs use odd cycles, since
+orders read them in even cycles. A readback of position, account or firm state
+enters the serializer as a read-only op in the first cycle whose state read port
+is free (no order in an even cycle, no live report effect in an odd cycle), so
+it sees every update ahead of it. It waits while both phases are busy.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Table
+     - Index
+     - Data words
+   * - ``TBL_POSITION`` (read only)
+     - set x 4 + way
+     - 0-1 long, 2-3 short, 4 [15:0] live, 5 instrument, 6 [8:0] account,
+       7 [0] valid
+   * - ``TBL_ACCOUNT_ST`` (read only)
+     - account
+     - 0-1 credit used, 2-3 rate bucket arrival time (zero)
+   * - ``TBL_FIRM_ST`` (read only)
+     - 0
+     - 0-1 firm total
+   * - ``TBL_FIRM_LIM``
+     - 0
+     - 0-1 firm limit, shadow bank
+   * - ``TBL_MODE``
+     - account
+     - 0 [1:0] mode
+   * - ``TBL_MOVE_INST`` (write only)
+     - source slot
+     - 0 [15:0] destination slot
+
+A move reads the source slot, writes key, parameters and reference price to the
+destination in the next odd cycle, and clears the source two cycles later. A
+lookup in between finds both copies and takes the lower slot, which holds the
+same entry. The response comes after the clear.
+
+The init sweep clears every core RAM of both banks, so limits read as zero until
+software writes them and commits. The firm total and the modes are reset.
+
+Not built
+---------
+
+The rate limiter is not built. RATE_SESSION and RATE_ACCOUNT are never given,
+the session rate parameters are stored, banked and copied but not read, and the
+arrival time in each account word stays zero while being forwarded with it.
+Reference price updates from the feed port are not built either, so a move
+needs no hold against them yet.
+
+Verification
+------------
+
+The unit testbench ``dv/unit/core/tb_lpw_core.sv`` drives ``lpw_core`` as
+ingress and the order table would, and checks every commit, every verdict (to
+the cycle, reason and credit used), the saturation event and, at quiescent
+points, every account, position and the firm total through table readback. Its
+expected values come from a behavioural model of the rules above, written in
+the testbench with 128-bit arithmetic, a bit-serial CRC and plain modulo for the
+lot. Reports are issued at least 14 cycles after the order or replace they
+answer, as an exchange would. Assertions are on in every run, and every test
+also fails if the case it is named after never occurred. All seven tests pass
+with the seeds in ``dv/unit/core/tests.mk``, and also passed with seeds 11 to
+13. Two faults planted by hand in a copy of the serializer (the W3 forwarding
+path removed, and the outcome of the op ahead ignored) were both caught.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Build
+     - Content
+   * - ``core_random``
+     - 4 accounts, 2 buckets, 4 sets
+     - 6,000 random slots on every port and instrument
+   * - ``core_one_position``
+     - same
+     - back-to-back orders and replaces on one position and account with fills
+       between them
+   * - ``core_set_full``
+     - 1 set
+     - misses into one set, set full, frees racing hits (the test fails if any
+       of these is never seen)
+   * - ``core_modes``
+     - 4 sets
+     - mode changes, kills and fail closed with a monitor account
+   * - ``core_extreme``
+     - 4 sets
+     - notional at both 64-bit limits, overflow in monitor mode, report
+       saturation
+   * - ``core_commit``
+     - 4 sets
+     - limit commits between orders of one port, and a port moved to another
+       account while its orders are live (a replace still uses the account of
+       its record)
+   * - ``core_move``
+     - 4 sets
+     - instrument moves between candidate slots while orders look them up,
+       then every slot read back

@@ -1,0 +1,334 @@
+// Risk core: lookup, order checks, exposure serializer and verdict.
+`include "lpw_assert.svh"
+
+module lpw_core #(
+  parameter int unsigned NumAccounts = lpw_pkg::NumAccounts,
+  parameter int unsigned InstBuckets = lpw_pkg::InstBuckets,
+  parameter int unsigned PosSets     = lpw_pkg::PosSets
+) (
+  input  logic                                           clk_i,
+  input  logic                                           rst_ni,
+  input  logic                                           init_i,
+  input  logic                  [                  11:0] init_addr_i,
+  input  logic                                           phase_i,
+  // ops
+  input  logic                                           op_valid_i,
+  input  lpw_pkg::op_t                                   op_i,
+  input  logic                                           rpt_valid_i,
+  input  lpw_pkg::op_t                                   rpt_i,
+  // order table
+  input  logic                  [ lpw_pkg::AccountW-1:0] ord_account_i,
+  input  logic                                           ord_hit_i,
+  input  lpw_pkg::otab_view_t                            ord_view_i,
+  input  lpw_pkg::reason_e                               ord_struct_reason_i,
+  output logic                                           ord_commit_valid_o,
+  output lpw_pkg::otab_commit_t                          ord_commit_o,
+  input  logic                                           rpt_effect_valid_i,
+  input  lpw_pkg::rpt_effect_t                           rpt_effect_i,
+  // audit
+  input  logic                                           fail_closed_i,
+  // control
+  input  logic                                           commit_req_i,
+  output logic                                           commit_busy_o,
+  output logic                                           bank_o,
+  input  logic                                           mode_we_i,
+  input  logic                  [ lpw_pkg::AccountW-1:0] mode_addr_i,
+  input  lpw_pkg::mode_e                                 mode_wdata_i,
+  input  logic                  [ lpw_pkg::AccountW-1:0] mode_raddr_i,
+  output lpw_pkg::mode_e                                 mode_rdata_o,
+  input  logic                                           tbl_req_valid_i,
+  input  lpw_pkg::tbl_req_t                              tbl_req_i,
+  output logic                                           tbl_rsp_valid_o,
+  output lpw_pkg::tbl_rsp_t                              tbl_rsp_o,
+  output logic                  [lpw_pkg::NumEvents-1:0] events_o,
+  // verdict
+  output logic                                           verdict_valid_o,
+  output lpw_pkg::verdict_t                              verdict_o
+);
+
+  import lpw_pkg::*;
+
+  // SESSION CONFIGURATION, LIMITS AND MODES
+  logic                                      cfg_req;
+  logic                                      cfg_bank;
+  logic            [         5:0]            cfg_index;
+  session_cfg_t                              cfg;
+  logic                                      lim_req;
+  logic                                      lim_bank;
+  logic            [AccountW-1:0]            lim_account;
+  account_limits_t                           lim;
+  logic            [         1:0][WordW-1:0] firm_limit;
+  mode_e                                     mode;
+  logic                                      lim_rsp_valid;
+  tbl_rsp_t                                  lim_rsp;
+
+  lpw_limits #(
+    .NumAccounts(NumAccounts)
+  ) u_limits (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .init_i         (init_i),
+    .init_addr_i    (init_addr_i),
+    .phase_i        (phase_i),
+    .cfg_req_i      (cfg_req),
+    .cfg_bank_i     (cfg_bank),
+    .cfg_index_i    (cfg_index),
+    .cfg_o          (cfg),
+    .lim_req_i      (lim_req),
+    .lim_bank_i     (lim_bank),
+    .lim_account_i  (lim_account),
+    .lim_o          (lim),
+    .firm_limit_o   (firm_limit),
+    .mode_account_i (lim_account),
+    .mode_o         (mode),
+    .mode_we_i      (mode_we_i),
+    .mode_addr_i    (mode_addr_i),
+    .mode_wdata_i   (mode_wdata_i),
+    .mode_raddr_i   (mode_raddr_i),
+    .mode_rdata_o   (mode_rdata_o),
+    .commit_req_i   (commit_req_i),
+    .commit_busy_o  (commit_busy_o),
+    .bank_o         (bank_o),
+    .tbl_req_valid_i(tbl_req_valid_i),
+    .tbl_req_i      (tbl_req_i),
+    .tbl_rsp_valid_o(lim_rsp_valid),
+    .tbl_rsp_o      (lim_rsp)
+  );
+
+  // LOOKUP
+  logic                          inst_found;
+  inst_entry_t                   inst;
+  refprice_entry_t               ref_price;
+  logic            [PosSetW-1:0] pos_set;
+  logic                          lookup_rsp_valid;
+  tbl_rsp_t                      lookup_rsp;
+
+  lpw_lookup #(
+    .InstBuckets(InstBuckets),
+    .PosSets    (PosSets)
+  ) u_lookup (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .init_i         (init_i),
+    .init_addr_i    (init_addr_i),
+    .phase_i        (phase_i),
+    .op_valid_i     (op_valid_i),
+    .op_i           (op_i),
+    .account_i      (cfg.account),
+    .inst_found_o   (inst_found),
+    .inst_o         (inst),
+    .ref_o          (ref_price),
+    .pos_set_o      (pos_set),
+    .tbl_req_valid_i(tbl_req_valid_i),
+    .tbl_req_i      (tbl_req_i),
+    .tbl_rsp_valid_o(lookup_rsp_valid),
+    .tbl_rsp_o      (lookup_rsp)
+  );
+
+  // ORDER CHECKS
+  logic                         ser_rd_valid;
+  logic                         ser_rd_new;
+  logic                         ser_rd_pos;
+  logic          [ PosSetW-1:0] ser_rd_set;
+  logic          [ PosWayW-1:0] ser_rd_way;
+  position_tag_t                ser_rd_tag;
+  logic                         ser_rd_acct;
+  logic          [AccountW-1:0] ser_rd_account;
+  logic                         ser_apply;
+  logic                         ser_side;
+  logic          [    QtyW-1:0] ser_dq;
+  logic          [        31:0] ser_dn_lo;
+  logic          [        31:0] ser_own_lim_lo;
+  logic          [        31:0] ser_credit_lim_lo;
+  logic          [        31:0] ser_firm_lim_lo;
+  logic          [        31:0] ser_dn_hi;
+  logic                         ser_use_d0;
+  logic          [        31:0] ser_own_lim_hi;
+  logic          [        31:0] ser_credit_lim_hi;
+  logic          [        31:0] ser_firm_lim_hi;
+  logic                         ser_pass;
+  logic                         ser_waive;
+  logic                         vd_valid;
+  op_t                          vd_op;
+  reason_e                      vd_nonwaivable;
+  reason_e                      vd_waivable;
+  logic                         vd_monitor;
+  logic          [AccountW-1:0] vd_account;
+  logic          [   WordW-2:0] vd_notional;
+
+  lpw_order_check #(
+    .NumAccounts(NumAccounts)
+  ) u_order_check (
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .init_i             (init_i),
+    .op_valid_i         (op_valid_i),
+    .op_i               (op_i),
+    .cfg_req_o          (cfg_req),
+    .cfg_bank_o         (cfg_bank),
+    .cfg_index_o        (cfg_index),
+    .cfg_i              (cfg),
+    .inst_found_i       (inst_found),
+    .inst_i             (inst),
+    .ref_i              (ref_price),
+    .pos_set_i          (pos_set),
+    .ord_account_i      (ord_account_i),
+    .ord_hit_i          (ord_hit_i),
+    .ord_view_i         (ord_view_i),
+    .ord_struct_reason_i(ord_struct_reason_i),
+    .fail_closed_i      (fail_closed_i),
+    .lim_req_o          (lim_req),
+    .lim_bank_o         (lim_bank),
+    .lim_account_o      (lim_account),
+    .lim_i              (lim),
+    .mode_i             (mode),
+    .firm_limit_i       (firm_limit),
+    .ser_rd_valid_o     (ser_rd_valid),
+    .ser_rd_new_o       (ser_rd_new),
+    .ser_rd_pos_o       (ser_rd_pos),
+    .ser_rd_set_o       (ser_rd_set),
+    .ser_rd_way_o       (ser_rd_way),
+    .ser_rd_tag_o       (ser_rd_tag),
+    .ser_rd_acct_o      (ser_rd_acct),
+    .ser_rd_account_o   (ser_rd_account),
+    .ser_apply_o        (ser_apply),
+    .ser_side_o         (ser_side),
+    .ser_dq_o           (ser_dq),
+    .ser_dn_lo_o        (ser_dn_lo),
+    .ser_own_lim_lo_o   (ser_own_lim_lo),
+    .ser_credit_lim_lo_o(ser_credit_lim_lo),
+    .ser_firm_lim_lo_o  (ser_firm_lim_lo),
+    .ser_dn_hi_o        (ser_dn_hi),
+    .ser_use_d0_o       (ser_use_d0),
+    .ser_own_lim_hi_o   (ser_own_lim_hi),
+    .ser_credit_lim_hi_o(ser_credit_lim_hi),
+    .ser_firm_lim_hi_o  (ser_firm_lim_hi),
+    .ser_pass_o         (ser_pass),
+    .ser_waive_o        (ser_waive),
+    .vd_valid_o         (vd_valid),
+    .vd_op_o            (vd_op),
+    .vd_nonwaivable_o   (vd_nonwaivable),
+    .vd_waivable_o      (vd_waivable),
+    .vd_monitor_o       (vd_monitor),
+    .vd_account_o       (vd_account),
+    .vd_notional_o      (vd_notional)
+  );
+
+  // EXPOSURE STORE
+  logic                   res_valid;
+  logic                   res_accept;
+  logic                   res_set_full;
+  logic                   res_overflow;
+  logic                   res_pos_limit;
+  logic                   res_credit_limit;
+  logic                   res_firm_limit;
+  logic     [PosSetW-1:0] res_pos_set;
+  logic     [PosWayW-1:0] res_pos_way;
+  logic     [  WordW-2:0] res_credit_used;
+  logic                   store_rsp_valid;
+  tbl_rsp_t               store_rsp;
+  logic                   saturation;
+  logic                   position_free;
+
+  lpw_exposure_store #(
+    .NumAccounts(NumAccounts),
+    .PosSets    (PosSets)
+  ) u_exposure_store (
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .init_i             (init_i),
+    .init_addr_i        (init_addr_i),
+    .phase_i            (phase_i),
+    .ord_rd_valid_i     (ser_rd_valid),
+    .ord_rd_new_i       (ser_rd_new),
+    .ord_rd_pos_i       (ser_rd_pos),
+    .ord_rd_set_i       (ser_rd_set),
+    .ord_rd_way_i       (ser_rd_way),
+    .ord_rd_tag_i       (ser_rd_tag),
+    .ord_rd_acct_i      (ser_rd_acct),
+    .ord_rd_account_i   (ser_rd_account),
+    .ord_apply_i        (ser_apply),
+    .ord_side_i         (ser_side),
+    .ord_dq_i           (ser_dq),
+    .ord_dn_lo_i        (ser_dn_lo),
+    .ord_own_lim_lo_i   (ser_own_lim_lo),
+    .ord_credit_lim_lo_i(ser_credit_lim_lo),
+    .ord_firm_lim_lo_i  (ser_firm_lim_lo),
+    .ord_dn_hi_i        (ser_dn_hi),
+    .ord_use_d0_i       (ser_use_d0),
+    .ord_own_lim_hi_i   (ser_own_lim_hi),
+    .ord_credit_lim_hi_i(ser_credit_lim_hi),
+    .ord_firm_lim_hi_i  (ser_firm_lim_hi),
+    .ord_pass_i         (ser_pass),
+    .ord_waive_i        (ser_waive),
+    .ord_res_valid_o    (res_valid),
+    .ord_accept_o       (res_accept),
+    .ord_set_full_o     (res_set_full),
+    .ord_overflow_o     (res_overflow),
+    .ord_pos_limit_o    (res_pos_limit),
+    .ord_credit_limit_o (res_credit_limit),
+    .ord_firm_limit_o   (res_firm_limit),
+    .ord_pos_set_o      (res_pos_set),
+    .ord_pos_way_o      (res_pos_way),
+    .ord_credit_used_o  (res_credit_used),
+    .rpt_effect_valid_i (rpt_effect_valid_i),
+    .rpt_effect_i       (rpt_effect_i),
+    .tbl_req_valid_i    (tbl_req_valid_i),
+    .tbl_req_i          (tbl_req_i),
+    .tbl_rsp_valid_o    (store_rsp_valid),
+    .tbl_rsp_o          (store_rsp),
+    .saturation_o       (saturation),
+    .position_free_o    (position_free)
+  );
+
+  // VERDICT
+  lpw_verdict u_verdict (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .vd_valid_i        (vd_valid),
+    .vd_op_i           (vd_op),
+    .vd_nonwaivable_i  (vd_nonwaivable),
+    .vd_waivable_i     (vd_waivable),
+    .vd_monitor_i      (vd_monitor),
+    .vd_account_i      (vd_account),
+    .vd_notional_i     (vd_notional),
+    .ser_valid_i       (res_valid),
+    .ser_accept_i      (res_accept),
+    .ser_set_full_i    (res_set_full),
+    .ser_overflow_i    (res_overflow),
+    .ser_pos_limit_i   (res_pos_limit),
+    .ser_credit_limit_i(res_credit_limit),
+    .ser_firm_limit_i  (res_firm_limit),
+    .ser_pos_set_i     (res_pos_set),
+    .ser_pos_way_i     (res_pos_way),
+    .ser_credit_used_i (res_credit_used),
+    .ord_commit_valid_o(ord_commit_valid_o),
+    .ord_commit_o      (ord_commit_o),
+    .verdict_valid_o   (verdict_valid_o),
+    .verdict_o         (verdict_o)
+  );
+
+  // TABLE RESPONSES AND EVENTS
+  // The control port has one request open at a time, so at most one unit answers.
+  assign tbl_rsp_valid_o = lim_rsp_valid || lookup_rsp_valid || store_rsp_valid;
+  assign tbl_rsp_o = lim_rsp_valid ? lim_rsp : (lookup_rsp_valid ? lookup_rsp : store_rsp);
+
+  always_comb begin
+    events_o = '0;
+    events_o[EVT_SATURATION] = saturation;
+    events_o[EVT_POSITION_FREE] = position_free;
+  end
+
+  // UNUSED INPUTS
+  // The report op itself is not needed, because its effect comes from the order table
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_inputs;
+  assign unused_inputs = ^{rpt_i};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ASSERTIONS
+  `LPW_ASSERT(OneTableResponse_A, $onehot0({lim_rsp_valid, lookup_rsp_valid, store_rsp_valid}))
+  `LPW_ASSERT(ReportOpsInOddCycles_A, !rpt_valid_i || !phase_i)
+  `LPW_ASSERT(OrderOpsInOddCycles_A, !op_valid_i || phase_i)
+
+endmodule

@@ -1,0 +1,381 @@
+// Banked session configuration and limits, account modes and the commit copy.
+`include "lpw_assert.svh"
+
+module lpw_limits #(
+  parameter  int unsigned NumAccounts = lpw_pkg::NumAccounts,
+  localparam int unsigned AcctAW      = (NumAccounts > 1) ? $clog2(NumAccounts) : 1
+) (
+  input  logic                                                                 clk_i,
+  input  logic                                                                 rst_ni,
+  input  logic                                                                 init_i,
+  input  logic                     [                 11:0]                     init_addr_i,
+  input  logic                                                                 phase_i,
+  // session configuration read (G+2, data in G+3)
+  input  logic                                                                 cfg_req_i,
+  input  logic                                                                 cfg_bank_i,
+  input  logic                     [                  5:0]                     cfg_index_i,
+  output lpw_pkg::session_cfg_t                                                cfg_o,
+  // account limits read (G+4, data in G+5)
+  input  logic                                                                 lim_req_i,
+  input  logic                                                                 lim_bank_i,
+  input  logic                     [lpw_pkg::AccountW-1:0]                     lim_account_i,
+  output lpw_pkg::account_limits_t                                             lim_o,
+  output logic                     [                  1:0][lpw_pkg::WordW-1:0] firm_limit_o,
+  // account mode
+  input  logic                     [lpw_pkg::AccountW-1:0]                     mode_account_i,
+  output lpw_pkg::mode_e                                                       mode_o,
+  input  logic                                                                 mode_we_i,
+  input  logic                     [lpw_pkg::AccountW-1:0]                     mode_addr_i,
+  input  lpw_pkg::mode_e                                                       mode_wdata_i,
+  input  logic                     [lpw_pkg::AccountW-1:0]                     mode_raddr_i,
+  output lpw_pkg::mode_e                                                       mode_rdata_o,
+  // commit
+  input  logic                                                                 commit_req_i,
+  output logic                                                                 commit_busy_o,
+  output logic                                                                 bank_o,
+  // table access
+  input  logic                                                                 tbl_req_valid_i,
+  input  lpw_pkg::tbl_req_t                                                    tbl_req_i,
+  output logic                                                                 tbl_rsp_valid_o,
+  output lpw_pkg::tbl_rsp_t                                                    tbl_rsp_o
+);
+
+  import lpw_pkg::*;
+
+  localparam int unsigned CfgDepth = NumPorts * NumSessions;
+  localparam int unsigned RateDepth = NumSessions;
+  localparam int unsigned CopyLen = (NumAccounts > CfgDepth) ? NumAccounts : CfgDepth;
+  localparam int unsigned CopyW = $clog2(CopyLen + 1);
+  localparam int unsigned CfgW = $bits(session_cfg_t);
+  localparam int unsigned LimW = $bits(account_limits_t);
+  localparam int unsigned RateW = $bits(session_rate_t);
+  // Ops granted before a bank flip read the old bank up to their G+8.
+  localparam int unsigned FlipSettle = 8;
+
+  // COMMIT AND BACKGROUND COPY
+  typedef enum logic [1:0] {
+    COMMIT_IDLE,
+    COMMIT_SETTLE,
+    COMMIT_COPY
+  } commit_state_e;
+
+  commit_state_e             commit_q;
+  logic                      commit_pend_q;
+  logic                      bank_q;
+  logic          [CopyW-1:0] copy_q;
+  logic                      copy_read;
+  logic                      copy_write_q;
+  logic          [CopyW-1:0] copy_addr_q;
+  logic                      flip;
+
+  assign flip = commit_q == COMMIT_IDLE && phase_i && (commit_req_i || commit_pend_q) && !init_i;
+  assign copy_read = commit_q == COMMIT_COPY && phase_i && 32'(copy_q) < CopyLen;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      commit_q      <= COMMIT_IDLE;
+      commit_pend_q <= 1'b0;
+      bank_q        <= 1'b0;
+      copy_q        <= '0;
+      copy_write_q  <= 1'b0;
+      copy_addr_q   <= '0;
+    end else begin
+      copy_write_q <= copy_read;
+      copy_addr_q  <= copy_q;
+      if (commit_req_i && !flip) commit_pend_q <= 1'b1;
+      case (commit_q)
+        COMMIT_IDLE: begin
+          if (flip) begin
+            bank_q        <= !bank_q;
+            commit_pend_q <= 1'b0;
+            copy_q        <= '0;
+            commit_q      <= COMMIT_SETTLE;
+          end
+        end
+        COMMIT_SETTLE: begin
+          copy_q <= copy_q + 1'b1;
+          if (32'(copy_q) == FlipSettle) begin
+            copy_q   <= '0;
+            commit_q <= COMMIT_COPY;
+          end
+        end
+        default: begin
+          if (copy_read) copy_q <= copy_q + 1'b1;
+          if (32'(copy_q) == CopyLen && !copy_write_q) commit_q <= COMMIT_IDLE;
+        end
+      endcase
+    end
+  end
+
+  assign bank_o = bank_q;
+  assign commit_busy_o = commit_q != COMMIT_IDLE || commit_pend_q;
+
+  // HOST REQUESTS
+  // Banked tables are written in the shadow bank. A request waits while a
+  // commit is in progress.
+  logic     host_pend_q;
+  tbl_req_t host_req_q;
+  logic     host_go;
+  logic     host_read_q;
+  tbl_id_e  host_table_q;
+  logic     banked;
+  logic     req_bad;
+  logic     shadow;
+
+  assign shadow = !bank_q;
+  assign banked = host_req_q.table_id inside {TBL_SESSION_CFG, TBL_ACCOUNT_LIM,
+                                               TBL_SESSION_RATE, TBL_FIRM_LIM};
+  assign host_go = host_pend_q && !(banked && commit_busy_o) && !init_i;
+
+  always_comb begin
+    case (tbl_req_i.table_id)
+      TBL_SESSION_CFG:  req_bad = 32'(tbl_req_i.index) >= CfgDepth;
+      TBL_ACCOUNT_LIM:  req_bad = 32'(tbl_req_i.index) >= NumAccounts;
+      TBL_SESSION_RATE: req_bad = 32'(tbl_req_i.index) >= RateDepth;
+      TBL_MODE:         req_bad = 32'(tbl_req_i.index) >= NumAccounts;
+      default:          req_bad = tbl_req_i.index != '0;
+    endcase
+  end
+
+  // RAMS
+  logic [1:0] cfg_req, cfg_we, lim_req, lim_we, rate_req, rate_we;
+  logic [1:0][       5:0] cfg_addr;
+  logic [1:0][AcctAW-1:0] lim_addr;
+  logic [1:0][       2:0] rate_addr;
+  session_cfg_t [1:0] cfg_wdata, cfg_rdata;
+  account_limits_t [1:0] lim_wdata, lim_rdata;
+  session_rate_t [1:0] rate_wdata, rate_rdata;
+  logic [1:0][WordW-1:0] firm_lim_q;
+
+  always_comb begin
+    for (int b = 0; b < 2; b++) begin
+      cfg_req[b]    = 1'b0;
+      cfg_we[b]     = 1'b0;
+      cfg_addr[b]   = cfg_index_i;
+      cfg_wdata[b]  = '0;
+      lim_req[b]    = 1'b0;
+      lim_we[b]     = 1'b0;
+      lim_addr[b]   = lim_account_i[AcctAW-1:0];
+      lim_wdata[b]  = '0;
+      rate_req[b]   = 1'b0;
+      rate_we[b]    = 1'b0;
+      rate_addr[b]  = '0;
+      rate_wdata[b] = '0;
+      if (init_i) begin
+        cfg_req[b]   = 32'(init_addr_i) < CfgDepth;
+        cfg_we[b]    = 1'b1;
+        cfg_addr[b]  = 6'(init_addr_i);
+        lim_req[b]   = 32'(init_addr_i) < NumAccounts;
+        lim_we[b]    = 1'b1;
+        lim_addr[b]  = AcctAW'(init_addr_i);
+        rate_req[b]  = 32'(init_addr_i) < RateDepth;
+        rate_we[b]   = 1'b1;
+        rate_addr[b] = 3'(init_addr_i);
+      end else begin
+        // orders
+        cfg_req[b] = cfg_req_i && cfg_bank_i == b[0];
+        lim_req[b] = lim_req_i && lim_bank_i == b[0];
+        // copy from the active bank into the shadow
+        if (copy_read && b[0] == bank_q) begin
+          cfg_req[b]   = 32'(copy_q) < CfgDepth;
+          cfg_addr[b]  = 6'(copy_q);
+          lim_req[b]   = 32'(copy_q) < NumAccounts;
+          lim_addr[b]  = AcctAW'(copy_q);
+          rate_req[b]  = 32'(copy_q) < RateDepth;
+          rate_addr[b] = 3'(copy_q);
+        end
+        if (copy_write_q && b[0] == shadow) begin
+          cfg_req[b]    = 32'(copy_addr_q) < CfgDepth;
+          cfg_we[b]     = 1'b1;
+          cfg_addr[b]   = 6'(copy_addr_q);
+          cfg_wdata[b]  = cfg_rdata[!b[0]];
+          lim_req[b]    = 32'(copy_addr_q) < NumAccounts;
+          lim_we[b]     = 1'b1;
+          lim_addr[b]   = AcctAW'(copy_addr_q);
+          lim_wdata[b]  = lim_rdata[!b[0]];
+          rate_req[b]   = 32'(copy_addr_q) < RateDepth;
+          rate_we[b]    = 1'b1;
+          rate_addr[b]  = 3'(copy_addr_q);
+          rate_wdata[b] = rate_rdata[!b[0]];
+        end
+        // host, shadow bank only
+        if (host_go && b[0] == shadow) begin
+          case (host_req_q.table_id)
+            TBL_SESSION_CFG: begin
+              cfg_req[b]   = 1'b1;
+              cfg_we[b]    = host_req_q.write;
+              cfg_addr[b]  = 6'(host_req_q.index);
+              cfg_wdata[b] = host_req_q.wdata[CfgW-1:0];
+            end
+            TBL_ACCOUNT_LIM: begin
+              lim_req[b]   = 1'b1;
+              lim_we[b]    = host_req_q.write;
+              lim_addr[b]  = AcctAW'(host_req_q.index);
+              lim_wdata[b] = host_req_q.wdata[LimW-1:0];
+            end
+            TBL_SESSION_RATE: begin
+              rate_req[b]   = 1'b1;
+              rate_we[b]    = host_req_q.write;
+              rate_addr[b]  = 3'(host_req_q.index);
+              rate_wdata[b] = host_req_q.wdata[RateW-1:0];
+            end
+            default: ;
+          endcase
+        end
+      end
+    end
+  end
+
+  for (genvar b = 0; b < 2; b++) begin : g_bank
+    lpw_ram_1p #(
+      .Depth(CfgDepth),
+      .Width(CfgW)
+    ) u_cfg_ram (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (cfg_req[b]),
+      .we_i   (cfg_we[b]),
+      .addr_i (cfg_addr[b]),
+      .wdata_i(cfg_wdata[b]),
+      .rdata_o(cfg_rdata[b])
+    );
+
+    lpw_ram_1p #(
+      .Depth(NumAccounts),
+      .Width(LimW)
+    ) u_lim_ram (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (lim_req[b]),
+      .we_i   (lim_we[b]),
+      .addr_i (lim_addr[b]),
+      .wdata_i(lim_wdata[b]),
+      .rdata_o(lim_rdata[b])
+    );
+
+    lpw_ram_1p #(
+      .Depth(RateDepth),
+      .Width(RateW)
+    ) u_rate_ram (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (rate_req[b]),
+      .we_i   (rate_we[b]),
+      .addr_i (rate_addr[b]),
+      .wdata_i(rate_wdata[b]),
+      .rdata_o(rate_rdata[b])
+    );
+  end
+
+  // ORDER READ DATA
+  logic cfg_bank_q;
+  logic lim_bank_q;
+
+  always_ff @(posedge clk_i) begin
+    cfg_bank_q <= cfg_bank_i;
+    lim_bank_q <= lim_bank_i;
+  end
+
+  assign cfg_o = cfg_rdata[cfg_bank_q];
+  assign lim_o = lim_rdata[lim_bank_q];
+  assign firm_limit_o = firm_lim_q;
+
+  // MODES AND FIRM LIMIT
+  mode_e [NumAccounts-1:0] mode_q;
+
+  assign mode_o = mode_q[mode_account_i[AcctAW-1:0]];
+  assign mode_rdata_o = mode_q[mode_raddr_i[AcctAW-1:0]];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mode_q     <= '{default: MODE_ENFORCE};
+      firm_lim_q <= '0;
+    end else begin
+      if (mode_we_i && 32'(mode_addr_i) < NumAccounts) begin
+        mode_q[mode_addr_i[AcctAW-1:0]] <= mode_wdata_i;
+      end
+      if (host_go && host_req_q.write && host_req_q.table_id == TBL_MODE) begin
+        mode_q[AcctAW'(host_req_q.index)] <= mode_e'(host_req_q.wdata[1:0]);
+      end
+      if (host_go && host_req_q.write && host_req_q.table_id == TBL_FIRM_LIM) begin
+        firm_lim_q[shadow] <= host_req_q.wdata[WordW-1:0];
+      end
+      if (commit_q == COMMIT_COPY && copy_q == '0 && !copy_write_q) begin
+        firm_lim_q[shadow] <= firm_lim_q[bank_q];
+      end
+    end
+  end
+
+  // RESPONSES
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      host_pend_q     <= 1'b0;
+      host_req_q      <= '0;
+      host_read_q     <= 1'b0;
+      host_table_q    <= TBL_NONE;
+      tbl_rsp_valid_o <= 1'b0;
+      tbl_rsp_o       <= '0;
+    end else begin
+      tbl_rsp_valid_o <= 1'b0;
+      host_read_q     <= 1'b0;
+      if (tbl_req_valid_i && tbl_req_i.table_id inside {TBL_SESSION_CFG, TBL_ACCOUNT_LIM,
+                                                       TBL_SESSION_RATE, TBL_FIRM_LIM,
+                                                       TBL_MODE}) begin
+        if (req_bad) begin
+          tbl_rsp_valid_o <= 1'b1;
+          tbl_rsp_o       <= '{error: 1'b1, rdata: '0};
+        end else begin
+          host_pend_q <= 1'b1;
+          host_req_q  <= tbl_req_i;
+        end
+      end
+      if (host_go) begin
+        host_pend_q  <= 1'b0;
+        host_table_q <= host_req_q.table_id;
+        if (host_req_q.write) begin
+          tbl_rsp_valid_o <= 1'b1;
+          tbl_rsp_o       <= '0;
+        end else if (host_req_q.table_id inside {TBL_MODE, TBL_FIRM_LIM}) begin
+          tbl_rsp_valid_o <= 1'b1;
+          tbl_rsp_o       <= '0;
+          if (host_req_q.table_id == TBL_MODE) begin
+            tbl_rsp_o.rdata[1:0] <= mode_q[AcctAW'(host_req_q.index)];
+          end else begin
+            tbl_rsp_o.rdata[WordW-1:0] <= firm_lim_q[shadow];
+          end
+        end else begin
+          host_read_q <= 1'b1;
+        end
+      end
+      if (host_read_q) begin
+        tbl_rsp_valid_o <= 1'b1;
+        tbl_rsp_o       <= '0;
+        case (host_table_q)
+          TBL_SESSION_CFG: tbl_rsp_o.rdata[CfgW-1:0] <= cfg_rdata[shadow];
+          TBL_ACCOUNT_LIM: tbl_rsp_o.rdata[LimW-1:0] <= lim_rdata[shadow];
+          default:         tbl_rsp_o.rdata[RateW-1:0] <= rate_rdata[shadow];
+        endcase
+      end
+    end
+  end
+
+  // UNUSED BITS
+  // Small builds use the low bits of each account number only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_bits;
+  assign unused_bits = ^{lim_account_i, mode_account_i, mode_raddr_i, mode_addr_i};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ASSERTIONS
+  `LPW_ASSERT(OrderCfgEven_A, !cfg_req_i || !phase_i)
+  `LPW_ASSERT(OrderLimEven_A, !lim_req_i || !phase_i)
+  `LPW_ASSERT(CopyReadOdd_A, !copy_read || phase_i)
+  `LPW_ASSERT(
+    NoOrderReadOfShadowDuringCopy_A,
+    !(commit_q == COMMIT_COPY && (cfg_req_i && cfg_bank_i == shadow || lim_req_i && lim_bank_i == shadow)))
+  `LPW_ASSERT(
+    HostNotOnOrderRead_A,
+    !(host_go && (cfg_req_i && cfg_bank_i == shadow || lim_req_i && lim_bank_i == shadow)))
+  `LPW_COVER(CommitWhileBusy_C, commit_req_i && commit_busy_o)
+
+endmodule

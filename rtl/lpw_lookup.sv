@@ -1,0 +1,308 @@
+// Instrument cuckoo lookup, reference prices and the position set hash.
+`include "lpw_assert.svh"
+
+module lpw_lookup #(
+  parameter  int unsigned InstBuckets = lpw_pkg::InstBuckets,
+  parameter  int unsigned PosSets     = lpw_pkg::PosSets,
+  localparam int unsigned BucketAW    = (InstBuckets > 1) ? $clog2(InstBuckets) : 1
+) (
+  input  logic                                             clk_i,
+  input  logic                                             rst_ni,
+  input  logic                                             init_i,
+  input  logic                     [                 11:0] init_addr_i,
+  input  logic                                             phase_i,
+  // order op (G+1)
+  input  logic                                             op_valid_i,
+  input  lpw_pkg::op_t                                     op_i,
+  // session configuration account (G+3)
+  input  logic                     [lpw_pkg::AccountW-1:0] account_i,
+  // results
+  output logic                                             inst_found_o,     // G+4
+  output lpw_pkg::inst_entry_t                             inst_o,
+  output lpw_pkg::refprice_entry_t                         ref_o,
+  output logic                     [ lpw_pkg::PosSetW-1:0] pos_set_o,        // G+5
+  // table access
+  input  logic                                             tbl_req_valid_i,
+  input  lpw_pkg::tbl_req_t                                tbl_req_i,
+  output logic                                             tbl_rsp_valid_o,
+  output lpw_pkg::tbl_rsp_t                                tbl_rsp_o
+);
+
+  import lpw_pkg::*;
+
+  localparam int unsigned NumWays = 2;
+  localparam int unsigned NumRams = NumWays * InstSlots;  // one RAM per way and slot
+  localparam int unsigned NumSlots = NumRams * InstBuckets;
+  localparam int unsigned RamW = $clog2(NumRams);
+  localparam int unsigned InstW = $bits(inst_entry_t);
+  localparam int unsigned RefW = $bits(refprice_entry_t);
+
+  // HASHES
+  logic [       31:0]               inst_h;
+  logic [NumWays-1:0][BucketAW-1:0] bucket_q;
+  logic [InstIdW-1:0]               inst_id2_q;
+  logic [InstIdW-1:0]               inst_id3_q;
+  logic [InstIdW-1:0]               inst_id4_q;
+  logic                             valid2_q;
+
+  assign inst_h = inst_hash(op_i.hdr.instrument);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid2_q <= 1'b0;
+    end else begin
+      valid2_q <= op_valid_i && !init_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    bucket_q[0] <= inst_h[BucketAW-1:0];
+    bucket_q[1] <= inst_h[16+:BucketAW];
+    inst_id2_q  <= op_i.hdr.instrument;
+    inst_id3_q  <= inst_id2_q;
+    inst_id4_q  <= inst_id3_q;
+  end
+
+  // TABLE ACCESS
+  // Host accesses use odd cycles only, because orders read in even cycles.
+  typedef enum logic [2:0] {
+    HOST_IDLE,
+    HOST_WAIT,
+    HOST_DATA,
+    HOST_MOVE_WRITE,
+    HOST_MOVE_CLEAR,
+    HOST_DONE
+  } host_state_e;
+
+  host_state_e            host_q;
+  tbl_req_t               req_q;
+  logic            [15:0] dst_q;
+  inst_entry_t            move_inst_q;
+  refprice_entry_t        move_ref_q;
+  logic                   own_table;
+  logic                   req_bad;
+  logic            [15:0] dst_index;
+
+  assign own_table = tbl_req_i.table_id inside {TBL_INSTRUMENT, TBL_REFPRICE, TBL_MOVE_INST};
+  assign dst_index = tbl_req_i.wdata[15:0];
+  assign req_bad = 32'(tbl_req_i.index) >= NumSlots ||
+                   (tbl_req_i.table_id == TBL_MOVE_INST &&
+                    (!tbl_req_i.write || 32'(dst_index) >= NumSlots));
+
+
+  // RAM PORTS
+  logic [NumRams-1:0] inst_req, ref_req;
+  logic [NumRams-1:0] inst_we, ref_we;
+  logic [NumRams-1:0][BucketAW-1:0] inst_addr, ref_addr;
+  inst_entry_t [NumRams-1:0] inst_wdata, inst_rdata;
+  refprice_entry_t [NumRams-1:0] ref_wdata, ref_rdata;
+  logic            host_slot;
+  logic [    15:0] host_index;
+  logic [RamW-1:0] host_ram;
+  logic [RamW-1:0] req_ram;
+
+  assign host_ram = {host_index[1+BucketAW], host_index[0]};
+  assign req_ram  = {req_q.index[1+BucketAW], req_q.index[0]};
+
+  always_comb begin
+    host_index = req_q.index;
+    if (host_q == HOST_MOVE_WRITE) host_index = dst_q;
+    host_slot = phase_i && (host_q inside {HOST_WAIT, HOST_MOVE_WRITE, HOST_MOVE_CLEAR});
+    for (int r = 0; r < NumRams; r++) begin
+      inst_req[r]   = 1'b0;
+      inst_we[r]    = 1'b0;
+      inst_addr[r]  = bucket_q[r/InstSlots];
+      inst_wdata[r] = '0;
+      ref_req[r]    = 1'b0;
+      ref_we[r]     = 1'b0;
+      ref_addr[r]   = bucket_q[r/InstSlots];
+      ref_wdata[r]  = '0;
+      if (init_i) begin
+        inst_req[r]  = 32'(init_addr_i) < InstBuckets;
+        inst_we[r]   = 1'b1;
+        inst_addr[r] = init_addr_i[BucketAW-1:0];
+        ref_req[r]   = inst_req[r];
+        ref_we[r]    = 1'b1;
+        ref_addr[r]  = init_addr_i[BucketAW-1:0];
+      end else if (host_slot && host_ram == RamW'(r)) begin
+        inst_addr[r] = host_index[1+:BucketAW];
+        ref_addr[r]  = host_index[1+:BucketAW];
+        case (host_q)
+          HOST_MOVE_WRITE: begin
+            inst_req[r]   = 1'b1;
+            inst_we[r]    = 1'b1;
+            inst_wdata[r] = move_inst_q;
+            ref_req[r]    = 1'b1;
+            ref_we[r]     = 1'b1;
+            ref_wdata[r]  = move_ref_q;
+          end
+          HOST_MOVE_CLEAR: begin
+            inst_req[r] = 1'b1;
+            inst_we[r]  = 1'b1;
+            ref_req[r]  = 1'b1;
+            ref_we[r]   = 1'b1;
+          end
+          default: begin
+            inst_req[r]   = req_q.table_id != TBL_REFPRICE;
+            inst_we[r]    = req_q.write && req_q.table_id == TBL_INSTRUMENT;
+            inst_wdata[r] = req_q.wdata[InstW-1:0];
+            ref_req[r]    = req_q.table_id != TBL_INSTRUMENT;
+            ref_we[r]     = req_q.write && req_q.table_id == TBL_REFPRICE;
+            ref_wdata[r]  = req_q.wdata[RefW-1:0];
+          end
+        endcase
+      end else if (valid2_q && !phase_i) begin
+        inst_req[r] = 1'b1;
+        ref_req[r]  = 1'b1;
+      end
+    end
+  end
+
+  for (genvar r = 0; r < NumRams; r++) begin : g_ram
+    lpw_ram_1p #(
+      .Depth(InstBuckets),
+      .Width(InstW)
+    ) u_inst_ram (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (inst_req[r]),
+      .we_i   (inst_we[r]),
+      .addr_i (inst_addr[r]),
+      .wdata_i(inst_wdata[r]),
+      .rdata_o(inst_rdata[r])
+    );
+
+    lpw_ram_1p #(
+      .Depth(InstBuckets),
+      .Width(RefW)
+    ) u_ref_ram (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (ref_req[r]),
+      .we_i   (ref_we[r]),
+      .addr_i (ref_addr[r]),
+      .wdata_i(ref_wdata[r]),
+      .rdata_o(ref_rdata[r])
+    );
+  end
+
+  // HOST SEQUENCE
+  // A move reads the source, writes key, parameters and price to the
+  // destination, then clears the source, so a lookup finds the key in every
+  // cycle.
+  logic [RamW-1:0] host_ram_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      host_q          <= HOST_IDLE;
+      req_q           <= '0;
+      dst_q           <= '0;
+      move_inst_q     <= '0;
+      move_ref_q      <= '0;
+      host_ram_q      <= '0;
+      tbl_rsp_valid_o <= 1'b0;
+      tbl_rsp_o       <= '0;
+    end else begin
+      tbl_rsp_valid_o <= 1'b0;
+      case (host_q)
+        HOST_IDLE: begin
+          if (tbl_req_valid_i && own_table) begin
+            if (req_bad) begin
+              tbl_rsp_valid_o <= 1'b1;
+              tbl_rsp_o       <= '{error: 1'b1, rdata: '0};
+            end else begin
+              req_q  <= tbl_req_i;
+              dst_q  <= dst_index;
+              host_q <= HOST_WAIT;
+            end
+          end
+        end
+        HOST_WAIT: begin
+          if (phase_i) begin
+            host_ram_q <= req_ram;
+            host_q     <= (req_q.write && req_q.table_id != TBL_MOVE_INST) ? HOST_DONE : HOST_DATA;
+          end
+        end
+        HOST_DATA: begin
+          move_inst_q <= inst_rdata[host_ram_q];
+          move_ref_q  <= ref_rdata[host_ram_q];
+          if (req_q.table_id == TBL_MOVE_INST) begin
+            host_q <= HOST_MOVE_WRITE;
+          end else begin
+            tbl_rsp_valid_o <= 1'b1;
+            tbl_rsp_o       <= '0;
+            if (req_q.table_id == TBL_INSTRUMENT) begin
+              tbl_rsp_o.rdata[InstW-1:0] <= inst_rdata[host_ram_q];
+            end else begin
+              tbl_rsp_o.rdata[RefW-1:0] <= ref_rdata[host_ram_q];
+            end
+            host_q <= HOST_IDLE;
+          end
+        end
+        HOST_MOVE_WRITE: begin
+          if (phase_i) host_q <= (dst_q == req_q.index) ? HOST_DONE : HOST_MOVE_CLEAR;
+        end
+        HOST_MOVE_CLEAR: begin
+          if (phase_i) host_q <= HOST_DONE;
+        end
+        default: begin
+          tbl_rsp_valid_o <= 1'b1;
+          tbl_rsp_o       <= '0;
+          host_q          <= HOST_IDLE;
+        end
+      endcase
+    end
+  end
+
+  // SLOT SELECT
+  // Both copies of a key that is being moved hold the same entry, so the
+  // lowest matching slot is taken.
+  logic            found_d;
+  inst_entry_t     inst_d;
+  refprice_entry_t ref_d;
+
+  always_comb begin
+    found_d = 1'b0;
+    inst_d  = '0;
+    ref_d   = '0;
+    for (int r = NumRams - 1; r >= 0; r--) begin
+      if (inst_rdata[r].valid && inst_rdata[r].instrument == inst_id3_q) begin
+        found_d = 1'b1;
+        inst_d  = inst_rdata[r];
+        ref_d   = ref_rdata[r];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    inst_found_o <= found_d;
+    inst_o       <= inst_d;
+    ref_o        <= ref_d;
+  end
+
+  // POSITION SET
+  logic [AccountW-1:0] account_q;
+  logic [        31:0] pos_h;
+
+  assign pos_h = pos_hash(inst_id4_q, account_q);
+
+  always_ff @(posedge clk_i) begin
+    account_q <= account_i;
+    pos_set_o <= pos_h[PosSetW-1:0] & PosSetW'(PosSets - 1);
+  end
+
+  // UNUSED INPUTS
+  // The lookup takes the instrument of an op only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_inputs;
+  assign unused_inputs = ^{op_i, inst_h, pos_h, host_index, req_q.index};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ASSERTIONS
+  `LPW_ASSERT_STATIC(TwoBucketsOrMore_A, InstBuckets >= 2)
+  `LPW_ASSERT_STATIC(BucketsPowerOfTwo_A, (InstBuckets & (InstBuckets - 1)) == 0)
+  `LPW_ASSERT(HostOddCycles_A, !(|(inst_we | ref_we)) || phase_i || init_i)
+  `LPW_ASSERT(OrderReadEven_A, !(valid2_q && !init_i) || !phase_i)
+  `LPW_ASSERT(HostNotDuringRead_A, !(valid2_q && host_slot))
+
+endmodule

@@ -1,0 +1,121 @@
+// Notional magnitude |price| x quantity from 16x16 partial products.
+`include "lpw_assert.svh"
+
+module lpw_notional #(
+  localparam int unsigned ProdW = 96
+) (
+  input  logic        clk_i,
+  input  logic        rst_ni,
+  input  logic [63:0] price_i,
+  input  logic [31:0] qty_i,
+  output logic [63:0] mag_o,
+  output logic        mag_big_o,
+  output logic        negative_o
+);
+
+  import lpw_pkg::*;
+
+  localparam int unsigned PriceChunks = 4;
+  localparam int unsigned QtyChunks = 2;
+  localparam int unsigned Rows = PriceChunks * QtyChunks + 1;
+  localparam int unsigned Delay = 4;  // stages behind the partial products
+
+  // PARTIAL PRODUCTS
+  // The magnitude of a negative price is its inverse plus one, so the extra
+  // quantity row stands for the plus one.
+  logic                                        sign;
+  logic [           63:0]                      price_inv;
+  logic [PriceChunks-1:0][QtyChunks-1:0][31:0] pp_d;
+  logic [PriceChunks-1:0][QtyChunks-1:0][31:0] pp_q;
+  logic [           31:0]                      fix_q;
+
+  assign sign = price_i[63] && (qty_i != '0);
+  assign price_inv = sign ? ~price_i : price_i;
+
+  always_comb begin
+    for (int i = 0; i < PriceChunks; i++) begin
+      for (int j = 0; j < QtyChunks; j++) begin
+        pp_d[i][j] = price_inv[16*i+:16] * qty_i[16*j+:16];
+      end
+    end
+  end
+
+  // CARRY-SAVE REDUCTION
+  function automatic logic [1:0][ProdW-1:0] csa(
+    input logic [ProdW-1:0] a, input logic [ProdW-1:0] b, input logic [ProdW-1:0] c);
+    logic [1:0][ProdW-1:0] r;
+    r[0] = a ^ b ^ c;
+    r[1] = ((a & b) | (a & c) | (b & c)) << 1;
+    return r;
+  endfunction
+
+  logic [Rows-1:0][ProdW-1:0] rows;
+  logic [1:0][ProdW-1:0] l1a, l1b, l1c, l2a, l2b, l3a, l4a;
+  logic [ProdW-1:0] sum_d, carry_d, sum_q, carry_q;
+
+  always_comb begin
+    for (int i = 0; i < PriceChunks; i++) begin
+      for (int j = 0; j < QtyChunks; j++) begin
+        rows[i*QtyChunks+j] = ProdW'(pp_q[i][j]) << (16 * (i + j));
+      end
+    end
+    rows[Rows-1] = ProdW'(fix_q);
+    l1a = csa(rows[0], rows[1], rows[2]);
+    l1b = csa(rows[3], rows[4], rows[5]);
+    l1c = csa(rows[6], rows[7], rows[8]);
+    l2a = csa(l1a[0], l1a[1], l1b[0]);
+    l2b = csa(l1b[1], l1c[0], l1c[1]);
+    l3a = csa(l2a[0], l2a[1], l2b[0]);
+    l4a = csa(l3a[0], l3a[1], l2b[1]);
+    sum_d = l4a[0];
+    carry_d = l4a[1];
+  end
+
+  // FINAL ADD, LOW WORD FIRST
+  logic [32:0] lo_d, mid_d;
+  logic [31:0] hi_d;
+  logic [31:0] lo_q, mid_q;
+  logic lo_carry_q, mid_carry_q;
+  logic [31:0] lo2_q;
+  logic [ProdW-1:0] sum2_q, carry2_q;
+  logic [31:0] sum3_q, carry3_q;
+  logic [Delay-1:0] sign_q;
+
+  assign lo_d  = {1'b0, sum_q[31:0]} + {1'b0, carry_q[31:0]};
+  assign mid_d = {1'b0, sum2_q[63:32]} + {1'b0, carry2_q[63:32]} + 33'(lo_carry_q);
+  assign hi_d  = sum3_q + carry3_q + 32'(mid_carry_q);
+
+  always_ff @(posedge clk_i) begin
+    pp_q        <= pp_d;
+    fix_q       <= sign ? qty_i : '0;
+    sum_q       <= sum_d;
+    carry_q     <= carry_d;
+    lo_q        <= lo_d[31:0];
+    lo_carry_q  <= lo_d[32];
+    sum2_q      <= sum_q;
+    carry2_q    <= carry_q;
+    lo2_q       <= lo_q;
+    mid_q       <= mid_d[31:0];
+    mid_carry_q <= mid_d[32];
+    sum3_q      <= sum2_q[95:64];
+    carry3_q    <= carry2_q[95:64];
+    mag_o       <= {mid_q, lo2_q};
+    mag_big_o   <= (hi_d != '0) || mid_q[31];
+  end
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_bits;
+  assign unused_bits = ^{sum2_q[31:0], carry2_q[31:0]};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sign_q     <= '0;
+      negative_o <= 1'b0;
+    end else begin
+      sign_q     <= {sign_q[Delay-2:0], sign};
+      negative_o <= sign_q[Delay-1];
+    end
+  end
+
+endmodule
