@@ -1,0 +1,211 @@
+Design review
+=============
+
+The plan was reviewed against the requirements before design work began. The reviewers worked concrete cases
+through it, with operations meeting on the same state, full queues, and errors and resets in mid-operation, and
+reported only faults they could show. A second reading of the plan added cases S1 to S5, and the two Murphi
+models of the order life and the serializer added M1 to M6. The table keeps every finding that held, with the fix
+that was made and the test or run that covers it. A test that does not exist yet is marked as planned.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 37 9 27 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - A new order is accepted, and then its tail ends early or never arrives. Egress aborts it, so the
+       exchange never sees it, yet its reservation and record stay forever.
+     - serious
+     - When egress cuts an accepted message it sends an internal release that acts like an exchange reject,
+       and the strategy gets a LATE_ABORT reject. A lane stall timeout cuts a stalled tail.
+     - top_tb_late_framing, msgpath_egress_random, msgpath_egress_stall
+   * - R2
+     - An order of 100 filled 60 and then 40 is never freed, so the table fills up for good. A replace to 40
+       racing a fill of 70 drives the leaves to -30.
+     - serious
+     - Leaves are max(quantity - filled, 0) per term. An order closes when a report leaves it no leaves, and
+       its record, index slot and walker entry are freed once nothing of it is pending (see M1).
+     - top_tb_replace_race, otab_races, otab_full (fills every record, drains and refills)
+   * - R3
+     - A cancel ack frees a position while an order that hit it at the tag read is in flight. The order commits
+       into an invalid way and a later order allocates a second way for the same key. Two misses in flight can
+       also take the same way.
+     - serious
+     - The set's tags and valid bits are serializer state, forwarded by set. Hit, allocation, set full and free
+       are decided at the serialization point, and an accepted order always leaves its way valid.
+     - top_tb_tables, core_set_full, serializer model, planned: formal exposure forwarding proof with the set
+       vector
+   * - R4
+     - A global kill on a full table filled session by session blocks one shared cancel queue behind lane 0,
+       and the sweep takes about 130,000 cycles.
+     - serious
+     - Eight cursors share the one-entry-per-cycle read, each lane has its own cancel queue, a blocked cursor
+       waits while the others go on, and cancels have priority at lane starts during a kill. Superseded in part
+       by S4.
+     - planned: kill sweep on a full table, interleaved and session-blocked (walker not built yet)
+   * - R5
+     - With the audit sink stalled, orders already granted still produce records after the FIFO is full, so
+       records are lost. At full rate, two-beat fail-closed records keep the FIFO full for good.
+     - serious
+     - A port is granted only with room for every granted, unrecorded message plus a time-base record.
+       Fail-closed rejects use a one-beat record, and grants stop if the sink stops.
+     - top_tb_audit_stall
+   * - R6
+     - A fill placed in the report cycle of the same slot as a replace of its order works from the old terms,
+       and reserved quantity stays behind after the order ends.
+     - serious
+     - A report is held while a replace of the same key is between its grant and its record write, including
+       one granted in the same slot.
+     - top_tb_replace_race, top_tb_report_hold, otab_hold_bound
+   * - R7
+     - A port sends one message to session 0 and the next to session 1, and the second can take the first's
+       verdict. A message that is not forwarded shifts every later verdict of its port.
+     - serious
+     - Each port keeps an in-order queue of the lanes its messages took, with a drop entry for a message that
+       is not forwarded.
+     - top_tb_random_s1, top_tb_random_s2 (abort flag checked per message)
+   * - R8
+     - A strategy stalls its reject stream, its next order is not granted, and that order's payload already
+       holds lane 0, blocking session 0 for every strategy.
+     - serious
+     - A lane starts a message only after its header is granted.
+     - top_tb_reject_stall
+   * - R9
+     - On the replace path the hit select and a multiply on a RAM output push the verdict to H+13 or H+14.
+     - serious
+     - The hit select drives the record address in H+4, partial products start from registered record fields
+       in H+6, the record keeps per-term reservations, and the serializer picks the delta by sign.
+     - V - H = 12 + 2n checked on every message of every top-level test, planned: synthesis timing of the
+       replace path
+   * - R10
+     - Order commits and report writes both land in odd cycles, two writes a cycle to a 1R1W record RAM.
+     - serious
+     - Order-side writes land in even cycles and report-side writes in odd cycles for every 1R1W table, with
+       pending writes forwarded.
+     - write-phase assertions in lpw_order_table and lpw_exposure_store, top_tb_throughput
+   * - R11
+     - A monitor-mode account is accepted while the global kill pin is asserted or the audit stream is backed
+       up.
+     - moderate
+     - Kill, drain, fail closed and structural failures reject in every mode. Monitor waives only static and
+       limit checks.
+     - top_tb_kill, top_tb_audit_stall, core_modes
+   * - R12
+     - Two saturated notionals in monitor mode take credit used past 2^63 - 1, where it reads as negative, and
+       an over-limit order passes after the switch to enforce.
+     - moderate
+     - An order whose delta would take a state word past 2^63 - 1 is rejected with OVERFLOW in every mode. A
+       report saturates and is counted.
+     - top_tb_notional, core_extreme
+   * - R13
+     - A second commit during the background bank copy activates a half-copied bank.
+     - moderate
+     - A commit written during the copy waits until the copy is done.
+     - top_tb_commit, core_commit
+   * - R14
+     - A control write in the first cycle after reset places an instrument that the running init sweep then
+       clears.
+     - moderate
+     - No port, the control port included, accepts a transfer until the sweep is done.
+     - top_tb_reset
+   * - R15
+     - A message queued behind a cancel on the same lane waits for the cancel's held final beat and misses the
+       8-cycle first-beat target.
+     - moderate
+     - The target applies when the lane holds no earlier message and the slot is free. The model predicts the
+       queued case.
+     - first-beat latency measured on every message of every top-level test, classified by lane state
+   * - R16
+     - A strategy that stalls its reject stream, or a backed-up audit FIFO, keeps a header waiting well past
+       eight slots.
+     - moderate
+     - The eight-slot bound holds while the port has reject credit and the audit FIFO has space. The model is
+       given those streams' ``tready``.
+     - top_tb_reject_stall, msgpath_arb_fair, msgpath_arb_starve, EightSlotBound_A in lpw_hdr_arbiter, planned:
+       formal arbiter bound
+   * - S1
+     - Session 0 is stalled mid-message. An order for session 0 is accepted and waits in its port FIFO, and
+       its account is then killed. The walker queues its cancel, the cancel queue wins the lane, and the cancel
+       reaches the exchange before the order. The exchange rejects the cancel and then opens the order, which
+       stays live on a killed account.
+     - serious
+     - A lane starts the cancels of a kill only after every message granted up to the kill and routed to it has
+       started on the lane, so the cancels follow those messages on the wire.
+     - msgpath_egress_walker, order life model, planned: murphi_kill_cancel_after_order (walker not built yet)
+   * - S2
+     - A commit moves a port to another account with a larger limit. A replace of an order placed under the
+       old account is then checked against the new account's limit and mode while reserving against the old
+       account, which ends above its limit.
+     - serious
+     - Limits and mode are read after the record, using the record's account for a replace or cancel and the
+       session configuration's account for a new order.
+     - top_tb_account_move, core_commit
+   * - S3
+     - A strategy streams cancels of one live order. One is always in flight, so a fill for that order is held
+       for good, and its report port blocks every other report of the session.
+     - serious
+     - Cancels no longer hold reports, and their pending bit is forwarded. A replace granted while a report for
+       its key is held is rejected with REPLACE_HELD and does not extend the hold.
+     - top_tb_report_hold, otab_hold_bound
+   * - S4
+     - Records allocated in ascending order with runs of 512 orders per session leave every region's cursor in
+       a block of one session. Lane 0 drains one cancel every four cycles while the other lanes idle, and the
+       sweep takes about 131,000 cycles.
+     - serious
+     - A live-order bitmap per session and a cursor per lane that follows its own bitmap, so the shared read
+       port serves one useful entry per cycle in any layout.
+     - planned: kill sweep on a table filled in runs of 512 per session (walker not built yet)
+   * - S5
+     - Reference prices are kept per slot, so an instrument moved to a slot that last held another instrument
+       is collared around the other's price. A software copy of the price loses a feed update that lands
+       during the move.
+     - serious
+     - A hardware move command (TBL_MOVE_INST) copies the entry and its current price and clears the old slot
+       in one step, holding feed updates meanwhile. A new instrument's slot has its price written before its
+       entry.
+     - core_move, planned: a move during a feed update (feed not built yet)
+   * - M1
+     - An order has a replace pending when the exchange rejects the new order. The gate frees the key at once,
+       the strategy reuses the token with a new order and a new replace, and the exchange reject of the first
+       replace settles the second.
+     - serious
+     - An order that ends with an answer outstanding is closed. It releases its exposure at once but keeps its
+       record and key until the last answer.
+     - order life model, planned: murphi_reject_new_with_replace_pending
+   * - M2
+     - The walker skips an order whose cancel is pending, and the exchange then rejects that cancel. The order
+       stays open at the exchange on a killed account.
+     - serious
+     - A cancel pending bit cleared on a killed target makes the walker run another pass.
+     - order life model, planned: murphi_kill_cut_cancel (walker not built yet)
+   * - M3
+     - An order's record view stops taking updates four cycles after the grant, and two new orders with one
+       token in consecutive slots are both accepted.
+     - serious
+     - The record view takes every update decided by an older op up to G+7, and the structural check is made in
+       G+8.
+     - serializer model, otab_races, planned: murphi_dup_token_next_slot
+   * - M4
+     - A fill frees a token, and a new order for the token in the next order cycle misses the free and is
+       rejected with DUP_TOKEN.
+     - moderate
+     - A report decides the free in its second serializer cycle (R+8) and forwards it to the order of the next
+       slot.
+     - serializer model, planned: murphi_reuse_after_free
+   * - M5
+     - A full fill in the same slot as a cancel frees the record before the cancel is accepted, and the cancel
+       pending bit lands on a freed record. Written the other way round, the fill is overwritten by the cancel.
+     - serious
+     - Record writes land in slot order, an order at G+10 and a report at R+10, each with every older update,
+       and the free is decided after the verdict of the order of its own slot.
+     - serializer model, top_tb_replace_race, planned: murphi_fill_races_cancel
+   * - M6
+     - Hit and allocation taken from the tag read at G+2 let two new orders take the one free way of a set. A
+       cancel holding reports, or a second replace extending the hold, keeps a fill waiting without bound.
+     - serious
+     - Confirms the fixes of R3 and S3.
+     - serializer model, planned: murphi_two_misses_one_set, murphi_hold_bound

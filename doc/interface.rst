@@ -1,0 +1,1748 @@
+Interface specification
+=======================
+
+Lapwing-PTR is an inline pre-trade risk gate between eight strategy engines and eight exchange sessions. Orders
+pass through it cut-through. Every order header is checked at one serialization point, where its exposure is
+reserved all or nothing, and the order's final beat is held at the session port until the verdict is known. A
+rejected order leaves with ``tuser`` set on its final beat, so the exchange TCP engine drops it, and the strategy
+gets a reject message with a reason code. Execution reports from the sessions enter the same serialization point
+on the other clock cycle and release or move exposure. Every verdict also produces an audit record.
+
+This document states what is seen at the ports and registers. A reference model written from it alone predicts
+the cycle and content of every verdict, reject, forwarded message and audit record, and the exposure read back
+through the control port.
+
+Conventions
+-----------
+
+We count cycles from cycle 0, the first cycle after the init sweep. Cycle 0 is even. An even cycle is an
+order cycle and an odd cycle is a report cycle. Slot *k* consists of the order cycle 2\ *k* and the report
+cycle 2\ *k* + 1. A transfer on a stream port happens in cycle *t* when ``tvalid`` and ``tready`` are both high
+at the rising edge that ends cycle *t*.
+
+The following symbols are used throughout.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Symbol
+     - Meaning
+   * - *H*
+     - Cycle in which the header of a strategy message completes, on beat 3 or on an earlier ``tlast``.
+   * - *G*
+     - Grant cycle of an order, always even.
+   * - *n*
+     - Number of slots a header waited beyond its earliest grant.
+   * - *R*
+     - Grant cycle of a report, always odd. The report granted in *R* = *G* + 1 belongs to the slot of *G*.
+   * - *V*
+     - Cycle in which a verdict becomes visible to egress, the reject path and the audit path.
+   * - *W*
+     - Cycle in which the control port accepts a register write (address and data together).
+   * - *F*
+     - Cycle in which the first beat of a strategy message is transferred.
+
+All message fields are little endian. Byte *i* of a beat is bits [8\ *i* + 7 : 8\ *i*] of ``tdata`` in that
+beat, and a field that spans bytes has its least significant byte at the lowest byte number. Signed fields are
+two's complement. ``tkeep`` is not used and every byte of every beat is valid.
+
+sat64(*x*) is *x* clamped to [-2\ :sup:`63`, 2\ :sup:`63` - 1]. Wherever a formula below compares or adds
+signed and unsigned values, it is evaluated on exact integers, never with wrap-around.
+
+Clock, reset and initialization
+-------------------------------
+
+The block has one clock, ``clk_i`` (600 MHz), and one reset, ``rst_ni``, so a reset always resets the whole
+block. ``time_i`` is synchronous to ``clk_i``. The kill pins are asynchronous and pass a two-flop synchronizer.
+
+Asserting ``rst_ni`` clears every control register at once. Every ``tvalid`` and ``tready``, and every AXI4-Lite
+``ready`` and ``valid`` output, falls asynchronously with it. A message that was being sent on an output port is
+cut without its last beat, so the receivers on those ports must be reset with the gate. Every order, reservation,
+position and counter is lost.
+
+The release of ``rst_ni`` passes a two-flop reset synchronizer, and the init sweep follows. If *e*\ :sub:`0` is
+the first rising edge of ``clk_i`` at which ``rst_ni`` is high, the internal reset ends at *e*\ :sub:`1`, the
+sweep occupies the next 4,096 cycles, and cycle 0 begins at *e*\ :sub:`4097`. The sweep length is the depth of
+the deepest swept table in words. A build with smaller tables sweeps for the largest of the number of accounts,
+instrument buckets, position sets, index buckets and one eighth of the record count.
+
+The sweep writes zero, which is the invalid or empty state, to every word of the instrument, reference price,
+session configuration, limit, rate, position, account state, token index and walker tables. The order records
+and the free list need no sweep, because a record is read only through a valid index slot and the free list
+starts empty. During reset
+and during the sweep every input port holds its ``tready`` (or ``awready``, ``wready`` and ``arready``) low, and
+every output port holds its ``tvalid`` (or ``bvalid`` and ``rvalid``) low, so no port accepts a transfer before
+cycle 0. From cycle 0 every input port can accept a transfer. ``STATUS[0]`` (init done) reads 1 from cycle 0.
+
+After reset the following holds.
+
+* No order is live. The free list is empty and all 32,768 record pointers are unused.
+* Every instrument slot, reference price, position and token index slot is invalid.
+* Every account's credit used, the firm total and every rate bucket are zero.
+* Registers and counters hold the reset values given in the register map.
+* Bank 0 is active. Both banks of the session configuration, account limits and session rates are swept to
+  zero, so every session entry is disabled, and both firm limits are zero. Every message is therefore rejected
+  with SESSION_DISABLED until software has written the shadow bank and committed it.
+* Every account is in enforce mode.
+* The phase is even in cycle 0, and both arbiter pointers are 0.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 26 6 16 12 12 14
+
+   * - Port
+     - Signals
+     - Dir
+     - Handshake
+     - In reset
+     - During the sweep
+     - From cycle 0
+   * - Clock
+     - ``clk_i``
+     - in
+     - 600 MHz
+     - running
+     - running
+     - running
+   * - Reset
+     - ``rst_ni``
+     - in
+     - active low, asynchronous assertion
+     - low
+     - high
+     - high
+   * - Time
+     - ``time_i[63:0]``
+     - in
+     - PTP nanoseconds, sampled at each verdict
+     - ignored
+     - ignored
+     - sampled
+   * - Strategy order in, ×8
+     - ``strat_tvalid_i[p]``, ``strat_tready_o[p]``, ``strat_tdata_i[p][63:0]``, ``strat_tlast_i[p]``
+     - in
+     - AXI4-Stream slave
+     - ``tready`` low
+     - ``tready`` low
+     - accepts beat 0 of a message
+   * - Strategy reject out, ×8
+     - ``rej_tvalid_o[p]``, ``rej_tready_i[p]``, ``rej_tdata_o[p][63:0]``, ``rej_tlast_o[p]``
+     - out
+     - AXI4-Stream master
+     - ``tvalid`` low
+     - ``tvalid`` low
+     - idle until a verdict
+   * - Session order out, ×8
+     - ``sess_tvalid_o[s]``, ``sess_tready_i[s]``, ``sess_tdata_o[s][63:0]``, ``sess_tlast_o[s]``,
+       ``sess_tuser_o[s]``
+     - out
+     - AXI4-Stream master, ``tuser`` is the abort flag and is meaningful on the last beat only
+     - ``tvalid`` low
+     - ``tvalid`` low
+     - idle until a grant
+   * - Session report in, ×8
+     - ``rpt_tvalid_i[s]``, ``rpt_tready_o[s]``, ``rpt_tdata_i[s][63:0]``, ``rpt_tlast_i[s]``
+     - in
+     - AXI4-Stream slave
+     - ``tready`` low
+     - ``tready`` low
+     - accepts beat 0 of a report
+   * - Reference price in
+     - ``ref_tvalid_i``, ``ref_tready_o``, ``ref_tdata_i[63:0]``, ``ref_tlast_i``
+     - in
+     - AXI4-Stream slave
+     - ``tready`` low
+     - ``tready`` low
+     - ``tready`` held low while the feed is not built
+   * - Audit out
+     - ``aud_tvalid_o``, ``aud_tready_i``, ``aud_tdata_o[63:0]``, ``aud_tlast_o``
+     - out
+     - AXI4-Stream master
+     - ``tvalid`` low
+     - ``tvalid`` low
+     - idle until a verdict
+   * - Control
+     - ``axil_*`` (AW, W, B, AR, R channels)
+     - in
+     - AXI4-Lite slave, 16-bit byte address, 32-bit data
+     - all ``ready`` and ``valid`` low
+     - all ``ready`` and ``valid`` low
+     - accepts a write or a read
+   * - Kill pins
+     - ``kill_global_ai``, ``kill_session_ai[7:0]``
+     - in
+     - asynchronous level, active high
+     - synchronizer cleared
+     - synchronized, no effect (no grants)
+     - effective at grant, see control timing
+
+Port *p* of the strategy and reject streams is strategy port *p*. Index *s* of the session and report streams is
+exchange session *s*. The strategy that owns port *p* receives the rejects of its own messages on reject port
+*p*, and session *s* sends its reports on report port *s*.
+
+Messages
+--------
+
+Strategy messages
+~~~~~~~~~~~~~~~~~
+
+New order and replace are 64 bytes (8 beats), and cancel is 32 bytes (4 beats). Beats 0 to 3 are the header and
+hold every field the gate checks. The gate forwards every beat unchanged to the session named in beat 0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 10 10 18 54
+
+   * - Beat
+     - Bits
+     - Bytes
+     - Field
+     - Meaning
+   * - 0
+     - [7:0]
+     - 0
+     - message type
+     - 1 new order, 2 replace, 3 cancel. Any other value is BAD_TYPE.
+   * - 0
+     - [15:8]
+     - 1
+     - session
+     - Exchange session 0 to 7. A value of 8 or more is BAD_SESSION.
+   * - 0
+     - [23:16]
+     - 2
+     - side
+     - 0 buy, 1 sell. Ignored in a cancel.
+   * - 0
+     - [31:24]
+     - 3
+     - order type
+     - 0 to 7, checked against the account's permissions. Ignored in a cancel.
+   * - 0
+     - [63:32]
+     - 4 to 7
+     - token
+     - Unsigned. The order key is (session, token).
+   * - 1
+     - [31:0]
+     - 8 to 11
+     - instrument ID
+     - Unsigned. Opaque in a cancel.
+   * - 1
+     - [63:32]
+     - 12 to 15
+     - quantity
+     - Unsigned. For a replace, the new total quantity. Opaque in a cancel.
+   * - 2
+     - [63:0]
+     - 16 to 23
+     - price
+     - Signed, in ticks. Spread instruments trade at negative prices. Opaque in a cancel.
+   * - 3
+     - [63:0]
+     - 24 to 31
+     - client data
+     - Opaque, forwarded.
+   * - 4 to 7
+     - [63:0]
+     - 32 to 63
+     - payload
+     - Opaque, forwarded. New order and replace only.
+
+A replace carries the token of the live order it replaces. Its side and instrument must equal the order's, and it
+names the new total quantity and the new price.
+
+``tlast`` must be set on beat 7 of a new order or replace and on beat 3 of a cancel. A message of any other length
+is a framing fault, described under egress faults.
+
+Execution reports
+~~~~~~~~~~~~~~~~~
+
+Every report is 32 bytes (4 beats) and is sent by session *s* on report port *s*.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 10 10 18 54
+
+   * - Beat
+     - Bits
+     - Bytes
+     - Field
+     - Meaning
+   * - 0
+     - [7:0]
+     - 0
+     - report type
+     - 0x11 fill, 0x12 cancel ack, 0x13 replace ack, 0x14 exchange reject, 0x15 unsolicited cancel
+   * - 0
+     - [15:8]
+     - 1
+     - session
+     - Must equal the port number.
+   * - 0
+     - [23:16]
+     - 2
+     - rejected type
+     - Exchange reject only. The type of the message the exchange rejected (1, 2 or 3). Ignored otherwise.
+   * - 0
+     - [31:24]
+     - 3
+     - reserved
+     - Ignored.
+   * - 0
+     - [63:32]
+     - 4 to 7
+     - token
+     - Token of the order. The key is (session, token).
+   * - 1
+     - [31:0]
+     - 8 to 11
+     - fill quantity
+     - Fill only, unsigned, never zero. Ignored otherwise.
+   * - 1
+     - [63:32]
+     - 12 to 15
+     - opaque
+     - Ignored.
+   * - 2
+     - [63:0]
+     - 16 to 23
+     - fill price
+     - Ignored by the gate.
+   * - 3
+     - [63:0]
+     - 24 to 31
+     - opaque
+     - Ignored.
+
+A report is malformed when its length is not 4 beats, its type is unknown, its session byte differs from the port
+number, an exchange reject names a rejected type other than 1, 2 or 3, or a fill has zero quantity. A malformed
+report is counted (``MALFORMED_RPT``) and discarded. It changes no state.
+
+Reject
+~~~~~~
+
+A reject is 16 bytes (2 beats) on the reject port of the strategy that sent the message.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 10 10 18 54
+
+   * - Beat
+     - Bits
+     - Bytes
+     - Field
+     - Meaning
+   * - 0
+     - [7:0]
+     - 0
+     - type
+     - 0x04
+   * - 0
+     - [15:8]
+     - 1
+     - session
+     - Session byte of the rejected message as received.
+   * - 0
+     - [21:16]
+     - 2
+     - reason
+     - Reason code, see the reason code table.
+   * - 0
+     - [23:22]
+     - 2
+     - reserved
+     - 0
+   * - 0
+     - [31:24]
+     - 3
+     - message type
+     - Message type byte of the rejected message as received.
+   * - 0
+     - [63:32]
+     - 4 to 7
+     - token
+     - Token of the rejected message as received.
+   * - 1
+     - [63:0]
+     - 8 to 15
+     - time
+     - ``time_i`` in the verdict cycle *V*.
+
+Reference price update
+~~~~~~~~~~~~~~~~~~~~~~
+
+An update is 16 bytes (2 beats) on the reference price port.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 10 10 18 54
+
+   * - Beat
+     - Bits
+     - Bytes
+     - Field
+     - Meaning
+   * - 0
+     - [7:0]
+     - 0
+     - type
+     - 0x21
+   * - 0
+     - [31:8]
+     - 1 to 3
+     - reserved
+     - Ignored.
+   * - 0
+     - [63:32]
+     - 4 to 7
+     - instrument ID
+     - Instrument whose reference price is updated.
+   * - 1
+     - [63:0]
+     - 8 to 15
+     - price
+     - Signed, in ticks.
+
+An update with a length other than 2 beats or a type other than 0x21 is counted (``MALFORMED_FEED``) and
+discarded.
+
+Audit records
+~~~~~~~~~~~~~
+
+Beat 0 of every audit record holds ``time16`` in bits [15:0] and the record type in bits [17:16]. ``tlast`` is
+set on the last beat of each record.
+
+The verdict record (type 1) has two beats.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 10 20 62
+
+   * - Beat
+     - Bits
+     - Field
+     - Meaning
+   * - 0
+     - [15:0]
+     - time16
+     - ``time_i[15:0]`` in the verdict cycle *V*.
+   * - 0
+     - [17:16]
+     - record type
+     - 1
+   * - 0
+     - [20:18]
+     - port
+     - Strategy port of the message.
+   * - 0
+     - [23:21]
+     - session
+     - Bits [2:0] of the message's session byte.
+   * - 0
+     - [29:24]
+     - reason
+     - Reason code. For an accept in monitor mode, the highest-priority waived reason.
+   * - 0
+     - [31:30]
+     - kind
+     - 0 invalid type, 1 new order, 2 replace, 3 cancel.
+   * - 0
+     - [63:32]
+     - token
+     - Token as received.
+   * - 1
+     - [62:0]
+     - credit used
+     - The account's credit used after the verdict, or 0 when no account is known.
+   * - 1
+     - [63]
+     - accept
+     - 1 when the message was accepted.
+
+The fail-closed record (type 2) has one beat, laid out as beat 0 of the verdict record with record type 2 and
+reason FAIL_CLOSED.
+
+The time-base record (type 3) has two beats. Beat 0 holds ``time16`` and record type 3 and is zero elsewhere.
+Beat 1 holds the full 64-bit ``time_i`` of the same cycle.
+
+A time-base record is pushed immediately ahead of a verdict or fail-closed record, with the same ``time_i``,
+when that record is the first since reset or when (*t* - *t*\ :sub:`prev`) mod 2\ :sup:`64` ≥ 2\ :sup:`16`.
+Here *t* is ``time_i`` in the record's *V* and *t*\ :sub:`prev` is ``time_i`` in the *V* of the previous
+record. Software rebuilds the full time of every record from the last time base and ``time16``. At full order
+rate no time-base record is needed.
+
+Slots and timing
+----------------
+
+Serialization
+~~~~~~~~~~~~~
+
+Every message and report is applied to the gate's state in one total order, the serialization order. It is order
+0, report 0, order 1, report 1, and so on, where order *k* is the order granted in cycle 2\ *k* and report *k* is
+the report granted in cycle 2\ *k* + 1. A cycle with no grant adds nothing. Each op sees the state left by every
+op ahead of it in this order, whatever its pipeline position, and nothing of any op behind it. This holds for
+exposure, position ways, order records, token index slots and the free list.
+
+There is one exception. A report granted in *R* does not see a new order granted in *R* - 1, *R* - 3 or *R* - 5,
+because that order's accept is not yet known when the report decides. A report whose key only such an order
+makes live is counted as a report for a key that is not live and changes nothing. A genuine report cannot arrive
+that early, because the order's final beat is held until its verdict.
+
+Control state is sampled by an order at fixed offsets from its grant. The timing of each control action is given
+under control timing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - State
+     - Sampled by an order granted in *G*
+   * - Kill registers and synchronized kill pins
+     - in *G*
+   * - Active bank (session configuration, account limits, session rates, firm limit)
+     - in *G*
+   * - Instrument slots and reference prices
+     - in *G* + 2
+   * - Account mode
+     - in *G* + 4
+   * - Fail closed
+     - in *G* + 8
+   * - ``time_i`` for the audit record and the reject
+     - in *V*
+
+Header arbiter
+~~~~~~~~~~~~~~
+
+Each strategy port has one header staging register and room for one more complete header behind it. A header
+whose last beat is transferred in cycle *H* is staged from *H* + 1 when the staging register is empty or its
+header is granted in *H*. Otherwise it waits behind it and is staged in the cycle after that grant. A port's
+headers are therefore granted in arrival order, at most one per slot.
+
+In every even cycle *G*, the candidates are the ports with a staged header (*H* ≤ *G* - 1) that are eligible in
+*G*. A 3-bit pointer ``rr``, 0 after reset, names the first port to consider. The grant goes to the first
+candidate in the order ``rr``, ``rr`` + 1, ..., ``rr`` + 7 (mod 8), and ``rr`` then becomes the granted port plus
+1 (mod 8). With no candidate there is no grant and ``rr`` is unchanged. At most one header is granted per even
+cycle.
+
+A port *p* is eligible in *G* when it has reject credit and the audit FIFO has space.
+
+* Reject credit: 8 - ``rej_level(p)`` - ``inflight(p)`` ≥ 2. ``rej_level(p)`` is the number of reject
+  messages in port *p*'s reject FIFO at the start of *G*, where a reject is pushed in its cycle *V* and leaves
+  when its last beat is transferred. ``inflight(p)`` is the number of port *p*'s messages granted before *G*
+  whose *V* ≥ *G*. The margin of 2 is this message plus one entry kept for a late-abort reject.
+* Audit space: 32 - ``audit_level`` - ``inflight_all`` ≥ 2. ``audit_level`` counts the records in the audit
+  FIFO at the start of *G*. A time-base record counts as a record of its own, and a record leaves when its last
+  beat is transferred. ``inflight_all`` is the number of messages of every port granted before *G* whose *V* ≥
+  *G*. The margin of 2 is this message's record plus one time-base record.
+
+Every message takes a slot and gets a verdict, including a message with a bad type, a bad session or a framing
+fault. A port that stays eligible waits at most seven slots (*n* ≤ 7). A port held back by its own reject
+stream, and every port while the audit stream is backed up, can wait longer. The model predicts this from the
+``tready`` of those streams.
+
+A strategy port holds ``tready`` low for a beat when any of the following holds.
+
+* The payload FIFO (64 beats) has no room. A beat enters the FIFO one cycle after its transfer, so the beat
+  transferred in the previous cycle counts as present.
+* The beat is one of the first four beats of a message and a complete header is already waiting behind the
+  staging register.
+* The beat would be beat 0 of a message and the payload FIFO already holds 16 messages. A message counts from
+  its beat 0 until its last beat leaves the FIFO toward egress.
+
+The payload FIFO drains when a lane streams the port's messages, or when a message that is not forwarded, or the
+rest of a cut message, is discarded.
+
+Verdict cycle
+~~~~~~~~~~~~~
+
+The earliest grant of a header is *G* = *H* + 1 when *H* is odd and *G* = *H* + 2 when *H* is even. A header that
+waits *n* slots is granted in that cycle plus 2\ *n*. The verdict is visible in *V* = *G* + 10 when *G* - *H* is
+even and in *V* = *G* + 11 when *G* - *H* is odd, so
+
+   *V* = *H* + 12 + 2\ *n*
+
+for every message. Exactly one verdict is given per granted message and at most one per cycle.
+
+Report arbiter and report hold
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each report port has an input register and one staging register for a whole report. A report whose last beat
+is transferred in cycle *H*\ :sub:`r` is checked and staged from *H*\ :sub:`r` + 2. The port's ``tready`` is
+high whenever the input register is empty or its beat moves on in that cycle, so the port accepts
+the first beat of the next report while one report is staged and then holds ``tready`` low until the staged
+report is granted. A malformed report is retired in an order cycle, one per cycle over all ports by its own
+round-robin pointer, and is counted. It takes no report cycle.
+
+In every odd cycle *R* the candidates are the ports with a staged report that is not held. The report arbiter
+has its own 3-bit pointer and uses the same round-robin rule as the header arbiter. At most one report is granted
+per odd cycle. When an internal release from egress is waiting and is not held, it takes the odd cycle instead
+of a session report, and the pointer is unchanged.
+
+A replace of key *K* granted in *G* holds every report and release for *K* in the report cycles *G* + 1, *G* + 3,
+*G* + 5, *G* + 7 and *G* + 9, that is, until its record write. Every replace opens this window, whatever its
+verdict, except one rejected at ingress (FRAMING, BAD_TYPE, BAD_SESSION) and one rejected with REPLACE_HELD.
+Cancels never hold reports, because a cancel writes only its pending bit, and that is forwarded to the report
+behind it.
+
+A staged report counts as held from the first report cycle in which the window blocked it until it is granted.
+A replace of *K* granted in *G* is rejected with REPLACE_HELD when, in *G* + 1, the report staged at port *s*
+(the session of *K*) carries the token of *K* and counts as held, or when a release for *K* was blocked in the
+report cycle *G* - 1 and still waits. Such a replace does not extend the hold, so a report waits at most one
+window for each replace granted before it was first held.
+
+Egress timing
+~~~~~~~~~~~~~
+
+A message is forwarded on the session lane named in its beat 0. Messages with a FRAMING, BAD_TYPE or BAD_SESSION
+reason are not forwarded, and their beats are discarded at the port. Every other message is forwarded, including
+one that is then rejected, which leaves with ``tuser`` set.
+
+Each port streams one message at a time, in grant order. A port requests lane *s* when its oldest granted message
+that has not started is forwarded to session *s*, its beat 0 is in the payload FIFO, and the port is not
+streaming an earlier message on any lane. A lane that is idle picks one request per cycle by round robin over
+nine requesters, ports 0 to 7 and its own walker cancel queue as number 8. Each lane has a pointer, 0 after
+reset, and the pick is the first requester in the order pointer, pointer + 1, ... (mod 9). The pointer then
+becomes the pick plus 1 (mod 9) for a port and 0 for the cancel queue. While a kill is active, a cancel request
+wins over every port. The port is free to start its next message, on any lane, once the last beat of the current
+one has been taken from its FIFO.
+
+A message started in cycle *S* has beat 0 valid on the session port in *S* + 2. The earliest start is *S* = *G*
++ 1, so when the lane holds no earlier message, beat 0 is valid in *G* + 3. With header beats transferred back to
+back from *F*, this is *F* + 7 or *F* + 8. Later beats follow one per cycle as they arrive and as the session
+accepts them. The final beat is held until the verdict. It is valid on the session port from *V* + 1, or from the
+cycle after it reached the lane if that is later, with ``tuser`` = 1 if the verdict is a reject. A message that
+waits behind another on the same lane is started in the first cycle in which the earlier message's final beat is
+valid, so its beat 0 is valid two cycles after that at the earliest.
+
+Verdicts are delivered in each port's message order. A verdict goes to the lane that holds the port's oldest
+message still waiting for one, or waits for that message to start. A message that is not forwarded takes its
+verdict without a lane.
+
+A reject is pushed into the port's reject FIFO (8 messages) in *V* and has its beat 0 valid from *V* + 1 when the
+FIFO was empty. A reject counts in the FIFO until its beat 1 is transferred. The audit record is pushed into the
+audit FIFO in *V* and its first beat is valid from *V* + 1 when the FIFO was empty.
+
+Exposure
+--------
+
+Terms of an order
+~~~~~~~~~~~~~~~~~
+
+An order has a side, an instrument, a quantity *q*, a price *p* and a filled quantity *F*. Its credit reservation
+is *N* = \|sat64(*p* × *q*)\|, where \|-2\ :sup:`63`\| is taken as 2\ :sup:`63` - 1, so *N* is an unsigned
+63-bit value. *F* is an unsigned 32-bit value and never exceeds the largest quantity among the order's active
+terms.
+
+The current terms are (*q*, *N*). While a replace is pending the order also has new terms (*q'*, *N'*), and both
+sets are active. The order's reservations are
+
+* reserved quantity *L* = max(0, *q*\ :sub:`max` - *F*), where *q*\ :sub:`max` is the larger quantity of the
+  active terms,
+* reserved credit *C*, the larger *N* of the active terms.
+
+*L* is the order's leaves. Fills reduce *L* but never change *C*. Credit is released only when the terms change
+or the order closes.
+
+State words
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 18 18 46
+
+   * - Measure
+     - Scope
+     - Width and sign
+     - Definition
+   * - long
+     - position (account, instrument)
+     - 64-bit signed
+     - net + open buy, where open buy is the sum of *L* over live buy orders
+   * - short
+     - position
+     - 64-bit signed
+     - open sell - net, where open sell is the sum of *L* over live sell orders
+   * - live
+     - position
+     - 16-bit unsigned
+     - number of live orders on the position
+   * - credit used
+     - account
+     - 64-bit signed, never negative
+     - sum of *C* over the account's live orders
+   * - firm used
+     - firm
+     - 64-bit signed, never negative
+     - sum of credit used over all accounts
+
+net is the filled position, bought minus sold. A buy order's leaves are held in long and a sell order's in short.
+For an order, the own word is long for a buy and short for a sell, and the other word is the opposite one.
+
+An order is never accepted if it would take any state word above 2\ :sup:`63` - 1. It is rejected with
+OVERFLOW in every mode instead. A report whose result would fall below -2\ :sup:`63` saturates the word at
+-2\ :sup:`63` and is counted (``SATURATION``).
+
+Effects
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 38 38
+
+   * - Op
+     - Record
+     - Exposure
+   * - new order accepted
+     - created live, terms (*q*, *N*), *F* = 0
+     - own += *q*, credit and firm += *N*, live += 1
+   * - replace accepted
+     - replace pending, new terms (*q'*, *N'*)
+     - own += max(*q'* - *q*, 0), credit and firm += max(*N'* - *N*, 0)
+   * - cancel accepted
+     - cancel pending
+     - none
+   * - fill of *q*\ :sub:`f`
+     - *F* += *q*\ :sub:`eff`, where *q*\ :sub:`eff` = min(*q*\ :sub:`f`, *L*)
+     - other -= *q*\ :sub:`eff`, own unchanged
+   * - replace ack
+     - terms become (*q'*, *N'*), pending cleared
+     - own -= (*L* before - *L* after), credit and firm -= (*C* before - *N'*)
+   * - exchange reject of a replace
+     - terms stay (*q*, *N*), pending cleared
+     - own -= (*L* before - *L* after), credit and firm -= (*C* before - *N*)
+   * - exchange reject of a cancel
+     - cancel pending cleared
+     - none
+   * - cancel ack, unsolicited cancel, exchange reject of a new order
+     - order closes
+     - see close
+   * - close
+     - terms become (*F*, 0), and (*F*, 0) for a pending replace too
+     - own -= *L*, credit and firm -= *C*, live -= 1
+
+A fill with *q*\ :sub:`f` > *L* is an over-fill. It is applied as *q*\ :sub:`eff` and counted (``OVERFILL``).
+The rules for when an order closes and when its record is freed follow under order life.
+
+A position is allocated when a new order for it is accepted and is freed by the report that leaves its live
+count, long and short all zero. The live count counts orders that have not closed. A position that holds a
+non-zero net stays allocated.
+
+Checks
+------
+
+Which checks apply
+~~~~~~~~~~~~~~~~~~
+
+A new order is checked by every rule below. A replace is checked by every rule, with the static checks and the
+notional applied to its own quantity *q'*, price *p'*, side byte and order type byte, and with the account and
+position taken from the order's record. A cancel is checked only for the framing group (codes 1 to 4), fail
+closed, unknown token, owner and cancel pending.
+
+The session configuration entry (port × 8 + session) of the bank active at *G* must be enabled, and name an
+account below the number of accounts, for every message, cancels and replaces included. Otherwise the message is
+rejected with SESSION_DISABLED. The account of a new order is the one in that entry. The account of a replace or
+cancel is the account in the order's record, never the port's current account, and its limits and mode are read
+for that account.
+
+The account is known for a new order that passes the session configuration check and for a replace or cancel
+whose key has a record, live or closed. Checks that need the account (QTY_MAX, NOTIONAL, the side and type
+permissions, the mode, and all limit checks) are skipped when it is not known, because such a message is rejected
+for another reason. The instrument checks (LOT_SIZE, COLLAR, NO_REF_PRICE, RESTRICTED) are skipped when the
+instrument is not found.
+
+Formulas
+~~~~~~~~
+
+For a new order the deltas are Δ\ *q* = *q* and Δ\ *N* = *N*. For a replace they are Δ\ *q* = max(*q'* - *q*,
+0) and Δ\ *N* = max(*N'* - *N*, 0), where *q* and *N* are the current terms in the record.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Check
+     - Fails when
+   * - QTY_ZERO
+     - *q* = 0
+   * - QTY_MAX
+     - *q* > ``max_qty`` of the account (unsigned)
+   * - LOT_SIZE
+     - the instrument's lot is odd × 2\ :sup:`s`, with ``lot_shift`` = *s*, ``lot_inv`` = odd\ :sup:`-1` mod
+       2\ :sup:`32` and ``lot_max`` = floor((2\ :sup:`32` - 1) / odd). The check passes when *q*\ [*s* - 1:0] =
+       0 (always when *s* = 0) and ((*q* >> *s*) × ``lot_inv``) mod 2\ :sup:`32` ≤ ``lot_max``, and fails
+       otherwise.
+   * - NOTIONAL
+     - sat64(*p* × *q*) > ``max_notional`` or sat64(*p* × *q*) < ``min_notional`` (signed)
+   * - COLLAR
+     - ``collar_mode`` is 1 or 2, the reference price *r* is valid, and a buy has *p* > *r* + *b* or a sell has
+       *p* < *r* - *b*. The band *b* is ``collar_ticks`` in mode 1 and floor(\|*r*\| × ``collar_frac`` /
+       2\ :sup:`16`) in mode 2. Mode 3 is treated as off. The collar is not checked when the side byte is
+       above 1.
+   * - NO_REF_PRICE
+     - ``collar_mode`` is 1 or 2 and the instrument slot has no valid reference price
+   * - RESTRICTED
+     - the instrument's ``restricted`` bit is set
+   * - SIDE_NOT_PERMITTED
+     - the side byte is above 1, or the side is buy and ``buy_allow`` = 0, or sell and ``sell_allow`` = 0
+   * - TYPE_NOT_PERMITTED
+     - the order type byte is 8 or more, or ``type_allow``\ [order type] = 0
+   * - UNKNOWN_INSTRUMENT
+     - no valid instrument slot holds the instrument ID (new order and replace)
+   * - POSITION_LIMIT
+     - own + Δ\ *q* > ``long_limit`` for a buy, or > ``short_limit`` for a sell (signed)
+   * - CREDIT_LIMIT
+     - credit used + Δ\ *N* > ``credit_limit``
+   * - FIRM_LIMIT
+     - firm used + Δ\ *N* > the firm limit
+   * - OVERFLOW
+     - own + Δ\ *q*, credit used + Δ\ *N* or firm used + Δ\ *N* > 2\ :sup:`63` - 1
+   * - DRAIN
+     - the account is in drain mode and the op is a new order, or a replace with Δ\ *q* > 0 or Δ\ *N* > 0
+
+The instrument checks use the instrument slot that matched. A position limit is checked against the position's
+own word as the serialization point sees it, which is zero for a position that is not yet allocated. The limit
+checks use ``>``, so a replace that adds nothing (Δ\ *q* = 0 and Δ\ *N* = 0) is still rejected when the word is
+already above a limit that a commit has lowered. The rate checks are described with the rate limiter.
+
+The side of an order is bit 0 of its side byte and its order type is bits [2:0] of the order type byte. This
+matters only in monitor mode, where SIDE_NOT_PERMITTED and TYPE_NOT_PERMITTED are waived.
+
+Reason codes
+~~~~~~~~~~~~
+
+Every reject carries exactly one reason, the lowest-numbered code among the checks that failed, with the
+exception for monitor mode given below. The reject message, the audit record and the counters use the same code.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 26 14 54
+
+   * - Code
+     - Name
+     - Group
+     - Condition
+   * - 0
+     - ACCEPT
+     -
+     - no check failed
+   * - 1
+     - FRAMING
+     - framing
+     - length fault known when the header completes
+   * - 2
+     - BAD_TYPE
+     - framing
+     - message type not 1, 2 or 3 (not forwarded)
+   * - 3
+     - BAD_SESSION
+     - framing
+     - session byte 8 or more (not forwarded)
+   * - 4
+     - SESSION_DISABLED
+     - framing
+     - session configuration entry (port × 8 + session) has ``enable`` = 0
+   * - 5
+     - FAIL_CLOSED
+     - fail, kill, mode
+     - the gate is failing closed at *G* + 8
+   * - 6
+     - KILL_GLOBAL
+     - fail, kill, mode
+     - global kill active at *G* (new order, replace)
+   * - 7
+     - KILL_SESSION
+     - fail, kill, mode
+     - kill of the message's session active at *G* (new order, replace)
+   * - 8
+     - KILL_ACCOUNT
+     - fail, kill, mode
+     - the account's mode is killed (new order, replace)
+   * - 9
+     - DRAIN
+     - fail, kill, mode
+     - see formulas
+   * - 10
+     - QTY_ZERO
+     - static
+     - see formulas
+   * - 11
+     - QTY_MAX
+     - static
+     - see formulas
+   * - 12
+     - LOT_SIZE
+     - static
+     - see formulas
+   * - 13
+     - NOTIONAL
+     - static
+     - see formulas
+   * - 14
+     - COLLAR
+     - static
+     - see formulas
+   * - 15
+     - NO_REF_PRICE
+     - static
+     - see formulas
+   * - 16
+     - RESTRICTED
+     - static
+     - see formulas
+   * - 17
+     - SIDE_NOT_PERMITTED
+     - static
+     - see formulas
+   * - 18
+     - TYPE_NOT_PERMITTED
+     - static
+     - see formulas
+   * - 19
+     - UNKNOWN_INSTRUMENT
+     - structural
+     - see formulas
+   * - 20
+     - UNKNOWN_TOKEN
+     - structural
+     - cancel or replace of a key that is not live
+   * - 21
+     - NOT_OWNER
+     - structural
+     - cancel or replace from a port other than the order's owner port
+   * - 22
+     - REPLACE_MISMATCH
+     - structural
+     - replace whose side or instrument differs from the order's
+   * - 23
+     - REPLACE_PENDING
+     - structural
+     - replace while a replace of the order is pending
+   * - 24
+     - CANCEL_PENDING
+     - structural
+     - cancel while a cancel of the order is pending
+   * - 25
+     - REPLACE_HELD
+     - structural
+     - replace granted while a report for the same key is held
+   * - 26
+     - REPLACE_BELOW_FILLED
+     - structural
+     - replace with *q'* ≤ *F*
+   * - 27
+     - DUP_TOKEN
+     - structural
+     - new order whose key is live
+   * - 28
+     - INDEX_FULL
+     - structural
+     - both candidate index buckets full
+   * - 29
+     - RECORDS_FULL
+     - structural
+     - no free record pointer
+   * - 30
+     - POSITION_SET_FULL
+     - structural
+     - new order for a position that is not allocated, with all four ways of its set valid
+   * - 31
+     - OVERFLOW
+     - structural
+     - see formulas
+   * - 32
+     - POSITION_LIMIT
+     - limit
+     - see formulas
+   * - 33
+     - CREDIT_LIMIT
+     - limit
+     - see formulas
+   * - 34
+     - FIRM_LIMIT
+     - limit
+     - see formulas
+   * - 35
+     - RATE_SESSION
+     - limit
+     - see the rate limiter
+   * - 36
+     - RATE_ACCOUNT
+     - limit
+     - see the rate limiter
+   * - 37
+     - LATE_ABORT
+     - after accept
+     - an accepted message was cut by egress, see egress faults
+
+Modes, kill and fail closed
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every account has a mode, written at run time and effective without a commit.
+
+* Enforce (0). Every check rejects.
+* Monitor (1). The static checks (codes 10 to 18) and the limit checks (codes 32 to 36) of new orders and
+  replaces are evaluated but do not reject. If only such checks fail, the message is accepted and its exposure
+  reserved. Its audit record carries accept = 1 and the lowest waived code. If any other check fails, the
+  message is rejected with the lowest code that is not waivable, even when a waivable code below it also
+  failed.
+* Drain (2). New orders and replaces that add exposure are rejected with DRAIN. Replaces that add nothing, and
+  cancels, pass.
+* Killed (3). New orders and replaces of the account are rejected with KILL_ACCOUNT. Cancels pass.
+
+The global kill and the session kills reject new orders and replaces from the slot given under control timing,
+in every mode. A kill is active while its register bit or its pin is set. Cancels always pass the kill and mode
+checks. Orders accepted before a kill stay live until the walker cancels them (see mass cancel).
+
+The gate fails closed while the audit FIFO holds at least ``AUDIT_HIGH`` records, counted as for audit space.
+Every message that finds the gate failing closed in its *G* + 8 is rejected with FAIL_CLOSED in every mode,
+cancels included, unless a framing group code applies. Its audit record is the one-beat fail-closed record,
+which halves the audit load, so the FIFO drains at full order rate. If the audit sink stops entirely, audit
+space closes and grants stop until it drains. An ``AUDIT_HIGH`` of 0 keeps the gate failing closed.
+
+Order life
+----------
+
+Record states
+~~~~~~~~~~~~~
+
+An order record is free, live or closed. A live record carries two flags, replace pending and cancel pending, and
+at most one replace is pending at a time. The record holds the owner port, session, token, account, position
+(set and way), instrument, side, order type, the current terms (*q*, *N*), the new terms (*q'*, *N'*) while a
+replace is pending, and *F*. A closed order has released all its exposure but still waits for the answer to a
+replace or cancel that the exchange has not yet given.
+
+A cancel is accepted while a replace is pending. A replace is rejected while a replace (REPLACE_PENDING) or a
+cancel (CANCEL_PENDING) is pending.
+
+Report effects
+~~~~~~~~~~~~~~
+
+A report is matched to a record by (session, token). A report that finds no record of the key changes nothing and
+is counted (``UNKNOWN_TOKEN`` event). A report that the record does not expect changes nothing and is counted
+(``UNEXPECTED``). The unexpected cases are a replace ack or an exchange reject of a replace with no replace
+pending, and an exchange reject of a cancel with no cancel pending.
+
+An order closes in the following cases.
+
+* A fill, replace ack or exchange reject of a replace after which *L* = 0. The replace ack closes the order when
+  *q'* ≤ *F* and the reject when *q* ≤ *F*. A fill closes it even with a replace pending.
+* A cancel ack, with or without a cancel pending.
+* An unsolicited cancel.
+* An exchange reject of a new order, or the internal release of a cut new order.
+
+Closing releases *L* from the own word and *C* from credit used and firm used and decrements the position's live
+count. Both terms become (*F*, 0), so any later answer for the order moves no exposure. Closing never depends on
+a pending cancel, so the effect of a report never waits for the verdict of a cancel in flight.
+
+A closed order keeps its record, token index slot and key until no replace and no cancel of it is pending. The
+report that clears the last pending bit frees it, and an order that closes with nothing pending is freed at once.
+While it waits, a new order for its key is rejected with DUP_TOKEN and a replace with REPLACE_PENDING or
+CANCEL_PENDING, and a cancel is accepted only if no cancel is pending. An answer to a closed order clears the
+pending bit it answers and moves no exposure, and a fill for it finds no leaves and is counted as an over-fill.
+Freeing releases the record pointer, the index slot and the walker entry. The position is freed if it is left
+empty.
+
+We keep the record because an answer that arrives after the key was reused would otherwise act on the new
+order. A replace ack for the old order would, for instance, settle the new order's pending replace.
+
+A replace at or below the filled quantity is rejected at the gate (REPLACE_BELOW_FILLED), but a fill can still
+overtake an accepted replace. The rules above then give *L* = 0 rather than a negative value.
+
+Egress faults and the internal release
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Length faults that are known when the header completes are rejected with FRAMING and are not forwarded. The
+header completes at beat 3 or at an earlier ``tlast``, and *H* is the cycle of that beat. Header beats that
+the message never sent read as zero. The faults are these.
+
+* ``tlast`` on beat 0, 1 or 2 of any message. FRAMING has priority over BAD_TYPE here.
+* A cancel without ``tlast`` on beat 3. The message runs on to its ``tlast`` and every beat is discarded.
+* A new order or replace with ``tlast`` on beat 3.
+
+A message with a complete header and a bad type or session is rejected with BAD_TYPE or BAD_SESSION, and its
+beats up to its ``tlast`` are discarded.
+
+Faults in the tail of a new order or replace are found by the lane while it streams, possibly after the verdict.
+The lane cuts the message in three cases.
+
+* ``tlast`` on beat 4, 5 or 6. That beat leaves at once as the last beat, with ``tuser`` = 1.
+* No ``tlast`` on beat 7. Beat 7 leaves at once as the last beat, with ``tuser`` = 1, and the rest of the
+  message is discarded at the port up to its ``tlast``.
+* A stalled tail. The lane counts the consecutive cycles in which it waits for a beat of its message that is not
+  in the port FIFO, and every beat taken clears the count. In the *L*-th such cycle (*L* = ``STALL_LIMIT``), or
+  in the first later cycle in which its output register is free, the lane loads one extra beat of zero data as
+  the last beat with ``tuser`` = 1. It is valid from the next cycle, so with the session ready it is valid *L*
+  cycles after the last beat taken. The rest of the message is discarded at the port up to its ``tlast``. An
+  *L* of 0 turns the stall cut off.
+
+A cut message keeps its lane until its verdict is known. If the verdict is a reject, the strategy gets the
+ordinary reject, nothing else happens, and the lane is free from max(*C*, *V*) + 2, where *C* is the cycle in
+which the cut beat was loaded. If the verdict is accept, the exchange
+has seen an aborted message, so the gate raises a late abort from max(*C*, *V*) + 1.
+
+Late aborts are taken at most one per cycle, by round robin over the lanes with a pointer that is 0 after reset
+and becomes the taken lane plus 1 (mod 8). A late abort is taken in cycle *A* only when the release register is
+empty or is emptied in *A*, the port gets no verdict in *A*, and ``rej_level`` + ``inflight`` + 1 ≤ 8 for that
+port (the entry kept by the reject credit rule). In *A* the LATE_ABORT reject is pushed into the port's reject
+FIFO. It carries the session, message type and token bytes of the cut message as received, and ``time_i`` of
+cycle *A*. The lane is idle again from *A* + 1, and the release request is valid from *A* + 1 until the execution
+path takes it.
+
+The release is an op of its own. It takes the first report cycle from *A* + 1 in which the report hold does not
+block it, ahead of session reports, and acts exactly like an exchange reject of the cut message's type.
+
+* A cut new order closes, releasing its exposure, and is freed unless an answer is outstanding.
+* A cut replace settles to its old terms.
+
+A cancel is never cut, because all four of its beats belong to the header.
+
+A late-abort reject has no audit record of its own, because the message's verdict record already went out with
+accept = 1. It is counted under reason 37 and as event ``LATE_ABORT`` in *A* + 1.
+
+Tables and hashes
+-----------------
+
+CRC-32C
+~~~~~~~
+
+Every table index comes from CRC-32C (Castagnoli polynomial 0x1EDC6F41, reflected, initial value 0xFFFFFFFF,
+final XOR 0xFFFFFFFF) computed over the bytes listed, in the order listed. The check value of the ASCII string
+"123456789" is 0xE3069283. *h*\ [*a*:*b*] is a bit field of the 32-bit result. In a build with fewer buckets or
+sets than the full size, only the low bits of each field are used.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 36 46
+
+   * - Table
+     - Bytes hashed
+     - Index
+   * - Instrument
+     - instrument ID (4 bytes, little endian)
+     - way 0 bucket *h*\ [11:0], way 1 bucket *h*\ [27:16]
+   * - Position
+     - instrument ID (4 bytes), then account (2 bytes), both little endian
+     - set *h*\ [11:0]
+   * - Token index
+     - token (4 bytes, little endian), then session (1 byte)
+     - sub-table 0 bucket *h*\ [11:0], sub-table 1 bucket *h*\ [27:16]
+
+Examples for testbench use:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Input
+     - *h*
+     - Index
+   * - instrument 0x00000001
+     - 0x9522E17F
+     - way 0 bucket 383, way 1 bucket 1314
+   * - instrument 0x12345678
+     - 0xB2131DF3
+     - way 0 bucket 3571, way 1 bucket 531
+   * - instrument 0x00000001, account 0
+     - 0xB81A1793
+     - set 1939
+   * - instrument 0x12345678, account 5
+     - 0x73423131
+     - set 305
+   * - token 0x00000001, session 0
+     - 0x7D631999
+     - sub-table 0 bucket 2457, sub-table 1 bucket 3427
+   * - token 0xDEADBEEF, session 3
+     - 0x81EF4CAC
+     - sub-table 0 bucket 3244, sub-table 1 bucket 495
+
+Instruments
+~~~~~~~~~~~
+
+The instrument table has two ways of 4,096 buckets with two slots each, 16,384 slots for up to 8,192
+instruments. Slot index = way × 8,192 + bucket × 2 + slot. Each slot holds the instrument ID, its attributes and
+its own reference price. An order reads the four slots of its two buckets (way 0 bucket *h*\ [11:0] and way 1
+bucket *h*\ [27:16]) in *G* + 2 and uses the valid slot whose ID matches, with its reference price. If more than
+one slot matches, the first in the order way 0 slot 0, way 0 slot 1, way 1 slot 0, way 1 slot 1 is used.
+
+Instruments are placed by software through the control port. Software uses the hash above and keeps every
+instrument in one of its four candidate slots. ``TBL_INSTRUMENT`` writes only the entry and ``TBL_REFPRICE``
+writes only the price and its valid bit, so the protocol is as follows.
+
+* To add an instrument, software picks a free candidate slot, writes that slot's reference price (or writes it
+  invalid) with ``TBL_REFPRICE``, and then writes the instrument entry with ``TBL_INSTRUMENT``. The slot is
+  invalid until the second write, so no order can see the price of an earlier occupant.
+* When all four candidate slots are taken, software frees one by moving its occupant to a free slot of the
+  occupant's other candidate bucket, repeating along a cuckoo path as needed and moving the last instrument on
+  the path first. Every move uses ``TBL_MOVE_INST``, and its destination must be free, because the command
+  overwrites it.
+* ``TBL_MOVE_INST`` reads the source slot (entry and price) in a report cycle *X*, writes both to the
+  destination in *X* + 2 and clears the source, entry and price, in *X* + 4. Between the two writes both slots
+  hold the same entry and price, so every order sees the instrument and its latest price. Feed updates are held
+  from the read to the clear.
+* Software may still move an instrument by writing the new slot before clearing the old one. A lookup then
+  always finds the key, but the new slot's price is whatever software wrote, and a feed update that lands in
+  between is lost. Software should use ``TBL_MOVE_INST`` instead.
+* To remove an instrument, software writes its slot with ``valid`` = 0. Orders that read the slot afterwards are
+  rejected with UNKNOWN_INSTRUMENT.
+
+Positions
+~~~~~~~~~
+
+The position table has 4,096 sets of four ways. A position is identified by (account, instrument) and lives in
+set *h*\ [11:0]. Hit, allocation, set full and free are decided at the serialization point, in serialization
+order, so two new orders for unallocated positions in one set never take the same way. A new position takes the
+lowest-numbered free way of its set. An accepted order always leaves its way valid, so a free just ahead of it
+cannot orphan its reservation. A way freed by report *k* can be taken by order *k* + 1.
+
+Token index and records
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The token index is d-left over two sub-tables of 4,096 buckets with eight slots each. A new order is inserted
+into the candidate bucket with fewer valid slots, sub-table 0 on a tie, at the lowest free slot. Both buckets
+full rejects with INDEX_FULL.
+
+Record pointers come from a FIFO free list when it is not empty, and otherwise from a count of never-used
+pointers that starts at 0 and counts up to 32,767. When both are exhausted a new order is rejected with
+RECORDS_FULL. A pointer is pushed on the free list when its order is freed, in serialization order, so the first
+pointer freed is the first reused. An index slot and a record pointer freed by report *k* can be used by order
+*k* + 1.
+
+Control port
+------------
+
+Access rules
+~~~~~~~~~~~~
+
+The control port is an AXI4-Lite slave with a 16-bit byte address and 32-bit data. The two low address bits and
+``axprot`` are ignored.
+
+* A write is accepted only when ``awvalid`` and ``wvalid`` are both high and no write response is waiting.
+  ``awready`` and ``wready`` rise together in the accepting cycle *W*. The write takes effect at the end of *W*
+  and ``bvalid`` is high from *W* + 1 until ``bready``. One write is outstanding at a time.
+* ``wstrb`` selects bytes. A bit or field whose byte strobe is low is not written. A command bit (commit, clear
+  counters, kill, mode, table command) acts only when ``wstrb[0]`` is set.
+* A write to an unmapped or read-only address, and a write to a table access register while a table command is
+  busy, returns SLVERR and changes nothing.
+* A read whose address is accepted in cycle *T* samples its register in *T* + 2 and returns it with ``rvalid``
+  from *T* + 3. One read is outstanding at a time. A read of an unmapped address returns SLVERR and zero data.
+
+Register map
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 18 8 44 16
+
+   * - Address
+     - Name
+     - Access
+     - Fields
+     - Reset
+   * - 0x0000
+     - ID
+     - RO
+     - [31:0] 0x4C505752
+     - 0x4C505752
+   * - 0x0004
+     - VERSION
+     - RO
+     - [31:0] design version
+     - 0x00010000
+   * - 0x0008
+     - CTRL
+     - WO
+     - [0] commit, [1] clear counters. Both act on a write of 1 and read as 0.
+     - 0
+   * - 0x000C
+     - STATUS
+     - RO
+     - [0] init done, [1] commit busy (copy running or commit waiting), [2] failing closed, [3] global kill active
+       (register or pin), [4] active bank, [15:8] session kill active (register or pin), [16] table command busy
+     - 0x1 after the sweep
+   * - 0x0010
+     - KILL_GLOBAL
+     - RW
+     - [0] global kill
+     - 0
+   * - 0x0014
+     - KILL_SESSION
+     - RW
+     - [7:0] kill of session 0 to 7
+     - 0
+   * - 0x0018
+     - AUDIT_HIGH
+     - RW
+     - [15:0] fail-closed level in records
+     - 16
+   * - 0x001C
+     - STALL_LIMIT
+     - RW
+     - [31:0] egress stall timeout in cycles
+     - 256
+   * - 0x0020
+     - LIVE_ORDERS
+     - RO
+     - [15:0] number of records in use (live and closed orders)
+     - 0
+   * - 0x0024
+     - FREE_POINTERS
+     - RO
+     - [15:0] number of record pointers available to new orders
+     - 32768
+   * - 0x0040
+     - TBL_SEL
+     - RW
+     - [7:0] table id
+     - 0
+   * - 0x0044
+     - TBL_INDEX
+     - RW
+     - [15:0] entry index
+     - 0
+   * - 0x0048
+     - TBL_CMD
+     - RW
+     - write [1:0] 1 read, 2 write (other values are ignored). Read [31] busy, [30] error.
+     - 0
+   * - 0x0080 to 0x00BC
+     - TBL_DATA0 to TBL_DATA15
+     - RW
+     - 16 data words of the entry, word 0 holds bits [31:0]
+     - 0
+   * - 0x0100 + 4\ *r*
+     - REJECT_COUNT\ *r*
+     - RO
+     - *r* = 0 counts accepts, *r* = 1 to 37 counts verdicts with reason *r*
+     - 0
+   * - 0x0200 + 4\ *e*
+     - EVENT_COUNT\ *e*
+     - RO
+     - *e* = 0 to 16, see the event table
+     - 0
+   * - 0x1000 + 4\ *a*
+     - MODE\ *a*
+     - RW
+     - [1:0] mode of account *a* (0 enforce, 1 monitor, 2 drain, 3 killed)
+     - see open items
+
+REJECT_COUNT exists for *r* = 0 to 37, EVENT_COUNT for *e* = 0 to 16 and MODE for *a* = 0 to 511. Other
+addresses in those ranges are unmapped.
+
+Every counter is 32 bits wide and wraps. REJECT_COUNT\ *r* counts verdicts by reason, and a monitor-mode accept
+is counted both in REJECT_COUNT0 and under its waived reason. Late-abort rejects are counted in REJECT_COUNT37.
+The report events are counted when the report is granted, and events 5, 6, 8 and 14 when its record is
+written. A write of 1 to ``CTRL[1]`` clears every counter at the end of *W*, and an event in *W* is not
+counted.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 24 68
+
+   * - Event
+     - Name
+     - Counts
+   * - 0
+     - FILL
+     - fills granted
+   * - 1
+     - CANCEL_ACK
+     - cancel acks granted
+   * - 2
+     - REPLACE_ACK
+     - replace acks granted
+   * - 3
+     - EXCH_REJECT
+     - exchange rejects granted
+   * - 4
+     - UNSOL_CANCEL
+     - unsolicited cancels granted
+   * - 5
+     - UNKNOWN_TOKEN
+     - reports for a key that is not live
+   * - 6
+     - UNEXPECTED
+     - reports that the record state does not expect
+   * - 7
+     - MALFORMED_RPT
+     - malformed reports discarded
+   * - 8
+     - OVERFILL
+     - fills larger than the leaves
+   * - 9
+     - SATURATION
+     - report results saturated at -2\ :sup:`63`
+   * - 10
+     - LATE_ABORT
+     - accepted messages cut by egress
+   * - 11
+     - RELEASE
+     - internal releases granted
+   * - 12
+     - MALFORMED_FEED
+     - malformed reference price updates
+   * - 13
+     - FEED_UNKNOWN
+     - reference price updates for an instrument not in the table
+   * - 14
+     - ORDER_END
+     - records freed
+   * - 15
+     - POSITION_FREE
+     - positions freed
+   * - 16
+     - REPORT_HOLD
+     - report cycles in which a staged report or a release was held
+
+Indirect table access
+~~~~~~~~~~~~~~~~~~~~~
+
+Software writes ``TBL_SEL``, ``TBL_INDEX`` and, for a write, the data words, and then writes ``TBL_CMD``. A
+command written in *W* is passed to the owning table in *W* + 1 and sets busy, and busy clears when the table has
+answered. After a read the data words hold the entry. The error bit is set, and the command does nothing, when
+the index is out of range, when a read-only table is written or ``MOVE_INST`` is read, and at once (without busy)
+for an unknown table id.
+
+Host accesses to the instrument and reference price tables use report cycles, because orders read them in order
+cycles, so an order reads a whole old or a whole new entry. A write commanded in *W* lands in the first odd cycle
+*X* ≥ *W* + 2 and is seen by every order with *G* ≥ *X* - 1. Busy reads 0 from *X* + 3. Accesses to the banked
+tables (session configuration, account limits, session rates, firm limit) go to the shadow bank, reads
+included, and wait while ``STATUS[1]`` is set. Readbacks of exposure (``ACCOUNT_ST``, ``POSITION``,
+``FIRM_ST``) pass the serialization point in a cycle that no order or report uses, and return the state after
+every op ahead of them.
+
+Entry layouts are given as bit ranges of the 512-bit data vector, where bit *b* is bit *b* mod 32 of data word
+floor(*b* / 32).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 18 22 8 46
+
+   * - Id
+     - Table
+     - Index
+     - Access
+     - Layout
+   * - 1
+     - INSTRUMENT
+     - slot (way × 8,192 + bucket × 2 + slot)
+     - RW
+     - [31:0] instrument ID, [32] valid, [33] restricted, [35:34] collar mode (0 off, 1 ticks, 2 fraction),
+       [40:36] lot shift, [51:41] reserved, [67:52] collar fraction (unsigned Q0.16), [99:68] lot inverse,
+       [131:100] lot max, [163:132] collar ticks
+   * - 2
+     - REFPRICE
+     - slot
+     - RW
+     - [63:0] price (signed ticks), [64] valid
+   * - 3
+     - SESSION_CFG
+     - port × 8 + session
+     - RW, shadow bank
+     - [8:0] account, [9] enable
+   * - 4
+     - ACCOUNT_LIM
+     - account
+     - RW, shadow bank
+     - [63:0] credit limit, [127:64] long limit, [191:128] short limit, [255:192] max notional, [319:256] min
+       notional (all signed), [351:320] max quantity, [352] buy allow, [353] sell allow, [359:354] reserved,
+       [367:360] order type allow (bit *t* for type *t*), [399:368] rate interval (ns, 0 off), [431:400] rate
+       burst (ns)
+   * - 5
+     - SESSION_RATE
+     - session
+     - RW, shadow bank
+     - [31:0] rate interval (ns, 0 off), [63:32] rate burst (ns)
+   * - 6
+     - ACCOUNT_ST
+     - account
+     - RO
+     - [63:0] credit used, [127:64] rate bucket arrival time (ns)
+   * - 7
+     - POSITION
+     - set × 4 + way
+     - RO
+     - [63:0] long, [127:64] short, [143:128] live, [191:160] instrument ID, [200:192] account, [224] valid
+   * - 8
+     - RECORD
+     - record pointer
+     - RO
+     - [322:0] order record (see the record layout), [365:352] walker entry
+   * - 9
+     - MOVE_INST
+     - source slot
+     - WO
+     - [15:0] destination slot
+   * - 10
+     - FIRM_LIM
+     - 0
+     - RW, shadow bank
+     - [63:0] firm limit (signed)
+   * - 11
+     - FIRM_ST
+     - 0
+     - RO
+     - [63:0] firm used
+   * - 12
+     - MODE
+     - account
+     - RW
+     - [1:0] mode, the same state as MODE\ *a*
+
+A record read with ``RECORD`` has the layout below. A pointer whose order is not live reads as all zero. The
+walker entry holds the account in [360:352], the session in [363:361],
+cancel pending in [364] and live in [365].
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Bits
+     - Field
+     - Meaning
+   * - [31:0]
+     - filled
+     - *F*
+   * - [94:32]
+     - new credit
+     - *N'* of the pending replace
+   * - [126:95]
+     - new quantity
+     - *q'* of the pending replace
+   * - [189:127]
+     - credit
+     - *N* of the current terms
+   * - [221:190]
+     - quantity
+     - *q* of the current terms
+   * - [224:222]
+     - order type
+     - bits [2:0] of the order type byte
+   * - [225]
+     - side
+     - 0 buy, 1 sell
+   * - [257:226]
+     - instrument ID
+     -
+   * - [259:258]
+     - position way
+     -
+   * - [271:260]
+     - position set
+     -
+   * - [280:272]
+     - account
+     -
+   * - [312:281]
+     - token
+     -
+   * - [315:313]
+     - session
+     -
+   * - [318:316]
+     - owner
+     - strategy port that placed the order
+   * - [319]
+     - cancel pending
+     -
+   * - [320]
+     - replace pending
+     -
+   * - [322:321]
+     - state
+     - 0 free, 1 live
+
+Control timing
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Action
+     - Orders that see it
+   * - Kill register write in *W*
+     - orders with *G* ≥ *W* + 1
+   * - Kill pin level at the edge that ends cycle *t*
+     - orders with *G* ≥ *t* + 2
+   * - Commit written in *W*, no copy running
+     - the active bank flips in the first even cycle *E* ≥ *W* + 1, and orders with *G* ≥ *E* use the new bank
+       for every banked read
+   * - Mode write in *W* (MODE\ *a*)
+     - orders with *G* + 4 ≥ *W* + 1, that is *G* ≥ *W* - 3
+   * - Mode write through ``TBL_MODE``, command in *W*
+     - orders with *G* ≥ *W* - 1
+   * - Instrument or reference price write, command in *W*
+     - orders with *G* ≥ *X* - 1, where *X* is the first odd cycle ≥ *W* + 2
+   * - Reference price update from the feed
+     - see reference price feed
+   * - Other register writes in *W*
+     - from *W* + 1
+
+A kill or mode change reaches only messages granted from the stated cycle. Orders granted earlier complete under
+the old state. Note that a mode write can reach an order granted up to three cycles before the write, because the
+mode is read four cycles after the grant.
+
+After a commit flips the bank, the gate copies the new active bank into the new shadow bank in the background.
+The copy starts nine cycles after the flip, once every order granted before *E* has passed *G* + 8, and copies
+one entry every two cycles (512 entries at full size). Shadow-bank table commands and further commits wait until
+it is done. ``STATUS[1]`` is set from the commit write until the copy is done. A commit written while a copy runs
+is not lost. It waits and flips the bank at the first slot boundary after the copy ends.
+
+Reports use no banked table, so a commit never changes the effect of a report.
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Meeting
+     - Outcome
+   * - Two orders on one position, with a fill for it between them
+     - Each op sees the one ahead of it in serialization order. The second order is checked against the
+       position after the first order and the fill.
+   * - Two new orders for unallocated positions in one set
+     - The first in serialization order takes a free way. The second sees that way taken, hits it if it is the
+       same position, takes the next free way otherwise, or is rejected with POSITION_SET_FULL.
+   * - Position free against an order for the same position
+     - If the freeing report is ahead of the order, the order finds the position unallocated and allocates it
+       again. If the order is ahead, it hits the position, and the report no longer leaves it empty.
+   * - New order and its own cancel
+     - Both come from one port and are granted in port order, so the cancel is behind the order. If the order
+       was accepted, the cancel finds it live. If it was rejected, the cancel gets UNKNOWN_TOKEN. On the lane
+       the cancel always follows the order.
+   * - Report against a cancel of the same key
+     - Resolved in serialization order. The report in the same slot is behind the cancel and sees its cancel
+       pending bit if the cancel is accepted.
+   * - Report against a replace of the same key
+     - The report is held in the report cycles *G* + 1 to *G* + 9 of the replace, so it applies to the record as
+       the replace left it. A later replace of the key while the report is held is rejected with REPLACE_HELD.
+   * - Cancel ack, unsolicited cancel or exchange reject of the new order while a replace is pending
+     - The order closes at once and releases *L* and *C* of both terms. Its record and key stay until the
+       replace ack or reject, which moves nothing and frees them.
+   * - New order for the key of a closed order
+     - Rejected with DUP_TOKEN until the closed order's last answer has freed the key.
+   * - Internal release against a report of the same order
+     - Resolved in serialization order. A release that finds the order closed moves nothing, and one that finds
+       it freed is counted as a report for a key that is not live.
+   * - Fill racing a replace below the new quantity
+     - A fill ahead of the replace can make *q'* ≤ *F*, and the replace is then rejected with
+       REPLACE_BELOW_FILLED. A fill behind an accepted replace reduces both terms, and the order closes when no
+       leaves remain. The replace ack or reject then frees it.
+   * - Commit against an order in flight
+     - The order uses the bank active at its grant for every banked read, even if the bank flips before its
+       verdict.
+   * - Limit commit between two orders of one port
+     - The order granted before *E* uses the old limits and the one granted from *E* the new.
+   * - Kill against an order in flight
+     - An order granted before the kill takes effect completes normally and, if accepted, is cancelled by the
+       walker.
+   * - Host table write against an order
+     - The write lands in a report cycle, so an order reads the whole old or the whole new entry.
+   * - Exposure readback against traffic
+     - The readback takes its place in serialization order and returns the state after every op ahead of it.
+   * - Mode write against an order in flight
+     - The order sees the mode as it stands in its *G* + 4.
+   * - Host write against a feed update on one instrument slot
+     - See reference price feed.
+   * - Two commits close together
+     - The second waits for the first copy and then flips the bank again.
+   * - Walker against a free
+     - See mass cancel.
+   * - Report on a full report staging register
+     - The port holds ``tready`` low. A report is never dropped.
+
+Second ring
+-----------
+
+The rate limiter, the reference price feed, and the kill walker with mass cancel are specified here in full.
+They are not in the RTL yet.
+
+Rate limiter
+~~~~~~~~~~~~
+
+There is a bucket for each session and each account. A bucket holds a theoretical arrival time *T* in
+nanoseconds (64-bit unsigned, 0 after reset) and has an emission interval *I* and a burst tolerance *B*, both in
+nanoseconds, from the session rate table or the account limits of the active bank. A bucket with *I* = 0 is off.
+
+An order arriving at time *t* conforms to a bucket when *I* = 0 or *t* + *B* ≥ *T*. An order that fails the
+session bucket gets RATE_SESSION, and one that fails only the account bucket gets RATE_ACCOUNT. When the order is
+accepted, each bucket that is on moves to *T* = max(*T*, *t*) + *I*. A rejected order changes no bucket. The
+session bucket is the bucket of the message's session, and the account bucket is that of the order's account.
+Rate checks apply to new orders and replaces. This is the virtual-scheduling form of a token bucket with rate
+1/*I* and depth 1 + floor(*B* / *I*).
+
+Reference price feed
+~~~~~~~~~~~~~~~~~~~~
+
+An update looks its instrument up in a report cycle and writes the price of the matching slot, with valid set,
+in a later report cycle. An order reads the price in *G* + 2, an even cycle, so it sees a wholly old or a wholly
+new price. An update for an instrument that is not in the table is counted (``FEED_UNKNOWN``) and discarded.
+Updates are applied in arrival order, and the port holds ``tready`` low while an update waits.
+
+A host write and a feed update never interleave on one slot. Each ``TBL_INSTRUMENT``, ``TBL_REFPRICE`` or
+``TBL_MOVE_INST`` command and each feed update acts as one step, and the result is that of applying them one
+after the other. A feed update writes a price only to a slot that still holds its instrument at the time of the
+write, so a price never lands on a slot that was cleared or given to another instrument. Which of a host write
+and a feed update to the same slot goes first is free, so the testbench must accept either order.
+
+Kill walker and mass cancel
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A kill targets the whole firm (global kill), one session (session kill) or one account (mode killed). From the
+slot given under control timing, new orders and replaces of the target are rejected. The walker then sends a
+cancel to the exchange for every live order of the target that has no cancel pending.
+
+The walker keeps a live-order bitmap per session, with one bit per record pointer, set when a new order of that
+session is accepted and cleared when it closes. Each session lane has a cursor that follows its own bitmap from set
+bit to set bit. The walker view is read one entry per cycle, and the read port serves the lane cursors in turn.
+A cursor whose lane cancel queue (16 entries) is full waits while the others go on. For an entry that is live,
+has no cancel pending and belongs to a target killed at the time of the read, a cancel is queued on the order's
+lane.
+
+* The walker starts only after every order accepted before the kill has written its walker entry and its bitmap
+  bit.
+* A lane starts the cancels of a kill only after every message granted up to that kill and routed to that lane
+  has started on the lane. The lane sends one message at a time, so a cancel never overtakes the order it
+  cancels.
+* While a kill is active, a lane that may send cancels gives its cancel queue priority at message starts.
+* A kill that arrives while the walker runs joins the sweep at once. Each cursor that it affects goes on from
+  its current position and ends its pass only after it has come round to that position again.
+* Queuing a walker cancel sets the order's cancel pending, as an accepted cancel from the strategy would. A later
+  cancel from the strategy is then rejected with CANCEL_PENDING, and the exchange's answer settles the order as
+  usual.
+* When the cancel pending bit of an order that has not closed and whose target is killed is cleared (by an
+  exchange reject of the cancel), the walker makes another pass once the current one ends. The sweep is complete
+  after a pass during which no such bit was cleared.
+* The walker skips closed orders.
+* A walker cancel is a 4-beat cancel message with type 3, the order's session and token, and zero in every
+  other byte. It gets no verdict, no audit record and no reject.
+
+In an overlap the following orders get a cancel. An order that is live and targeted when its entry is read gets
+one, unless a cancel is pending. An order that has closed before its entry is read gets none. An order that
+closes after its cancel is queued still has the cancel sent, and it stays closed until the exchange answers the
+cancel. A freed pointer that a new order takes is read as that new order, which is not
+targeted unless its own target is killed.
+
+A full table spread over the sessions in any layout is cancelled within 36,000 cycles of the kill.
+
+Open items
+----------
+
+The items below are not settled yet. Each is listed so that the reference model and the RTL converge on one
+rule.
+
+#. The RTL decides whether the account of a replace or cancel is known a few cycles before the serialization
+   point. When the report of the slot just ahead frees the record, or when a new order of the same key one or two
+   slots ahead is rejected as a duplicate, the account-dependent checks can give a lower code, or use another
+   account, than the rules above imply.
+#. For a cancel or replace rejected at ingress (FRAMING, BAD_TYPE, BAD_SESSION), the RTL does not look the key
+   up, and the credit used field of its audit record is not defined. We expect it to be 0.
+#. In the second ring, the cycle in which ``time_i`` is sampled for the rate check, whether replaces are rate
+   checked as stated above, and the exact cycles of a reference price update from the feed.
