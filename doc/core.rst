@@ -35,8 +35,10 @@ Structure
    * - ``lpw_collar``
      - price collar in ticks or as a fraction of the reference price
    * - ``lpw_exposure_store``
-     - the serializer, position tag and state RAMs, account state RAM, firm
-       register, readback
+     - the serializer, its forwarding and result registers, readback data
+   * - ``lpw_exposure_rams``
+     - position tag and state RAMs, account state RAM, firm register, init
+       sweep, readback requests and responses
    * - ``lpw_verdict``
      - reason selection, order table commit, verdict register and hold
 
@@ -228,8 +230,11 @@ Positions:
 - An accepted order always writes its tag and sets its way valid, a replace
   included.
 - A report frees its way when it leaves live = 0, long = 0 and short = 0. The
-  way is free for the order of the next slot. An invalid way always holds zero,
-  so an order that hit a way freed just ahead of it computes the same sums.
+  way is free for the order of the next slot: a report granted in R frees the
+  way in its cycle 2 (R+8), and the order granted in R+1 allocates in its own
+  cycle 2 (R+9) from the set in W1. The order granted in R-1 still finds the
+  way taken. An invalid way always holds zero, so an order that hit a way freed
+  just ahead of it computes the same sums.
 
 Account and mode:
 
@@ -239,10 +244,47 @@ Account and mode:
 - A cancel or replace takes ``ord_account_i`` at G+4 and is known only when
   ``ord_hit_i`` and ``ord_view_i.hit`` are both set. The limits, mode and state
   of that account are used, so a change of session configuration never moves
-  a live order to another account.
+  a live order to another account. The state read at G+6 uses the account of
+  ``ord_view_i``.
 - Without a known account the account checks (mode, kill account, drain,
   maximum quantity, notional, permissions, limits) are not made and the verdict
   carries zero credit used.
+
+Cancel or replace right behind its new order:
+
+The order table writes a new order's record in its G+10. A cancel or replace
+of the same key granted two cycles later sees the key live at G+4 and G+6 with
+zero account, position and reservation, and one granted four cycles later
+sees account 0 at G+4. The core takes these fields from the new order itself:
+
+- At G+3 the key (session, token) is compared with the new orders granted at
+  G-2 and G-4 that carry no framing reason and have an enabled session
+  configuration.
+- At G+4 the account of the older matching new order replaces
+  ``ord_account_i`` for the limits and mode read. The older one is taken
+  because it owns the key if both are accepted.
+- In serializer cycle 1 (G+7) the new order of G-2 is in W1 with its
+  outcome. If it matches and was accepted, the op takes its position set, way
+  and account from W1 and, for a replace, its reservation as the old credit
+  term of the delta. The quantity term is right already, because the view
+  carries the header quantity.
+- If it matches but was rejected without finding its key live (any reason
+  but DUP_TOKEN), the record it stood for never existed. The account checks
+  are dropped and the verdict carries zero credit used, as for an unknown
+  token. The order table gives UNKNOWN_TOKEN.
+
+The limits and mode are read before these outcomes are known, so they come
+from another account than the record's in three cases. Exposure stays right
+in all of them, and only the verdict can differ:
+
+- the new order of G-4 is rejected, the one of G-2 with the same key is
+  accepted, and their session configurations name different accounts,
+- a duplicate new order for a live key, from a port or bank whose session
+  configuration names another account, comes one or two slots before a
+  cancel or replace of that key,
+- a report that ends the live record lands between such a duplicate and the
+  cancel or replace, which then gets UNKNOWN_TOKEN with the account checks of
+  the duplicate's account.
 
 Sampling:
 
@@ -347,12 +389,16 @@ the cycle, reason and credit used), the saturation event and, at quiescent
 points, every account, position and the firm total through table readback. Its
 expected values come from a behavioural model of the rules above, written in
 the testbench with 128-bit arithmetic, a bit-serial CRC and plain modulo for the
-lot. Reports are issued at least 14 cycles after the order or replace they
-answer, as an exchange would. Assertions are on in every run, and every test
-also fails if the case it is named after never occurred. All seven tests pass
-with the seeds in ``dv/unit/core/tests.mk``, and also passed with seeds 11 to
-13. Two faults planted by hand in a copy of the serializer (the W3 forwarding
-path removed, and the outcome of the op ahead ignored) were both caught.
+lot. The testbench gives ``ord_account_i`` and ``ord_view_i`` as the order
+table does, with account, position and reservation zero for a record that a
+new order granted two (for the account also four) cycles before has not
+written yet. Reports are issued at least 14 cycles after the order or replace
+they answer, as an exchange would. Assertions are on in every run, and every
+test also fails if the case it is named after never occurred. All eight tests
+pass with the seeds in ``dv/unit/core/tests.mk``. Two faults planted by hand in
+a copy of the serializer (the W3 forwarding path removed, and the outcome of
+the op ahead ignored) were both caught, and ``core_ahead`` fails on the core
+without the fields taken from the new order ahead.
 
 .. list-table::
    :header-rows: 1
@@ -369,8 +415,9 @@ path removed, and the outcome of the op ahead ignored) were both caught.
        between them
    * - ``core_set_full``
      - 1 set
-     - misses into one set, set full, frees racing hits (the test fails if any
-       of these is never seen)
+     - misses into one set, set full, frees racing hits, a way freed by the
+       report of one slot taken by the order of the next (the test fails if
+       any of these is never seen)
    * - ``core_modes``
      - 4 sets
      - mode changes, kills and fail closed with a monitor account
@@ -387,3 +434,9 @@ path removed, and the outcome of the op ahead ignored) were both caught.
      - 4 sets
      - instrument moves between candidate slots while orders look them up,
        then every slot read back
+   * - ``core_ahead``
+     - 4 sets
+     - new orders followed in the next slot or the one after by their own
+       replace (quantity and notional up, accepted, position limit and credit
+       limit rejects) or cancel, also behind a rejected new order, four rounds
+       with both hold values, then random slots

@@ -13,6 +13,7 @@ rtl/lpw_egress.sv
 rtl/lpw_egress_lane.sv
 rtl/lpw_egress_reject.sv
 rtl/lpw_exec_path.sv
+rtl/lpw_exposure_rams.sv
 rtl/lpw_exposure_store.sv
 rtl/lpw_free_list.sv
 rtl/lpw_hdr_arbiter.sv

@@ -126,6 +126,8 @@ module lpw_core #(
   );
 
   // ORDER CHECKS
+  logic                         res_valid;
+  logic                         res_accept;
   logic                         ser_rd_valid;
   logic                         ser_rd_new;
   logic                         ser_rd_pos;
@@ -134,6 +136,8 @@ module lpw_core #(
   position_tag_t                ser_rd_tag;
   logic                         ser_rd_acct;
   logic          [AccountW-1:0] ser_rd_account;
+  logic                         ser_ahead;
+  logic                         ser_acct;
   logic                         ser_apply;
   logic                         ser_side;
   logic          [    QtyW-1:0] ser_dq;
@@ -177,6 +181,7 @@ module lpw_core #(
     .ord_view_i         (ord_view_i),
     .ord_struct_reason_i(ord_struct_reason_i),
     .fail_closed_i      (fail_closed_i),
+    .ahead_accept_i     (res_valid && res_accept),
     .lim_req_o          (lim_req),
     .lim_bank_o         (lim_bank),
     .lim_account_o      (lim_account),
@@ -191,6 +196,8 @@ module lpw_core #(
     .ser_rd_tag_o       (ser_rd_tag),
     .ser_rd_acct_o      (ser_rd_acct),
     .ser_rd_account_o   (ser_rd_account),
+    .ser_ahead_o        (ser_ahead),
+    .ser_acct_o         (ser_acct),
     .ser_apply_o        (ser_apply),
     .ser_side_o         (ser_side),
     .ser_dq_o           (ser_dq),
@@ -215,8 +222,6 @@ module lpw_core #(
   );
 
   // EXPOSURE STORE
-  logic                   res_valid;
-  logic                   res_accept;
   logic                   res_set_full;
   logic                   res_overflow;
   logic                   res_pos_limit;
@@ -247,6 +252,8 @@ module lpw_core #(
     .ord_rd_tag_i       (ser_rd_tag),
     .ord_rd_acct_i      (ser_rd_acct),
     .ord_rd_account_i   (ser_rd_account),
+    .ord_ahead_i        (ser_ahead),
+    .ord_acct_i         (ser_acct),
     .ord_apply_i        (ser_apply),
     .ord_side_i         (ser_side),
     .ord_dq_i           (ser_dq),
@@ -327,7 +334,9 @@ module lpw_core #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ASSERTIONS
-  `LPW_ASSERT(OneTableResponse_A, $onehot0({lim_rsp_valid, lookup_rsp_valid, store_rsp_valid}))
+  `LPW_ASSERT(
+    OneTableResponse_A,
+    !(lim_rsp_valid && lookup_rsp_valid || lim_rsp_valid && store_rsp_valid || lookup_rsp_valid && store_rsp_valid))
   `LPW_ASSERT(ReportOpsInOddCycles_A, !rpt_valid_i || !phase_i)
   `LPW_ASSERT(OrderOpsInOddCycles_A, !op_valid_i || phase_i)
 

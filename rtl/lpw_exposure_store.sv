@@ -22,6 +22,8 @@ module lpw_exposure_store #(
   input  logic                                           ord_rd_acct_i,
   input  logic                   [lpw_pkg::AccountW-1:0] ord_rd_account_i,
   // order, serializer cycle 1 (G+7)
+  input  logic                                           ord_ahead_i,
+  input  logic                                           ord_acct_i,
   input  logic                                           ord_apply_i,
   input  logic                                           ord_side_i,
   input  logic                   [    lpw_pkg::QtyW-1:0] ord_dq_i,
@@ -147,85 +149,61 @@ module lpw_exposure_store #(
   } res_t;
 
   // STATE RAMS
-  // The firm total is read every cycle and behaves like a one-word RAM.
-  logic                     pos_re;
-  logic        [ SetAW-1:0] pos_raddr;
-  tag_set_t                 tag_rdata;
-  state_set_t               state_rdata;
-  logic                     pos_we;
-  logic        [ SetAW-1:0] pos_waddr;
-  tag_set_t                 tag_wdata;
-  state_set_t               state_wdata;
-  logic                     acct_re;
-  logic        [AcctAW-1:0] acct_raddr;
-  acct_state_t              acct_rdata;
-  logic                     acct_we;
-  logic        [AcctAW-1:0] acct_waddr;
-  acct_state_t              acct_wdata;
-  logic signed [ WordW-1:0] firm_q;
-  logic signed [ WordW-1:0] firm_rdata;
+  logic                              pos_re;
+  logic        [          SetAW-1:0] pos_raddr;
+  tag_set_t                          tag_rdata;
+  state_set_t                        state_rdata;
+  logic                              acct_re;
+  logic        [         AcctAW-1:0] acct_raddr;
+  acct_state_t                       acct_rdata;
+  logic signed [          WordW-1:0] firm_rdata;
+  logic                              rb_pending;
+  tbl_req_t                          rb_req;
+  logic                              rb_issue;
+  res_t                              w2_q;
+  logic        [TblDataWords*32-1:0] rb_rdata;
+  logic                              rb_done;
 
-  lpw_ram_1r1w #(
-    .Depth(PosSets),
-    .Width($bits(tag_set_t))
-  ) u_tag_ram (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .re_i   (pos_re),
-    .raddr_i(pos_raddr),
-    .rdata_o(tag_rdata),
-    .we_i   (pos_we),
-    .waddr_i(pos_waddr),
-    .wdata_i(tag_wdata)
+  // Every write comes from the second result register, so order writes land
+  // in even cycles and report writes in odd cycles.
+  lpw_exposure_rams #(
+    .NumAccounts(NumAccounts),
+    .PosSets    (PosSets),
+    .TagW       ($bits(tag_set_t)),
+    .StateW     ($bits(state_set_t)),
+    .AcctW      ($bits(acct_state_t))
+  ) u_rams (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .init_i         (init_i),
+    .init_addr_i    (init_addr_i),
+    .pos_re_i       (pos_re),
+    .pos_raddr_i    (pos_raddr),
+    .tag_rdata_o    (tag_rdata),
+    .state_rdata_o  (state_rdata),
+    .acct_re_i      (acct_re),
+    .acct_raddr_i   (acct_raddr),
+    .acct_rdata_o   (acct_rdata),
+    .firm_rdata_o   (firm_rdata),
+    .pos_we_i       (w2_q.id.valid && w2_q.writes && w2_q.id.pos && !init_i),
+    .pos_waddr_i    (w2_q.id.set),
+    .tag_wdata_i    (w2_q.pset.tags),
+    .state_wdata_i  (w2_q.pset.state),
+    .acct_we_i      (w2_q.id.valid && w2_q.writes && w2_q.id.acct && !init_i),
+    .acct_waddr_i   (w2_q.id.account),
+    .acct_wdata_i   (w2_q.acct),
+    .firm_we_i      (w2_q.id.valid && w2_q.writes && !init_i),
+    .firm_wdata_i   (w2_q.firm),
+    .tbl_req_valid_i(tbl_req_valid_i),
+    .tbl_req_i      (tbl_req_i),
+    .tbl_rsp_valid_o(tbl_rsp_valid_o),
+    .tbl_rsp_o      (tbl_rsp_o),
+    .rb_pending_o   (rb_pending),
+    .rb_req_o       (rb_req),
+    .rb_issue_i     (rb_issue),
+    .rb_done_i      (rb_done),
+    .rb_rdata_i     (rb_rdata)
   );
-
-  lpw_ram_1r1w #(
-    .Depth(PosSets),
-    .Width($bits(state_set_t))
-  ) u_state_ram (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .re_i   (pos_re),
-    .raddr_i(pos_raddr),
-    .rdata_o(state_rdata),
-    .we_i   (pos_we),
-    .waddr_i(pos_waddr),
-    .wdata_i(state_wdata)
-  );
-
-  lpw_ram_1r1w #(
-    .Depth(NumAccounts),
-    .Width($bits(acct_state_t))
-  ) u_acct_ram (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .re_i   (acct_re),
-    .raddr_i(acct_raddr),
-    .rdata_o(acct_rdata),
-    .we_i   (acct_we),
-    .waddr_i(acct_waddr),
-    .wdata_i(acct_wdata)
-  );
-
-  // READBACK REQUESTS
-  logic            rb_pending_q;
-  tbl_req_t        rb_req_q;
-  logic            rb_issue;
-  logic            rb_bad;
-  logic            own_table;
-  logic     [15:0] rb_index;
-
-  assign own_table = tbl_req_i.table_id inside {TBL_ACCOUNT_ST, TBL_POSITION, TBL_FIRM_ST};
-  assign rb_index  = tbl_req_i.index;
-
-  always_comb begin
-    rb_bad = tbl_req_i.write;
-    case (tbl_req_i.table_id)
-      TBL_ACCOUNT_ST: rb_bad |= 32'(rb_index) >= NumAccounts;
-      TBL_POSITION:   rb_bad |= 32'(rb_index) >= PosSets * PosWays;
-      default:        rb_bad |= rb_index != '0;
-    endcase
-  end
 
   // READ CYCLE
   // Orders read in even cycles and reports in odd cycles. A readback takes a
@@ -234,7 +212,7 @@ module lpw_exposure_store #(
   logic   rpt_live;
 
   assign rpt_live = rpt_effect_valid_i && rpt_effect_i.live && !rpt_effect_i.unexpected;
-  assign rb_issue = rb_pending_q && !ord_rd_valid_i && !rpt_live;
+  assign rb_issue = rb_pending && !ord_rd_valid_i && !rpt_live;
 
   always_comb begin
     rd_id = '0;
@@ -265,12 +243,12 @@ module lpw_exposure_store #(
     end else if (rb_issue) begin
       rd_id.valid    = 1'b1;
       rd_id.cls      = CLS_READ;
-      rd_id.rb_table = rb_req_q.table_id;
-      rd_id.pos      = rb_req_q.table_id == TBL_POSITION;
-      rd_id.set      = SetAW'(rb_req_q.index >> PosWayW);
-      rd_id.way      = rb_req_q.index[PosWayW-1:0];
-      rd_id.acct     = rb_req_q.table_id == TBL_ACCOUNT_ST;
-      rd_id.account  = AcctAW'(rb_req_q.index);
+      rd_id.rb_table = rb_req.table_id;
+      rd_id.pos      = rb_req.table_id == TBL_POSITION;
+      rd_id.set      = SetAW'(rb_req.index >> PosWayW);
+      rd_id.way      = rb_req.index[PosWayW-1:0];
+      rd_id.acct     = rb_req.table_id == TBL_ACCOUNT_ST;
+      rd_id.account  = AcctAW'(rb_req.index);
     end
   end
 
@@ -285,10 +263,10 @@ module lpw_exposure_store #(
   op_id_t                                         s1_q;
   s2_t                                            s2_q;
   res_t                                           w1_q;
-  res_t                                           w2_q;
   res_t                                           w3_q;
 
   // SERIALIZER CYCLE 1
+  op_id_t                                         s1;
   pos_set_t                                       base_set;
   acct_state_t                                    base_acct;
   logic signed [   WordW-1:0]                     base_firm;
@@ -308,17 +286,35 @@ module lpw_exposure_store #(
   logic                                           x_same_acct;
   s2_t                                            s2_d;
 
+  // A cancel or replace of the new order accepted just ahead works on that
+  // order's position and account, which its state read did not know yet. The
+  // ahead order sits in W1, so its set and account are forwarded from there.
+  always_comb begin
+    s1 = s1_q;
+    if (s1_q.cls == CLS_ORDER && !ord_acct_i) begin
+      s1.pos  = 1'b0;
+      s1.acct = 1'b0;
+    end
+    if (s1_q.valid && s1_q.cls == CLS_ORDER && ord_ahead_i) begin
+      s1.set     = w1_q.id.set;
+      s1.way     = w1_q.way;
+      s1.pos     = ord_apply_i;
+      s1.acct    = 1'b1;
+      s1.account = w1_q.id.account;
+    end
+  end
+
   // newest resolved copy of each keyed word
   always_comb begin
     base_set = pos_set_t'{tags: tag_rdata, state: state_rdata};
-    if (w3_q.id.valid && w3_q.id.pos && w3_q.id.set == s1_q.set) base_set = w3_q.pset;
-    if (w2_q.id.valid && w2_q.id.pos && w2_q.id.set == s1_q.set) base_set = w2_q.pset;
-    if (w1_q.id.valid && w1_q.id.pos && w1_q.id.set == s1_q.set) base_set = w1_q.pset;
+    if (w3_q.id.valid && w3_q.id.pos && w3_q.id.set == s1.set) base_set = w3_q.pset;
+    if (w2_q.id.valid && w2_q.id.pos && w2_q.id.set == s1.set) base_set = w2_q.pset;
+    if (w1_q.id.valid && w1_q.id.pos && w1_q.id.set == s1.set) base_set = w1_q.pset;
 
     base_acct = acct_rdata;
-    if (w3_q.id.valid && w3_q.id.acct && w3_q.id.account == s1_q.account) base_acct = w3_q.acct;
-    if (w2_q.id.valid && w2_q.id.acct && w2_q.id.account == s1_q.account) base_acct = w2_q.acct;
-    if (w1_q.id.valid && w1_q.id.acct && w1_q.id.account == s1_q.account) base_acct = w1_q.acct;
+    if (w3_q.id.valid && w3_q.id.acct && w3_q.id.account == s1.account) base_acct = w3_q.acct;
+    if (w2_q.id.valid && w2_q.id.acct && w2_q.id.account == s1.account) base_acct = w2_q.acct;
+    if (w1_q.id.valid && w1_q.id.acct && w1_q.id.account == s1.account) base_acct = w1_q.acct;
 
     base_firm = firm_rdata;
     if (w3_q.id.valid) base_firm = w3_q.firm;
@@ -329,17 +325,17 @@ module lpw_exposure_store #(
   // position way as known in cycle 1
   always_comb begin
     for (int w = 0; w < PosWays; w++) begin
-      tag_match[w] = base_set.tags.valid[w] && base_set.tags.tag[w] == s1_q.tag;
+      tag_match[w] = base_set.tags.valid[w] && base_set.tags.tag[w] == s1.tag;
     end
     hit_s1 = |tag_match;
-    way_s1 = s1_q.way;
-    if (s1_q.new_pos) begin
+    way_s1 = s1.way;
+    if (s1.new_pos) begin
       way_s1 = '0;
       for (int w = PosWays - 1; w >= 0; w--) begin
         if (tag_match[w]) way_s1 = PosWayW'(w);
       end
     end
-    way_ok_s1 = s1_q.pos && (!s1_q.new_pos || hit_s1);
+    way_ok_s1 = s1.pos && (!s1.new_pos || hit_s1);
   end
 
   // The op in cycle 2 has not resolved yet. Its candidates are taken both
@@ -347,9 +343,9 @@ module lpw_exposure_store #(
   always_comb begin
     x_sel = '1;
     if (w1_q.id.valid) x_sel = w1_q.sel;
-    x_same_set = s2_q.id.valid && s2_q.id.pos && s2_q.way_ok && s1_q.pos && s2_q.id.set == s1_q.set;
-    x_same_way = x_same_set && way_ok_s1 && s2_q.way == way_s1;
-    x_same_acct = s2_q.id.valid && s2_q.id.acct && s1_q.acct && s2_q.id.account == s1_q.account;
+    x_same_set  = s2_q.id.valid && s2_q.id.pos && s2_q.way_ok && s1.pos && s2_q.id.set == s1.set;
+    x_same_way  = x_same_set && way_ok_s1 && s2_q.way == way_s1;
+    x_same_acct = s2_q.id.valid && s2_q.id.acct && s1.acct && s2_q.id.account == s1.account;
 
     for (int k = 0; k < NumWords; k++) begin
       logic [31:0] x_new;
@@ -388,7 +384,7 @@ module lpw_exposure_store #(
     nlim_lo = '0;
     chk_en  = '0;
     cin     = 1'b0;
-    case (s1_q.cls)
+    case (s1.cls)
       CLS_ORDER: begin
         if (ord_apply_i) begin
           d1_lo[ord_side_i?WShort : WLong] = ord_dq_i;
@@ -397,8 +393,8 @@ module lpw_exposure_store #(
           nlim_lo[ord_side_i?WShort : WLong] = ~ord_own_lim_lo_i;
           nlim_lo[WCredit] = ~ord_credit_lim_lo_i;
           nlim_lo[WFirm] = ~ord_firm_lim_lo_i;
-          chk_en[ord_side_i?WShort : WLong] = s1_q.pos;
-          chk_en[WCredit] = s1_q.acct;
+          chk_en[ord_side_i?WShort : WLong] = s1.pos;
+          chk_en[WCredit] = s1.acct;
           chk_en[WFirm] = 1'b1;
         end
       end
@@ -407,9 +403,9 @@ module lpw_exposure_store #(
         logic [WordW-1:0] long_dec;
         logic [WordW-1:0] short_dec;
         logic [WordW-1:0] credit_dec;
-        long_dec = WordW'(s1_q.side ? s1_q.other_dec : s1_q.own_dec);
-        short_dec = WordW'(s1_q.side ? s1_q.own_dec : s1_q.other_dec);
-        credit_dec = WordW'(s1_q.credit_dec);
+        long_dec = WordW'(s1.side ? s1.other_dec : s1.own_dec);
+        short_dec = WordW'(s1.side ? s1.own_dec : s1.other_dec);
+        credit_dec = WordW'(s1.credit_dec);
         cin = 1'b1;
         {d1_hi[WLong], d1_lo[WLong]} = ~long_dec;
         {d1_hi[WShort], d1_lo[WShort]} = ~short_dec;
@@ -422,7 +418,7 @@ module lpw_exposure_store #(
 
   always_comb begin
     s2_d           = '0;
-    s2_d.id        = s1_q;
+    s2_d.id        = s1;
     s2_d.way_ok    = way_ok_s1;
     s2_d.way       = way_s1;
     s2_d.base_set  = base_set;
@@ -618,42 +614,6 @@ module lpw_exposure_store #(
     end
   end
 
-  // RAM WRITES
-  // Every write comes from the second result register, so order writes land
-  // in even cycles and report writes in odd cycles.
-  always_comb begin
-    pos_we      = w2_q.id.valid && w2_q.writes && w2_q.id.pos;
-    pos_waddr   = w2_q.id.set;
-    tag_wdata   = w2_q.pset.tags;
-    state_wdata = w2_q.pset.state;
-    acct_we     = w2_q.id.valid && w2_q.writes && w2_q.id.acct;
-    acct_waddr  = w2_q.id.account;
-    acct_wdata  = w2_q.acct;
-    if (init_i) begin
-      pos_we      = 32'(init_addr_i) < PosSets;
-      pos_waddr   = init_addr_i[SetAW-1:0];
-      tag_wdata   = '0;
-      state_wdata = '0;
-      acct_we     = 32'(init_addr_i) < NumAccounts;
-      acct_waddr  = init_addr_i[AcctAW-1:0];
-      acct_wdata  = '0;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      firm_q     <= '0;
-      firm_rdata <= '0;
-    end else begin
-      if (init_i) begin
-        firm_q <= '0;
-      end else if (w2_q.id.valid && w2_q.writes) begin
-        firm_q <= w2_q.firm;
-      end
-      firm_rdata <= firm_q;
-    end
-  end
-
   // ORDER RESULT
   assign ord_res_valid_o    = w1_q.id.valid && w1_q.id.cls == CLS_ORDER;
   assign ord_accept_o       = w1_q.accept;
@@ -671,61 +631,35 @@ module lpw_exposure_store #(
   assign ord_credit_used_o = w1_q.id.acct ? w1_q.acct.credit[WordW-2:0] : '0;
 
   // TABLE RESPONSE
-  tbl_rsp_t rsp_d;
-
   always_comb begin
-    rsp_d = '0;
+    rb_rdata = '0;
     case (w1_q.id.rb_table)
       TBL_POSITION: begin
         position_state_t st;
         st = w1_q.pset.state[w1_q.id.way];
-        rsp_d.rdata[63:0] = st.long_q;
-        rsp_d.rdata[127:64] = st.short_q;
-        rsp_d.rdata[143:128] = st.live;
-        rsp_d.rdata[191:160] = w1_q.pset.tags.tag[w1_q.id.way].instrument;
-        rsp_d.rdata[192+:AccountW] = w1_q.pset.tags.tag[w1_q.id.way].account;
-        rsp_d.rdata[224] = w1_q.pset.tags.valid[w1_q.id.way];
+        rb_rdata[63:0] = st.long_q;
+        rb_rdata[127:64] = st.short_q;
+        rb_rdata[143:128] = st.live;
+        rb_rdata[191:160] = w1_q.pset.tags.tag[w1_q.id.way].instrument;
+        rb_rdata[192+:AccountW] = w1_q.pset.tags.tag[w1_q.id.way].account;
+        rb_rdata[224] = w1_q.pset.tags.valid[w1_q.id.way];
       end
       TBL_ACCOUNT_ST: begin
-        rsp_d.rdata[63:0]   = w1_q.acct.credit;
-        rsp_d.rdata[127:64] = w1_q.acct.rate_tat;
+        rb_rdata[63:0]   = w1_q.acct.credit;
+        rb_rdata[127:64] = w1_q.acct.rate_tat;
       end
-      default: rsp_d.rdata[63:0] = w1_q.firm;
+      default: rb_rdata[63:0] = w1_q.firm;
     endcase
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rb_pending_q    <= 1'b0;
-      rb_req_q        <= '0;
-      tbl_rsp_valid_o <= 1'b0;
-      tbl_rsp_o       <= '0;
-    end else begin
-      tbl_rsp_valid_o <= 1'b0;
-      if (tbl_req_valid_i && own_table) begin
-        if (rb_bad) begin
-          tbl_rsp_valid_o <= 1'b1;
-          tbl_rsp_o       <= '{error: 1'b1, rdata: '0};
-        end else begin
-          rb_pending_q <= 1'b1;
-          rb_req_q     <= tbl_req_i;
-        end
-      end else if (rb_issue) begin
-        rb_pending_q <= 1'b0;
-      end
-      if (w1_q.id.valid && w1_q.id.cls == CLS_READ) begin
-        tbl_rsp_valid_o <= 1'b1;
-        tbl_rsp_o       <= rsp_d;
-      end
-    end
-  end
+  assign rb_done = w1_q.id.valid && w1_q.id.cls == CLS_READ;
 
   // UNUSED BITS
   // The over-fill flag of a report is counted by the order table, and small
   // builds use the low bits of each index only.
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_bits;
-  assign unused_bits = ^{rpt_effect_i, rb_req_q, w3_q, chk1_hi, chk0_hi, ord_rd_set_i,
+  assign unused_bits = ^{rpt_effect_i, rb_req, w3_q, chk1_hi, chk0_hi, ord_rd_set_i,
                         ord_rd_account_i};
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -756,6 +690,9 @@ module lpw_exposure_store #(
     NoAllocOnHit_A,
     !(s2_q.id.valid && s2_q.id.new_pos && !hit_s2 && !set_full) || !set2.tags.valid[alloc_way])
   `LPW_ASSERT_KNOWN(ResultKnown_A, {ord_res_valid_o, tbl_rsp_valid_o})
+  `LPW_ASSERT(
+    AheadIsAcceptedNew_A,
+    !(s1_q.valid && s1_q.cls == CLS_ORDER && ord_ahead_i) || w1_q.id.valid && w1_q.id.cls == CLS_ORDER && w1_q.accept && w1_q.id.new_pos)
   `LPW_COVER(SetFull_C, s2_q.id.valid && set_full)
   `LPW_COVER(FreeRacingHit_C, s2_q.id.valid && s2_q.id.new_pos && s2_q.way_ok && !hit_s2)
   `LPW_COVER(ReportAfterOrderSameWay_C, s1_q.valid && s1_q.cls == CLS_REPORT && x_same_way)

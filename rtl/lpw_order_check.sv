@@ -26,6 +26,8 @@ module lpw_order_check #(
   input lpw_pkg::otab_view_t ord_view_i,
   input lpw_pkg::reason_e ord_struct_reason_i,
   input logic fail_closed_i,
+  // serializer result of the order one slot ahead (G+7)
+  input logic ahead_accept_i,
   // account limits and mode (request in G+4, limits in G+5)
   output logic lim_req_o,
   output logic lim_bank_o,
@@ -43,6 +45,8 @@ module lpw_order_check #(
   output logic ser_rd_acct_o,
   output logic [lpw_pkg::AccountW-1:0] ser_rd_account_o,
   // serializer cycle 1 (G+7)
+  output logic ser_ahead_o,
+  output logic ser_acct_o,
   output logic ser_apply_o,
   output logic ser_side_o,
   output logic [lpw_pkg::QtyW-1:0] ser_dq_o,
@@ -79,6 +83,9 @@ module lpw_order_check #(
     logic is_replace;
     logic is_cancel;
     logic side;
+    logic ahead1;  // same key as the new order one slot ahead
+    logic ahead2;  // same key as the new order two slots ahead
+    logic ahead_dup;  // the new order one slot ahead found its key live
     logic qty_zero;
     logic side_bad;
     logic type_bad;
@@ -102,10 +109,14 @@ module lpw_order_check #(
     logic rd_pos;
     logic [WordW-2:0] notional;
     logic [WordW-2:0] rec_notional;
+    logic [WordW-2:0] ahead_notional;
     logic [QtyW-1:0] dq;
     logic [31:0] dn_lo;
     logic dn_borrow;
     logic dn_lo_nonzero;
+    logic [31:0] dn_lo_ahead;
+    logic dn_borrow_ahead;
+    logic dn_lo_nonzero_ahead;
     logic [31:0] dn_hi;
     logic use_d0;
     logic [2:0][33:0] gt_hi;  // notional above maximum, upper rows
@@ -143,23 +154,44 @@ module lpw_order_check #(
 
   // G+3 ACCOUNT OF A NEW ORDER
   // A configured account beyond the table is treated as a disabled session.
+  // The helper reads a few fields of each stage
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic new_with_key(stage_t ahead, stage_t op);
+    return ahead.valid && ahead.is_new && ahead.cfg_ok && ahead.op.framing_reason == RSN_ACCEPT &&
+           ahead.op.hdr.session[SessionW-1:0] == op.op.hdr.session[SessionW-1:0] &&
+           ahead.op.hdr.token == op.op.hdr.token;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
     p3_d = p3_q;
     p3_d.cfg_ok  = cfg_i.enable && 32'(cfg_i.account) < NumAccounts &&
                    p3_q.op.hdr.session < 8'(NumSessions);
     p3_d.account = cfg_i.account;
+    p3_d.ahead1 = p3_q.valid && (p3_q.is_replace || p3_q.is_cancel) && new_with_key(p5_q, p3_q);
+    p3_d.ahead2 = p3_q.valid && (p3_q.is_replace || p3_q.is_cancel) && new_with_key(p7_q, p3_q);
   end
 
   // G+4 ACCOUNT LIMITS AND MODE
   // A cancel or replace uses the account of its record, so a changed session
-  // configuration never moves an order to another account.
+  // configuration never moves an order to another account. The order table
+  // gives account 0 for a record that a new order two or four cycles ahead
+  // has not written yet, so that order's own account is taken, the older one
+  // first because it wins the key if both are accepted.
   always_comb begin
     p4_d = p4_q;
-    if (!p4_q.is_new) p4_d.account = ord_account_i;
-    p4_d.acct_known = p4_q.is_new ? p4_q.cfg_ok :
-                      (p4_q.is_replace || p4_q.is_cancel) && ord_hit_i &&
-                      32'(ord_account_i) < NumAccounts;
+    if (p4_q.ahead2) begin
+      p4_d.account    = p8_q.account;
+      p4_d.acct_known = 1'b1;
+    end else if (p4_q.ahead1) begin
+      p4_d.account    = p6_q.account;
+      p4_d.acct_known = 1'b1;
+    end else begin
+      if (!p4_q.is_new) p4_d.account = ord_account_i;
+      p4_d.acct_known = p4_q.is_new ? p4_q.cfg_ok :
+                        (p4_q.is_replace || p4_q.is_cancel) && ord_hit_i &&
+                        32'(ord_account_i) < NumAccounts;
+    end
     if (!p4_d.acct_known) p4_d.account = '0;
     p4_d.mode       = mode_i;
     p4_d.inst_found = inst_found_i;
@@ -233,6 +265,7 @@ module lpw_order_check #(
   logic [65:0] lt_row0, lt_row1, lt_row2;
   logic [33:0] gt_lo, lt_lo;
   logic [32:0] dn_lo_full;
+  logic [32:0] dn_lo_ahead_full;
 
   always_comb begin
     p6_d = p6_q;
@@ -240,6 +273,8 @@ module lpw_order_check #(
     p6_d.rd_pos = p6_d.acct_ok && (p6_q.is_new || p6_q.is_replace);
     p6_d.notional = mag_big ? NotionalMax : mag[WordW-2:0];
     p6_d.rec_notional = p6_q.is_replace ? ord_view_i.rec.notional_res : '0;
+    p6_d.ahead_notional = p8_q.notional;
+    p6_d.ahead_dup = ord_struct_reason_i == RSN_DUP_TOKEN;
 
     mag_pos = mag_big ? {1'b0, NotionalMax} : mag;
     mag_neg = mag_big ? {1'b1, {(WordW - 1) {1'b0}}} : mag;
@@ -256,6 +291,12 @@ module lpw_order_check #(
     p6_d.dn_lo = dn_lo_full[31:0];
     p6_d.dn_borrow = dn_lo_full[32];
     p6_d.dn_lo_nonzero = dn_lo_full[31:0] != '0;
+
+    // same, against the reservation of the new order one slot ahead
+    dn_lo_ahead_full = {1'b0, p6_d.notional[31:0]} - {1'b0, p6_d.ahead_notional[31:0]};
+    p6_d.dn_lo_ahead = dn_lo_ahead_full[31:0];
+    p6_d.dn_borrow_ahead = dn_lo_ahead_full[32];
+    p6_d.dn_lo_nonzero_ahead = dn_lo_ahead_full[31:0] != '0;
 
     // notional above maximum: SN + ~max >= 0
     gt_row0 = negative ? ~{2'b00, mag_neg} : {2'b00, mag_pos};
@@ -280,26 +321,47 @@ module lpw_order_check #(
   assign ser_rd_way_o     = ord_view_i.rec.pos_way;
   assign ser_rd_tag_o     = '{account: p6_q.account, instrument: p6_q.op.hdr.instrument};
   assign ser_rd_acct_o    = p6_d.acct_ok;
-  assign ser_rd_account_o = p6_q.account;
+  assign ser_rd_account_o = p6_q.is_new ? p6_q.account : ord_view_i.rec.account;
 
   // G+7 DELTAS, HIGH HALF, AND HEADER REASONS
+  // A cancel or replace of a new order one slot ahead takes that order's
+  // reservation, position and account once it is accepted, because its view
+  // showed them as zero. If that order is rejected and did not find the key
+  // live, the view was only a stand-in and the account is dropped.
   logic [33:0] gt_hi_sum, lt_hi_sum;
   logic drain_hit;
+  logic take_ahead;
+  logic acct_ok;
+  logic [WordW-2:0] base_notional;  // low half taken at G+6
+  logic base_borrow;
+  logic dn_lo_nonzero;
+
+  assign take_ahead = p7_q.valid && p7_q.ahead1 && ahead_accept_i;
+  assign acct_ok = take_ahead ||
+                   (p7_q.acct_ok && !(p7_q.ahead1 && !ahead_accept_i && !p7_q.ahead_dup));
 
   always_comb begin
     p7_d = p7_q;
-    p7_d.dn_hi = {1'b0, p7_q.notional[WordW-2:32]} - {1'b0, p7_q.rec_notional[WordW-2:32]} -
-                 32'(p7_q.dn_borrow);
+    p7_d.acct_ok = acct_ok;
+    base_notional = take_ahead ? p7_q.ahead_notional : p7_q.rec_notional;
+    base_borrow = take_ahead ? p7_q.dn_borrow_ahead : p7_q.dn_borrow;
+    dn_lo_nonzero = take_ahead ? p7_q.dn_lo_nonzero_ahead : p7_q.dn_lo_nonzero;
+    if (!p7_q.is_replace) begin
+      base_notional = '0;
+      base_borrow   = 1'b0;
+    end
+    p7_d.dn_hi = {1'b0, p7_q.notional[WordW-2:32]} - {1'b0, base_notional[WordW-2:32]} -
+                 32'(base_borrow);
     p7_d.use_d0 = p7_q.is_replace && p7_d.dn_hi[31];
 
     gt_hi_sum = p7_q.gt_hi[0] + p7_q.gt_hi[1] + p7_q.gt_hi[2] + 34'(p7_q.gt_carry);
     lt_hi_sum = p7_q.lt_hi[0] + p7_q.lt_hi[1] + p7_q.lt_hi[2] + 34'(p7_q.lt_carry);
-    p7_d.notional_fail = p7_q.acct_ok && (!gt_hi_sum[33] || !lt_hi_sum[33]);
+    p7_d.notional_fail = acct_ok && (!gt_hi_sum[33] || !lt_hi_sum[33]);
 
     // drain rejects new orders and replaces that add any exposure
     drain_hit = p7_q.is_new ||
                 (p7_q.dq != '0) ||
-                (!p7_d.dn_hi[31] && (p7_d.dn_hi != '0 || p7_q.dn_lo_nonzero));
+                (!p7_d.dn_hi[31] && (p7_d.dn_hi != '0 || dn_lo_nonzero));
 
     p7_d.nonwaivable = RSN_ACCEPT;
     if (p7_q.op.framing_reason != RSN_ACCEPT) begin
@@ -311,8 +373,8 @@ module lpw_order_check #(
     end else if (!p7_q.is_cancel) begin
       if (p7_q.op.kill_global) p7_d.nonwaivable = RSN_KILL_GLOBAL;
       else if (p7_q.op.kill_session) p7_d.nonwaivable = RSN_KILL_SESSION;
-      else if (p7_q.acct_ok && p7_q.mode == MODE_KILLED) p7_d.nonwaivable = RSN_KILL_ACCOUNT;
-      else if (p7_q.acct_ok && p7_q.mode == MODE_DRAIN && drain_hit) begin
+      else if (acct_ok && p7_q.mode == MODE_KILLED) p7_d.nonwaivable = RSN_KILL_ACCOUNT;
+      else if (acct_ok && p7_q.mode == MODE_DRAIN && drain_hit) begin
         p7_d.nonwaivable = RSN_DRAIN;
       end else if (!p7_q.inst_found) p7_d.nonwaivable = RSN_UNKNOWN_INSTRUMENT;
     end
@@ -321,14 +383,16 @@ module lpw_order_check #(
     p7_d.static_early = RSN_ACCEPT;
     if (!p7_q.is_cancel) begin
       if (p7_q.qty_zero) p7_d.static_early = RSN_QTY_ZERO;
-      else if (p7_q.acct_ok && p7_q.qty_max_fail) p7_d.static_early = RSN_QTY_MAX;
+      else if (acct_ok && p7_q.qty_max_fail) p7_d.static_early = RSN_QTY_MAX;
     end
   end
 
-  assign ser_apply_o         = p7_q.rd_pos;
+  assign ser_ahead_o         = take_ahead;
+  assign ser_acct_o          = acct_ok;
+  assign ser_apply_o         = acct_ok && (p7_q.is_new || p7_q.is_replace);
   assign ser_side_o          = p7_q.side;
   assign ser_dq_o            = p7_q.dq;
-  assign ser_dn_lo_o         = p7_q.dn_lo;
+  assign ser_dn_lo_o         = (take_ahead && p7_q.is_replace) ? p7_q.dn_lo_ahead : p7_q.dn_lo;
   assign ser_own_lim_lo_o    = p7_q.side ? p7_q.short_limit[31:0] : p7_q.long_limit[31:0];
   assign ser_credit_lim_lo_o = p7_q.credit_limit[31:0];
   assign ser_firm_lim_lo_o   = p7_q.firm_limit[31:0];
@@ -413,13 +477,17 @@ module lpw_order_check #(
   // Only the risk fields of the table entries are read here
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
-  assign unused_inputs = ^{inst_i, ord_view_i, lim_i, p9_q, gt_lo, lt_lo, gt_hi_sum, lt_hi_sum};
+  assign unused_inputs = ^{inst_i, ord_view_i, lim_i, p9_q, gt_lo, lt_lo, gt_hi_sum, lt_hi_sum,
+                          base_notional[31:0]};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ASSERTIONS
   `LPW_ASSERT(
     RecordAccountMatches_A,
-    !(p6_q.valid && p6_q.acct_known && !p6_q.is_new && ord_view_i.hit) || ord_view_i.rec.account == p6_q.account)
+    !(p6_q.valid && p6_q.acct_known && !p6_q.is_new && !p6_q.ahead1 && !p6_q.ahead2 && ord_view_i.hit) || ord_view_i.rec.account == p6_q.account)
+  `LPW_ASSERT(AheadIsOrderOneSlotAhead_A,
+              !(p7_q.valid && p7_q.ahead1) || (p9_q.valid && p9_q.is_new))
+  `LPW_COVER(TakeAhead_C, take_ahead)
   `LPW_ASSERT_KNOWN(VerdictValidKnown_A, vd_valid_o)
 
 endmodule

@@ -104,6 +104,7 @@ module tb_lpw_core #(
   int          reports = 0;
   int          saturations = 0;
   int          frees = 0;
+  int          early_views = 0;
   longint      watchdog = 0;
   bit          stepping = 1'b0;
   int          random_left = 0;
@@ -145,6 +146,7 @@ module tb_lpw_core #(
 
   typedef struct {
     int          account;
+    int          session;
     int          set;
     int          way;
     bit          side;
@@ -270,6 +272,10 @@ module tb_lpw_core #(
     bit          fail_closed;
   } slot_order_t;
 
+  // Latest new order of each token that reached the order table, and its grant
+  slot_order_t last_new   [int unsigned];
+  int          last_new_at[int unsigned];
+
   function automatic int pos_set_of(input logic [31:0] inst, input int account);
     logic [31:0] h;
     h = crc32c({16'd0, 16'(account), inst}, 6);
@@ -311,6 +317,7 @@ module tb_lpw_core #(
     otab_view_t              view;
     verdict_t                v;
     otab_commit_t            cm;
+    int                      gap;
 
     is_new = o.kind == KIND_NEW;
     is_rep = o.kind == KIND_REPLACE;
@@ -449,6 +456,7 @@ module tb_lpw_core #(
       mpos[set][way].live++;
       mrecs[o.token] = '{
         account: acct,
+        session: o.session,
         set: set,
         way: way,
         side: o.side % 2 != 0,
@@ -518,12 +526,35 @@ module tb_lpw_core #(
     op.hdr.client_data = {$urandom, $urandom};
     ring[at(g+1)].op_v = 1'b1;
     ring[at(g+1)].op = op;
+
+    // The order table has not written a new order granted two or four
+    // cycles before. It shows the key live with account 0 at G+4, and at G+6
+    // with the header fields only if the new order was granted at G-2.
+    gap = 0;
+    if ((is_rep || is_cxl) && last_new.exists(
+        o.token
+      ) && last_new[o.token].session == o.session) begin
+      gap = g - last_new_at[o.token];
+    end
+    if (gap == 2) early_views++;
     ring[at(g+4)].acct_v = 1'b1;
-    ring[at(g+4)].hit = (is_rep || is_cxl) && hit;
-    ring[at(g+4)].acct = hit ? 9'(rec.account) : 9'($urandom);
+    ring[at(g+4)].hit = (is_rep || is_cxl) && (hit || gap == 2 || gap == 4);
+    ring[at(g+4)].acct = (gap == 2 || gap == 4) ? 9'd0 : hit ? 9'(rec.account) : 9'($urandom);
     view = '0;
     view.hit = (is_rep || is_cxl) && hit;
-    if (hit) begin
+    if (gap == 2) begin
+      slot_order_t n;
+      n = last_new[o.token];
+      view.hit = 1'b1;
+      view.rec.state = REC_LIVE;
+      view.rec.owner = PortW'(n.port);
+      view.rec.session = SessionW'(n.session);
+      view.rec.token = n.token;
+      view.rec.instrument = n.instrument;
+      view.rec.side = n.side[0];
+      view.rec.order_type = 3'(n.order_type);
+      view.rec.qty = 32'(n.qty);
+    end else if (hit) begin
       view.rec.state = REC_LIVE;
       view.rec.account = AccountW'(rec.account);
       view.rec.pos_set = PosSetW'(rec.set);
@@ -535,7 +566,11 @@ module tb_lpw_core #(
       view.rec.filled = 32'(rec.filled);
     end
     ring[at(g+6)].view_v = 1'b1;
-    ring[at(g+6)].view = view;
+    ring[at(g+6)].view   = view;
+    if (is_new && o.framing == RSN_ACCEPT) begin
+      last_new[o.token] = o;
+      last_new_at[o.token] = g;
+    end
     ring[at(g+8)].st_v = 1'b1;
     ring[at(g+8)].st = o.struct_reason;
     ring[at(g+8)].fc_v = 1'b1;
@@ -857,6 +892,8 @@ module tb_lpw_core #(
   int free_racing_hit = 0;
   int miss_after_alloc = 0;
   int report_after_order = 0;
+  int taken_ahead = 0;
+  int alloc_freed_ahead = 0;
 
   always @(posedge clk_i) begin
     if (dut.u_exposure_store.s2_q.id.valid && dut.u_exposure_store.s2_q.id.new_pos &&
@@ -869,6 +906,14 @@ module tb_lpw_core #(
         dut.u_exposure_store.w2_q.id.set == dut.u_exposure_store.s2_q.id.set &&
         dut.u_exposure_store.w2_q.id.tag != dut.u_exposure_store.s2_q.id.tag)
       miss_after_alloc++;
+    if (dut.u_order_check.take_ahead) taken_ahead++;
+    // a new position takes the way that the report of the slot before freed
+    if (dut.u_exposure_store.s2_q.id.valid && dut.u_exposure_store.s2_q.id.new_pos &&
+        !dut.u_exposure_store.hit_s2 && !dut.u_exposure_store.set_full &&
+        dut.u_exposure_store.w1_q.id.valid && dut.u_exposure_store.w1_q.id.cls == 1 &&
+        dut.u_exposure_store.w1_q.id.set == dut.u_exposure_store.s2_q.id.set &&
+        dut.u_exposure_store.s2_q.base_set.tags.valid[dut.u_exposure_store.alloc_way])
+      alloc_freed_ahead++;
     if (dut.u_exposure_store.s1_q.valid && dut.u_exposure_store.x_same_way &&
         dut.u_exposure_store.s1_q.cls == 1)
       report_after_order++;
@@ -1073,11 +1118,13 @@ module tb_lpw_core #(
       o.token = live_tokens[$urandom_range(0, live_tokens.size()-1)];
       o.instrument = mrecs[o.token].instrument;
       o.side = mrecs[o.token].side;
+      o.session = mrecs[o.token].session;
       if (mrecs[o.token].pending) o.struct_reason = RSN_REPLACE_PENDING;
       else if (o.qty <= mrecs[o.token].filled) o.struct_reason = RSN_REPLACE_BELOW_FILLED;
     end else if (r < p_new + p_replace + p_cancel) begin
-      o.kind  = KIND_CANCEL;
-      o.token = live_tokens[$urandom_range(0, live_tokens.size()-1)];
+      o.kind    = KIND_CANCEL;
+      o.token   = live_tokens[$urandom_range(0, live_tokens.size()-1)];
+      o.session = mrecs[o.token].session;
     end else if (r < p_new + p_replace + p_cancel + 2) begin
       o.kind = KIND_INVALID;
       o.token = next_token++;
@@ -1261,10 +1308,83 @@ module tb_lpw_core #(
     run_random(slots);
   endtask
 
+  // cancels and replaces of a new order one and two slots behind it
+  typedef struct {
+    msg_kind_e   kind;
+    int          port;
+    int          session;
+    int unsigned token;
+    int          instrument;
+    longint      qty;
+    longint      price;
+    reason_e     struct_reason;
+  } step_t;
+
+  task automatic scenario_ahead();
+    directed_t d;
+    step_t steps[$];
+    steps = '{
+      '{KIND_NEW, 0, 0, 1, 0, 4000, 1000, RSN_ACCEPT},
+      '{KIND_NEW, 0, 0, 2, 0, 1500, 1000, RSN_ACCEPT},
+      '{KIND_REPLACE, 0, 0, 2, 0, 2500, 1000, RSN_ACCEPT},
+      '{KIND_REPLACE, 0, 0, 2, 0, 2000, 1200, RSN_ACCEPT},
+      '{KIND_NEW, 1, 0, 3, 0, 100, 1000, RSN_ACCEPT},
+      '{KIND_REPLACE, 1, 0, 3, 0, 300, 1100, RSN_ACCEPT},
+      '{KIND_NEW, 1, 0, 4, 0, 100, 1000, RSN_ACCEPT},
+      '{KIND_CANCEL, 1, 0, 4, 0, 0, 0, RSN_ACCEPT},
+      '{KIND_NEW, 2, 0, 5, 0, 6000, 1000, RSN_ACCEPT},
+      '{KIND_REPLACE, 2, 0, 5, 0, 6000, 1000, RSN_UNKNOWN_TOKEN},
+      '{KIND_NEW, 2, 0, 6, 0, 100, 1000, RSN_ACCEPT},
+      '{KIND_NEW, 2, 1, 7, 0, 100, 1000, RSN_ACCEPT},
+      '{KIND_CANCEL, 2, 0, 6, 0, 0, 0, RSN_ACCEPT},
+      '{KIND_NEW, 3, 0, 8, 0, 6000, 1000, RSN_ACCEPT},
+      '{KIND_NEW, 3, 1, 9, 0, 100, 1000, RSN_ACCEPT},
+      '{KIND_CANCEL, 3, 0, 8, 0, 0, 0, RSN_UNKNOWN_TOKEN},
+      '{KIND_NEW, 0, 0, 10, 2, 100, -5000, RSN_ACCEPT},
+      '{KIND_REPLACE, 0, 0, 10, 2, 5000, -10000, RSN_ACCEPT},
+      '{KIND_REPLACE, 0, 0, 10, 2, 300, -5000, RSN_ACCEPT}
+    };
+    for (int rep = 0; rep < 4; rep++) begin
+      foreach (steps[i]) begin
+        d = '0;
+        d.rpt = RPT_DO_DEAD;
+        d.order.kind = steps[i].kind;
+        d.order.port = steps[i].port;
+        d.order.session = steps[i].session;
+        d.order.token = 32'h4000_0000 + 32'(rep * 256) + steps[i].token;
+        d.order.instrument = inst_ids[steps[i].instrument];
+        d.order.qty = steps[i].qty;
+        d.order.price = steps[i].price;
+        d.order.hold = rep[0];
+        d.order.struct_reason = steps[i].struct_reason;
+        directed.push_back(d);
+      end
+      drain();
+      check_state();
+      // the orders end before the next round so that the limits repeat
+      p_report = 100;
+      p_fill = 0;
+      p_new = 0;
+      p_replace = 0;
+      p_cancel = 0;
+      while (live_tokens.size() > 0) begin
+        random_left = 1;
+        drain();
+      end
+      p_new = 50;
+      p_replace = 20;
+      p_cancel = 10;
+      p_report = 70;
+      p_fill = 75;
+      check_state();
+    end
+    run_random(slots);
+  endtask
+
   // instruments move between their candidate slots while orders look them up
   task automatic scenario_move();
-    tbl_rsp_t    rsp;
-    int          moves;
+    tbl_rsp_t rsp;
+    int       moves;
     moves = 0;
     random_left = slots;
     while (random_left > 0) begin
@@ -1272,8 +1392,8 @@ module tb_lpw_core #(
       logic [31:0] h;
       int          cur;
       int          dst;
-      id = inst_ids[$urandom_range(0, NumInst - 1)];
-      h = crc32c({32'd0, id}, 4);
+      id  = inst_ids[$urandom_range(0, NumInst-1)];
+      h   = crc32c({32'd0, id}, 4);
       cur = inst_slot[id];
       dst = -1;
       for (int k = 0; k < 4 && dst < 0; k++) begin
@@ -1289,7 +1409,7 @@ module tb_lpw_core #(
         table_write(TBL_MOVE_INST, cur, 512'(dst));
         slot_used.delete(cur);
         slot_used[dst] = 1'b1;
-        inst_slot[id] = dst;
+        inst_slot[id]  = dst;
         moves++;
       end
       idle($urandom_range(0, 30));
@@ -1301,7 +1421,7 @@ module tb_lpw_core #(
       ie = rsp.rdata[$bits(inst_entry_t)-1:0];
       if (!ie.valid || ie.instrument != inst_ids[i]) fail("moved instrument not at its slot");
     end
-    foreach (slot_used[k]) ;
+    foreach (slot_used[k]);
     for (int k = 0; k < 4 * InstBuckets; k++) begin
       if (!slot_used.exists(k)) begin
         table_access(1'b0, TBL_INSTRUMENT, k, '0, rsp);
@@ -1411,6 +1531,7 @@ module tb_lpw_core #(
       "extreme": scenario_extreme();
       "commit": scenario_commit();
       "move": scenario_move();
+      "ahead": scenario_ahead();
       default: run_random(slots);
     endcase
     idle(20);
@@ -1427,15 +1548,21 @@ module tb_lpw_core #(
              reports, frees, saturations);
     $display("free racing hit %0d, miss behind allocation %0d, report behind order %0d",
              free_racing_hit, miss_after_alloc, report_after_order);
+    $display("allocation of a way freed by the report one slot before %0d", alloc_freed_ahead);
     for (int r = 0; r < NumReasons; r++) begin
       if (reason_seen[r] != 0) $display("  reason %0d: %0d", r, reason_seen[r]);
     end
     if (verdicts == 0) fail("no verdict checked");
     if (scenario == "sets" && (reason_seen[RSN_POSITION_SET_FULL] == 0 || free_racing_hit == 0 ||
-                               miss_after_alloc == 0))
-      fail("set full, a free racing a hit or two misses in one set never seen");
+                               miss_after_alloc == 0 || alloc_freed_ahead == 0))
+      fail("set full, a free racing a hit, two misses in one set or a freed way taken never seen");
     if (scenario == "one_position" && report_after_order == 0)
       fail("no report met an order on its position");
+    $display("views of a new order one slot ahead %0d, taken from it %0d", early_views,
+             taken_ahead);
+    if (scenario == "ahead" && (taken_ahead < 8 || reason_seen[RSN_POSITION_LIMIT] == 0 ||
+                                reason_seen[RSN_CREDIT_LIMIT] == 0))
+      fail("a replace or cancel behind its own new order, or its limit outcome, never seen");
     if (scenario == "extreme" && (reason_seen[RSN_OVERFLOW] == 0 || saturations == 0))
       fail("overflow or saturation never seen");
     if (scenario == "modes" && (reason_seen[RSN_DRAIN] == 0 || reason_seen[RSN_KILL_ACCOUNT] == 0 ||
