@@ -273,18 +273,15 @@ sees account 0 at G+4. The core takes these fields from the new order itself:
   are dropped and the verdict carries zero credit used, as for an unknown
   token. The order table gives UNKNOWN_TOKEN.
 
-The limits and mode are read before these outcomes are known, so they come
-from another account than the record's in three cases. Exposure stays right
-in all of them, and only the verdict can differ:
+A new order that already found its key live at its own G+4 will be a
+duplicate, so it is never matched. The limits and mode are read before the
+other outcomes are known, so they come from another account than the record's
+in two cases. Exposure stays right in both, and only the verdict can differ:
 
 - the new order of G-4 is rejected, the one of G-2 with the same key is
   accepted, and their session configurations name different accounts,
-- a duplicate new order for a live key, from a port or bank whose session
-  configuration names another account, comes one or two slots before a
-  cancel or replace of that key,
-- a report that ends the live record lands between such a duplicate and the
-  cancel or replace, which then gets UNKNOWN_TOKEN with the account checks of
-  the duplicate's account.
+- the live record of a key is ended by a report after a new order of that key
+  found it live, and a cancel or replace of the key follows within two slots.
 
 Sampling:
 

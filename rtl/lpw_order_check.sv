@@ -86,6 +86,7 @@ module lpw_order_check #(
     logic ahead1;  // same key as the new order one slot ahead
     logic ahead2;  // same key as the new order two slots ahead
     logic ahead_dup;  // the new order one slot ahead found its key live
+    logic key_live;  // a new order whose key was already live at G+4
     logic qty_zero;
     logic side_bad;
     logic type_bad;
@@ -157,8 +158,8 @@ module lpw_order_check #(
   // The helper reads a few fields of each stage
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic new_with_key(stage_t ahead, stage_t op);
-    return ahead.valid && ahead.is_new && ahead.cfg_ok && ahead.op.framing_reason == RSN_ACCEPT &&
-           ahead.op.hdr.session[SessionW-1:0] == op.op.hdr.session[SessionW-1:0] &&
+    return ahead.valid && ahead.is_new && ahead.cfg_ok && !ahead.key_live &&
+           ahead.op.framing_reason == RSN_ACCEPT && ahead.op.hdr.session[SessionW-1:0] == op.op.hdr.session[SessionW-1:0] &&
            ahead.op.hdr.token == op.op.hdr.token;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
@@ -177,7 +178,8 @@ module lpw_order_check #(
   // configuration never moves an order to another account. The order table
   // gives account 0 for a record that a new order two or four cycles ahead
   // has not written yet, so that order's own account is taken, the older one
-  // first because it wins the key if both are accepted.
+  // first because it wins the key if both are accepted. A new order that found
+  // its key already live will be a duplicate, so it is never taken.
   always_comb begin
     p4_d = p4_q;
     if (p4_q.ahead2) begin
@@ -193,6 +195,7 @@ module lpw_order_check #(
                         32'(ord_account_i) < NumAccounts;
     end
     if (!p4_d.acct_known) p4_d.account = '0;
+    p4_d.key_live   = p4_q.is_new && ord_hit_i;
     p4_d.mode       = mode_i;
     p4_d.inst_found = inst_found_i;
     p4_d.restricted = inst_i.restricted;
