@@ -1,9 +1,9 @@
 Order table and execution path
 ==============================
 
-The order table keeps every live order of the gate. It is one pipeline of ten
-stages that takes an order op in even cycles and a report op in odd cycles, so
-stage *s* always holds the op granted *s* cycles ago and every op is older than
+The order table keeps every order of the gate that is live or closed. It is one
+pipeline of ten stages that takes an order op in even cycles and a report op in
+odd cycles, so stage *s* always holds the op granted *s* cycles ago and every op is older than
 the ops below it. Each op looks up its key (session, token) in the token index,
 reads its record, decides, and writes record, index slot and walker entry in its
 own stage 10. Orders write in even cycles and reports in odd cycles, which gives
@@ -96,7 +96,7 @@ Ports
    * - ``live_count_o``, ``free_count_o``
      - out
      -
-     - live records and free pointers, registered
+     - records in use (live or closed) and free pointers, registered
    * - ``events_o``
      - out
      -
@@ -148,11 +148,12 @@ Stage numbers count from the grant (G for an order, R for a report).
    * - 4
      - order: ``ord_hit_o``. Report: leaves, fill sum, settle terms
    * - 5
-     - report: over-fill, new filled quantity, ends, decrements
+     - report: over-fill, new filled quantity, close, decrements
    * - 6
      - order: ``ord_view_o``. Report: ``rpt_effect_o``
    * - 8
-     - order: structural reason, insert bucket and slot
+     - order: structural reason, insert bucket and slot. Report: free, with the
+       verdict of the order of its own slot
    * - 9
      - write formation (order from ``ord_commit_i``)
    * - 10
@@ -168,6 +169,10 @@ older but have not written yet:
 * the write of stage 10 in the same cycle,
 * the decided effect of every older report still in the pipeline.
 
+A report also notes any free of its key that is forwarded after its stage 4, so
+that at stage 8 it does not take a new order of the same key for the record it
+decided on.
+
 Visibility rules
 ----------------
 
@@ -181,8 +186,9 @@ reference model applies:
   nothing. A legitimate report cannot arrive this early, because the order's
   final beat is held until its verdict.
 * The ``unexpected`` flag of an exchange reject of a cancel in ``rpt_effect_o``
-  does not see cancels granted in R-1, R-3 or R-5. The ``EVT_UNEXPECTED`` count
-  and the pending bit written back use the exact order, decided in stage 9.
+  takes a cancel of the key granted in R-1 or R-3 as accepted. The
+  ``EVT_UNEXPECTED`` count and the pending bit written back use the exact
+  verdict, decided in stage 8.
 
 Replaces never race a report of their own key, because of the report hold. All
 other hazards are forwarded. Note that the early outputs do not see the order
@@ -193,6 +199,11 @@ granted at G-2:
 * ``ord_view_o`` at G+6 shows a new order of the same key granted at G-2 as live,
   with its header fields and zero account, position and reservation. Its pending
   bits do not include a cancel or replace granted at G-2.
+* Whether the report of G-1 (for ``ord_hit_o``, G-3) frees the record is not
+  known before G+8, because it depends on the verdict of a cancel of the key
+  granted just ahead of that report. The early outputs take every such cancel
+  that is still undecided as accepted, so they show the record as closed where
+  the report in fact frees it. ``ord_struct_reason_o`` is exact.
 
 Order checks
 ------------
@@ -205,12 +216,18 @@ Order checks
    * - Op
      - Checks in priority order
    * - new
-     - ``DUP_TOKEN`` (key live), ``INDEX_FULL`` (both buckets hold eight), ``RECORDS_FULL``
+     - ``DUP_TOKEN`` (key live or closed), ``INDEX_FULL`` (both buckets hold eight),
+       ``RECORDS_FULL``
    * - cancel
      - ``UNKNOWN_TOKEN``, ``NOT_OWNER`` (port differs from the owner), ``CANCEL_PENDING``
    * - replace
      - ``UNKNOWN_TOKEN``, ``NOT_OWNER``, ``REPLACE_MISMATCH`` (side byte or instrument),
        ``REPLACE_PENDING``, ``CANCEL_PENDING``, ``REPLACE_HELD``, ``REPLACE_BELOW_FILLED`` (q' <= F)
+
+A cancel is accepted while a replace is pending, and on a closed order that
+waits for a replace answer. The filled quantity F of the last check includes a
+fill granted in the report cycle just ahead of the replace (R = G-1), which is
+forwarded from its stage 5.
 
 An op with a framing reason or an invalid kind takes no part and gets
 ``RSN_ACCEPT``. A new order is inserted in the sub-table whose bucket holds
@@ -225,8 +242,9 @@ in 2k+12, one cycle after the free is written.
 Report effects
 --------------
 
-Leaves are ``max(0, max(q, q' if pending) - F)`` and the credit reservation is
-``max(N, N' if pending)``. The effect on a live record is:
+A record is live, closed or free. Leaves are ``max(0, max(q, q' if pending) - F)``
+and the credit reservation is ``max(N, N' if pending)``. The effect of a report on
+a live record is:
 
 .. list-table::
    :header-rows: 1
@@ -237,36 +255,65 @@ Leaves are ``max(0, max(q, q' if pending) - F)`` and the credit reservation is
      - ``other_dec``
      - ``credit_dec``
    * - fill of *f*
-     - F += min(f, leaves), ends when no leaves remain and no replace is pending
+     - F += min(f, leaves), closes when no leaves remain
      - 0
      - min(f, leaves)
-     - reservation if it ends
-   * - cancel ack, unsolicited cancel, reject of new, release of new
-     - ends
+     - reservation if it closes
+   * - cancel ack
+     - clears cancel pending, closes
+     - leaves
+     - 0
+     - reservation
+   * - unsolicited cancel, reject or release of new
+     - closes
      - leaves
      - 0
      - reservation
    * - replace ack
-     - terms := new, ends if q' <= F
-     - leaves before minus leaves after (all if it ends)
+     - terms := new, clears replace pending, closes if q' <= F
+     - leaves before minus leaves after (all if it closes)
      - 0
-     - reservation minus N' (all if it ends)
+     - reservation minus N' (all if it closes)
    * - reject or release of replace
-     - terms kept, ends if q <= F
+     - terms kept, clears replace pending, closes if q <= F
      - as above with q
      - 0
-     - reservation minus N (all if it ends)
+     - reservation minus N (all if it closes)
    * - reject or release of cancel
      - clears cancel pending
      - 0
      - 0
      - 0
 
+A cancel ack closes the order whether or not a cancel is pending, and it is the
+answer to a pending cancel. An unsolicited cancel leaves a pending cancel waiting
+for its own answer.
+
+Closing sets ``ends`` in ``rpt_effect_o``, which takes one from the live count of
+the position. It also sets both terms of the record to (F, 0), and the state to
+``REC_ENDING``, which serves as the closed state. Whether an order closes never
+depends on the cancel pending bit, so the effect at R+6 needs no verdict of a
+cancel in flight.
+
+A report to a closed record is a late answer. It clears the pending bit it
+answers, but moves no exposure, and ``rpt_effect_o`` is all zero with
+``live = 0``. A fill to a closed record finds no leaves and counts as an
+over-fill.
+
+A record is freed by the report after which it is closed with no replace and no
+cancel pending. That is the closing report itself when nothing is pending, or
+the last late answer. The free is decided at R+8, after the verdict of the order
+of the report's own slot, and it releases the record, the index slot, the walker
+entry and the pointer in stage 10. Until then a new order for the key is
+rejected with ``DUP_TOKEN``, a replace with ``REPLACE_PENDING`` or
+``CANCEL_PENDING``, and a cancel is accepted if no cancel is pending.
+
 A fill above the leaves sets ``overfill``. A replace ack or replace reject with
 no replace pending, and a cancel reject with no cancel pending, set
-``unexpected`` and change nothing. A report whose key is not live gives
-``live = 0`` and an all-zero effect. An ending report frees the record, the
-index slot, the walker entry and the pointer in its stage 10.
+``unexpected`` and change nothing. A report whose key has no record gives
+``live = 0`` and an all-zero effect, and counts as an unknown token. The walker
+entry is live only while the record is live, so the walker skips closed orders
+and a ``TBL_RECORD`` read of a closed record returns zero.
 
 Report hold
 -----------
@@ -362,9 +409,12 @@ reads the record RAM.
    * - ``EVT_REPORT_HOLD``
      - exec path
      - cycle after an odd cycle with a blocked report
-   * - ``EVT_UNKNOWN_TOKEN``, ``EVT_UNEXPECTED``, ``EVT_OVERFILL``, ``EVT_ORDER_END``
+   * - ``EVT_UNKNOWN_TOKEN``, ``EVT_UNEXPECTED``, ``EVT_OVERFILL``
      - order table
      - R+10
+   * - ``EVT_ORDER_END``
+     - order table
+     - R+10 of the report that frees a record
 
 Verification
 ------------
@@ -372,9 +422,11 @@ Verification
 The unit testbench (``dv/unit/order_table``) drives both modules and stands in
 for ingress, the core and egress. Its model is written from the rules above, with
 its own CRC-32C. It checks every structural reason, every report effect, the
-view at G+6, the hold window and the grant wait of every report (64 cycles at
-most), each report op against the report that was sent, event counts, counts of
-live and free records, and every record and walker entry by readback at the end.
+view at G+6 (except where the report of G-1 follows a refused cancel of its
+key), the hold window and the grant wait of every report (64 cycles at most),
+each report op against the report that was sent, event counts, counts of
+records in use and free pointers, and every record and walker entry by readback
+at the end.
 
 .. list-table::
    :header-rows: 1
@@ -405,6 +457,11 @@ live and free records, and every record and walker entry by readback at the end.
    * - ``otab_hold_bound``
      - 16, 64
      - a replace in every slot against a held fill
+   * - ``otab_late_answer``
+     - 16, 64
+     - an exchange reject of a new order with a replace pending, then the
+       replace reject, then reuse of the token. An unsolicited cancel with a
+       replace and a cancel pending, then both answers and reuse
    * - ``otab_full_small``, ``otab_full``
      - 16, 64 and 4,096, 32,768
      - fill every record, one more refused, drain by cancel acks, refill half

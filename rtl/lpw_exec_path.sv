@@ -68,7 +68,7 @@ module lpw_exec_path
       in_valid_q <= '0;
       in_last_q  <= '0;
     end else begin
-      running_q <= !init_i;
+      running_q <= 1'b1;
       for (int p = 0; p < NumSessions; p++) begin
         if (rpt_tready_o[p]) begin
           in_valid_q[p] <= rpt_tvalid_i[p];

@@ -49,6 +49,7 @@ module lpw_order_table #(
     ACT_NONE,
     ACT_FILL,
     ACT_END,
+    ACT_CANCEL_ACK,
     ACT_SETTLE_NEW,
     ACT_SETTLE_OLD,
     ACT_CLEAR_CANCEL
@@ -78,7 +79,8 @@ module lpw_order_table #(
   } info_t;
 
   typedef struct packed {
-    logic hit;
+    logic hit;  // record live or closed
+    logic freed;  // a free of the key was forwarded since the report decided
     logic [RecPtrW-1:0] ptr;
     idx_loc_t loc;
     order_record_t rec;
@@ -86,13 +88,15 @@ module lpw_order_table #(
 
   // Decided effect of a report on its record
   typedef struct packed {
-    logic live;
-    logic ends;
+    logic live;  // record found
+    logic closes;
     logic settle_new;
     logic settle_old;
     logic clear_cancel;
     logic unexpected;
+    logic unexpected_cancel;
     logic overfill;
+    logic free;  // exact from stage 9 on, a guess before
     logic [QtyW-1:0] filled;
   } mod_t;
 
@@ -110,8 +114,8 @@ module lpw_order_table #(
   // Report arithmetic carried from the first to the second decision cycle
   typedef struct packed {
     logic live;
+    logic closed;
     logic pending;
-    logic cancel_pending;
     logic [QtyW-1:0] fill_qty;
     logic [QtyW-1:0] filled;
     logic [QtyW-1:0] leaves;
@@ -154,10 +158,11 @@ module lpw_order_table #(
     view_t result;
     result = view;
     if (write.valid && (rec_key(write.rec) == key)) begin
-      result.hit = (write.rec.state == REC_LIVE);
-      result.ptr = write.ptr;
-      result.loc = write.loc;
-      result.rec = write.rec;
+      result.hit   = (write.rec.state != REC_FREE);
+      result.freed = view.freed || (write.rec.state == REC_FREE);
+      result.ptr   = write.ptr;
+      result.loc   = write.loc;
+      result.rec   = write.rec;
     end
     return result;
   endfunction
@@ -178,7 +183,14 @@ module lpw_order_table #(
       if (mod.clear_cancel) begin
         result.rec.cancel_pending = 1'b0;
       end
-      if (mod.ends) begin
+      if (mod.closes) begin
+        result.rec.state = REC_ENDING;
+        result.rec.qty = mod.filled;
+        result.rec.notional_res = '0;
+        result.rec.new_qty = mod.filled;
+        result.rec.new_notional_res = '0;
+      end
+      if (mod.free) begin
         result.rec.state = REC_FREE;
         result.hit = 1'b0;
       end
@@ -250,7 +262,8 @@ module lpw_order_table #(
       end else begin
         case (op_in.rpt_type)
           RPT_FILL: info_in.action = ACT_FILL;
-          RPT_CANCEL_ACK, RPT_UNSOL_CANCEL: info_in.action = ACT_END;
+          RPT_CANCEL_ACK: info_in.action = ACT_CANCEL_ACK;
+          RPT_UNSOL_CANCEL: info_in.action = ACT_END;
           RPT_REPLACE_ACK: info_in.action = ACT_SETTLE_NEW;
           RPT_EXCH_REJECT: begin
             case (op_in.rejected_type)
@@ -283,7 +296,6 @@ module lpw_order_table #(
   reason_e reason_q;  // stage 9
   idx_loc_t insert_loc_q;  // stage 9
   write_t write_q;  // stage 10
-  logic unexpected_cancel_q;  // stage 10
   rpt_effect_t effect_q;
   logic effect_valid_q;
   write_t write_prev_q;
@@ -388,6 +400,8 @@ module lpw_order_table #(
     for (int s = 3; s < LastStage; s++) begin
       view_next[s] = forward_write((s == 3) ? view3 : view_q[s], wr, info_key(info_q[s]));
     end
+    // A report decides on its stage 4 view, so only later frees count
+    view_next[4].freed = 1'b0;
   end
 
   // Low halves of the reservation differences for the report decision
@@ -445,8 +459,8 @@ module lpw_order_table #(
     new_larger = ack_full[WordW-1];
 
     calc_next.live = info_q[4].valid && info_q[4].report && report_base.hit;
+    calc_next.closed = (report_base.rec.state == REC_ENDING);
     calc_next.pending = report_base.rec.replace_pending;
-    calc_next.cancel_pending = report_base.rec.cancel_pending;
     calc_next.fill_qty = info_q[4].qty;
     calc_next.filled = report_base.rec.filled;
     calc_next.leaves = diff_max[QtyW] ? '0 : diff_max[QtyW-1:0];
@@ -467,12 +481,44 @@ module lpw_order_table #(
   end
 
   // STAGE 5 REPORT DECISION, SECOND CYCLE
+  // Closing depends on the terms and the filled quantity only. Whether the
+  // record is also freed depends on the cancel pending bit, which cancels still
+  // in flight can set, so the free decided here assumes they are accepted and
+  // serves only the early order views. Stage 8 decides it exactly.
   mod_t        mod_next;
   rpt_effect_t effect_next;
+  logic        cancel_guess;
+
+  always_comb begin
+    logic [KeyW-1:0] key;
+    logic cancel_ahead;  // order granted R-3
+    logic cancel_next;  // order granted R-1
+
+    key = info_key(info_q[5]);
+    cancel_ahead = info_q[8].valid && !info_q[8].report && (info_q[8].kind == KIND_CANCEL) &&
+                   (info_key(info_q[8]) == key);
+    cancel_next = info_q[6].valid && !info_q[6].report && (info_q[6].kind == KIND_CANCEL) &&
+                  (info_key(info_q[6]) == key);
+
+    cancel_guess = view_next[5].rec.cancel_pending;
+    if (mod_q[9].live && mod_q[9].clear_cancel && (info_key(info_q[9]) == key)) begin
+      cancel_guess = 1'b0;
+    end
+    if (cancel_ahead) begin
+      cancel_guess = 1'b1;
+    end
+    if (mod_q[7].live && mod_q[7].clear_cancel && (info_key(info_q[7]) == key)) begin
+      cancel_guess = 1'b0;
+    end
+    if (cancel_next) begin
+      cancel_guess = 1'b1;
+    end
+  end
 
   always_comb begin
     logic overfill;
     logic [QtyW-1:0] fill_eff;
+    logic replace_left;
 
     overfill = calc_q.fill_qty > calc_q.leaves;
     fill_eff = overfill ? calc_q.leaves : calc_q.fill_qty;
@@ -491,19 +537,20 @@ module lpw_order_table #(
       ACT_FILL: begin
         mod_next.filled = overfill ? calc_q.leaves_max : calc_q.fill_sum[QtyW-1:0];
         mod_next.overfill = overfill;
-        mod_next.ends = !calc_q.pending && (calc_q.fill_qty >= calc_q.leaves);
+        mod_next.closes = calc_q.fill_qty >= calc_q.leaves;
         effect_next.other_dec = fill_eff;
-        effect_next.credit_dec = mod_next.ends ? calc_q.credit_res : '0;
+        effect_next.credit_dec = mod_next.closes ? calc_q.credit_res : '0;
       end
-      ACT_END: begin
-        mod_next.ends = 1'b1;
+      ACT_END, ACT_CANCEL_ACK: begin
+        mod_next.closes = 1'b1;
+        mod_next.clear_cancel = (info_q[5].action == ACT_CANCEL_ACK);
         effect_next.own_dec = calc_q.leaves;
         effect_next.credit_dec = calc_q.credit_res;
       end
       ACT_SETTLE_NEW: begin
         if (calc_q.pending) begin
           mod_next.settle_new = 1'b1;
-          mod_next.ends = calc_q.ends_new;
+          mod_next.closes = calc_q.ends_new;
           effect_next.own_dec = calc_q.leaves - (calc_q.ends_new ? '0 : calc_q.leaves_new);
           effect_next.credit_dec = calc_q.ends_new ? calc_q.credit_res : calc_q.credit_ack;
         end else begin
@@ -513,7 +560,7 @@ module lpw_order_table #(
       ACT_SETTLE_OLD: begin
         if (calc_q.pending) begin
           mod_next.settle_old = 1'b1;
-          mod_next.ends = calc_q.ends_old;
+          mod_next.closes = calc_q.ends_old;
           effect_next.own_dec = calc_q.leaves - (calc_q.ends_old ? '0 : calc_q.leaves_old);
           effect_next.credit_dec = calc_q.ends_old ? calc_q.credit_res : calc_q.credit_reject;
         end else begin
@@ -528,15 +575,55 @@ module lpw_order_table #(
       end
     endcase
 
-    // An exchange reject of a cancel is settled against the exact pending bit at
-    // the write, because a cancel in flight may still set it.
+    // A closed order stays closed and its answers move nothing
+    if (calc_q.closed) begin
+      mod_next.closes = 1'b0;
+    end
+    replace_left = calc_q.pending && !mod_next.settle_new && !mod_next.settle_old;
+    mod_next.free = (calc_q.closed || mod_next.closes) && !replace_left &&
+                    !(cancel_guess && !mod_next.clear_cancel);
+
     effect_next.unexpected = mod_next.unexpected ||
-                             ((info_q[5].action == ACT_CLEAR_CANCEL) && !calc_q.cancel_pending);
-    effect_next.ends = mod_next.ends;
+                             ((info_q[5].action == ACT_CLEAR_CANCEL) && !cancel_guess);
+    effect_next.ends = mod_next.closes;
     effect_next.overfill = mod_next.overfill;
+    if (!calc_q.live || calc_q.closed) begin
+      effect_next = '0;
+    end
     if (!calc_q.live) begin
       mod_next = '0;
-      effect_next = '0;
+    end
+  end
+
+  // STAGE 8 REPORT FREE
+  // The order of the report's own slot has its verdict now, so the cancel
+  // pending bit is exact. The free reaches the order of the next slot at its
+  // stage 8 through mod_q[9].
+  mod_t mod_exact;
+
+  always_comb begin
+    logic present;
+    logic cancel_in;
+    logic cancel_before;
+    logic replace_after;
+    logic closed_after;
+
+    // view_next[8] is the stage 8 view with the write of this cycle landed
+    present = info_q[8].valid && info_q[8].report && mod_q[8].live && view_next[8].hit &&
+              !view_next[8].freed;
+    cancel_in = info_q[9].valid && !info_q[9].report && (info_q[9].kind == KIND_CANCEL) &&
+                (info_key(info_q[9]) == info_key(info_q[8])) && ord_commit_valid_i &&
+        ord_commit_i.accept;
+    cancel_before = view_next[8].rec.cancel_pending || cancel_in;
+    replace_after = view_next[8].rec.replace_pending && !mod_q[8].settle_new &&
+                    !mod_q[8].settle_old;
+    closed_after = (view_next[8].rec.state == REC_ENDING) || mod_q[8].closes;
+
+    mod_exact = mod_q[8];
+    mod_exact.free = closed_after && !replace_after && !(cancel_before && !mod_q[8].clear_cancel);
+    mod_exact.unexpected_cancel = (info_q[8].action == ACT_CLEAR_CANCEL) && !cancel_before;
+    if (!present) begin
+      mod_exact = '0;
     end
   end
 
@@ -613,7 +700,7 @@ module lpw_order_table #(
 
     occ = occupancy_update(occ_q[8], wr, info);
     report_loc = (wr.valid && (rec_key(wr.rec) == info_key(info_q[9]))) ? wr.loc : view_q[9].loc;
-    if (mod_q[9].live && mod_q[9].ends) begin
+    if (mod_q[9].live && mod_q[9].free) begin
       if (!report_loc.sub && (report_loc.bucket == info.bucket0)) begin
         occ[0][report_loc.slot] = 1'b0;
       end
@@ -634,7 +721,7 @@ module lpw_order_table #(
       end
     end
 
-    records_left = (mod_q[9].live && mod_q[9].ends) ||
+    records_left = (mod_q[9].live && mod_q[9].free) ||
                    (free_list_count > ((wr.valid && wr.alloc) ? (PtrW + 1)'(1) : '0));
 
     reason_next = RSN_ACCEPT;
@@ -670,7 +757,6 @@ module lpw_order_table #(
 
   // STAGE 9 WRITE FORMATION
   write_t write_next;
-  logic   unexpected_cancel_next;
   logic   stage9_hit;
 
   always_comb begin
@@ -686,7 +772,6 @@ module lpw_order_table #(
     write_next.ptr = base.ptr;
     write_next.loc = base.loc;
     write_next.rec = base.rec;
-    unexpected_cancel_next = 1'b0;
 
     if (info.valid && !info.report && accept) begin
       write_next.valid = 1'b1;
@@ -724,12 +809,11 @@ module lpw_order_table #(
     if (info.valid && info.report && mod_q[9].live) begin
       write_next.valid = 1'b1;
       write_next.rec   = apply_mod(base, mod_q[9], 1'b1).rec;
-      if (mod_q[9].ends) begin
+      if (mod_q[9].free) begin
         write_next.idx_we = 1'b1;
         write_next.idx_valid = 1'b0;
         write_next.release_ptr = 1'b1;
       end
-      unexpected_cancel_next = mod_q[9].clear_cancel && !base.rec.cancel_pending;
     end
   end
 
@@ -742,31 +826,30 @@ module lpw_order_table #(
       for (int s = 6; s <= LastStage; s++) begin
         mod_q[s] <= '0;
       end
-      captured_q[2]       <= 1'b0;
-      captured_q[3]       <= 1'b0;
-      from_ram_q          <= 1'b0;
-      write_q             <= '0;
-      write_prev_q        <= '0;
-      effect_valid_q      <= 1'b0;
-      unexpected_cancel_q <= 1'b0;
+      captured_q[2]  <= 1'b0;
+      captured_q[3]  <= 1'b0;
+      from_ram_q     <= 1'b0;
+      write_q        <= '0;
+      write_prev_q   <= '0;
+      effect_valid_q <= 1'b0;
     end else begin
       info_q[2] <= init_i ? '0 : info_in;
       for (int s = 3; s <= LastStage; s++) begin
         info_q[s] <= info_q[s-1];
       end
-      captured_q[2] <= captured_in;
-      captured_q[3] <= captured2_next;
-      from_ram_q    <= from_ram_next;
+      captured_q[2]  <= captured_in;
+      captured_q[3]  <= captured2_next;
+      from_ram_q     <= from_ram_next;
 
-      mod_q[6] <= mod_next;
-      for (int s = 7; s <= LastStage; s++) begin
-        mod_q[s] <= mod_q[s-1];
-      end
+      mod_q[6]       <= mod_next;
+      mod_q[7]       <= mod_q[6];
+      mod_q[8]       <= mod_q[7];
+      mod_q[9]       <= mod_exact;
+      mod_q[10]      <= mod_q[9];
 
-      write_q             <= write_next;
-      write_prev_q        <= wr;
-      effect_valid_q      <= info_q[5].valid && info_q[5].report;
-      unexpected_cancel_q <= unexpected_cancel_next;
+      write_q        <= write_next;
+      write_prev_q   <= wr;
+      effect_valid_q <= info_q[5].valid && info_q[5].report;
     end
   end
 
@@ -834,9 +917,9 @@ module lpw_order_table #(
     events_o = '0;
     if (info_q[LastStage].valid && info_q[LastStage].report) begin
       events_o[EVT_UNKNOWN_TOKEN] = !mod_q[LastStage].live;
-      events_o[EVT_UNEXPECTED]    = mod_q[LastStage].unexpected || unexpected_cancel_q;
-      events_o[EVT_OVERFILL]      = mod_q[LastStage].overfill;
-      events_o[EVT_ORDER_END]     = write_q.valid && write_q.release_ptr;
+      events_o[EVT_UNEXPECTED] = mod_q[LastStage].unexpected || mod_q[LastStage].unexpected_cancel;
+      events_o[EVT_OVERFILL] = mod_q[LastStage].overfill;
+      events_o[EVT_ORDER_END] = write_q.valid && write_q.release_ptr;
     end
   end
 
@@ -862,11 +945,14 @@ module lpw_order_table #(
                    reason_q == RSN_ACCEPT)
   `LPW_ASSERT_IMPL(AcceptKindMatches_A, ord_commit_valid_i && ord_commit_i.accept,
                    !info_q[9].valid || (ord_commit_i.kind == info_q[9].kind))
-  `LPW_ASSERT_IMPL(RecordMatchesIndex_A, from_ram_q, (rec_rdata.state == REC_LIVE) && (rec_key(
+  `LPW_ASSERT_IMPL(RecordMatchesIndex_A, from_ram_q, (rec_rdata.state != REC_FREE) && (rec_key(
                    rec_rdata) == info_key(info_q[3])))
   `LPW_ASSERT_IMPL(ReportWriteOnLive_A, info_q[9].valid && info_q[9].report && mod_q[9].live,
                    stage9_hit)
   `LPW_ASSERT_IMPL(RecordAfterInsert_A, write_q.valid && write_q.alloc, write_q.idx_we)
+  `LPW_ASSERT_IMPL(FreeByReport_A, write_q.valid && write_q.release_ptr,
+                   info_q[LastStage].report && (write_q.rec.state == REC_FREE))
+  `LPW_ASSERT_IMPL(GuessedFreeIsFree_A, mod_q[8].free && mod_exact.live, mod_exact.free)
   `LPW_ASSERT_KNOWN(WriteKnown_A, write_q.valid)
   `LPW_COVER(FreeAndReuse_C, write_q.valid && write_q.release_ptr && (free_list_count == '0))
 

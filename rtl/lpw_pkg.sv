@@ -290,7 +290,7 @@ package lpw_pkg;
   typedef enum logic [1:0] {
     REC_FREE     = 2'd0,
     REC_LIVE     = 2'd1,
-    REC_ENDING   = 2'd2  // end decided, free not yet written
+    REC_ENDING   = 2'd2  // closed, exposure released, waiting for answers
   } rec_state_e;
 
   typedef struct packed {
@@ -383,9 +383,9 @@ package lpw_pkg;
 
   // Effect of a report or release on exposure, from the order table in R+6
   typedef struct packed {
-    logic live;  // the report found a live record
+    logic live;  // the record is open
     logic unexpected;  // the record state does not expect this report
-    logic ends;  // the order ends and frees its record
+    logic ends;  // the order closes (position live count drops)
     logic overfill;
     logic [AccountW-1:0] account;
     logic [PosSetW-1:0] pos_set;

@@ -16,7 +16,8 @@ module tb_lpw_order_table #(
 
   // MODEL TYPES
   typedef struct {
-    bit live;
+    bit live;  // record in use, open or closed
+    bit closed;
     int owner;
     int account;
     int pos_set;
@@ -188,6 +189,7 @@ module tb_lpw_order_table #(
   int cover_dup_inflight, cover_cancel_next, cover_below_filled_race, cover_overfill;
   int cover_index_full, cover_records_full, cover_held, cover_hold_wait, cover_unknown;
   int cover_back_to_back_fill, cover_reuse;
+  int cover_late, cover_late_free, cover_closed_dup, cover_fill_then_below;
 
   function automatic bit visible(key_t key);
     return model.exists(key) && model[key].live;
@@ -235,11 +237,23 @@ module tb_lpw_order_table #(
     return RSN_ACCEPT;
   endfunction
 
-  function automatic void model_end(key_t key);
+  function automatic void model_free(key_t key);
     model[key].live = 0;
     occ[model[key].sub][model[key].bucket]--;
     model_live--;
     exp_events[EVT_ORDER_END]++;
+  endfunction
+
+  // Closing releases the leaves and the reservation, and both terms become (F, 0)
+  function automatic void model_close(key_t key, model_rec_t prior, ref model_effect_t e);
+    e.ends = 1;
+    e.own_dec = leaves(prior);
+    e.credit_dec = credit_res(prior);
+    model[key].closed = 1;
+    model[key].qty = model[key].filled;
+    model[key].notional = 0;
+    model[key].new_qty = model[key].filled;
+    model[key].new_notional = 0;
   endfunction
 
   function automatic void model_order(op_t o, otab_commit_t c, int slot);
@@ -251,6 +265,7 @@ module tb_lpw_order_table #(
         int b1 = bucket_of(key, 1);
         r = '{
             live: 1,
+            closed: 0,
             owner: o.port,
             account: c.account,
             pos_set: c.pos_set,
@@ -290,13 +305,14 @@ module tb_lpw_order_table #(
     key_t key = {o.hdr.session[2:0], o.hdr.token};
     model_effect_t e = '{default: 0};
     model_rec_t r;
-    int action;  // 1 fill, 2 end, 3 settle new, 4 settle old, 5 clear cancel
+    int action;  // 1 fill, 2 close, 3 settle new, 4 settle old, 5 clear cancel, 6 cancel ack
     clear_cancel = 0;
     if (o.op_class == OP_RELEASE) action = o.kind == KIND_NEW ? 2 : o.kind == KIND_REPLACE ? 4 : 5;
     else begin
       case (o.rpt_type)
         RPT_FILL: action = 1;
-        RPT_CANCEL_ACK, RPT_UNSOL_CANCEL: action = 2;
+        RPT_CANCEL_ACK: action = 6;
+        RPT_UNSOL_CANCEL: action = 2;
         RPT_REPLACE_ACK: action = 3;
         default: action = o.rejected_type == 1 ? 2 : o.rejected_type == 2 ? 4 : 5;
       endcase
@@ -320,15 +336,14 @@ module tb_lpw_order_table #(
         end
         e.other_dec = eff;
         model[key].filled = r.filled + int'(eff);
-        if (l == eff && !r.replace_pending) begin
-          e.ends = 1;
-          e.credit_dec = credit_res(r);
+        if (l == eff && !r.closed) begin
+          model_close(key, r, e);
+          e.own_dec = 0;
         end
       end
-      2: begin
-        e.ends = 1;
-        e.own_dec = leaves(r);
-        e.credit_dec = credit_res(r);
+      2, 6: begin
+        if (action == 6) model[key].cancel_pending = 0;
+        if (!r.closed) model_close(key, r, e);
       end
       3, 4: begin
         if (!r.replace_pending) begin
@@ -341,10 +356,10 @@ module tb_lpw_order_table #(
             after.qty = r.new_qty;
             after.notional = r.new_notional;
           end
-          e.ends = after.qty <= r.filled;
-          e.own_dec = leaves(r) - (e.ends ? 0 : leaves(after));
-          e.credit_dec = credit_res(r) - (e.ends ? 0 : after.notional);
+          e.own_dec = leaves(r) - leaves(after);
+          e.credit_dec = credit_res(r) - after.notional;
           model[key] = after;
+          if (!r.closed && after.qty <= r.filled) model_close(key, r, e);
         end
       end
       default: begin
@@ -356,7 +371,14 @@ module tb_lpw_order_table #(
         model[key].cancel_pending = 0;
       end
     endcase
-    if (e.ends) model_end(key);
+    if (r.closed) begin
+      e = '{default: 0};
+      cover_late++;
+    end
+    if (model[key].closed && !model[key].replace_pending && !model[key].cancel_pending) begin
+      if (r.closed) cover_late_free++;
+      model_free(key);
+    end
     return e;
   endfunction
 
@@ -444,25 +466,26 @@ module tb_lpw_order_table #(
   endfunction
 
   function automatic void queue_report(int port, key_t key, int kind);
+    case (kind)
+      0: queue_report_fields(port, key, RPT_FILL, 8'd0, 32'($urandom_range(1, 120)));
+      1: queue_report_fields(port, key, RPT_CANCEL_ACK, 8'd0, 32'd0);
+      2: queue_report_fields(port, key, RPT_REPLACE_ACK, 8'd0, 32'd0);
+      3: queue_report_fields(port, key, RPT_EXCH_REJECT, 8'($urandom_range(1, 3)), 32'd0);
+      default: queue_report_fields(port, key, RPT_UNSOL_CANCEL, 8'd0, 32'd0);
+    endcase
+  endfunction
+
+  function automatic void queue_report_fields(int port, key_t key, logic [7:0] rpt_type,
+                                              logic [7:0] rejected_type, logic [31:0] fill_qty);
     message_t m;
     report_msg_t r = '0;
     r.session = 8'(port);
     r.token = key[31:0];
     r.opaque3 = {$urandom, $urandom};
     r.fill_price = {$urandom, $urandom};
-    case (kind)
-      0: begin
-        r.rpt_type = RPT_FILL;
-        r.fill_qty = 32'($urandom_range(1, 120));
-      end
-      1: r.rpt_type = RPT_CANCEL_ACK;
-      2: r.rpt_type = RPT_REPLACE_ACK;
-      3: begin
-        r.rpt_type = RPT_EXCH_REJECT;
-        r.rejected_type = 8'($urandom_range(1, 3));
-      end
-      default: r.rpt_type = RPT_UNSOL_CANCEL;
-    endcase
+    r.rpt_type = rpt_type;
+    r.rejected_type = rejected_type;
+    r.fill_qty = fill_qty;
     m = '0;
     m.good = 1;
     m.length = 4;
@@ -543,6 +566,12 @@ module tb_lpw_order_table #(
       accept_rate  = 100;
     end
     if (mode == "hold") slots_to_run = 80;
+    if (mode == "late") begin
+      slots_to_run = 100;
+      report_rate  = 0;
+      release_rate = 0;
+      accept_rate  = 100;
+    end
     max_cycles = 40 * slots_to_run + 8 * NumRecords + 200000;
   end
 
@@ -733,8 +762,8 @@ module tb_lpw_order_table #(
       if (tbl_rsp.error) fail("readback error");
       if (r.state == REC_LIVE) begin
         readback_live++;
-        if (!visible(key))
-          fail($sformatf("record %0d live for key %0h, model free", readback_ptr, key));
+        if (!visible(key) || model[key].closed)
+          fail($sformatf("record %0d live for key %0h, model free or closed", readback_ptr, key));
         else begin
           model_rec_t m = model[key];
           if (r.qty != m.qty || r.filled != m.filled || r.owner != 3'(m.owner) ||
@@ -754,8 +783,10 @@ module tb_lpw_order_table #(
       tbl_req.index <= 16'(readback_ptr);
       readback_busy = 1;
     end else if (readback_ptr == int'(NumRecords)) begin
-      if (readback_live != model_live)
-        fail($sformatf("readback found %0d live records, model %0d", readback_live, model_live));
+      int model_open = 0;
+      foreach (model[key]) if (model[key].live && !model[key].closed) model_open++;
+      if (readback_live != model_open)
+        fail($sformatf("readback found %0d live records, model %0d", readback_live, model_open));
       readback_ptr++;
       finish_test();
     end
@@ -766,6 +797,7 @@ module tb_lpw_order_table #(
     o = '0;
     if (mode == "full") return full_order(k, o);
     if (mode == "hold") return hold_order(k, o);
+    if (mode == "late") return late_order(k, o);
     if ($urandom_range(99) < order_rate) begin
       o = make_order(k);
       return 1;
@@ -843,6 +875,57 @@ module tb_lpw_order_table #(
     return 0;
   endfunction
 
+  // Answers that arrive after their order closed. Key A: the exchange rejects
+  // the new order while a replace is pending, the replace reject comes later,
+  // then the token is reused. Key B: an unsolicited cancel with a replace and a
+  // cancel pending, then both answers.
+  localparam key_t LateKeyA = {3'd3, 32'd55};
+  localparam key_t LateKeyB = {3'd4, 32'd56};
+
+  function automatic bit late_order(int k, output op_t o);
+    key_t key;
+    o = '0;
+    o.op_class = OP_ORDER;
+    o.framing_reason = RSN_ACCEPT;
+    o.hdr.side = 8'd0;
+    o.hdr.instrument = 32'd5;
+    key = (k % 2 == 0) ? LateKeyA : LateKeyB;
+    o.port = (k % 2 == 0) ? 3'd1 : 3'd2;
+    o.hdr.session = 8'(key[34:32]);
+    o.hdr.token = key[31:0];
+
+    // exchange answers
+    case (k)
+      12: queue_report_fields(3, LateKeyA, RPT_EXCH_REJECT, MSG_NEW, 32'd0);
+      32: queue_report_fields(3, LateKeyA, RPT_EXCH_REJECT, MSG_REPLACE, 32'd0);
+      62: queue_report_fields(3, LateKeyA, RPT_FILL, 8'd0, 32'd40);
+      15: queue_report_fields(4, LateKeyB, RPT_UNSOL_CANCEL, 8'd0, 32'd0);
+      37: queue_report_fields(4, LateKeyB, RPT_REPLACE_ACK, 8'd0, 32'd0);
+      57: queue_report_fields(4, LateKeyB, RPT_CANCEL_ACK, 8'd0, 32'd0);
+      default: ;
+    endcase
+
+    // strategy messages
+    case (k)
+      0, 30, 50, 80, 1, 33, 55, 81: begin
+        o.kind = KIND_NEW;
+        o.hdr.msg_type = MSG_NEW;
+        o.hdr.quantity = (k >= 50) ? 32'd40 : 32'd100;
+      end
+      10, 34, 5: begin
+        o.kind = KIND_REPLACE;
+        o.hdr.msg_type = MSG_REPLACE;
+        o.hdr.quantity = 32'd150;
+      end
+      7, 35: begin
+        o.kind = KIND_CANCEL;
+        o.hdr.msg_type = MSG_CANCEL;
+      end
+      default: return 0;
+    endcase
+    return 1;
+  endfunction
+
   // CORE STAND-IN AND MODEL STEP
   task automatic settle_slot(int k);
     int i = k % Ring;
@@ -863,6 +946,9 @@ module tb_lpw_order_table #(
       if (expected == RSN_REPLACE_BELOW_FILLED && fill_slot.exists(key) && fill_slot[key] >= k - 3)
         cover_below_filled_race++;
       if (o.kind == KIND_NEW && expected == RSN_ACCEPT && model.exists(key)) cover_reuse++;
+      if (expected == RSN_DUP_TOKEN && model[key].closed) cover_closed_dup++;
+      if (expected == RSN_REPLACE_BELOW_FILLED && fill_slot.exists(key) && fill_slot[key] == k - 1)
+        cover_fill_then_below++;
       c.kind = o.kind;
       c.account = 9'($urandom);
       c.pos_set = 12'($urandom);
@@ -873,6 +959,7 @@ module tb_lpw_order_table #(
       // the hold test keeps the order free of pending replaces
       if (mode == "hold" && o.kind == KIND_REPLACE) c.accept = 0;
       if (c.accept) model_order(o, c, k);
+      slot_accept[i] = c.accept;
     end
     commit <= c;
 
@@ -935,6 +1022,16 @@ module tb_lpw_order_table #(
     if (slot_order[(k - 1) % Ring] && prev.kind == KIND_NEW &&
         {prev.hdr.session[2:0], prev.hdr.token} == key)
       return;
+    // The view takes a cancel of the key that is still undecided as accepted
+    // when it judges whether the report of the slot before frees the record
+    if (k >= 2 && slot_report[(k-1)%Ring] &&
+        {slot_rpt[(k-1)%Ring].hdr.session[2:0], slot_rpt[(k-1)%Ring].hdr.token} == key &&
+        (cancel_refused(
+            k - 1, key
+        ) || cancel_refused(
+            k - 2, key
+        )))
+      return;
     if (ord_view.hit != visible(key)) begin
       fail($sformatf("slot %0d view hit %0d, model %0d", k, ord_view.hit, visible(key)));
       return;
@@ -948,6 +1045,14 @@ module tb_lpw_order_table #(
         fail($sformatf("slot %0d view fields differ for key %0h", k, key));
     end
   endtask
+
+  bit slot_accept[Ring];
+
+  function automatic bit cancel_refused(int j, key_t key);
+    op_t o = slot_op[j%Ring];
+    return slot_order[j%Ring] && o.kind == KIND_CANCEL && o.framing_reason == RSN_ACCEPT &&
+           {o.hdr.session[2:0], o.hdr.token} == key && !slot_accept[j%Ring];
+  endfunction
 
   // REPORT GRANTS
   task automatic check_grant(int k, op_t r);
@@ -1090,6 +1195,12 @@ module tb_lpw_order_table #(
         missing = {missing, " drain_refill"};
     end
     if (mode == "hold" && cover_held == 0) missing = {missing, " replace_held"};
+    if (mode == "late") begin
+      if (cover_late < 3) missing = {missing, " late_answers"};
+      if (cover_late_free < 2) missing = {missing, " late_free"};
+      if (cover_closed_dup < 3) missing = {missing, " closed_dup"};
+      if (cover_reuse < 2) missing = {missing, " reuse"};
+    end
     if ($test$plusargs("need_index_full") && cover_index_full == 0)
       missing = {missing, " index_full"};
     if ($test$plusargs("need_records_full") && cover_records_full == 0)
@@ -1105,6 +1216,8 @@ module tb_lpw_order_table #(
         "cases: overfill %0d unknown %0d index_full %0d records_full %0d held %0d reuse %0d resets %0d",
         cover_overfill, cover_unknown, cover_index_full, cover_records_full, cover_held,
         cover_reuse, reset_count);
+    $display("cases: late %0d late_free %0d closed_dup %0d fill_then_below %0d", cover_late,
+             cover_late_free, cover_closed_dup, cover_fill_then_below);
     $display("rate: %0d report grants and %0d order ops in %0d cycles", report_grants, order_ops,
              slots_to_run);
     $display("events: fill %0d end %0d malformed %0d hold %0d release %0d", dut_events[EVT_FILL],

@@ -27,5 +27,6 @@ $(eval $(call otab_test,otab_index_full,narrow_index,+seed=4 +slots=8000 +pool=6
 $(eval $(call otab_test,otab_records_full,few_records,+seed=5 +slots=8000 +pool=32 +need_records_full))
 $(eval $(call otab_test,otab_rate,small,+seed=9 +slots=4000 +report_rate=100 +order_rate=100 +release_rate=0 +min_report_rate=95))
 $(eval $(call otab_test,otab_hold_bound,small,+seed=6 +mode=hold))
+$(eval $(call otab_test,otab_late_answer,small,+seed=10 +mode=late))
 $(eval $(call otab_test,otab_full_small,small,+seed=7 +mode=full))
 $(eval $(call otab_test,otab_full,full,+seed=8 +mode=full))
