@@ -1,0 +1,178 @@
+// RANDOM TESTS
+task automatic run_random(longint messages, int chunk, bit errors_on, bit pressure);
+  longint done;
+  int errors_before;
+  bit recheck;
+  void'($value$plusargs("chunk=%d", chunk));
+  recheck = $test$plusargs("recheck");
+  pct_error = errors_on ? 8 : 0;
+  gap_pct = pressure ? 15 : 0;
+  fill_bg_pct = 20;
+  for (int p = 0; p < 8; p++) begin
+    rej_ready_pct[p]  = pressure ? 70 : 100;
+    sess[p].ready_pct = pressure ? 75 : 100;
+    sess[p].gap_pct   = pressure ? 10 : 0;
+    sess[p].noise_pct = errors_on ? 3 : 0;
+    sess[p].delay_max = 30;
+  end
+  aud_ready_pct = pressure ? 80 : 100;
+  done = 0;
+  while (done < messages) begin
+    gen_budget = gen_count + chunk;
+    set_traffic(1);
+    while (gen_count < gen_budget) @(negedge clk);
+    set_traffic(0);
+    drain();
+    errors_before = errors;
+    check_state(NumAccounts < 8 ? NumAccounts : 8);
+    if (recheck && errors != errors_before) begin
+      // Tell a lost update from one that waits for later traffic.
+      recheck = 0;
+      repeat (500) @(negedge clk);
+      $display("recheck after 500 idle cycles");
+      check_state(NumAccounts < 8 ? NumAccounts : 8);
+      send(0, make_order(MSG_CANCEL, 0, 0, 0, 32'hFFFF_FFF0, 0, 0, 0, client_of(0)));
+      drain();
+      $display("recheck after one more message");
+      check_state(NumAccounts < 8 ? NumAccounts : 8);
+    end
+    done += chunk;
+  end
+endtask
+
+task automatic run_throughput(longint messages);
+  longint first_slot, first_grant, first_reports, slots, grants, reports, busy, busy0;
+  longint first_cycle, window, stall0, stall, lane0, lane;
+  pct_new = 50;
+  pct_cancel = 25;
+  pct_error = 0;
+  gap_pct = 0;
+  fill_bg_pct = 150;
+  watchdog = 5000;
+  for (int p = 0; p < 8; p++) begin
+    sess[p].delay_max = 8;
+    sess[p].fill_pct  = 90;
+    sess[p].noise_pct = 60;
+  end
+  gen_budget = gen_count + messages;
+  set_traffic(1);
+  repeat (2000) @(negedge clk);
+  first_slot = lpw_model_stat(2);
+  first_grant = lpw_model_stat(0);
+  first_reports = lpw_model_stat(1);
+  busy0 = lpw_model_stat(3);
+  first_cycle = cycle;
+  stall0 = port_stall_cycles;
+  lane0 = lane_busy_cycles;
+  while (gen_count < gen_budget - 2000) @(negedge clk);
+  slots = lpw_model_stat(2) - first_slot;
+  grants = lpw_model_stat(0) - first_grant;
+  reports = lpw_model_stat(1) - first_reports;
+  busy = lpw_model_stat(3) - busy0;
+  window = cycle - first_cycle;
+  stall = port_stall_cycles - stall0;
+  lane = lane_busy_cycles - lane0;
+  while (gen_count < gen_budget) @(negedge clk);
+  set_traffic(0);
+  drain();
+  check_state(NumAccounts < 8 ? NumAccounts : 8);
+  $display("throughput: %0d order slots, %0d headers, %0d reports, %0d slots with a header waiting",
+           slots, grants, reports, busy);
+  $display("throughput: %0d cycles, strategy ports stalled %0d%%, session lanes valid %0d%%",
+           window, stall * 100 / (8 * window), lane * 100 / (8 * window));
+  if (grants * 100 < slots * 98) error("throughput: fewer than 98 headers per 100 order slots");
+  if (reports * 100 < slots * 90) error("throughput: fewer than 90 reports per 100 report slots");
+endtask
+
+task automatic run_reset_test();
+  lpw_tb_msg_t msg;
+  longint ticket_w, ticket_r;
+  gen_budget = gen_count + 400;
+  pct_error  = 5;
+  set_traffic(1);
+  repeat (300) @(negedge clk);
+  set_traffic(0);
+
+  // reset in mid traffic, with every port offering an access from the first cycle
+  @(posedge clk);
+  #0.3;
+  apply_reset_keep_offer();
+  while (!lpw_model_started()) @(negedge clk);
+  if (!first_access_done) error("first access after reset not checked");
+  repeat (40) @(negedge clk);
+  setup_default(4);
+  gen_budget = gen_count + 300;
+  set_traffic(1);
+  while (gen_count < gen_budget) @(negedge clk);
+  set_traffic(0);
+  drain();
+  check_state(NumAccounts < 8 ? NumAccounts : 8);
+endtask
+
+task automatic apply_reset_keep_offer();
+  lpw_tb_msg_t msg;
+  rst_ni   = 1'b0;
+  in_reset = 1;
+  lpw_model_reset();
+  for (int p = 0; p < 8; p++) begin
+    strat[p].flush();
+    sess[p].flush();
+    rej_rx[p].delete();
+    rej_first[p] = -1;
+    for (int q = 0; q < 8; q++) egress_q[p][q].delete();
+    lane_prev_end[p] = 0;
+    prev_grant[p] = -1;
+    port_prev_body[p] = 0;
+  end
+  aud_rx.delete();
+  aud_first = -1;
+  dut_reason.delete();
+  dut_accept.delete();
+  axil.flush();
+  software.clear();
+  for (int p = 0; p < 8; p++) begin
+    msg = make_order(MSG_CANCEL, 8'(p), 0, 0, 32'h7000 + p, 0, 0, 0, client_of(p));
+    send(p, msg);
+    sess[p].push_report(0, RPT_FILL, 0, 32'h7100 + p, 1);
+  end
+  axil.write(RegKillSession, 0);
+  expect_first_access = 1;
+  first_access_done   = 0;
+  repeat (7) @(posedge clk);
+  #0.3 rst_ni = 1'b1;
+endtask
+
+// DIRECTED TESTS
+`include "lpw_tb_directed.svh"
+
+task automatic run_test(string name);
+  case (name)
+    "smoke": begin
+      setup_default(4);
+      run_random(300, 300, 0, 0);
+    end
+    "random": begin
+      longint messages;
+      if (!$value$plusargs("messages=%d", messages)) messages = 4000;
+      setup_default(6);
+      run_random(messages, 1000, 1, 1);
+    end
+    "random_clean": begin
+      longint messages;
+      if (!$value$plusargs("messages=%d", messages)) messages = 3000;
+      setup_default(6);
+      run_random(messages, 1000, 0, 1);
+    end
+    "throughput": begin
+      longint messages;
+      if (!$value$plusargs("messages=%d", messages)) messages = 100000;
+      setup_default(6);
+      run_throughput(messages);
+    end
+    "reset": begin
+      setup_default(4);
+      run_reset_test();
+    end
+    default: run_directed(name);
+  endcase
+endtask

@@ -1,0 +1,1117 @@
+// Top-level testbench of the risk gate against the reference model.
+module lpw_tb_top #(
+    parameter int unsigned NumAccounts = lpw_pkg::NumAccounts,
+    parameter int unsigned InstBuckets = lpw_pkg::InstBuckets,
+    parameter int unsigned PosSets     = lpw_pkg::PosSets,
+    parameter int unsigned IdxBuckets  = lpw_pkg::IdxBuckets,
+    parameter int unsigned NumRecords  = lpw_pkg::NumRecords
+);
+  import lpw_pkg::*;
+  import lpw_tb_pkg::*;
+
+  localparam longint TimeBase = 64'h0000_0123_0000_0000;
+  localparam int InstSlotsTotal = 2 * InstBuckets * 2;
+
+  // CLOCK, RESET AND TIME
+  logic clk = 1'b0;
+  logic rst_ni = 1'b0;
+  longint cycle = 0;
+  logic [63:0] time_ns;
+
+  always #1 clk = !clk;
+
+  always @(posedge clk) begin
+    cycle   <= cycle + 1;
+    time_ns <= TimeBase + 64'(cycle + 1);
+  end
+
+  // DUT PORTS
+  logic [7:0] strat_tvalid;
+  logic [7:0] strat_tready;
+  logic [7:0][63:0] strat_tdata;
+  logic [7:0] strat_tlast;
+  logic [7:0] rej_tvalid;
+  logic [7:0] rej_tready;
+  logic [7:0][63:0] rej_tdata;
+  logic [7:0] rej_tlast;
+  logic [7:0] sess_tvalid;
+  logic [7:0] sess_tready;
+  logic [7:0][63:0] sess_tdata;
+  logic [7:0] sess_tlast;
+  logic [7:0] sess_tuser;
+  logic [7:0] rpt_tvalid;
+  logic [7:0] rpt_tready;
+  logic [7:0][63:0] rpt_tdata;
+  logic [7:0] rpt_tlast;
+  logic ref_tvalid;
+  logic ref_tready;
+  logic [63:0] ref_tdata;
+  logic ref_tlast;
+  logic aud_tvalid;
+  logic aud_tready;
+  logic [63:0] aud_tdata;
+  logic aud_tlast;
+  logic axil_awvalid;
+  logic axil_awready;
+  logic [15:0] axil_awaddr;
+  logic axil_wvalid;
+  logic axil_wready;
+  logic [31:0] axil_wdata;
+  logic axil_bvalid;
+  logic axil_bready;
+  logic [1:0] axil_bresp;
+  logic axil_arvalid;
+  logic axil_arready;
+  logic [15:0] axil_araddr;
+  logic axil_rvalid;
+  logic axil_rready;
+  logic [31:0] axil_rdata;
+  logic [1:0] axil_rresp;
+  logic kill_global;
+  logic [7:0] kill_session;
+
+  lpw_top #(
+      .NumAccounts(NumAccounts),
+      .InstBuckets(InstBuckets),
+      .PosSets    (PosSets),
+      .IdxBuckets (IdxBuckets),
+      .NumRecords (NumRecords)
+  ) dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_ni),
+      .time_i         (time_ns),
+      .strat_tvalid_i (strat_tvalid),
+      .strat_tready_o (strat_tready),
+      .strat_tdata_i  (strat_tdata),
+      .strat_tlast_i  (strat_tlast),
+      .rej_tvalid_o   (rej_tvalid),
+      .rej_tready_i   (rej_tready),
+      .rej_tdata_o    (rej_tdata),
+      .rej_tlast_o    (rej_tlast),
+      .sess_tvalid_o  (sess_tvalid),
+      .sess_tready_i  (sess_tready),
+      .sess_tdata_o   (sess_tdata),
+      .sess_tlast_o   (sess_tlast),
+      .sess_tuser_o   (sess_tuser),
+      .rpt_tvalid_i   (rpt_tvalid),
+      .rpt_tready_o   (rpt_tready),
+      .rpt_tdata_i    (rpt_tdata),
+      .rpt_tlast_i    (rpt_tlast),
+      .ref_tvalid_i   (ref_tvalid),
+      .ref_tready_o   (ref_tready),
+      .ref_tdata_i    (ref_tdata),
+      .ref_tlast_i    (ref_tlast),
+      .aud_tvalid_o   (aud_tvalid),
+      .aud_tready_i   (aud_tready),
+      .aud_tdata_o    (aud_tdata),
+      .aud_tlast_o    (aud_tlast),
+      .axil_awvalid_i (axil_awvalid),
+      .axil_awready_o (axil_awready),
+      .axil_awaddr_i  (axil_awaddr),
+      .axil_awprot_i  (3'd0),
+      .axil_wvalid_i  (axil_wvalid),
+      .axil_wready_o  (axil_wready),
+      .axil_wdata_i   (axil_wdata),
+      .axil_wstrb_i   (4'hF),
+      .axil_bvalid_o  (axil_bvalid),
+      .axil_bready_i  (axil_bready),
+      .axil_bresp_o   (axil_bresp),
+      .axil_arvalid_i (axil_arvalid),
+      .axil_arready_o (axil_arready),
+      .axil_araddr_i  (axil_araddr),
+      .axil_arprot_i  (3'd0),
+      .axil_rvalid_o  (axil_rvalid),
+      .axil_rready_i  (axil_rready),
+      .axil_rdata_o   (axil_rdata),
+      .axil_rresp_o   (axil_rresp),
+      .kill_global_ai (kill_global),
+      .kill_session_ai(kill_session)
+  );
+
+  // BUS-FUNCTIONAL MODELS
+  lpw_strategy_bfm strat[8];
+  lpw_session_bfm sess[8];
+  lpw_axil_bfm axil;
+  lpw_tb_soft software;
+
+  int rej_ready_pct[8];
+  int aud_ready_pct;
+  bit [7:0] rej_ready_next;
+  bit aud_ready_next;
+  bit kill_global_next;
+  bit [7:0] kill_session_next;
+  bit ref_valid_next;
+
+  always @(posedge clk) begin
+    for (int p = 0; p < 8; p++) begin
+      strat_tvalid[p] <= strat[p].valid;
+      strat_tdata[p] <= strat[p].data;
+      strat_tlast[p] <= strat[p].last;
+      rpt_tvalid[p] <= sess[p].rpt_valid;
+      rpt_tdata[p] <= sess[p].rpt_data;
+      rpt_tlast[p] <= sess[p].rpt_last;
+      sess_tready[p] <= sess[p].ready;
+    end
+    rej_tready <= rej_ready_next;
+    aud_tready <= aud_ready_next;
+    axil_awvalid <= axil.awvalid;
+    axil_wvalid <= axil.wvalid;
+    axil_awaddr <= axil.addr;
+    axil_wdata <= axil.wdata;
+    axil_bready <= axil.bready;
+    axil_arvalid <= axil.arvalid;
+    axil_araddr <= axil.addr;
+    axil_rready <= axil.rready;
+    kill_global <= kill_global_next;
+    kill_session <= kill_session_next;
+    ref_tvalid <= ref_valid_next;
+    ref_tdata <= {32'd7, 32'h21};
+    ref_tlast <= 1'b0;
+  end
+
+  // TEST STATE
+  string test_name;
+  int seed;
+  int option;
+  int errors = 0;
+  int max_errors = 10;
+  bit sim_on = 0;
+  bit in_reset = 1;
+  longint start_cycle = -1;
+  longint last_progress = 0;
+  longint watchdog = 20000;
+  longint verdicts_seen = 0;
+  longint messages_forwarded = 0;
+  longint rejects_seen = 0;
+  longint reports_in = 0;
+  longint port_stall_cycles = 0;  // strategy beats offered and not taken, summed over ports
+  longint lane_busy_cycles = 0;
+  int latency_hist[int];
+  int first_beat_hist[int];
+  int first_beat_free_hist[int];
+  int dut_reason[longint];  // by port and sequence number
+  bit dut_accept[longint];
+  bit expect_first_access = 0;
+  bit first_access_done = 0;
+
+  // generator settings
+  bit gen_on[8];
+  int pct_new = 60;
+  int pct_cancel = 20;
+  int pct_error = 0;
+  int gap_pct = 0;
+  int sessions_used = 8;
+  longint gen_budget = 0;
+  longint gen_count = 0;
+  int unsigned next_token = 32'h1000;
+  int fill_bg_pct = 0;
+
+
+  // expected session messages by lane and port
+  lpw_egress_exp egress_q[8][8][$];
+  longint lane_prev_end[8];
+  longint port_prev_body[8];
+
+  int max_waited[8];
+  int max_staged_wait[8];
+  longint prev_grant[8];
+  longint header_end[8];  // cycle of the last header beat of each port's latest message
+  longint report_end[8];
+
+  // reject and audit collectors
+  logic [63:0] rej_rx[8][$];
+  longint rej_first[8];
+  logic [63:0] aud_rx[$];
+  longint aud_first;
+
+  function automatic longint key_of(int port, longint seq);
+    return (longint'(port) << 40) | seq;
+  endfunction
+
+  function automatic void error(string text);
+    errors++;
+    if (errors <= max_errors) $display("ERROR cycle %0d: %s", cycle, text);
+  endfunction
+
+  // CHECKS
+  function automatic void check_reject(int port);
+    longint beat0, beat1, valid_cycle;
+    int loose;
+    rejects_seen++;
+    if (!lpw_model_rej_pop(port, beat0, beat1, valid_cycle, loose)) begin
+      error(
+          $sformatf(
+          "reject port %0d: no reject expected, seen %h %h", port, rej_rx[port][0], rej_rx[port][1]
+          ));
+      return;
+    end
+    if (rej_rx[port].size() != 2 || rej_rx[port][0] != beat0 ||
+        (!loose && (rej_rx[port][1] != beat1 || rej_first[port] != valid_cycle))) begin
+      error($sformatf(
+            "reject port %0d: expected %h %h from cycle %0d, seen %0d beats %h %h from cycle %0d",
+            port,
+            beat0,
+            beat1,
+            valid_cycle,
+            rej_rx[port].size(),
+            rej_rx[port][0],
+            rej_rx[port].size() > 1 ? rej_rx[port][1] : 64'h0,
+            rej_first[port]
+            ));
+    end
+  endfunction
+
+  function automatic void check_audit();
+    longint beat0, beat1, valid_cycle, seq, header_cycle, first_cycle, grant_cycle;
+    longint verdict_cycle, verdict_dut, staged;
+    int beats, port, kind, reason, accept, waited, token, latency;
+    if (!lpw_model_aud_pop(beat0, beat1, beats, valid_cycle)) begin
+      error($sformatf("audit: no record expected, seen %h", aud_rx[0]));
+      return;
+    end
+    if (aud_rx.size() != beats || aud_rx[0] != beat0 || (beats > 1 && aud_rx[1] != beat1) ||
+        aud_first != valid_cycle) begin
+      audit_beat0_t want, seen;
+      want = beat0;
+      seen = aud_rx[0];
+      error($sformatf(
+            {
+              "audit: expected %0d beats %h %h from cycle %0d (type %0d port %0d reason %0d ",
+              "token %h), seen %0d beats %h %h from cycle %0d (type %0d port %0d reason %0d ",
+              "token %h)"
+            },
+            beats,
+            beat0,
+            beat1,
+            valid_cycle,
+            want.rec_type,
+            want.port,
+            want.reason,
+            want.token,
+            aud_rx.size(),
+            aud_rx[0],
+            aud_rx.size() > 1 ? aud_rx[1] : 64'h0,
+            aud_first,
+            seen.rec_type,
+            seen.port,
+            seen.reason,
+            seen.token
+            ));
+    end
+    if (aud_rx[0][17:16] == 2'd3) return;
+
+    // verdict latency from the record time
+    void'(lpw_model_verdict_pop(
+        port,
+        seq,
+        kind,
+        reason,
+        accept,
+        header_cycle,
+        first_cycle,
+        grant_cycle,
+        verdict_cycle,
+        waited,
+        token
+    ));
+    verdicts_seen++;
+    if (waited > max_waited[port]) max_waited[port] = waited;
+
+    // slots waited once staged, behind the port's previous grant
+    staged = header_cycle + 1;
+    if (prev_grant[port] + 1 > staged) staged = prev_grant[port] + 1;
+    if (((staged - start_cycle) & 1) != 0) staged++;
+    if ((grant_cycle - staged) / 2 > max_staged_wait[port])
+      max_staged_wait[port] = int'((grant_cycle - staged) / 2);
+    prev_grant[port] = grant_cycle;
+    verdict_dut = aud_first - longint'((aud_first[15:0] - aud_rx[0][15:0]) & 16'hFFFF);
+    latency = int'(verdict_dut - header_cycle);
+    latency_hist[latency]++;
+    if (latency != 12 + 2 * waited) begin
+      error($sformatf(
+            "port %0d message %0d: verdict %0d cycles after its header, expected %0d",
+            port,
+            seq,
+            latency,
+            12 + 2 * waited
+            ));
+    end
+    dut_reason[key_of(port, seq)] = int'(aud_rx[0][29:24]);
+    dut_accept[key_of(port, seq)] = aud_rx.size() > 1 ? aud_rx[1][63] : 1'b0;
+  endfunction
+
+  function automatic void pull_egress();
+    int port, lane, beats, aborted, accepted, stalled, cut, waited;
+    longint seq, first_in, header_cycle, grant_cycle, verdict_cycle;
+    while (lpw_model_egress_pop(
+        port,
+        lane,
+        seq,
+        beats,
+        aborted,
+        accepted,
+        stalled,
+        cut,
+        first_in,
+        header_cycle,
+        grant_cycle,
+        verdict_cycle,
+        waited
+    )) begin
+      lpw_egress_exp e = new();
+      e.port = port;
+      e.lane = lane;
+      e.seq  = seq;
+      for (int b = 0; b < beats; b++) e.beats.push_back(lpw_model_egress_beat(b));
+      e.abort = aborted != 0;
+      e.accepted = accepted != 0;
+      e.stalled = stalled != 0;
+      e.cut = cut != 0;
+      e.first_in = first_in;
+      e.header_cycle = header_cycle;
+      e.grant_cycle = grant_cycle;
+      e.verdict_cycle = verdict_cycle;
+      e.waited = waited;
+      egress_q[lane][port].push_back(e);
+    end
+  endfunction
+
+  function automatic bit beats_match(lpw_egress_exp e, logic [63:0] seen[$]);
+    if (e.stalled) begin
+      if (seen.size() == 0 || seen.size() > e.beats.size() + 1) return 0;
+      for (int b = 0; b < seen.size() - 1; b++) if (seen[b] != e.beats[b]) return 0;
+      return 1;
+    end
+    if (seen.size() != e.beats.size()) return 0;
+    foreach (seen[b]) if (seen[b] != e.beats[b]) return 0;
+    return 1;
+  endfunction
+
+  function automatic void check_egress(int lane);
+    lpw_egress_exp e;
+    int found;
+    longint out_latency;
+    bit free;
+    found = -1;
+    for (int p = 0; p < 8 && found < 0; p++) begin
+      if (egress_q[lane][p].size() != 0 && beats_match(egress_q[lane][p][0], sess[lane].rx_beats))
+        found = p;
+    end
+    if (found < 0) begin
+      string heads;
+      heads = "";
+      for (int p = 0; p < 8; p++) begin
+        if (egress_q[lane][p].size() != 0)
+          heads = {
+            heads,
+            $sformatf(
+                " port %0d seq %0d beat0 %h;",
+                p,
+                egress_q[lane][p][0].seq,
+                egress_q[lane][p][0].beats[0]
+            )
+          };
+      end
+      error($sformatf(
+            "session %0d: unexpected message of %0d beats, beat0 %h, beat3 %h; heads:%s",
+            lane,
+            sess[lane].rx_beats.size(),
+            sess[lane].rx_beats[0],
+            sess[lane].rx_beats.size() > 3 ? sess[lane].rx_beats[3] : 64'h0,
+            heads
+            ));
+      return;
+    end
+    e = egress_q[lane][found].pop_front();
+    messages_forwarded++;
+    if (sess[lane].rx_user != e.abort) begin
+      error($sformatf(
+            "session %0d, port %0d message %0d: abort %0d, expected %0d",
+            lane,
+            e.port,
+            e.seq,
+            sess[lane].rx_user,
+            e.abort
+            ));
+    end
+    if (!e.cut && sess[lane].rx_last_valid < e.verdict_cycle + 1) begin
+      error($sformatf(
+            "session %0d, port %0d message %0d: final beat valid in %0d before V+1 = %0d",
+            lane,
+            e.port,
+            e.seq,
+            sess[lane].rx_last_valid,
+            e.verdict_cycle + 1
+            ));
+    end
+
+    // first beat latency, strict when the lane and the port hold nothing earlier
+    out_latency = sess[lane].rx_first_valid - e.first_in;
+    first_beat_hist[int'(out_latency)]++;
+    free = e.waited == 0 && e.header_cycle == e.first_in + 3 && lane_prev_end[lane] <= e.grant_cycle &&
+        port_prev_body[e.port] <= e.grant_cycle;
+    if (free) begin
+      first_beat_free_hist[int'(out_latency)]++;
+      if (sess[lane].rx_first_valid != e.grant_cycle + 3 || out_latency > 8) begin
+        error($sformatf(
+              "session %0d, port %0d message %0d: first beat out %0d cycles after first in (G+%0d), expected G+3",
+              lane,
+              e.port,
+              e.seq,
+              out_latency,
+              sess[lane].rx_first_valid - e.grant_cycle
+              ));
+      end
+    end
+    lane_prev_end[lane] = cycle;
+    port_prev_body[e.port] = sess[lane].rx_body_end;
+
+    if (!sess[lane].rx_user) sess[lane].on_order(sess[lane].rx_beats, cycle);
+  endfunction
+
+  // GENERATOR
+  function automatic void gen_message(int port);
+    int pick;
+    int token, session, side, instrument, qty, filled, pending;
+    lpw_tb_msg_t msg;
+    logic [63:0] client;
+    int unsigned inst;
+    int lot;
+    client = {8'hA5, 8'(port), 16'h0, 32'(strat[port].started + strat[port].queue.size())};
+    pick   = $urandom_range(99);
+    if (pick >= pct_new && pick < pct_new + pct_cancel && lpw_model_live_token(
+            port, $urandom(), token, session, side, instrument, qty, filled, pending
+        )) begin
+      msg = make_order(MSG_CANCEL, 8'(session), 0, 0, token, 0, 0, 0, client);
+    end else if (pick >= pct_new + pct_cancel && pick < 100 - pct_error && lpw_model_live_token(
+            port, $urandom(), token, session, side, instrument, qty, filled, pending
+        )) begin
+      lot = software.inst_lot.exists(instrument) ? software.inst_lot[instrument] : 1;
+      qty = lot * ((filled / lot) + 1 + $urandom_range(20));
+      if ($urandom_range(9) == 0) qty = filled;
+      msg = make_order(
+          MSG_REPLACE,
+          8'(session),
+          8'(side),
+          8'($urandom_range(
+              6
+          )),
+          token,
+          instrument,
+          qty,
+          longint'($urandom_range(
+              2000
+          )) - 200,
+          client
+      );
+    end else if (pick >= 100 - pct_error) begin
+      inst = software.inst_ids[$urandom_range(software.inst_ids.size()-1)];
+      case ($urandom_range(
+          7
+      ))
+        0: msg = make_order(8'h09, 8'($urandom_range(7)), 0, 0, next_token++, inst, 5, 10, client);
+        1:
+        msg =
+            make_order(MSG_NEW, 8'(8 + $urandom_range(3)), 0, 0, next_token++, inst, 5, 10, client);
+        2: msg = make_order(MSG_CANCEL, 8'($urandom_range(7)), 0, 0, $urandom(), 0, 0, 0, client);
+        3:
+        msg = make_order(MSG_NEW, 8'($urandom_range(7)), 0, 0, next_token++, inst, 0, 10, client);
+        4:
+        msg = make_order(
+            MSG_NEW,
+            8'($urandom_range(
+                7
+            )),
+            0,
+            0,
+            next_token++,
+            32'hDEAD_0000 + $urandom_range(
+                99
+            ),
+            5,
+            10,
+            client
+        );
+        5:
+        msg = make_order(
+            MSG_NEW,
+            8'($urandom_range(
+                7
+            )),
+            8'(2 + $urandom_range(
+                3
+            )),
+            0,
+            next_token++,
+            inst,
+            5,
+            10,
+            client
+        );
+        6: begin
+          if (lpw_model_live_token(
+                  $urandom_range(
+                      7
+                  ),
+                  $urandom(),
+                  token,
+                  session,
+                  side,
+                  instrument,
+                  qty,
+                  filled,
+                  pending
+              ))
+            msg = make_order(MSG_NEW, 8'(session), 0, 0, token, inst, 5, 10, client);
+          else msg = make_order(MSG_NEW, 8'(0), 0, 7, next_token++, inst, 5, 10, client);
+        end
+        default:
+        msg = make_order(
+            MSG_NEW,
+            8'($urandom_range(
+                7
+            )),
+            0,
+            0,
+            next_token++,
+            inst,
+            software.inst_lot[inst] > 1 ? software.inst_lot[inst] + 1 : 5,
+            10,
+            client
+        );
+      endcase
+    end else begin
+      inst = software.inst_ids[$urandom_range(software.inst_ids.size()-1)];
+      lot = software.inst_lot[inst];
+      msg = make_order(
+          MSG_NEW,
+          8'($urandom_range(
+              sessions_used - 1
+          )),
+          8'($urandom_range(
+              1
+          )),
+          8'($urandom_range(
+              6
+          )),
+          next_token++,
+          inst,
+          lot * (1 + $urandom_range(
+              20
+          )),
+          longint'($urandom_range(
+              2000
+          )) - 200,
+          client
+      );
+    end
+    if (gap_pct != 0) begin
+      foreach (msg.gaps[b]) msg.gaps[b] = ($urandom_range(99) < gap_pct) ? $urandom_range(3) : 0;
+    end
+    strat[port].queue.push_back(msg);
+    gen_count++;
+  endfunction
+
+  // CYCLE PROCEDURE
+  function automatic void tb_cycle();
+    bit [7:0] s_fire, r_fire;
+    bit aw_fire, ar_fire, b_fire, r_fire_axil;
+    longint t;
+    t = cycle;
+
+    if (!rst_ni) begin
+      if (strat_tready != 0 || rpt_tready != 0 || rej_tvalid != 0 || sess_tvalid != 0 ||
+          aud_tvalid || axil_awready || axil_wready || axil_arready || axil_bvalid ||
+          axil_rvalid || ref_tready)
+        error("a ready or valid is high in reset");
+      for (int p = 0; p < 8; p++) begin
+        strat[p].advance(0);
+        sess[p].report_advance(0, t);
+      end
+      axil.advance(0, 0, 0, 0, 0, 0, 0);
+      return;
+    end
+
+    // cycle 0 is the first cycle in which the ports accept
+    if (!lpw_model_started()) begin
+      if (strat_tready != 0) begin
+        lpw_model_start(t);
+        start_cycle = t;
+        in_reset = 0;
+        last_progress = t;
+        if (strat_tready != 8'hFF || rpt_tready != 8'hFF)
+          error($sformatf(
+                "cycle 0: strategy ready %b, report ready %b, expected all ports ready",
+                strat_tready,
+                rpt_tready
+                ));
+        if (expect_first_access) begin
+          if (strat_tvalid != 8'hFF || rpt_tvalid != 8'hFF || !axil_awvalid)
+            error("first access: stimulus not presented in cycle 0");
+          if (!(axil_awready && axil_wready)) error("first access: write not accepted in cycle 0");
+          first_access_done = 1;
+        end
+      end else if (rpt_tready != 0 || axil_awready || axil_wready || axil_arready ||
+                   rej_tvalid != 0 || sess_tvalid != 0 || aud_tvalid) begin
+        error("a port is active before the strategy ports accept");
+      end
+    end
+    if (ref_tready) error("reference price port accepted an update");
+
+    // inputs of this cycle
+    s_fire = strat_tvalid & strat_tready;
+    r_fire = rpt_tvalid & rpt_tready;
+    aw_fire = axil_awvalid && axil_wvalid && axil_awready && axil_wready;
+    ar_fire = axil_arvalid && axil_arready;
+    b_fire = axil_bvalid && axil_bready;
+    r_fire_axil = axil_rvalid && axil_rready;
+    if ((axil_awready != axil_wready) && axil_awvalid && axil_wvalid)
+      error("awready and wready differ");
+    if (lpw_model_started()) begin
+      for (int p = 0; p < 8; p++) begin
+        if (s_fire[p]) lpw_model_strat_beat(t, p, strat_tdata[p], int'(strat_tlast[p]));
+        if (s_fire[p] && strat[p].beat == 3) header_end[p] = t;
+        if (r_fire[p] && rpt_tlast[p]) report_end[p] = t;
+        if (r_fire[p]) begin
+          lpw_model_rpt_beat(t, p, rpt_tdata[p], int'(rpt_tlast[p]));
+          if (rpt_tlast[p]) reports_in++;
+        end
+      end
+      if (aw_fire) lpw_model_reg_write(int'(axil_awaddr), int'(axil_wdata));
+
+      // A cut message is named by the port and sequence number in its client data (beat 3).
+      for (int s = 0; s < 8; s++) begin
+        if (sess_tvalid[s] && sess_tlast[s] && sess[s].rx_open &&
+            sess[s].rx_last_valid < sess[s].rx_first_valid && sess[s].rx_beats.size() >= 4)
+          lpw_model_last_valid(int'(sess[s].rx_beats[3][55:48]),
+                               longint'(sess[s].rx_beats[3][31:0]), t);
+      end
+      lpw_model_step(t, time_ns, int'(rej_tready), int'(aud_tready), int'(kill_global),
+                     int'(kill_session));
+      if (lpw_model_error() != "") begin
+        error($sformatf("model: %s", lpw_model_error()));
+        $display("TEST FAILED: model consistency");
+        $finish;
+      end
+      pull_egress();
+    end
+    if (s_fire != 0 || r_fire != 0 || rej_tvalid != 0 || sess_tvalid != 0 || aud_tvalid)
+      last_progress = t;
+    port_stall_cycles += $countones(strat_tvalid & ~strat_tready);
+    lane_busy_cycles += $countones(sess_tvalid);
+
+    // reject and audit streams
+    for (int p = 0; p < 8; p++) begin
+      if (rej_tvalid[p]) begin
+        if (rej_rx[p].size() == 0 && rej_first[p] < 0) rej_first[p] = t;
+        if (rej_tready[p]) begin
+          rej_rx[p].push_back(rej_tdata[p]);
+          if (rej_tlast[p]) begin
+            check_reject(p);
+            rej_rx[p].delete();
+            rej_first[p] = -1;
+          end
+        end
+      end
+    end
+    if (aud_tvalid) begin
+      if (aud_rx.size() == 0 && aud_first < 0) aud_first = t;
+      if (aud_tready) begin
+        aud_rx.push_back(aud_tdata);
+        if (aud_tlast) begin
+          check_audit();
+          aud_rx.delete();
+          aud_first = -1;
+        end
+      end
+    end
+
+    // session lanes
+    for (int s = 0; s < 8; s++) begin
+      if (sess[s].lane_cycle(sess_tvalid[s], sess_tdata[s], sess_tlast[s], sess_tuser[s], t))
+        check_egress(s);
+    end
+
+    // next inputs
+    for (int p = 0; p < 8; p++) begin
+      if (gen_on[p] && strat[p].queue.size() == 0 && gen_count < gen_budget &&
+          software.inst_ids.size() != 0)
+        gen_message(p);
+      strat[p].advance(s_fire[p]);
+      if (fill_bg_pct != 0 && $urandom_range(999) < fill_bg_pct) sess[p].background_fill(t);
+      sess[p].report_advance(r_fire[p], t);
+      sess[p].next_ready();
+      rej_ready_next[p] = $urandom_range(99) < rej_ready_pct[p];
+    end
+    aud_ready_next = $urandom_range(99) < aud_ready_pct;
+    axil.advance(aw_fire, b_fire, axil_bresp, ar_fire, r_fire_axil, axil_rdata, axil_rresp);
+    while (axil.failures.size() != 0) error(axil.failures.pop_front());
+    while (software.failures.size() != 0) error(software.failures.pop_front());
+
+    if (t % 100000 == 0) $display("cycle %0d: %0d verdicts, %0d errors", t, verdicts_seen, errors);
+    if (!in_reset && t - last_progress > watchdog) begin
+      error($sformatf("watchdog: no activity for %0d cycles", watchdog));
+      finish_test();
+    end
+  endfunction
+
+  always @(negedge clk) if (sim_on) tb_cycle();
+
+  // SOFTWARE TASKS
+  task automatic wait_cycles(int count);
+    repeat (count) @(negedge clk);
+  endtask
+
+  // Register sequences are queued by functions and waited for by axil_sync.
+  task automatic axil_sync();
+    while (!axil.idle()) @(negedge clk);
+  endtask
+
+  task automatic reg_write(logic [15:0] addr, logic [31:0] data);
+    axil.write(addr, data);
+    axil_sync();
+  endtask
+
+  task automatic reg_read(logic [15:0] addr, output logic [31:0] data);
+    axil.results.delete();
+    axil.read(addr);
+    axil_sync();
+    data = axil.results.size() != 0 ? axil.results.pop_front() : '0;
+  endtask
+
+  task automatic commit();
+    software.commit_q();
+    axil_sync();
+  endtask
+
+  // QUIESCENT CHECKS
+  // Drain and the state check each run in one server process, so call sites stay small.
+  event drain_start;
+  event drain_end;
+  event check_start;
+  event check_end;
+  int   drain_limit;
+  int   check_accounts;
+
+  task automatic drain(int limit = 20000);
+    drain_limit = limit;
+    ->drain_start;
+    @(drain_end);
+  endtask
+
+  task automatic check_state(int accounts_used);
+    check_accounts = accounts_used;
+    ->check_start;
+    @(check_end);
+  endtask
+
+  initial
+    forever begin
+      @(drain_start);
+      drain_body(drain_limit);
+      ->drain_end;
+    end
+
+  initial
+    forever begin
+      @(check_start);
+      check_state_body(check_accounts);
+      ->check_end;
+    end
+
+  task automatic drain_body(int limit);
+    int quiet;
+    longint begin_cycle;
+    bit busy;
+    begin_cycle = cycle;
+    quiet = 0;
+    while (quiet < 40 && cycle - begin_cycle < limit) begin
+      @(negedge clk);
+      busy = !lpw_model_idle() || axil.state != 0;
+      for (int p = 0; p < 8; p++) begin
+        busy |= strat[p].busy() || sess[p].busy() || sess[p].rx_open;
+        for (int q = 0; q < 8; q++) busy |= egress_q[p][q].size() != 0;
+      end
+      quiet = busy ? 0 : quiet + 1;
+    end
+    if (quiet < 40) error("drain: traffic did not settle");
+  endtask
+
+  // Lists the records the design holds, once, to help find a leaked order.
+  bit records_dumped = 0;
+  bit dump_wanted = 0;
+
+  task automatic dump_records();
+    logic [511:0] data;
+    records_dumped = 1;
+    for (int first = 0; first < NumRecords; first += 32) begin
+      axil.results.delete();
+      for (int r = first; r < first + 32; r++) software.tbl_read_q(TBL_RECORD, r, 12);
+      axil_sync();
+      last_progress = cycle;
+      for (int r = first; r < first + 32; r++) begin
+        data = software.pop_words(12);
+        if (data[365:0] != 0) $display("record %0d: %h", r, data[365:0]);
+      end
+    end
+  endtask
+
+  task automatic check_state_body(int accounts_used);
+    logic [31:0] live_reg, free_reg;
+    logic [511:0] data;
+    longint long_q, short_q;
+    int live, account, instrument;
+    int positions[$];
+    string invariant;
+    invariant = lpw_model_invariants();
+    if (invariant != "") error($sformatf("model invariant: %s", invariant));
+    for (int i = 0; i < PosSets * 4; i++) begin
+      if (PosSets <= 64 || lpw_model_position(i, long_q, short_q, live, account, instrument))
+        positions.push_back(i);
+    end
+
+    // queue every read, then compare in order
+    axil.results.delete();
+    axil.read(RegLiveOrders);
+    axil.read(RegFreePointers);
+    for (int a = 0; a < accounts_used; a++) software.tbl_read_q(TBL_ACCOUNT_ST, a, 2);
+    software.tbl_read_q(TBL_FIRM_ST, 0, 2);
+    foreach (positions[i]) software.tbl_read_q(TBL_POSITION, positions[i], 5);
+    for (int r = 0; r < NumReasons; r++) axil.read(RegRejectCount + 16'(4 * r));
+    axil_sync();
+
+    live_reg = software.pop_words(1);
+    free_reg = software.pop_words(1);
+    if (live_reg[15:0] != 16'(lpw_model_live_orders())) begin
+      error($sformatf("LIVE_ORDERS %0d, expected %0d", live_reg[15:0], lpw_model_live_orders()));
+      dump_wanted = !records_dumped && !$test$plusargs("recheck");
+    end
+    if (free_reg[15:0] != 16'(NumRecords - lpw_model_live_orders()))
+      error($sformatf(
+            "FREE_POINTERS %0d, expected %0d", free_reg[15:0], NumRecords - lpw_model_live_orders()
+            ));
+    for (int a = 0; a < accounts_used; a++) begin
+      data = software.pop_words(2);
+      if (data[62:0] != 63'(lpw_model_credit(a)))
+        error($sformatf(
+              "account %0d credit used %0d, expected %0d", a, data[62:0], lpw_model_credit(a)));
+    end
+    data = software.pop_words(2);
+    if (data[62:0] != 63'(lpw_model_firm()))
+      error($sformatf("firm used %0d, expected %0d", data[62:0], lpw_model_firm()));
+    foreach (positions[i]) begin
+      bit valid;
+      data  = software.pop_words(5);
+      valid = lpw_model_position(positions[i], long_q, short_q, live, account, instrument) != 0;
+      if (valid && (data[63:0] != long_q || data[127:64] != short_q || data[143:128] != 16'(live)))
+        error($sformatf(
+              "position %0d: long %0d short %0d live %0d, expected %0d %0d %0d",
+              positions[i],
+              $signed(
+                  data[63:0]
+              ),
+              $signed(
+                  data[127:64]
+              ),
+              data[143:128],
+              long_q,
+              short_q,
+              live
+              ));
+      if (!valid && data[143:0] != '0)
+        error($sformatf("position %0d: free in the model, reads %h", positions[i], data[143:0]));
+    end
+    for (int r = 0; r < NumReasons; r++) begin
+      data = software.pop_words(1);
+      if (data[31:0] != 32'(lpw_model_reject_count(r)))
+        error($sformatf(
+              "REJECT_COUNT%0d %0d, expected %0d", r, data[31:0], lpw_model_reject_count(r)));
+    end
+    if (dump_wanted) begin
+      dump_wanted = 0;
+      dump_records();
+    end
+  endtask
+
+  // SETUP
+  task automatic wait_start();
+    while (!lpw_model_started()) @(negedge clk);
+    repeat (2) @(negedge clk);
+  endtask
+
+  event setup_start;
+  event setup_end;
+  int   setup_instruments;
+
+  task automatic setup_default(int instruments);
+    setup_instruments = instruments;
+    ->setup_start;
+    @(setup_end);
+  endtask
+
+  initial
+    forever begin
+      @(setup_start);
+      setup_body(setup_instruments);
+      ->setup_end;
+    end
+
+  task automatic setup_body(int instruments);
+    lpw_tb_inst_t inst;
+    for (int port = 0; port < 8; port++) begin
+      for (int session = 0; session < 8; session++)
+      software.set_session(port, session, 1, port % NumAccounts);
+    end
+    for (int a = 0; a < NumAccounts && a < 8; a++) begin
+      software.set_limits(a, 64'd1_000_000_000_000, 64'd100_000_000, 64'd100_000_000, 64'sd1 <<< 60,
+                          -(64'sd1 <<< 60), 1_000_000, 1, 1, 8'h7F);
+      software.set_mode(a, MODE_ENFORCE);
+    end
+    software.set_firm_limit(64'd4_000_000_000_000);
+    software.commit_q();
+    for (int i = 0; i < instruments; i++) begin
+      inst.id = 100 + 7 * i;
+      inst.lot = (i % 3 == 2) ? 10 : 1;
+      inst.restricted = 0;
+      inst.collar_mode = 0;
+      inst.collar_ticks = 0;
+      inst.collar_frac = 0;
+      inst.ref_valid = 1;
+      inst.ref_price = 500;
+      if (i == 1) begin
+        inst.collar_mode  = COLLAR_TICKS;
+        inst.collar_ticks = 600;
+      end
+      if (i == 3) begin
+        inst.collar_mode = COLLAR_FRACTION;
+        inst.collar_frac = 16'h8000;
+      end
+      software.place_instrument(inst);
+    end
+    axil_sync();
+  endtask
+
+  task automatic set_traffic(bit on);
+    for (int p = 0; p < 8; p++) gen_on[p] = on;
+  endtask
+
+  function automatic void send(int port, lpw_tb_msg_t msg);
+    strat[port].queue.push_back(msg);
+  endfunction
+
+  function automatic logic [63:0] client_of(int port);
+    return {8'hA5, 8'(port), 16'h0, 32'(strat[port].started + strat[port].queue.size())};
+  endfunction
+
+  function automatic longint seq_next(int port);
+    return strat[port].started + strat[port].queue.size();
+  endfunction
+
+  // A reason the test itself expects for one message, from the specification's rules
+  task automatic expect_reason(int port, longint seq, int reason, bit accept);
+    longint key;
+    key = key_of(port, seq);
+    if (!dut_reason.exists(key)) begin
+      error($sformatf("port %0d message %0d: no verdict seen", port, seq));
+      return;
+    end
+    if (dut_reason[key] != reason || dut_accept[key] != accept)
+      error($sformatf(
+            "port %0d message %0d: reason %0d accept %0d, the test expects %0d %0d",
+            port,
+            seq,
+            dut_reason[key],
+            dut_accept[key],
+            reason,
+            accept
+            ));
+  endtask
+
+  // FINISH
+  function automatic void print_hist(string name, int hist[int]);
+    string line;
+    line = $sformatf("%s:", name);
+    foreach (hist[k]) line = {line, $sformatf(" %0d:%0d", k, hist[k])};
+    $display("%s", line);
+  endfunction
+
+  function automatic void finish_test();
+    longint beat0, beat1, valid_cycle;
+    int loose, beats;
+    for (int p = 0; p < 8; p++) begin
+      if (lpw_model_rej_pop(p, beat0, beat1, valid_cycle, loose))
+        error($sformatf("reject port %0d: expected %h never seen", p, beat0));
+      for (int l = 0; l < 8; l++) begin
+        if (egress_q[l][p].size() != 0)
+          error($sformatf(
+                "session %0d: port %0d message %0d never forwarded", l, p, egress_q[l][p][0].seq));
+      end
+    end
+    if (lpw_model_aud_pop(beat0, beat1, beats, valid_cycle))
+      error($sformatf("audit record %h never seen", beat0));
+    if (verdicts_seen == 0) error("no traffic");
+    print_hist("verdict latency (cycles after last header beat)", latency_hist);
+    print_hist("first beat in to first beat out, all", first_beat_hist);
+    print_hist("first beat in to first beat out, free lane", first_beat_free_hist);
+    $display("verdicts %0d, forwarded %0d, rejects %0d, reports %0d, order slots %0d busy %0d",
+             verdicts_seen, messages_forwarded, rejects_seen, reports_in, lpw_model_stat(2),
+             lpw_model_stat(3));
+    if (errors == 0) $display("TEST PASSED: %s, %0d verdicts", test_name, verdicts_seen);
+    else $display("TEST FAILED: %s, %0d errors", test_name, errors);
+    $finish;
+  endfunction
+
+  // RESET
+  task automatic apply_reset(int cycles);
+    rst_ni   = 1'b0;
+    in_reset = 1;
+    lpw_model_reset();
+    for (int p = 0; p < 8; p++) begin
+      strat[p].flush();
+      sess[p].flush();
+      rej_rx[p].delete();
+      rej_first[p] = -1;
+      for (int q = 0; q < 8; q++) egress_q[p][q].delete();
+      lane_prev_end[p] = 0;
+      prev_grant[p] = -1;
+      port_prev_body[p] = 0;
+    end
+    aud_rx.delete();
+    aud_first = -1;
+    axil.flush();
+    software.clear();
+    repeat (cycles) @(posedge clk);
+    #0.3 rst_ni = 1'b1;
+  endtask
+
+  `include "lpw_tb_tests.svh"
+
+  initial begin
+    for (int p = 0; p < 8; p++) begin
+      prev_grant[p] = -1;
+      strat[p] = new(p);
+      sess[p] = new(p);
+      rej_ready_pct[p] = 100;
+      gen_on[p] = 0;
+    end
+    axil = new();
+    software = new(axil, InstBuckets);
+    aud_ready_pct = 100;
+    rej_ready_next = '1;
+    aud_ready_next = 1;
+    kill_global_next = 0;
+    kill_session_next = 0;
+    ref_valid_next = 0;
+    lpw_model_create(NumAccounts, InstBuckets, PosSets, IdxBuckets, NumRecords);
+    if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    void'($value$plusargs("max_errors=%d", max_errors));
+    if ($value$plusargs("model_trace=%d", option)) lpw_model_set_option("trace", option);
+    sim_on = 1;
+    apply_reset(5);
+    wait_start();
+    run_test(test_name);
+    finish_test();
+  end
+
+endmodule
