@@ -458,7 +458,8 @@ The verdict record (type 1) has two beats.
    * - 1
      - [62:0]
      - credit used
-     - The account's credit used after the verdict, or 0 when no account is known.
+     - The account's credit used after the verdict, or 0 when no account is known (every framing-group reject,
+       and a cancel or replace whose key is not live).
    * - 1
      - [63]
      - accept
@@ -541,7 +542,8 @@ A port *p* is eligible in *G* when it has reject credit and the audit FIFO has s
   *G*. The margin of 2 is this message's record plus one time-base record.
 
 Every message takes a slot and gets a verdict, including a message with a bad type, a bad session or a framing
-fault. A port that stays eligible waits at most seven slots (*n* ≤ 7). A port held back by its own reject
+fault. A port that stays eligible waits at most seven slots after its header is staged. Counted from *H*, a
+port's second header also waits behind its own staged header, so *n* can reach 14 at full load. A port held back by its own reject
 stream, and every port while the audit stream is backed up, can wait longer. The model predicts this from the
 ``tready`` of those streams.
 
@@ -592,7 +594,9 @@ behind it.
 A staged report counts as held from the first report cycle in which the window blocked it until it is granted.
 A replace of *K* granted in *G* is rejected with REPLACE_HELD when, in *G* + 1, the report staged at port *s*
 (the session of *K*) carries the token of *K* and counts as held, or when a release for *K* was blocked in the
-report cycle *G* - 1 and still waits. Such a replace does not extend the hold, so a report waits at most one
+report cycle *G* - 1 and still waits. The condition is checked for every replace, so a replace that meets it
+but is rejected with a lower code (NOT_OWNER, REPLACE_PENDING, CANCEL_PENDING) does not open a window either.
+Such a replace does not extend the hold, so a report waits at most one
 window for each replace granted before it was first held.
 
 Egress timing
@@ -1738,11 +1742,10 @@ Open items
 The items below are not settled yet. Each is listed so that the reference model and the RTL converge on one
 rule.
 
-#. The RTL decides whether the account of a replace or cancel is known a few cycles before the serialization
-   point. When the report of the slot just ahead frees the record, or when a new order of the same key one or two
-   slots ahead is rejected as a duplicate, the account-dependent checks can give a lower code, or use another
-   account, than the rules above imply.
-#. For a cancel or replace rejected at ingress (FRAMING, BAD_TYPE, BAD_SESSION), the RTL does not look the key
-   up, and the credit used field of its audit record is not defined. We expect it to be 0.
+#. The account of a replace or cancel is fixed a few cycles before the serialization point. In two cases the
+   account-dependent checks (mode, kill, static checks, audit credit used) can use another account than the
+   record's: a new order of the key two slots ahead is rejected while one a slot ahead is accepted and their
+   session configurations name different accounts, or the live record is closed by a report after a new order of
+   the key found it live and a cancel or replace of the key follows within two slots. Exposure is right in both.
 #. In the second ring, the cycle in which ``time_i`` is sampled for the rate check, whether replaces are rate
    checked as stated above, and the exact cycles of a reference price update from the feed.
