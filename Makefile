@@ -110,7 +110,7 @@ model:
 	@[ -n "$(MODELS)" ] || { echo "model: no models in dv/murphi"; exit 1; }
 	@mkdir -p $(BUILD)/murphi; fail=0; for m in $(MODELS); do \
 	  n=$(BUILD)/murphi/$$(basename $$m .m); rc=0; \
-	  { $(RUMUR) --output $$n.c $$m && cc -std=gnu11 -O2 -mcx16 -o $$n $$n.c -lpthread \
+	  { $(RUMUR) --threads 2 --output $$n.c $$m && cc -std=gnu11 -O2 -mcx16 -o $$n $$n.c -lpthread \
 	    && timeout $(MODEL_TIMEOUT) $$n; } > $$n.log 2>&1 || rc=$$?; \
 	  if [ $$rc = 0 ] && grep -q 'No error found' $$n.log; then \
 	    echo "model $$m: PASS $$(grep -E '^\s*[0-9]+ states, ' $$n.log | tail -n 1 | sed 's/^\s*//')"; \
@@ -124,3 +124,44 @@ mutants:
 
 clean:
 	rm -rf $(BUILD) obj_dir
+
+# SYNTHESIS AND LAYOUT
+# Both run the OpenROAD flow in FLOW_HOME and stay outside CI. SYN_DESIGN may
+# name one unit of lpw_top, and SYN_PARAMS sets its parameters as name value pairs.
+SYN_DESIGN ?= lpw_top
+SYN_PARAMS ?=
+SYN_CORES ?= 2
+SYN_WORK ?= $(abspath $(BUILD)/syn)
+SYN_REPORTS = $(SYN_WORK)/$(SYN_DESIGN)/reports/asap7/$(SYN_DESIGN)/base
+SYN_SECTIONS := SUMMARY AREA SETUP_WC HOLD_BC END
+ORFS = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk) \
+  WORK_HOME=$(SYN_WORK)/$(SYN_DESIGN) DESIGN_NAME=$(SYN_DESIGN) NUM_CORES=$(SYN_CORES) \
+  $(if $(SYN_PARAMS),VERILOG_TOP_PARAMS="$(SYN_PARAMS)")
+
+.PHONY: synth pnr orfs-check
+
+orfs-check:
+	@[ -n "$(FLOW_HOME)" ] && [ -f "$(FLOW_HOME)/Makefile" ] \
+	  || { echo "FLOW_HOME does not point at the OpenROAD flow"; exit 1; }
+
+# The timing report is taken on the synthesized netlist without placement, so
+# it carries no wire parasitics and no reset or clock tree.
+synth: orfs-check
+	@mkdir -p $(SYN_WORK); log=$(SYN_WORK)/$(SYN_DESIGN)-synth.log; \
+	echo "synth $(SYN_DESIGN) -> $$log"; \
+	{ $(ORFS) clean_synth && $(ORFS) synth; } > $$log 2>&1 || { tail -n 30 $$log; echo "synth: FAILED"; exit 1; }
+	@rm -f $(SYN_REPORTS)/lpw_timing.rpt; log=$(SYN_WORK)/$(SYN_DESIGN)-timing.log; \
+	echo "timing $(SYN_DESIGN) -> $(SYN_REPORTS)/lpw_timing.rpt"; \
+	$(ORFS) run RUN_SCRIPT=$(abspath syn/timing.tcl) RUN_LOG_NAME_STEM=lpw_timing > $$log 2>&1 \
+	  || { tail -n 30 $$log; echo "synth: timing report FAILED"; exit 1; }
+	@rpt=$(SYN_REPORTS)/lpw_timing.rpt; fail=0; \
+	for s in $(SYN_SECTIONS); do grep -qx "== $${s//_/ }" $$rpt 2>/dev/null || { echo "synth: section $$s missing"; fail=1; }; done; \
+	[ $$fail = 0 ] || exit 1; grep -v -e '^-- ' -e '^ *-\?[0-9.]\+ \+[0-9.]\+ \+[0-9]\+  ' -e '^ slack_ps' $$rpt; echo "synth: report complete"
+
+# The stock flow up to detailed routing, with the same config and SDC.
+pnr: orfs-check
+	@mkdir -p $(SYN_WORK); log=$(SYN_WORK)/$(SYN_DESIGN)-pnr.log; \
+	echo "pnr $(SYN_DESIGN) -> $$log"; \
+	$(ORFS) route > $$log 2>&1 || { tail -n 30 $$log; echo "pnr: FAILED"; exit 1; }; \
+	cat $(SYN_REPORTS)/5_route_drc.rpt 2>/dev/null | head -n 20; \
+	grep -h -E 'slack|violation' $(SYN_REPORTS)/5_*.rpt 2>/dev/null | head -n 40

@@ -1,0 +1,46 @@
+export PLATFORM = asap7
+
+LPW_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+# DESIGN
+# Any unit of lpw_top can be given as DESIGN_NAME. It then runs alone at the
+# default sizes of its own parameters, from this config and the same SDC.
+export DESIGN_NAME ?= lpw_top
+export DESIGN_NICKNAME ?= $(DESIGN_NAME)
+
+export VERILOG_FILES = $(addprefix $(LPW_ROOT)/,$(filter %.sv,$(shell cat $(LPW_ROOT)/rtl/lpw.f))) \
+  $(LPW_ROOT)/syn/asap7_macros.v
+export VERILOG_INCLUDE_DIRS = $(LPW_ROOT)/rtl
+export VERILOG_DEFINES = -D LPW_ASAP7_MACROS
+export SDC_FILE = $(LPW_ROOT)/syn/constraints.sdc
+
+# SYNTHESIS
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE :=
+
+# Units stay separate modules so that area and paths can be told apart per unit.
+export SYNTH_HIERARCHICAL ?= 1
+
+# MACROS
+LPW_MACROS = fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 fakeram7_64x256 \
+  fakeram7_128x64 fakeram7_256x32 fakeram7_256x34 fakeram7_256x256 \
+  fakeram7_2048x39 fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+
+export ADDITIONAL_LEFS = $(foreach m,$(LPW_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(LPW_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# CORNERS
+# The macro libraries come in one corner only, so both corners read the same file.
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# FLOORPLAN AND PLACEMENT
+export CORE_UTILIZATION ?= 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY ?= 0.55
+export MACRO_PLACE_HALO = 2 2

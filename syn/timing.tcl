@@ -1,0 +1,198 @@
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 1_synth.odb 1_synth.sdc
+
+set report_file $::env(REPORTS_DIR)/lpw_timing.rpt
+set report [open $report_file w]
+set path_count 10
+set search_count 2000
+
+# The reset tree is not buffered before placement, so recovery and removal
+# checks are cut here and only data pins are timed. The layout flow times
+# them once the tree is built.
+set_false_path -to [all_registers -async_pins]
+
+proc emit {line} {
+  puts $::report $line
+  puts $line
+}
+
+# UNITS
+# A unit is the first level of the instance path below the top.
+proc unit_of {name} {
+  set slash [string first / $name]
+  if {$slash < 0} {
+    return top
+  }
+  return [string range $name 0 [expr {$slash - 1}]]
+}
+
+set block [ord::get_db_block]
+set dbu [$block getDbUnitsPerMicron]
+array set cell_count {}
+array set macro_count {}
+array set cell_area {}
+foreach inst [$block getInsts] {
+  set unit [unit_of [$inst getName]]
+  set master [$inst getMaster]
+  set area [expr {double([$master getWidth]) * [$master getHeight] / $dbu / $dbu}]
+  if {![info exists cell_count($unit)]} {
+    set cell_count($unit) 0
+    set macro_count($unit) 0
+    set cell_area($unit) 0.0
+  }
+  if {[$master isBlock]} {
+    incr macro_count($unit)
+  } else {
+    incr cell_count($unit)
+  }
+  set cell_area($unit) [expr {$cell_area($unit) + $area}]
+}
+set units [lsort [array names cell_count]]
+
+# ENDPOINTS PER UNIT
+# Register data pins, macro inputs other than the clock, and output ports.
+proc collect_endpoints {} {
+  global endpoints
+  array unset endpoints
+  foreach unit $::units {
+    set endpoints($unit) {}
+  }
+  foreach pin [all_registers -data_pins] {
+    lappend endpoints([unit_of [get_full_name $pin]]) $pin
+  }
+  foreach inst [$::block getInsts] {
+    if {![[$inst getMaster] isBlock]} {
+      continue
+    }
+    foreach pin [get_pins -of_objects [get_cells [$inst getName]] -filter "direction == input"] {
+      if {![string match clk [get_property $pin lib_pin_name]]} {
+        lappend endpoints([unit_of [get_full_name $pin]]) $pin
+      }
+    }
+  }
+  set endpoints(ports) [all_outputs]
+}
+lappend units ports
+
+# PATH DETAILS
+# Logic depth counts the cells that drive the path after the launching
+# register, macro or port.
+proc logic_depth {path_end} {
+  set depth 0
+  set pins [[$path_end path] pins]
+  foreach pin $pins {
+    if {[get_property $pin direction] eq "output" && ![$pin is_top_level_port]} {
+      incr depth
+    }
+  }
+  if {![[lindex $pins 0] is_top_level_port]} {
+    incr depth -1
+  }
+  return [expr {max($depth, 0)}]
+}
+
+# Bits of one bus share a name once indices and cell suffixes are dropped.
+proc bus_name {name} {
+  regsub -all {\[[0-9]+\]} $name {} name
+  regsub {\$_[A-Z0-9_]+_} $name {} name
+  regsub {/[A-Z]+[0-9]*$} $name {} name
+  return $name
+}
+
+proc point_name {object} {
+  if {[catch {get_full_name $object} name]} {
+    return $object
+  }
+  return $name
+}
+
+# Path ends do not survive the next search, so every path is written out
+# before the next unit is searched.
+proc report_paths {title delay corner} {
+  emit ""
+  emit "== $title"
+  emit [format "%-12s %9s %9s %6s  %s" unit "worst_ps" "tns_ps" "fail" "endpoints"]
+  set details {}
+  foreach unit $::units {
+    if {[llength $::endpoints($unit)] == 0} {
+      continue
+    }
+    set ends [find_timing_paths -path_delay $delay -corner $corner \
+      -to $::endpoints($unit) -group_path_count 1000000 -endpoint_path_count 1 \
+      -slack_max 0]
+    set failing [llength $ends]
+    set tns 0.0
+    foreach path_end $ends {
+      set tns [expr {$tns + [$path_end slack]}]
+    }
+    set worst [find_timing_paths -path_delay $delay -corner $corner \
+      -to $::endpoints($unit) -group_path_count $::search_count -endpoint_path_count 1 \
+      -sort_by_slack]
+    if {[llength $worst] == 0} {
+      emit [format "%-12s %9s %9s %6d  %d" $unit none - 0 [llength $::endpoints($unit)]]
+      continue
+    }
+    emit [format "%-12s %9.1f %9.1f %6d  %d" $unit \
+      [sta::time_sta_ui [[lindex $worst 0] slack]] [sta::time_sta_ui $tns] \
+      $failing [llength $::endpoints($unit)]]
+    lappend details "" "-- $title $unit"
+    lappend details [format "%9s %9s %5s  %s -> %s" "slack_ps" "arr_ps" depth startpoint endpoint]
+    array unset seen
+    set listed 0
+    foreach path_end $worst {
+      set start [point_name [get_property $path_end startpoint]]
+      set end [point_name [get_property $path_end endpoint]]
+      set key "[bus_name $start] [bus_name $end]"
+      if {[info exists seen($key)] || $listed >= $::path_count} {
+        continue
+      }
+      set seen($key) 1
+      incr listed
+      lappend details [format "%9.1f %9.1f %5d  %s -> %s" \
+        [sta::time_sta_ui [$path_end slack]] \
+        [sta::time_sta_ui [$path_end data_arrival_time]] \
+        [logic_depth $path_end] $start $end]
+    }
+  }
+  foreach line $details {
+    emit $line
+  }
+}
+
+# SUMMARY
+emit "== SUMMARY"
+emit "design $::env(DESIGN_NAME)"
+emit "clock core_clock [get_property [get_clocks core_clock] period] ps"
+emit "parasitics none (unplaced netlist, pin loads only)"
+emit ""
+emit "== AREA"
+emit [format "%-12s %8s %7s %12s" unit cells macros "area_um2"]
+set total_cells 0
+set total_macros 0
+set total_area 0.0
+foreach unit [lrange $units 0 end-1] {
+  emit [format "%-12s %8d %7d %12.1f" $unit $cell_count($unit) $macro_count($unit) $cell_area($unit)]
+  incr total_cells $cell_count($unit)
+  incr total_macros $macro_count($unit)
+  set total_area [expr {$total_area + $cell_area($unit)}]
+}
+emit [format "%-12s %8d %7d %12.1f" total $total_cells $total_macros $total_area]
+
+# SETUP AND HOLD
+collect_endpoints
+report_paths "SETUP WC" max WC
+report_paths "HOLD BC" min BC
+
+# WORST PATH PER UNIT
+set detail_file $::env(REPORTS_DIR)/lpw_timing_paths.rpt
+close [open $detail_file w]
+foreach unit $units {
+  if {[llength $endpoints($unit)] > 0} {
+    report_checks -path_delay max -corner WC -to $endpoints($unit) \
+      -fields {fanout net} -digits 1 -format full >> $detail_file
+  }
+}
+
+emit ""
+emit "== END"
+close $report
