@@ -82,7 +82,8 @@ a message must show its beat 0 on the session port in *G* + 3, at most 8 cycles 
 distributions are printed at the end of every test.
 
 The throughput test offers a header on every port in every cycle and a report stream from every session. Between
-2,000 cycles after the start and the last 2,000 messages it requires 98 headers and 90 reports per 100 slots.
+2,000 cycles after the start and the last 2,000 messages it requires a header and a report in every slot, which
+is the requirement of one order header and one report every two cycles.
 It also prints the share of port cycles in which a strategy port held ``tready`` low against an offered beat and
 the share of lane cycles with a valid beat, which tells a full egress from a gap in the stimulus.
 

@@ -22,6 +22,9 @@ task automatic run_random(longint messages, int chunk, bit errors_on, bit pressu
     set_traffic(1);
     while (gen_count < gen_budget) @(negedge clk);
     set_traffic(0);
+    // Background fills pause over the drain and the state check, so the
+    // registers are read only once the last report has been applied.
+    fill_bg_pct = 0;
     drain();
     errors_before = errors;
     check_state(NumAccounts < 8 ? NumAccounts : 8);
@@ -36,6 +39,7 @@ task automatic run_random(longint messages, int chunk, bit errors_on, bit pressu
       $display("recheck after one more message");
       check_state(NumAccounts < 8 ? NumAccounts : 8);
     end
+    fill_bg_pct = 20;
     done += chunk;
   end
 endtask
@@ -80,8 +84,9 @@ task automatic run_throughput(longint messages);
            slots, grants, reports, busy);
   $display("throughput: %0d cycles, strategy ports stalled %0d%%, session lanes valid %0d%%",
            window, stall * 100 / (8 * window), lane * 100 / (8 * window));
-  if (grants * 100 < slots * 98) error("throughput: fewer than 98 headers per 100 order slots");
-  if (reports * 100 < slots * 90) error("throughput: fewer than 90 reports per 100 report slots");
+  // The requirement is one header and one report in every slot of the window.
+  if (grants < slots) error("throughput: fewer headers than order slots");
+  if (reports < slots) error("throughput: fewer reports than report slots");
 endtask
 
 task automatic run_reset_test();

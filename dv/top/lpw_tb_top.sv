@@ -14,7 +14,7 @@ module lpw_tb_top #(
 
   // CLOCK, RESET AND TIME
   logic clk = 1'b0;
-  logic rst_ni = 1'b0;
+  logic rst_ni = 1'b1;
   longint cycle = 0;
   logic [63:0] time_ns;
 
@@ -1108,6 +1108,9 @@ module lpw_tb_top #(
     void'($value$plusargs("max_errors=%d", max_errors));
     if ($value$plusargs("model_trace=%d", option)) lpw_model_set_option("trace", option);
     sim_on = 1;
+    // Reset falls after time 0, so flops that start from random values see
+    // an edge of the asynchronous reset before the first clock edge.
+    #0.5;
     apply_reset(5);
     wait_start();
     run_test(test_name);
