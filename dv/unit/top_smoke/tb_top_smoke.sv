@@ -421,9 +421,10 @@ module tb_top_smoke #(
     awvalid = 1'b0;
     wvalid  = 1'b0;
     wait_cycles(10);
-    if (first_strategy_ready != accept_cycle + 1) begin
+    // Every input port opens in cycle 0, the cycle the control port opens.
+    if (first_strategy_ready != accept_cycle) begin
       fail($sformatf(
-           "strategy tready rose in cycle %0d, expected %0d", first_strategy_ready, accept_cycle + 1
+           "strategy tready rose in cycle %0d, expected %0d", first_strategy_ready, accept_cycle
            ));
     end
 
