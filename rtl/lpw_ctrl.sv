@@ -332,12 +332,22 @@ module lpw_ctrl #(
   // A monitor-mode accept counts under its waived reason and under accepts.
   // Late aborts are rejects that never pass the verdict port, so their
   // reject counter takes the egress event instead.
+  // Events are registered once, so the counter adds start from flops.
+  logic [EventsW-1:0] events_q;
   logic [1:0] late_aborts;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      events_q <= '0;
+    end else begin
+      events_q <= events_i;
+    end
+  end
 
   always_comb begin
     late_aborts = '0;
     for (int s = 0; s < NumEventSources; s++) begin
-      late_aborts = late_aborts + 2'(events_i[s*NumEvents+int'(EVT_LATE_ABORT)]);
+      late_aborts = late_aborts + 2'(events_q[s*NumEvents+int'(EVT_LATE_ABORT)]);
     end
   end
 
@@ -375,7 +385,7 @@ module lpw_ctrl #(
     always_comb begin
       step = '0;
       for (int s = 0; s < NumEventSources; s++) begin
-        step = step + ($clog2(NumEventSources + 1))'(events_i[s*NumEvents+e]);
+        step = step + ($clog2(NumEventSources + 1))'(events_q[s*NumEvents+e]);
       end
     end
 
