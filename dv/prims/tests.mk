@@ -11,14 +11,13 @@ test-prim_$(1): $(BUILD)/prims/$(1)/$(2)
 	$$(call vl_run,prim_$(1),$$<,+seed=$(3))
 endef
 
-$(eval $(call prim_test,ram_1p,tb_lpw_ram_1p,1,))
+$(eval $(call prim_test,ram_1p,tb_lpw_ram_1p,1,-DLPW_ASAP7_MACROS -GDepth=4096 -GWidth=64))
 $(eval $(call prim_test,ram_1p_odd,tb_lpw_ram_1p,2,-GDepth=37 -GWidth=9))
 $(eval $(call prim_test,ram_1p_macro,tb_lpw_ram_1p,3,-DLPW_ASAP7_MACROS -GDepth=300 -GWidth=70))
 $(eval $(call prim_test,ram_1p_macro_shallow,tb_lpw_ram_1p,4,-DLPW_ASAP7_MACROS -GDepth=40 -GWidth=200))
 $(eval $(call prim_test,ram_1r1w,tb_lpw_ram_1r1w,1,))
 $(eval $(call prim_test,ram_1r1w_odd,tb_lpw_ram_1r1w,2,-GDepth=5 -GWidth=3))
 $(eval $(call prim_test,ram_1r1w_macro,tb_lpw_ram_1r1w,3,-DLPW_ASAP7_MACROS -GDepth=300 -GWidth=70))
-$(eval $(call prim_test,fifo,tb_lpw_fifo,1,))
 $(eval $(call prim_test,fifo_depth1,tb_lpw_fifo,2,-GDepth=1 -GWidth=8))
 $(eval $(call prim_test,fifo_odd,tb_lpw_fifo,3,-GDepth=5 -GWidth=7))
 $(eval $(call prim_test,fifo_ram,tb_lpw_fifo,4,-GDepth=300 -GWidth=32))
@@ -26,3 +25,18 @@ $(eval $(call prim_test,fifo_ram_macro,tb_lpw_fifo,5,-DLPW_ASAP7_MACROS -GDepth=
 $(eval $(call prim_test,sync,tb_lpw_sync,1,))
 $(eval $(call prim_test,sync_3,tb_lpw_sync,2,-GWidth=1 -GStages=3 -GResetValue=1))
 $(eval $(call prim_test,reset_sync,tb_lpw_reset_sync,1,))
+
+# The plain FIFO test runs a flop-array build and a RAM-backed build, and
+# passes only when both pass.
+TESTS += prim_fifo
+
+$(BUILD)/prims/fifo/tb_lpw_fifo: $(PRIM_SRCS) dv/prims/tb_lpw_fifo.sv
+	$(call vl_binary,$(@D),tb_lpw_fifo,rtl/lpw_prims.f dv/prims/tb_lpw_fifo.sv,)
+
+$(BUILD)/prims/fifo_deep/tb_lpw_fifo: $(PRIM_SRCS) dv/prims/tb_lpw_fifo.sv
+	$(call vl_binary,$(@D),tb_lpw_fifo,rtl/lpw_prims.f dv/prims/tb_lpw_fifo.sv,-GDepth=300 -GWidth=32)
+
+test-prim_fifo: $(BUILD)/prims/fifo/tb_lpw_fifo $(BUILD)/prims/fifo_deep/tb_lpw_fifo
+	$(call vl_run,prim_fifo_deep,$(BUILD)/prims/fifo_deep/tb_lpw_fifo,+seed=1)
+	$(call vl_run,prim_fifo,$<,+seed=1)
+	@grep -q '^PASS' $(RESULTS)/prim_fifo_deep.result || cp $(RESULTS)/prim_fifo_deep.result $(RESULTS)/prim_fifo.result
