@@ -175,7 +175,7 @@ that was made and the test or run that covers it. A test that does not exist yet
      - serious
      - An order that ends with an answer outstanding is closed. It releases its exposure at once but keeps its
        record and key until the last answer.
-     - order life model, planned: murphi_reject_new_with_replace_pending
+     - order life model, top_tb_reject_new_replace_pending
    * - M2
      - The walker skips an order whose cancel is pending, and the exchange then rejects that cancel. The order
        stays open at the exchange on a killed account.
@@ -188,24 +188,24 @@ that was made and the test or run that covers it. A test that does not exist yet
      - serious
      - The record view takes every update decided by an older op up to G+7, and the structural check is made in
        G+8.
-     - serializer model, otab_races, planned: murphi_dup_token_next_slot
+     - serializer model, otab_races, top_tb_dup_next_slot
    * - M4
      - A fill frees a token, and a new order for the token in the next order cycle misses the free and is
        rejected with DUP_TOKEN.
      - moderate
      - A report decides the free in its second serializer cycle (R+8) and forwards it to the order of the next
        slot.
-     - serializer model, planned: murphi_reuse_after_free
+     - serializer model, top_tb_reuse_after_free
    * - M5
      - A full fill in the same slot as a cancel frees the record before the cancel is accepted, and the cancel
        pending bit lands on a freed record. Written the other way round, the fill is overwritten by the cancel.
      - serious
      - Record writes land in slot order, an order at G+10 and a report at R+10, each with every older update,
        and the free is decided after the verdict of the order of its own slot.
-     - serializer model, top_tb_replace_race, planned: murphi_fill_races_cancel
+     - serializer model, top_tb_replace_race, top_tb_fill_races_cancel
    * - M6
      - Hit and allocation taken from the tag read at G+2 let two new orders take the one free way of a set. A
        cancel holding reports, or a second replace extending the hold, keeps a fill waiting without bound.
      - serious
      - Confirms the fixes of R3 and S3.
-     - serializer model, planned: murphi_two_misses_one_set, murphi_hold_bound
+     - serializer model, top_tb_two_misses_one_set, top_tb_hold_bound
