@@ -1420,7 +1420,8 @@ included, and wait while ``STATUS[1]`` is set. Readbacks of exposure (``ACCOUNT_
 every op ahead of them.
 
 Entry layouts are given as bit ranges of the 512-bit data vector, where bit *b* is bit *b* mod 32 of data word
-floor(*b* / 32).
+floor(*b* / 32). In every writable table a field lies within one data word, and a 64-bit field takes two whole
+words. The read-only order record is packed, and its fields cross word boundaries.
 
 .. list-table::
    :header-rows: 1
@@ -1436,8 +1437,8 @@ floor(*b* / 32).
      - slot (way × 8,192 + bucket × 2 + slot)
      - RW
      - [31:0] instrument ID, [32] valid, [33] restricted, [35:34] collar mode (0 off, 1 ticks, 2 fraction),
-       [40:36] lot shift, [51:41] reserved, [67:52] collar fraction (unsigned Q0.16), [99:68] lot inverse,
-       [131:100] lot max, [163:132] collar ticks
+       [40:36] lot shift, [47:41] reserved, [63:48] collar fraction (unsigned Q0.16), [95:64] lot inverse,
+       [127:96] lot max, [159:128] collar ticks
    * - 2
      - REFPRICE
      - slot
@@ -1454,8 +1455,8 @@ floor(*b* / 32).
      - RW, shadow bank
      - [63:0] credit limit, [127:64] long limit, [191:128] short limit, [255:192] max notional, [319:256] min
        notional (all signed), [351:320] max quantity, [352] buy allow, [353] sell allow, [359:354] reserved,
-       [367:360] order type allow (bit *t* for type *t*), [399:368] rate interval (ns, 0 off), [431:400] rate
-       burst (ns)
+       [367:360] order type allow (bit *t* for type *t*), [383:368] reserved, [415:384] rate interval (ns, 0
+       off), [447:416] rate burst (ns)
    * - 5
      - SESSION_RATE
      - session

@@ -233,7 +233,7 @@ package lpw_pkg;
     logic [31:0] lot_max;
     logic [31:0] lot_inv;
     logic [15:0] collar_frac;  // fraction of the reference price, Q0.16
-    logic [10:0] reserved;
+    logic [6:0] reserved;
     logic [4:0] lot_shift;
     collar_mode_e collar_mode;
     logic restricted;
@@ -256,6 +256,7 @@ package lpw_pkg;
   typedef struct packed {
     logic [31:0] rate_burst;  // rate bucket tolerance, ns
     logic [31:0] rate_interval;  // rate bucket emission interval, ns (0 = off)
+    logic [15:0] reserved_high;
     logic [NumOrderTypes-1:0] type_allow;
     logic [5:0] reserved;
     logic sell_allow;

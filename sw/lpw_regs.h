@@ -101,8 +101,10 @@ enum lpw_table {
 
 /* TABLE ENTRY FIELDS
  * Each field is given by its lowest bit and width in the 512-bit data block,
- * where bit b lives in TBL_DATA word b / 32 at bit b % 32. Some fields cross
- * a word boundary, so use lpw_field_get and lpw_field_set. */
+ * where bit b lives in TBL_DATA word b / 32 at bit b % 32. Fields of the
+ * writable tables sit inside one word, or on two whole words when 64 bits wide.
+ * Order record fields are packed and cross word boundaries, so use
+ * lpw_field_get and lpw_field_set for those. */
 #define LPW_FIELD(name, lsb, width) \
   enum { name##_LSB = (lsb), name##_WIDTH = (width) };
 
@@ -112,10 +114,10 @@ LPW_FIELD(LPW_INST_VALID, 32, 1)
 LPW_FIELD(LPW_INST_RESTRICTED, 33, 1)
 LPW_FIELD(LPW_INST_COLLAR_MODE, 34, 2)
 LPW_FIELD(LPW_INST_LOT_SHIFT, 36, 5)
-LPW_FIELD(LPW_INST_COLLAR_FRAC, 52, 16)
-LPW_FIELD(LPW_INST_LOT_INV, 68, 32)
-LPW_FIELD(LPW_INST_LOT_MAX, 100, 32)
-LPW_FIELD(LPW_INST_COLLAR_TICKS, 132, 32)
+LPW_FIELD(LPW_INST_COLLAR_FRAC, 48, 16)
+LPW_FIELD(LPW_INST_LOT_INV, 64, 32)
+LPW_FIELD(LPW_INST_LOT_MAX, 96, 32)
+LPW_FIELD(LPW_INST_COLLAR_TICKS, 128, 32)
 
 enum lpw_collar_mode {
   LPW_COLLAR_OFF = 0,
@@ -142,8 +144,8 @@ LPW_FIELD(LPW_LIM_MAX_QTY, 320, 32)
 LPW_FIELD(LPW_LIM_BUY_ALLOW, 352, 1)
 LPW_FIELD(LPW_LIM_SELL_ALLOW, 353, 1)
 LPW_FIELD(LPW_LIM_TYPE_ALLOW, 360, 8)
-LPW_FIELD(LPW_LIM_RATE_INTERVAL, 368, 32)
-LPW_FIELD(LPW_LIM_RATE_BURST, 400, 32)
+LPW_FIELD(LPW_LIM_RATE_INTERVAL, 384, 32)
+LPW_FIELD(LPW_LIM_RATE_BURST, 416, 32)
 
 /* Session rate parameters, shadow bank, index = session */
 LPW_FIELD(LPW_SESSION_RATE_INTERVAL, 0, 32)

@@ -328,10 +328,10 @@ void Model::table_write() {
         e.restricted = bits(w, 33, 1);
         e.collar_mode = int(bits(w, 34, 2));
         e.lot_shift = int(bits(w, 36, 5));
-        e.collar_frac = u32(bits(w, 52, 16));
-        e.lot_inv = u32(bits(w, 68, 32));
-        e.lot_max = u32(bits(w, 100, 32));
-        e.collar_ticks = u32(bits(w, 132, 32));
+        e.collar_frac = u32(bits(w, 48, 16));
+        e.lot_inv = u32(bits(w, 64, 32));
+        e.lot_max = u32(bits(w, 96, 32));
+        e.collar_ticks = u32(bits(w, 128, 32));
       }
       break;
     case kTblRefPrice:
@@ -358,8 +358,8 @@ void Model::table_write() {
         l.buy_allow = bits(w, 352, 1);
         l.sell_allow = bits(w, 353, 1);
         l.type_allow = u32(bits(w, 360, 8));
-        l.rate_interval = u32(bits(w, 368, 32));
-        l.rate_burst = u32(bits(w, 400, 32));
+        l.rate_interval = u32(bits(w, 384, 32));
+        l.rate_burst = u32(bits(w, 416, 32));
       }
       break;
     case kTblSessionRate:

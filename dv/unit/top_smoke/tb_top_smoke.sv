@@ -466,8 +466,8 @@ module tb_top_smoke #(
     entry  = '0;
     put_field(0, 32, 64'(Instrument));
     put_field(32, 1, 64'd1);
-    put_field(68, 32, 64'd1);
-    put_field(100, 32, 64'hFFFF_FFFF);
+    put_field(64, 32, 64'd1);
+    put_field(96, 32, 64'hFFFF_FFFF);
     table_command(TblInstrument, bucket * 2, 2);
 
     axil_write(RegMode + 16'(4 * Account), 32'd0);
