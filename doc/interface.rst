@@ -118,7 +118,7 @@ Ports
    * - Time
      - ``time_i[63:0]``
      - in
-     - PTP nanoseconds, sampled at each verdict
+     - PTP nanoseconds, sampled in *G* for the rate check and in *V* for the reject and audit record
      - ignored
      - ignored
      - sampled
@@ -506,6 +506,8 @@ under control timing.
    * - Kill registers and synchronized kill pins
      - in *G*
    * - Active bank (session configuration, account limits, session rates, firm limit)
+     - in *G*
+   * - ``time_i`` for the rate check
      - in *G*
    * - Instrument slots and reference prices
      - in *G* + 2
@@ -972,7 +974,7 @@ exception for monitor mode given below. The reject message, the audit record and
      - see formulas
    * - 35
      - RATE_SESSION
-     - limit
+     - limit, never waived
      - see the rate limiter
    * - 36
      - RATE_ACCOUNT
@@ -989,9 +991,10 @@ Modes, kill and fail closed
 Every account has a mode, written at run time and effective without a commit.
 
 * Enforce (0). Every check rejects.
-* Monitor (1). The static checks (codes 10 to 18) and the limit checks (codes 32 to 36) of new orders and
-  replaces are evaluated but do not reject. If only such checks fail, the message is accepted and its exposure
-  reserved. Its audit record carries accept = 1 and the lowest waived code. If any other check fails, the
+* Monitor (1). The static checks (codes 10 to 18) and the limit checks (codes 32 to 34 and 36) of new orders
+  and replaces are evaluated but do not reject. RATE_SESSION rejects in every mode, see the rate limiter. If
+  only such checks fail, the message is accepted and its exposure reserved. Its audit record carries accept = 1
+  and the lowest waived code. If any other check fails, the
   message is rejected with the lowest code that is not waivable, even when a waivable code below it also
   failed.
 * Drain (2). New orders and replaces that add exposure are rejected with DRAIN. Replaces that add nothing, and
@@ -1415,9 +1418,9 @@ Host accesses to the instrument and reference price tables use report cycles, be
 cycles, so an order reads a whole old or a whole new entry. A write commanded in *W* lands in the first odd cycle
 *X* ≥ *W* + 2 and is seen by every order with *G* ≥ *X* - 1. Busy reads 0 from *X* + 3. Accesses to the banked
 tables (session configuration, account limits, session rates, firm limit) go to the shadow bank, reads
-included, and wait while ``STATUS[1]`` is set. Readbacks of exposure (``ACCOUNT_ST``, ``POSITION``,
-``FIRM_ST``) pass the serialization point in a cycle that no order or report uses, and return the state after
-every op ahead of them.
+included, and wait while ``STATUS[1]`` is set. Readbacks of exposure and rate state (``ACCOUNT_ST``,
+``POSITION``, ``FIRM_ST``, ``SESSION_ST``) pass the serialization point in a cycle that no order or report
+uses, and return the state after every op ahead of them.
 
 Entry layouts are given as bit ranges of the 512-bit data vector, where bit *b* is bit *b* mod 32 of data word
 floor(*b* / 32). In every writable table a field lies within one data word, and a 64-bit field takes two whole
@@ -1497,6 +1500,11 @@ words. The read-only order record is packed, and its fields cross word boundarie
      - account
      - RW
      - [1:0] mode, the same state as MODE\ *a*
+   * - 13
+     - SESSION_ST
+     - session
+     - RO
+     - [63:0] session rate bucket arrival time (ns)
 
 A record read with ``RECORD`` has the layout below. A pointer whose order is not live reads as all zero. The
 walker entry holds the account in [360:352], the session in [363:361],
@@ -1644,7 +1652,10 @@ Requests that meet
      - The order uses the bank active at its grant for every banked read, even if the bank flips before its
        verdict.
    * - Limit commit between two orders of one port
-     - The order granted before *E* uses the old limits and the one granted from *E* the new.
+     - The order granted before *E* uses the old limits and the one granted from *E* the new. Rate parameters
+       follow the same rule, and the rate buckets are not reset by a commit.
+   * - Two orders of one session or one account in consecutive slots
+     - The second is rate checked against the bucket as the first left it, accepted or rejected.
    * - Kill against an order in flight
      - An order granted before the kill takes effect completes normally and, if accepted, is cancelled by the
        walker.
@@ -1667,21 +1678,53 @@ Second ring
 -----------
 
 The rate limiter, the reference price feed, and the kill walker with mass cancel are specified here in full.
-They are not in the RTL yet.
+The rate limiter is in the RTL. The feed and the walker are not built yet.
 
 Rate limiter
 ~~~~~~~~~~~~
 
-There is a bucket for each session and each account. A bucket holds a theoretical arrival time *T* in
-nanoseconds (64-bit unsigned, 0 after reset) and has an emission interval *I* and a burst tolerance *B*, both in
-nanoseconds, from the session rate table or the account limits of the active bank. A bucket with *I* = 0 is off.
+Every session and every account has a rate bucket in the virtual-scheduling form of a token bucket. A bucket
+holds a theoretical arrival time *T*, an unsigned 64-bit count of nanoseconds that is 0 after reset. Its
+emission interval *I* and burst tolerance *B*, both unsigned 32-bit nanosecond values, come from the session
+rate table (session buckets) and the rate fields of the account limits (account buckets) in the bank active at
+*G*. A bucket with *I* = 0 is off. A bucket that is on with *B* = *k* × *I* lets a burst of *k* + 1 orders
+through at once and then one order every *I* nanoseconds.
 
-An order arriving at time *t* conforms to a bucket when *I* = 0 or *t* + *B* ≥ *T*. An order that fails the
-session bucket gets RATE_SESSION, and one that fails only the account bucket gets RATE_ACCOUNT. When the order is
-accepted, each bucket that is on moves to *T* = max(*T*, *t*) + *I*. A rejected order changes no bucket. The
-session bucket is the bucket of the message's session, and the account bucket is that of the order's account.
-Rate checks apply to new orders and replaces. This is the virtual-scheduling form of a token bucket with rate
-1/*I* and depth 1 + floor(*B* / *I*).
+New orders and replaces are rate checked. Cancels never are, and they never move a bucket. A message is
+checked against two buckets:
+
+* the session bucket of the session named in beat 0,
+* the account bucket of the order's account, which for a replace is the account in the order's record.
+
+Let *t* be ``time_i`` in the grant cycle *G*. The message conforms to a bucket when the bucket is off or
+*t* + *B* ≥ *T*, evaluated on exact integers. The check fails with RATE_SESSION when the message does not conform
+to its session bucket, and with RATE_ACCOUNT when it does not conform to its account bucket. Both codes follow the
+general rule of the lowest code, so POSITION_LIMIT, CREDIT_LIMIT and FIRM_LIMIT come first and RATE_SESSION
+comes before RATE_ACCOUNT.
+
+The buckets are part of the state reserved all or nothing at the serialization point. When the message is
+accepted, every bucket it was checked against that is on moves to
+
+   *T* = (max(*T*, *t*) + *I*) mod 2\ :sup:`64`.
+
+A rejected message changes no bucket, whatever its reason. A message that is not checked, because it is a cancel
+or because its account is not known, changes none either. Each message sees the buckets as every message ahead
+of it in serialization order left them, so two orders of one session or one account in consecutive slots are
+checked one after the other. Reports never touch a bucket.
+
+The following rules complete the definition.
+
+* In monitor mode RATE_ACCOUNT is waived like the other limit checks, and the accepted message moves the account
+  bucket by the formula above even though it did not conform. RATE_SESSION is never waived. The session bucket
+  is shared by every account on the session and stands for the exchange's own message rate limit, so an account
+  in monitor mode must not use up the rate of the accounts in enforce mode.
+* ``time_i`` may jump in either direction, and no jump is detected or counted. A bucket is never moved by time
+  alone. After a backward step *T* stays where it was, so messages are rejected until *t* + *B* has caught up
+  with *T* again. A forward jump past *T* makes a full burst available at once.
+* A commit that changes *I* or *B* leaves *T* as it is. Messages granted from the flip use the new parameters
+  against the old *T*.
+* Reads of ``ACCOUNT_ST`` (bits [127:64]) and ``SESSION_ST`` return *T* of the bucket as it stands after every op
+  ahead of the readback in serialization order. *T* is returned as stored, also for a bucket that is off.
 
 Reference price feed
 ~~~~~~~~~~~~~~~~~~~~
@@ -1748,5 +1791,4 @@ rule.
    record's: a new order of the key two slots ahead is rejected while one a slot ahead is accepted and their
    session configurations name different accounts, or the live record is closed by a report after a new order of
    the key found it live and a cancel or replace of the key follows within two slots. Exposure is right in both.
-#. In the second ring, the cycle in which ``time_i`` is sampled for the rate check, whether replaces are rate
-   checked as stated above, and the exact cycles of a reference price update from the feed.
+#. In the second ring, the exact cycles of a reference price update from the feed.

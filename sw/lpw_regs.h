@@ -96,7 +96,8 @@ enum lpw_table {
   LPW_TBL_MOVE_INST = 9,
   LPW_TBL_FIRM_LIM = 10,
   LPW_TBL_FIRM_ST = 11,
-  LPW_TBL_MODE = 12
+  LPW_TBL_MODE = 12,
+  LPW_TBL_SESSION_ST = 13
 };
 
 /* TABLE ENTRY FIELDS
@@ -154,6 +155,9 @@ LPW_FIELD(LPW_SESSION_RATE_BURST, 32, 32)
 /* Account state, read only, index = account */
 LPW_FIELD(LPW_ACCOUNT_ST_CREDIT_USED, 0, 64)
 LPW_FIELD(LPW_ACCOUNT_ST_RATE_TAT, 64, 64)
+
+/* Session rate bucket, read only, index = session */
+LPW_FIELD(LPW_SESSION_ST_RATE_TAT, 0, 64)
 
 /* Position, read only, index = set * 4 + way */
 #define LPW_POSITION_INDEX(set, way) (LPW_POS_WAYS * (uint32_t)(set) + (uint32_t)(way))
