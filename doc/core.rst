@@ -39,6 +39,9 @@ Structure
    * - ``lpw_exposure_rams``
      - position tag and state RAMs, account state RAM, firm register, init
        sweep, readback requests and responses
+   * - ``lpw_rate_limiter``
+     - time at grant, rate parameter sums, session bucket registers, the rate
+       compares and next arrival times of both buckets in the serializer
    * - ``lpw_verdict``
      - reason selection, order table commit, verdict register and hold
 
@@ -346,7 +349,10 @@ it sees every update ahead of it. It waits while both phases are busy.
        7 [0] valid
    * - ``TBL_ACCOUNT_ST`` (read only)
      - account
-     - 0-1 credit used, 2-3 rate bucket arrival time (zero)
+     - 0-1 credit used, 2-3 rate bucket arrival time
+   * - ``TBL_SESSION_ST`` (read only)
+     - session
+     - 0-1 rate bucket arrival time
    * - ``TBL_FIRM_ST`` (read only)
      - 0
      - 0-1 firm total
@@ -368,14 +374,42 @@ same entry. The response comes after the clear.
 The init sweep clears every core RAM of both banks, so limits read as zero until
 software writes them and commits. The firm total and the modes are reset.
 
-Not built
----------
+Rate limiter
+------------
 
-The rate limiter is not built. RATE_SESSION and RATE_ACCOUNT are never given,
-the session rate parameters are stored, banked and copied but not read, and the
-arrival time in each account word stays zero while being forwarded with it.
-Reference price updates from the feed port are not built either, so a move
-needs no hold against them yet.
+Each bucket is one 64-bit arrival time *T*. The account buckets ride in the
+account word of the serializer and are forwarded with credit used, and the
+eight session buckets are registers in ``lpw_rate_limiter``. Reports never
+change a bucket, and two orders are always two cycles apart, so when an order
+is in cycle 1 the order ahead of it has resolved. Its account bucket is then in
+W1, W2, W3 or the RAM, and its session bucket in the register, which is written
+at the end of cycle 2. No bucket needs the two-candidate forwarding of the
+exposure words.
+
+``time_i`` is registered every cycle, so the order takes the value of its grant
+cycle at G+1. The sums that do not depend on *T* are formed ahead of the loop,
+low half then high half: *t* + *B* and *t* + *I* for the session bucket at G+3
+and G+4, after the session rate read at G+2, and for the account bucket at G+5
+and G+6, from the account limits. In cycle 1 the loop compares the low halves
+of *t* + *B* against *T* and of *T* against *t*, and adds *I* to the low half
+of *T*. In cycle 2 it finishes each compare and the high half of *T* + *I*, and
+selects max(*T*, *t*) + *I* as *T* + *I* or *t* + *I*. Each step is one 32-bit
+add or compare, like the exposure words.
+
+The rate results enter the accept of cycle 2. A session rate failure blocks the
+accept in every mode, and an account rate failure is waived with the other
+limits. An accepted order that was rate checked writes the new account bucket
+into its account word and, when the session bucket is on, the session register.
+``lpw_verdict`` places RATE_SESSION after OVERFLOW among the codes that are not
+waived, and RATE_ACCOUNT after FIRM_LIMIT among the waivable codes.
+
+``TBL_ACCOUNT_ST`` returns the account bucket in data words 2 and 3, and
+``TBL_SESSION_ST`` (read only, index session) the session bucket in words 0 and
+1. Both pass the serializer as a read-only op, and the session register is
+sampled when that op is in W1.
+
+Reference price updates from the feed port are not built, so a move needs no
+hold against them yet.
 
 Verification
 ------------
@@ -391,7 +425,7 @@ table does, with account, position and reservation zero for a record that a
 new order granted two (for the account also four) cycles before has not
 written yet. Reports are issued at least 14 cycles after the order or replace
 they answer, as an exchange would. Assertions are on in every run, and every
-test also fails if the case it is named after never occurred. All eight tests
+test also fails if the case it is named after never occurred. All nine tests
 pass with the seeds in ``dv/unit/core/tests.mk``. Two faults planted by hand in
 a copy of the serializer (the W3 forwarding path removed, and the outcome of
 the op ahead ignored) were both caught, and ``core_ahead`` fails on the core
@@ -437,3 +471,21 @@ without the fields taken from the new order ahead.
        replace (quantity and notional up, accepted, position limit and credit
        limit rejects) or cancel, also behind a rejected new order, four rounds
        with both hold values, then random slots
+   * - ``core_rate``
+     - 4 sets
+     - session and account rate buckets with new rate parameters committed in
+       the middle of traffic every 500 slots, mode changes including monitor,
+       and every bucket read back after each round (the test fails if
+       RATE_SESSION or RATE_ACCOUNT is never seen)
+
+The rate limiter has a unit testbench of its own,
+``dv/unit/rate/tb_lpw_rate_limiter.sv``. It drives the stage inputs of
+``lpw_rate_limiter`` as the core does, answers its session rate reads from two
+banks that flip between orders, plays the serializer's account word and accept,
+and checks every rate result, every next account arrival time and the session
+registers in every cycle against a bucket model written from the
+specification. ``time_i`` moves a few nanoseconds a cycle with jumps in both
+directions. ``rate_random`` uses small intervals and bursts, and
+``rate_extreme`` starts the time 4,096 ns below 2^64, so it wraps, with
+intervals and bursts near 2^32. Each fails if a session reject, an account
+reject, a waived account reject or a bucket behind the time was never seen.

@@ -25,6 +25,7 @@ rtl/lpw_lot_check.sv
 rtl/lpw_notional.sv
 rtl/lpw_order_check.sv
 rtl/lpw_order_table.sv
+rtl/lpw_rate_limiter.sv
 rtl/lpw_record_store.sv
 rtl/lpw_token_index.sv
 rtl/lpw_verdict.sv

@@ -11,6 +11,7 @@ module lpw_core #(
   input  logic                                           init_i,
   input  logic                  [                  11:0] init_addr_i,
   input  logic                                           phase_i,
+  input  logic                  [    lpw_pkg::TimeW-1:0] time_i,
   // ops
   input  logic                                           op_valid_i,
   input  lpw_pkg::op_t                                   op_i,
@@ -59,6 +60,10 @@ module lpw_core #(
   account_limits_t                           lim;
   logic            [         1:0][WordW-1:0] firm_limit;
   mode_e                                     mode;
+  logic                                      rate_req;
+  logic                                      rate_bank;
+  logic            [SessionW-1:0]            rate_index;
+  session_rate_t                             rate;
   logic                                      lim_rsp_valid;
   tbl_rsp_t                                  lim_rsp;
 
@@ -74,6 +79,10 @@ module lpw_core #(
     .cfg_bank_i     (cfg_bank),
     .cfg_index_i    (cfg_index),
     .cfg_o          (cfg),
+    .rate_req_i     (rate_req),
+    .rate_bank_i    (rate_bank),
+    .rate_index_i   (rate_index),
+    .rate_o         (rate),
     .lim_req_i      (lim_req),
     .lim_bank_i     (lim_bank),
     .lim_account_i  (lim_account),
@@ -221,8 +230,42 @@ module lpw_core #(
     .vd_notional_o      (vd_notional)
   );
 
+  // RATE LIMITER
+  logic                                  rate_valid;
+  logic                                  rate_sess_fail;
+  logic                                  rate_acct_fail;
+  logic                                  rate_acct_move;
+  logic     [           TimeW-1:0]       rate_acct_tat;
+  logic     [           TimeW-1:0]       rate_acct_base;
+  logic     [NumSessions-1:0][TimeW-1:0] rate_sess_tat;
+  logic                                  ser_accept;
+
+  lpw_rate_limiter u_rate_limiter (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .time_i      (time_i),
+    .op_valid_i  (op_valid_i),
+    .op_i        (op_i),
+    .rate_req_o  (rate_req),
+    .rate_bank_o (rate_bank),
+    .rate_index_o(rate_index),
+    .rate_i      (rate),
+    .lim_i       (lim),
+    .check_i     (ser_apply),
+    .acct_tat_i  (rate_acct_base),
+    .accept_i    (ser_accept),
+    .valid_o     (rate_valid),
+    .sess_fail_o (rate_sess_fail),
+    .acct_fail_o (rate_acct_fail),
+    .acct_move_o (rate_acct_move),
+    .acct_tat_o  (rate_acct_tat),
+    .sess_tat_o  (rate_sess_tat)
+  );
+
   // EXPOSURE STORE
   logic                   res_set_full;
+  logic                   res_rate_session;
+  logic                   res_rate_account;
   logic                   res_overflow;
   logic                   res_pos_limit;
   logic                   res_credit_limit;
@@ -268,6 +311,14 @@ module lpw_core #(
     .ord_firm_lim_hi_i  (ser_firm_lim_hi),
     .ord_pass_i         (ser_pass),
     .ord_waive_i        (ser_waive),
+    .rate_acct_tat_o    (rate_acct_base),
+    .rate_valid_i       (rate_valid),
+    .rate_sess_fail_i   (rate_sess_fail),
+    .rate_acct_fail_i   (rate_acct_fail),
+    .rate_acct_move_i   (rate_acct_move),
+    .rate_acct_tat_i    (rate_acct_tat),
+    .rate_sess_tat_i    (rate_sess_tat),
+    .ord_accept_next_o  (ser_accept),
     .ord_res_valid_o    (res_valid),
     .ord_accept_o       (res_accept),
     .ord_set_full_o     (res_set_full),
@@ -275,6 +326,8 @@ module lpw_core #(
     .ord_pos_limit_o    (res_pos_limit),
     .ord_credit_limit_o (res_credit_limit),
     .ord_firm_limit_o   (res_firm_limit),
+    .ord_rate_session_o (res_rate_session),
+    .ord_rate_account_o (res_rate_account),
     .ord_pos_set_o      (res_pos_set),
     .ord_pos_way_o      (res_pos_way),
     .ord_credit_used_o  (res_credit_used),
@@ -306,6 +359,8 @@ module lpw_core #(
     .ser_pos_limit_i   (res_pos_limit),
     .ser_credit_limit_i(res_credit_limit),
     .ser_firm_limit_i  (res_firm_limit),
+    .ser_rate_session_i(res_rate_session),
+    .ser_rate_account_i(res_rate_account),
     .ser_pos_set_i     (res_pos_set),
     .ser_pos_way_i     (res_pos_way),
     .ser_credit_used_i (res_credit_used),

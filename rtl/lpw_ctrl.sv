@@ -207,7 +207,7 @@ module lpw_ctrl #(
   assign tbl_cmd = axil_wdata_i[1:0];
   assign tbl_cmd_write = write_fire && !wr_error && (wr_dec.sel == SEL_TBL_CMD) &&
       axil_wstrb_i[0] && ((tbl_cmd == CmdRead) || (tbl_cmd == CmdWrite));
-  assign tbl_id_valid = (tbl_sel_q >= TBL_INSTRUMENT) && (tbl_sel_q <= TBL_MODE);
+  assign tbl_id_valid = (tbl_sel_q >= TBL_INSTRUMENT) && (tbl_sel_q <= TBL_SESSION_ST);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

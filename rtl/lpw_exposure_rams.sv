@@ -139,7 +139,8 @@ module lpw_exposure_rams #(
   logic        own_table;
   logic [15:0] rb_index;
 
-  assign own_table = tbl_req_i.table_id inside {TBL_ACCOUNT_ST, TBL_POSITION, TBL_FIRM_ST};
+  assign own_table = tbl_req_i.table_id inside {TBL_ACCOUNT_ST, TBL_POSITION, TBL_FIRM_ST,
+                                                 TBL_SESSION_ST};
   assign rb_index  = tbl_req_i.index;
 
   always_comb begin
@@ -147,6 +148,7 @@ module lpw_exposure_rams #(
     case (tbl_req_i.table_id)
       TBL_ACCOUNT_ST: rb_bad |= 32'(rb_index) >= NumAccounts;
       TBL_POSITION:   rb_bad |= 32'(rb_index) >= PosSets * PosWays;
+      TBL_SESSION_ST: rb_bad |= 32'(rb_index) >= NumSessions;
       default:        rb_bad |= rb_index != '0;
     endcase
   end

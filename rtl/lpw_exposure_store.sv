@@ -39,6 +39,15 @@ module lpw_exposure_store #(
   input  logic                   [                 31:0] ord_firm_lim_hi_i,
   input  logic                                           ord_pass_i,
   input  logic                                           ord_waive_i,
+  // rate limiter, account bucket in cycle 1 and results in cycle 2
+  output logic                   [   lpw_pkg::TimeW-1:0] rate_acct_tat_o,
+  input  logic                                           rate_valid_i,
+  input  logic                                           rate_sess_fail_i,
+  input  logic                                           rate_acct_fail_i,
+  input  logic                                           rate_acct_move_i,
+  input  logic                   [   lpw_pkg::TimeW-1:0] rate_acct_tat_i,
+  input  logic [lpw_pkg::NumSessions-1:0][lpw_pkg::TimeW-1:0] rate_sess_tat_i,
+  output logic                                           ord_accept_next_o,
   // order result (G+9)
   output logic                                           ord_res_valid_o,
   output logic                                           ord_accept_o,
@@ -47,6 +56,8 @@ module lpw_exposure_store #(
   output logic                                           ord_pos_limit_o,
   output logic                                           ord_credit_limit_o,
   output logic                                           ord_firm_limit_o,
+  output logic                                           ord_rate_session_o,
+  output logic                                           ord_rate_account_o,
   output logic                   [ lpw_pkg::PosSetW-1:0] ord_pos_set_o,
   output logic                   [ lpw_pkg::PosWayW-1:0] ord_pos_way_o,
   output logic                   [   lpw_pkg::WordW-2:0] ord_credit_used_o,
@@ -113,6 +124,7 @@ module lpw_exposure_store #(
     logic [QtyW-1:0] other_dec;
     logic [WordW-2:0] credit_dec;
     tbl_id_e rb_table;
+    logic [SessionW-1:0] rb_session;
   } op_id_t;
 
   // Serializer cycle 2 entry
@@ -145,6 +157,8 @@ module lpw_exposure_store #(
     logic pos_limit;
     logic credit_limit;
     logic firm_limit;
+    logic rate_session;
+    logic rate_account;
     logic [PosWayW-1:0] way;
   } res_t;
 
@@ -249,6 +263,7 @@ module lpw_exposure_store #(
       rd_id.way      = rb_req.index[PosWayW-1:0];
       rd_id.acct     = rb_req.table_id == TBL_ACCOUNT_ST;
       rd_id.account  = AcctAW'(rb_req.index);
+      rd_id.rb_session = SessionW'(rb_req.index);
     end
   end
 
@@ -315,6 +330,8 @@ module lpw_exposure_store #(
     if (w3_q.id.valid && w3_q.id.acct && w3_q.id.account == s1.account) base_acct = w3_q.acct;
     if (w2_q.id.valid && w2_q.id.acct && w2_q.id.account == s1.account) base_acct = w2_q.acct;
     if (w1_q.id.valid && w1_q.id.acct && w1_q.id.account == s1.account) base_acct = w1_q.acct;
+
+    rate_acct_tat_o = base_acct.rate_tat;
 
     base_firm = firm_rdata;
     if (w3_q.id.valid) base_firm = w3_q.firm;
@@ -529,8 +546,11 @@ module lpw_exposure_store #(
     if (!s2_q.id.new_pos) hit_s2 = 1'b1;
   end
 
-  assign accept = s2_q.id.cls == CLS_ORDER && ord_pass_i && !set_full && !(|ovf) &&
-                  (ord_waive_i || !(|lim_fail));
+  assign ord_accept_next_o = accept;
+
+  // RATE_SESSION is never waived
+  assign accept = s2_q.id.cls == CLS_ORDER && ord_pass_i && !set_full && !(|ovf) && !rate_sess_fail_i &&
+                  (ord_waive_i || (!(|lim_fail) && !rate_acct_fail_i));
 
   always_comb begin
     for (int k = 0; k < NumWords; k++) begin
@@ -574,6 +594,8 @@ module lpw_exposure_store #(
     w1_d.pos_limit    = lim_fail[WLong] || lim_fail[WShort];
     w1_d.credit_limit = lim_fail[WCredit];
     w1_d.firm_limit   = lim_fail[WFirm];
+    w1_d.rate_session = s2_q.id.cls == CLS_ORDER && rate_sess_fail_i;
+    w1_d.rate_account = s2_q.id.cls == CLS_ORDER && rate_acct_fail_i;
     w1_d.writes       = (s2_q.id.cls == CLS_REPORT) || (s2_q.id.cls == CLS_ORDER && accept);
 
     if (w1_d.writes) begin
@@ -590,6 +612,9 @@ module lpw_exposure_store #(
         end
       end
       if (s2_q.id.acct) w1_d.acct.credit = new64[WCredit];
+      if (s2_q.id.acct && s2_q.id.cls == CLS_ORDER && rate_acct_move_i) begin
+        w1_d.acct.rate_tat = rate_acct_tat_i;
+      end
       w1_d.firm = new64[WFirm];
     end
     if (!s2_q.id.valid) w1_d = '0;
@@ -622,6 +647,8 @@ module lpw_exposure_store #(
   assign ord_pos_limit_o    = w1_q.pos_limit;
   assign ord_credit_limit_o = w1_q.credit_limit;
   assign ord_firm_limit_o   = w1_q.firm_limit;
+  assign ord_rate_session_o = w1_q.rate_session;
+  assign ord_rate_account_o = w1_q.rate_account;
   assign ord_pos_way_o      = w1_q.way;
 
   always_comb begin
@@ -648,6 +675,7 @@ module lpw_exposure_store #(
         rb_rdata[63:0]   = w1_q.acct.credit;
         rb_rdata[127:64] = w1_q.acct.rate_tat;
       end
+      TBL_SESSION_ST: rb_rdata[63:0] = rate_sess_tat_i[w1_q.id.rb_session];
       default: rb_rdata[63:0] = w1_q.firm;
     endcase
   end
@@ -660,7 +688,7 @@ module lpw_exposure_store #(
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_bits;
   assign unused_bits = ^{rpt_effect_i, rb_req, w3_q, chk1_hi, chk0_hi, ord_rd_set_i,
-                        ord_rd_account_i};
+                        ord_rd_account_i, rate_valid_i};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // EVENTS
@@ -682,6 +710,7 @@ module lpw_exposure_store #(
               !(w2_q.id.valid && w2_q.writes && w2_q.id.cls == CLS_REPORT) || phase_i)
   `LPW_ASSERT(ReadbackNeverWrites_A, !(w2_q.id.valid && w2_q.id.cls == CLS_READ && w2_q.writes))
   `LPW_ASSERT(OrderReadEven_A, !ord_rd_valid_i || !phase_i)
+  `LPW_ASSERT(RateAligned_A, rate_valid_i == (s2_q.id.valid && s2_q.id.cls == CLS_ORDER))
   `LPW_ASSERT(ReportReadOdd_A, !rpt_effect_valid_i || phase_i)
   `LPW_ASSERT(OneReadPerCycle_A, !(ord_rd_valid_i && rpt_live))
   `LPW_ASSERT(ReportWayValid_A,

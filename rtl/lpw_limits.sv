@@ -15,6 +15,11 @@ module lpw_limits #(
   input  logic                                                                 cfg_bank_i,
   input  logic                     [                  5:0]                     cfg_index_i,
   output lpw_pkg::session_cfg_t                                                cfg_o,
+  // session rate read (G+2, data in G+3)
+  input  logic                                                                 rate_req_i,
+  input  logic                                                                 rate_bank_i,
+  input  logic                     [ lpw_pkg::SessionW-1:0]                     rate_index_i,
+  output lpw_pkg::session_rate_t                                               rate_o,
   // account limits read (G+4, data in G+5)
   input  logic                                                                 lim_req_i,
   input  logic                                                                 lim_bank_i,
@@ -159,7 +164,7 @@ module lpw_limits #(
       lim_wdata[b]  = '0;
       rate_req[b]   = 1'b0;
       rate_we[b]    = 1'b0;
-      rate_addr[b]  = '0;
+      rate_addr[b]  = rate_index_i;
       rate_wdata[b] = '0;
       if (init_i) begin
         cfg_req[b]   = 32'(init_addr_i) < CfgDepth;
@@ -173,8 +178,9 @@ module lpw_limits #(
         rate_addr[b] = 3'(init_addr_i);
       end else begin
         // orders
-        cfg_req[b] = cfg_req_i && cfg_bank_i == b[0];
-        lim_req[b] = lim_req_i && lim_bank_i == b[0];
+        cfg_req[b]  = cfg_req_i && cfg_bank_i == b[0];
+        lim_req[b]  = lim_req_i && lim_bank_i == b[0];
+        rate_req[b] = rate_req_i && rate_bank_i == b[0];
         // copy from the active bank into the shadow
         if (copy_read && b[0] == bank_q) begin
           cfg_req[b]   = 32'(copy_q) < CfgDepth;
@@ -270,14 +276,17 @@ module lpw_limits #(
   // ORDER READ DATA
   logic cfg_bank_q;
   logic lim_bank_q;
+  logic rate_bank_q;
 
   always_ff @(posedge clk_i) begin
-    cfg_bank_q <= cfg_bank_i;
-    lim_bank_q <= lim_bank_i;
+    cfg_bank_q  <= cfg_bank_i;
+    lim_bank_q  <= lim_bank_i;
+    rate_bank_q <= rate_bank_i;
   end
 
-  assign cfg_o = cfg_rdata[cfg_bank_q];
-  assign lim_o = lim_rdata[lim_bank_q];
+  assign cfg_o  = cfg_rdata[cfg_bank_q];
+  assign lim_o  = lim_rdata[lim_bank_q];
+  assign rate_o = rate_rdata[rate_bank_q];
   assign firm_limit_o = firm_lim_q;
 
   // MODES AND FIRM LIMIT
@@ -369,13 +378,16 @@ module lpw_limits #(
   // ASSERTIONS
   `LPW_ASSERT(OrderCfgEven_A, !cfg_req_i || !phase_i)
   `LPW_ASSERT(OrderLimEven_A, !lim_req_i || !phase_i)
+  `LPW_ASSERT(OrderRateEven_A, !rate_req_i || !phase_i)
   `LPW_ASSERT(CopyReadOdd_A, !copy_read || phase_i)
   `LPW_ASSERT(
     NoOrderReadOfShadowDuringCopy_A,
-    !(commit_q == COMMIT_COPY && (cfg_req_i && cfg_bank_i == shadow || lim_req_i && lim_bank_i == shadow)))
+    !(commit_q == COMMIT_COPY && (cfg_req_i && cfg_bank_i == shadow || lim_req_i && lim_bank_i == shadow ||
+      rate_req_i && rate_bank_i == shadow)))
   `LPW_ASSERT(
     HostNotOnOrderRead_A,
-    !(host_go && (cfg_req_i && cfg_bank_i == shadow || lim_req_i && lim_bank_i == shadow)))
+    !(host_go && (cfg_req_i && cfg_bank_i == shadow || lim_req_i && lim_bank_i == shadow ||
+      rate_req_i && rate_bank_i == shadow)))
   `LPW_COVER(CommitWhileBusy_C, commit_req_i && commit_busy_o)
 
 endmodule

@@ -140,7 +140,7 @@ package lpw_pkg;
 
   function automatic logic reason_is_waivable(reason_e r);
     return (r >= RSN_QTY_ZERO && r <= RSN_TYPE_NOT_PERMITTED) ||
-           (r >= RSN_POSITION_LIMIT && r <= RSN_RATE_ACCOUNT);
+           (r >= RSN_POSITION_LIMIT && r <= RSN_FIRM_LIMIT) || r == RSN_RATE_ACCOUNT;
   endfunction
 
   // ACCOUNT MODES
@@ -411,7 +411,8 @@ package lpw_pkg;
     TBL_MOVE_INST    = 8'd9,  // write: move instrument slot (data word 0 = destination slot index)
     TBL_FIRM_LIM     = 8'd10,  // shadow bank, index 0: firm limit in data words 0 and 1
     TBL_FIRM_ST      = 8'd11,  // read only, index 0: firm used in data words 0 and 1
-    TBL_MODE         = 8'd12   // account mode, index = account (also mapped at RegMode)
+    TBL_MODE         = 8'd12,  // account mode, index = account (also mapped at RegMode)
+    TBL_SESSION_ST   = 8'd13   // read only: session rate bucket, index = session
   } tbl_id_e;
 
   localparam int unsigned TblDataWords = 16;

@@ -285,6 +285,7 @@ module lpw_top #(
     .init_i             (init_q),
     .init_addr_i        (init_addr_q),
     .phase_i            (phase_q),
+    .time_i             (time_i),
     .op_valid_i         (op_valid),
     .op_i               (op),
     .rpt_valid_i        (rpt_valid),

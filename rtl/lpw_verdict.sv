@@ -20,6 +20,8 @@ module lpw_verdict (
   input  logic                                          ser_pos_limit_i,
   input  logic                                          ser_credit_limit_i,
   input  logic                                          ser_firm_limit_i,
+  input  logic                                          ser_rate_session_i,
+  input  logic                                          ser_rate_account_i,
   input  logic                  [ lpw_pkg::PosSetW-1:0] ser_pos_set_i,
   input  logic                  [ lpw_pkg::PosWayW-1:0] ser_pos_way_i,
   input  logic                  [   lpw_pkg::WordW-2:0] ser_credit_used_i,
@@ -45,12 +47,14 @@ module lpw_verdict (
     if (nonwaivable == RSN_ACCEPT) begin
       if (ser_set_full_i) nonwaivable = RSN_POSITION_SET_FULL;
       else if (ser_overflow_i) nonwaivable = RSN_OVERFLOW;
+      else if (ser_rate_session_i) nonwaivable = RSN_RATE_SESSION;
     end
     waivable = vd_waivable_i;
     if (waivable == RSN_ACCEPT) begin
       if (ser_pos_limit_i) waivable = RSN_POSITION_LIMIT;
       else if (ser_credit_limit_i) waivable = RSN_CREDIT_LIMIT;
       else if (ser_firm_limit_i) waivable = RSN_FIRM_LIMIT;
+      else if (ser_rate_account_i) waivable = RSN_RATE_ACCOUNT;
     end
     if (vd_monitor_i) begin
       reason = ser_accept_i ? waivable : nonwaivable;

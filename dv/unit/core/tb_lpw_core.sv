@@ -63,6 +63,7 @@ module tb_lpw_core #(
     .init_i             (init_i),
     .init_addr_i        (init_addr_i),
     .phase_i            (phase_i),
+    .time_i             (TimeW'(cyc)),
     .op_valid_i         (op_valid_i),
     .op_i               (op_i),
     .rpt_valid_i        (rpt_valid_i),
@@ -166,6 +167,9 @@ module tb_lpw_core #(
   account_limits_t        mlim           [          2]           [         NumAccounts];
   session_cfg_t           mcfg           [          2]           [NumPorts*NumSessions];
   longint                 mfirm_lim      [          2];
+  session_rate_t          msrate         [          2]           [         NumSessions];
+  longint unsigned        msess_tat      [NumSessions];
+  longint unsigned        macct_tat      [NumAccounts];
   mode_e                  mmode          [NumAccounts];
   int                     mbank;
   inst_entry_t            minst          [logic          [31:0]];
@@ -247,6 +251,17 @@ module tb_lpw_core #(
     return longint'(s);
   endfunction
 
+  // t + B >= T on exact integers, and max(T, t) + I modulo 2^64
+  function automatic bit rate_conforms(input longint unsigned t, input logic [31:0] burst,
+                                       input longint unsigned tat);
+    return 66'(t) + 66'(burst) >= 66'(tat);
+  endfunction
+
+  function automatic longint unsigned rate_next(input longint unsigned t, input logic [31:0] interval,
+                                                input longint unsigned tat);
+    return ((tat > t) ? tat : t) + 64'(interval);
+  endfunction
+
   function automatic reason_e rmin(input reason_e a, input reason_e b);
     if (a == RSN_ACCEPT) return b;
     if (b == RSN_ACCEPT) return a;
@@ -302,6 +317,8 @@ module tb_lpw_core #(
     reason_e                 waiv;
     reason_e                 reason;
     bit                      accept;
+    session_rate_t           sess_rate;
+    bit                      rate_checked;
     longint                  n_new;
     longint                  dq;
     longint                  dn;
@@ -437,6 +454,16 @@ module tb_lpw_core #(
       end
     end
 
+    // rate buckets, with time_i in G equal to the grant cycle
+    sess_rate = msrate[bank][o.session%NumSessions];
+    rate_checked = acct_ok && (is_new || is_rep);
+    if (rate_checked && sess_rate.rate_interval != 0 &&
+        !rate_conforms(g, sess_rate.rate_burst, msess_tat[o.session%NumSessions]))
+      nonw = rmin(nonw, RSN_RATE_SESSION);
+    if (rate_checked && lim.rate_interval != 0 && !rate_conforms(g, lim.rate_burst, macct_tat[acct]) &&
+        waiv == RSN_ACCEPT)
+      waiv = RSN_RATE_ACCOUNT;
+
     accept = nonw == RSN_ACCEPT && (monitor || waiv == RSN_ACCEPT);
     if (monitor) reason = accept ? waiv : nonw;
     else reason = rmin(nonw, waiv);
@@ -476,6 +503,13 @@ module tb_lpw_core #(
       mrecs[o.token].new_qty = o.qty;
       mrecs[o.token].new_notional = n_new;
       mrecs[o.token].since = g;
+    end
+    if (accept && rate_checked) begin
+      if (sess_rate.rate_interval != 0) begin
+        msess_tat[o.session%NumSessions] =
+            rate_next(g, sess_rate.rate_interval, msess_tat[o.session%NumSessions]);
+      end
+      if (lim.rate_interval != 0) macct_tat[acct] = rate_next(g, lim.rate_interval, macct_tat[acct]);
     end
     if (accept && acct_ok && (is_new || is_rep)) begin
       if (o.side % 2 != 0) mpos[set][way].short_q += dq;
@@ -832,6 +866,7 @@ module tb_lpw_core #(
         mcfg[1-mbank] = mcfg[mbank];
         mlim[1-mbank] = mlim[mbank];
         mfirm_lim[1-mbank] = mfirm_lim[mbank];
+        msrate[1-mbank] = msrate[mbank];
       end
       rpt = RPT_NONE;
       rtoken = 0;
@@ -956,6 +991,7 @@ module tb_lpw_core #(
     mcfg[1-mbank] = mcfg[mbank];
     mlim[1-mbank] = mlim[mbank];
     mfirm_lim[1-mbank] = mfirm_lim[mbank];
+    msrate[1-mbank] = msrate[mbank];
     do step(); while (commit_busy_o);
   endtask
 
@@ -1205,6 +1241,15 @@ module tb_lpw_core #(
       if (longint'(rsp.rdata[63:0]) != mcredit[a])
         fail($sformatf(
              "account %0d credit %0d, expected %0d", a, longint'(rsp.rdata[63:0]), mcredit[a]));
+      if (rsp.rdata[127:64] != macct_tat[a])
+        fail($sformatf("account %0d rate bucket %0d, expected %0d", a, rsp.rdata[127:64],
+                       macct_tat[a]));
+    end
+    for (int s = 0; s < NumSessions; s++) begin
+      table_access(1'b0, TBL_SESSION_ST, s, '0, rsp);
+      if (rsp.rdata[63:0] != msess_tat[s])
+        fail($sformatf("session %0d rate bucket %0d, expected %0d", s, rsp.rdata[63:0],
+                       msess_tat[s]));
     end
     table_access(1'b0, TBL_FIRM_ST, 0, '0, rsp);
     if (longint'(rsp.rdata[63:0]) != mfirm)
@@ -1465,6 +1510,41 @@ module tb_lpw_core #(
     check_state();
   endtask
 
+  // rate buckets with new parameters committed in the middle of traffic
+  task automatic write_rates();
+    account_limits_t lim;
+    session_rate_t   rate;
+    for (int s = 0; s < NumSessions; s++) begin
+      rate.rate_interval = ($urandom_range(0, 4) == 0) ? 32'd0 : 32'($urandom_range(1, 10));
+      rate.rate_burst = 32'($urandom_range(0, 3)) * rate.rate_interval + 32'($urandom_range(0, 3));
+      msrate[1-mbank][s] = rate;
+      table_write(TBL_SESSION_RATE, s, 512'(rate));
+    end
+    for (int a = 0; a < NumAccounts; a++) begin
+      lim = mlim[1-mbank][a];
+      lim.rate_interval = ($urandom_range(0, 4) == 0) ? 32'd0 : 32'($urandom_range(2, 24));
+      lim.rate_burst = 32'($urandom_range(0, 40));
+      mlim[1-mbank][a] = lim;
+      table_write(TBL_ACCOUNT_LIM, a, 512'(lim));
+    end
+  endtask
+
+  task automatic scenario_rate();
+    p_mode = 20;
+    for (int i = 0; i < slots / 500; i++) begin
+      write_rates();
+      random_left = 500;
+      idle($urandom_range(10, 200));
+      commit_req_i = 1'b1;
+      step();
+      commit_req_i = 1'b0;
+      step();
+      while (commit_busy_o) step();
+      drain();
+      check_state();
+    end
+  endtask
+
   // MAIN
   initial begin
     tbl_rsp_t rsp;
@@ -1475,15 +1555,18 @@ module tb_lpw_core #(
     void'($urandom(seed));
     for (int i = 0; i < Ring; i++) ring[i] = '0;
     for (int a = 0; a < NumAccounts; a++) begin
-      mcredit[a] = 0;
-      mmode[a]   = MODE_ENFORCE;
+      mcredit[a]   = 0;
+      mmode[a]     = MODE_ENFORCE;
+      macct_tat[a] = 0;
     end
+    for (int i = 0; i < NumSessions; i++) msess_tat[i] = 0;
     for (int s = 0; s < PosSets; s++) for (int w = 0; w < PosWays; w++) mpos[s][w] = '{default: 0};
     mfirm = 0;
     mbank = 0;
     for (int b = 0; b < 2; b++) begin
       mfirm_lim[b] = 0;
       for (int a = 0; a < NumAccounts; a++) mlim[b][a] = '0;
+      for (int i = 0; i < NumSessions; i++) msrate[b][i] = '0;
       for (int i = 0; i < NumPorts * NumSessions; i++) mcfg[b][i] = '0;
     end
 
@@ -1532,6 +1615,7 @@ module tb_lpw_core #(
       "commit": scenario_commit();
       "move": scenario_move();
       "ahead": scenario_ahead();
+      "rate": scenario_rate();
       default: run_random(slots);
     endcase
     idle(20);
@@ -1563,6 +1647,8 @@ module tb_lpw_core #(
     if (scenario == "ahead" && (taken_ahead < 8 || reason_seen[RSN_POSITION_LIMIT] == 0 ||
                                 reason_seen[RSN_CREDIT_LIMIT] == 0))
       fail("a replace or cancel behind its own new order, or its limit outcome, never seen");
+    if (scenario == "rate" && (reason_seen[RSN_RATE_SESSION] == 0 || reason_seen[RSN_RATE_ACCOUNT] == 0))
+      fail("a rate reason was never seen");
     if (scenario == "extreme" && (reason_seen[RSN_OVERFLOW] == 0 || saturations == 0))
       fail("overflow or saturation never seen");
     if (scenario == "modes" && (reason_seen[RSN_DRAIN] == 0 || reason_seen[RSN_KILL_ACCOUNT] == 0 ||

@@ -1,6 +1,7 @@
 CORE_FILES := rtl/lpw_pkg.sv rtl/lpw_prims.f rtl/lpw_notional.sv rtl/lpw_lot_check.sv \
   rtl/lpw_collar.sv rtl/lpw_lookup.sv rtl/lpw_limits.sv rtl/lpw_order_check.sv \
-  rtl/lpw_exposure_rams.sv rtl/lpw_exposure_store.sv rtl/lpw_verdict.sv rtl/lpw_core.sv dv/unit/core/tb_lpw_core.sv
+  rtl/lpw_exposure_rams.sv rtl/lpw_exposure_store.sv rtl/lpw_rate_limiter.sv rtl/lpw_verdict.sv rtl/lpw_core.sv \
+  dv/unit/core/tb_lpw_core.sv
 CORE_SRCS := $(RTL_SRCS) $(filter-out %.f,$(CORE_FILES))
 
 # $(call core_build,config,parameters)
@@ -27,3 +28,4 @@ $(eval $(call core_test,core_extreme,small,+seed=5 +slots=2000 +scenario=extreme
 $(eval $(call core_test,core_commit,small,+seed=6 +slots=2000 +scenario=commit))
 $(eval $(call core_test,core_move,small,+seed=7 +slots=3000 +scenario=move))
 $(eval $(call core_test,core_ahead,small,+seed=8 +slots=2000 +scenario=ahead))
+$(eval $(call core_test,core_rate,small,+seed=9 +slots=5000 +scenario=rate))
