@@ -1128,6 +1128,12 @@ task automatic run_directed(string name);
     "cancel_account": test_cancel_account();
     "record_read": test_record_read();
     "session_fills": test_session_fills();
-    default: error($sformatf("unknown test %s", name));
+    default: begin
+      bit found;
+      run_walker_test(name, found);
+      if (!found) run_ring_test(name, found);
+      if (!found) run_order_test(name, found);
+      if (!found) error($sformatf("unknown test %s", name));
+    end
   endcase
 endtask

@@ -148,6 +148,9 @@ task automatic apply_reset_keep_offer();
 endtask
 
 // DIRECTED TESTS
+`include "lpw_tb_walker.svh"
+`include "lpw_tb_ring.svh"
+`include "lpw_tb_order.svh"
 `include "lpw_tb_directed.svh"
 
 task automatic run_test(string name);

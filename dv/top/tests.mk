@@ -54,6 +54,9 @@ TOP_TESTS := \
   top_tb_record_read:small:+test=record_read \
   top_tb_session_fills:small:+test=session_fills
 
+# Further test lists of the top-level testbench, one file an area
+include $(wildcard dv/top/tests_*.mk)
+
 define top_test_rule
 TESTS += $(word 1,$(subst :, ,$(1)))
 test-$(word 1,$(subst :, ,$(1))): $(TOP_TB_DIR)/$(word 2,$(subst :, ,$(1)))/lpw_tb_top

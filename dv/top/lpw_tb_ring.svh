@@ -1,0 +1,7 @@
+// RATE AND FEED TESTS
+task automatic run_ring_test(string name, output bit found);
+  found = 1;
+  case (name)
+    default: found = 0;
+  endcase
+endtask

@@ -1,0 +1,7 @@
+// KILL AND MASS CANCEL TESTS
+task automatic run_walker_test(string name, output bit found);
+  found = 1;
+  case (name)
+    default: found = 0;
+  endcase
+endtask
