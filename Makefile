@@ -138,7 +138,7 @@ ORFS = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/
   WORK_HOME=$(SYN_WORK)/$(SYN_DESIGN) DESIGN_NAME=$(SYN_DESIGN) NUM_CORES=$(SYN_CORES) \
   $(if $(SYN_PARAMS),VERILOG_TOP_PARAMS="$(SYN_PARAMS)")
 
-.PHONY: synth pnr orfs-check
+.PHONY: synth place pnr orfs-check
 
 orfs-check:
 	@[ -n "$(FLOW_HOME)" ] && [ -f "$(FLOW_HOME)/Makefile" ] \
@@ -157,6 +157,20 @@ synth: orfs-check
 	@rpt=$(SYN_REPORTS)/lpw_timing.rpt; fail=0; \
 	for s in $(SYN_SECTIONS); do grep -qx "== $${s//_/ }" $$rpt 2>/dev/null || { echo "synth: section $$s missing"; fail=1; }; done; \
 	[ $$fail = 0 ] || exit 1; grep -v -e '^-- ' -e '^ *-\?[0-9.]\+ \+[0-9.]\+ \+[0-9]\+  ' -e '^ slack_ps' $$rpt; echo "synth: report complete"
+
+# Floorplan, global placement, the resizer's design repair, detailed placement
+# and timing repair, then the same report on the placed design.
+place: orfs-check
+	@mkdir -p $(SYN_WORK); log=$(SYN_WORK)/$(SYN_DESIGN)-place.log; \
+	echo "place $(SYN_DESIGN) -> $$log"; \
+	$(ORFS) place_repair_timing > $$log 2>&1 || { tail -n 30 $$log; echo "place: FAILED"; exit 1; }
+	@rm -f $(SYN_REPORTS)/lpw_place_timing.rpt; log=$(SYN_WORK)/$(SYN_DESIGN)-place-timing.log; \
+	echo "timing $(SYN_DESIGN) -> $(SYN_REPORTS)/lpw_place_timing.rpt"; \
+	$(ORFS) run RUN_SCRIPT=$(abspath syn/timing.tcl) RUN_LOG_NAME_STEM=lpw_place_timing LPW_STAGE=place > $$log 2>&1 \
+	  || { tail -n 30 $$log; echo "place: timing report FAILED"; exit 1; }
+	@rpt=$(SYN_REPORTS)/lpw_place_timing.rpt; fail=0; \
+	for s in $(SYN_SECTIONS); do grep -qx "== $${s//_/ }" $$rpt 2>/dev/null || { echo "place: section $$s missing"; fail=1; }; done; \
+	[ $$fail = 0 ] || exit 1; grep -v -e '^-- ' -e '^ *-\?[0-9.]\+ \+[0-9.]\+ \+[0-9]\+  ' -e '^ slack_ps' $$rpt; echo "place: report complete"
 
 # The stock flow up to detailed routing, with the same config and SDC.
 pnr: orfs-check

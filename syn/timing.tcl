@@ -1,15 +1,31 @@
 source $::env(SCRIPTS_DIR)/load.tcl
-load_design 1_synth.odb 1_synth.sdc
 
-set report_file $::env(REPORTS_DIR)/lpw_timing.rpt
+# STAGE
+# The same report runs on the synthesized netlist and on the placed and
+# repaired design. Placed wires are estimated from the placement.
+set stage [expr {[info exists ::env(LPW_STAGE)] ? $::env(LPW_STAGE) : "synth"}]
+if {$stage eq "place"} {
+  load_design 3_6_place_repair_timing.odb 3_place.sdc
+  estimate_parasitics -placement
+  set parasitics "estimated from placement, ideal clock"
+  set report_name lpw_place_timing
+} else {
+  load_design 1_synth.odb 1_synth.sdc
+  set parasitics "none (unplaced netlist, pin loads only)"
+  set report_name lpw_timing
+}
+
+set report_file $::env(REPORTS_DIR)/$report_name.rpt
 set report [open $report_file w]
 set path_count 10
 set search_count 2000
 
 # The reset tree is not buffered before placement, so recovery and removal
-# checks are cut here and only data pins are timed. The layout flow times
-# them once the tree is built.
-set_false_path -to [all_registers -async_pins]
+# checks are cut on the netlist and only data pins are timed there. Placement
+# buffers the tree, so the placed report keeps them.
+if {$stage ne "place"} {
+  set_false_path -to [all_registers -async_pins]
+}
 
 proc emit {line} {
   puts $::report $line
@@ -163,7 +179,7 @@ proc report_paths {title delay corner} {
 emit "== SUMMARY"
 emit "design $::env(DESIGN_NAME)"
 emit "clock core_clock [get_property [get_clocks core_clock] period] ps"
-emit "parasitics none (unplaced netlist, pin loads only)"
+emit "parasitics $parasitics"
 emit ""
 emit "== AREA"
 emit [format "%-12s %8s %7s %12s" unit cells macros "area_um2"]
@@ -184,7 +200,7 @@ report_paths "SETUP WC" max WC
 report_paths "HOLD BC" min BC
 
 # WORST PATH PER UNIT
-set detail_file $::env(REPORTS_DIR)/lpw_timing_paths.rpt
+set detail_file $::env(REPORTS_DIR)/${report_name}_paths.rpt
 close [open $detail_file w]
 foreach unit $units {
   if {[llength $endpoints($unit)] > 0} {
