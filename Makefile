@@ -42,8 +42,13 @@ if [[ "$$flags" == *LPW_ASAP7_MACROS* ]]; then extra=$(MACRO_MODELS); fi
 endef
 
 # SIMULATION
-VL_FLAGS := --binary --timing --assert -Wno-fatal --x-initial unique --x-assign unique \
-  --timescale 1ns/100ps -j 2
+# Verilator's generated C++ goes through ccache where it is installed, so the
+# mutant copies rebuild only the files their fault touches.
+VL_JOBS ?= 2
+VL_FLAGS = --binary --timing --assert -Wno-fatal --x-initial unique --x-assign unique \
+  --timescale 1ns/100ps -j $(VL_JOBS)
+export OBJCACHE ?= $(if $(shell command -v ccache),ccache)
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 
 # $(call vl_binary,dir,top,sources and file lists,extra flags) builds dir/top
 define vl_binary
