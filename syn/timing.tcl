@@ -65,6 +65,12 @@ foreach inst [$block getInsts] {
 }
 set units [lsort [array names cell_count]]
 
+# A pin's name ends in its own name after the last slash.
+proc pin_instance {pin} {
+  set name [get_full_name $pin]
+  return [string range $name 0 [expr {[string last / $name] - 1}]]
+}
+
 # ENDPOINTS PER UNIT
 # Register data pins, macro inputs other than the clock, and output ports.
 proc collect_endpoints {} {
@@ -74,7 +80,7 @@ proc collect_endpoints {} {
     set endpoints($unit) {}
   }
   foreach pin [all_registers -data_pins] {
-    lappend endpoints([unit_of [get_full_name $pin]]) $pin
+    lappend endpoints([unit_of [pin_instance $pin]]) $pin
   }
   foreach inst [$::block getInsts] {
     if {![[$inst getMaster] isBlock]} {
@@ -82,7 +88,7 @@ proc collect_endpoints {} {
     }
     foreach pin [get_pins -of_objects [get_cells [$inst getName]] -filter "direction == input"] {
       if {![string match clk [get_property $pin lib_pin_name]]} {
-        lappend endpoints([unit_of [get_full_name $pin]]) $pin
+        lappend endpoints([unit_of [pin_instance $pin]]) $pin
       }
     }
   }
