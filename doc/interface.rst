@@ -157,7 +157,7 @@ Ports
      - AXI4-Stream slave
      - ``tready`` low
      - ``tready`` low
-     - ``tready`` held low while the feed is not built
+     - accepts beat 0 of an update
    * - Audit out
      - ``aud_tvalid_o``, ``aud_tready_i``, ``aud_tdata_o[63:0]``, ``aud_tlast_o``
      - out
@@ -408,8 +408,9 @@ An update is 16 bytes (2 beats) on the reference price port.
      - price
      - Signed, in ticks.
 
-An update with a length other than 2 beats or a type other than 0x21 is counted (``MALFORMED_FEED``) and
-discarded.
+A message on this port ends at its ``tlast`` beat. A message with a length other than 2 beats or a type other than
+0x21 is counted (``MALFORMED_FEED``) and discarded. The rules for ``tready`` and the cycles of an update are given
+under reference price feed.
 
 Audit records
 ~~~~~~~~~~~~~
@@ -524,11 +525,11 @@ whose last beat is transferred in cycle *H* is staged from *H* + 1 when the stag
 header is granted in *H*. Otherwise it waits behind it and is staged in the cycle after that grant. A port's
 headers are therefore granted in arrival order, at most one per slot.
 
-In every even cycle *G*, the candidates are the ports with a staged header (*H* ≤ *G* - 1) that are eligible in
-*G*. A 3-bit pointer ``rr``, 0 after reset, names the first port to consider. The grant goes to the first
+In every even cycle *G* that is not left empty for a readback (see indirect table access), the candidates are
+the ports with a staged header (*H* ≤ *G* - 1) that are eligible in *G*. A 3-bit pointer ``rr``, 0 after reset, names the first port to consider. The grant goes to the first
 candidate in the order ``rr``, ``rr`` + 1, ..., ``rr`` + 7 (mod 8), and ``rr`` then becomes the granted port plus
-1 (mod 8). With no candidate there is no grant and ``rr`` is unchanged. At most one header is granted per even
-cycle.
+1 (mod 8). With no candidate, and in an even cycle left empty for a readback, there is no grant and ``rr`` is unchanged.
+At most one header is granted per even cycle.
 
 A port *p* is eligible in *G* when it has reject credit and the audit FIFO has space.
 
@@ -542,7 +543,8 @@ A port *p* is eligible in *G* when it has reject credit and the audit FIFO has s
   *G*. The margin of 2 is this message's record plus one time-base record.
 
 Every message takes a slot and gets a verdict, including a message with a bad type, a bad session or a framing
-fault. A port that stays eligible waits at most seven slots after its header is staged. Counted from *H*, a
+fault. A port that stays eligible waits at most seven slots after its header is staged, not counting slots left
+empty for a readback, and at most one slot in five is left empty. Counted from *H*, a
 port's second header also waits behind its own staged header, so *n* can reach 14 at full load. A port held back by its own reject
 stream, and every port while the audit stream is backed up, can wait longer. The model predicts this from the
 ``tready`` of those streams.
@@ -1187,7 +1189,7 @@ writes only the price and its valid bit, so the protocol is as follows.
 * ``TBL_MOVE_INST`` reads the source slot (entry and price) in a report cycle *X*, writes both to the
   destination in *X* + 2 and clears the source, entry and price, in *X* + 4. Between the two writes both slots
   hold the same entry and price, so every order sees the instrument and its latest price. Feed updates are held
-  from the read to the clear.
+  while the move is in progress, as stated under reference price feed.
 * Software may still move an instrument by writing the new slot before clearing the old one. A lookup then
   always finds the key, but the new slot's price is whatever software wrote, and a feed update that lands in
   between is lost. Software should use ``TBL_MOVE_INST`` instead.
@@ -1340,7 +1342,8 @@ addresses in those ranges are unmapped.
 Every counter is 32 bits wide and wraps. REJECT_COUNT\ *r* counts verdicts by reason, and a monitor-mode accept
 is counted both in REJECT_COUNT0 and under its waived reason. Late-abort rejects are counted in REJECT_COUNT37.
 The report events are counted when the report is granted, and events 5, 6, 8 and 14 when its record is
-written. A write of 1 to ``CTRL[1]`` clears every counter at the end of *W*, and an event in *W* is not
+written. MALFORMED_FEED is counted in the cycle after the last beat of the message, and FEED_UNKNOWN in the cycle
+in which the update would have written its price. A write of 1 to ``CTRL[1]`` clears every counter at the end of *W*, and an event in *W* is not
 counted.
 
 .. list-table::
@@ -1412,12 +1415,23 @@ the index is out of range, when a read-only table is written or ``MOVE_INST`` is
 for an unknown table id.
 
 Host accesses to the instrument and reference price tables use report cycles, because orders read them in order
-cycles, so an order reads a whole old or a whole new entry. A write commanded in *W* lands in the first odd cycle
-*X* ≥ *W* + 2 and is seen by every order with *G* ≥ *X* - 1. Busy reads 0 from *X* + 3. Accesses to the banked
-tables (session configuration, account limits, session rates, firm limit) go to the shadow bank, reads
-included, and wait while ``STATUS[1]`` is set. Readbacks of exposure (``ACCOUNT_ST``, ``POSITION``,
-``FIRM_ST``) pass the serialization point in a cycle that no order or report uses, and return the state after
-every op ahead of them.
+cycles, so an order reads a whole old or a whole new entry. A command written in *W* takes its first step in the
+first odd cycle *X* ≥ *W* + 2 in which no feed update writes a price (see reference price feed), so *X* is at most
+*W* + 5. A write lands in *X* and is seen by every order with *G* ≥ *X* - 1. Busy reads 0 from *X* + 3. Accesses
+to the banked tables (session configuration, account limits, session rates, firm limit) go to the shadow bank,
+reads included, and wait while ``STATUS[1]`` is set.
+
+Readbacks of exposure and records (``ACCOUNT_ST``, ``POSITION``, ``FIRM_ST``, ``RECORD``) pass the serialization
+point in a cycle that no order or report uses, and return the state after every op ahead of them. Under full load
+every cycle is used, so the header arbiter makes room. For a command of one of these four tables written in *W*,
+whatever its index and whether it is a read or a write, the arbiter looks at the even cycles from the first even
+cycle ≥ *W* + 2.
+
+* An even cycle without a grant ends the wait, because that slot leaves a read cycle free.
+* If four consecutive even cycles have a grant, the arbiter grants nothing in the fifth, whatever the candidates,
+  and the readback takes that slot's read cycle.
+
+A readback therefore waits at most four slots. Busy reads 0 by *W* + 30 in every case.
 
 Entry layouts are given as bit ranges of the 512-bit data vector, where bit *b* is bit *b* mod 32 of data word
 floor(*b* / 32).
@@ -1581,9 +1595,9 @@ Control timing
    * - Mode write through ``TBL_MODE``, command in *W*
      - orders with *G* ≥ *W* - 1
    * - Instrument or reference price write, command in *W*
-     - orders with *G* ≥ *X* - 1, where *X* is the first odd cycle ≥ *W* + 2
-   * - Reference price update from the feed
-     - see reference price feed
+     - orders with *G* ≥ *X* - 1, where *X* is the first odd cycle ≥ *W* + 2 in which no feed update writes
+   * - Reference price update from the feed, lookup in *X*
+     - orders with *G* ≥ *X* + 1, see reference price feed
    * - Other register writes in *W*
      - from *W* + 1
 
@@ -1650,11 +1664,14 @@ Requests that meet
    * - Host table write against an order
      - The write lands in a report cycle, so an order reads the whole old or the whole new entry.
    * - Exposure readback against traffic
-     - The readback takes its place in serialization order and returns the state after every op ahead of it.
+     - The readback takes its place in serialization order and returns the state after every op ahead of it. Under
+       full load the arbiter leaves one order slot empty for it after four granted slots.
    * - Mode write against an order in flight
      - The order sees the mode as it stands in its *G* + 4.
-   * - Host write against a feed update on one instrument slot
-     - See reference price feed.
+   * - Host command against a feed update on one instrument
+     - The two act as whole steps, in the order given under reference price feed.
+   * - Two feed updates for one instrument
+     - Applied in arrival order. The later price stays.
    * - Two commits close together
      - The second waits for the first copy and then flips the bank again.
    * - Walker against a free
@@ -1666,7 +1683,7 @@ Second ring
 -----------
 
 The rate limiter, the reference price feed, and the kill walker with mass cancel are specified here in full.
-They are not in the RTL yet.
+The rate limiter and the walker are not in the RTL yet.
 
 Rate limiter
 ~~~~~~~~~~~~
@@ -1685,16 +1702,74 @@ Rate checks apply to new orders and replaces. This is the virtual-scheduling for
 Reference price feed
 ~~~~~~~~~~~~~~~~~~~~
 
-An update looks its instrument up in a report cycle and writes the price of the matching slot, with valid set,
-in a later report cycle. An order reads the price in *G* + 2, an even cycle, so it sees a wholly old or a wholly
-new price. An update for an instrument that is not in the table is counted (``FEED_UNKNOWN``) and discarded.
-Updates are applied in arrival order, and the port holds ``tready`` low while an update waits.
+The feed takes one update every two cycles and writes each price into the instrument slot that holds the update's
+instrument, with valid set. It reads and writes the instrument tables only in report cycles, while orders read
+them in order cycles, so every order sees a wholly old or a wholly new price. Updates are applied in arrival
+order.
 
-A host write and a feed update never interleave on one slot. Each ``TBL_INSTRUMENT``, ``TBL_REFPRICE`` or
-``TBL_MOVE_INST`` command and each feed update acts as one step, and the result is that of applying them one
-after the other. A feed update writes a price only to a slot that still holds its instrument at the time of the
-write, so a price never lands on a slot that was cleared or given to another instrument. Which of a host write
-and a feed update to the same slot goes first is free, so the testbench must accept either order.
+The port has one update register. In every cycle *t* from cycle 0, ``ref_tready_o`` is high when both of the
+following hold.
+
+* No host command of the instrument tables is in progress in *t* (defined below).
+* The update register is empty at the start of *t*, or its update is looked up in *t*.
+
+The rule is the same for both beats of a message and for the beats of a malformed message. An update whose last
+beat is transferred in *H*\ :sub:`f` is in the update register from *H*\ :sub:`f` + 1. A malformed message is
+counted in *H*\ :sub:`f` + 1 and never enters the register.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Cycle
+     - Feed update
+   * - *H*\ :sub:`f`
+     - last beat transferred
+   * - *H*\ :sub:`f` + 1
+     - update in the update register, hashes of its instrument known
+   * - *X*
+     - lookup: the four candidate slots of the instrument (way 0 bucket *h*\ [11:0], way 1 bucket *h*\ [27:16]) are
+       read. *X* is the first odd cycle ≥ *H*\ :sub:`f` + 1 in which no host command is in progress.
+   * - *X* + 1
+     - slot match
+   * - *X* + 2
+     - the price is written, with valid set, to the first slot in the order way 0 slot 0, way 0 slot 1, way 1 slot
+       0, way 1 slot 1 that was valid and held the instrument ID in *X*. If none did, nothing is written and
+       ``FEED_UNKNOWN`` is counted.
+
+An order granted in *G* reads the price in *G* + 2, so every order with *G* ≥ *X* + 1 sees the new price and every
+order with *G* ≤ *X* - 1 the old one. An update that does not wait is looked up in *X* = *H*\ :sub:`f` + 1 when
+*H*\ :sub:`f` is even and in *H*\ :sub:`f` + 2 when it is odd, so its price is seen by every order with
+*G* ≥ *H*\ :sub:`f` + 2. At one update every two cycles the updates arrive with *H*\ :sub:`f` even after the
+first, and ``tready`` stays high.
+
+A host command of ``TBL_INSTRUMENT``, ``TBL_REFPRICE`` or ``TBL_MOVE_INST`` written in *W* is in progress from
+*W* + 2 until its last step is done. Its first step is in *X*\ :sub:`h`, the first odd cycle ≥ *W* + 2 in which no
+feed update writes a price.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Command
+     - In progress
+   * - read or write of an instrument or a reference price
+     - *W* + 2 to *X*\ :sub:`h` + 1
+   * - move to another slot
+     - *W* + 2 to *X*\ :sub:`h` + 5
+   * - move to its own slot
+     - *W* + 2 to *X*\ :sub:`h` + 3
+   * - command that ends with the error bit
+     - never
+
+While a command is in progress no update is looked up and ``tready`` is low. An update looked up in *W* + 1 or
+earlier writes its price before the command's first step, and an update looked up later waits until the command is
+done. A host command and a feed update therefore act as two whole steps, and this rule gives their order. A feed
+update writes a price only to a slot that held its instrument in *X*, and no host step lands between *X* and
+*X* + 2, so a price never lands on a slot that was cleared or given to another instrument in between.
+
+The init sweep clears every slot and price. During reset and the sweep ``tready`` is low, and an update in flight
+at a reset is lost with the rest of the state.
 
 Kill walker and mass cancel
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1747,5 +1822,5 @@ rule.
    record's: a new order of the key two slots ahead is rejected while one a slot ahead is accepted and their
    session configurations name different accounts, or the live record is closed by a report after a new order of
    the key found it live and a cancel or replace of the key follows within two slots. Exposure is right in both.
-#. In the second ring, the cycle in which ``time_i`` is sampled for the rate check, whether replaces are rate
-   checked as stated above, and the exact cycles of a reference price update from the feed.
+#. In the second ring, the cycle in which ``time_i`` is sampled for the rate check, and whether replaces are rate
+   checked as stated above.
