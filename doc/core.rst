@@ -332,7 +332,18 @@ Host accesses to the instrument and reference price RAMs use odd cycles, since
 orders read them in even cycles. A readback of position, account or firm state
 enters the serializer as a read-only op in the first cycle whose state read port
 is free (no order in an even cycle, no live report effect in an odd cycle), so
-it sees every update ahead of it. It waits while both phases are busy.
+it sees every update ahead of it. A record readback likewise takes the first
+cycle in which the record RAM is not read.
+
+Under full load neither port is ever free, so the header arbiter bounds the
+wait. ``lpw_top`` flags every command of ``TBL_ACCOUNT_ST``, ``TBL_POSITION``,
+``TBL_FIRM_ST`` and ``TBL_RECORD`` to the arbiter, which counts the order slots
+granted after it. After four granted slots in a row the arbiter grants nothing
+in the next even cycle, and the readback takes that slot's read cycle. A slot
+without a grant ends the count early, because it leaves a read cycle free on its
+own. The empty slot is not counted by the arbiter's round robin or by its
+waiting bound. An assertion in ``lpw_top`` checks that every such readback is
+answered within 28 cycles of its request.
 
 .. list-table::
    :header-rows: 1
@@ -368,14 +379,40 @@ same entry. The response comes after the clear.
 The init sweep clears every core RAM of both banks, so limits read as zero until
 software writes them and commits. The firm total and the modes are reset.
 
+Reference price feed
+--------------------
+
+``lpw_refprice`` sits in ``lpw_lookup`` and owns the feed port. It checks the
+framing of each message (two beats, type 0x21), keeps one update register and
+hashes the instrument when the update is loaded. In an odd cycle *X* it reads
+the four instrument RAMs at the update's two buckets, in *X* + 1 it picks the
+first matching slot in the same order as an order lookup, and in *X* + 2 it
+writes the price with valid set into that slot's price RAM. The lookup of the
+next update reads the instrument RAMs in that same odd cycle, so one update
+every two cycles goes through without a stall, while orders keep every even
+cycle.
+
+We keep the feed and host commands apart rather than forwarding between them.
+
+- No feed lookup starts while the host sequence is out of its idle state, and
+  ``ref_tready_o`` is low over that time.
+- A host command waits in its first odd cycle if a feed price write lands in
+  it.
+
+So nothing but the feed writes an instrument slot between a feed lookup and its
+write, and a price always lands on a slot that still holds its instrument. A
+move holds the feed for six cycles from its first step, which is rare enough
+not to matter for the feed rate. An update that finds no slot raises
+``FEED_UNKNOWN`` in *X* + 2, and a malformed message raises ``MALFORMED_FEED``
+in the cycle after its last beat. Both are counted by the control block's event
+counters through the core's event vector.
+
 Not built
 ---------
 
 The rate limiter is not built. RATE_SESSION and RATE_ACCOUNT are never given,
 the session rate parameters are stored, banked and copied but not read, and the
 arrival time in each account word stays zero while being forwarded with it.
-Reference price updates from the feed port are not built either, so a move
-needs no hold against them yet.
 
 Verification
 ------------
@@ -437,3 +474,28 @@ without the fields taken from the new order ahead.
        replace (quantity and notional up, accepted, position limit and credit
        limit rejects) or cancel, also behind a rejected new order, four rounds
        with both hold values, then random slots
+
+The feed has its own testbench, ``dv/unit/feed/tb_lpw_feed.sv``, which drives
+``lpw_lookup`` with 4 buckets a way. It sends random feed messages (updates of
+twelve instrument IDs, updates of random IDs, wrong types, one-beat and long
+messages) with random ``tvalid`` gaps, random host reads, writes and moves of
+instrument and price slots, and an order lookup in most order cycles. A model
+in the testbench, written from the interface specification with its own CRC,
+predicts ``ref_tready_o`` in every cycle, the cycle of every feed event, the
+host read data and the entry and price that every order sees in *G* + 4. The
+run includes a stretch at full update and order rate, where ``tready`` must be
+high in 99 of 100 cycles, and a reset in mid-traffic.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Seed
+     - Content
+   * - ``feed_random``
+     - 1
+     - 28,000 cycles, about 2,500 prices written and 3,800 orders that read a
+       valid price
+   * - ``feed_random_s2``
+     - 2
+     - the same with another seed

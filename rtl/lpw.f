@@ -21,6 +21,7 @@ rtl/lpw_ingress.sv
 rtl/lpw_ingress_port.sv
 rtl/lpw_limits.sv
 rtl/lpw_lookup.sv
+rtl/lpw_refprice.sv
 rtl/lpw_lot_check.sv
 rtl/lpw_notional.sv
 rtl/lpw_order_check.sv

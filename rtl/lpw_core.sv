@@ -41,6 +41,11 @@ module lpw_core #(
   output logic                                           tbl_rsp_valid_o,
   output lpw_pkg::tbl_rsp_t                              tbl_rsp_o,
   output logic                  [lpw_pkg::NumEvents-1:0] events_o,
+  // reference price in
+  input  logic                                           ref_tvalid_i,
+  output logic                                           ref_tready_o,
+  input  logic                  [    lpw_pkg::BeatW-1:0] ref_tdata_i,
+  input  logic                                           ref_tlast_i,
   // verdict
   output logic                                           verdict_valid_o,
   output lpw_pkg::verdict_t                              verdict_o
@@ -102,6 +107,8 @@ module lpw_core #(
   logic            [PosSetW-1:0] pos_set;
   logic                          lookup_rsp_valid;
   tbl_rsp_t                      lookup_rsp;
+  logic                          feed_malformed;
+  logic                          feed_unknown;
 
   lpw_lookup #(
     .InstBuckets(InstBuckets),
@@ -121,8 +128,14 @@ module lpw_core #(
     .pos_set_o      (pos_set),
     .tbl_req_valid_i(tbl_req_valid_i),
     .tbl_req_i      (tbl_req_i),
-    .tbl_rsp_valid_o(lookup_rsp_valid),
-    .tbl_rsp_o      (lookup_rsp)
+    .tbl_rsp_valid_o (lookup_rsp_valid),
+    .tbl_rsp_o       (lookup_rsp),
+    .ref_tvalid_i    (ref_tvalid_i),
+    .ref_tready_o    (ref_tready_o),
+    .ref_tdata_i     (ref_tdata_i),
+    .ref_tlast_i     (ref_tlast_i),
+    .feed_malformed_o(feed_malformed),
+    .feed_unknown_o  (feed_unknown)
   );
 
   // ORDER CHECKS
@@ -324,6 +337,8 @@ module lpw_core #(
     events_o = '0;
     events_o[EVT_SATURATION] = saturation;
     events_o[EVT_POSITION_FREE] = position_free;
+    events_o[EVT_MALFORMED_FEED] = feed_malformed;
+    events_o[EVT_FEED_UNKNOWN] = feed_unknown;
   end
 
   // UNUSED INPUTS

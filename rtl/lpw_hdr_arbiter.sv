@@ -9,6 +9,7 @@ module lpw_hdr_arbiter (
     input  logic [lpw_pkg::NumPorts-1:0] staged_i,
     input  logic [lpw_pkg::NumPorts-1:0] rej_credit_ok_i,
     input  logic                         audit_ok_i,
+    input  logic                         readback_i,
     output logic                         grant_o,
     output logic [   lpw_pkg::PortW-1:0] grant_port_o,
     output logic [lpw_pkg::NumPorts-1:0] grant_onehot_o
@@ -22,8 +23,9 @@ module lpw_hdr_arbiter (
   logic [NumPorts-1:0] rotated;
   logic                found;
   logic [   PortW-1:0] offset;
+  logic                readback_skip;
 
-  assign slot = !init_i && !phase_i;
+  assign slot = !init_i && !phase_i && !readback_skip;
   assign candidates = staged_i & rej_credit_ok_i & {NumPorts{audit_ok_i}};
 
   // FIRST CANDIDATE FROM THE POINTER
@@ -55,6 +57,35 @@ module lpw_hdr_arbiter (
     end
   end
 
+  // READBACK SLOT
+  // A control-port readback needs a read cycle that no order or report uses.
+  // After ReadbackSlots granted slots in a row the next order slot is left
+  // empty, and a slot without a grant ends the wait on its own.
+  localparam int unsigned ReadbackSlots = 4;
+
+  logic       readback_wait_q;
+  logic [2:0] readback_count_q;
+  logic       even_cycle;
+
+  assign even_cycle = !init_i && !phase_i;
+  assign readback_skip = readback_wait_q && (readback_count_q == 3'(ReadbackSlots));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      readback_wait_q  <= 1'b0;
+      readback_count_q <= '0;
+    end else if (readback_i) begin
+      readback_wait_q  <= 1'b1;
+      readback_count_q <= '0;
+    end else if (even_cycle && readback_wait_q) begin
+      if (grant_o) begin
+        readback_count_q <= readback_count_q + 1'b1;
+      end else begin
+        readback_wait_q <= 1'b0;
+      end
+    end
+  end
+
   // SLOT BOUND
   // Consecutive slots in which a port was a candidate and was passed over.
   // Round robin puts at most seven other ports ahead of it.
@@ -80,9 +111,12 @@ module lpw_hdr_arbiter (
 
   // ASSERTIONS
   `LPW_ASSERT(GrantEvenOnly_A, !grant_o || (!phase_i && !init_i))
+  `LPW_ASSERT(NoGrantInReadbackSlot_A, !readback_skip || !grant_o)
+  `LPW_ASSERT(ReadbackCountBound_A, readback_count_q <= 3'(ReadbackSlots))
   `LPW_ASSERT(GrantIsCandidate_A, !grant_o || candidates[grant_port_o])
   `LPW_ASSERT(GrantWhenCandidate_A, !(slot && (candidates != '0)) || grant_o)
   `LPW_ASSERT_KNOWN(GrantKnown_A, grant_o)
   `LPW_COVER(AllStaged_C, slot && (candidates == '1))
+  `LPW_COVER(ReadbackSlot_C, even_cycle && readback_skip)
 
 endmodule

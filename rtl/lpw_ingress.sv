@@ -16,6 +16,7 @@ module lpw_ingress #(
     // admission
     input  logic         [   lpw_pkg::NumPorts-1:0]                     rej_credit_ok_i,
     input  logic                                                        audit_ok_i,
+    input  logic                                                        readback_i,
     // sampled at grant
     input  logic                                                        kill_global_i,
     input  logic         [lpw_pkg::NumSessions-1:0]                     kill_session_i,
@@ -76,6 +77,7 @@ module lpw_ingress #(
       .staged_i       (staged),
       .rej_credit_ok_i(rej_credit_ok_i),
       .audit_ok_i     (audit_ok_i),
+      .readback_i     (readback_i),
       .grant_o        (grant_o),
       .grant_port_o   (grant_port_o),
       .grant_onehot_o (grant_onehot)

@@ -17,15 +17,22 @@ module lpw_lookup #(
   // session configuration account (G+3)
   input  logic                     [lpw_pkg::AccountW-1:0] account_i,
   // results
-  output logic                                             inst_found_o,     // G+4
+  output logic                                             inst_found_o,      // G+4
   output lpw_pkg::inst_entry_t                             inst_o,
   output lpw_pkg::refprice_entry_t                         ref_o,
-  output logic                     [ lpw_pkg::PosSetW-1:0] pos_set_o,        // G+5
+  output logic                     [ lpw_pkg::PosSetW-1:0] pos_set_o,         // G+5
   // table access
   input  logic                                             tbl_req_valid_i,
   input  lpw_pkg::tbl_req_t                                tbl_req_i,
   output logic                                             tbl_rsp_valid_o,
-  output lpw_pkg::tbl_rsp_t                                tbl_rsp_o
+  output lpw_pkg::tbl_rsp_t                                tbl_rsp_o,
+  // reference price in
+  input  logic                                             ref_tvalid_i,
+  output logic                                             ref_tready_o,
+  input  logic                     [   lpw_pkg::BeatW-1:0] ref_tdata_i,
+  input  logic                                             ref_tlast_i,
+  output logic                                             feed_malformed_o,
+  output logic                                             feed_unknown_o
 );
 
   import lpw_pkg::*;
@@ -104,10 +111,49 @@ module lpw_lookup #(
   assign host_ram = {host_index[1+BucketAW], host_index[0]};
   assign req_ram  = {req_q.index[1+BucketAW], req_q.index[0]};
 
+  // REFERENCE PRICE FEED
+  // The feed reads the instrument RAMs in a report cycle and writes a price
+  // RAM two report cycles later. A host command waits for that write and
+  // holds the feed while it runs, so the two never interleave on a slot.
+  logic                                         host_busy;
+  logic                                         host_go;
+  logic                                         feed_lookup;
+  logic            [ NumWays-1:0][BucketAW-1:0] feed_bucket;
+  logic                                         feed_write;
+  logic            [    RamW-1:0]               feed_ram;
+  logic            [BucketAW-1:0]               feed_write_bucket;
+  refprice_entry_t                              feed_entry;
+
+  assign host_busy = host_q != HOST_IDLE;
+  assign host_go   = phase_i && !feed_write;
+
+  lpw_refprice #(
+    .InstBuckets(InstBuckets)
+  ) u_refprice (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .init_i         (init_i),
+    .phase_i        (phase_i),
+    .host_busy_i    (host_busy),
+    .ref_tvalid_i   (ref_tvalid_i),
+    .ref_tready_o   (ref_tready_o),
+    .ref_tdata_i    (ref_tdata_i),
+    .ref_tlast_i    (ref_tlast_i),
+    .lookup_o       (feed_lookup),
+    .lookup_bucket_o(feed_bucket),
+    .inst_rdata_i   (inst_rdata),
+    .write_o        (feed_write),
+    .write_ram_o    (feed_ram),
+    .write_bucket_o (feed_write_bucket),
+    .write_entry_o  (feed_entry),
+    .malformed_o    (feed_malformed_o),
+    .unknown_o      (feed_unknown_o)
+  );
+
   always_comb begin
     host_index = req_q.index;
     if (host_q == HOST_MOVE_WRITE) host_index = dst_q;
-    host_slot = phase_i && (host_q inside {HOST_WAIT, HOST_MOVE_WRITE, HOST_MOVE_CLEAR});
+    host_slot = host_go && (host_q inside {HOST_WAIT, HOST_MOVE_WRITE, HOST_MOVE_CLEAR});
     for (int r = 0; r < NumRams; r++) begin
       inst_req[r]   = 1'b0;
       inst_we[r]    = 1'b0;
@@ -151,7 +197,18 @@ module lpw_lookup #(
             ref_wdata[r]  = req_q.wdata[RefW-1:0];
           end
         endcase
-      end else if (valid2_q && !phase_i) begin
+      end else if (phase_i) begin
+        if (feed_lookup) begin
+          inst_req[r]  = 1'b1;
+          inst_addr[r] = feed_bucket[r/InstSlots];
+        end
+        if (feed_write && feed_ram == RamW'(r)) begin
+          ref_req[r]   = 1'b1;
+          ref_we[r]    = 1'b1;
+          ref_addr[r]  = feed_write_bucket;
+          ref_wdata[r] = feed_entry;
+        end
+      end else if (valid2_q) begin
         inst_req[r] = 1'b1;
         ref_req[r]  = 1'b1;
       end
@@ -218,7 +275,7 @@ module lpw_lookup #(
           end
         end
         HOST_WAIT: begin
-          if (phase_i) begin
+          if (host_go) begin
             host_ram_q <= req_ram;
             host_q     <= (req_q.write && req_q.table_id != TBL_MOVE_INST) ? HOST_DONE : HOST_DATA;
           end
@@ -304,5 +361,7 @@ module lpw_lookup #(
   `LPW_ASSERT(HostOddCycles_A, !(|(inst_we | ref_we)) || phase_i || init_i)
   `LPW_ASSERT(OrderReadEven_A, !(valid2_q && !init_i) || !phase_i)
   `LPW_ASSERT(HostNotDuringRead_A, !(valid2_q && host_slot))
+  `LPW_ASSERT(FeedNotDuringHost_A, !((feed_lookup || feed_write) && host_slot))
+  `LPW_ASSERT(FeedWriteOnlyAfterIdle_A, !feed_write || host_q inside {HOST_IDLE, HOST_WAIT})
 
 endmodule

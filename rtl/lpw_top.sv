@@ -193,6 +193,13 @@ module lpw_top #(
   logic         [           15:0]            high_water;
   logic         [           31:0]            stall_limit;
   logic         [NumSessions-1:0]            cancel_ready;
+  logic                                      readback;
+
+  // READBACK SLOT
+  // Readbacks of exposure and records wait for a read cycle that no order or
+  // report uses, so the header arbiter bounds the wait.
+  assign readback = tbl_req_valid &&
+      (tbl_req.table_id inside {TBL_ACCOUNT_ST, TBL_POSITION, TBL_FIRM_ST, TBL_RECORD});
 
   // INGRESS
   lpw_ingress u_ingress (
@@ -206,6 +213,7 @@ module lpw_top #(
     .strat_tlast_i  (strat_tlast_i),
     .rej_credit_ok_i(rej_credit_ok),
     .audit_ok_i     (audit_ok),
+    .readback_i     (readback),
     .kill_global_i  (kill_global),
     .kill_session_i (kill_session),
     .bank_i         (bank),
@@ -311,6 +319,10 @@ module lpw_top #(
     .tbl_rsp_valid_o    (core_tbl_rsp_valid),
     .tbl_rsp_o          (core_tbl_rsp),
     .events_o           (core_events),
+    .ref_tvalid_i       (ref_tvalid_i),
+    .ref_tready_o       (ref_tready_o),
+    .ref_tdata_i        (ref_tdata_i),
+    .ref_tlast_i        (ref_tlast_i),
     .verdict_valid_o    (verdict_valid),
     .verdict_o          (verdict)
   );
@@ -433,21 +445,39 @@ module lpw_top #(
     .free_count_i         (free_count)
   );
 
-  // REFERENCE PRICES
-  // The feed port is not built yet and accepts nothing. The walker's cancel
-  // ready is unused for the same reason.
-  assign ref_tready_o = 1'b0;
-
+  // UNUSED SIGNALS
+  // The walker is not built yet, so its cancel ready is unused.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_ref;
+  logic unused_cancel;
   /* verilator lint_on UNUSEDSIGNAL */
-  assign unused_ref = ^{ref_tvalid_i, ref_tdata_i, ref_tlast_i, cancel_ready};
+  assign unused_cancel = ^{cancel_ready};
 
   // ASSERTIONS
   `LPW_ASSERT_STATIC(InitFitsAddress_A, SweepCycles <= (1 << InitAddrW))
   `LPW_ASSERT_STATIC(InitPositive_A, SweepCycles > 0)
   `LPW_ASSERT_STATIC(SweepWithinFullSize_A, SweepCycles <= InitCycles)
   `LPW_ASSERT(OneTableAnswer_A, !(core_tbl_rsp_valid && otab_tbl_rsp_valid))
+
+  // Readback bound
+  localparam int unsigned ReadbackBound = 28;
+
+  logic       readback_open_q;
+  logic [5:0] readback_age_q;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      readback_open_q <= 1'b0;
+      readback_age_q  <= '0;
+    end else if (readback) begin
+      readback_open_q <= 1'b1;
+      readback_age_q  <= '0;
+    end else if (readback_open_q) begin
+      readback_open_q <= !tbl_rsp_valid;
+      readback_age_q  <= readback_age_q + 1'b1;
+    end
+  end
+
+  `LPW_ASSERT(ReadbackWithinBound_A, !readback_open_q || (32'(readback_age_q) < ReadbackBound))
   `LPW_ASSERT_IMPL(
       PortsQuietInInit_A, init_q,
       (strat_tready_o == '0) && (rpt_tready_o == '0) && !ref_tready_o && (sess_tvalid_o == '0) && (rej_tvalid_o == '0) && !aud_tvalid_o && !axil_awready_o && !axil_arready_o)

@@ -302,6 +302,15 @@ enum lpw_event {
 #define LPW_RPT_UNSOL_CANCEL 0x15u
 #define LPW_MSG_REFPRICE     0x21u
 
+/* REFERENCE PRICE UPDATE, two beats on the feed port */
+#define LPW_REFPRICE_BEAT0(instrument) \
+  (((uint64_t)(uint32_t)(instrument) << 32) | LPW_MSG_REFPRICE)
+#define LPW_REFPRICE_BEAT1(price) ((uint64_t)(int64_t)(price))
+
+/* A readback of ACCOUNT_ST, POSITION, FIRM_ST or RECORD waits at most this many
+ * granted order slots before the arbiter leaves one empty for it. */
+#define LPW_READBACK_SLOTS 4u
+
 /* AUDIT RECORDS, beat 0 fields */
 #define LPW_AUD_TIME16(b0)   ((uint32_t)((b0) & 0xFFFFu))
 #define LPW_AUD_TYPE(b0)     ((uint32_t)(((b0) >> 16) & 0x3u))

@@ -745,11 +745,52 @@ task automatic test_kill();
   check_state(4);
 endtask
 
-// FEED PORT IS NOT BUILT: IT MUST ACCEPT NOTHING
+// FEED PORT FRAMING
+// Only malformed messages are sent, so no price changes and the model needs no feed.
+task automatic feed_beat(logic [63:0] data, bit last);
+  feed_data_q.push_back(data);
+  feed_last_q.push_back(last);
+endtask
+
 task automatic test_feed_port();
+  logic [31:0] malformed, unknown;
+  longint beats_before;
+  int expected;
   setup_default(4);
+
+  // an update without tlast runs through random traffic
   ref_valid_next = 1;
+  beats_before = feed_beats;
   run_random(300, 300, 0, 0);
+  if (feed_beats - beats_before < 1000) error($sformatf("feed: only %0d beats taken", feed_beats - beats_before));
+  feed_beat({32'd7, 32'h21}, 1);
+  ref_valid_next = 0;
+  expected = 1;
+
+  // wrong types, one-beat and three-beat messages
+  for (int i = 0; i < 5; i++) begin
+    feed_beat({32'd7 + 32'(i), 32'h22 + 32'(i)}, 0);
+    feed_beat(64'(i), 1);
+  end
+  for (int i = 0; i < 3; i++) feed_beat({32'd7, 32'h21}, 1);
+  for (int i = 0; i < 2; i++) begin
+    feed_beat({32'd7, 32'h21}, 0);
+    feed_beat(64'd50, 0);
+    feed_beat(64'd60, 1);
+  end
+  expected += 5 + 3 + 2;
+  while (feed_data_q.size() != 0) @(negedge clk);
+  repeat (8) @(negedge clk);
+
+  reg_read(RegEventCount + 16'(4 * EVT_MALFORMED_FEED), malformed);
+  reg_read(RegEventCount + 16'(4 * EVT_FEED_UNKNOWN), unknown);
+  $display("feed: %0d malformed, %0d unknown", malformed, unknown);
+  if (malformed != 32'(expected)) error($sformatf("feed: MALFORMED_FEED %0d, expected %0d", malformed, expected));
+  if (unknown != 0) error($sformatf("feed: FEED_UNKNOWN %0d, expected 0", unknown));
+  void'(send_new(0, 0, 0, 0, 32'h0D00_0001, 7, 5, 10));
+  drain();
+  close_all();
+  check_state(4);
 endtask
 
 // MODEL-CHECKING COUNTEREXAMPLES

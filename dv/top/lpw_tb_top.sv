@@ -141,6 +141,10 @@ module lpw_tb_top #(
   bit kill_global_next;
   bit [7:0] kill_session_next;
   bit ref_valid_next;
+  logic [63:0] feed_data_q[$];
+  bit feed_queued_head;
+  bit feed_last_q[$];
+  longint feed_beats;
 
   always @(posedge clk) begin
     for (int p = 0; p < 8; p++) begin
@@ -164,9 +168,25 @@ module lpw_tb_top #(
     axil_rready <= axil.rready;
     kill_global <= kill_global_next;
     kill_session <= kill_session_next;
-    ref_tvalid <= ref_valid_next;
-    ref_tdata <= {32'd7, 32'h21};
-    ref_tlast <= 1'b0;
+    // Queued feed beats go first, then an endless update without tlast
+    if (ref_tvalid && ref_tready && rst_ni) begin
+      feed_beats++;
+      if (feed_data_q.size() != 0 && feed_queued_head) begin
+        void'(feed_data_q.pop_front());
+        void'(feed_last_q.pop_front());
+      end
+    end
+    if (feed_data_q.size() != 0) begin
+      ref_tvalid <= 1'b1;
+      ref_tdata <= feed_data_q[0];
+      ref_tlast <= feed_last_q[0];
+      feed_queued_head <= 1'b1;
+    end else begin
+      ref_tvalid <= ref_valid_next;
+      ref_tdata <= {32'd7, 32'h21};
+      ref_tlast <= 1'b0;
+      feed_queued_head <= 1'b0;
+    end
   end
 
   // TEST STATE
@@ -639,11 +659,12 @@ module lpw_tb_top #(
         start_cycle = t;
         in_reset = 0;
         last_progress = t;
-        if (strat_tready != 8'hFF || rpt_tready != 8'hFF)
+        if (strat_tready != 8'hFF || rpt_tready != 8'hFF || !ref_tready)
           error($sformatf(
-                "cycle 0: strategy ready %b, report ready %b, expected all ports ready",
+                "cycle 0: strategy ready %b, report ready %b, feed ready %b, expected all ports ready",
                 strat_tready,
-                rpt_tready
+                rpt_tready,
+                ref_tready
                 ));
         if (expect_first_access) begin
           if (strat_tvalid != 8'hFF || rpt_tvalid != 8'hFF || !axil_awvalid)
@@ -652,11 +673,10 @@ module lpw_tb_top #(
           first_access_done = 1;
         end
       end else if (rpt_tready != 0 || axil_awready || axil_wready || axil_arready ||
-                   rej_tvalid != 0 || sess_tvalid != 0 || aud_tvalid) begin
+                   rej_tvalid != 0 || sess_tvalid != 0 || aud_tvalid || ref_tready) begin
         error("a port is active before the strategy ports accept");
       end
     end
-    if (ref_tready) error("reference price port accepted an update");
 
     // inputs of this cycle
     s_fire = strat_tvalid & strat_tready;

@@ -52,6 +52,7 @@ module tb_lpw_core #(
   logic         [NumEvents-1:0] events_o;
   logic                         verdict_valid_o;
   verdict_t                     verdict_o;
+  logic                         ref_tready_o;
 
   lpw_core #(
     .NumAccounts(NumAccounts),
@@ -89,6 +90,10 @@ module tb_lpw_core #(
     .tbl_rsp_valid_o    (tbl_rsp_valid_o),
     .tbl_rsp_o          (tbl_rsp_o),
     .events_o           (events_o),
+    .ref_tvalid_i       (1'b0),
+    .ref_tready_o       (ref_tready_o),
+    .ref_tdata_i        ('0),
+    .ref_tlast_i        (1'b0),
     .verdict_valid_o    (verdict_valid_o),
     .verdict_o          (verdict_o)
   );

@@ -51,6 +51,7 @@ module tb_lpw_ingress;
       .strat_tlast_i  (strat_tlast),
       .rej_credit_ok_i(rej_credit_ok),
       .audit_ok_i     (audit_ok),
+      .readback_i     (1'b0),
       .kill_global_i  (kill_global),
       .kill_session_i (kill_session),
       .bank_i         (bank),

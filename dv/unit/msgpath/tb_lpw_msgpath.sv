@@ -73,6 +73,7 @@ module tb_lpw_msgpath;
       .strat_tlast_i  (strat_tlast),
       .rej_credit_ok_i(rej_credit_ok),
       .audit_ok_i     (audit_ok),
+      .readback_i     (1'b0),
       .kill_global_i  (1'b0),
       .kill_session_i ('0),
       .bank_i         (1'b0),
