@@ -82,8 +82,8 @@ After reset the following holds.
 * Every account's credit used, the firm total and every rate bucket are zero.
 * Registers and counters hold the reset values given in the register map.
 * Bank 0 is active. Both banks of the session configuration, account limits and session rates are swept to
-  zero, so every session entry is disabled, and both firm limits are zero. Every message is therefore rejected
-  with SESSION_DISABLED until software has written the shadow bank and committed it.
+  zero, so every session entry is disabled, and both firm limits are zero. Every new order and replace is
+  therefore rejected with SESSION_DISABLED until software has written the shadow bank and committed it.
 * Every account is in enforce mode.
 * The phase is even in cycle 0, and both arbiter pointers are 0.
 
@@ -459,7 +459,7 @@ The verdict record (type 1) has two beats.
      - [62:0]
      - credit used
      - The account's credit used after the verdict, or 0 when no account is known (every framing-group reject,
-       and a cancel or replace whose key is not live).
+       a cancel or replace whose key is not live, and a cancel or replace whose account is unsettled).
    * - 1
      - [63]
      - accept
@@ -744,20 +744,42 @@ Which checks apply
 
 A new order is checked by every rule below. A replace is checked by every rule, with the static checks and the
 notional applied to its own quantity *q'*, price *p'*, side byte and order type byte, and with the account and
-position taken from the order's record. A cancel is checked only for the framing group (codes 1 to 4), fail
-closed, unknown token, owner and cancel pending.
+position taken from the order's record. A cancel is checked only for FRAMING, BAD_TYPE, BAD_SESSION, fail
+closed, unknown token, owner and cancel pending. It only lowers exposure, so it is accepted with its session
+configuration disabled, in drain and killed mode and under every kill.
 
 The session configuration entry (port × 8 + session) of the bank active at *G* must be enabled, and name an
-account below the number of accounts, for every message, cancels and replaces included. Otherwise the message is
-rejected with SESSION_DISABLED. The account of a new order is the one in that entry. The account of a replace or
-cancel is the account in the order's record, never the port's current account, and its limits and mode are read
-for that account.
+account below the number of accounts, for every new order and replace. Otherwise the message is rejected with
+SESSION_DISABLED. The account of a new order is the one in that entry. The account of a replace or cancel is the
+account in the order's record, never the port's current account, and its limits and mode are read for that
+account.
 
 The account is known for a new order that passes the session configuration check and for a replace or cancel
-whose key has a record, live or closed. Checks that need the account (QTY_MAX, NOTIONAL, the side and type
-permissions, the mode, and all limit checks) are skipped when it is not known, because such a message is rejected
-for another reason. The instrument checks (LOT_SIZE, COLLAR, NO_REF_PRICE, RESTRICTED) are skipped when the
-instrument is not found.
+whose key has a record, live or closed, unless its account is unsettled (below). Checks that need the account
+(KILL_ACCOUNT, DRAIN, QTY_MAX, NOTIONAL, the side and type permissions, OVERFLOW and all limit checks) are
+skipped when it is not known, and no code is waived, because the mode is not known either. The side and type
+checks still fail on a side byte above 1 and an order type byte of 8 or more. The instrument checks (LOT_SIZE,
+COLLAR, NO_REF_PRICE, RESTRICTED) are skipped when the instrument is not found.
+
+Unsettled account
+~~~~~~~~~~~~~~~~~
+
+The record of a new order is written after the account of a cancel or replace granted up to two slots behind it
+has to be read, and which order then owns the key depends on verdicts that are not known yet. So the account of
+a cancel or replace granted in *G* is unsettled when a new order with the same key (session, token) was granted
+in *G* - 2 or *G* - 4 and was not rejected with FRAMING, BAD_TYPE, BAD_SESSION or SESSION_DISABLED. The verdict of
+that new order does not matter, and neither does any report in between.
+
+* A replace with an unsettled account is rejected. Its reason is the lowest failing code among the checks that
+  do not need the account, up to and including POSITION_SET_FULL (30), and ACCOUNT_UNSETTLED (38) if none of
+  them fails. ACCOUNT_UNSETTLED therefore ranks after POSITION_SET_FULL and ahead of OVERFLOW and the limit
+  group, although its number is higher. The replace holds reports of its key like any other replace.
+* A cancel with an unsettled account is checked as any other cancel and is never rejected for it. Its audit
+  record carries credit used 0.
+
+So every replace that is accepted was checked against the limits and mode of the account in its own record,
+and no accepted order breaks an enabled limit in any ordering. A strategy that replaces an order within two
+slots of sending it sees the replace rejected and can send it again.
 
 Formulas
 ~~~~~~~~
@@ -820,7 +842,7 @@ Reason codes
 ~~~~~~~~~~~~
 
 Every reject carries exactly one reason, the lowest-numbered code among the checks that failed, with the
-exception for monitor mode given below. The reject message, the audit record and the counters use the same code.
+exception for monitor mode given below and the rank of ACCOUNT_UNSETTLED given under unsettled account. The reject message, the audit record and the counters use the same code.
 
 .. list-table::
    :header-rows: 1
@@ -849,7 +871,8 @@ exception for monitor mode given below. The reject message, the audit record and
    * - 4
      - SESSION_DISABLED
      - framing
-     - session configuration entry (port × 8 + session) has ``enable`` = 0
+     - session configuration entry (port × 8 + session) has ``enable`` = 0 or names an account beyond the
+       table (new order, replace)
    * - 5
      - FAIL_CLOSED
      - fail, kill, mode
@@ -982,6 +1005,10 @@ exception for monitor mode given below. The reject message, the audit record and
      - LATE_ABORT
      - after accept
      - an accepted message was cut by egress, see egress faults
+   * - 38
+     - ACCOUNT_UNSETTLED
+     - structural
+     - replace whose account is unsettled, ranked after POSITION_SET_FULL, see unsettled account
 
 Modes, kill and fail closed
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1321,7 +1348,7 @@ Register map
    * - 0x0100 + 4\ *r*
      - REJECT_COUNT\ *r*
      - RO
-     - *r* = 0 counts accepts, *r* = 1 to 37 counts verdicts with reason *r*
+     - *r* = 0 counts accepts, *r* = 1 to 38 counts verdicts with reason *r*
      - 0
    * - 0x0200 + 4\ *e*
      - EVENT_COUNT\ *e*
@@ -1332,9 +1359,9 @@ Register map
      - MODE\ *a*
      - RW
      - [1:0] mode of account *a* (0 enforce, 1 monitor, 2 drain, 3 killed)
-     - see open items
+     - 0
 
-REJECT_COUNT exists for *r* = 0 to 37, EVENT_COUNT for *e* = 0 to 16 and MODE for *a* = 0 to 511. Other
+REJECT_COUNT exists for *r* = 0 to 38, EVENT_COUNT for *e* = 0 to 16 and MODE for *a* = 0 to 511. Other
 addresses in those ranges are unmapped.
 
 Every counter is 32 bits wide and wraps. REJECT_COUNT\ *r* counts verdicts by reason, and a monitor-mode accept
@@ -1659,6 +1686,9 @@ Requests that meet
      - The second waits for the first copy and then flips the bank again.
    * - Walker against a free
      - See mass cancel.
+   * - Cancel or replace within two slots of a new order of its key
+     - The account is unsettled. The replace is rejected (ACCOUNT_UNSETTLED or a lower code) and the cancel is
+       checked as usual with credit used 0 in its audit record.
    * - Report on a full report staging register
      - The port holds ``tready`` low. A report is never dropped.
 
@@ -1739,13 +1769,7 @@ A full table spread over the sessions in any layout is cancelled within 36,000 c
 Open items
 ----------
 
-The items below are not settled yet. Each is listed so that the reference model and the RTL converge on one
-rule.
+The item below is not settled yet. It is listed so that the reference model and the RTL converge on one rule.
 
-#. The account of a replace or cancel is fixed a few cycles before the serialization point. In two cases the
-   account-dependent checks (mode, kill, static checks, audit credit used) can use another account than the
-   record's: a new order of the key two slots ahead is rejected while one a slot ahead is accepted and their
-   session configurations name different accounts, or the live record is closed by a report after a new order of
-   the key found it live and a cancel or replace of the key follows within two slots. Exposure is right in both.
-#. In the second ring, the cycle in which ``time_i`` is sampled for the rate check, whether replaces are rate
-   checked as stated above, and the exact cycles of a reference price update from the feed.
+* In the second ring, the cycle in which ``time_i`` is sampled for the rate check, whether replaces are rate
+  checked as stated above, and the exact cycles of a reference price update from the feed.

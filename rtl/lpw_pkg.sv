@@ -88,7 +88,8 @@ package lpw_pkg;
   localparam int unsigned NumOrderTypes = 8;
 
   // REASON CODES
-  // A lower code has priority over a higher one.
+  // A lower code has priority over a higher one, except that ACCOUNT_UNSETTLED
+  // ranks between POSITION_SET_FULL and OVERFLOW.
   typedef enum logic [ReasonW-1:0] {
     RSN_ACCEPT               = 6'd0,
     // framing group
@@ -133,10 +134,12 @@ package lpw_pkg;
     RSN_RATE_SESSION         = 6'd35,
     RSN_RATE_ACCOUNT         = 6'd36,
     // after accept
-    RSN_LATE_ABORT           = 6'd37
+    RSN_LATE_ABORT           = 6'd37,
+    // structural, ranked after POSITION_SET_FULL
+    RSN_ACCOUNT_UNSETTLED    = 6'd38
   } reason_e;
 
-  localparam int unsigned NumReasons = 38;
+  localparam int unsigned NumReasons = 39;
 
   function automatic logic reason_is_waivable(reason_e r);
     return (r >= RSN_QTY_ZERO && r <= RSN_TYPE_NOT_PERMITTED) ||

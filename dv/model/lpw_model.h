@@ -70,7 +70,8 @@ enum Reason : int {
   kRateSession = 35,
   kRateAccount = 36,
   kLateAbort = 37,
-  kNumReasons = 38
+  kAccountUnsettled = 38,
+  kNumReasons = 39
 };
 
 bool waivable(int reason);
