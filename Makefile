@@ -29,7 +29,8 @@ LINT_BUILDS ?= $(if $(wildcard rtl/lpw.f),lpw_top:rtl/lpw.f) \
   lpw_sync:rtl/lpw_prims.f \
   lpw_reset_sync:rtl/lpw_prims.f \
   lpw_ram_1p:rtl/lpw_prims.f:-DLPW_ASAP7_MACROS,-GDepth=32768,-GWidth=200 \
-  lpw_ram_1r1w:rtl/lpw_prims.f:-DLPW_ASAP7_MACROS,-GDepth=32768,-GWidth=200
+  lpw_ram_1r1w:rtl/lpw_prims.f:-DLPW_ASAP7_MACROS,-GDepth=32768,-GWidth=200 \
+  lpw_ram_1r1w:rtl/lpw_prims.f:-DLPW_ASAP7_MACROS,-GDepth=32768,-GWidth=323,-GReadStage=1
 
 # slang runs with its extra and pedantic groups, every warning an error.
 # --ignore-unknown-modules is not used, so a missing module fails lint.

@@ -67,10 +67,11 @@ Ports
      - in
      - R+1
      - report op (not used, its effect comes from the order table)
-   * - ``ord_account_i``, ``ord_hit_i``
+   * - ``ord_account_i``, ``ord_hit_i``, ``ord_pos_set_i``, ``ord_pos_way_i``
      - in
      - G+4
-     - record account of a cancel or replace and whether the key is live
+     - record account and position of a cancel or replace, and whether the key
+       is live
    * - ``ord_view_i``
      - in
      - G+6
@@ -240,48 +241,49 @@ Account and mode:
 
 - A new order takes the account of the session configuration entry (port,
   session) of bank ``op.bank``. A disabled entry, or an account at or above
-  ``NumAccounts``, gives SESSION_DISABLED.
+  ``NumAccounts``, gives SESSION_DISABLED. A cancel is not checked against the
+  entry at all.
 - A cancel or replace takes ``ord_account_i`` at G+4 and is known only when
   ``ord_hit_i`` and ``ord_view_i.hit`` are both set. The limits, mode and state
   of that account are used, so a change of session configuration never moves
-  a live order to another account. The state read at G+6 uses the account of
-  ``ord_view_i``.
-- Without a known account the account checks (mode, kill account, drain,
-  maximum quantity, notional, permissions, limits) are not made and the verdict
-  carries zero credit used.
+  a live order to another account.
+- Without a known account the account checks (kill account, drain, maximum
+  quantity, notional, permissions, overflow, limits) are not made, no code is
+  waived and the verdict carries zero credit used.
+- Every reason is formed twice from G+7, with and without the account checks.
+  At G+8 the table reason is exact, and a cancel or replace that finds its key
+  no longer live (UNKNOWN_TOKEN) takes the second set. This covers a record
+  that a report frees after the early views showed it closed.
 
-Cancel or replace right behind its new order:
+Unsettled account:
 
-The order table writes a new order's record in its G+10. A cancel or replace
-of the same key granted two cycles later sees the key live at G+4 and G+6 with
-zero account, position and reservation, and one granted four cycles later
-sees account 0 at G+4. The core takes these fields from the new order itself:
+The order table writes a new order's record in its G+10, after a cancel or
+replace granted two or four cycles later has read its account. Which order
+owns the key then depends on verdicts that are still open, so the core does not
+guess:
 
-- At G+3 the key (session, token) is compared with the new orders granted at
-  G-2 and G-4 that carry no framing reason and have an enabled session
-  configuration.
-- At G+4 the account of the older matching new order replaces
-  ``ord_account_i`` for the limits and mode read. The older one is taken
-  because it owns the key if both are accepted.
-- In serializer cycle 1 (G+7) the new order of G-2 is in W1 with its
-  outcome. If it matches and was accepted, the op takes its position set, way
-  and account from W1 and, for a replace, its reservation as the old credit
-  term of the delta. The quantity term is right already, because the view
-  carries the header quantity.
-- If it matches but was rejected without finding its key live (any reason
-  but DUP_TOKEN), the record it stood for never existed. The account checks
-  are dropped and the verdict carries zero credit used, as for an unknown
-  token. The order table gives UNKNOWN_TOKEN.
+- At G+3 the key (session, token) of a cancel or replace is compared with the
+  new orders granted at G-2 and G-4 that carry no framing reason and have an
+  enabled session configuration. A match makes the account unsettled, whatever
+  the outcome of that new order.
+- An unsettled account counts as not known. A replace is rejected with
+  ACCOUNT_UNSETTLED unless a lower code of a check without the account applies.
+  The verdict stage takes no serializer reason for it, so it ranks ahead of
+  OVERFLOW and the limit group, as the specification requires.
+- A cancel is checked as usual and reports zero credit used.
 
-A new order that already found its key live at its own G+4 will be a
-duplicate, so it is never matched. The limits and mode are read before the
-other outcomes are known, so they come from another account than the record's
-in two cases. Exposure stays right in both, and only the verdict can differ:
+So the serializer never works on a record that a new order ahead has not
+written, and no forwarding from the order of the slot ahead is needed.
 
-- the new order of G-4 is rejected, the one of G-2 with the same key is
-  accepted, and their session configurations name different accounts,
-- the live record of a key is ended by a report after a new order of that key
-  found it live, and a cancel or replace of the key follows within two slots.
+State read address:
+
+The state read at G+6 is addressed from registers only. The record's position
+set and way come with its account at G+4 (``ord_pos_set_i``, ``ord_pos_way_i``)
+and are final for a cancel or replace whose account is known, because a
+record's position and account are written once, at its creation, and a
+creation in the last two slots makes the account unsettled. Whether the key
+is still live at G+6 only masks the op in serializer cycle 1 (``ser_acct_o``),
+so the forwarded record view never reaches a RAM address.
 
 Sampling:
 
@@ -386,16 +388,16 @@ the cycle, reason and credit used), the saturation event and, at quiescent
 points, every account, position and the firm total through table readback. Its
 expected values come from a behavioural model of the rules above, written in
 the testbench with 128-bit arithmetic, a bit-serial CRC and plain modulo for the
-lot. The testbench gives ``ord_account_i`` and ``ord_view_i`` as the order
-table does, with account, position and reservation zero for a record that a
-new order granted two (for the account also four) cycles before has not
-written yet. Reports are issued at least 14 cycles after the order or replace
-they answer, as an exchange would. Assertions are on in every run, and every
-test also fails if the case it is named after never occurred. All eight tests
-pass with the seeds in ``dv/unit/core/tests.mk``. Two faults planted by hand in
-a copy of the serializer (the W3 forwarding path removed, and the outcome of
-the op ahead ignored) were both caught, and ``core_ahead`` fails on the core
-without the fields taken from the new order ahead.
+lot. The testbench gives ``ord_account_i``, the record position and
+``ord_view_i`` as the order table does, with account, position and reservation
+zero for a record that a new order granted two (for the account also four)
+cycles before has not written yet. Reports are issued at least 14 cycles after
+the order or replace they answer, as an exchange would. Assertions are on in
+every run, every table response must answer a request from the first cycle
+after reset, and every test also fails if the case it is named after never
+occurred. All eight tests pass with the seeds in ``dv/unit/core/tests.mk``. Two
+faults planted by hand in a copy of the serializer (the W3 forwarding path
+removed, and the outcome of the op ahead ignored) were both caught.
 
 .. list-table::
    :header-rows: 1
@@ -417,7 +419,9 @@ without the fields taken from the new order ahead.
        any of these is never seen)
    * - ``core_modes``
      - 4 sets
-     - mode changes, kills and fail closed with a monitor account
+     - replaces that add nothing passing drain (same terms, and a lower
+       quantity at a higher price with the same notional), then mode changes,
+       kills and fail closed with a monitor account
    * - ``core_extreme``
      - 4 sets
      - notional at both 64-bit limits, overflow in monitor mode, report
@@ -434,6 +438,6 @@ without the fields taken from the new order ahead.
    * - ``core_ahead``
      - 4 sets
      - new orders followed in the next slot or the one after by their own
-       replace (quantity and notional up, accepted, position limit and credit
-       limit rejects) or cancel, also behind a rejected new order, four rounds
-       with both hold values, then random slots
+       replace (rejected with ACCOUNT_UNSETTLED, or UNKNOWN_TOKEN behind a
+       rejected new order) or cancel (zero credit used), four rounds with both
+       hold values, then random slots

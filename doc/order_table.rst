@@ -33,6 +33,14 @@ Structure
    * - ``lpw_exec_path``
      - input registers, staging, framing checks, report hold, arbiter
 
+The record RAM is read with two cycles of latency (``ReadStage`` of
+``lpw_ram_1r1w``). At full size it is tiled from 256 rows of
+``fakeregfile_128x64`` macros, and the row multiplexer after the macro access
+takes most of a cycle, so it ends in a register. The cycle is found inside the
+budget: the index is read in stage 1, one cycle ahead of the architecture's
+plan, so the record still arrives in stage 4, where the core first needs its
+account.
+
 An index slot holds a valid bit, the key and the record pointer. Because each
 slot has its own RAM, an insert or delete writes one slot without reading the
 bucket. The walker view has one entry per record (live, cancel pending, session,
@@ -69,10 +77,10 @@ Ports
      - in
      - R+1
      - report or release op
-   * - ``ord_hit_o``, ``ord_account_o``
+   * - ``ord_hit_o``, ``ord_account_o``, ``ord_pos_set_o``, ``ord_pos_way_o``
      - out
      - G+4
-     - early hit and record account
+     - early hit, record account and record position
    * - ``ord_view_o``
      - out
      - G+6
@@ -144,11 +152,14 @@ Stage numbers count from the grant (G for an order, R for a report).
    * - 2
      - key compare, hit select, record read at the hit pointer
    * - 3
-     - record data, low halves of the two reservation differences
+     - record RAM row multiplexer (registered in the RAM wrapper), write of
+       the key forwarded
    * - 4
-     - order: ``ord_hit_o``. Report: leaves, fill sum, settle terms
+     - record data. Order: ``ord_hit_o``. Report: leaves, fill sum, settle
+       terms, low halves of the two reservation differences
    * - 5
-     - report: over-fill, new filled quantity, close, decrements
+     - report: high halves of the reservation differences, over-fill, new
+       filled quantity, close, decrements
    * - 6
      - order: ``ord_view_o``. Report: ``rpt_effect_o``
    * - 8
@@ -389,7 +400,7 @@ Readback and events
 A ``TBL_RECORD`` read of pointer *i* returns ``order_record_t`` in data bits
 322:0 and the walker entry from bit 352 (data word 11). A write or an index at
 or above ``NumRecords`` returns an error. The read uses a cycle in which no op
-reads the record RAM.
+reads the record RAM and answers two cycles later.
 
 .. list-table::
    :header-rows: 1
@@ -424,9 +435,10 @@ for ingress, the core and egress. Its model is written from the rules above, wit
 its own CRC-32C. It checks every structural reason, every report effect, the
 view at G+6 (except where the report of G-1 follows a refused cancel of its
 key), the hold window and the grant wait of every report (64 cycles at most),
-each report op against the report that was sent, event counts, counts of
-records in use and free pointers, and every record and walker entry by readback
-at the end.
+each report grant against the round-robin rule with its own pointer, each
+report op against the report that was sent, event counts, counts of records in
+use and free pointers, and every record and walker entry by readback at the
+end, followed by one read past the last pointer, which must be refused.
 
 .. list-table::
    :header-rows: 1

@@ -18,6 +18,8 @@ module lpw_core #(
   input  lpw_pkg::op_t                                   rpt_i,
   // order table
   input  logic                  [ lpw_pkg::AccountW-1:0] ord_account_i,
+  input  logic                  [  lpw_pkg::PosSetW-1:0] ord_pos_set_i,
+  input  logic                  [  lpw_pkg::PosWayW-1:0] ord_pos_way_i,
   input  logic                                           ord_hit_i,
   input  lpw_pkg::otab_view_t                            ord_view_i,
   input  lpw_pkg::reason_e                               ord_struct_reason_i,
@@ -136,7 +138,6 @@ module lpw_core #(
   position_tag_t                ser_rd_tag;
   logic                         ser_rd_acct;
   logic          [AccountW-1:0] ser_rd_account;
-  logic                         ser_ahead;
   logic                         ser_acct;
   logic                         ser_apply;
   logic                         ser_side;
@@ -157,6 +158,7 @@ module lpw_core #(
   reason_e                      vd_nonwaivable;
   reason_e                      vd_waivable;
   logic                         vd_monitor;
+  logic                         vd_acct_void;
   logic          [AccountW-1:0] vd_account;
   logic          [   WordW-2:0] vd_notional;
 
@@ -177,11 +179,12 @@ module lpw_core #(
     .ref_i              (ref_price),
     .pos_set_i          (pos_set),
     .ord_account_i      (ord_account_i),
+    .ord_pos_set_i      (ord_pos_set_i),
+    .ord_pos_way_i      (ord_pos_way_i),
     .ord_hit_i          (ord_hit_i),
     .ord_view_i         (ord_view_i),
     .ord_struct_reason_i(ord_struct_reason_i),
     .fail_closed_i      (fail_closed_i),
-    .ahead_accept_i     (res_valid && res_accept),
     .lim_req_o          (lim_req),
     .lim_bank_o         (lim_bank),
     .lim_account_o      (lim_account),
@@ -196,7 +199,6 @@ module lpw_core #(
     .ser_rd_tag_o       (ser_rd_tag),
     .ser_rd_acct_o      (ser_rd_acct),
     .ser_rd_account_o   (ser_rd_account),
-    .ser_ahead_o        (ser_ahead),
     .ser_acct_o         (ser_acct),
     .ser_apply_o        (ser_apply),
     .ser_side_o         (ser_side),
@@ -217,6 +219,7 @@ module lpw_core #(
     .vd_nonwaivable_o   (vd_nonwaivable),
     .vd_waivable_o      (vd_waivable),
     .vd_monitor_o       (vd_monitor),
+    .vd_acct_void_o     (vd_acct_void),
     .vd_account_o       (vd_account),
     .vd_notional_o      (vd_notional)
   );
@@ -252,7 +255,6 @@ module lpw_core #(
     .ord_rd_tag_i       (ser_rd_tag),
     .ord_rd_acct_i      (ser_rd_acct),
     .ord_rd_account_i   (ser_rd_account),
-    .ord_ahead_i        (ser_ahead),
     .ord_acct_i         (ser_acct),
     .ord_apply_i        (ser_apply),
     .ord_side_i         (ser_side),
@@ -297,6 +299,7 @@ module lpw_core #(
     .vd_nonwaivable_i  (vd_nonwaivable),
     .vd_waivable_i     (vd_waivable),
     .vd_monitor_i      (vd_monitor),
+    .vd_acct_void_i    (vd_acct_void),
     .vd_account_i      (vd_account),
     .vd_notional_i     (vd_notional),
     .ser_valid_i       (res_valid),

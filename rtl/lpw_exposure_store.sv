@@ -22,7 +22,6 @@ module lpw_exposure_store #(
   input  logic                                           ord_rd_acct_i,
   input  logic                   [lpw_pkg::AccountW-1:0] ord_rd_account_i,
   // order, serializer cycle 1 (G+7)
-  input  logic                                           ord_ahead_i,
   input  logic                                           ord_acct_i,
   input  logic                                           ord_apply_i,
   input  logic                                           ord_side_i,
@@ -286,21 +285,11 @@ module lpw_exposure_store #(
   logic                                           x_same_acct;
   s2_t                                            s2_d;
 
-  // A cancel or replace of the new order accepted just ahead works on that
-  // order's position and account, which its state read did not know yet. The
-  // ahead order sits in W1, so its set and account are forwarded from there.
   always_comb begin
     s1 = s1_q;
     if (s1_q.cls == CLS_ORDER && !ord_acct_i) begin
       s1.pos  = 1'b0;
       s1.acct = 1'b0;
-    end
-    if (s1_q.valid && s1_q.cls == CLS_ORDER && ord_ahead_i) begin
-      s1.set     = w1_q.id.set;
-      s1.way     = w1_q.way;
-      s1.pos     = ord_apply_i;
-      s1.acct    = 1'b1;
-      s1.account = w1_q.id.account;
     end
   end
 
@@ -690,9 +679,6 @@ module lpw_exposure_store #(
     NoAllocOnHit_A,
     !(s2_q.id.valid && s2_q.id.new_pos && !hit_s2 && !set_full) || !set2.tags.valid[alloc_way])
   `LPW_ASSERT_KNOWN(ResultKnown_A, {ord_res_valid_o, tbl_rsp_valid_o})
-  `LPW_ASSERT(
-    AheadIsAcceptedNew_A,
-    !(s1_q.valid && s1_q.cls == CLS_ORDER && ord_ahead_i) || w1_q.id.valid && w1_q.id.cls == CLS_ORDER && w1_q.accept && w1_q.id.new_pos)
   `LPW_COVER(SetFull_C, s2_q.id.valid && set_full)
   `LPW_COVER(FreeRacingHit_C, s2_q.id.valid && s2_q.id.new_pos && s2_q.way_ok && !hit_s2)
   `LPW_COVER(ReportAfterOrderSameWay_C, s1_q.valid && s1_q.cls == CLS_REPORT && x_same_way)

@@ -22,12 +22,12 @@ module lpw_order_check #(
   input logic [lpw_pkg::PosSetW-1:0] pos_set_i,
   // order table
   input logic [lpw_pkg::AccountW-1:0] ord_account_i,
+  input logic [lpw_pkg::PosSetW-1:0] ord_pos_set_i,
+  input logic [lpw_pkg::PosWayW-1:0] ord_pos_way_i,
   input logic ord_hit_i,
   input lpw_pkg::otab_view_t ord_view_i,
   input lpw_pkg::reason_e ord_struct_reason_i,
   input logic fail_closed_i,
-  // serializer result of the order one slot ahead (G+7)
-  input logic ahead_accept_i,
   // account limits and mode (request in G+4, limits in G+5)
   output logic lim_req_o,
   output logic lim_bank_o,
@@ -45,7 +45,6 @@ module lpw_order_check #(
   output logic ser_rd_acct_o,
   output logic [lpw_pkg::AccountW-1:0] ser_rd_account_o,
   // serializer cycle 1 (G+7)
-  output logic ser_ahead_o,
   output logic ser_acct_o,
   output logic ser_apply_o,
   output logic ser_side_o,
@@ -68,6 +67,7 @@ module lpw_order_check #(
   output lpw_pkg::reason_e vd_nonwaivable_o,
   output lpw_pkg::reason_e vd_waivable_o,
   output logic vd_monitor_o,
+  output logic vd_acct_void_o,
   output logic [lpw_pkg::AccountW-1:0] vd_account_o,
   output logic [lpw_pkg::WordW-2:0] vd_notional_o
 );
@@ -83,10 +83,7 @@ module lpw_order_check #(
     logic is_replace;
     logic is_cancel;
     logic side;
-    logic ahead1;  // same key as the new order one slot ahead
-    logic ahead2;  // same key as the new order two slots ahead
-    logic ahead_dup;  // the new order one slot ahead found its key live
-    logic key_live;  // a new order whose key was already live at G+4
+    logic unsettled;  // a new order of the same key one or two slots ahead
     logic qty_zero;
     logic side_bad;
     logic type_bad;
@@ -98,6 +95,8 @@ module lpw_order_check #(
     logic inst_found;
     logic restricted;
     logic [PosSetW-1:0] pos_set;
+    logic [PosSetW-1:0] rec_set;  // position of the record, from G+4
+    logic [PosWayW-1:0] rec_way;
     logic qty_max_fail;
     logic side_perm_fail;
     logic type_perm_fail;
@@ -107,17 +106,12 @@ module lpw_order_check #(
     logic signed [WordW-1:0] firm_limit;
     logic signed [WordW-1:0] max_notional;
     logic signed [WordW-1:0] min_notional;
-    logic rd_pos;
     logic [WordW-2:0] notional;
     logic [WordW-2:0] rec_notional;
-    logic [WordW-2:0] ahead_notional;
     logic [QtyW-1:0] dq;
     logic [31:0] dn_lo;
     logic dn_borrow;
     logic dn_lo_nonzero;
-    logic [31:0] dn_lo_ahead;
-    logic dn_borrow_ahead;
-    logic dn_lo_nonzero_ahead;
     logic [31:0] dn_hi;
     logic use_d0;
     logic [2:0][33:0] gt_hi;  // notional above maximum, upper rows
@@ -126,7 +120,9 @@ module lpw_order_check #(
     logic [1:0] lt_carry;
     logic notional_fail;
     reason_e nonwaivable;
+    reason_e nonwaivable_void;  // the same without the account checks
     reason_e static_early;
+    reason_e static_void;
     logic fail_closed;
     reason_e struct_reason;
   } stage_t;
@@ -158,44 +154,36 @@ module lpw_order_check #(
   // The helper reads a few fields of each stage
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic new_with_key(stage_t ahead, stage_t op);
-    return ahead.valid && ahead.is_new && ahead.cfg_ok && !ahead.key_live &&
-           ahead.op.framing_reason == RSN_ACCEPT && ahead.op.hdr.session[SessionW-1:0] == op.op.hdr.session[SessionW-1:0] &&
+    return ahead.valid && ahead.is_new && ahead.cfg_ok && ahead.op.framing_reason == RSN_ACCEPT &&
+           ahead.op.hdr.session[SessionW-1:0] == op.op.hdr.session[SessionW-1:0] &&
            ahead.op.hdr.token == op.op.hdr.token;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // The record of a new order one or two slots ahead is written after the
+  // account below is read, and which order owns the key is not known yet, so
+  // the account of a cancel or replace behind it stays unknown.
   always_comb begin
     p3_d = p3_q;
     p3_d.cfg_ok  = cfg_i.enable && 32'(cfg_i.account) < NumAccounts &&
                    p3_q.op.hdr.session < 8'(NumSessions);
     p3_d.account = cfg_i.account;
-    p3_d.ahead1 = p3_q.valid && (p3_q.is_replace || p3_q.is_cancel) && new_with_key(p5_q, p3_q);
-    p3_d.ahead2 = p3_q.valid && (p3_q.is_replace || p3_q.is_cancel) && new_with_key(p7_q, p3_q);
+    p3_d.unsettled = p3_q.valid && (p3_q.is_replace || p3_q.is_cancel) &&
+                     (new_with_key(p5_q, p3_q) || new_with_key(p7_q, p3_q));
   end
 
   // G+4 ACCOUNT LIMITS AND MODE
   // A cancel or replace uses the account of its record, so a changed session
-  // configuration never moves an order to another account. The order table
-  // gives account 0 for a record that a new order two or four cycles ahead
-  // has not written yet, so that order's own account is taken, the older one
-  // first because it wins the key if both are accepted. A new order that found
-  // its key already live will be a duplicate, so it is never taken.
+  // configuration never moves an order to another account.
   always_comb begin
     p4_d = p4_q;
-    if (p4_q.ahead2) begin
-      p4_d.account    = p8_q.account;
-      p4_d.acct_known = 1'b1;
-    end else if (p4_q.ahead1) begin
-      p4_d.account    = p6_q.account;
-      p4_d.acct_known = 1'b1;
-    end else begin
-      if (!p4_q.is_new) p4_d.account = ord_account_i;
-      p4_d.acct_known = p4_q.is_new ? p4_q.cfg_ok :
-                        (p4_q.is_replace || p4_q.is_cancel) && ord_hit_i &&
-                        32'(ord_account_i) < NumAccounts;
-    end
+    if (!p4_q.is_new) p4_d.account = ord_account_i;
+    p4_d.rec_set = ord_pos_set_i;
+    p4_d.rec_way = ord_pos_way_i;
+    p4_d.acct_known = p4_q.is_new ? p4_q.cfg_ok :
+                      (p4_q.is_replace || p4_q.is_cancel) && !p4_q.unsettled && ord_hit_i &&
+                      32'(ord_account_i) < NumAccounts;
     if (!p4_d.acct_known) p4_d.account = '0;
-    p4_d.key_live   = p4_q.is_new && ord_hit_i;
     p4_d.mode       = mode_i;
     p4_d.inst_found = inst_found_i;
     p4_d.restricted = inst_i.restricted;
@@ -268,16 +256,12 @@ module lpw_order_check #(
   logic [65:0] lt_row0, lt_row1, lt_row2;
   logic [33:0] gt_lo, lt_lo;
   logic [32:0] dn_lo_full;
-  logic [32:0] dn_lo_ahead_full;
 
   always_comb begin
     p6_d = p6_q;
     p6_d.acct_ok = p6_q.acct_known && (p6_q.is_new || ord_view_i.hit);
-    p6_d.rd_pos = p6_d.acct_ok && (p6_q.is_new || p6_q.is_replace);
     p6_d.notional = mag_big ? NotionalMax : mag[WordW-2:0];
     p6_d.rec_notional = p6_q.is_replace ? ord_view_i.rec.notional_res : '0;
-    p6_d.ahead_notional = p8_q.notional;
-    p6_d.ahead_dup = ord_struct_reason_i == RSN_DUP_TOKEN;
 
     mag_pos = mag_big ? {1'b0, NotionalMax} : mag;
     mag_neg = mag_big ? {1'b1, {(WordW - 1) {1'b0}}} : mag;
@@ -295,12 +279,6 @@ module lpw_order_check #(
     p6_d.dn_borrow = dn_lo_full[32];
     p6_d.dn_lo_nonzero = dn_lo_full[31:0] != '0;
 
-    // same, against the reservation of the new order one slot ahead
-    dn_lo_ahead_full = {1'b0, p6_d.notional[31:0]} - {1'b0, p6_d.ahead_notional[31:0]};
-    p6_d.dn_lo_ahead = dn_lo_ahead_full[31:0];
-    p6_d.dn_borrow_ahead = dn_lo_ahead_full[32];
-    p6_d.dn_lo_nonzero_ahead = dn_lo_ahead_full[31:0] != '0;
-
     // notional above maximum: SN + ~max >= 0
     gt_row0 = negative ? ~{2'b00, mag_neg} : {2'b00, mag_pos};
     gt_row1 = ~{{2{p6_q.max_notional[WordW-1]}}, p6_q.max_notional};
@@ -317,42 +295,36 @@ module lpw_order_check #(
     p6_d.lt_carry = lt_lo[33:32];
   end
 
+  // The state read is addressed from registers only. The position and account
+  // of a record are fixed when it is written, and the G+4 copy is final unless
+  // the account is unsettled. Whether the key is still live at G+6 masks the op
+  // in serializer cycle 1 through ser_acct_o.
   assign ser_rd_valid_o   = p6_q.valid;
   assign ser_rd_new_o     = p6_q.is_new;
-  assign ser_rd_pos_o     = p6_d.rd_pos;
-  assign ser_rd_set_o     = p6_q.is_new ? p6_q.pos_set : ord_view_i.rec.pos_set;
-  assign ser_rd_way_o     = ord_view_i.rec.pos_way;
+  assign ser_rd_pos_o     = p6_q.acct_known && (p6_q.is_new || p6_q.is_replace);
+  assign ser_rd_set_o     = p6_q.is_new ? p6_q.pos_set : p6_q.rec_set;
+  assign ser_rd_way_o     = p6_q.rec_way;
   assign ser_rd_tag_o     = '{account: p6_q.account, instrument: p6_q.op.hdr.instrument};
-  assign ser_rd_acct_o    = p6_d.acct_ok;
-  assign ser_rd_account_o = p6_q.is_new ? p6_q.account : ord_view_i.rec.account;
+  assign ser_rd_acct_o    = p6_q.acct_known;
+  assign ser_rd_account_o = p6_q.account;
 
   // G+7 DELTAS, HIGH HALF, AND HEADER REASONS
-  // A cancel or replace of a new order one slot ahead takes that order's
-  // reservation, position and account once it is accepted, because its view
-  // showed them as zero. If that order is rejected and did not find the key
-  // live, the view was only a stand-in and the account is dropped.
+  // Each reason is also formed without the account checks, for a cancel or
+  // replace whose record turns out to be freed at the serialization point.
   logic [33:0] gt_hi_sum, lt_hi_sum;
   logic drain_hit;
-  logic take_ahead;
   logic acct_ok;
   logic [WordW-2:0] base_notional;  // low half taken at G+6
   logic base_borrow;
   logic dn_lo_nonzero;
 
-  assign take_ahead = p7_q.valid && p7_q.ahead1 && ahead_accept_i;
-  assign acct_ok = take_ahead ||
-                   (p7_q.acct_ok && !(p7_q.ahead1 && !ahead_accept_i && !p7_q.ahead_dup));
+  assign acct_ok = p7_q.acct_ok;
+  assign dn_lo_nonzero = p7_q.dn_lo_nonzero;
 
   always_comb begin
     p7_d = p7_q;
-    p7_d.acct_ok = acct_ok;
-    base_notional = take_ahead ? p7_q.ahead_notional : p7_q.rec_notional;
-    base_borrow = take_ahead ? p7_q.dn_borrow_ahead : p7_q.dn_borrow;
-    dn_lo_nonzero = take_ahead ? p7_q.dn_lo_nonzero_ahead : p7_q.dn_lo_nonzero;
-    if (!p7_q.is_replace) begin
-      base_notional = '0;
-      base_borrow   = 1'b0;
-    end
+    base_notional = p7_q.is_replace ? p7_q.rec_notional : '0;
+    base_borrow = p7_q.is_replace && p7_q.dn_borrow;
     p7_d.dn_hi = {1'b0, p7_q.notional[WordW-2:32]} - {1'b0, base_notional[WordW-2:32]} -
                  32'(base_borrow);
     p7_d.use_d0 = p7_q.is_replace && p7_d.dn_hi[31];
@@ -366,64 +338,87 @@ module lpw_order_check #(
                 (p7_q.dq != '0) ||
                 (!p7_d.dn_hi[31] && (p7_d.dn_hi != '0 || dn_lo_nonzero));
 
-    p7_d.nonwaivable = RSN_ACCEPT;
+    // cancels pass a disabled session configuration, the kills and the mode
+    p7_d.nonwaivable_void = RSN_ACCEPT;
     if (p7_q.op.framing_reason != RSN_ACCEPT) begin
-      p7_d.nonwaivable = p7_q.op.framing_reason;
+      p7_d.nonwaivable_void = p7_q.op.framing_reason;
     end else if (p7_q.op.kind == KIND_INVALID) begin
-      p7_d.nonwaivable = RSN_BAD_TYPE;
-    end else if (!p7_q.cfg_ok) begin
-      p7_d.nonwaivable = RSN_SESSION_DISABLED;
+      p7_d.nonwaivable_void = RSN_BAD_TYPE;
     end else if (!p7_q.is_cancel) begin
-      if (p7_q.op.kill_global) p7_d.nonwaivable = RSN_KILL_GLOBAL;
-      else if (p7_q.op.kill_session) p7_d.nonwaivable = RSN_KILL_SESSION;
-      else if (acct_ok && p7_q.mode == MODE_KILLED) p7_d.nonwaivable = RSN_KILL_ACCOUNT;
-      else if (acct_ok && p7_q.mode == MODE_DRAIN && drain_hit) begin
-        p7_d.nonwaivable = RSN_DRAIN;
-      end else if (!p7_q.inst_found) p7_d.nonwaivable = RSN_UNKNOWN_INSTRUMENT;
+      if (!p7_q.cfg_ok) p7_d.nonwaivable_void = RSN_SESSION_DISABLED;
+      else if (p7_q.op.kill_global) p7_d.nonwaivable_void = RSN_KILL_GLOBAL;
+      else if (p7_q.op.kill_session) p7_d.nonwaivable_void = RSN_KILL_SESSION;
+      else if (!p7_q.inst_found) p7_d.nonwaivable_void = RSN_UNKNOWN_INSTRUMENT;
+    end
+
+    p7_d.nonwaivable = p7_d.nonwaivable_void;
+    if (acct_ok && !p7_q.is_cancel && (p7_d.nonwaivable_void == RSN_ACCEPT ||
+                                       p7_d.nonwaivable_void == RSN_UNKNOWN_INSTRUMENT)) begin
+      if (p7_q.mode == MODE_KILLED) p7_d.nonwaivable = RSN_KILL_ACCOUNT;
+      else if (p7_q.mode == MODE_DRAIN && drain_hit) p7_d.nonwaivable = RSN_DRAIN;
     end
 
     // static reasons that come before the lot check
-    p7_d.static_early = RSN_ACCEPT;
-    if (!p7_q.is_cancel) begin
-      if (p7_q.qty_zero) p7_d.static_early = RSN_QTY_ZERO;
-      else if (acct_ok && p7_q.qty_max_fail) p7_d.static_early = RSN_QTY_MAX;
+    p7_d.static_void  = (!p7_q.is_cancel && p7_q.qty_zero) ? RSN_QTY_ZERO : RSN_ACCEPT;
+    p7_d.static_early = p7_d.static_void;
+    if (!p7_q.is_cancel && !p7_q.qty_zero && acct_ok && p7_q.qty_max_fail) begin
+      p7_d.static_early = RSN_QTY_MAX;
     end
   end
 
-  assign ser_ahead_o         = take_ahead;
   assign ser_acct_o          = acct_ok;
   assign ser_apply_o         = acct_ok && (p7_q.is_new || p7_q.is_replace);
   assign ser_side_o          = p7_q.side;
   assign ser_dq_o            = p7_q.dq;
-  assign ser_dn_lo_o         = (take_ahead && p7_q.is_replace) ? p7_q.dn_lo_ahead : p7_q.dn_lo;
+  assign ser_dn_lo_o         = p7_q.dn_lo;
   assign ser_own_lim_lo_o    = p7_q.side ? p7_q.short_limit[31:0] : p7_q.long_limit[31:0];
   assign ser_credit_lim_lo_o = p7_q.credit_limit[31:0];
   assign ser_firm_lim_lo_o   = p7_q.firm_limit[31:0];
 
   // G+8 SERIALIZER CYCLE 2, STATIC REASONS COMPLETE
+  // The table reason is exact here. A cancel or replace whose key is no longer
+  // live drops every account check, so its reason and credit used are those
+  // of an op without an account.
   reason_e waivable;
+  reason_e waivable_void;
+  logic    void_late;
   logic    monitor;
 
-  always_comb begin
-    waivable = p8_q.static_early;
-    if (!p8_q.is_cancel && p8_q.op.kind != KIND_INVALID && waivable == RSN_ACCEPT) begin
-      if (p8_q.inst_found && lot_fail) waivable = RSN_LOT_SIZE;
-      else if (p8_q.notional_fail) waivable = RSN_NOTIONAL;
-      else if (p8_q.inst_found && collar_fail && !p8_q.side_bad) waivable = RSN_COLLAR;
-      else if (p8_q.inst_found && no_ref) waivable = RSN_NO_REF_PRICE;
-      else if (p8_q.inst_found && p8_q.restricted) waivable = RSN_RESTRICTED;
-      else if (p8_q.side_bad || (p8_q.acct_ok && p8_q.side_perm_fail)) begin
-        waivable = RSN_SIDE_NOT_PERMITTED;
-      end else if (p8_q.type_bad || (p8_q.acct_ok && p8_q.type_perm_fail)) begin
-        waivable = RSN_TYPE_NOT_PERMITTED;
-      end
+  // The helper reads a few fields of the stage
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic reason_e static_reason(stage_t st, logic with_account, logic lot_bad,
+                                            logic collar_bad, logic ref_missing);
+    reason_e r;
+    r = with_account ? st.static_early : st.static_void;
+    if (!st.is_cancel && st.op.kind != KIND_INVALID && r == RSN_ACCEPT) begin
+      if (st.inst_found && lot_bad) r = RSN_LOT_SIZE;
+      else if (with_account && st.notional_fail) r = RSN_NOTIONAL;
+      else if (st.inst_found && collar_bad && !st.side_bad) r = RSN_COLLAR;
+      else if (st.inst_found && ref_missing) r = RSN_NO_REF_PRICE;
+      else if (st.inst_found && st.restricted) r = RSN_RESTRICTED;
+      else if (st.side_bad || (with_account && st.side_perm_fail)) r = RSN_SIDE_NOT_PERMITTED;
+      else if (st.type_bad || (with_account && st.type_perm_fail)) r = RSN_TYPE_NOT_PERMITTED;
     end
+    return r;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign void_late = !p8_q.is_new && ord_struct_reason_i == RSN_UNKNOWN_TOKEN;
+
+  always_comb begin
+    waivable           = static_reason(p8_q, p8_q.acct_ok, lot_fail, collar_fail, no_ref);
+    waivable_void      = static_reason(p8_q, 1'b0, lot_fail, collar_fail, no_ref);
     monitor            = p8_q.acct_ok && p8_q.mode == MODE_MONITOR && !p8_q.is_cancel;
 
     p8_d               = p8_q;
-    p8_d.static_early  = waivable;
+    p8_d.acct_ok       = p8_q.acct_ok && !void_late;
+    p8_d.static_early  = void_late ? waivable_void : waivable;
+    p8_d.nonwaivable   = void_late ? p8_q.nonwaivable_void : p8_q.nonwaivable;
     p8_d.fail_closed   = fail_closed_i;
     p8_d.struct_reason = ord_struct_reason_i;
+    if (ord_struct_reason_i == RSN_ACCEPT && p8_q.unsettled && p8_q.is_replace) begin
+      p8_d.struct_reason = RSN_ACCOUNT_UNSETTLED;
+    end
   end
 
   assign ser_dn_hi_o = p8_q.dn_hi;
@@ -433,13 +428,14 @@ module lpw_order_check #(
   assign ser_firm_lim_hi_o = p8_q.firm_limit[63:32];
   assign ser_pass_o          = p8_q.nonwaivable == RSN_ACCEPT && !fail_closed_i &&
                                ord_struct_reason_i == RSN_ACCEPT &&
+                               !(p8_q.unsettled && p8_q.is_replace) &&
                                (monitor || waivable == RSN_ACCEPT);
   assign ser_waive_o = monitor;
 
   // G+9 TO THE VERDICT
   always_comb begin
     p9_d = p8_d;
-    p9_d.mode = monitor ? MODE_MONITOR : MODE_ENFORCE;
+    p9_d.mode = (monitor && !void_late) ? MODE_MONITOR : MODE_ENFORCE;
   end
 
   assign vd_valid_o = p9_q.valid;
@@ -450,6 +446,7 @@ module lpw_order_check #(
                             (p9_q.nonwaivable != RSN_ACCEPT ? p9_q.nonwaivable : p9_q.struct_reason);
   assign vd_waivable_o = p9_q.static_early;
   assign vd_monitor_o = p9_q.mode == MODE_MONITOR;
+  assign vd_acct_void_o = !p9_q.acct_ok;
   assign vd_account_o = p9_q.account;
   assign vd_notional_o = p9_q.notional;
 
@@ -487,10 +484,15 @@ module lpw_order_check #(
   // ASSERTIONS
   `LPW_ASSERT(
     RecordAccountMatches_A,
-    !(p6_q.valid && p6_q.acct_known && !p6_q.is_new && !p6_q.ahead1 && !p6_q.ahead2 && ord_view_i.hit) || ord_view_i.rec.account == p6_q.account)
-  `LPW_ASSERT(AheadIsOrderOneSlotAhead_A,
-              !(p7_q.valid && p7_q.ahead1) || (p9_q.valid && p9_q.is_new))
-  `LPW_COVER(TakeAhead_C, take_ahead)
+    !(p6_q.valid && p6_q.acct_known && !p6_q.is_new && ord_view_i.hit) || ord_view_i.rec.account == p6_q.account)
+  `LPW_ASSERT(
+    RecordPositionMatches_A,
+    !(p6_q.valid && p6_q.acct_known && !p6_q.is_new && ord_view_i.hit) || (ord_view_i.rec.pos_set == p6_q.rec_set && ord_view_i.rec.pos_way == p6_q.rec_way))
+  `LPW_ASSERT(UnsettledNeverAccepted_A,
+              !(p9_q.valid && p9_q.unsettled && p9_q.is_replace) || vd_nonwaivable_o != RSN_ACCEPT)
+  `LPW_COVER(UnsettledReplace_C, p9_q.valid && p9_q.unsettled && p9_q.is_replace)
+  `LPW_COVER(UnsettledCancel_C, p9_q.valid && p9_q.unsettled && p9_q.is_cancel)
+  `LPW_COVER(VoidLate_C, p8_q.valid && void_late && p8_q.acct_ok)
   `LPW_ASSERT_KNOWN(VerdictValidKnown_A, vd_valid_o)
 
 endmodule

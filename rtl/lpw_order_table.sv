@@ -19,6 +19,8 @@ module lpw_order_table #(
   // order results to the core
   output logic                                           ord_hit_o,
   output logic                  [ lpw_pkg::AccountW-1:0] ord_account_o,
+  output logic                  [  lpw_pkg::PosSetW-1:0] ord_pos_set_o,
+  output logic                  [  lpw_pkg::PosWayW-1:0] ord_pos_way_o,
   output lpw_pkg::otab_view_t                            ord_view_o,
   output lpw_pkg::reason_e                               ord_struct_reason_o,
   input  logic                                           ord_commit_valid_i,
@@ -111,6 +113,14 @@ module lpw_order_table #(
     order_record_t rec;
   } write_t;
 
+  // Low halves of the two reservation differences, formed on the raw record
+  typedef struct packed {
+    logic [31:0] ack_low;  // current minus new
+    logic ack_borrow;
+    logic [31:0] reject_low;  // new minus current
+    logic reject_borrow;
+  } credit_low_t;
+
   // Report arithmetic carried from the first to the second decision cycle
   typedef struct packed {
     logic live;
@@ -125,22 +135,15 @@ module lpw_order_table #(
     logic [QtyW-1:0] leaves_old;
     logic ends_new;
     logic ends_old;
-    logic [WordW-2:0] credit_res;
-    logic [WordW-2:0] credit_ack;
-    logic [WordW-2:0] credit_reject;
+    logic [WordW-2:0] n_cur;
+    logic [WordW-2:0] n_new;
+    credit_low_t credit_low;
     logic [AccountW-1:0] account;
     logic [PosSetW-1:0] pos_set;
     logic [PosWayW-1:0] pos_way;
     logic side;
   } calc_t;
 
-  // Low halves of the two reservation differences, formed on the raw record
-  typedef struct packed {
-    logic [31:0] ack_low;  // current minus new
-    logic ack_borrow;
-    logic [31:0] reject_low;  // new minus current
-    logic reject_borrow;
-  } credit_low_t;
 
   // FUNCTIONS
   // The helpers take whole structs and read a few fields of each
@@ -290,9 +293,8 @@ module lpw_order_table #(
   logic [1:0][Slots-1:0] occ_q[3:LastStage];
   mod_t mod_q[6:LastStage];
   logic captured_q[2:3];  // view came from a write, not the RAMs
-  logic from_ram_q;  // stage 3 takes the record from the RAM
+  logic from_ram_q[3:4];  // the record comes from the RAM at stage 4
   calc_t calc_q;
-  credit_low_t credit_low_q;
   reason_e reason_q;  // stage 9
   idx_loc_t insert_loc_q;  // stage 9
   write_t write_q;  // stage 10
@@ -387,19 +389,23 @@ module lpw_order_table #(
         occupancy_update(occupancy_update(idx_valid, write_prev_q, info_q[2]), wr, info_q[2]);
   end
 
-  // STAGE 3 RECORD DATA
+  // STAGES 3 AND 4 RECORD DATA
+  // The record read issued in stage 2 returns in stage 4. A write of the key
+  // landing in stage 3 replaces it, as one in stage 2 did.
   order_record_t rec_rdata;
-  view_t         view3;
+  view_t         view4;
   view_t         view_next [3:LastStage-1];
+  logic          from_ram3_next;
 
   always_comb begin
-    view3 = view_q[3];
-    if (from_ram_q) begin
-      view3.rec = rec_rdata;
+    view4 = view_q[4];
+    if (from_ram_q[4]) begin
+      view4.rec = rec_rdata;
     end
     for (int s = 3; s < LastStage; s++) begin
-      view_next[s] = forward_write((s == 3) ? view3 : view_q[s], wr, info_key(info_q[s]));
+      view_next[s] = forward_write((s == 4) ? view4 : view_q[s], wr, info_key(info_q[s]));
     end
+    from_ram3_next = from_ram_q[3] && !(wr.valid && (rec_key(wr.rec) == info_key(info_q[3])));
     // A report decides on its stage 4 view, so only later frees count
     view_next[4].freed = 1'b0;
   end
@@ -409,8 +415,8 @@ module lpw_order_table #(
   always_comb begin
     logic [32:0] ack;
     logic [32:0] reject;
-    ack = {1'b0, view3.rec.notional_res[31:0]} - {1'b0, view3.rec.new_notional_res[31:0]};
-    reject = {1'b0, view3.rec.new_notional_res[31:0]} - {1'b0, view3.rec.notional_res[31:0]};
+    ack = {1'b0, view4.rec.notional_res[31:0]} - {1'b0, view4.rec.new_notional_res[31:0]};
+    reject = {1'b0, view4.rec.new_notional_res[31:0]} - {1'b0, view4.rec.notional_res[31:0]};
     credit_low_next.ack_low = ack[31:0];
     credit_low_next.ack_borrow = ack[32];
     credit_low_next.reject_low = reject[31:0];
@@ -430,14 +436,9 @@ module lpw_order_table #(
     logic [QtyW:0] diff_new;
     logic use_new;
     logic [QtyW:0] diff_max;
-    logic [WordW-1:0] ack_full;
-    logic [WordW-2:0] reject_full;
-    logic [WordW-2:0] n_cur;
-    logic [WordW-2:0] n_new;
-    logic new_larger;
 
     key = info_key(info_q[4]);
-    report_base = forward_write(view_q[4], wr, key);
+    report_base = forward_write(view4, wr, key);
     report_base = apply_mod(report_base, mod_q[8], info_key(info_q[8]) == key);
     report_base = apply_mod(report_base, mod_q[6], info_key(info_q[6]) == key);
 
@@ -446,17 +447,6 @@ module lpw_order_table #(
     use_new = report_base.rec.replace_pending && (report_base.rec.new_qty > report_base.rec.qty);
     diff_max = use_new ? diff_new : diff_old;
 
-    // A pending replace means no settle came in between, so the raw terms hold
-    n_cur = report_base.rec.notional_res;
-    n_new = report_base.rec.new_notional_res;
-    ack_full = {
-      {1'b0, n_cur[62:32]} - {1'b0, n_new[62:32]} - 32'(credit_low_q.ack_borrow),
-      credit_low_q.ack_low
-    };
-    reject_full = {
-      n_new[62:32] - n_cur[62:32] - 31'(credit_low_q.reject_borrow), credit_low_q.reject_low
-    };
-    new_larger = ack_full[WordW-1];
 
     calc_next.live = info_q[4].valid && info_q[4].report && report_base.hit;
     calc_next.closed = (report_base.rec.state == REC_ENDING);
@@ -471,9 +461,9 @@ module lpw_order_table #(
     calc_next.leaves_old = diff_old[QtyW] ? '0 : diff_old[QtyW-1:0];
     calc_next.ends_new = diff_new[QtyW] || (diff_new == '0);
     calc_next.ends_old = diff_old[QtyW] || (diff_old == '0);
-    calc_next.credit_res = (report_base.rec.replace_pending && new_larger) ? n_new : n_cur;
-    calc_next.credit_ack = new_larger ? '0 : ack_full[WordW-2:0];
-    calc_next.credit_reject = new_larger ? reject_full : '0;
+    calc_next.n_cur = report_base.rec.notional_res;
+    calc_next.n_new = report_base.rec.new_notional_res;
+    calc_next.credit_low = credit_low_next;
     calc_next.account = report_base.rec.account;
     calc_next.pos_set = report_base.rec.pos_set;
     calc_next.pos_way = report_base.rec.pos_way;
@@ -515,6 +505,31 @@ module lpw_order_table #(
     end
   end
 
+  // High halves of the reservation differences. A pending replace means no
+  // settle came in between, so the raw terms of stage 4 hold.
+  logic [WordW-2:0] credit_res;
+  logic [WordW-2:0] credit_ack;
+  logic [WordW-2:0] credit_reject;
+
+  always_comb begin
+    logic [WordW-1:0] ack_full;
+    logic [WordW-2:0] reject_full;
+    logic new_larger;
+    ack_full = {
+      {1'b0, calc_q.n_cur[62:32]} - {1'b0, calc_q.n_new[62:32]} -
+          32'(calc_q.credit_low.ack_borrow),
+      calc_q.credit_low.ack_low
+    };
+    reject_full = {
+      calc_q.n_new[62:32] - calc_q.n_cur[62:32] - 31'(calc_q.credit_low.reject_borrow),
+      calc_q.credit_low.reject_low
+    };
+    new_larger = ack_full[WordW-1];
+    credit_res = (calc_q.pending && new_larger) ? calc_q.n_new : calc_q.n_cur;
+    credit_ack = new_larger ? '0 : ack_full[WordW-2:0];
+    credit_reject = new_larger ? reject_full : '0;
+  end
+
   always_comb begin
     logic overfill;
     logic [QtyW-1:0] fill_eff;
@@ -539,20 +554,20 @@ module lpw_order_table #(
         mod_next.overfill = overfill;
         mod_next.closes = calc_q.fill_qty >= calc_q.leaves;
         effect_next.other_dec = fill_eff;
-        effect_next.credit_dec = mod_next.closes ? calc_q.credit_res : '0;
+        effect_next.credit_dec = mod_next.closes ? credit_res : '0;
       end
       ACT_END, ACT_CANCEL_ACK: begin
         mod_next.closes = 1'b1;
         mod_next.clear_cancel = (info_q[5].action == ACT_CANCEL_ACK);
         effect_next.own_dec = calc_q.leaves;
-        effect_next.credit_dec = calc_q.credit_res;
+        effect_next.credit_dec = credit_res;
       end
       ACT_SETTLE_NEW: begin
         if (calc_q.pending) begin
           mod_next.settle_new = 1'b1;
           mod_next.closes = calc_q.ends_new;
           effect_next.own_dec = calc_q.leaves - (calc_q.ends_new ? '0 : calc_q.leaves_new);
-          effect_next.credit_dec = calc_q.ends_new ? calc_q.credit_res : calc_q.credit_ack;
+          effect_next.credit_dec = calc_q.ends_new ? credit_res : credit_ack;
         end else begin
           mod_next.unexpected = 1'b1;
         end
@@ -562,7 +577,7 @@ module lpw_order_table #(
           mod_next.settle_old = 1'b1;
           mod_next.closes = calc_q.ends_old;
           effect_next.own_dec = calc_q.leaves - (calc_q.ends_old ? '0 : calc_q.leaves_old);
-          effect_next.credit_dec = calc_q.ends_old ? calc_q.credit_res : calc_q.credit_reject;
+          effect_next.credit_dec = calc_q.ends_old ? credit_res : credit_reject;
         end else begin
           mod_next.unexpected = 1'b1;
         end
@@ -639,7 +654,7 @@ module lpw_order_table #(
     key4 = info_key(info_q[4]);
     key6 = info_key(info_q[6]);
 
-    view_early = forward_write(view_q[4], wr, key4);
+    view_early = forward_write(view4, wr, key4);
     view_early = apply_mod(view_early, mod_q[9], info_key(info_q[9]) == key4);
     view_early = apply_mod(view_early, mod_q[7], info_key(info_q[7]) == key4);
     for (int s = 8; s >= 6; s -= 2) begin
@@ -672,6 +687,8 @@ module lpw_order_table #(
 
   assign ord_hit_o          = view_early.hit;
   assign ord_account_o      = view_early.rec.account;
+  assign ord_pos_set_o      = view_early.rec.pos_set;
+  assign ord_pos_way_o      = view_early.rec.pos_way;
   assign ord_view_o.hit     = view_mid.hit;
   assign ord_view_o.rec_ptr = view_mid.ptr;
   assign ord_view_o.rec     = view_mid.rec;
@@ -828,7 +845,8 @@ module lpw_order_table #(
       end
       captured_q[2]  <= 1'b0;
       captured_q[3]  <= 1'b0;
-      from_ram_q     <= 1'b0;
+      from_ram_q[3]  <= 1'b0;
+      from_ram_q[4]  <= 1'b0;
       write_q        <= '0;
       write_prev_q   <= '0;
       effect_valid_q <= 1'b0;
@@ -839,7 +857,8 @@ module lpw_order_table #(
       end
       captured_q[2]  <= captured_in;
       captured_q[3]  <= captured2_next;
-      from_ram_q     <= from_ram_next;
+      from_ram_q[3]  <= from_ram_next;
+      from_ram_q[4]  <= from_ram3_next;
 
       mod_q[6]       <= mod_next;
       mod_q[7]       <= mod_q[6];
@@ -862,7 +881,6 @@ module lpw_order_table #(
       view_q[s+1] <= view_next[s];
       occ_q[s+1]  <= occupancy_update(occ_q[s], wr, info_q[s]);
     end
-    credit_low_q <= credit_low_next;
     calc_q       <= calc_next;
     effect_q     <= effect_next;
     reason_q     <= reason_next;
@@ -945,8 +963,8 @@ module lpw_order_table #(
                    reason_q == RSN_ACCEPT)
   `LPW_ASSERT_IMPL(AcceptKindMatches_A, ord_commit_valid_i && ord_commit_i.accept,
                    !info_q[9].valid || (ord_commit_i.kind == info_q[9].kind))
-  `LPW_ASSERT_IMPL(RecordMatchesIndex_A, from_ram_q, (rec_rdata.state != REC_FREE) && (rec_key(
-                   rec_rdata) == info_key(info_q[3])))
+  `LPW_ASSERT_IMPL(RecordMatchesIndex_A, from_ram_q[4], (rec_rdata.state != REC_FREE) && (rec_key(
+                   rec_rdata) == info_key(info_q[4])))
   `LPW_ASSERT_IMPL(ReportWriteOnLive_A, info_q[9].valid && info_q[9].report && mod_q[9].live,
                    stage9_hit)
   `LPW_ASSERT_IMPL(RecordAfterInsert_A, write_q.valid && write_q.alloc, write_q.idx_we)

@@ -2,9 +2,10 @@
 `include "lpw_assert.svh"
 
 module lpw_ram_1r1w #(
-  parameter  int unsigned Depth = 64,
-  parameter  int unsigned Width = 32,
-  localparam int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1
+  parameter  int unsigned Depth     = 64,
+  parameter  int unsigned Width     = 32,
+  parameter  bit          ReadStage = 1'b0,  // read data one cycle later, from a register
+  localparam int unsigned AddrW     = (Depth > 1) ? $clog2(Depth) : 1
 ) (
   input  logic             clk_i,
   input  logic             rst_ni,
@@ -16,14 +17,6 @@ module lpw_ram_1r1w #(
   input  logic [Width-1:0] wdata_i
 );
 
-`ifdef LPW_ASAP7_MACROS
-  localparam bit MacrosEnabled = 1'b1;
-`else
-  localparam bit MacrosEnabled = 1'b0;
-`endif
-  localparam int unsigned MacroMinBits = 4096;
-  localparam bit UseMacro = MacrosEnabled && ((Depth * Width) > MacroMinBits);
-
   // MACRO SHAPES
   // fakeregfile shapes of the ASAP7 platform with their placed footprint
   // (LEF size plus a 2 um halo on every side, in um^2).
@@ -32,26 +25,36 @@ module lpw_ram_1r1w #(
   localparam longint unsigned ShapeWidth[NumShapes] = '{46, 64, 64};
   localparam longint unsigned ShapeArea[NumShapes] = '{210, 396, 465};
 
-  // Pick the shape whose tiling places the least footprint, then the fewest tiles
-  function automatic int pick_shape();
-    longint unsigned best_area = '1;
-    longint unsigned best_tiles = '1;
-    int best = 0;
-    for (int s = 0; s < NumShapes; s++) begin
-      longint unsigned rows = (longint'(Depth) + ShapeDepth[s] - 1) / ShapeDepth[s];
-      longint unsigned cols = (longint'(Width) + ShapeWidth[s] - 1) / ShapeWidth[s];
-      longint unsigned tiles = rows * cols;
-      longint unsigned area = tiles * ShapeArea[s];
-      if (area < best_area || (area == best_area && tiles < best_tiles)) begin
-        best_area = area;
-        best_tiles = tiles;
-        best = s;
+  `include "lpw_ram_shape.svh"
+
+  // The read data of the array, one cycle after the read
+  logic [Width-1:0] rdata_array;
+
+  // READ STAGE
+  // Over many rows of tiles the row multiplexer takes most of a cycle after
+  // the macro access, so it can end in a register of its own.
+  if (ReadStage) begin : g_stage
+    logic             re_q;
+    logic [Width-1:0] rdata_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        re_q <= 1'b0;
+      end else begin
+        re_q <= re_i;
       end
     end
-    return best;
-  endfunction
 
-  localparam int Shape = pick_shape();
+    always_ff @(posedge clk_i) begin
+      if (re_q) begin
+        rdata_q <= rdata_array;
+      end
+    end
+
+    assign rdata_o = rdata_q;
+  end else begin : g_direct
+    assign rdata_o = rdata_array;
+  end
 
   if (!UseMacro) begin : g_flops
 
@@ -68,7 +71,7 @@ module lpw_ram_1r1w #(
       end
     end
 
-    assign rdata_o = rdata_q;
+    assign rdata_array = rdata_q;
 
   end else begin : g_macro
 
@@ -108,7 +111,7 @@ module lpw_ram_1r1w #(
       end
     end
 
-    assign rdata_o = rdata_row[rrow_q][Width-1:0];
+    assign rdata_array = rdata_row[rrow_q][Width-1:0];
 
     // TILES
     for (genvar r = 0; r < Rows; r++) begin : g_row

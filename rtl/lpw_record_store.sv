@@ -9,7 +9,7 @@ module lpw_record_store #(
   input  logic                              rst_ni,
   input  logic                              init_i,
   input  logic                   [    11:0] init_addr_i,
-  // pipeline read, data one cycle later
+  // pipeline read, data two cycles later
   input  logic                              re_i,
   input  logic                   [PtrW-1:0] raddr_i,
   output lpw_pkg::order_record_t            rdata_o,
@@ -36,19 +36,24 @@ module lpw_record_store #(
   logic                                         readback_pending_q;
   logic          [       PtrW-1:0]              readback_ptr_q;
   logic                                         readback_issue;
+  logic                                         readback_wait_q;  // record read in its row stage
   logic                                         readback_data_q;
   logic                                         readback_error_q;
   logic          [            2:0]              readback_bank_q;
   logic          [WalkerBanks-1:0][WalkerW-1:0] walker_rdata;
+  logic          [    WalkerW-1:0]              walker_entry_q;
   walker_entry_t                                walker_wdata;
 
   // RECORDS
-  // Readback takes the read port in a cycle the pipeline leaves free
+  // Readback takes the read port in a cycle the pipeline leaves free. The
+  // record RAM has its row multiplexer registered, so every read returns two
+  // cycles after it is issued.
   assign readback_issue = readback_pending_q && !re_i;
 
   lpw_ram_1r1w #(
-    .Depth(NumRecords),
-    .Width(RecordW)
+    .Depth    (NumRecords),
+    .Width    (RecordW),
+    .ReadStage(1'b1)
   ) u_records (
     .clk_i  (clk_i),
     .rst_ni (rst_ni),
@@ -104,11 +109,13 @@ module lpw_record_store #(
     if (!rst_ni) begin
       readback_pending_q <= 1'b0;
       readback_ptr_q     <= '0;
+      readback_wait_q    <= 1'b0;
       readback_data_q    <= 1'b0;
       readback_error_q   <= 1'b0;
       readback_bank_q    <= '0;
     end else begin
-      readback_data_q  <= readback_issue;
+      readback_wait_q  <= readback_issue;
+      readback_data_q  <= readback_wait_q;
       readback_error_q <= 1'b0;
       if (readback_issue) begin
         readback_pending_q <= 1'b0;
@@ -125,14 +132,20 @@ module lpw_record_store #(
     end
   end
 
+  always_ff @(posedge clk_i) begin
+    if (readback_wait_q) begin
+      walker_entry_q <= walker_rdata[readback_bank_q];
+    end
+  end
+
   always_comb begin
     tbl_rsp_valid_o = readback_data_q || readback_error_q;
     tbl_rsp_o       = '0;
     tbl_rsp_o.error = readback_error_q;
     // The record RAM is not swept, so a pointer whose walker entry is not live reads as zero
-    if (readback_data_q && walker_rdata[readback_bank_q][WalkerW-1]) begin
+    if (readback_data_q && walker_entry_q[WalkerW-1]) begin
       tbl_rsp_o.rdata[RecordW-1:0] = rdata_o;
-      tbl_rsp_o.rdata[32*WalkerWord+:WalkerW] = walker_rdata[readback_bank_q];
+      tbl_rsp_o.rdata[32*WalkerWord+:WalkerW] = walker_entry_q;
     end
   end
 

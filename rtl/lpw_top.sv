@@ -163,6 +163,8 @@ module lpw_top #(
   logic                                      replace_held;
   logic                                      ord_hit;
   logic         [   AccountW-1:0]            ord_account;
+  logic         [    PosSetW-1:0]            ord_pos_set;
+  logic         [    PosWayW-1:0]            ord_pos_way;
   otab_view_t                                ord_view;
   reason_e                                   ord_struct_reason;
   logic                                      ord_commit_valid;
@@ -259,6 +261,8 @@ module lpw_top #(
     .rpt_i              (rpt),
     .ord_hit_o          (ord_hit),
     .ord_account_o      (ord_account),
+    .ord_pos_set_o      (ord_pos_set),
+    .ord_pos_way_o      (ord_pos_way),
     .ord_view_o         (ord_view),
     .ord_struct_reason_o(ord_struct_reason),
     .ord_commit_valid_i (ord_commit_valid),
@@ -291,6 +295,8 @@ module lpw_top #(
     .rpt_i              (rpt),
     .ord_hit_i          (ord_hit),
     .ord_account_i      (ord_account),
+    .ord_pos_set_i      (ord_pos_set),
+    .ord_pos_way_i      (ord_pos_way),
     .ord_view_i         (ord_view),
     .ord_struct_reason_i(ord_struct_reason),
     .ord_commit_valid_o (ord_commit_valid),

@@ -10,6 +10,7 @@ module lpw_verdict (
   input  lpw_pkg::reason_e                              vd_nonwaivable_i,
   input  lpw_pkg::reason_e                              vd_waivable_i,
   input  logic                                          vd_monitor_i,
+  input  logic                                          vd_acct_void_i,
   input  logic                  [lpw_pkg::AccountW-1:0] vd_account_i,
   input  logic                  [   lpw_pkg::WordW-2:0] vd_notional_i,
   // serializer result (G+9)
@@ -35,19 +36,24 @@ module lpw_verdict (
 
   // REASON
   // A reject in monitor mode gives the first reason that was not waived, and
-  // an accept gives the first waived one.
+  // an accept gives the first waived one. An op without an account takes no
+  // reason from the serializer, since ACCOUNT_UNSETTLED ranks ahead of them.
+  logic ser_checked;
+
+  assign ser_checked = !vd_acct_void_i;
+
   reason_e nonwaivable;
   reason_e waivable;
   reason_e reason;
 
   always_comb begin
     nonwaivable = vd_nonwaivable_i;
-    if (nonwaivable == RSN_ACCEPT) begin
+    if (nonwaivable == RSN_ACCEPT && ser_checked) begin
       if (ser_set_full_i) nonwaivable = RSN_POSITION_SET_FULL;
       else if (ser_overflow_i) nonwaivable = RSN_OVERFLOW;
     end
     waivable = vd_waivable_i;
-    if (waivable == RSN_ACCEPT) begin
+    if (waivable == RSN_ACCEPT && ser_checked) begin
       if (ser_pos_limit_i) waivable = RSN_POSITION_LIMIT;
       else if (ser_credit_limit_i) waivable = RSN_CREDIT_LIMIT;
       else if (ser_firm_limit_i) waivable = RSN_FIRM_LIMIT;
@@ -94,7 +100,7 @@ module lpw_verdict (
     verdict_d.session     = vd_op_i.hdr.session;
     verdict_d.msg_type    = vd_op_i.hdr.msg_type;
     verdict_d.token       = vd_op_i.hdr.token;
-    verdict_d.credit_used = ser_credit_used_i;
+    verdict_d.credit_used = ser_checked ? ser_credit_used_i : '0;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -124,6 +124,7 @@ void Model::reset() {
   stall_limit_ = 0;
   pin_history_.clear();
   mode_log_.clear();
+  recent_new_.clear();
   inst_.assign(2 * sizes_.inst_buckets * kInstSlots, InstEntry());
   refprice_.assign(2 * sizes_.inst_buckets * kInstSlots, RefPrice());
   positions_.assign(sizes_.pos_sets * kPosWays, Position());
@@ -554,6 +555,17 @@ void Model::report_grant(i64 cycle) {
 }
 
 // ORDER EVALUATION
+// A cancel or replace is unsettled when a new order of its key that passed the
+// framing group was granted one or two slots before it.
+bool Model::account_unsettled(const StratMsg &msg) const {
+  u64 k = key(msg.session(), msg.token());
+  for (const RecentNew &n : recent_new_) {
+    i64 gap = msg.grant_cycle - n.grant;
+    if (n.key == k && (gap == 2 || gap == 4)) return true;
+  }
+  return false;
+}
+
 void Model::evaluate_order(StratMsg &msg) {
   msg.evaluated = true;
   const Bank &bank = *msg.bank_at_grant;
@@ -598,12 +610,19 @@ void Model::evaluate_order(StratMsg &msg) {
     record_credit();
     return;
   }
+  // a cancel only lowers exposure, so a disabled session configuration passes it
   const SessionCfg &cfg = bank.session_cfg[msg.port * kSessions + session];
-  if (!cfg.enable || cfg.account >= sizes_.accounts) {
+  if (kind != kKindCancel && (!cfg.enable || cfg.account >= sizes_.accounts)) {
     fails.push_back(kSessionDisabled);
     finish(false);
     record_credit();
     return;
+  }
+  bool unsettled = kind != kKindNew && account_unsettled(msg);
+  if (kind == kKindNew) {
+    while (!recent_new_.empty() && msg.grant_cycle - recent_new_.front().grant > 4)
+      recent_new_.pop_front();
+    recent_new_.push_back({msg.grant_cycle, key(session, token)});
   }
   if (msg.fail_closed) {
     fails.push_back(kFailClosed);
@@ -619,7 +638,7 @@ void Model::evaluate_order(StratMsg &msg) {
     if (ptr < 0) {
       fails.push_back(kUnknownToken);
     } else {
-      account = records_[ptr].account;
+      if (!unsettled) account = records_[ptr].account;
       if (records_[ptr].owner != msg.port) fails.push_back(kNotOwner);
       if (records_[ptr].cancel_pending) fails.push_back(kCancelPending);
     }
@@ -634,7 +653,7 @@ void Model::evaluate_order(StratMsg &msg) {
     account = cfg.account;
   } else if (ptr >= 0) {
     rec = &records_[ptr];
-    account = rec->account;
+    if (!unsettled) account = rec->account;
   }
   const AccountLimits *lim = account >= 0 ? &bank.limits[account] : nullptr;
   int mode = account >= 0 ? mode_at(account, msg.grant_cycle + timing.mode_offset) : 0;
@@ -738,6 +757,8 @@ void Model::evaluate_order(StratMsg &msg) {
       if (msg.replace_held) fails.push_back(kReplaceHeld);
       if (qty <= rec->filled) fails.push_back(kReplaceBelowFilled);
     }
+    // ranked after POSITION_SET_FULL, ahead of every check that needs the account
+    if (unsettled) fails.push_back(kAccountUnsettled);
   }
   int own_side = kind == kKindNew ? side : (rec ? rec->side : side);
   i64 own_word = 0;
@@ -764,7 +785,7 @@ void Model::evaluate_order(StratMsg &msg) {
     if (rate_account_on && i128(account_tat_[account]) - now > i128(lim->rate_burst))
       fails.push_back(kRateAccount);
   }
-  if (rate_session_on &&
+  if (rate_session_on && !unsettled &&
       i128(session_tat_[session]) - now > i128(bank.session_rate[session].burst))
     fails.push_back(kRateSession);
 

@@ -473,6 +473,14 @@ class Model {
   };
   std::deque<ModeWrite> mode_log_;
   int mode_at(int account, i64 cycle) const;
+
+  // New orders past the framing group, for the unsettled account rule
+  struct RecentNew {
+    i64 grant;
+    u64 key;
+  };
+  std::deque<RecentNew> recent_new_;
+  bool account_unsettled(const StratMsg &msg) const;
   u32 stall_limit_ = 0;
   std::deque<std::pair<bool, u32>> pin_history_;
 

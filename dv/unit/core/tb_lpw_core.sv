@@ -29,6 +29,8 @@ module tb_lpw_core #(
   logic                         rpt_valid_i;
   op_t                          rpt_i;
   logic         [ AccountW-1:0] ord_account_i;
+  logic         [  PosSetW-1:0] ord_pos_set_i;
+  logic         [  PosWayW-1:0] ord_pos_way_i;
   logic                         ord_hit_i;
   otab_view_t                   ord_view_i;
   reason_e                      ord_struct_reason_i;
@@ -68,6 +70,8 @@ module tb_lpw_core #(
     .rpt_valid_i        (rpt_valid_i),
     .rpt_i              (rpt_i),
     .ord_account_i      (ord_account_i),
+    .ord_pos_set_i      (ord_pos_set_i),
+    .ord_pos_way_i      (ord_pos_way_i),
     .ord_hit_i          (ord_hit_i),
     .ord_view_i         (ord_view_i),
     .ord_struct_reason_i(ord_struct_reason_i),
@@ -185,6 +189,8 @@ module tb_lpw_core #(
     bit           rpt_v;
     bit           acct_v;
     logic [8:0]   acct;
+    logic [PosSetW-1:0] pset;
+    logic [PosWayW-1:0] pway;
     bit           hit;
     bit           view_v;
     otab_view_t   view;
@@ -275,6 +281,8 @@ module tb_lpw_core #(
   // Latest new order of each token that reached the order table, and its grant
   slot_order_t last_new   [int unsigned];
   int          last_new_at[int unsigned];
+  // Grant of the latest new order of each token that passed the framing group
+  int          last_open_at[int unsigned];
 
   function automatic int pos_set_of(input logic [31:0] inst, input int account);
     logic [31:0] h;
@@ -318,6 +326,7 @@ module tb_lpw_core #(
     verdict_t                v;
     otab_commit_t            cm;
     int                      gap;
+    bit                      unsettled;
 
     is_new = o.kind == KIND_NEW;
     is_rep = o.kind == KIND_REPLACE;
@@ -326,12 +335,14 @@ module tb_lpw_core #(
     cfg_ok = cfg.enable && cfg.account < NumAccounts && o.session < NumSessions;
     hit = mrecs.exists(o.token);
     if (hit) rec = mrecs[o.token];
+    unsettled = (is_rep || is_cxl) && last_open_at.exists(o.token) &&
+                (g - last_open_at[o.token] == 2 || g - last_open_at[o.token] == 4);
     acct_ok = 1'b0;
     acct = 0;
     if (is_new && cfg_ok) begin
       acct_ok = 1'b1;
       acct = int'(cfg.account);
-    end else if ((is_rep || is_cxl) && hit) begin
+    end else if ((is_rep || is_cxl) && hit && !unsettled) begin
       acct_ok = 1'b1;
       acct = rec.account;
     end
@@ -357,7 +368,7 @@ module tb_lpw_core #(
     nonw = RSN_ACCEPT;
     if (o.framing != RSN_ACCEPT) nonw = o.framing;
     else if (o.kind == KIND_INVALID) nonw = RSN_BAD_TYPE;
-    else if (!cfg_ok) nonw = RSN_SESSION_DISABLED;
+    else if (!cfg_ok && !is_cxl) nonw = RSN_SESSION_DISABLED;
     else if (o.fail_closed) nonw = RSN_FAIL_CLOSED;
     else if (!is_cxl) begin
       if (o.kill_global) nonw = RSN_KILL_GLOBAL;
@@ -368,6 +379,7 @@ module tb_lpw_core #(
     end
     if (o.fail_closed && nonw > RSN_FAIL_CLOSED) nonw = RSN_FAIL_CLOSED;
     nonw = rmin(nonw, o.struct_reason);
+    if (is_rep && unsettled) nonw = rmin(nonw, RSN_ACCOUNT_UNSETTLED);
 
     // static checks
     waiv = RSN_ACCEPT;
@@ -540,6 +552,8 @@ module tb_lpw_core #(
     ring[at(g+4)].acct_v = 1'b1;
     ring[at(g+4)].hit = (is_rep || is_cxl) && (hit || gap == 2 || gap == 4);
     ring[at(g+4)].acct = (gap == 2 || gap == 4) ? 9'd0 : hit ? 9'(rec.account) : 9'($urandom);
+    ring[at(g+4)].pset = (gap == 2 || gap == 4) ? '0 : hit ? PosSetW'(rec.set) : PosSetW'($urandom);
+    ring[at(g+4)].pway = (gap == 2 || gap == 4) ? '0 : hit ? PosWayW'(rec.way) : PosWayW'($urandom);
     view = '0;
     view.hit = (is_rep || is_cxl) && hit;
     if (gap == 2) begin
@@ -570,6 +584,7 @@ module tb_lpw_core #(
     if (is_new && o.framing == RSN_ACCEPT) begin
       last_new[o.token] = o;
       last_new_at[o.token] = g;
+      if (cfg_ok) last_open_at[o.token] = g;
     end
     ring[at(g+8)].st_v = 1'b1;
     ring[at(g+8)].st = o.struct_reason;
@@ -862,6 +877,8 @@ module tb_lpw_core #(
     rpt_i.op_class = OP_REPORT;
     ord_hit_i = s.acct_v ? s.hit : 1'($urandom);
     ord_account_i = s.acct_v ? s.acct : AccountW'($urandom);
+    ord_pos_set_i = s.acct_v ? s.pset : PosSetW'($urandom);
+    ord_pos_way_i = s.acct_v ? s.pway : PosWayW'($urandom);
     ord_view_i = s.view_v ? s.view :
                  otab_view_t'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom,
                                $urandom, $urandom, $urandom, $urandom, $urandom});
@@ -888,11 +905,23 @@ module tb_lpw_core #(
     end
   end
 
+  // TABLE RESPONSES
+  // A response answers exactly one request, from the first cycle after reset on
+  int table_pending = 0;
+
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      if (tbl_rsp_valid_o && table_pending == 0) fail("table response without a request");
+      table_pending = table_pending + int'(tbl_req_valid_i) - int'(tbl_rsp_valid_o);
+    end
+  end
+
   // RACES SEEN IN THE SERIALIZER
   int free_racing_hit = 0;
   int miss_after_alloc = 0;
   int report_after_order = 0;
-  int taken_ahead = 0;
+  int unsettled_replaces = 0;
+  int unsettled_cancels = 0;
   int alloc_freed_ahead = 0;
 
   always @(posedge clk_i) begin
@@ -906,7 +935,10 @@ module tb_lpw_core #(
         dut.u_exposure_store.w2_q.id.set == dut.u_exposure_store.s2_q.id.set &&
         dut.u_exposure_store.w2_q.id.tag != dut.u_exposure_store.s2_q.id.tag)
       miss_after_alloc++;
-    if (dut.u_order_check.take_ahead) taken_ahead++;
+    if (dut.u_order_check.p9_q.valid && dut.u_order_check.p9_q.unsettled) begin
+      if (dut.u_order_check.p9_q.is_replace) unsettled_replaces++;
+      if (dut.u_order_check.p9_q.is_cancel) unsettled_cancels++;
+    end
     // a new position takes the way that the report of the slot before freed
     if (dut.u_exposure_store.s2_q.id.valid && dut.u_exposure_store.s2_q.id.new_pos &&
         !dut.u_exposure_store.hit_s2 && !dut.u_exposure_store.set_full &&
@@ -1273,11 +1305,47 @@ module tb_lpw_core #(
     run_random(slots);
   endtask
 
+  // Drain passes a replace that adds nothing: the same terms, and a lower
+  // quantity at a higher price with the same notional.
   task automatic scenario_modes();
+    directed_t d;
+    for (int i = 0; i < 3; i++) begin
+      d = '0;
+      d.rpt = RPT_DO_DEAD;
+      d.order.kind = KIND_NEW;
+      d.order.token = 32'h9000_0000 + 32'(i);
+      d.order.instrument = inst_ids[0];
+      d.order.qty = 100;
+      d.order.price = 1000;
+      directed.push_back(d);
+    end
+    drain();
+    set_mode(0, MODE_DRAIN);
+    for (int i = 0; i < 3; i++) begin
+      d = '0;
+      d.rpt = RPT_DO_DEAD;
+      d.order.kind = KIND_REPLACE;
+      d.order.token = 32'h9000_0000 + 32'(i);
+      d.order.instrument = inst_ids[0];
+      d.order.qty = (i == 0) ? 100 : 50;
+      d.order.price = (i == 1) ? 2000 : 1000;
+      directed.push_back(d);
+    end
+    drain();
+    check_state();
+    set_mode(0, MODE_ENFORCE);
     p_mode = 60;
     p_kill = 20;
     p_fc   = 40;
     run_random(slots);
+  endtask
+
+  task automatic set_mode(input int account, input mode_e mode);
+    ring[at(cyc+2)].mode_v = 1'b1;
+    ring[at(cyc+2)].mode_acct = account;
+    ring[at(cyc+2)].mode_val = mode;
+    mmode[account] = mode;
+    idle(8);
   endtask
 
   // notional at both 64-bit limits, state words near overflow, report saturation
@@ -1496,6 +1564,8 @@ module tb_lpw_core #(
     rpt_valid_i = 1'b0;
     rpt_i = '0;
     ord_account_i = '0;
+    ord_pos_set_i = '0;
+    ord_pos_way_i = '0;
     ord_hit_i = 1'b0;
     ord_view_i = '0;
     ord_struct_reason_i = RSN_ACCEPT;
@@ -1558,11 +1628,10 @@ module tb_lpw_core #(
       fail("set full, a free racing a hit, two misses in one set or a freed way taken never seen");
     if (scenario == "one_position" && report_after_order == 0)
       fail("no report met an order on its position");
-    $display("views of a new order one slot ahead %0d, taken from it %0d", early_views,
-             taken_ahead);
-    if (scenario == "ahead" && (taken_ahead < 8 || reason_seen[RSN_POSITION_LIMIT] == 0 ||
-                                reason_seen[RSN_CREDIT_LIMIT] == 0))
-      fail("a replace or cancel behind its own new order, or its limit outcome, never seen");
+    $display("views of a new order one slot ahead %0d, unsettled replaces %0d and cancels %0d",
+             early_views, unsettled_replaces, unsettled_cancels);
+    if (scenario == "ahead" && (reason_seen[RSN_ACCOUNT_UNSETTLED] < 8 || unsettled_cancels < 4))
+      fail("a replace or cancel behind its own new order was never seen");
     if (scenario == "extreme" && (reason_seen[RSN_OVERFLOW] == 0 || saturations == 0))
       fail("overflow or saturation never seen");
     if (scenario == "modes" && (reason_seen[RSN_DRAIN] == 0 || reason_seen[RSN_KILL_ACCOUNT] == 0 ||

@@ -76,6 +76,8 @@ module tb_lpw_order_table #(
   logic release_ready;
   logic ord_hit;
   logic [AccountW-1:0] ord_account;
+  logic [PosSetW-1:0] ord_pos_set;
+  logic [PosWayW-1:0] ord_pos_way;
   otab_view_t ord_view;
   reason_e ord_reason;
   logic commit_valid;
@@ -127,6 +129,8 @@ module tb_lpw_order_table #(
     .rpt_i              (rpt),
     .ord_hit_o          (ord_hit),
     .ord_account_o      (ord_account),
+    .ord_pos_set_o      (ord_pos_set),
+    .ord_pos_way_o      (ord_pos_way),
     .ord_view_o         (ord_view),
     .ord_struct_reason_o(ord_reason),
     .ord_commit_valid_i (commit_valid),
@@ -754,7 +758,17 @@ module tb_lpw_order_table #(
 
   task automatic readback();
     tbl_req_valid <= 1'b0;
-    if (readback_busy && tbl_rsp_valid) begin
+    if (readback_busy && tbl_rsp_valid && readback_ptr == int'(NumRecords)) begin
+      // one read past the last pointer must be refused
+      int model_open = 0;
+      readback_busy = 0;
+      if (!tbl_rsp.error) fail("readback past the last record pointer gave no error");
+      foreach (model[key]) if (model[key].live && !model[key].closed) model_open++;
+      if (readback_live != model_open)
+        fail($sformatf("readback found %0d live records, model %0d", readback_live, model_open));
+      readback_ptr++;
+      finish_test();
+    end else if (readback_busy && tbl_rsp_valid) begin
       order_record_t r = tbl_rsp.rdata[$bits(order_record_t)-1:0];
       walker_entry_t w = tbl_rsp.rdata[32*(($bits(order_record_t)+31)/32)+:$bits(walker_entry_t)];
       key_t key = {r.session, r.token};
@@ -776,19 +790,12 @@ module tb_lpw_order_table #(
           w.account != r.account || w.cancel_pending != r.cancel_pending)))
         fail($sformatf("walker entry %0d differs from its record", readback_ptr));
       readback_ptr++;
-    end else if (!readback_busy && readback_ptr < int'(NumRecords)) begin
+    end else if (!readback_busy && readback_ptr <= int'(NumRecords)) begin
       tbl_req_valid <= 1'b1;
       tbl_req <= '0;
       tbl_req.table_id <= TBL_RECORD;
       tbl_req.index <= 16'(readback_ptr);
       readback_busy = 1;
-    end else if (readback_ptr == int'(NumRecords)) begin
-      int model_open = 0;
-      foreach (model[key]) if (model[key].live && !model[key].closed) model_open++;
-      if (readback_live != model_open)
-        fail($sformatf("readback found %0d live records, model %0d", readback_live, model_open));
-      readback_ptr++;
-      finish_test();
     end
   endtask
 
@@ -1054,6 +1061,29 @@ module tb_lpw_order_table #(
            {o.hdr.session[2:0], o.hdr.token} == key && !slot_accept[j%Ring];
   endfunction
 
+  // REPORT ARBITER RULE
+  // Each grant goes to the first eligible port counted from the port after the
+  // last grant, so under contention no staged report is passed over twice.
+  logic [2:0] rr_model;
+  int         rr_contended;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rr_model <= '0;
+    end else if (u_exec.report_cycle && !u_exec.release_grant && (u_exec.eligible != '0)) begin
+      int pick;
+      pick = -1;
+      for (int i = 7; i >= 0; i--) begin
+        if (u_exec.eligible[3'(rr_model+3'(i))]) pick = int'(3'(rr_model + 3'(i)));
+      end
+      if (u_exec.grant_good != (8'd1 << pick))
+        fail($sformatf("report grant %b, the round robin from port %0d picks port %0d",
+                       u_exec.grant_good, rr_model, pick));
+      if ($countones(u_exec.eligible) > 1) rr_contended++;
+      rr_model <= 3'(pick + 1);
+    end
+  end
+
   // REPORT GRANTS
   task automatic check_grant(int k, op_t r);
     key_t key = {r.hdr.session[2:0], r.hdr.token};
@@ -1181,6 +1211,7 @@ module tb_lpw_order_table #(
 
     if (mode == "random") begin
       if (cover_unknown == 0) missing = {missing, " unknown"};
+      if (sessions_used > 1 && rr_contended == 0) missing = {missing, " report_contention"};
       if (cover_overfill == 0) missing = {missing, " overfill"};
       if (sessions_used == 1) begin
         if (cover_dup_inflight == 0) missing = {missing, " dup_inflight"};
