@@ -94,6 +94,23 @@ proc collect_endpoints {} {
   }
   set endpoints(ports) [all_outputs]
 }
+
+# Paths launched inside the design, from a register or a macro, are told
+# apart from paths that start at an input port. A unit run alone gives its
+# inputs the top level's input delay, which most of them do not see in place.
+proc collect_internal_starts {} {
+  set starts [all_registers -clock_pins]
+  foreach inst [$::block getInsts] {
+    if {[[$inst getMaster] isBlock]} {
+      foreach pin [get_pins -of_objects [get_cells [$inst getName]] -filter "direction == input"] {
+        if {[string match clk [get_property $pin lib_pin_name]]} {
+          lappend starts $pin
+        }
+      }
+    }
+  }
+  set ::internal_starts $starts
+}
 lappend units ports
 
 # PATH DETAILS
@@ -128,12 +145,32 @@ proc point_name {object} {
   return $name
 }
 
+# One line per bus pair, for the worst paths of a search.
+proc path_details {path_ends} {
+  set lines {}
+  array set seen {}
+  foreach path_end $path_ends {
+    set start [point_name [get_property $path_end startpoint]]
+    set end [point_name [get_property $path_end endpoint]]
+    set key "[bus_name $start] [bus_name $end]"
+    if {[info exists seen($key)] || [llength $lines] >= $::path_count} {
+      continue
+    }
+    set seen($key) 1
+    lappend lines [format "%9.1f %9.1f %5d  %s -> %s" \
+      [sta::time_sta_ui [$path_end slack]] \
+      [sta::time_sta_ui [$path_end data_arrival_time]] \
+      [logic_depth $path_end] $start $end]
+  }
+  return $lines
+}
+
 # Path ends do not survive the next search, so every path is written out
 # before the next unit is searched.
 proc report_paths {title delay corner} {
   emit ""
   emit "== $title"
-  emit [format "%-12s %9s %9s %6s  %s" unit "worst_ps" "tns_ps" "fail" "endpoints"]
+  emit [format "%-12s %9s %9s %11s %6s  %s" unit "worst_ps" "tns_ps" "internal_ps" "fail" "endpoints"]
   set details {}
   foreach unit $::units {
     if {[llength $::endpoints($unit)] == 0} {
@@ -151,30 +188,20 @@ proc report_paths {title delay corner} {
       -to $::endpoints($unit) -group_path_count $::search_count -endpoint_path_count 1 \
       -sort_by_slack]
     if {[llength $worst] == 0} {
-      emit [format "%-12s %9s %9s %6d  %d" $unit none - 0 [llength $::endpoints($unit)]]
+      emit [format "%-12s %9s %9s %11s %6d  %d" $unit none - - 0 [llength $::endpoints($unit)]]
       continue
     }
-    emit [format "%-12s %9.1f %9.1f %6d  %d" $unit \
-      [sta::time_sta_ui [[lindex $worst 0] slack]] [sta::time_sta_ui $tns] \
+    set worst_slack [sta::time_sta_ui [[lindex $worst 0] slack]]
+    set worst_details [path_details $worst]
+    set inner [find_timing_paths -path_delay $delay -corner $corner -from $::internal_starts \
+      -to $::endpoints($unit) -group_path_count 1 -endpoint_path_count 1 -sort_by_slack]
+    set inner_slack [expr {[llength $inner] ? [format %.1f [sta::time_sta_ui [[lindex $inner 0] slack]]] : "none"}]
+    emit [format "%-12s %9.1f %9.1f %11s %6d  %d" $unit \
+      $worst_slack [sta::time_sta_ui $tns] $inner_slack \
       $failing [llength $::endpoints($unit)]]
     lappend details "" "-- $title $unit"
     lappend details [format "%9s %9s %5s  %s -> %s" "slack_ps" "arr_ps" depth startpoint endpoint]
-    array unset seen
-    set listed 0
-    foreach path_end $worst {
-      set start [point_name [get_property $path_end startpoint]]
-      set end [point_name [get_property $path_end endpoint]]
-      set key "[bus_name $start] [bus_name $end]"
-      if {[info exists seen($key)] || $listed >= $::path_count} {
-        continue
-      }
-      set seen($key) 1
-      incr listed
-      lappend details [format "%9.1f %9.1f %5d  %s -> %s" \
-        [sta::time_sta_ui [$path_end slack]] \
-        [sta::time_sta_ui [$path_end data_arrival_time]] \
-        [logic_depth $path_end] $start $end]
-    }
+    set details [concat $details $worst_details]
   }
   foreach line $details {
     emit $line
@@ -202,6 +229,7 @@ emit [format "%-12s %8d %7d %12.1f" total $total_cells $total_macros $total_area
 
 # SETUP AND HOLD
 collect_endpoints
+collect_internal_starts
 report_paths "SETUP WC" max WC
 report_paths "HOLD BC" min BC
 
