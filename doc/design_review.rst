@@ -167,7 +167,8 @@ that was made and the test or run that covers it. A test that does not exist yet
      - A hardware move command (TBL_MOVE_INST) copies the entry and its current price and clears the old slot
        in one step, holding feed updates meanwhile. A new instrument's slot has its price written before its
        entry.
-     - core_move, planned: a move during a feed update (feed not built yet)
+     - core_move, feed_random (host moves, writes and reads racing feed updates of the same instruments),
+       planned at the top level: a feed update during a move
    * - M1
      - An order has a replace pending when the exchange rejects the new order. The gate frees the key at once,
        the strategy reuses the token with a new order and a new replace, and the exchange reject of the first

@@ -544,10 +544,10 @@ A port *p* is eligible in *G* when it has reject credit and the audit FIFO has s
 
 Every message takes a slot and gets a verdict, including a message with a bad type, a bad session or a framing
 fault. A port that stays eligible waits at most seven slots after its header is staged, not counting slots left
-empty for a readback, and at most one slot in five is left empty. Counted from *H*, a
-port's second header also waits behind its own staged header, so *n* can reach 14 at full load. A port held back by its own reject
-stream, and every port while the audit stream is backed up, can wait longer. The model predicts this from the
-``tready`` of those streams.
+empty for a readback, and at most one slot in five is left empty. Counted from *H*, a port's second header also
+waits behind its own staged header, so *n* can reach 14 at full load, plus the slots left empty for readbacks. A
+port held back by its own reject stream, and every port while the audit stream is backed up, can wait longer. The
+model predicts this from the ``tready`` of those streams.
 
 A strategy port holds ``tready`` low for a beat when any of the following holds.
 
@@ -1431,7 +1431,8 @@ cycle ≥ *W* + 2.
 * If four consecutive even cycles have a grant, the arbiter grants nothing in the fifth, whatever the candidates,
   and the readback takes that slot's read cycle.
 
-A readback therefore waits at most four slots. Busy reads 0 by *W* + 30 in every case.
+A command of one of these tables written while an earlier one is still counted starts the count again. A
+readback therefore waits at most four slots, and busy reads 0 by *W* + 30 in every case.
 
 Entry layouts are given as bit ranges of the 512-bit data vector, where bit *b* is bit *b* mod 32 of data word
 floor(*b* / 32).

@@ -179,8 +179,10 @@ Tests
      - The global kill pin swept around an order of a monitor account, and a session kill pin.
      - R11, kill pin timing
    * - top_tb_feed_port
-     - ``ref_tvalid_i`` is held high through random traffic and ``ref_tready_o`` must stay low.
-     - feed port not built
+     - An update without ``tlast`` is held on the feed port through random traffic, then ended, followed by
+       wrong types, one-beat and three-beat messages. ``MALFORMED_FEED`` must count each of them and
+       ``FEED_UNKNOWN`` none, and no price changes. ``ref_tready_o`` must be high in cycle 0.
+     - feed port framing
    * - top_tb_dup_next_slot
      - Two ports send a new order for one key in the same cycle, so they are granted in consecutive slots.
        One is accepted and the other gets DUP_TOKEN.
@@ -248,9 +250,11 @@ The tests print, and the directed tests require, the following:
 Not covered
 -----------
 
-* The rate limiter, the reference price feed and the kill walker are not built. Their rules are in the model
-  where the specification fixes them, but no test expects RATE_SESSION, RATE_ACCOUNT, a feed update or a walker
-  cancel. The feed port is only checked to accept nothing.
+* The rate limiter and the kill walker are not built. Their rules are in the model where the specification
+  fixes them, but no test expects RATE_SESSION, RATE_ACCOUNT or a walker cancel.
+* No top-level test sends a valid feed update or reads a table under full load yet. Feed updates are checked
+  by the feed unit tests (``feed_random``, ``feed_random_s2``), and the readback bound by an assertion in
+  ``lpw_top`` that holds in every top-level test.
 * The 36,000-cycle mass cancel target and review finding R4 wait for the walker.
 * The layouts of ``ACCOUNT_ST`` and ``POSITION`` are open in the specification. The testbench reads credit used
   from bits [62:0] of ``ACCOUNT_ST`` and long, short and live from bits [63:0], [127:64] and [143:128] of
