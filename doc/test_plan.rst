@@ -180,8 +180,9 @@ Tests
      - R11, kill pin timing
    * - top_tb_feed_port
      - An update without ``tlast`` is held on the feed port through random traffic, then ended, followed by
-       wrong types, one-beat and three-beat messages. ``MALFORMED_FEED`` must count each of them and
-       ``FEED_UNKNOWN`` none, and no price changes. ``ref_tready_o`` must be high in cycle 0.
+       wrong types, one-beat and three-beat messages, and two updates of an instrument that is not placed.
+       ``MALFORMED_FEED`` must count each malformed message and ``FEED_UNKNOWN`` the two updates, and no
+       price changes. ``ref_tready_o`` must be high in cycle 0.
      - feed port framing
    * - top_tb_dup_next_slot
      - Two ports send a new order for one key in the same cycle, so they are granted in consecutive slots.

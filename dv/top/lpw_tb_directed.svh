@@ -746,7 +746,8 @@ task automatic test_kill();
 endtask
 
 // FEED PORT FRAMING
-// Only malformed messages are sent, so no price changes and the model needs no feed.
+// Only malformed messages and updates of an instrument that is not placed are sent, so no
+// price changes and the model needs no feed.
 task automatic feed_beat(logic [63:0] data, bit last);
   feed_data_q.push_back(data);
   feed_last_q.push_back(last);
@@ -779,6 +780,12 @@ task automatic test_feed_port();
     feed_beat(64'd60, 1);
   end
   expected += 5 + 3 + 2;
+
+  // well-formed updates of an instrument that is not placed
+  for (int i = 0; i < 2; i++) begin
+    feed_beat({32'hFEED_0001, 32'h21}, 0);
+    feed_beat(64'd77, 1);
+  end
   while (feed_data_q.size() != 0) @(negedge clk);
   repeat (8) @(negedge clk);
 
@@ -786,7 +793,7 @@ task automatic test_feed_port();
   reg_read(RegEventCount + 16'(4 * EVT_FEED_UNKNOWN), unknown);
   $display("feed: %0d malformed, %0d unknown", malformed, unknown);
   if (malformed != 32'(expected)) error($sformatf("feed: MALFORMED_FEED %0d, expected %0d", malformed, expected));
-  if (unknown != 0) error($sformatf("feed: FEED_UNKNOWN %0d, expected 0", unknown));
+  if (unknown != 2) error($sformatf("feed: FEED_UNKNOWN %0d, expected 2", unknown));
   void'(send_new(0, 0, 0, 0, 32'h0D00_0001, 7, 5, 10));
   drain();
   close_all();
