@@ -482,7 +482,9 @@ messages) with random ``tvalid`` gaps, random host reads, writes and moves of
 instrument and price slots, and an order lookup in most order cycles. A model
 in the testbench, written from the interface specification with its own CRC,
 predicts ``ref_tready_o`` in every cycle, the cycle of every feed event, the
-host read data and the entry and price that every order sees in *G* + 4. The
+host read data and the entry and price that every order sees in *G* + 4. Each
+phase of the run ends by reading back every slot and price, so a price that is
+lost or written to the wrong slot is seen even when no order looked at it. The
 run includes a stretch at full update and order rate, where ``tready`` must be
 high in 99 of 100 cycles, and a reset in mid-traffic.
 
@@ -494,8 +496,8 @@ high in 99 of 100 cycles, and a reset in mid-traffic.
      - Content
    * - ``feed_random``
      - 1
-     - 28,000 cycles, about 2,500 prices written and 3,800 orders that read a
-       valid price
+     - 28,000 cycles of traffic, about 2,650 prices written and 4,000 orders
+       that read a valid price
    * - ``feed_random_s2``
      - 2
      - the same with another seed

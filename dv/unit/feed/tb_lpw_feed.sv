@@ -264,6 +264,7 @@ module tb_lpw_feed #(
   int          host_pct;
   int          order_pct;
   bit          only_updates;
+  int unsigned sweep_reads[$];
   int          rsp_wait;
   longint      order_cycle[$];
   logic [31:0] order_id[$];
@@ -327,7 +328,22 @@ module tb_lpw_feed #(
     int way;
     valid = 0;
     req   = '0;
-    if (m_host != HOST_NONE || m_rsp_expected || $urandom_range(0, 99) >= host_pct) return;
+    if (m_host != HOST_NONE || m_rsp_expected) return;
+    if (sweep_reads.size() != 0) begin
+      int unsigned r;
+      r = sweep_reads.pop_front();
+      valid = 1;
+      req.table_id = r[16] ? TBL_INSTRUMENT : TBL_REFPRICE;
+      req.index = 16'(r);
+      m_host = r[16] ? HOST_READ_INST : HOST_READ_REF;
+      m_host_index = int'(req.index);
+      m_host_from = t + 1;
+      m_host_first = -1;
+      m_rsp_data = '0;
+      host_cmds++;
+      return;
+    end
+    if ($urandom_range(0, 99) >= host_pct) return;
     valid = 1;
     kind = $urandom_range(0, 99);
     id_pick = $urandom_range(0, 11);
@@ -511,11 +527,26 @@ module tb_lpw_feed #(
   endtask
 
   // PHASES
-  task automatic run_phase(int n, int vpct, int hpct, int opct);
+  // Every phase ends by reading back each slot and price, so a price written to
+  // the wrong slot or lost is seen even when no order looked at it.
+  task automatic run_traffic(int n, int vpct, int hpct, int opct);
     valid_pct = vpct;
     host_pct  = hpct;
     order_pct = opct;
     for (int i = 0; i < n; i++) run_cycle(0);
+  endtask
+
+  task automatic read_back_all();
+    for (int i = 0; i < NumSlots; i++) begin
+      sweep_reads.push_back(i);
+      sweep_reads.push_back(32'h1_0000 | i);
+    end
+    while (sweep_reads.size() != 0 || m_host != HOST_NONE || m_rsp_expected) run_cycle(0);
+  endtask
+
+  task automatic run_phase(int n, int vpct, int hpct, int opct);
+    run_traffic(n, vpct, hpct, opct);
+    read_back_all();
   endtask
 
   initial begin
@@ -534,11 +565,12 @@ module tb_lpw_feed #(
       ready_before = ready_cycles;
       t_before = t;
       only_updates = 1;
-      run_phase(int'(cycles / 4), 100, 0, 100);
+      run_traffic(int'(cycles / 4), 100, 0, 100);
       only_updates = 0;
       $display("full rate: tready high in %0d of %0d cycles", ready_cycles - ready_before, t - t_before);
       if ((ready_cycles - ready_before) * 100 < (t - t_before) * 99)
         error($sformatf("full rate: tready high in %0d of %0d cycles", ready_cycles - ready_before, t - t_before));
+      read_back_all();
     end
 
     // mixed traffic with host commands

@@ -52,6 +52,8 @@ Each figure names the target that measured it. The top-level tests run a small b
 | Headers and reports, 100,000 random messages | one header and one report every two cycles, no loss | no loss; headers in 96.6 of 100 order slots with the CI seed and 85.7 to 96.6 over eight seeds, reports in 97.6 to 100 of 100 report slots | `make test` (`top_tb_throughput`) |
 | Full table cancelled after a kill | within 36,000 cycles | not measured, the walker is not built | none |
 | Setup at 600 MHz, slow corner | no negative slack | not met before placement: worst -86.9 ns in the order table and -24.1 ns in the core, dominated by unbuffered fanout of tiled RAM inputs; egress -0.30 ns and control -0.006 ns on logic paths | `make synth` flow steps, see `doc/timing.rst` |
+| Feed updates with full order traffic | one header, one report and one feed update every two cycles, no loss | feed unit: `tready` high in 4,999 of 5,000 cycles at one update every two cycles with an order lookup in every order cycle, no update lost; not yet measured at the top level, where the throughput test does not drive the feed | `make test` (`feed_random`) |
+| Control-port readback under full load | completes within a bound | bound of four granted slots, then one empty order slot; answered within 28 cycles of the request (assertion in `lpw_top`, every top-level test); no top-level test reads under full load yet | `make test` (`top_tb_*`) |
 | Model checking | no error | order life 2,805,531 states, serializer 3,648,877 states, both without error | `make model` |
 
 ## Known issues
@@ -61,5 +63,5 @@ Each figure names the target that measured it. The top-level tests run a small b
 - Not built: the rate limiter (its reason codes are never given) and the kill walker with mass cancel. Kill by register and pin, and account kill through the mode, do reject new orders and replaces.
 - The account of a cancel or replace is fixed before the serialization point, so in two rare orderings with a same-key new order one or two slots ahead the mode and static checks can use another account (the interface specification's open items). Exposure stays right.
 - A cancel is rejected with SESSION_DISABLED when its (port, session) entry is disabled, so disabling a session also blocks cancels of its live orders.
-- Mutants: 30 rows are drawn (`dv/mutants/mutants.tsv`, deliberate test bugs applied to a copy). The rows of the wrappers, ingress, egress and audit (13) are all killed and run in CI. Of the other 17, run by hand with `make mutants`, 9 were killed and 8 survived their named test: control M014 (mode register address), order table M017 (record readback bound), execution path M022 (report round-robin pointer), core M023, M027, M028, M029 and M030. Of the core rows, M028 is caught by `core_commit` and M030 by `core_set_full`, while M023 (position write enable), M027 (host read reset value) and M029 (replace credit delta sign) survived every core test tried. Those units join CI once their tests catch them.
+- Mutants: 34 rows are drawn (`dv/mutants/mutants.tsv`, deliberate test bugs applied to a copy). The rows of the wrappers, ingress, egress, audit and the feed (17) are all killed and run in CI. Of the other 17, run by hand with `make mutants`, 9 were killed and 8 survived their named test: control M014 (mode register address), order table M017 (record readback bound), execution path M022 (report round-robin pointer), core M023, M027, M028, M029 and M030. Of the core rows, M028 is caught by `core_commit` and M030 by `core_set_full`, while M023 (position write enable), M027 (host read reset value) and M029 (replace credit delta sign) survived every core test tried. Those units join CI once their tests catch them.
 - Formal proofs (SymbiYosys) and the coverage target are not in CI yet. CI took 15.5 minutes on an 8-core machine, over the ten minutes it aims at, mostly in Verilator builds of the unit, top-level and mutant tests.
