@@ -104,6 +104,11 @@ in *G* + 1, with ``hold`` set when *H* was odd, and ``kill_global``, ``kill_sess
 *G*. A port that stays a candidate is passed over in at most seven consecutive slots, which an assertion
 checks in every run.
 
+``readback_i`` marks a table command that needs a free read cycle in the serializer or the record RAM. From
+the next cycle the arbiter counts granted even cycles, and after four in a row it grants nothing in the fifth.
+An even cycle without a grant ends the count. The empty slot is not a slot for the round robin or for the
+seven-slot bound.
+
 .. list-table::
    :header-rows: 1
    :widths: 30 70
@@ -305,6 +310,9 @@ stop on a cycle watchdog.
      - Resets in mid-traffic, each followed by an init sweep
    * - ``msgpath_arb_small_random``
      - ``PayloadDepth`` = 8, so FIFO full and the message limit apply
+   * - ``msgpath_arb_readback``
+     - Saturated ports with a readback command in one cycle of 40. Every slot left empty is predicted, and at
+       least ten must occur.
    * - ``msgpath_egress_latency``
      - One message at a time: beat 0 exactly in *G* + 3, final beat exactly in *V* + 1, reject beat 0 in
        *V* + 1, stall cut exactly *L* cycles after the last beat, release exactly in *I* + 1

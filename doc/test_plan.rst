@@ -254,8 +254,9 @@ Not covered
 * The rate limiter and the kill walker are not built. Their rules are in the model where the specification
   fixes them, but no test expects RATE_SESSION, RATE_ACCOUNT or a walker cancel.
 * No top-level test sends a valid feed update or reads a table under full load yet. Feed updates are checked
-  by the feed unit tests (``feed_random``, ``feed_random_s2``), and the readback bound by an assertion in
-  ``lpw_top`` that holds in every top-level test.
+  by the feed unit tests (``feed_random``, ``feed_random_s2``), the slot left empty for a readback by
+  ``msgpath_arb_readback``, and the readback bound by an assertion in ``lpw_top`` that holds in every top-level
+  test.
 * The 36,000-cycle mass cancel target and review finding R4 wait for the walker.
 * The layouts of ``ACCOUNT_ST`` and ``POSITION`` are open in the specification. The testbench reads credit used
   from bits [62:0] of ``ACCOUNT_ST`` and long, short and live from bits [63:0], [127:64] and [143:128] of

@@ -24,6 +24,7 @@ module tb_lpw_ingress;
   logic [   NumPorts-1:0]            strat_tlast;
   logic [   NumPorts-1:0]            rej_credit_ok;
   logic                              audit_ok;
+  logic                              readback;
   logic                              kill_global;
   logic [NumSessions-1:0]            kill_session;
   logic                              bank;
@@ -51,7 +52,7 @@ module tb_lpw_ingress;
       .strat_tlast_i  (strat_tlast),
       .rej_credit_ok_i(rej_credit_ok),
       .audit_ok_i     (audit_ok),
-      .readback_i     (1'b0),
+      .readback_i     (readback),
       .kill_global_i  (kill_global),
       .kill_session_i (kill_session),
       .bank_i         (bank),
@@ -99,6 +100,9 @@ module tb_lpw_ingress;
   longint starve_to;
   int reset_count;
   longint reset_at[2];  // resets that every reset run has
+  bit readback_wait;  // readback slot model
+  int readback_count;
+  int readback_slots;
 
   function automatic void fail(string what);
     errors++;
@@ -131,6 +135,7 @@ module tb_lpw_ingress;
     end
     rr = 0;
     op_due = 1'b0;
+    readback_wait = 0;
   endfunction
 
   // Inputs for the coming cycle, set on the falling edge
@@ -160,6 +165,7 @@ module tb_lpw_ingress;
       if (starve_port == p && cycle >= starve_from && cycle < starve_to) rej_credit_ok[p] = 1'b0;
     end
     audit_ok = (test_name == "fair") || (int'($urandom_range(0, 99)) < 95);
+    readback = (test_name == "readback") && !init && ($urandom_range(0, 39) == 0);
     kill_global = ($urandom_range(0, 9) == 0);
     kill_session = 8'($urandom);
     bank = 1'($urandom);
@@ -182,7 +188,9 @@ module tb_lpw_ingress;
   endfunction
 
   task automatic check_arbiter();
-    bit slot = rst_n && !init && !phase;
+    bit even = rst_n && !init && !phase;
+    bit skip = readback_wait && readback_count == 4;
+    bit slot = even && !skip;
     bit candidate[NumPorts];
     int expect_port = -1;
 
@@ -232,6 +240,16 @@ module tb_lpw_ingress;
       op_expected = expected_op(m);
       grants[expect_port]++;
       rr = (expect_port + 1) % NumPorts;
+    end
+
+    // A readback command waits for four granted slots, then the next is left empty
+    if (even && skip) readback_slots++;
+    if (readback) begin
+      readback_wait  = 1;
+      readback_count = 0;
+    end else if (even && readback_wait) begin
+      if (expect_port >= 0) readback_count++;
+      else readback_wait = 0;
     end
 
     // consecutive eligible slots passed over
@@ -301,8 +319,10 @@ module tb_lpw_ingress;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("msgs=%d", msgs_per_port)) msgs_per_port = 300;
     void'($urandom(seed));
-    valid_percent = (test_name == "fair") ? 100 : 70;
-    ready_percent = (test_name == "fair") ? 100 : 75;
+    valid_percent = (test_name inside {"fair", "readback"}) ? 100 : 70;
+    ready_percent = (test_name inside {"fair", "readback"}) ? 100 : 75;
+    readback_wait = 0;
+    readback_slots = 0;
     starve_port = (test_name == "starve") ? 2 : -1;
     starve_from = 2000;
     starve_to = 6000;
@@ -370,6 +390,9 @@ module tb_lpw_ingress;
         fail($sformatf("saturated ports waited at most %0d slots, not 7", max_wait));
     end
     if (test_name == "reset" && reset_count == 0) fail("no reset happened");
+    if (test_name == "readback") $display("readback: %0d order slots left empty", readback_slots);
+    if (test_name == "readback" && readback_slots < 10)
+      fail($sformatf("only %0d order slots left empty for a readback", readback_slots));
 
     if (errors == 0) begin
       $display("TEST PASSED: %s seed %0d: %0d cycles, max wait %0d slots, %0d resets", test_name,

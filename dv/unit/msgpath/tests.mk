@@ -27,6 +27,7 @@ $(eval $(call msgpath_test,arb_fair,ingress,tb_lpw_ingress,fair,2))
 $(eval $(call msgpath_test,arb_starve,ingress,tb_lpw_ingress,starve,3))
 $(eval $(call msgpath_test,arb_reset,ingress,tb_lpw_ingress,reset,4))
 $(eval $(call msgpath_test,arb_small_random,ingress_small,tb_lpw_ingress,random,5))
+$(eval $(call msgpath_test,arb_readback,ingress,tb_lpw_ingress,readback,6))
 
 # egress through the ingress
 $(eval $(call msgpath_test,egress_latency,egress,tb_lpw_msgpath,latency,1))
