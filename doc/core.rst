@@ -485,7 +485,9 @@ predicts ``ref_tready_o`` in every cycle, the cycle of every feed event, the
 host read data and the entry and price that every order sees in *G* + 4. Each
 phase of the run ends by reading back every slot and price, so a price that is
 lost or written to the wrong slot is seen even when no order looked at it. The
-run includes a stretch at full update and order rate, where ``tready`` must be
+test fails unless host commands waited behind a feed write and updates were
+held by a move of their own instrument at least ten times each. The run
+includes a stretch at full update and order rate, where ``tready`` must be
 high in 99 of 100 cycles, and a reset in mid-traffic.
 
 .. list-table::

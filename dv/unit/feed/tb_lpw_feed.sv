@@ -185,9 +185,13 @@ module tb_lpw_feed #(
   // Decides the host's first step and the feed's port state for cycle t,
   // before any transfer of t is known.
   function automatic void model_cycle_start();
-    if (m_host != HOST_NONE && m_host_first < 0 && t >= m_host_from && (t % 2 == 1) &&
-        !(m_write_due.exists(t) && m_write_slot[t] >= 0))
-      m_host_first = t;
+    if (m_host != HOST_NONE && m_host_first < 0 && t >= m_host_from && (t % 2 == 1)) begin
+      if (m_write_due.exists(t) && m_write_slot[t] >= 0) host_delayed++;
+      else m_host_first = t;
+    end
+    if (m_host == HOST_MOVE && host_in_progress(t) && m_update_valid && m_host_index < int'(NumSlots) &&
+        m_inst[m_host_index].valid && m_inst[m_host_index].instrument == m_update_inst)
+      move_races++;
     e_lookup = m_update_valid && (t % 2 == 1) && !host_in_progress(t);
     e_ready  = !host_in_progress(t) && (!m_update_valid || e_lookup);
   endfunction
@@ -272,6 +276,7 @@ module tb_lpw_feed #(
   inst_entry_t pend_inst[longint];
   refprice_entry_t pend_ref[longint];
   longint      updates, unknowns, malformed, host_cmds, ready_cycles, priced_orders;
+  longint      host_delayed, move_races;
 
   function automatic inst_entry_t random_entry(logic [31:0] id, bit valid);
     inst_entry_t e;
@@ -541,7 +546,13 @@ module tb_lpw_feed #(
       sweep_reads.push_back(i);
       sweep_reads.push_back(32'h1_0000 | i);
     end
-    while (sweep_reads.size() != 0 || m_host != HOST_NONE || m_rsp_expected) run_cycle(0);
+    for (int i = 0; sweep_reads.size() != 0 || m_host != HOST_NONE || m_rsp_expected; i++) begin
+      if (i == 4 * NumSlots * 20) begin
+        error("read-back of every slot did not finish");
+        break;
+      end
+      run_cycle(0);
+    end
   endtask
 
   task automatic run_phase(int n, int vpct, int hpct, int opct);
@@ -584,6 +595,9 @@ module tb_lpw_feed #(
 
     $display("feed: %0d updates written, %0d unknown, %0d malformed, %0d host commands",
              updates, unknowns, malformed, host_cmds);
+    $display("feed: %0d host commands behind a feed write, %0d cycles of an update held by a move of its instrument",
+             host_delayed, move_races);
+    if (host_delayed < 10 || move_races < 10) error("a race between host commands and the feed was too rare");
     if (updates < 1000 || unknowns < 10 || malformed < 10 || host_cmds < 100 || priced_orders < 1000)
       error("too little traffic of some kind");
     if (errors == 0) $display("TEST PASSED: feed_random seed %0d, %0d updates, %0d orders with a price", seed, updates, priced_orders);
