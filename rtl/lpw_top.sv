@@ -199,7 +199,7 @@ module lpw_top #(
   // Readbacks of exposure and records wait for a read cycle that no order or
   // report uses, so the header arbiter bounds the wait.
   assign readback = tbl_req_valid &&
-      (tbl_req.table_id inside {TBL_ACCOUNT_ST, TBL_POSITION, TBL_FIRM_ST, TBL_RECORD});
+      (tbl_req.table_id inside {TBL_ACCOUNT_ST, TBL_POSITION, TBL_FIRM_ST, TBL_SESSION_ST, TBL_RECORD});
 
   // INGRESS
   lpw_ingress u_ingress (
@@ -293,6 +293,7 @@ module lpw_top #(
     .init_i             (init_q),
     .init_addr_i        (init_addr_q),
     .phase_i            (phase_q),
+    .time_i             (time_i),
     .op_valid_i         (op_valid),
     .op_i               (op),
     .rpt_valid_i        (rpt_valid),
