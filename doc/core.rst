@@ -340,7 +340,7 @@ cycle in which the record RAM is not read.
 
 Under full load neither port is ever free, so the header arbiter bounds the
 wait. ``lpw_top`` flags every command of ``TBL_ACCOUNT_ST``, ``TBL_POSITION``,
-``TBL_FIRM_ST`` and ``TBL_RECORD`` to the arbiter, which counts the order slots
+``TBL_FIRM_ST``, ``TBL_SESSION_ST`` and ``TBL_RECORD`` to the arbiter, which counts the order slots
 granted after it. After four granted slots in a row the arbiter grants nothing
 in the next even cycle, and the readback takes that slot's read cycle. A slot
 without a grant ends the count early, because it leaves a read cycle free on its

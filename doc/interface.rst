@@ -1425,8 +1425,8 @@ to the banked tables (session configuration, account limits, session rates, firm
 reads included, and wait while ``STATUS[1]`` is set.
 
 Readbacks of exposure, rate state and records (``ACCOUNT_ST``, ``POSITION``, ``FIRM_ST``, ``SESSION_ST``,
-``RECORD``) pass the serialization point in a cycle that no order or report uses, and return the state after every op ahead of them. Under full load
-every cycle is used, so the header arbiter makes room. For a command of one of these five tables written in *W*,
+``RECORD``) pass the serialization point in a cycle that no order or report uses, and return the state after
+every op ahead of them. Under full load every cycle is used, so the header arbiter makes room. For a command of one of these five tables written in *W*,
 whatever its index and whether it is a read or a write, the arbiter looks at the even cycles from the first even
 cycle ≥ *W* + 2.
 

@@ -313,8 +313,8 @@ enum lpw_event {
   (((uint64_t)(uint32_t)(instrument) << 32) | LPW_MSG_REFPRICE)
 #define LPW_REFPRICE_BEAT1(price) ((uint64_t)(int64_t)(price))
 
-/* A readback of ACCOUNT_ST, POSITION, FIRM_ST or RECORD waits at most this many
- * granted order slots before the arbiter leaves one empty for it. */
+/* A readback of ACCOUNT_ST, POSITION, FIRM_ST, SESSION_ST or RECORD waits at most
+ * this many granted order slots before the arbiter leaves one empty for it. */
 #define LPW_READBACK_SLOTS 4u
 
 /* AUDIT RECORDS, beat 0 fields */
