@@ -1790,7 +1790,7 @@ first, and ``tready`` stays high.
 
 A host command of ``TBL_INSTRUMENT``, ``TBL_REFPRICE`` or ``TBL_MOVE_INST`` written in *W* is in progress from
 *W* + 2 until its last step is done. Its first step is in *X*\ :sub:`h`, the first odd cycle ≥ *W* + 2 in which no
-feed update writes a price.
+feed update writes a price. An update that found no slot writes nothing, so it never delays a host command.
 
 .. list-table::
    :header-rows: 1
