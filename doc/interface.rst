@@ -1298,6 +1298,21 @@ Register map
      - RO
      - [15:0] number of record pointers available to new orders
      - 32768
+   * - 0x0028
+     - WALKER_STATUS
+     - RO
+     - [0] walker busy, [15:8] cursor of lane 0 to 7 busy
+     - 0
+   * - 0x002C
+     - WALKER_PASSES
+     - RO
+     - [31:0] passes ended, summed over the lane cursors
+     - 0
+   * - 0x0030
+     - WALKER_CANCELS
+     - RO
+     - [31:0] walker cancels queued
+     - 0
    * - 0x0040
      - TBL_SEL
      - RW
@@ -1337,7 +1352,7 @@ Register map
 REJECT_COUNT exists for *r* = 0 to 37, EVENT_COUNT for *e* = 0 to 16 and MODE for *a* = 0 to 511. Other
 addresses in those ranges are unmapped.
 
-Every counter is 32 bits wide and wraps. REJECT_COUNT\ *r* counts verdicts by reason, and a monitor-mode accept
+Every counter is 32 bits wide and wraps. WALKER_PASSES and WALKER_CANCELS are counters as well. REJECT_COUNT\ *r* counts verdicts by reason, and a monitor-mode accept
 is counted both in REJECT_COUNT0 and under its waived reason. Late-abort rejects are counted in REJECT_COUNT37.
 The report events are counted when the report is granted, and events 5, 6, 8 and 14 when its record is
 written. A write of 1 to ``CTRL[1]`` clears every counter at the end of *W*, and an event in *W* is not
@@ -1666,7 +1681,7 @@ Second ring
 -----------
 
 The rate limiter, the reference price feed, and the kill walker with mass cancel are specified here in full.
-They are not in the RTL yet.
+The rate limiter and the reference price feed are not in the RTL yet.
 
 Rate limiter
 ~~~~~~~~~~~~
@@ -1703,36 +1718,94 @@ A kill targets the whole firm (global kill), one session (session kill) or one a
 slot given under control timing, new orders and replaces of the target are rejected. The walker then sends a
 cancel to the exchange for every live order of the target that has no cancel pending.
 
-The walker keeps a live-order bitmap per session, with one bit per record pointer, set when a new order of that
-session is accepted and cleared when it closes. Each session lane has a cursor that follows its own bitmap from set
-bit to set bit. The walker view is read one entry per cycle, and the read port serves the lane cursors in turn.
-A cursor whose lane cancel queue (16 entries) is full waits while the others go on. For an entry that is live,
-has no cancel pending and belongs to a target killed at the time of the read, a cancel is queued on the order's
-lane.
+For the walker, a target is killed in cycle *c* when it is killed for an order granted in *c*: the global and
+session kills as the register or pin stands in *c*, and an account from the cycle after the write that sets its
+mode to killed (*W* + 1 for ``MODE``\ *a* and *W* + 3 for ``TBL_MODE``, the first cycle in which an order's mode read
+sees it). A kill event is a cycle *k* in which some
+target is killed that was not killed in *k* - 1. A global kill and an account kill start every lane cursor, and a
+session kill starts the cursor of its own lane only.
 
-* The walker starts only after every order accepted before the kill has written its walker entry and its bitmap
-  bit.
-* A lane starts the cancels of a kill only after every message granted up to that kill and routed to that lane
-  has started on the lane. The lane sends one message at a time, so a cancel never overtakes the order it
-  cancels.
-* While a kill is active, a lane that may send cancels gives its cancel queue priority at message starts.
-* A kill that arrives while the walker runs joins the sweep at once. Each cursor that it affects goes on from
-  its current position and ends its pass only after it has come round to that position again.
-* Queuing a walker cancel sets the order's cancel pending, as an accepted cancel from the strategy would. A later
-  cancel from the strategy is then rejected with CANCEL_PENDING, and the exchange's answer settles the order as
-  usual.
-* When the cancel pending bit of an order that has not closed and whose target is killed is cleared (by an
-  exchange reject of the cancel), the walker makes another pass once the current one ends. The sweep is complete
-  after a pass during which no such bit was cleared.
-* The walker skips closed orders.
-* A walker cancel is a 4-beat cancel message with type 3, the order's session and token, and zero in every
-  other byte. It gets no verdict, no audit record and no reject.
+Cursors and passes
+^^^^^^^^^^^^^^^^^^
 
-In an overlap the following orders get a cancel. An order that is live and targeted when its entry is read gets
-one, unless a cancel is pending. An order that has closed before its entry is read gets none. An order that
-closes after its cancel is queued still has the cancel sent, and it stays closed until the exchange answers the
-cancel. A freed pointer that a new order takes is read as that new order, which is not
-targeted unless its own target is killed.
+The walker keeps a live-order bitmap per session with one bit per record pointer, held in 64-bit words (512 words
+at full size). The bit of an order is set by the record write of its accept and cleared by the report write that
+closes it. Each session lane has a cursor that loads its own bitmap one word at a time, in a ring from the word
+after the one it loaded last (word 0 after reset), and takes the set bits of the loaded word from the lowest
+pointer up.
+
+A pass loads every word of the bitmap once. A kill event in *k* makes each cursor that it starts begin a pass in
+*k* + 16, or, if the cursor is already in a pass, fixes the end of that pass anew so that it loads every word
+once more from *k* + 16. By *k* + 16 every order accepted before the kill has written its walker entry and its
+bitmap bit, so the words loaded from then on hold it. A cursor that is in a pass or waiting for its start counts
+as busy.
+
+Read and check
+^^^^^^^^^^^^^^
+
+The walker view has one read port, which serves the busy cursors round robin, one walker entry per cycle.
+A cursor offers a pointer only while its lane's walker queue (4 entries) has room for it after every entry it
+has already read or queued, so it never holds an entry while it waits. The walker queue feeds the lane's cancel
+queue in egress (16 entries) whenever that has room. An entry read in cycle *r* is checked in *r* + 1 against
+the order's state after every record write up to *r* + 1, and it gets a cancel when every condition below holds.
+
+* The pointer holds a live order (not closed) of the lane's session.
+* The order has no cancel pending.
+* The order's session, its account or the firm is killed in *r* + 1.
+* No order or report of the same key was granted in *r* - 8 or *r* - 7. Such an op is past its record read
+  and decided without the walker's set, so the walker leaves the order to another pass, as below.
+
+A cancel that is queued sets the order's cancel pending in *r* + 2. Every op behind that point sees it, so a later
+cancel from the strategy is rejected with CANCEL_PENDING, the exchange's answer settles the order as usual, and
+an order that closes while its cancel is pending stays closed until the exchange answers the cancel. The cancel
+enters the walker queue in *r* + 2 and is counted in ``WALKER_CANCELS``.
+
+A walker cancel is a 4-beat cancel message with type 3, the order's session and token, and zero in every other
+byte. It gets no verdict, no audit record and no reject.
+
+End of a pass
+^^^^^^^^^^^^^
+
+A pass ends when the cursor has loaded its last word, has offered every set bit of it and has no read entry in
+the check. It is counted in ``WALKER_PASSES``. The cursor then starts another pass at once if any of the
+following happened since its pass began, and otherwise goes idle.
+
+* The cancel pending bit of a live order of its session whose target was killed at the time was cleared by a
+  report (an exchange reject of the cancel).
+* One of its entries was left by the last rule of the check while the order met every other condition.
+
+A cursor that is idle and meets the first condition starts a pass at once. ``WALKER_STATUS[0]`` is set while any
+cursor is busy, an entry is in the check, or a walker queue holds a cancel.
+
+Lanes
+^^^^^
+
+* From a kill event in *k*, a lane starts no walker cancel until every message granted in *k* or earlier and
+  routed to that lane has started on the lane. A cancel is queued only after its order's accept, so a cancel
+  never overtakes the order it cancels.
+* While any target is killed, a lane gives its cancel queue priority at message starts (see egress timing).
+
+Outcomes
+^^^^^^^^
+
+The exact cycle in which an entry is read depends on the lanes' backpressure, so the outcome of an overlap is
+stated against the read.
+
+* An order that is live, targeted and without a cancel pending when its entry is read gets one cancel.
+* An order that closes before its entry is read gets none. An order that closes after its cancel is queued
+  still has the cancel sent.
+* A freed pointer that a new order takes is read as that new order. It gets a cancel only if its own target is
+  killed, and only from the cursor of its own session.
+* An order whose cancel from the strategy is accepted before the read gets no walker cancel. A strategy cancel
+  granted while the walker's set is in flight is rejected with CANCEL_PENDING if it reaches its decision after
+  the set, and otherwise makes the walker leave the entry to another pass.
+* A kill that is cleared while the walker runs stops no pass. Entries read after the clear get a cancel only if
+  some other kill still targets them.
+* Reset in the middle of a sweep ends it. Cancels already on a session port are cut with the other messages.
+
+When every cursor is idle, every live order whose target is still killed, and that was accepted before that
+target's last kill event, has a cancel pending. Each such order got exactly one walker cancel since its last
+accept or exchange reject of a cancel, unless its cancel pending came from the strategy.
 
 A full table spread over the sessions in any layout is cancelled within 36,000 cycles of the kill.
 
