@@ -28,4 +28,5 @@ rtl/lpw_order_table.sv
 rtl/lpw_record_store.sv
 rtl/lpw_token_index.sv
 rtl/lpw_verdict.sv
+rtl/lpw_walker.sv
 rtl/lpw_top.sv

@@ -2,65 +2,70 @@
 `include "lpw_assert.svh"
 
 module lpw_ctrl #(
-  parameter int unsigned NumAccounts = lpw_pkg::NumAccounts,
-  parameter int unsigned AuditDepth = lpw_pkg::AuditDepth,
-  parameter int unsigned NumEventSources = 4,
-  parameter int unsigned StallLimitReset = 256,
-  localparam int unsigned EventsW = NumEventSources * lpw_pkg::NumEvents
+    parameter int unsigned NumAccounts = lpw_pkg::NumAccounts,
+    parameter int unsigned AuditDepth = lpw_pkg::AuditDepth,
+    parameter int unsigned NumEventSources = 4,
+    parameter int unsigned StallLimitReset = 256,
+    localparam int unsigned EventsW = NumEventSources * lpw_pkg::NumEvents
 ) (
-  input  logic                                         clk_i,
-  input  logic                                         rst_ni,
-  input  logic                                         init_i,
-  // AXI4-Lite slave
-  input  logic                                         axil_awvalid_i,
-  output logic                                         axil_awready_o,
-  input  logic              [                    15:0] axil_awaddr_i,
-  input  logic              [                     2:0] axil_awprot_i,
-  input  logic                                         axil_wvalid_i,
-  output logic                                         axil_wready_o,
-  input  logic              [                    31:0] axil_wdata_i,
-  input  logic              [                     3:0] axil_wstrb_i,
-  output logic                                         axil_bvalid_o,
-  input  logic                                         axil_bready_i,
-  output logic              [                     1:0] axil_bresp_o,
-  input  logic                                         axil_arvalid_i,
-  output logic                                         axil_arready_o,
-  input  logic              [                    15:0] axil_araddr_i,
-  input  logic              [                     2:0] axil_arprot_i,
-  output logic                                         axil_rvalid_o,
-  input  logic                                         axil_rready_i,
-  output logic              [                    31:0] axil_rdata_o,
-  output logic              [                     1:0] axil_rresp_o,
-  // indirect table access
-  output logic                                         tbl_req_valid_o,
-  output lpw_pkg::tbl_req_t                            tbl_req_o,
-  input  logic                                         tbl_rsp_valid_i,
-  input  lpw_pkg::tbl_rsp_t                            tbl_rsp_i,
-  // counter sources
-  input  logic                                         verdict_valid_i,
-  input  lpw_pkg::verdict_t                            verdict_i,
-  input  logic              [             EventsW-1:0] events_i,
-  // kill
-  output logic                                         kill_global_o,
-  output logic              [lpw_pkg::NumSessions-1:0] kill_session_o,
-  input  logic                                         kill_global_active_i,
-  input  logic              [lpw_pkg::NumSessions-1:0] kill_session_active_i,
-  // commit
-  output logic                                         commit_req_o,
-  input  logic                                         commit_busy_i,
-  input  logic                                         bank_i,
-  // account modes
-  output logic                                         mode_we_o,
-  output logic              [   lpw_pkg::AccountW-1:0] mode_addr_o,
-  output lpw_pkg::mode_e                               mode_wdata_o,
-  output logic              [   lpw_pkg::AccountW-1:0] mode_raddr_o,
-  input  lpw_pkg::mode_e                               mode_rdata_i,
-  // settings and status
-  output logic              [                    15:0] high_water_o,
-  output logic              [                    31:0] stall_limit_o,
-  input  logic                                         fail_closed_i,
-  input  logic              [      lpw_pkg::RecPtrW:0] live_count_i,
-  input  logic              [      lpw_pkg::RecPtrW:0] free_count_i
+    input  logic                                         clk_i,
+    input  logic                                         rst_ni,
+    input  logic                                         init_i,
+    // AXI4-Lite slave
+    input  logic                                         axil_awvalid_i,
+    output logic                                         axil_awready_o,
+    input  logic              [                    15:0] axil_awaddr_i,
+    input  logic              [                     2:0] axil_awprot_i,
+    input  logic                                         axil_wvalid_i,
+    output logic                                         axil_wready_o,
+    input  logic              [                    31:0] axil_wdata_i,
+    input  logic              [                     3:0] axil_wstrb_i,
+    output logic                                         axil_bvalid_o,
+    input  logic                                         axil_bready_i,
+    output logic              [                     1:0] axil_bresp_o,
+    input  logic                                         axil_arvalid_i,
+    output logic                                         axil_arready_o,
+    input  logic              [                    15:0] axil_araddr_i,
+    input  logic              [                     2:0] axil_arprot_i,
+    output logic                                         axil_rvalid_o,
+    input  logic                                         axil_rready_i,
+    output logic              [                    31:0] axil_rdata_o,
+    output logic              [                     1:0] axil_rresp_o,
+    // indirect table access
+    output logic                                         tbl_req_valid_o,
+    output lpw_pkg::tbl_req_t                            tbl_req_o,
+    input  logic                                         tbl_rsp_valid_i,
+    input  lpw_pkg::tbl_rsp_t                            tbl_rsp_i,
+    // counter sources
+    input  logic                                         verdict_valid_i,
+    input  lpw_pkg::verdict_t                            verdict_i,
+    input  logic              [             EventsW-1:0] events_i,
+    // kill
+    output logic                                         kill_global_o,
+    output logic              [lpw_pkg::NumSessions-1:0] kill_session_o,
+    input  logic                                         kill_global_active_i,
+    input  logic              [lpw_pkg::NumSessions-1:0] kill_session_active_i,
+    // commit
+    output logic                                         commit_req_o,
+    input  logic                                         commit_busy_i,
+    input  logic                                         bank_i,
+    // account modes
+    output logic                                         mode_we_o,
+    output logic              [   lpw_pkg::AccountW-1:0] mode_addr_o,
+    output lpw_pkg::mode_e                               mode_wdata_o,
+    output logic              [   lpw_pkg::AccountW-1:0] mode_raddr_o,
+    input  lpw_pkg::mode_e                               mode_rdata_i,
+    // settings and status
+    output logic              [                    15:0] high_water_o,
+    output logic              [                    31:0] stall_limit_o,
+    input  logic                                         fail_closed_i,
+    input  logic              [      lpw_pkg::RecPtrW:0] live_count_i,
+    input  logic              [      lpw_pkg::RecPtrW:0] free_count_i,
+    // walker status
+    input  logic                                         walker_busy_i,
+    input  logic              [lpw_pkg::NumSessions-1:0] walker_lane_busy_i,
+    input  logic              [lpw_pkg::NumSessions-1:0] walker_pass_end_i,
+    input  logic                                         walker_cancel_i
 );
 
   import lpw_pkg::*;
@@ -84,6 +89,9 @@ module lpw_ctrl #(
     SEL_STALL_LIMIT,
     SEL_LIVE_ORDERS,
     SEL_FREE_POINTERS,
+    SEL_WALKER_STATUS,
+    SEL_WALKER_PASSES,
+    SEL_WALKER_CANCELS,
     SEL_TBL_SEL,
     SEL_TBL_INDEX,
     SEL_TBL_CMD,
@@ -116,6 +124,9 @@ module lpw_ctrl #(
     else if (word == RegStallLimit) d.sel = SEL_STALL_LIMIT;
     else if (word == RegLiveOrders) d.sel = SEL_LIVE_ORDERS;
     else if (word == RegFreePointers) d.sel = SEL_FREE_POINTERS;
+    else if (word == RegWalkerStatus) d.sel = SEL_WALKER_STATUS;
+    else if (word == RegWalkerPasses) d.sel = SEL_WALKER_PASSES;
+    else if (word == RegWalkerCancels) d.sel = SEL_WALKER_CANCELS;
     else if (word == RegTblSel) d.sel = SEL_TBL_SEL;
     else if (word == RegTblIndex) d.sel = SEL_TBL_INDEX;
     else if (word == RegTblCmd) d.sel = SEL_TBL_CMD;
@@ -400,6 +411,43 @@ module lpw_ctrl #(
     end
   end
 
+  // WALKER COUNTERS
+  logic [     CountW-1:0] walker_passes_q;
+  logic [     CountW-1:0] walker_cancels_q;
+  logic [NumSessions-1:0] walker_pass_end_q;
+  logic                   walker_cancel_q;
+  logic [           31:0] walker_status;
+  logic [            3:0] walker_pass_step;
+
+  always_comb begin
+    walker_pass_step = '0;
+    for (int l = 0; l < NumSessions; l++) begin
+      walker_pass_step = walker_pass_step + 4'(walker_pass_end_q[l]);
+    end
+    walker_status       = '0;
+    walker_status[0]    = walker_busy_i;
+    walker_status[15:8] = walker_lane_busy_i;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walker_pass_end_q <= '0;
+      walker_cancel_q   <= 1'b0;
+      walker_passes_q   <= '0;
+      walker_cancels_q  <= '0;
+    end else begin
+      walker_pass_end_q <= walker_pass_end_i;
+      walker_cancel_q   <= walker_cancel_i;
+      if (clear_counters) begin
+        walker_passes_q  <= '0;
+        walker_cancels_q <= '0;
+      end else begin
+        walker_passes_q  <= walker_passes_q + CountW'(walker_pass_step);
+        walker_cancels_q <= walker_cancels_q + CountW'(walker_cancel_q);
+      end
+    end
+  end
+
   // READ CHANNEL
   // The address is held for two cycles before the data is taken, so the mode
   // array may answer combinationally or one cycle after its address.
@@ -442,6 +490,9 @@ module lpw_ctrl #(
       SEL_STALL_LIMIT: rd_value = stall_limit_q;
       SEL_LIVE_ORDERS: rd_value = 32'(live_count_i);
       SEL_FREE_POINTERS: rd_value = 32'(free_count_i);
+      SEL_WALKER_STATUS: rd_value = walker_status;
+      SEL_WALKER_PASSES: rd_value = walker_passes_q;
+      SEL_WALKER_CANCELS: rd_value = walker_cancels_q;
       SEL_TBL_SEL: rd_value[7:0] = tbl_sel_q;
       SEL_TBL_INDEX: rd_value[15:0] = tbl_index_q;
       SEL_TBL_CMD: rd_value[31:30] = {tbl_busy_q, tbl_error_q};

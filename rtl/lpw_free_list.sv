@@ -2,17 +2,19 @@
 `include "lpw_assert.svh"
 
 module lpw_free_list #(
-  parameter int unsigned NumRecords = lpw_pkg::NumRecords,
-  localparam int unsigned PtrW = $clog2(NumRecords),
-  localparam int unsigned CountW = PtrW + 1
+    parameter int unsigned NumRecords = lpw_pkg::NumRecords,
+    localparam int unsigned PtrW = $clog2(NumRecords),
+    localparam int unsigned CountW = PtrW + 1
 ) (
-  input  logic              clk_i,
-  input  logic              rst_ni,
-  input  logic              alloc_i,
-  output logic [  PtrW-1:0] alloc_ptr_o,
-  input  logic              free_i,
-  input  logic [  PtrW-1:0] free_ptr_i,
-  output logic [CountW-1:0] free_count_o
+    input  logic              clk_i,
+    input  logic              rst_ni,
+    input  logic              alloc_i,
+    output logic [  PtrW-1:0] alloc_ptr_o,
+    output logic              alloc_tag_o,
+    input  logic              free_i,
+    input  logic [  PtrW-1:0] free_ptr_i,
+    input  logic              free_tag_i,
+    output logic [CountW-1:0] free_count_o
 );
 
   logic [CountW-1:0] never_count_q;  // pointers never handed out
@@ -22,6 +24,7 @@ module lpw_free_list #(
   logic [  PtrW-1:0] queue_wr_q;
   logic              head_valid_q;
   logic [  PtrW-1:0] head_q;
+  logic              head_tag_q;
   logic              fetch_q;
 
   logic              from_head;
@@ -29,10 +32,12 @@ module lpw_free_list #(
   logic              push_ram;
   logic              fetch;
   logic [  PtrW-1:0] ram_rdata;
+  logic              ram_tag;
 
   // POINTER CHOICE
   assign from_head = head_valid_q;
   assign alloc_ptr_o = from_head ? head_q : never_ptr_q;
+  assign alloc_tag_o = from_head && head_tag_q;
 
   // A freed pointer goes straight to the head when nothing is queued, so it can be
   // handed out in the next cycle without waiting for a RAM read.
@@ -41,18 +46,19 @@ module lpw_free_list #(
   assign fetch = (queue_count_q != '0) && !fetch_q && (!head_valid_q || (alloc_i && from_head));
 
   // FREED POINTER QUEUE
+  // Each pointer keeps a tag bit that its next allocation needs back.
   lpw_ram_1r1w #(
-    .Depth(NumRecords),
-    .Width(PtrW)
+      .Depth(NumRecords),
+      .Width(PtrW + 1)
   ) u_queue (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .re_i   (fetch),
-    .raddr_i(queue_rd_q),
-    .rdata_o(ram_rdata),
-    .we_i   (push_ram),
-    .waddr_i(queue_wr_q),
-    .wdata_i(free_ptr_i)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .re_i   (fetch),
+      .raddr_i(queue_rd_q),
+      .rdata_o({ram_tag, ram_rdata}),
+      .we_i   (push_ram),
+      .waddr_i(queue_wr_q),
+      .wdata_i({free_tag_i, free_ptr_i})
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -64,6 +70,7 @@ module lpw_free_list #(
       queue_wr_q    <= '0;
       head_valid_q  <= 1'b0;
       head_q        <= '0;
+      head_tag_q    <= 1'b0;
       fetch_q       <= 1'b0;
     end else begin
       fetch_q <= fetch;
@@ -86,9 +93,11 @@ module lpw_free_list #(
       if (fetch_q) begin
         head_valid_q <= 1'b1;
         head_q       <= ram_rdata;
+        head_tag_q   <= ram_tag;
       end else if (push_head) begin
         head_valid_q <= 1'b1;
         head_q       <= free_ptr_i;
+        head_tag_q   <= free_tag_i;
       end else if (alloc_i && from_head) begin
         head_valid_q <= 1'b0;
       end

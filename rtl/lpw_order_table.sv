@@ -2,38 +2,48 @@
 `include "lpw_assert.svh"
 
 module lpw_order_table #(
-  parameter int unsigned IdxBuckets = lpw_pkg::IdxBuckets,
-  parameter int unsigned NumRecords = lpw_pkg::NumRecords
+    parameter int unsigned IdxBuckets = lpw_pkg::IdxBuckets,
+    parameter int unsigned NumRecords = lpw_pkg::NumRecords
 ) (
-  input  logic                                           clk_i,
-  input  logic                                           rst_ni,
-  input  logic                                           init_i,
-  input  logic                  [                  11:0] init_addr_i,
-  input  logic                                           phase_i,
-  // order op (G+1) and report or release op (R+1)
-  input  logic                                           op_valid_i,
-  input  lpw_pkg::op_t                                   op_i,
-  input  logic                                           replace_held_i,
-  input  logic                                           rpt_valid_i,
-  input  lpw_pkg::op_t                                   rpt_i,
-  // order results to the core
-  output logic                                           ord_hit_o,
-  output logic                  [ lpw_pkg::AccountW-1:0] ord_account_o,
-  output lpw_pkg::otab_view_t                            ord_view_o,
-  output lpw_pkg::reason_e                               ord_struct_reason_o,
-  input  logic                                           ord_commit_valid_i,
-  input  lpw_pkg::otab_commit_t                          ord_commit_i,
-  // report effect to the core
-  output logic                                           rpt_effect_valid_o,
-  output lpw_pkg::rpt_effect_t                           rpt_effect_o,
-  // table access and status
-  input  logic                                           tbl_req_valid_i,
-  input  lpw_pkg::tbl_req_t                              tbl_req_i,
-  output logic                                           tbl_rsp_valid_o,
-  output lpw_pkg::tbl_rsp_t                              tbl_rsp_o,
-  output logic                  [    lpw_pkg::RecPtrW:0] live_count_o,
-  output logic                  [    lpw_pkg::RecPtrW:0] free_count_o,
-  output logic                  [lpw_pkg::NumEvents-1:0] events_o
+    input logic clk_i,
+    input logic rst_ni,
+    input logic init_i,
+    input logic [11:0] init_addr_i,
+    input logic phase_i,
+    // order op (G+1) and report or release op (R+1)
+    input logic op_valid_i,
+    input lpw_pkg::op_t op_i,
+    input logic replace_held_i,
+    input logic rpt_valid_i,
+    input lpw_pkg::op_t rpt_i,
+    // order results to the core
+    output logic ord_hit_o,
+    output logic [lpw_pkg::AccountW-1:0] ord_account_o,
+    output lpw_pkg::otab_view_t ord_view_o,
+    output lpw_pkg::reason_e ord_struct_reason_o,
+    input logic ord_commit_valid_i,
+    input lpw_pkg::otab_commit_t ord_commit_i,
+    // report effect to the core
+    output logic rpt_effect_valid_o,
+    output lpw_pkg::rpt_effect_t rpt_effect_o,
+    // table access and status
+    input logic tbl_req_valid_i,
+    input lpw_pkg::tbl_req_t tbl_req_i,
+    output logic tbl_rsp_valid_o,
+    output lpw_pkg::tbl_rsp_t tbl_rsp_o,
+    output logic [lpw_pkg::RecPtrW:0] live_count_o,
+    output logic [lpw_pkg::RecPtrW:0] free_count_o,
+    output logic [lpw_pkg::NumEvents-1:0] events_o,
+    // walker view read, cancel pending set and the record writes it forwards
+    input logic walker_re_i,
+    input logic [lpw_pkg::RecPtrW-1:0] walker_raddr_i,
+    output lpw_pkg::walker_entry_t walker_entry_o,
+    output logic [7:0] walker_word_o,
+    output logic walker_hold_o,
+    input lpw_pkg::walker_set_t walker_set_i,
+    output lpw_pkg::walker_write_t walker_write_o,
+    output logic [1:0] walker_key_valid_o,
+    output logic [1:0][lpw_pkg::SessionW+lpw_pkg::TokenW-1:0] walker_key_o
 );
 
   import lpw_pkg::*;
@@ -83,6 +93,7 @@ module lpw_order_table #(
     logic freed;  // a free of the key was forwarded since the report decided
     logic [RecPtrW-1:0] ptr;
     idx_loc_t loc;
+    logic wbit;  // walker bit of the record's cancel pending pair
     order_record_t rec;
   } view_t;
 
@@ -108,6 +119,7 @@ module lpw_order_table #(
     logic idx_valid;
     idx_loc_t loc;
     logic [RecPtrW-1:0] ptr;
+    logic wbit;
     order_record_t rec;
   } write_t;
 
@@ -162,9 +174,26 @@ module lpw_order_table #(
       result.freed = view.freed || (write.rec.state == REC_FREE);
       result.ptr   = write.ptr;
       result.loc   = write.loc;
+      result.wbit  = write.wbit;
       result.rec   = write.rec;
     end
     return result;
+  endfunction
+
+  // A walker set lands after the record write of the same cycle
+  function automatic view_t apply_set(view_t view, walker_set_t set);
+    view_t result;
+    result = view;
+    if (set.valid && view.hit && (view.ptr == set.ptr)) begin
+      result.rec.cancel_pending = 1'b1;
+      result.wbit = set.word[set.ptr[2:0]];
+    end
+    return result;
+  endfunction
+
+  function automatic view_t forward_all(view_t view, write_t write, walker_set_t set,
+                                        logic [KeyW-1:0] key);
+    return apply_set(forward_write(view, write, key), set);
   endfunction
 
   function automatic view_t apply_mod(view_t view, mod_t mod, logic match);
@@ -302,12 +331,15 @@ module lpw_order_table #(
 
   write_t wr;  // the write landing in this cycle
   logic [PtrW-1:0] alloc_ptr;
+  logic alloc_tag;
+  walker_set_t set_prev_q;  // walker set of the previous cycle
 
   always_comb begin
     wr = write_q;
     if (write_q.alloc) begin
       wr.ptr = '0;
       wr.ptr[PtrW-1:0] = alloc_ptr;
+      wr.wbit = alloc_tag;
     end
   end
 
@@ -323,31 +355,31 @@ module lpw_order_table #(
 
   always_comb begin
     view_in     = '0;
-    view_in     = forward_write(view_in, wr, info_key(info_in));
+    view_in     = forward_all(view_in, wr, walker_set_i, info_key(info_in));
     captured_in = wr.valid && (rec_key(wr.rec) == info_key(info_in));
   end
 
   lpw_token_index #(
-    .IdxBuckets(IdxBuckets)
+      .IdxBuckets(IdxBuckets)
   ) u_index (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .init_i     (init_i),
-    .init_addr_i(init_addr_i),
-    .re_i       (idx_re),
-    .bucket0_i  (info_in.bucket0[BucketW-1:0]),
-    .bucket1_i  (info_in.bucket1[BucketW-1:0]),
-    .valid_o    (idx_valid),
-    .match_o    (idx_match),
-    .ptr_o      (idx_ptr),
-    .key_q_i    (info_key(info_q[2])),
-    .we_i       (wr.valid && wr.idx_we),
-    .wtable_i   (wr.loc.sub),
-    .wbucket_i  (wr.loc.bucket[BucketW-1:0]),
-    .wslot_i    (wr.loc.slot),
-    .wvalid_i   (wr.idx_valid),
-    .wkey_i     (rec_key(wr.rec)),
-    .wptr_i     (wr.ptr)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .init_i     (init_i),
+      .init_addr_i(init_addr_i),
+      .re_i       (idx_re),
+      .bucket0_i  (info_in.bucket0[BucketW-1:0]),
+      .bucket1_i  (info_in.bucket1[BucketW-1:0]),
+      .valid_o    (idx_valid),
+      .match_o    (idx_match),
+      .ptr_o      (idx_ptr),
+      .key_q_i    (info_key(info_q[2])),
+      .we_i       (wr.valid && wr.idx_we),
+      .wtable_i   (wr.loc.sub),
+      .wbucket_i  (wr.loc.bucket[BucketW-1:0]),
+      .wslot_i    (wr.loc.slot),
+      .wvalid_i   (wr.idx_valid),
+      .wkey_i     (rec_key(wr.rec)),
+      .wptr_i     (wr.ptr)
   );
 
   // STAGE 2 HIT SELECT
@@ -377,9 +409,10 @@ module lpw_order_table #(
     view2_next     = captured_q[2] ? view_q[2] : index_view;
     captured2_next = captured_q[2];
     if (wr.valid && (rec_key(wr.rec) == info_key(info_q[2]))) begin
-      view2_next     = forward_write(view2_next, wr, info_key(info_q[2]));
+      view2_next     = forward_all(view2_next, wr, walker_set_i, info_key(info_q[2]));
       captured2_next = 1'b1;
     end
+    view2_next = apply_set(view2_next, walker_set_i);
     from_ram_next = info_q[2].valid && !captured2_next && index_hit &&
                     (info_q[2].report || (info_q[2].kind != KIND_NEW));
 
@@ -392,13 +425,19 @@ module lpw_order_table #(
   view_t         view3;
   view_t         view_next [3:LastStage-1];
 
+  logic          rec_wbit;
+
+  // A record read misses the walker set that lands in the cycle of the read
   always_comb begin
     view3 = view_q[3];
     if (from_ram_q) begin
-      view3.rec = rec_rdata;
+      view3.rec  = rec_rdata;
+      view3.wbit = rec_wbit;
+      view3      = apply_set(view3, set_prev_q);
     end
     for (int s = 3; s < LastStage; s++) begin
-      view_next[s] = forward_write((s == 3) ? view3 : view_q[s], wr, info_key(info_q[s]));
+      view_next[s] =
+          forward_all((s == 3) ? view3 : view_q[s], wr, walker_set_i, info_key(info_q[s]));
     end
     // A report decides on its stage 4 view, so only later frees count
     view_next[4].freed = 1'b0;
@@ -437,7 +476,7 @@ module lpw_order_table #(
     logic new_larger;
 
     key = info_key(info_q[4]);
-    report_base = forward_write(view_q[4], wr, key);
+    report_base = forward_all(view_q[4], wr, walker_set_i, key);
     report_base = apply_mod(report_base, mod_q[8], info_key(info_q[8]) == key);
     report_base = apply_mod(report_base, mod_q[6], info_key(info_q[6]) == key);
 
@@ -639,7 +678,7 @@ module lpw_order_table #(
     key4 = info_key(info_q[4]);
     key6 = info_key(info_q[6]);
 
-    view_early = forward_write(view_q[4], wr, key4);
+    view_early = forward_all(view_q[4], wr, walker_set_i, key4);
     view_early = apply_mod(view_early, mod_q[9], info_key(info_q[9]) == key4);
     view_early = apply_mod(view_early, mod_q[7], info_key(info_q[7]) == key4);
     for (int s = 8; s >= 6; s -= 2) begin
@@ -651,7 +690,7 @@ module lpw_order_table #(
       end
     end
 
-    view_mid = forward_write(view_q[6], wr, key6);
+    view_mid = forward_all(view_q[6], wr, walker_set_i, key6);
     view_mid = apply_mod(view_mid, mod_q[9], info_key(info_q[9]) == key6);
     view_mid = apply_mod(view_mid, mod_q[7], info_key(info_q[7]) == key6);
     if (!view_mid.hit && info_q[8].valid && (info_q[8].kind == KIND_NEW) && (info_key(
@@ -695,7 +734,7 @@ module lpw_order_table #(
 
     info = info_q[8];
     key = info_key(info);
-    base = forward_write(view_q[8], wr, key);
+    base = forward_all(view_q[8], wr, walker_set_i, key);
     base = apply_mod(base, mod_q[9], info_key(info_q[9]) == key);
 
     occ = occupancy_update(occ_q[8], wr, info);
@@ -765,12 +804,13 @@ module lpw_order_table #(
     logic  accept;
 
     info = info_q[9];
-    base = forward_write(view_q[9], wr, info_key(info));
+    base = forward_all(view_q[9], wr, walker_set_i, info_key(info));
     stage9_hit = base.hit;
     accept = ord_commit_valid_i && ord_commit_i.accept;
     write_next = '0;
     write_next.ptr = base.ptr;
     write_next.loc = base.loc;
+    write_next.wbit = base.wbit;
     write_next.rec = base.rec;
 
     if (info.valid && !info.report && accept) begin
@@ -831,6 +871,7 @@ module lpw_order_table #(
       from_ram_q     <= 1'b0;
       write_q        <= '0;
       write_prev_q   <= '0;
+      set_prev_q     <= '0;
       effect_valid_q <= 1'b0;
     end else begin
       info_q[2] <= init_i ? '0 : info_in;
@@ -849,6 +890,7 @@ module lpw_order_table #(
 
       write_q        <= write_next;
       write_prev_q   <= wr;
+      set_prev_q     <= walker_set_i;
       effect_valid_q <= info_q[5].valid && info_q[5].report;
     end
   end
@@ -874,42 +916,69 @@ module lpw_order_table #(
 
   // RECORD STORE
   lpw_record_store #(
-    .NumRecords(NumRecords)
+      .NumRecords(NumRecords)
   ) u_records (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_ni),
-    .init_i         (init_i),
-    .init_addr_i    (init_addr_i),
-    .re_i           (from_ram_next),
-    .raddr_i        (index_view.ptr[PtrW-1:0]),
-    .rdata_o        (rec_rdata),
-    .we_i           (wr.valid),
-    .waddr_i        (wr.ptr[PtrW-1:0]),
-    .wdata_i        (wr.rec),
-    .tbl_req_valid_i(tbl_req_valid_i),
-    .tbl_req_i      (tbl_req_i),
-    .tbl_rsp_valid_o(tbl_rsp_valid_o),
-    .tbl_rsp_o      (tbl_rsp_o)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .init_i         (init_i),
+      .init_addr_i    (init_addr_i),
+      .re_i           (from_ram_next),
+      .raddr_i        (index_view.ptr[PtrW-1:0]),
+      .rdata_o        (rec_rdata),
+      .walker_bit_o   (rec_wbit),
+      .we_i           (wr.valid),
+      .waddr_i        (wr.ptr[PtrW-1:0]),
+      .wdata_i        (wr.rec),
+      .walker_bit_i   (wr.wbit),
+      .walker_re_i    (walker_re_i),
+      .walker_raddr_i (walker_raddr_i[PtrW-1:0]),
+      .walker_entry_o (walker_entry_o),
+      .walker_word_o  (walker_word_o),
+      .walker_hold_o  (walker_hold_o),
+      .walker_set_i   (walker_set_i),
+      .tbl_req_valid_i(tbl_req_valid_i),
+      .tbl_req_i      (tbl_req_i),
+      .tbl_rsp_valid_o(tbl_rsp_valid_o),
+      .tbl_rsp_o      (tbl_rsp_o)
   );
 
   // FREE LIST
 
   lpw_free_list #(
-    .NumRecords(NumRecords)
+      .NumRecords(NumRecords)
   ) u_free_list (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .alloc_i     (write_q.valid && write_q.alloc),
-    .alloc_ptr_o (alloc_ptr),
-    .free_i      (write_q.valid && write_q.release_ptr),
-    .free_ptr_i  (write_q.ptr[PtrW-1:0]),
-    .free_count_o(free_list_count)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .alloc_i     (write_q.valid && write_q.alloc),
+      .alloc_ptr_o (alloc_ptr),
+      .alloc_tag_o (alloc_tag),
+      .free_i      (write_q.valid && write_q.release_ptr),
+      .free_ptr_i  (write_q.ptr[PtrW-1:0]),
+      .free_tag_i  (write_q.wbit),
+      .free_count_o(free_list_count)
   );
 
   always_comb begin
     free_count_o = '0;
     free_count_o[PtrW:0] = free_list_count;
     live_count_o = (RecPtrW + 1)'(NumRecords) - free_count_o;
+  end
+
+  // WALKER
+  always_comb begin
+    walker_write_o = '0;
+    walker_write_o.valid = wr.valid;
+    walker_write_o.alloc = wr.alloc;
+    walker_write_o.ptr = wr.ptr;
+    walker_write_o.live = (wr.rec.state == REC_LIVE);
+    walker_write_o.order_bit = wr.rec.cancel_pending ^ wr.wbit;
+    walker_write_o.cancel_cleared = info_q[LastStage].report && mod_q[LastStage].clear_cancel &&
+                                    (wr.rec.state == REC_LIVE);
+    walker_write_o.session = wr.rec.session;
+    walker_write_o.account = wr.rec.account;
+    walker_write_o.token = wr.rec.token;
+    walker_key_valid_o = {info_q[9].valid, info_q[8].valid};
+    walker_key_o = {info_key(info_q[9]), info_key(info_q[8])};
   end
 
   // EVENTS

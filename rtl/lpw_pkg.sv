@@ -18,6 +18,7 @@ package lpw_pkg;
   localparam int unsigned AuditDepth = 32;  // audit records
   localparam int unsigned PayloadDepth = 64;  // beats per port payload FIFO
   localparam int unsigned CancelQueueDepth = 16;  // walker cancels per lane
+  localparam int unsigned WalkerQueueDepth = 4;  // walker cancels per lane ahead of egress
 
   // Index widths are fixed at full size. Small builds use the low bits.
   localparam int unsigned PortW = 3;
@@ -316,10 +317,31 @@ package lpw_pkg;
   // Walker view entry
   typedef struct packed {
     logic live;
-    logic cancel_pending;
+    logic order_bit;  // order-side half of the cancel pending pair
     logic [SessionW-1:0] session;
     logic [AccountW-1:0] account;
+    logic [TokenW-1:0] token;
   } walker_entry_t;
+
+  // Record write as the walker sees it, in the cycle it lands
+  typedef struct packed {
+    logic valid;
+    logic alloc;  // new order
+    logic [RecPtrW-1:0] ptr;
+    logic live;
+    logic order_bit;  // cancel pending XOR the walker bit
+    logic cancel_cleared;  // a report cleared the cancel pending of a live order
+    logic [SessionW-1:0] session;
+    logic [AccountW-1:0] account;
+    logic [TokenW-1:0] token;
+  } walker_write_t;
+
+  // Cancel pending set by the walker, in the cycle it lands
+  typedef struct packed {
+    logic valid;
+    logic [RecPtrW-1:0] ptr;
+    logic [7:0] word;  // walker bits of the eight pointers sharing ptr[RecPtrW-1:3]
+  } walker_set_t;
 
   // PIPELINE BUNDLES
   // An op enters the core in the cycle after its grant (G+1 for an order, R+1 for a report).
@@ -438,6 +460,9 @@ package lpw_pkg;
   localparam logic [15:0] RegStallLimit = 16'h001C;  // egress stall timeout, cycles
   localparam logic [15:0] RegLiveOrders = 16'h0020;  // RO
   localparam logic [15:0] RegFreePointers = 16'h0024;  // RO
+  localparam logic [15:0] RegWalkerStatus = 16'h0028;  // RO [0] busy, [15:8] lane cursor busy
+  localparam logic [15:0] RegWalkerPasses = 16'h002C;  // RO
+  localparam logic [15:0] RegWalkerCancels = 16'h0030;  // RO
   localparam logic [15:0] RegTblSel = 16'h0040;  // table id
   localparam logic [15:0] RegTblIndex = 16'h0044;
   localparam logic [15:0] RegTblCmd = 16'h0048;  // write 1 read, 2 write; read [31] busy, [30] error

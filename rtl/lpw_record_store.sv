@@ -1,102 +1,208 @@
-// Order records and the walker view, with record readback for the control port.
+// Order records, the walker view and the cancel pending bits, with record readback.
 `include "lpw_assert.svh"
 
 module lpw_record_store #(
-  parameter int unsigned NumRecords = lpw_pkg::NumRecords,
-  localparam int unsigned PtrW = $clog2(NumRecords)
+    parameter int unsigned NumRecords = lpw_pkg::NumRecords,
+    localparam int unsigned PtrW = $clog2(NumRecords)
 ) (
-  input  logic                              clk_i,
-  input  logic                              rst_ni,
-  input  logic                              init_i,
-  input  logic                   [    11:0] init_addr_i,
-  // pipeline read, data one cycle later
-  input  logic                              re_i,
-  input  logic                   [PtrW-1:0] raddr_i,
-  output lpw_pkg::order_record_t            rdata_o,
-  // record write, the walker entry follows from it
-  input  logic                              we_i,
-  input  logic                   [PtrW-1:0] waddr_i,
-  input  lpw_pkg::order_record_t            wdata_i,
-  // TBL_RECORD readback
-  input  logic                              tbl_req_valid_i,
-  input  lpw_pkg::tbl_req_t                 tbl_req_i,
-  output logic                              tbl_rsp_valid_o,
-  output lpw_pkg::tbl_rsp_t                 tbl_rsp_o
+    input  logic                              clk_i,
+    input  logic                              rst_ni,
+    input  logic                              init_i,
+    input  logic                   [    11:0] init_addr_i,
+    // pipeline read, data one cycle later
+    input  logic                              re_i,
+    input  logic                   [PtrW-1:0] raddr_i,
+    output lpw_pkg::order_record_t            rdata_o,
+    output logic                              walker_bit_o,
+    // record write with the walker bit its cancel pending was formed with
+    input  logic                              we_i,
+    input  logic                   [PtrW-1:0] waddr_i,
+    input  lpw_pkg::order_record_t            wdata_i,
+    input  logic                              walker_bit_i,
+    // walker read, data one cycle later
+    input  logic                              walker_re_i,
+    input  logic                   [PtrW-1:0] walker_raddr_i,
+    output lpw_pkg::walker_entry_t            walker_entry_o,
+    output logic                   [     7:0] walker_word_o,
+    output logic                              walker_hold_o,
+    // cancel pending set by the walker
+    input  lpw_pkg::walker_set_t              walker_set_i,
+    // TBL_RECORD readback
+    input  logic                              tbl_req_valid_i,
+    input  lpw_pkg::tbl_req_t                 tbl_req_i,
+    output logic                              tbl_rsp_valid_o,
+    output lpw_pkg::tbl_rsp_t                 tbl_rsp_o
 );
 
   import lpw_pkg::*;
 
-  localparam int unsigned WalkerBanks = 8;
-  localparam int unsigned WalkerDepth = NumRecords / WalkerBanks;
-  localparam int unsigned WalkerAddrW = $clog2(WalkerDepth);
+  localparam int unsigned Banks = 8;
+  localparam int unsigned BankDepth = NumRecords / Banks;
+  localparam int unsigned BankAddrW = (BankDepth > 1) ? $clog2(BankDepth) : 1;
   localparam int unsigned RecordW = $bits(order_record_t);
-  localparam int unsigned WalkerW = $bits(walker_entry_t);
-  localparam int unsigned WalkerWord = (RecordW + 31) / 32;  // first data word of the entry
+  localparam int unsigned EntryW = $bits(walker_entry_t);
+  localparam int unsigned EntryBit = 32 * ((RecordW + 31) / 32);  // readback position of the entry
 
-  logic                                         readback_pending_q;
-  logic          [       PtrW-1:0]              readback_ptr_q;
-  logic                                         readback_issue;
-  logic                                         readback_data_q;
-  logic                                         readback_error_q;
-  logic          [            2:0]              readback_bank_q;
-  logic          [WalkerBanks-1:0][WalkerW-1:0] walker_rdata;
-  walker_entry_t                                walker_wdata;
+  // The cancel pending bit of a record is the XOR of an order bit and a walker
+  // bit. The order table writes the order bit with every record write and the
+  // walker flips only its own bit, so the two never share a write port.
+
+  logic                                  readback_pending_q;
+  logic          [ PtrW-1:0]             readback_ptr_q;
+  logic                                  readback_issue;
+  logic                                  readback_view_q;
+  logic                                  readback_data_q;
+  logic                                  readback_error_q;
+  order_record_t                         readback_rec_q;
+  logic          [      2:0]             read_sel_q;
+  logic          [      2:0]             walker_sel_q;
+  logic          [      2:0]             view_sel_q;
+  logic          [Banks-1:0][EntryW-1:0] view_rdata;
+  walker_entry_t                         view_wdata;
+  order_record_t                         rec_rdata;
+  order_record_t                         rec_wdata;
+  logic          [      7:0]             bits_order_rdata;
+  logic          [      7:0]             bits_walker_rdata;
+  logic                                  view_re;
+  logic          [ PtrW-1:0]             view_raddr;
 
   // RECORDS
   // Readback takes the read port in a cycle the pipeline leaves free
   assign readback_issue = readback_pending_q && !re_i;
 
+  always_comb begin
+    rec_wdata = wdata_i;
+    rec_wdata.cancel_pending = wdata_i.cancel_pending ^ walker_bit_i;
+  end
+
   lpw_ram_1r1w #(
-    .Depth(NumRecords),
-    .Width(RecordW)
+      .Depth(NumRecords),
+      .Width(RecordW)
   ) u_records (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .re_i   (re_i || readback_issue),
-    .raddr_i(re_i ? raddr_i : readback_ptr_q),
-    .rdata_o(rdata_o),
-    .we_i   (we_i),
-    .waddr_i(waddr_i),
-    .wdata_i(wdata_i)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .re_i   (re_i || readback_issue),
+      .raddr_i(re_i ? raddr_i : readback_ptr_q),
+      .rdata_o(rec_rdata),
+      .we_i   (we_i),
+      .waddr_i(waddr_i),
+      .wdata_i(rec_wdata)
   );
+
+  // WALKER BITS
+  // Two copies, one read with the record and one read by the walker. A word
+  // holds the bits of eight pointers, so the sweep clears them with the view.
+  logic                 bits_we;
+  logic [BankAddrW-1:0] bits_waddr;
+  logic [          7:0] bits_wdata;
+
+  always_comb begin
+    bits_we    = walker_set_i.valid;
+    bits_waddr = BankAddrW'(walker_set_i.ptr[RecPtrW-1:3]);
+    bits_wdata = walker_set_i.word;
+    if (init_i) begin
+      bits_we    = (32'(init_addr_i) < BankDepth);
+      bits_waddr = init_addr_i[BankAddrW-1:0];
+      bits_wdata = '0;
+    end
+  end
+
+  lpw_ram_1r1w #(
+      .Depth(BankDepth),
+      .Width(8)
+  ) u_bits_order (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .re_i   (re_i || readback_issue),
+      .raddr_i(BankAddrW'((re_i ? raddr_i : readback_ptr_q) >> 3)),
+      .rdata_o(bits_order_rdata),
+      .we_i   (bits_we),
+      .waddr_i(bits_waddr),
+      .wdata_i(bits_wdata)
+  );
+
+  lpw_ram_1r1w #(
+      .Depth(BankDepth),
+      .Width(8)
+  ) u_bits_walker (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .re_i   (walker_re_i),
+      .raddr_i(BankAddrW'(walker_raddr_i >> 3)),
+      .rdata_o(bits_walker_rdata),
+      .we_i   (bits_we),
+      .waddr_i(bits_waddr),
+      .wdata_i(bits_wdata)
+  );
+
+  always_comb begin
+    rdata_o                = rec_rdata;
+    walker_bit_o           = bits_order_rdata[read_sel_q];
+    rdata_o.cancel_pending = rec_rdata.cancel_pending ^ walker_bit_o;
+  end
+
+  assign walker_word_o        = bits_walker_rdata;
 
   // WALKER VIEW
   // Eight banks of one entry a word, so an entry is written without a read and
-  // the sweep clears the view in NumRecords / 8 cycles.
-  assign walker_wdata.live = (wdata_i.state == REC_LIVE);
-  assign walker_wdata.cancel_pending = wdata_i.cancel_pending;
-  assign walker_wdata.session = wdata_i.session;
-  assign walker_wdata.account = wdata_i.account;
+  // the sweep clears the view in NumRecords / 8 cycles. Readback takes the read
+  // port in the cycle after its record read, and the walker holds off then.
+  assign view_wdata.live      = (wdata_i.state == REC_LIVE);
+  assign view_wdata.order_bit = rec_wdata.cancel_pending;
+  assign view_wdata.session   = wdata_i.session;
+  assign view_wdata.account   = wdata_i.account;
+  assign view_wdata.token     = wdata_i.token;
 
-  for (genvar b = 0; b < WalkerBanks; b++) begin : g_walker
-    logic                            bank_we;
-    logic          [WalkerAddrW-1:0] bank_waddr;
-    walker_entry_t                   bank_wdata;
+  assign walker_hold_o        = readback_view_q;
+  assign view_re              = walker_re_i || readback_view_q;
+  assign view_raddr           = readback_view_q ? readback_ptr_q : walker_raddr_i;
+
+  for (genvar b = 0; b < Banks; b++) begin : g_view
+    logic                          bank_we;
+    logic          [BankAddrW-1:0] bank_waddr;
+    walker_entry_t                 bank_wdata;
 
     always_comb begin
       bank_we    = we_i && (waddr_i[2:0] == 3'(b));
-      bank_waddr = waddr_i[PtrW-1:3];
-      bank_wdata = walker_wdata;
+      bank_waddr = BankAddrW'(waddr_i >> 3);
+      bank_wdata = view_wdata;
       if (init_i) begin
-        bank_we    = (32'(init_addr_i) < WalkerDepth);
-        bank_waddr = init_addr_i[WalkerAddrW-1:0];
+        bank_we    = (32'(init_addr_i) < BankDepth);
+        bank_waddr = init_addr_i[BankAddrW-1:0];
         bank_wdata = '0;
       end
     end
 
     lpw_ram_1r1w #(
-      .Depth(WalkerDepth),
-      .Width(WalkerW)
+        .Depth(BankDepth),
+        .Width(EntryW)
     ) u_bank (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .re_i   (readback_issue),
-      .raddr_i(readback_ptr_q[PtrW-1:3]),
-      .rdata_o(walker_rdata[b]),
-      .we_i   (bank_we),
-      .waddr_i(bank_waddr),
-      .wdata_i(bank_wdata)
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .re_i   (view_re),
+        .raddr_i(BankAddrW'(view_raddr >> 3)),
+        .rdata_o(view_rdata[b]),
+        .we_i   (bank_we),
+        .waddr_i(bank_waddr),
+        .wdata_i(bank_wdata)
     );
+  end
+
+  assign walker_entry_o = view_rdata[walker_sel_q];
+
+  always_ff @(posedge clk_i) begin
+    if (re_i || readback_issue) begin
+      read_sel_q <= 3'(re_i ? raddr_i : readback_ptr_q);
+    end
+    if (view_re) begin
+      view_sel_q <= 3'(view_raddr);
+    end
+    if (walker_re_i) begin
+      walker_sel_q <= 3'(walker_raddr_i);
+    end
+    if (readback_view_q) begin
+      readback_rec_q <= rdata_o;
+    end
   end
 
   // TABLE ACCESS
@@ -104,15 +210,15 @@ module lpw_record_store #(
     if (!rst_ni) begin
       readback_pending_q <= 1'b0;
       readback_ptr_q     <= '0;
+      readback_view_q    <= 1'b0;
       readback_data_q    <= 1'b0;
       readback_error_q   <= 1'b0;
-      readback_bank_q    <= '0;
     end else begin
-      readback_data_q  <= readback_issue;
+      readback_view_q  <= readback_issue;
+      readback_data_q  <= readback_view_q;
       readback_error_q <= 1'b0;
       if (readback_issue) begin
         readback_pending_q <= 1'b0;
-        readback_bank_q    <= readback_ptr_q[2:0];
       end
       if (tbl_req_valid_i && (tbl_req_i.table_id == TBL_RECORD)) begin
         if (tbl_req_i.write || (32'(tbl_req_i.index) >= NumRecords)) begin
@@ -125,29 +231,36 @@ module lpw_record_store #(
     end
   end
 
+  walker_entry_t readback_entry;
+  assign readback_entry = view_rdata[view_sel_q];
+
   always_comb begin
     tbl_rsp_valid_o = readback_data_q || readback_error_q;
     tbl_rsp_o       = '0;
     tbl_rsp_o.error = readback_error_q;
     // The record RAM is not swept, so a pointer whose walker entry is not live reads as zero
-    if (readback_data_q && walker_rdata[readback_bank_q][WalkerW-1]) begin
-      tbl_rsp_o.rdata[RecordW-1:0] = rdata_o;
-      tbl_rsp_o.rdata[32*WalkerWord+:WalkerW] = walker_rdata[readback_bank_q];
+    if (readback_data_q && readback_entry.live) begin
+      tbl_rsp_o.rdata[RecordW-1:0]                  = readback_rec_q;
+      tbl_rsp_o.rdata[EntryBit+:AccountW]           = readback_entry.account;
+      tbl_rsp_o.rdata[EntryBit+AccountW+:SessionW]  = readback_entry.session;
+      tbl_rsp_o.rdata[EntryBit+AccountW+SessionW]   = readback_rec_q.cancel_pending;
+      tbl_rsp_o.rdata[EntryBit+AccountW+SessionW+1] = 1'b1;
     end
   end
 
   // UNUSED INPUTS
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
-  assign unused_inputs = ^{tbl_req_i.wdata, tbl_req_i.index};
+  assign unused_inputs = ^{tbl_req_i.wdata, tbl_req_i.index, readback_entry.token,
+                           readback_entry.order_bit};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ASSERTIONS
   `LPW_ASSERT_STATIC(RecordsPowerOfTwo_A, NumRecords == (1 << PtrW))
-  `LPW_ASSERT_STATIC(LiveIsTopBit_A, WalkerW == 1 + 1 + SessionW + AccountW)
-  `LPW_ASSERT_STATIC(WalkerSweepFits_A, (WalkerDepth <= 4096) && (WalkerDepth >= 1))
-  `LPW_ASSERT_IMPL(NoWriteDuringSweep_A, init_i, !we_i)
+  `LPW_ASSERT_STATIC(WalkerSweepFits_A, (BankDepth <= 4096) && (BankDepth >= 1))
+  `LPW_ASSERT_IMPL(NoWriteDuringSweep_A, init_i, !we_i && !walker_set_i.valid)
   `LPW_ASSERT_IMPL(ReadbackNotDuringRead_A, readback_issue, !re_i)
-  `LPW_ASSERT_KNOWN(ControlKnown_A, {re_i, we_i})
+  `LPW_ASSERT_IMPL(WalkerYieldsToReadback_A, readback_view_q, !walker_re_i)
+  `LPW_ASSERT_KNOWN(ControlKnown_A, {re_i, we_i, walker_re_i, walker_set_i.valid})
 
 endmodule

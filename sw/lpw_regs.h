@@ -15,6 +15,9 @@
 #define LPW_REG_STALL_LIMIT   0x001Cu
 #define LPW_REG_LIVE_ORDERS   0x0020u
 #define LPW_REG_FREE_POINTERS 0x0024u
+#define LPW_REG_WALKER_STATUS 0x0028u
+#define LPW_REG_WALKER_PASSES 0x002Cu
+#define LPW_REG_WALKER_CANCELS 0x0030u
 #define LPW_REG_TBL_SEL       0x0040u
 #define LPW_REG_TBL_INDEX     0x0044u
 #define LPW_REG_TBL_CMD       0x0048u
@@ -44,6 +47,11 @@
 #define LPW_STATUS_KILL_SESSION_SHIFT  8u
 #define LPW_STATUS_KILL_SESSION_MASK   (0xFFu << 8)
 #define LPW_STATUS_TBL_BUSY            (1u << 16)
+
+/* WALKER_STATUS */
+#define LPW_WALKER_BUSY              (1u << 0)
+#define LPW_WALKER_LANE_BUSY_SHIFT   8u
+#define LPW_WALKER_LANE_BUSY_MASK    (0xFFu << 8)
 
 /* KILL_GLOBAL [0], KILL_SESSION [7:0] one bit a session */
 #define LPW_KILL_GLOBAL_EN 1u

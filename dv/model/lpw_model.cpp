@@ -1293,6 +1293,16 @@ int Model::live_token(int port, u32 pick, u32 *token, int *session, int *side, u
   return 1;
 }
 
+// A walker cancel seen at a session port sets the cancel pending of its order
+bool Model::walker_cancel(int session, u32 token) {
+  auto it = index_.find(key(session, token));
+  if (it == index_.end()) return false;
+  Record &r = records_[it->second];
+  if (!r.live || r.closed || r.cancel_pending) return false;
+  r.cancel_pending = true;
+  return true;
+}
+
 std::string Model::check_invariants() const {
   std::vector<i128> credit(sizes_.accounts, 0);
   std::vector<i128> open_buy(positions_.size(), 0);

@@ -387,6 +387,7 @@ class Model {
   int live_token(int port, u32 pick, u32 *token, int *session, int *side, u32 *instrument,
                  u32 *qty, u32 *filled, int *pending) const;
   std::string check_invariants() const;
+  bool walker_cancel(int session, u32 token);
   int mode(int account) const { return mode_[account]; }
   u64 ops_granted() const { return ops_granted_; }
   u64 reports_granted() const { return reports_granted_; }

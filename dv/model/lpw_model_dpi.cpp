@@ -171,6 +171,10 @@ int lpw_model_find_position(int account, int instrument) {
   return model->find_position(account, u32(instrument));
 }
 
+int lpw_model_walker_cancel(int session, int token) {
+  return model->walker_cancel(session, u32(token)) ? 1 : 0;
+}
+
 int lpw_model_live_token(int port, int pick, int *token, int *session, int *side,
                          int *instrument, int *qty, int *filled, int *pending) {
   u32 t, i, q, f;

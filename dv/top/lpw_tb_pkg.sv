@@ -111,6 +111,7 @@ package lpw_tb_pkg;
     int account,
     int instrument
   );
+  import "DPI-C" function int lpw_model_walker_cancel(int session, int token);
   import "DPI-C" function int lpw_model_live_token(
     int port,
     int pick,

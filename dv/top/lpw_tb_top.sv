@@ -182,6 +182,7 @@ module lpw_tb_top #(
   longint watchdog = 20000;
   longint verdicts_seen = 0;
   longint messages_forwarded = 0;
+  longint walker_cancels = 0;
   longint rejects_seen = 0;
   longint reports_in = 0;
   longint port_stall_cycles = 0;  // strategy beats offered and not taken, summed over ports
@@ -396,6 +397,17 @@ module lpw_tb_top #(
     for (int p = 0; p < 8 && found < 0; p++) begin
       if (egress_q[lane][p].size() != 0 && beats_match(egress_q[lane][p][0], sess[lane].rx_beats))
         found = p;
+    end
+    // A walker cancel has type 3, the lane's session and the token, and zero elsewhere
+    if (found < 0 && sess[lane].rx_beats.size() == 4 &&
+        sess[lane].rx_beats[0][31:0] == {16'd0, 8'(lane), 8'(MSG_CANCEL)} &&
+        sess[lane].rx_beats[1] == 0 && sess[lane].rx_beats[2] == 0 &&
+        sess[lane].rx_beats[3] == 0 && !sess[lane].rx_user) begin
+      walker_cancels++;
+      if (!lpw_model_walker_cancel(lane, int'(sess[lane].rx_beats[0][63:32])))
+        error($sformatf("session %0d: walker cancel for token %h, which has no live order without a cancel pending",
+                        lane, sess[lane].rx_beats[0][63:32]));
+      return;
     end
     if (found < 0) begin
       string heads;
@@ -1056,6 +1068,7 @@ module lpw_tb_top #(
     $display("verdicts %0d, forwarded %0d, rejects %0d, reports %0d, order slots %0d busy %0d",
              verdicts_seen, messages_forwarded, rejects_seen, reports_in, lpw_model_stat(2),
              lpw_model_stat(3));
+    if (walker_cancels != 0) $display("walker cancels %0d", walker_cancels);
     if (errors == 0) $display("TEST PASSED: %s, %0d verdicts", test_name, verdicts_seen);
     else $display("TEST FAILED: %s, %0d errors", test_name, errors);
     $finish;

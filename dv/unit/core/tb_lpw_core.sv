@@ -84,6 +84,7 @@ module tb_lpw_core #(
     .mode_wdata_i       (mode_wdata_i),
     .mode_raddr_i       (mode_raddr_i),
     .mode_rdata_o       (mode_rdata_o),
+    .account_killed_o   (),
     .tbl_req_valid_i    (tbl_req_valid_i),
     .tbl_req_i          (tbl_req_i),
     .tbl_rsp_valid_o    (tbl_rsp_valid_o),

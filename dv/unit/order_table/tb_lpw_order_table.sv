@@ -139,7 +139,16 @@ module tb_lpw_order_table #(
     .tbl_rsp_o          (tbl_rsp),
     .live_count_o       (live_count),
     .free_count_o       (free_count),
-    .events_o           (table_events)
+    .events_o           (table_events),
+    .walker_re_i        (1'b0),
+    .walker_raddr_i     ('0),
+    .walker_entry_o     (),
+    .walker_word_o      (),
+    .walker_hold_o      (),
+    .walker_set_i       ('0),
+    .walker_write_o     (),
+    .walker_key_valid_o (),
+    .walker_key_o       ()
   );
 
   // TEST SETTINGS

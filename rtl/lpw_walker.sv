@@ -1,0 +1,472 @@
+// Kill walker: live-order bitmaps, lane cursors and walker cancels.
+`include "lpw_assert.svh"
+
+module lpw_walker #(
+    parameter int unsigned NumRecords  = lpw_pkg::NumRecords,
+    parameter int unsigned NumAccounts = lpw_pkg::NumAccounts,
+    parameter int unsigned QueueDepth  = lpw_pkg::WalkerQueueDepth,
+    parameter int unsigned Settle      = 16
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic init_i,
+    input logic [11:0] init_addr_i,
+    // kill state as an order granted in this cycle sees it
+    input logic kill_global_i,
+    input logic [lpw_pkg::NumSessions-1:0] kill_session_i,
+    input logic [NumAccounts-1:0] account_killed_i,
+    // walker view in the order table
+    output logic view_re_o,
+    output logic [lpw_pkg::RecPtrW-1:0] view_raddr_o,
+    input lpw_pkg::walker_entry_t view_entry_i,
+    input logic [7:0] view_word_i,
+    input logic view_hold_i,
+    output lpw_pkg::walker_set_t set_o,
+    input lpw_pkg::walker_write_t write_i,
+    input logic [1:0] key_valid_i,
+    input logic [1:0][lpw_pkg::SessionW+lpw_pkg::TokenW-1:0] key_i,
+    // egress
+    output logic kill_active_o,
+    output logic kill_event_o,
+    output logic [lpw_pkg::NumSessions-1:0] cancel_valid_o,
+    input logic [lpw_pkg::NumSessions-1:0] cancel_ready_i,
+    output logic [lpw_pkg::NumSessions-1:0][lpw_pkg::TokenW-1:0] cancel_token_o,
+    // status
+    output logic busy_o,
+    output logic [lpw_pkg::NumSessions-1:0] lane_busy_o,
+    output logic [lpw_pkg::NumSessions-1:0] pass_end_o,
+    output logic cancel_o
+);
+
+  import lpw_pkg::*;
+
+  localparam int unsigned Lanes = NumSessions;
+  localparam int unsigned WordBits = 64;
+  localparam int unsigned NumWords = NumRecords / WordBits;
+  localparam int unsigned IndexW = (NumWords > 1) ? $clog2(NumWords) : 1;
+  localparam int unsigned PtrW = $clog2(NumRecords);
+  localparam int unsigned BitW = $clog2(WordBits);
+  localparam int unsigned LevelW = $clog2(QueueDepth + 1);
+  localparam int unsigned SettleW = $clog2(Settle + 1);
+  localparam int unsigned LaneW = $clog2(Lanes);
+  localparam int unsigned KeyW = SessionW + TokenW;
+  localparam int unsigned AcctAW = (NumAccounts > 1) ? $clog2(NumAccounts) : 1;
+
+  // KILL STATE
+  // A kill event is registered, so the egress barrier counts the grants of one
+  // more cycle than the kill itself, which only delays the cancels.
+  logic                   kill_global_q;
+  logic [      Lanes-1:0] kill_session_q;
+  logic [NumAccounts-1:0] killed_q;
+  logic                   event_q;
+  logic [      Lanes-1:0] affect_q;
+  logic                   any_killed_q;
+  logic                   rise_global;
+  logic [      Lanes-1:0] rise_session;
+  logic                   rise_account;
+
+  assign rise_global  = kill_global_i && !kill_global_q;
+  assign rise_session = kill_session_i & ~kill_session_q;
+  assign rise_account = |(account_killed_i & ~killed_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      kill_global_q  <= 1'b0;
+      kill_session_q <= '0;
+      killed_q       <= '0;
+      event_q        <= 1'b0;
+      affect_q       <= '0;
+      any_killed_q   <= 1'b0;
+    end else if (!init_i) begin
+      kill_global_q  <= kill_global_i;
+      kill_session_q <= kill_session_i;
+      killed_q       <= account_killed_i;
+      event_q        <= rise_global || (rise_session != '0) || rise_account;
+      affect_q       <= (rise_global || rise_account) ? '1 : rise_session;
+      any_killed_q   <= |account_killed_i;
+    end
+  end
+
+  assign kill_event_o  = event_q;
+  assign kill_active_o = kill_global_i || (kill_session_i != '0) || any_killed_q;
+
+  function automatic logic targeted(logic [SessionW-1:0] session, logic [AccountW-1:0] account);
+    return kill_global_i || kill_session_i[session] || account_killed_i[account[AcctAW-1:0]];
+  endfunction
+
+  // BITMAP UPDATES
+  // An accept sets the order's bit and a write that leaves the order not live
+  // clears it. The word is read in the write cycle and written in the next, and
+  // the word written in the previous cycle is forwarded over the RAM data.
+  typedef struct packed {
+    logic                valid;
+    logic                set;
+    logic [SessionW-1:0] session;
+    logic [IndexW-1:0]   word;
+    logic [BitW-1:0]     bit_index;
+  } update_t;
+
+  typedef struct packed {
+    logic                valid;
+    logic [SessionW-1:0] session;
+    logic [IndexW-1:0]   word;
+    logic [WordBits-1:0] data;
+  } bitmap_write_t;
+
+  update_t                                 update_in;
+  update_t                                 update_q;
+  bitmap_write_t                           bitmap_write;
+  bitmap_write_t                           bitmap_prev_q;
+  logic          [Lanes-1:0][WordBits-1:0] bitmap_rdata;
+  logic          [Lanes-1:0]               fetch;
+
+  always_comb begin
+    update_in           = '0;
+    update_in.valid     = write_i.valid && (write_i.alloc || !write_i.live);
+    update_in.set       = write_i.alloc;
+    update_in.session   = write_i.session;
+    update_in.word      = IndexW'(write_i.ptr[PtrW-1:BitW]);
+    update_in.bit_index = write_i.ptr[BitW-1:0];
+  end
+
+  function automatic logic [WordBits-1:0] forward_word(
+      logic [SessionW-1:0] session, logic [IndexW-1:0] word, logic [WordBits-1:0] data);
+    if (bitmap_prev_q.valid && (bitmap_prev_q.session == session) && (bitmap_prev_q.word == word)) begin
+      return bitmap_prev_q.data;
+    end
+    return data;
+  endfunction
+
+  always_comb begin
+    logic [WordBits-1:0] data;
+    data = forward_word(update_q.session, update_q.word, bitmap_rdata[update_q.session]);
+    data[update_q.bit_index] = update_q.set;
+    bitmap_write = '0;
+    bitmap_write.valid = update_q.valid;
+    bitmap_write.session = update_q.session;
+    bitmap_write.word = update_q.word;
+    bitmap_write.data = data;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      update_q      <= '0;
+      bitmap_prev_q <= '0;
+    end else begin
+      update_q      <= update_in;
+      bitmap_prev_q <= bitmap_write;
+    end
+  end
+
+  // CURSORS
+  typedef struct packed {
+    logic             valid;
+    logic [LaneW-1:0] lane;
+    logic [PtrW-1:0]  ptr;
+  } read_t;
+
+  logic [Lanes-1:0]               busy_q;  // in a pass
+  logic [Lanes-1:0][ SettleW-1:0] wait_q;  // cycles to the start of a pass
+  logic [Lanes-1:0]               repass_q;
+  logic [Lanes-1:0][    IndexW:0] left_q;  // words still to load in the pass
+  logic [Lanes-1:0][  IndexW-1:0] next_q;  // next word to load
+  logic [Lanes-1:0][  IndexW-1:0] base_q;  // word of the bits held
+  logic [Lanes-1:0][WordBits-1:0] bits_q;  // set bits not yet offered
+  logic [Lanes-1:0]               fetch_q;
+  logic [Lanes-1:0][         1:0] inflight_q;  // entries read and not yet checked
+  logic [Lanes-1:0][  LevelW-1:0] queue_level;
+  logic [Lanes-1:0]               offer;
+  logic [Lanes-1:0][    PtrW-1:0] offer_ptr;
+  logic [Lanes-1:0]               grant;
+  logic [Lanes-1:0]               check_done;
+  logic [Lanes-1:0]               repass_req;
+  logic [Lanes-1:0]               start;
+  logic [Lanes-1:0]               pass_end;
+
+  for (genvar l = 0; l < Lanes; l++) begin : g_cursor
+    logic [    BitW-1:0] low;
+    logic [WordBits-1:0] bits_left;
+    logic                port_taken;
+
+    always_comb begin
+      low = '0;
+      for (int b = WordBits - 1; b >= 0; b--) begin
+        if (bits_q[l][b]) low = BitW'(b);
+      end
+    end
+
+    assign offer[l] = (bits_q[l] != '0) && (32'(queue_level[l]) + 32'(inflight_q[l]) < QueueDepth);
+    assign offer_ptr[l] = {base_q[l], low};
+    assign bits_left = grant[l] ? (bits_q[l] & (bits_q[l] - 1'b1)) : bits_q[l];
+
+    // Bitmap updates take the read port first
+    assign port_taken = update_in.valid && (update_in.session == SessionW'(l));
+    assign fetch[l] = busy_q[l] && (left_q[l] != '0) && !fetch_q[l] && (bits_left == '0) &&
+                      !port_taken && !init_i;
+
+    assign pass_end[l] = busy_q[l] && (left_q[l] == '0) && !fetch_q[l] && (bits_q[l] == '0) &&
+                         (inflight_q[l] == '0);
+    assign start[l] = (wait_q[l] == SettleW'(1)) ||
+                      (!busy_q[l] && (wait_q[l] == '0) && repass_req[l]) ||
+                      (pass_end[l] && (repass_q[l] || repass_req[l]));
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        busy_q[l]     <= 1'b0;
+        wait_q[l]     <= '0;
+        repass_q[l]   <= 1'b0;
+        left_q[l]     <= '0;
+        next_q[l]     <= '0;
+        base_q[l]     <= '0;
+        bits_q[l]     <= '0;
+        fetch_q[l]    <= 1'b0;
+        inflight_q[l] <= '0;
+      end else begin
+        fetch_q[l]    <= fetch[l];
+        inflight_q[l] <= inflight_q[l] + 2'(grant[l]) - 2'(check_done[l]);
+
+        if (event_q && affect_q[l]) begin
+          wait_q[l] <= SettleW'(Settle - 1);
+        end else if (wait_q[l] != '0) begin
+          wait_q[l] <= wait_q[l] - 1'b1;
+        end
+
+        if (fetch[l]) begin
+          next_q[l] <= next_q[l] + 1'b1;
+          left_q[l] <= left_q[l] - 1'b1;
+        end
+        if (fetch_q[l]) begin
+          base_q[l] <= next_q[l] - 1'b1;
+          bits_q[l] <= forward_word(SessionW'(l), next_q[l] - 1'b1, bitmap_rdata[l]);
+        end else begin
+          bits_q[l] <= bits_left;
+        end
+
+        if (start[l]) begin
+          busy_q[l]   <= 1'b1;
+          left_q[l]   <= (IndexW + 1)'(NumWords);
+          repass_q[l] <= 1'b0;
+        end else begin
+          if (pass_end[l]) begin
+            busy_q[l] <= 1'b0;
+          end
+          if (repass_req[l] && (busy_q[l] || (wait_q[l] != '0))) begin
+            repass_q[l] <= 1'b1;
+          end
+        end
+      end
+    end
+
+    lpw_ram_1r1w #(
+        .Depth(NumWords),
+        .Width(WordBits)
+    ) u_bitmap (
+        .clk_i(clk_i),
+        .rst_ni(rst_ni),
+        .re_i(port_taken || fetch[l]),
+        .raddr_i(port_taken ? update_in.word : next_q[l]),
+        .rdata_o(bitmap_rdata[l]),
+        .we_i   (init_i ? (32'(init_addr_i) < NumWords) :
+               (bitmap_write.valid && (bitmap_write.session == SessionW'(l)))),
+        .waddr_i(init_i ? IndexW'(init_addr_i) : bitmap_write.word),
+        .wdata_i(init_i ? '0 : bitmap_write.data)
+    );
+
+    `LPW_ASSERT_IMPL(FetchOnEmptyBits_A, fetch_q[l], bits_q[l] == '0)
+    `LPW_ASSERT(InflightBound_A, inflight_q[l] <= 2'd2)
+    `LPW_ASSERT_IMPL(LeftBound_A, busy_q[l], 32'(left_q[l]) <= NumWords)
+    `LPW_ASSERT_IMPL(IdleHoldsNothing_A, !busy_q[l], (bits_q[l] == '0) && !fetch_q[l])
+  end
+
+  // READ ARBITER
+  // The walker view read port serves the offering cursors round robin
+  logic  [LaneW-1:0] rr_q;
+  logic              pick_valid;
+  logic  [LaneW-1:0] pick;
+  read_t             check_q;
+
+  always_comb begin
+    logic [LaneW-1:0] index;
+    pick_valid = 1'b0;
+    pick       = '0;
+    for (int k = Lanes - 1; k >= 0; k--) begin
+      index = rr_q + LaneW'(k);
+      if (offer[index]) begin
+        pick_valid = 1'b1;
+        pick       = index;
+      end
+    end
+    if (view_hold_i || init_i) begin
+      pick_valid = 1'b0;
+    end
+    grant = '0;
+    grant[pick] = pick_valid;
+  end
+
+  assign view_re_o = pick_valid;
+  always_comb begin
+    view_raddr_o = '0;
+    view_raddr_o[PtrW-1:0] = offer_ptr[pick];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rr_q    <= '0;
+      check_q <= '0;
+    end else begin
+      if (pick_valid) begin
+        rr_q <= pick + 1'b1;
+      end
+      check_q.valid <= pick_valid;
+      check_q.lane  <= pick;
+      check_q.ptr   <= offer_ptr[pick];
+    end
+  end
+
+  // CHECK
+  // The entry read in r is checked in r + 1 against every record write up to
+  // r + 1, and a set lands in r + 2. An op of the same key in its last two
+  // pipeline cycles is decided without the set, so the entry is left to
+  // another pass instead.
+  walker_write_t       write_prev_q;
+  walker_set_t         set_q;
+  walker_set_t         set_prev_q;
+  walker_entry_t       entry;
+  logic          [7:0] bits_word;
+  logic                cancel_pending;
+  logic                hazard;
+  logic                eligible;
+  logic                do_set;
+  logic                leave;
+
+  always_comb begin
+    logic [KeyW-1:0] key;
+    entry = view_entry_i;
+    bits_word = view_word_i;
+    if (write_prev_q.valid && (write_prev_q.ptr[PtrW-1:0] == check_q.ptr)) begin
+      entry.live      = write_prev_q.live;
+      entry.order_bit = write_prev_q.order_bit;
+      entry.session   = write_prev_q.session;
+      entry.account   = write_prev_q.account;
+      entry.token     = write_prev_q.token;
+    end
+    if (write_i.valid && (write_i.ptr[PtrW-1:0] == check_q.ptr)) begin
+      entry.live      = write_i.live;
+      entry.order_bit = write_i.order_bit;
+      entry.session   = write_i.session;
+      entry.account   = write_i.account;
+      entry.token     = write_i.token;
+    end
+    if (set_prev_q.valid && (set_prev_q.ptr[PtrW-1:3] == check_q.ptr[PtrW-1:3])) begin
+      bits_word = set_prev_q.word;
+    end
+    if (set_q.valid && (set_q.ptr[PtrW-1:3] == check_q.ptr[PtrW-1:3])) begin
+      bits_word = set_q.word;
+    end
+    cancel_pending = entry.order_bit ^ bits_word[check_q.ptr[2:0]];
+
+    key = {entry.session, entry.token};
+    hazard = (key_valid_i[0] && (key_i[0] == key)) || (key_valid_i[1] && (key_i[1] == key));
+    eligible = check_q.valid && entry.live && (entry.session == check_q.lane) &&
+               !cancel_pending && targeted(entry.session, entry.account);
+    do_set = eligible && !hazard;
+    leave = eligible && hazard;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_prev_q <= '0;
+      set_q        <= '0;
+      set_prev_q   <= '0;
+    end else begin
+      write_prev_q <= write_i;
+      set_prev_q   <= set_q;
+      set_q.valid  <= do_set;
+      set_q.ptr    <= '0;
+      set_q.ptr[PtrW-1:0] <= check_q.ptr;
+      set_q.word   <= bits_word ^ (8'd1 << check_q.ptr[2:0]);
+    end
+  end
+
+  assign set_o = set_q;
+
+  always_comb begin
+    check_done = '0;
+    check_done[check_q.lane] = check_q.valid;
+  end
+
+  // REPASS
+  // A report that clears the cancel pending of a live order whose target is
+  // killed, or an entry left for a hazard, asks its cursor for another pass.
+  always_comb begin
+    repass_req = '0;
+    if (write_i.valid && write_i.cancel_cleared && targeted(write_i.session, write_i.account)) begin
+      repass_req[write_i.session] = 1'b1;
+    end
+    if (leave) begin
+      repass_req[check_q.lane] = 1'b1;
+    end
+  end
+
+  // WALKER QUEUES
+  for (genvar l = 0; l < Lanes; l++) begin : g_queue
+    logic push;
+    logic in_ready;
+
+    assign push = do_set && (check_q.lane == LaneW'(l));
+
+    lpw_fifo #(
+        .Width(TokenW),
+        .Depth(QueueDepth)
+    ) u_queue (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .in_valid_i (push),
+        .in_ready_o (in_ready),
+        .in_data_i  (entry.token),
+        .out_valid_o(cancel_valid_o[l]),
+        .out_ready_i(cancel_ready_i[l]),
+        .out_data_o (cancel_token_o[l]),
+        .level_o    (queue_level[l])
+    );
+
+    `LPW_ASSERT_IMPL(QueueRoomReserved_A, push, in_ready)
+  end
+
+  // STATUS
+  logic queues_empty;
+
+  always_comb begin
+    queues_empty = 1'b1;
+    for (int l = 0; l < Lanes; l++) begin
+      queues_empty &= (queue_level[l] == '0);
+      lane_busy_o[l] = busy_q[l] || (wait_q[l] != '0);
+    end
+  end
+
+  assign busy_o     = (lane_busy_o != '0) || check_q.valid || !queues_empty;
+  assign pass_end_o = pass_end;
+  assign cancel_o   = do_set;
+
+  // The previous write is forwarded for its entry fields only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_write;
+  assign unused_write = ^{write_prev_q.alloc, write_prev_q.cancel_cleared};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ASSERTIONS
+  `LPW_ASSERT_STATIC(WholeWords_A, (NumRecords % WordBits == 0) && (NumWords >= 2))
+  `LPW_ASSERT_STATIC(WordsPowerOfTwo_A, NumWords == (1 << IndexW))
+  `LPW_ASSERT_STATIC(LanesPowerOfTwo_A, Lanes == (1 << LaneW))
+  `LPW_ASSERT_STATIC(SweepFits_A, NumWords <= 4096)
+  `LPW_ASSERT_STATIC(SettleRange_A, Settle >= 2)
+  `LPW_ASSERT_STATIC(QueueRange_A, QueueDepth >= 2)
+  `LPW_ASSERT_IMPL(OneReadInCheck_A, check_q.valid, inflight_q[check_q.lane] != '0)
+  `LPW_ASSERT_IMPL(NoReadInInit_A, init_i, !view_re_o && !set_o.valid)
+  `LPW_ASSERT_IMPL(SetOnLivePointer_A, set_q.valid && write_i.valid && (write_i.ptr == set_q.ptr),
+                   !write_i.alloc)
+  `LPW_ASSERT_KNOWN(ControlKnown_A, {view_re_o, set_o.valid, cancel_valid_o})
+  `LPW_COVER(LeftForHazard_C, leave)
+  `LPW_COVER(JoinWhileBusy_C, event_q && (busy_q != '0))
+
+endmodule
