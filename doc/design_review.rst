@@ -4,7 +4,8 @@ Design review
 The plan was reviewed against the requirements before design work began. The reviewers worked concrete cases
 through it, with operations meeting on the same state, full queues, and errors and resets in mid-operation, and
 reported only faults they could show. A second reading of the plan added cases S1 to S5, and the two Murphi
-models of the order life and the serializer added M1 to M6. The table keeps every finding that held, with the fix
+models of the order life and the serializer added M1 to M6. The review of the per-session egress queues and the
+walker bitmaps added the V rows. The table keeps every finding that held, with the fix
 that was made and the test or run that covers it. A test that does not exist yet is marked as planned.
 
 .. list-table::
@@ -46,7 +47,8 @@ that was made and the test or run that covers it. A test that does not exist yet
      - Eight cursors share the one-entry-per-cycle read, each lane has its own cancel queue, a blocked cursor
        waits while the others go on, and cancels have priority at lane starts during a kill. Superseded in part
        by S4.
-     - planned: kill sweep on a full table, interleaved and session-blocked (walker not built yet)
+     - walker_sweep_interleaved, walker_sweep_blocks (full-size unit sweeps against 36,000 cycles), planned:
+       the same layouts at the top level
    * - R5
      - With the audit sink stalled, orders already granted still produce records after the FIFO is full, so
        records are lost. At full rate, two-beat fail-closed records keep the FIFO full for good.
@@ -135,7 +137,8 @@ that was made and the test or run that covers it. A test that does not exist yet
      - serious
      - A lane starts the cancels of a kill only after every message granted up to the kill and routed to it has
        started on the lane, so the cancels follow those messages on the wire.
-     - msgpath_egress_walker, order life model, planned: murphi_kill_cancel_after_order (walker not built yet)
+     - msgpath_egress_walker, order life model, top_tb_kill (walker cancels after the orders they cancel),
+       planned: murphi_kill_cancel_after_order at the top level
    * - S2
      - A commit moves a port to another account with a larger limit. A replace of an order placed under the
        old account is then checked against the new account's limit and mode while reserving against the old
@@ -158,7 +161,7 @@ that was made and the test or run that covers it. A test that does not exist yet
      - serious
      - A live-order bitmap per session and a cursor per lane that follows its own bitmap, so the shared read
        port serves one useful entry per cycle in any layout.
-     - planned: kill sweep on a table filled in runs of 512 per session (walker not built yet)
+     - walker_sweep_runs (full-size unit sweep against 36,000 cycles), planned: the same layout at the top level
    * - S5
      - Reference prices are kept per slot, so an instrument moved to a slot that last held another instrument
        is collared around the other's price. A software copy of the price loses a feed update that lands
@@ -181,7 +184,7 @@ that was made and the test or run that covers it. A test that does not exist yet
        stays open at the exchange on a killed account.
      - serious
      - A cancel pending bit cleared on a killed target makes the walker run another pass.
-     - order life model, planned: murphi_kill_cut_cancel (walker not built yet)
+     - order life model, walker_repass, walker_random, planned: murphi_kill_cut_cancel at the top level
    * - M3
      - An order's record view stops taking updates four cycles after the grant, and two new orders with one
        token in consecutive slots are both accepted.
@@ -209,3 +212,32 @@ that was made and the test or run that covers it. A test that does not exist yet
      - serious
      - Confirms the fixes of R3 and S3.
      - serializer model, top_tb_two_misses_one_set, top_tb_hold_bound
+   * - V1
+     - A global kill on a full table sets a cancel pending bit for every walker cancel and closes an order for
+       every cancel ack, all through the one record write port that orders and reports share by phase. The
+       walker gets at most one cancel every two cycles, about 65,500 cycles for a full table.
+     - serious
+     - The cancel pending bit of a record is the XOR of an order bit, written with the record, and a walker
+       bit in RAMs of its own that only the walker writes. The bitmaps have their own RAMs, so the sweep is
+       bound by walker-view reads.
+     - walker_sweep_interleaved, walker_sweep_blocks, walker_sweep_runs (every cancel acked as it leaves its
+       lane)
+   * - V3
+     - Account 3 is killed and the walker runs. Account 9 is killed while an order of account 9 granted four
+       cycles earlier is still in flight, and the cursor passes its pointer before its bitmap bit is written.
+       The order stays live on a killed account.
+     - serious
+     - A kill starts or extends each affected cursor's pass 16 cycles after the kill event, when every order
+       accepted before it has written its walker entry and bitmap bit.
+     - walker_join (an order of the second account accepted in each of the twelve cycles before its kill)
+   * - V4
+     - A cursor reads order X and waits for queue room. X fills and is freed, a new order of another session
+       takes the pointer, and the walker sets its cancel pending and sends a stale cancel that the strategy can
+       never replace.
+     - serious
+     - A cursor reserves room in its lane's walker queue before the read and never waits with an entry. The
+       check in the cycle after the read takes every record write landed since, skips a pointer that holds an
+       order of another session, and leaves an entry whose key has an op in its last two pipeline cycles to
+       another pass.
+     - walker_reuse (a stalled lane, fills freeing swept orders and new orders of other sessions on their
+       pointers), walker_random

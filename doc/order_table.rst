@@ -27,7 +27,7 @@ Structure
    * - ``lpw_token_index``
      - two sub-tables of ``IdxBuckets`` buckets, one 1R1W RAM per slot (16 RAMs)
    * - ``lpw_record_store``
-     - record RAM (``NumRecords`` words), walker view in eight banks, readback
+     - record RAM (``NumRecords`` words), walker view in eight banks, walker bits in two copies, readback
    * - ``lpw_free_list``
      - count of never-used pointers and a FIFO of freed pointers in a 1R1W RAM
    * - ``lpw_exec_path``
@@ -35,11 +35,39 @@ Structure
 
 An index slot holds a valid bit, the key and the record pointer. Because each
 slot has its own RAM, an insert or delete writes one slot without reading the
-bucket. The walker view has one entry per record (live, cancel pending, session,
-account) in eight banks of ``NumRecords / 8`` words, so the init sweep clears it
-in 4,096 cycles at full size. The record RAM is not swept. It is only read
-through an index hit, and a record whose walker entry is not live reads back as
-zero.
+bucket. The walker view has one entry per record (live, order bit, session,
+account, token) in eight banks of ``NumRecords / 8`` words, so the init sweep
+clears it in 4,096 cycles at full size. The record RAM is not swept. It is only
+read through an index hit, and a record whose walker entry is not live reads back
+as zero.
+
+Walker view and cancel pending
+------------------------------
+
+The walker sets cancel pending bits at up to one a cycle while cancel acks close
+orders at full report rate, so its writes cannot share the record write port. We
+keep the cancel pending bit of a record as the XOR of two bits:
+
+* The order bit is stored in the record and in the walker entry, and every record
+  write stores its cancel pending XOR the walker bit it was formed with.
+* The walker bit lives in two copies of ``NumRecords / 8`` words of eight bits, one
+  read with the record and one read by the walker. Only the walker writes them,
+  and a set flips the bit of its pointer.
+
+A record read returns the XOR as ``cancel_pending`` and the walker bit beside it,
+and every view in the pipeline carries both. A walker set is forwarded like a
+record write that lands after the record write of the same cycle. It sets
+``cancel_pending`` and takes the new walker bit in every view whose pointer it
+names, and stage 3 applies the set of the read cycle, which the RAM misses. A
+freed pointer keeps its walker bit in the free list, and the next order that
+takes it stores that bit as its order bit, so a new order starts with no cancel
+pending without a read of the walker bits.
+
+The walker sees every record write as it lands (``walker_write_o``) and the keys
+of the ops in stages 8 and 9 (``walker_key_o``). Those ops are decided without a
+set that lands later, so the walker leaves such a key to another pass. A report
+that clears the cancel pending of a live order raises ``cancel_cleared`` with its
+write.
 
 Ports
 -----
@@ -388,8 +416,9 @@ Readback and events
 
 A ``TBL_RECORD`` read of pointer *i* returns ``order_record_t`` in data bits
 322:0 and the walker entry from bit 352 (data word 11). A write or an index at
-or above ``NumRecords`` returns an error. The read uses a cycle in which no op
-reads the record RAM.
+or above ``NumRecords`` returns an error. The record read uses a cycle in which
+no op reads the record RAM, and the walker view is read in the next cycle, in
+which the walker holds off.
 
 .. list-table::
    :header-rows: 1

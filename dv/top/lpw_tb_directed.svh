@@ -193,9 +193,11 @@ task automatic test_reasons();
   expect_reason(0, seq["below_filled"], RSN_REPLACE_BELOW_FILLED, 0);
 
   // kill and mode
+  // The cancel goes first, so it reaches its decision before the walker, which
+  // would otherwise set the cancel pending of t2 itself.
   reg_write(RegKillGlobal, 1);
-  seq["kill_global"] = send_new(0, 0, 0, 0, dir_token++, 100, 5, 10);
   seq["kill_global_cancel"] = send_cancel(0, 1, t2);
+  seq["kill_global"] = send_new(0, 0, 0, 0, dir_token++, 100, 5, 10);
   drain();
   reg_read(RegStatus, status);
   if (!status[3]) error("STATUS global kill bit clear while the kill register is set");

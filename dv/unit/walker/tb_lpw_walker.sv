@@ -2,8 +2,8 @@
 `timescale 1ns / 100ps
 
 module tb_lpw_walker #(
-  parameter int unsigned NumRecords  = 256,
-  parameter int unsigned NumAccounts = 8
+    parameter int unsigned NumRecords  = 256,
+    parameter int unsigned NumAccounts = 8
 );
 
   import lpw_pkg::*;
@@ -23,57 +23,57 @@ module tb_lpw_walker #(
   always #1 clk = !clk;
 
   // DUT
-  logic                                      kill_global;
-  logic          [      Lanes-1:0]           kill_session;
-  logic          [NumAccounts-1:0]           account_killed;
-  logic                                      view_re;
-  logic          [    RecPtrW-1:0]           view_raddr;
-  walker_entry_t                             view_entry;
-  logic          [            7:0]           view_word;
-  logic                                      view_hold;
-  walker_set_t                               set;
-  walker_write_t                             write;
-  logic          [            1:0]           key_valid;
+  logic                                                 kill_global;
+  logic          [      Lanes-1:0]                      kill_session;
+  logic          [NumAccounts-1:0]                      account_killed;
+  logic                                                 view_re;
+  logic          [    RecPtrW-1:0]                      view_raddr;
+  walker_entry_t                                        view_entry;
+  logic          [            7:0]                      view_word;
+  logic                                                 view_hold;
+  walker_set_t                                          set;
+  walker_write_t                                        write;
+  logic          [            1:0]                      key_valid;
   logic          [            1:0][SessionW+TokenW-1:0] key;
-  logic                                      kill_active;
-  logic                                      kill_event;
-  logic          [      Lanes-1:0]           cancel_valid;
-  logic          [      Lanes-1:0]           cancel_ready;
-  logic          [      Lanes-1:0][TokenW-1:0] cancel_token;
-  logic                                      busy;
-  logic          [      Lanes-1:0]           lane_busy;
-  logic          [      Lanes-1:0]           pass_end;
-  logic                                      cancel_pulse;
+  logic                                                 kill_active;
+  logic                                                 kill_event;
+  logic          [      Lanes-1:0]                      cancel_valid;
+  logic          [      Lanes-1:0]                      cancel_ready;
+  logic          [      Lanes-1:0][         TokenW-1:0] cancel_token;
+  logic                                                 busy;
+  logic          [      Lanes-1:0]                      lane_busy;
+  logic          [      Lanes-1:0]                      pass_end;
+  logic                                                 cancel_pulse;
 
   lpw_walker #(
-    .NumRecords (NumRecords),
-    .NumAccounts(NumAccounts)
+      .NumRecords (NumRecords),
+      .NumAccounts(NumAccounts)
   ) dut (
-    .clk_i           (clk),
-    .rst_ni          (rst_n),
-    .init_i          (init),
-    .init_addr_i     (init_addr),
-    .kill_global_i   (kill_global),
-    .kill_session_i  (kill_session),
-    .account_killed_i(account_killed),
-    .view_re_o       (view_re),
-    .view_raddr_o    (view_raddr),
-    .view_entry_i    (view_entry),
-    .view_word_i     (view_word),
-    .view_hold_i     (view_hold),
-    .set_o           (set),
-    .write_i         (write),
-    .key_valid_i     (key_valid),
-    .key_i           (key),
-    .kill_active_o   (kill_active),
-    .kill_event_o    (kill_event),
-    .cancel_valid_o  (cancel_valid),
-    .cancel_ready_i  (cancel_ready),
-    .cancel_token_o  (cancel_token),
-    .busy_o          (busy),
-    .lane_busy_o     (lane_busy),
-    .pass_end_o      (pass_end),
-    .cancel_o        (cancel_pulse)
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .init_i          (init),
+      .init_addr_i     (init_addr),
+      .kill_global_i   (kill_global),
+      .kill_session_i  (kill_session),
+      .account_killed_i(account_killed),
+      .view_re_o       (view_re),
+      .view_raddr_o    (view_raddr),
+      .view_entry_i    (view_entry),
+      .view_word_i     (view_word),
+      .view_hold_i     (view_hold),
+      .set_o           (set),
+      .write_i         (write),
+      .key_valid_i     (key_valid),
+      .key_i           (key),
+      .kill_active_o   (kill_active),
+      .kill_event_o    (kill_event),
+      .cancel_valid_o  (cancel_valid),
+      .cancel_ready_i  (cancel_ready),
+      .cancel_token_o  (cancel_token),
+      .busy_o          (busy),
+      .lane_busy_o     (lane_busy),
+      .pass_end_o      (pass_end),
+      .cancel_o        (cancel_pulse)
   );
 
   // RECORD TABLE MODEL
@@ -113,6 +113,7 @@ module tb_lpw_walker #(
   int key_ptr[longint];
   bit busy_ptr[NumRecords];  // an op of the pointer is in flight
   op_t ops[$];
+  op_t requests[$];  // ops waiting to enter, one a cycle
   int unsigned next_token = 1;
   int errors = 0;
   longint cancels_seen = 0;
@@ -156,7 +157,7 @@ module tb_lpw_walker #(
 
   function automatic bit [7:0] bits_word(int ptr);
     bit [7:0] w;
-    for (int i = 0; i < 8; i++) w[i] = records[(ptr & ~7) + i].walker_bit;
+    for (int i = 0; i < 8; i++) w[i] = records[(ptr&~7)+i].walker_bit;
     return w;
   endfunction
 
@@ -183,7 +184,7 @@ module tb_lpw_walker #(
     end
     op.stage = 3;
     busy_ptr[ptr] = 1;
-    ops.push_back(op);
+    requests.push_back(op);
     return 1;
   endfunction
 
@@ -214,8 +215,8 @@ module tb_lpw_walker #(
       // ops in stage 8 and 9, then the one whose write lands now
       for (int i = 0; i < ops.size(); i++) begin
         if (ops[i].stage == 2 || ops[i].stage == 1) begin
-          key_valid[ops[i].stage == 2 ? 0 : 1] = 1'b1;
-          key[ops[i].stage == 2 ? 0 : 1] = {SessionW'(ops[i].session), TokenW'(ops[i].token)};
+          key_valid[ops[i].stage==2?0 : 1] = 1'b1;
+          key[ops[i].stage==2?0 : 1] = {SessionW'(ops[i].session), TokenW'(ops[i].token)};
         end
       end
       landing_valid = 0;
@@ -303,7 +304,8 @@ module tb_lpw_walker #(
         sets_seen++;
         expect_word = bits_word(p);
         expect_word[p%8] = !expect_word[p%8];
-        if (!records[p].live) fail($sformatf("walker set on pointer %0d that holds no live order", p));
+        if (!records[p].live)
+          fail($sformatf("walker set on pointer %0d that holds no live order", p));
         else if (records[p].cancel_pending)
           fail($sformatf("walker set on pointer %0d with a cancel pending", p));
         else if (!targeted_prev(records[p].session, records[p].account))
@@ -313,7 +315,8 @@ module tb_lpw_walker #(
         records[p].walker_bit = !records[p].walker_bit;
         records[p].cancel_pending = 1;
         records[p].walker_cancels++;
-        if (records[p].walker_cancels > 1) fail($sformatf("second walker cancel for pointer %0d", p));
+        if (records[p].walker_cancels > 1)
+          fail($sformatf("second walker cancel for pointer %0d", p));
         expected[records[p].session].push_back(records[p].token);
       end
 
@@ -331,7 +334,7 @@ module tb_lpw_walker #(
             records[p].token = write_op.token;
             records[p].accepted = cycle;
             records[p].walker_cancels = 0;
-            key_ptr[(longint'(write_op.session) << 32) | longint'(write_op.token)] = p;
+            key_ptr[(longint'(write_op.session)<<32)|longint'(write_op.token)] = p;
           end
           OP_STRATEGY_CANCEL: records[p].cancel_pending = 1;
           OP_CLOSE: begin
@@ -358,6 +361,7 @@ module tb_lpw_walker #(
         if (ops[i].stage == 0) ops.delete(i);
         else ops[i].stage--;
       end
+      if (requests.size() != 0) ops.push_back(requests.pop_front());
 
       // walker queue to lane queue
       for (int l = 0; l < Lanes; l++) begin
@@ -400,8 +404,8 @@ module tb_lpw_walker #(
   function automatic void answer_cancel(int session, int unsigned token);
     answer_t a;
     a.session = session;
-    a.token = token;
-    a.reject = ($urandom_range(99) < reject_pct);
+    a.token   = token;
+    a.reject  = ($urandom_range(99) < reject_pct);
     answers.push_back(a);
   endfunction
 
@@ -468,7 +472,9 @@ module tb_lpw_walker #(
     quiet = 0;
     for (int i = 0; i < limit; i++) begin
       step();
-      if (!busy && ops.size() == 0 && answers.size() == 0 && expected_empty()) quiet++;
+      if (!busy && ops.size() == 0 && requests.size() == 0 && answers.size() == 0 &&
+          expected_empty())
+        quiet++;
       else quiet = 0;
       if (quiet == 4) return;
     end
@@ -490,12 +496,18 @@ module tb_lpw_walker #(
     int missing;
     missing = 0;
     for (int p = 0; p < NumRecords; p++) begin
-      if (records[p].live && targeted_now(records[p].session, records[p].account) &&
-          !records[p].cancel_pending) begin
+      if (records[p].live && targeted_now(
+              records[p].session, records[p].account
+          ) && !records[p].cancel_pending) begin
         missing++;
         if (missing <= 5)
-          fail($sformatf("%s: live order at pointer %0d (session %0d, account %0d) has no cancel",
-                         where, p, records[p].session, records[p].account));
+          fail($sformatf(
+               "%s: live order at pointer %0d (session %0d, account %0d) has no cancel",
+               where,
+               p,
+               records[p].session,
+               records[p].account
+               ));
       end
     end
   endtask
@@ -503,8 +515,9 @@ module tb_lpw_walker #(
   // No order outside the killed targets has a cancel pending it did not ask for
   task automatic check_untouched(string where);
     for (int p = 0; p < NumRecords; p++) begin
-      if (records[p].live && records[p].walker_cancels != 0 &&
-          !targeted_now(records[p].session, records[p].account) && !kill_global_now) begin
+      if (records[p].live && records[p].walker_cancels != 0 && !targeted_now(
+              records[p].session, records[p].account
+          ) && !kill_global_now) begin
         fail($sformatf("%s: pointer %0d got a walker cancel outside the killed targets", where, p));
       end
     end
@@ -534,11 +547,11 @@ module tb_lpw_walker #(
       case (what)
         0: kill_global_now = 1;
         1: kill_session_now[$urandom_range(7)] = 1;
-        default: killed_now[$urandom_range(NumAccounts - 1)] = 1;
+        default: killed_now[$urandom_range(NumAccounts-1)] = 1;
       endcase
       step($urandom_range(5, 400));
       // a second target joins while the walker runs
-      if ($urandom_range(1)) killed_now[$urandom_range(NumAccounts - 1)] = 1;
+      if ($urandom_range(1)) killed_now[$urandom_range(NumAccounts-1)] = 1;
       if ($urandom_range(1)) kill_session_now[$urandom_range(7)] = 1;
       step($urandom_range(5, 400));
       for (int l = 0; l < Lanes; l++) lane_stall[l] = 0;
@@ -586,8 +599,8 @@ module tb_lpw_walker #(
       int p;
       p = late_ptr[i];
       if (!records[p].cancel_pending || records[p].walker_cancels != 1)
-        fail($sformatf("join: order accepted %0d cycles before the kill got no walker cancel",
-                       12 - i));
+        fail($sformatf(
+             "join: order accepted %0d cycles before the kill got no walker cancel", 12 - i));
     end
   endtask
 
@@ -602,8 +615,8 @@ module tb_lpw_walker #(
       p = $urandom_range(NumRecords - 1);
       if (records[p].used && records[p].session == 0 && $urandom_range(1))
         void'(start_op(OP_CLOSE, p));
-      else if (!records[p].used) void'(start_op(OP_ALLOC, p, 1 + $urandom_range(6),
-                                                  $urandom_range(NumAccounts - 1)));
+      else if (!records[p].used)
+        void'(start_op(OP_ALLOC, p, 1 + $urandom_range(6), $urandom_range(NumAccounts - 1)));
       step();
     end
     drain_lanes();
@@ -613,8 +626,9 @@ module tb_lpw_walker #(
     check_untouched("reuse");
     for (int p = 0; p < NumRecords; p++) begin
       if (records[p].live && records[p].session != 0 && records[p].cancel_pending)
-        fail($sformatf("reuse: order of session %0d at pointer %0d cannot be cancelled",
-                       records[p].session, p));
+        fail($sformatf(
+             "reuse: order of session %0d at pointer %0d cannot be cancelled", records[p].session, p
+             ));
     end
   endtask
 
@@ -652,8 +666,9 @@ module tb_lpw_walker #(
     wait_idle(200000);
     check_complete("sweep");
     cycles = last_beat - kill_cycle;
-    $display("sweep layout %0d: %0d orders cancelled, last beat of the last walker cancel %0d cycles after the kill (target %0d)",
-             layout, cancels_seen, cycles, KillTarget);
+    $display(
+        "sweep layout %0d: %0d orders cancelled, last beat of the last walker cancel %0d cycles after the kill (target %0d)",
+        layout, cancels_seen, cycles, KillTarget);
     if (cancels_seen != NumRecords)
       fail($sformatf("sweep: %0d walker cancels for %0d orders", cancels_seen, NumRecords));
     if (cycles > KillTarget) fail("sweep: over the kill target");
