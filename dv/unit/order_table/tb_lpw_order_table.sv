@@ -761,11 +761,19 @@ module tb_lpw_order_table #(
   bit readback_busy = 0;
   int readback_live = 0;
 
+  // Walker entry fields of a record readback, as the register map lays them out
+  typedef struct packed {
+    logic live;
+    logic cancel_pending;
+    logic [SessionW-1:0] session;
+    logic [AccountW-1:0] account;
+  } readback_entry_t;
+
   task automatic readback();
     tbl_req_valid <= 1'b0;
     if (readback_busy && tbl_rsp_valid) begin
       order_record_t r = tbl_rsp.rdata[$bits(order_record_t)-1:0];
-      walker_entry_t w = tbl_rsp.rdata[32*(($bits(order_record_t)+31)/32)+:$bits(walker_entry_t)];
+      readback_entry_t w = tbl_rsp.rdata[32*(($bits(order_record_t)+31)/32)+:$bits(readback_entry_t)];
       key_t key = {r.session, r.token};
       readback_busy = 0;
       if (tbl_rsp.error) fail("readback error");
