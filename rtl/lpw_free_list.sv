@@ -2,19 +2,19 @@
 `include "lpw_assert.svh"
 
 module lpw_free_list #(
-    parameter int unsigned NumRecords = lpw_pkg::NumRecords,
-    localparam int unsigned PtrW = $clog2(NumRecords),
-    localparam int unsigned CountW = PtrW + 1
+  parameter int unsigned NumRecords = lpw_pkg::NumRecords,
+  localparam int unsigned PtrW = $clog2(NumRecords),
+  localparam int unsigned CountW = PtrW + 1
 ) (
-    input  logic              clk_i,
-    input  logic              rst_ni,
-    input  logic              alloc_i,
-    output logic [  PtrW-1:0] alloc_ptr_o,
+  input  logic              clk_i,
+  input  logic              rst_ni,
+  input  logic              alloc_i,
+  output logic [  PtrW-1:0] alloc_ptr_o,
     output logic              alloc_tag_o,
-    input  logic              free_i,
-    input  logic [  PtrW-1:0] free_ptr_i,
+  input  logic              free_i,
+  input  logic [  PtrW-1:0] free_ptr_i,
     input  logic              free_tag_i,
-    output logic [CountW-1:0] free_count_o
+  output logic [CountW-1:0] free_count_o
 );
 
   logic [CountW-1:0] never_count_q;  // pointers never handed out
@@ -48,16 +48,16 @@ module lpw_free_list #(
   // FREED POINTER QUEUE
   // Each pointer keeps a tag bit that its next allocation needs back.
   lpw_ram_1r1w #(
-      .Depth(NumRecords),
+    .Depth(NumRecords),
       .Width(PtrW + 1)
   ) u_queue (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .re_i   (fetch),
-      .raddr_i(queue_rd_q),
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .re_i   (fetch),
+    .raddr_i(queue_rd_q),
       .rdata_o({ram_tag, ram_rdata}),
-      .we_i   (push_ram),
-      .waddr_i(queue_wr_q),
+    .we_i   (push_ram),
+    .waddr_i(queue_wr_q),
       .wdata_i({free_tag_i, free_ptr_i})
   );
 

@@ -2,43 +2,43 @@
 `include "lpw_assert.svh"
 
 module lpw_limits #(
-    parameter  int unsigned NumAccounts = lpw_pkg::NumAccounts,
-    localparam int unsigned AcctAW      = (NumAccounts > 1) ? $clog2(NumAccounts) : 1
+  parameter  int unsigned NumAccounts = lpw_pkg::NumAccounts,
+  localparam int unsigned AcctAW      = (NumAccounts > 1) ? $clog2(NumAccounts) : 1
 ) (
-    input  logic                                                                 clk_i,
-    input  logic                                                                 rst_ni,
-    input  logic                                                                 init_i,
-    input  logic                     [                 11:0]                     init_addr_i,
-    input  logic                                                                 phase_i,
-    // session configuration read (G+2, data in G+3)
-    input  logic                                                                 cfg_req_i,
-    input  logic                                                                 cfg_bank_i,
-    input  logic                     [                  5:0]                     cfg_index_i,
-    output lpw_pkg::session_cfg_t                                                cfg_o,
-    // account limits read (G+4, data in G+5)
-    input  logic                                                                 lim_req_i,
-    input  logic                                                                 lim_bank_i,
-    input  logic                     [lpw_pkg::AccountW-1:0]                     lim_account_i,
-    output lpw_pkg::account_limits_t                                             lim_o,
-    output logic                     [                  1:0][lpw_pkg::WordW-1:0] firm_limit_o,
-    // account mode
-    input  logic                     [lpw_pkg::AccountW-1:0]                     mode_account_i,
-    output lpw_pkg::mode_e                                                       mode_o,
-    input  logic                                                                 mode_we_i,
-    input  logic                     [lpw_pkg::AccountW-1:0]                     mode_addr_i,
-    input  lpw_pkg::mode_e                                                       mode_wdata_i,
-    input  logic                     [lpw_pkg::AccountW-1:0]                     mode_raddr_i,
-    output lpw_pkg::mode_e                                                       mode_rdata_o,
+  input  logic                                                                 clk_i,
+  input  logic                                                                 rst_ni,
+  input  logic                                                                 init_i,
+  input  logic                     [                 11:0]                     init_addr_i,
+  input  logic                                                                 phase_i,
+  // session configuration read (G+2, data in G+3)
+  input  logic                                                                 cfg_req_i,
+  input  logic                                                                 cfg_bank_i,
+  input  logic                     [                  5:0]                     cfg_index_i,
+  output lpw_pkg::session_cfg_t                                                cfg_o,
+  // account limits read (G+4, data in G+5)
+  input  logic                                                                 lim_req_i,
+  input  logic                                                                 lim_bank_i,
+  input  logic                     [lpw_pkg::AccountW-1:0]                     lim_account_i,
+  output lpw_pkg::account_limits_t                                             lim_o,
+  output logic                     [                  1:0][lpw_pkg::WordW-1:0] firm_limit_o,
+  // account mode
+  input  logic                     [lpw_pkg::AccountW-1:0]                     mode_account_i,
+  output lpw_pkg::mode_e                                                       mode_o,
+  input  logic                                                                 mode_we_i,
+  input  logic                     [lpw_pkg::AccountW-1:0]                     mode_addr_i,
+  input  lpw_pkg::mode_e                                                       mode_wdata_i,
+  input  logic                     [lpw_pkg::AccountW-1:0]                     mode_raddr_i,
+  output lpw_pkg::mode_e                                                       mode_rdata_o,
     output logic                     [      NumAccounts-1:0]                     killed_o,
-    // commit
-    input  logic                                                                 commit_req_i,
-    output logic                                                                 commit_busy_o,
-    output logic                                                                 bank_o,
-    // table access
-    input  logic                                                                 tbl_req_valid_i,
-    input  lpw_pkg::tbl_req_t                                                    tbl_req_i,
-    output logic                                                                 tbl_rsp_valid_o,
-    output lpw_pkg::tbl_rsp_t                                                    tbl_rsp_o
+  // commit
+  input  logic                                                                 commit_req_i,
+  output logic                                                                 commit_busy_o,
+  output logic                                                                 bank_o,
+  // table access
+  input  logic                                                                 tbl_req_valid_i,
+  input  lpw_pkg::tbl_req_t                                                    tbl_req_i,
+  output logic                                                                 tbl_rsp_valid_o,
+  output lpw_pkg::tbl_rsp_t                                                    tbl_rsp_o
 );
 
   import lpw_pkg::*;
@@ -229,42 +229,42 @@ module lpw_limits #(
 
   for (genvar b = 0; b < 2; b++) begin : g_bank
     lpw_ram_1p #(
-        .Depth(CfgDepth),
-        .Width(CfgW)
+      .Depth(CfgDepth),
+      .Width(CfgW)
     ) u_cfg_ram (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .req_i  (cfg_req[b]),
-        .we_i   (cfg_we[b]),
-        .addr_i (cfg_addr[b]),
-        .wdata_i(cfg_wdata[b]),
-        .rdata_o(cfg_rdata[b])
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (cfg_req[b]),
+      .we_i   (cfg_we[b]),
+      .addr_i (cfg_addr[b]),
+      .wdata_i(cfg_wdata[b]),
+      .rdata_o(cfg_rdata[b])
     );
 
     lpw_ram_1p #(
-        .Depth(NumAccounts),
-        .Width(LimW)
+      .Depth(NumAccounts),
+      .Width(LimW)
     ) u_lim_ram (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .req_i  (lim_req[b]),
-        .we_i   (lim_we[b]),
-        .addr_i (lim_addr[b]),
-        .wdata_i(lim_wdata[b]),
-        .rdata_o(lim_rdata[b])
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (lim_req[b]),
+      .we_i   (lim_we[b]),
+      .addr_i (lim_addr[b]),
+      .wdata_i(lim_wdata[b]),
+      .rdata_o(lim_rdata[b])
     );
 
     lpw_ram_1p #(
-        .Depth(RateDepth),
-        .Width(RateW)
+      .Depth(RateDepth),
+      .Width(RateW)
     ) u_rate_ram (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .req_i  (rate_req[b]),
-        .we_i   (rate_we[b]),
-        .addr_i (rate_addr[b]),
-        .wdata_i(rate_wdata[b]),
-        .rdata_o(rate_rdata[b])
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (rate_req[b]),
+      .we_i   (rate_we[b]),
+      .addr_i (rate_addr[b]),
+      .wdata_i(rate_wdata[b]),
+      .rdata_o(rate_rdata[b])
     );
   end
 
@@ -378,11 +378,11 @@ module lpw_limits #(
   `LPW_ASSERT(OrderLimEven_A, !lim_req_i || !phase_i)
   `LPW_ASSERT(CopyReadOdd_A, !copy_read || phase_i)
   `LPW_ASSERT(
-      NoOrderReadOfShadowDuringCopy_A,
-      !(commit_q == COMMIT_COPY && (cfg_req_i && cfg_bank_i == shadow || lim_req_i && lim_bank_i == shadow)))
+    NoOrderReadOfShadowDuringCopy_A,
+    !(commit_q == COMMIT_COPY && (cfg_req_i && cfg_bank_i == shadow || lim_req_i && lim_bank_i == shadow)))
   `LPW_ASSERT(
-      HostNotOnOrderRead_A,
-      !(host_go && (cfg_req_i && cfg_bank_i == shadow || lim_req_i && lim_bank_i == shadow)))
+    HostNotOnOrderRead_A,
+    !(host_go && (cfg_req_i && cfg_bank_i == shadow || lim_req_i && lim_bank_i == shadow)))
   `LPW_COVER(CommitWhileBusy_C, commit_req_i && commit_busy_o)
 
 endmodule

@@ -2,48 +2,48 @@
 `include "lpw_assert.svh"
 
 module lpw_order_table #(
-    parameter int unsigned IdxBuckets = lpw_pkg::IdxBuckets,
-    parameter int unsigned NumRecords = lpw_pkg::NumRecords
+  parameter int unsigned IdxBuckets = lpw_pkg::IdxBuckets,
+  parameter int unsigned NumRecords = lpw_pkg::NumRecords
 ) (
-    input logic clk_i,
-    input logic rst_ni,
-    input logic init_i,
-    input logic [11:0] init_addr_i,
-    input logic phase_i,
-    // order op (G+1) and report or release op (R+1)
-    input logic op_valid_i,
-    input lpw_pkg::op_t op_i,
-    input logic replace_held_i,
-    input logic rpt_valid_i,
-    input lpw_pkg::op_t rpt_i,
-    // order results to the core
-    output logic ord_hit_o,
-    output logic [lpw_pkg::AccountW-1:0] ord_account_o,
-    output lpw_pkg::otab_view_t ord_view_o,
-    output lpw_pkg::reason_e ord_struct_reason_o,
-    input logic ord_commit_valid_i,
-    input lpw_pkg::otab_commit_t ord_commit_i,
-    // report effect to the core
-    output logic rpt_effect_valid_o,
-    output lpw_pkg::rpt_effect_t rpt_effect_o,
-    // table access and status
-    input logic tbl_req_valid_i,
-    input lpw_pkg::tbl_req_t tbl_req_i,
-    output logic tbl_rsp_valid_o,
-    output lpw_pkg::tbl_rsp_t tbl_rsp_o,
-    output logic [lpw_pkg::RecPtrW:0] live_count_o,
-    output logic [lpw_pkg::RecPtrW:0] free_count_o,
-    output logic [lpw_pkg::NumEvents-1:0] events_o,
-    // walker view read, cancel pending set and the record writes it forwards
-    input logic walker_re_i,
-    input logic [lpw_pkg::RecPtrW-1:0] walker_raddr_i,
-    output lpw_pkg::walker_entry_t walker_entry_o,
-    output logic [7:0] walker_word_o,
-    output logic walker_hold_o,
-    input lpw_pkg::walker_set_t walker_set_i,
-    output lpw_pkg::walker_write_t walker_write_o,
-    output logic [1:0] walker_key_valid_o,
-    output logic [1:0][lpw_pkg::SessionW+lpw_pkg::TokenW-1:0] walker_key_o
+  input  logic                                           clk_i,
+  input  logic                                           rst_ni,
+  input  logic                                           init_i,
+  input  logic                  [                  11:0] init_addr_i,
+  input  logic                                           phase_i,
+  // order op (G+1) and report or release op (R+1)
+  input  logic                                           op_valid_i,
+  input  lpw_pkg::op_t                                   op_i,
+  input  logic                                           replace_held_i,
+  input  logic                                           rpt_valid_i,
+  input  lpw_pkg::op_t                                   rpt_i,
+  // order results to the core
+  output logic                                           ord_hit_o,
+  output logic                  [ lpw_pkg::AccountW-1:0] ord_account_o,
+  output lpw_pkg::otab_view_t                            ord_view_o,
+  output lpw_pkg::reason_e                               ord_struct_reason_o,
+  input  logic                                           ord_commit_valid_i,
+  input  lpw_pkg::otab_commit_t                          ord_commit_i,
+  // report effect to the core
+  output logic                                           rpt_effect_valid_o,
+  output lpw_pkg::rpt_effect_t                           rpt_effect_o,
+  // table access and status
+  input  logic                                           tbl_req_valid_i,
+  input  lpw_pkg::tbl_req_t                              tbl_req_i,
+  output logic                                           tbl_rsp_valid_o,
+  output lpw_pkg::tbl_rsp_t                              tbl_rsp_o,
+  output logic                  [    lpw_pkg::RecPtrW:0] live_count_o,
+  output logic                  [    lpw_pkg::RecPtrW:0] free_count_o,
+  output logic                  [lpw_pkg::NumEvents-1:0] events_o,
+  // walker view read, cancel pending set and the record writes it forwards
+  input  logic                                           walker_re_i,
+  input  logic                  [  lpw_pkg::RecPtrW-1:0] walker_raddr_i,
+  output lpw_pkg::walker_entry_t                         walker_entry_o,
+  output logic                  [                   7:0] walker_word_o,
+  output logic                                           walker_hold_o,
+  input  lpw_pkg::walker_set_t                           walker_set_i,
+  output lpw_pkg::walker_write_t                         walker_write_o,
+  output logic                  [                   1:0] walker_key_valid_o,
+  output logic [1:0][lpw_pkg::SessionW+lpw_pkg::TokenW-1:0] walker_key_o
 );
 
   import lpw_pkg::*;
@@ -360,26 +360,26 @@ module lpw_order_table #(
   end
 
   lpw_token_index #(
-      .IdxBuckets(IdxBuckets)
+    .IdxBuckets(IdxBuckets)
   ) u_index (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .init_i     (init_i),
-      .init_addr_i(init_addr_i),
-      .re_i       (idx_re),
-      .bucket0_i  (info_in.bucket0[BucketW-1:0]),
-      .bucket1_i  (info_in.bucket1[BucketW-1:0]),
-      .valid_o    (idx_valid),
-      .match_o    (idx_match),
-      .ptr_o      (idx_ptr),
-      .key_q_i    (info_key(info_q[2])),
-      .we_i       (wr.valid && wr.idx_we),
-      .wtable_i   (wr.loc.sub),
-      .wbucket_i  (wr.loc.bucket[BucketW-1:0]),
-      .wslot_i    (wr.loc.slot),
-      .wvalid_i   (wr.idx_valid),
-      .wkey_i     (rec_key(wr.rec)),
-      .wptr_i     (wr.ptr)
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .init_i     (init_i),
+    .init_addr_i(init_addr_i),
+    .re_i       (idx_re),
+    .bucket0_i  (info_in.bucket0[BucketW-1:0]),
+    .bucket1_i  (info_in.bucket1[BucketW-1:0]),
+    .valid_o    (idx_valid),
+    .match_o    (idx_match),
+    .ptr_o      (idx_ptr),
+    .key_q_i    (info_key(info_q[2])),
+    .we_i       (wr.valid && wr.idx_we),
+    .wtable_i   (wr.loc.sub),
+    .wbucket_i  (wr.loc.bucket[BucketW-1:0]),
+    .wslot_i    (wr.loc.slot),
+    .wvalid_i   (wr.idx_valid),
+    .wkey_i     (rec_key(wr.rec)),
+    .wptr_i     (wr.ptr)
   );
 
   // STAGE 2 HIT SELECT
@@ -431,7 +431,7 @@ module lpw_order_table #(
   always_comb begin
     view3 = view_q[3];
     if (from_ram_q) begin
-      view3.rec  = rec_rdata;
+      view3.rec = rec_rdata;
       view3.wbit = rec_wbit;
       view3      = apply_set(view3, set_prev_q);
     end
@@ -916,19 +916,19 @@ module lpw_order_table #(
 
   // RECORD STORE
   lpw_record_store #(
-      .NumRecords(NumRecords)
+    .NumRecords(NumRecords)
   ) u_records (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .init_i         (init_i),
-      .init_addr_i    (init_addr_i),
-      .re_i           (from_ram_next),
-      .raddr_i        (index_view.ptr[PtrW-1:0]),
-      .rdata_o        (rec_rdata),
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .init_i         (init_i),
+    .init_addr_i    (init_addr_i),
+    .re_i           (from_ram_next),
+    .raddr_i        (index_view.ptr[PtrW-1:0]),
+    .rdata_o        (rec_rdata),
       .walker_bit_o   (rec_wbit),
-      .we_i           (wr.valid),
-      .waddr_i        (wr.ptr[PtrW-1:0]),
-      .wdata_i        (wr.rec),
+    .we_i           (wr.valid),
+    .waddr_i        (wr.ptr[PtrW-1:0]),
+    .wdata_i        (wr.rec),
       .walker_bit_i   (wr.wbit),
       .walker_re_i    (walker_re_i),
       .walker_raddr_i (walker_raddr_i[PtrW-1:0]),
@@ -936,26 +936,26 @@ module lpw_order_table #(
       .walker_word_o  (walker_word_o),
       .walker_hold_o  (walker_hold_o),
       .walker_set_i   (walker_set_i),
-      .tbl_req_valid_i(tbl_req_valid_i),
-      .tbl_req_i      (tbl_req_i),
-      .tbl_rsp_valid_o(tbl_rsp_valid_o),
-      .tbl_rsp_o      (tbl_rsp_o)
+    .tbl_req_valid_i(tbl_req_valid_i),
+    .tbl_req_i      (tbl_req_i),
+    .tbl_rsp_valid_o(tbl_rsp_valid_o),
+    .tbl_rsp_o      (tbl_rsp_o)
   );
 
   // FREE LIST
 
   lpw_free_list #(
-      .NumRecords(NumRecords)
+    .NumRecords(NumRecords)
   ) u_free_list (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .alloc_i     (write_q.valid && write_q.alloc),
-      .alloc_ptr_o (alloc_ptr),
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .alloc_i     (write_q.valid && write_q.alloc),
+    .alloc_ptr_o (alloc_ptr),
       .alloc_tag_o (alloc_tag),
-      .free_i      (write_q.valid && write_q.release_ptr),
-      .free_ptr_i  (write_q.ptr[PtrW-1:0]),
+    .free_i      (write_q.valid && write_q.release_ptr),
+    .free_ptr_i  (write_q.ptr[PtrW-1:0]),
       .free_tag_i  (write_q.wbit),
-      .free_count_o(free_list_count)
+    .free_count_o(free_list_count)
   );
 
   always_comb begin

@@ -116,6 +116,10 @@ module tb_lpw_walker #(
   op_t requests[$];  // ops waiting to enter, one a cycle
   int unsigned next_token = 1;
   int errors = 0;
+  bit check_pending = 0;
+  bit check_expect;
+  int check_ptr;
+  int check_lane;
   longint cancels_seen = 0;
   longint sets_seen = 0;
 
@@ -363,6 +367,31 @@ module tb_lpw_walker #(
       end
       if (requests.size() != 0) ops.push_back(requests.pop_front());
 
+      // The entry in the check gets a set in the next cycle exactly when it is
+      // a live order of the reading lane's session with no cancel pending, its
+      // target killed now, and no op of its key in stage 8 or 9.
+      if (check_pending) begin
+        if (set.valid != check_expect || (set.valid && int'(set.ptr) != check_ptr))
+          fail($sformatf("pointer %0d read by lane %0d: walker set %0d, expected %0d", check_ptr,
+                         check_lane, set.valid, check_expect));
+      end
+      check_pending = dut.check_q.valid;
+      if (dut.check_q.valid) begin
+        int p;
+        bit hazard;
+        p = int'(dut.check_q.ptr);
+        check_ptr = p;
+        check_lane = int'(dut.check_q.lane);
+        hazard = 0;
+        for (int k = 0; k < 2; k++)
+          if (key_valid[k] && key[k] == {SessionW'(records[p].session), TokenW'(records[p].token)})
+            hazard = 1;
+        check_expect = records[p].live && records[p].session == check_lane &&
+                       !records[p].cancel_pending && !hazard &&
+                       (kill_global || kill_session[records[p].session] ||
+                        account_killed[records[p].account]);
+      end
+
       // walker queue to lane queue
       for (int l = 0; l < Lanes; l++) begin
         if (cancel_valid[l] && cancel_ready[l]) begin
@@ -536,6 +565,16 @@ module tb_lpw_walker #(
 
   // TESTS
   task automatic test_random(int rounds);
+    bit [Lanes-1:0] ended;
+    // A global kill held through reset is a kill event in cycle 0
+    ended = '0;
+    for (int i = 0; i < 200; i++) begin
+      step();
+      ended |= pass_end;
+    end
+    if (ended != '1) fail($sformatf("kill held through reset: lanes %b ended a pass", ended));
+    kill_all_clear();
+    step(40);
     op_rate = 40;
     ack_cancels = 1;
     reject_pct = 20;
@@ -686,6 +725,7 @@ module tb_lpw_walker #(
     void'($urandom(seed));
     for (int p = 0; p < NumRecords; p++) records[p] = '{default: 0};
     kill_all_clear();
+    kill_global_now = (mode == "random") ? 1 : 0;
     kill_global_prev = 0;
     kill_session_prev = '0;
     killed_prev = '0;
