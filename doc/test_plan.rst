@@ -232,6 +232,49 @@ Tests
 ``make soak`` runs 60,000 random messages on the small build and a smoke test and 40,000 random messages on the
 full-size build.
 
+Walker unit testbench
+---------------------
+
+``dv/unit/walker`` drives ``lpw_walker`` alone. The testbench keeps its own record table with the order bit
+and walker bit of every pointer, forms record writes as the order table does (announcing each key in the two
+cycles before its write), models each lane as a 16-entry cancel queue that starts one cancel every five
+cycles, and lets the sessions answer the cancels one per report slot. Its checker tests every entry the walker
+reads against the read-check rule of the specification (a set in the cycle after the check exactly when the
+order is live, of the lane's session, without a cancel pending, targeted and without an op of its key in its
+last two pipeline cycles), checks every set against its own table, matches the cancels leaving each walker
+queue against the sets in order, and checks when the walker is idle that every live order of a killed target
+has a cancel pending.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 54 20
+
+   * - Test
+     - Stimulus
+     - Covers
+   * - walker_random
+     - A global kill held through reset, then twenty rounds of global, session and account kills on a
+       half-full table with random fills, closes, strategy cancels and exchange rejects, stalled lanes, a
+       second target joining and kills cleared while the walker runs.
+     - spec overlaps, M2
+   * - walker_join
+     - Account 1 killed with lane 0 stalled, then an order of account 2 accepted in each of the twelve cycles
+       before account 2 is killed. Each gets its walker cancel.
+     - V3
+   * - walker_reuse
+     - Session 0 killed with its lane stalled while its orders are closed and freed and new orders of other
+       sessions take their pointers. No new order has a cancel pending at the end.
+     - V4
+   * - walker_repass
+     - A global kill where the sessions reject half of the walker cancels. The walker makes further passes
+       until every order has a cancel pending.
+     - M2
+   * - walker_sweep_interleaved, walker_sweep_blocks, walker_sweep_runs
+     - 32,768 orders at full size, sessions interleaved, in blocks of 4,096 and in runs of 512, a global kill,
+       every cancel acked as it leaves its lane. The cycles from the kill to the last beat of the last cancel
+       are printed and must stay within 36,000.
+     - R4, S4, V1
+
 Cover points
 ------------
 
@@ -248,10 +291,11 @@ The tests print, and the directed tests require, the following:
 Not covered
 -----------
 
-* The rate limiter, the reference price feed and the kill walker are not built. Their rules are in the model
-  where the specification fixes them, but no test expects RATE_SESSION, RATE_ACCOUNT, a feed update or a walker
-  cancel. The feed port is only checked to accept nothing.
-* The 36,000-cycle mass cancel target and review finding R4 wait for the walker.
+* The rate limiter and the reference price feed are not built. Their rules are in the model where the
+  specification fixes them, but no test expects RATE_SESSION, RATE_ACCOUNT or a feed update. The feed port is
+  only checked to accept nothing.
+* At the top level, a walker cancel is recognized at the session port and marks its order cancel pending in
+  the model there. The full-size sweeps and the walker overlaps run only on the walker unit so far.
 * The layouts of ``ACCOUNT_ST`` and ``POSITION`` are open in the specification. The testbench reads credit used
   from bits [62:0] of ``ACCOUNT_ST`` and long, short and live from bits [63:0], [127:64] and [143:128] of
   ``POSITION``.

@@ -24,9 +24,10 @@ Lapwing-PTR is an inline pre-trade risk gate for eight strategy order streams an
 - Tables: 8,192 instruments in a two-way cuckoo table placed by software with a hardware move command, 16,384 positions in a four-way table allocated in the serializer, 512 accounts, a token index of 2 x 4,096 buckets of 8 slots over 32,768 order records with a lazily initialized free list.
 - Order life with pending replace terms, fills, acks, exchange rejects, unsolicited cancels and an internal release after a late framing abort. An order closes when its leaves reach zero and frees its record after the last answer.
 - Double-banked limits and session configuration committed at a slot boundary, per-account modes, audit records for every verdict with time-base records and a fail-closed mode, counters per reason and per event.
+- Kill by register and pin (global and per session) and by account mode, each effective from the next slot. A kill walker then sends a cancel for every live order of the killed target: a live-order bitmap per session, a cursor per session lane, one walker-view entry read per cycle for any layout of the table, and a walker queue per lane ahead of egress. Walker status, passes and cancels are readable through the control port.
 - Every table size is a parameter, so the tests run small builds of the same RTL.
 
-Not yet built (the specification defines them): the rate limiter, the reference price feed port and the kill walker with mass cancel.
+Not yet built (the specification defines them): the rate limiter and the reference price feed port.
 
 ## Build and test
 
@@ -49,7 +50,7 @@ Each figure names the target that measured it. The top-level tests run a small b
 | Verdict after the last header beat | 12 cycles when the slot is free, 12 + 2n after n waited slots | equal to the reference model's 12 + 2n on every message of every top-level test | `make test` (`top_tb_*`) |
 | First beat in to first beat out, idle lane | at most 8 cycles | 7 or 8 cycles on every such message | `make test` (`top_tb_*`) |
 | Headers and reports, 100,000 random messages | one header and one report every two cycles, no loss | no loss; headers in 96.6 of 100 order slots with the CI seed and 85.7 to 96.6 over eight seeds, reports in 97.6 to 100 of 100 report slots | `make test` (`top_tb_throughput`) |
-| Full table cancelled after a kill | within 36,000 cycles | not measured, the walker is not built | none |
+| Full table cancelled after a kill (32,768 orders, eight sessions, every cancel acked as it leaves its lane) | within 36,000 cycles | 32,794 cycles interleaved, 33,207 in blocks of 4,096, 32,867 in runs of 512; measured on the walker unit at full size with a lane model of one 4-beat cancel every 5 cycles, not yet at the top level | `make test-walker_sweep_interleaved`, `make test-walker_sweep_blocks`, `make test-walker_sweep_runs` |
 | Setup at 600 MHz, slow corner | no negative slack | not met before placement: worst -86.9 ns in the order table and -24.1 ns in the core, dominated by unbuffered fanout of tiled RAM inputs; egress -0.30 ns and control -0.006 ns on logic paths | `make synth` flow steps, see `doc/timing.rst` |
 | Model checking | no error | order life 2,805,531 states, serializer 3,648,877 states, both without error | `make model` |
 
@@ -57,7 +58,8 @@ Each figure names the target that measured it. The top-level tests run a small b
 
 - Throughput: a strategy port streams its messages in grant order, so a message waiting for a busy session lane blocks the port's later messages to other sessions. With random sessions this leaves 3 to 14 of 100 order slots without a staged header. A zero-cycle lane turnaround, a queue of parked headers and deeper payload FIFOs were tried; none reached the requirement on every seed. The fix needs a change to per-port streaming order (`top_tb_throughput`, listed in `dv/known_issues.txt`).
 - Timing: the 600 MHz budget is not shown to be met. Before placement the tiled RAM address and data nets are unbuffered, and three logic paths need a register: the late-abort choice in egress uses the execution path's release ready in the same cycle, order-table forwarding feeds the serializer's state read address combinationally, and the order-record read multiplexer of the tiled RAM may need its own stage. Placement and routing (`make pnr`) have not been run, nor the gate-level reset test.
-- Not built: the rate limiter (its reason codes are never given), the reference price feed (`ref_tready_o` stays low, prices are written through the control port) and the kill walker with mass cancel. Kill by register and pin, and account kill through the mode, do reject new orders and replaces.
+- Not built: the rate limiter (its reason codes are never given) and the reference price feed (`ref_tready_o` stays low, prices are written through the control port).
+- Kill walker: the 36,000-cycle target is measured on the walker unit with a model of the order table and the lanes, not on the full-size top level. The top-level tests recognize walker cancels and mark their orders cancel pending in the reference model when the cancel reaches the session port, so an order that closes between the walker's set and that point is not modelled. The full-size top-level sweeps and the overlap tests of the interface specification are not written yet.
 - The account of a cancel or replace is fixed before the serialization point, so in two rare orderings with a same-key new order one or two slots ahead the mode and static checks can use another account (the interface specification's open items). Exposure stays right.
 - A table readback (records, positions, accounts, firm) waits for a free read cycle and can wait indefinitely under full load.
 - A cancel is rejected with SESSION_DISABLED when its (port, session) entry is disabled, so disabling a session also blocks cancels of its live orders.
