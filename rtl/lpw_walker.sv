@@ -323,6 +323,25 @@ module lpw_walker #(
     end
   end
 
+  // READ BOUND
+  // Consecutive grants to other cursors while a cursor offers. Round robin
+  // puts at most seven others ahead of it.
+  logic [Lanes-1:0][3:0] passed_q;
+
+  for (genvar l = 0; l < Lanes; l++) begin : g_passed
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        passed_q[l] <= '0;
+      end else if (!offer[l] || grant[l]) begin
+        passed_q[l] <= '0;
+      end else if (pick_valid && (passed_q[l] != 4'hF)) begin
+        passed_q[l] <= passed_q[l] + 1'b1;
+      end
+    end
+
+    `LPW_ASSERT(RoundRobinBound_A, 32'(passed_q[l]) < Lanes)
+  end
+
   // CHECK
   // The entry read in r is checked in r + 1 against every record write up to
   // r + 1, and a set lands in r + 2. An op of the same key in its last two

@@ -745,6 +745,16 @@ task automatic test_kill();
   repeat (4) @(negedge clk);
   close_all();
   check_state(4);
+  begin
+    logic [31:0] value;
+    reg_read(RegWalkerStatus, value);
+    if (value[0]) error("WALKER_STATUS busy after the sweeps");
+    reg_read(RegWalkerCancels, value);
+    if (value != 32'(walker_cancels))
+      error($sformatf("WALKER_CANCELS %0d, %0d walker cancels seen", value, walker_cancels));
+    reg_read(RegWalkerPasses, value);
+    if (value == 0) error("WALKER_PASSES 0 after the kills");
+  end
 endtask
 
 // FEED PORT IS NOT BUILT: IT MUST ACCEPT NOTHING
