@@ -1752,8 +1752,9 @@ the order's state after every record write up to *r* + 1, and it gets a cancel w
 * The pointer holds a live order (not closed) of the lane's session.
 * The order has no cancel pending.
 * The order's session, its account or the firm is killed in *r* + 1.
-* No order or report of the same key was granted in *r* - 8 or *r* - 7. Such an op is past its record read
-  and decided without the walker's set, so the walker leaves the order to another pass, as below.
+* No order or report of the same key was granted in *r* - 8 or *r* - 7, counting every order but one rejected
+  with FRAMING, BAD_TYPE or BAD_SESSION. Such an op is past its record read and decided without the walker's
+  set, so the walker leaves the order to another pass, as below.
 
 A cancel that is queued sets the order's cancel pending in *r* + 2. Every op behind that point sees it, so a later
 cancel from the strategy is rejected with CANCEL_PENDING, the exchange's answer settles the order as usual, and

@@ -269,6 +269,10 @@ has a cancel pending.
      - A global kill where the sessions reject half of the walker cancels. The walker makes further passes
        until every order has a cancel pending.
      - M2
+   * - walker_reset
+     - Reset while a global kill sweep runs with a lane stalled. No cancel leaves after reset, and a session
+       kill on a new table afterwards is complete.
+     - reset in mid-sweep
    * - walker_sweep_interleaved, walker_sweep_blocks, walker_sweep_runs
      - 32,768 orders at full size, sessions interleaved, in blocks of 4,096 and in runs of 512, a global kill,
        every cancel acked as it leaves its lane. The cycles from the kill to the last beat of the last cancel

@@ -713,6 +713,56 @@ module tb_lpw_walker #(
     if (cycles > KillTarget) fail("sweep: over the kill target");
   endtask
 
+  // Reset in the middle of a sweep clears the walker with the whole gate
+  task automatic test_reset();
+    bit seen;
+    fill(NumRecords / 2);
+    lane_stall[1] = 1;
+    kill_global_now = 1;
+    step(60);
+    @(negedge clk);
+    rst_n = 1'b0;
+    init  = 1'b1;
+    for (int p = 0; p < NumRecords; p++) begin
+      records[p]  = '{default: 0};
+      busy_ptr[p] = 0;
+    end
+    key_ptr.delete();
+    ops.delete();
+    requests.delete();
+    answers.delete();
+    for (int l = 0; l < Lanes; l++) begin
+      expected[l].delete();
+      lane_queue[l].delete();
+      lane_stall[l] = 0;
+    end
+    check_pending = 0;
+    kill_all_clear();
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    run_init();
+    seen = 0;
+    for (int i = 0; i < 300; i++) begin
+      step();
+      if (busy || cancel_valid != '0) seen = 1;
+    end
+    if (seen) fail("reset: the walker still ran after reset");
+    fill(NumRecords / 2);
+    ack_cancels = 1;
+    kill_session_now[3] = 1;
+    wait_idle(100000);
+    check_complete("after reset");
+  endtask
+
+  task automatic run_init();
+    for (int i = 0; i < NumRecords / 64; i++) begin
+      @(negedge clk);
+      init_addr = 12'(i);
+    end
+    @(negedge clk);
+    init = 1'b0;
+  endtask
+
   // MAIN
   string mode;
   int seed;
@@ -740,18 +790,13 @@ module tb_lpw_walker #(
     end
     repeat (3) @(posedge clk);
     rst_n = 1'b1;
-    // init sweep over the bitmap words
-    for (int i = 0; i < NumRecords / 64; i++) begin
-      @(negedge clk);
-      init_addr = 12'(i);
-    end
-    @(negedge clk);
-    init = 1'b0;
+    run_init();
     case (mode)
       "random": test_random(rounds);
       "join": test_join();
       "reuse": test_reuse();
       "repass": test_repass();
+      "reset": test_reset();
       "interleaved": test_sweep(1);
       "blocks": test_sweep(2);
       "runs": test_sweep(3);
