@@ -39,6 +39,9 @@ Structure
    * - ``lpw_exposure_rams``
      - position tag and state RAMs, account state RAM, firm register, init
        sweep, readback requests and responses
+   * - ``lpw_rate_limiter``
+     - time at grant, rate parameter sums, session bucket registers, the rate
+       compares and next arrival times of both buckets in the serializer
    * - ``lpw_verdict``
      - reason selection, order table commit, verdict register and hold
 
@@ -332,7 +335,18 @@ Host accesses to the instrument and reference price RAMs use odd cycles, since
 orders read them in even cycles. A readback of position, account or firm state
 enters the serializer as a read-only op in the first cycle whose state read port
 is free (no order in an even cycle, no live report effect in an odd cycle), so
-it sees every update ahead of it. It waits while both phases are busy.
+it sees every update ahead of it. A record readback likewise takes the first
+cycle in which the record RAM is not read.
+
+Under full load neither port is ever free, so the header arbiter bounds the
+wait. ``lpw_top`` flags every command of ``TBL_ACCOUNT_ST``, ``TBL_POSITION``,
+``TBL_FIRM_ST`` and ``TBL_RECORD`` to the arbiter, which counts the order slots
+granted after it. After four granted slots in a row the arbiter grants nothing
+in the next even cycle, and the readback takes that slot's read cycle. A slot
+without a grant ends the count early, because it leaves a read cycle free on its
+own. The empty slot is not counted by the arbiter's round robin or by its
+waiting bound. An assertion in ``lpw_top`` checks that every such readback is
+answered within 28 cycles of its request.
 
 .. list-table::
    :header-rows: 1
@@ -346,7 +360,10 @@ it sees every update ahead of it. It waits while both phases are busy.
        7 [0] valid
    * - ``TBL_ACCOUNT_ST`` (read only)
      - account
-     - 0-1 credit used, 2-3 rate bucket arrival time (zero)
+     - 0-1 credit used, 2-3 rate bucket arrival time
+   * - ``TBL_SESSION_ST`` (read only)
+     - session
+     - 0-1 rate bucket arrival time
    * - ``TBL_FIRM_ST`` (read only)
      - 0
      - 0-1 firm total
@@ -368,14 +385,67 @@ same entry. The response comes after the clear.
 The init sweep clears every core RAM of both banks, so limits read as zero until
 software writes them and commits. The firm total and the modes are reset.
 
-Not built
----------
+Rate limiter
+------------
 
-The rate limiter is not built. RATE_SESSION and RATE_ACCOUNT are never given,
-the session rate parameters are stored, banked and copied but not read, and the
-arrival time in each account word stays zero while being forwarded with it.
-Reference price updates from the feed port are not built either, so a move
-needs no hold against them yet.
+Each bucket is one 64-bit arrival time *T*. The account buckets ride in the
+account word of the serializer and are forwarded with credit used, and the
+eight session buckets are registers in ``lpw_rate_limiter``. Reports never
+change a bucket, and two orders are always two cycles apart, so when an order
+is in cycle 1 the order ahead of it has resolved. Its account bucket is then in
+W1, W2, W3 or the RAM, and its session bucket in the register, which is written
+at the end of cycle 2. No bucket needs the two-candidate forwarding of the
+exposure words.
+
+``time_i`` is registered every cycle, so the order takes the value of its grant
+cycle at G+1. The sums that do not depend on *T* are formed ahead of the loop,
+low half then high half: *t* + *B* and *t* + *I* for the session bucket at G+3
+and G+4, after the session rate read at G+2, and for the account bucket at G+5
+and G+6, from the account limits. In cycle 1 the loop compares the low halves
+of *t* + *B* against *T* and of *T* against *t*, and adds *I* to the low half
+of *T*. In cycle 2 it finishes each compare and the high half of *T* + *I*, and
+selects max(*T*, *t*) + *I* as *T* + *I* or *t* + *I*. Each step is one 32-bit
+add or compare, like the exposure words.
+
+The rate results enter the accept of cycle 2. A session rate failure blocks the
+accept in every mode, and an account rate failure is waived with the other
+limits. An accepted order that was rate checked writes the new account bucket
+into its account word and, when the session bucket is on, the session register.
+``lpw_verdict`` places RATE_SESSION after OVERFLOW among the codes that are not
+waived, and RATE_ACCOUNT after FIRM_LIMIT among the waivable codes.
+
+``TBL_ACCOUNT_ST`` returns the account bucket in data words 2 and 3, and
+``TBL_SESSION_ST`` (read only, index session) the session bucket in words 0 and
+1. Both pass the serializer as a read-only op, and the session register is
+sampled when that op is in W1.
+
+Reference price feed
+--------------------
+
+``lpw_refprice`` sits in ``lpw_lookup`` and owns the feed port. It checks the
+framing of each message (two beats, type 0x21), keeps one update register and
+hashes the instrument when the update is loaded. In an odd cycle *X* it reads
+the four instrument RAMs at the update's two buckets, in *X* + 1 it picks the
+first matching slot in the same order as an order lookup, and in *X* + 2 it
+writes the price with valid set into that slot's price RAM. The lookup of the
+next update reads the instrument RAMs in that same odd cycle, so one update
+every two cycles goes through without a stall, while orders keep every even
+cycle.
+
+We keep the feed and host commands apart rather than forwarding between them.
+
+- No feed lookup starts while the host sequence is out of its idle state, and
+  ``ref_tready_o`` is low over that time.
+- A host command waits in its first odd cycle if a feed price write lands in
+  it.
+
+So nothing but the feed writes an instrument slot between a feed lookup and its
+write, and a price always lands on a slot that still holds its instrument. A
+move holds the feed for six cycles from its first step, which is rare enough
+not to matter for the feed rate. An update that finds no slot raises
+``FEED_UNKNOWN`` in *X* + 2, and a malformed message raises ``MALFORMED_FEED``
+in the cycle after its last beat. Both are counted by the control block's event
+counters through the core's event vector.
 
 Verification
 ------------
@@ -391,7 +461,7 @@ table does, with account, position and reservation zero for a record that a
 new order granted two (for the account also four) cycles before has not
 written yet. Reports are issued at least 14 cycles after the order or replace
 they answer, as an exchange would. Assertions are on in every run, and every
-test also fails if the case it is named after never occurred. All eight tests
+test also fails if the case it is named after never occurred. All nine tests
 pass with the seeds in ``dv/unit/core/tests.mk``. Two faults planted by hand in
 a copy of the serializer (the W3 forwarding path removed, and the outcome of
 the op ahead ignored) were both caught, and ``core_ahead`` fails on the core
@@ -437,3 +507,47 @@ without the fields taken from the new order ahead.
        replace (quantity and notional up, accepted, position limit and credit
        limit rejects) or cancel, also behind a rejected new order, four rounds
        with both hold values, then random slots
+   * - ``core_rate``
+     - 4 sets
+     - session and account rate buckets with new rate parameters committed in
+       the middle of traffic every 500 slots, mode changes including monitor,
+       and every bucket read back after each round (the test fails if
+       RATE_SESSION or RATE_ACCOUNT is never seen)
+
+The rate limiter has a unit testbench of its own,
+``dv/unit/rate/tb_lpw_rate_limiter.sv``. It drives the stage inputs of
+``lpw_rate_limiter`` as the core does, answers its session rate reads from two
+banks that flip between orders, plays the serializer's account word and accept,
+and checks every rate result, every next account arrival time and the session
+registers in every cycle against a bucket model written from the
+specification. ``time_i`` moves a few nanoseconds a cycle with jumps in both
+directions. ``rate_random`` uses small intervals and bursts, and
+``rate_extreme`` starts the time 4,096 ns below 2^64, so it wraps, with
+intervals and bursts near 2^32. Each fails if a session reject, an account
+reject, a waived account reject or a bucket behind the time was never seen.
+
+
+The feed has its own testbench, ``dv/unit/feed/tb_lpw_feed.sv``, which drives
+``lpw_lookup`` with 4 buckets a way. It sends random feed messages (updates of
+twelve instrument IDs, updates of random IDs, wrong types, one-beat and long
+messages) with random ``tvalid`` gaps, random host reads, writes and moves of
+instrument and price slots, and an order lookup in most order cycles. A model
+in the testbench, written from the interface specification with its own CRC,
+predicts ``ref_tready_o`` in every cycle, the cycle of every feed event, the
+host read data and the entry and price that every order sees in *G* + 4. The
+run includes a stretch at full update and order rate, where ``tready`` must be
+high in 99 of 100 cycles, and a reset in mid-traffic.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Seed
+     - Content
+   * - ``feed_random``
+     - 1
+     - 28,000 cycles, about 2,500 prices written and 3,800 orders that read a
+       valid price
+   * - ``feed_random_s2``
+     - 2
+     - the same with another seed

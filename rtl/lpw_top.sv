@@ -211,6 +211,13 @@ module lpw_top #(
   logic          [NumSessions-1:0]                      walker_lane_busy;
   logic          [NumSessions-1:0]                      walker_pass_end;
   logic                                                 walker_cancel;
+  logic                                      readback;
+
+  // READBACK SLOT
+  // Readbacks of exposure and records wait for a read cycle that no order or
+  // report uses, so the header arbiter bounds the wait.
+  assign readback = tbl_req_valid &&
+      (tbl_req.table_id inside {TBL_ACCOUNT_ST, TBL_POSITION, TBL_FIRM_ST, TBL_SESSION_ST, TBL_RECORD});
 
   // INGRESS
   lpw_ingress u_ingress (
@@ -224,6 +231,7 @@ module lpw_top #(
     .strat_tlast_i  (strat_tlast_i),
     .rej_credit_ok_i(rej_credit_ok),
     .audit_ok_i     (audit_ok),
+    .readback_i     (readback),
     .kill_global_i  (kill_global),
     .kill_session_i (kill_session),
     .bank_i         (bank),
@@ -289,16 +297,16 @@ module lpw_top #(
     .tbl_rsp_o          (otab_tbl_rsp),
     .live_count_o       (live_count),
     .free_count_o       (free_count),
-      .events_o           (otab_events),
-      .walker_re_i        (walker_re),
-      .walker_raddr_i     (walker_raddr),
-      .walker_entry_o     (walker_entry),
-      .walker_word_o      (walker_word),
-      .walker_hold_o      (walker_hold),
-      .walker_set_i       (walker_set),
-      .walker_write_o     (walker_write),
-      .walker_key_valid_o (walker_key_valid),
-      .walker_key_o       (walker_key)
+    .events_o           (otab_events),
+    .walker_re_i        (walker_re),
+    .walker_raddr_i     (walker_raddr),
+    .walker_entry_o     (walker_entry),
+    .walker_word_o      (walker_word),
+    .walker_hold_o      (walker_hold),
+    .walker_set_i       (walker_set),
+    .walker_write_o     (walker_write),
+    .walker_key_valid_o (walker_key_valid),
+    .walker_key_o       (walker_key)
   );
 
   // CORE
@@ -312,6 +320,7 @@ module lpw_top #(
     .init_i             (init_q),
     .init_addr_i        (init_addr_q),
     .phase_i            (phase_q),
+    .time_i             (time_i),
     .op_valid_i         (op_valid),
     .op_i               (op),
     .rpt_valid_i        (rpt_valid),
@@ -330,7 +339,7 @@ module lpw_top #(
     .mode_wdata_i       (mode_wdata),
     .mode_raddr_i       (mode_raddr),
     .mode_rdata_o       (mode_rdata),
-      .account_killed_o   (account_killed),
+    .account_killed_o   (account_killed),
     .commit_req_i       (commit_req),
     .commit_busy_o      (commit_busy),
     .bank_o             (bank),
@@ -339,40 +348,44 @@ module lpw_top #(
     .tbl_rsp_valid_o    (core_tbl_rsp_valid),
     .tbl_rsp_o          (core_tbl_rsp),
     .events_o           (core_events),
+    .ref_tvalid_i       (ref_tvalid_i),
+    .ref_tready_o       (ref_tready_o),
+    .ref_tdata_i        (ref_tdata_i),
+    .ref_tlast_i        (ref_tlast_i),
     .verdict_valid_o    (verdict_valid),
     .verdict_o          (verdict)
   );
 
   // KILL WALKER
   lpw_walker #(
-      .NumRecords (NumRecords),
-      .NumAccounts(NumAccounts)
+    .NumRecords (NumRecords),
+    .NumAccounts(NumAccounts)
   ) u_walker (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_n),
-      .init_i          (init_q),
-      .init_addr_i     (init_addr_q),
-      .kill_global_i   (kill_global),
-      .kill_session_i  (kill_session),
-      .account_killed_i(account_killed),
-      .view_re_o       (walker_re),
-      .view_raddr_o    (walker_raddr),
-      .view_entry_i    (walker_entry),
-      .view_word_i     (walker_word),
-      .view_hold_i     (walker_hold),
-      .set_o           (walker_set),
-      .write_i         (walker_write),
-      .key_valid_i     (walker_key_valid),
-      .key_i           (walker_key),
-      .kill_active_o   (kill_active),
-      .kill_event_o    (kill_event),
-      .cancel_valid_o  (cancel_valid),
-      .cancel_ready_i  (cancel_ready),
-      .cancel_token_o  (cancel_token),
-      .busy_o          (walker_busy),
-      .lane_busy_o     (walker_lane_busy),
-      .pass_end_o      (walker_pass_end),
-      .cancel_o        (walker_cancel)
+    .clk_i           (clk_i),
+    .rst_ni          (rst_n),
+    .init_i          (init_q),
+    .init_addr_i     (init_addr_q),
+    .kill_global_i   (kill_global),
+    .kill_session_i  (kill_session),
+    .account_killed_i(account_killed),
+    .view_re_o       (walker_re),
+    .view_raddr_o    (walker_raddr),
+    .view_entry_i    (walker_entry),
+    .view_word_i     (walker_word),
+    .view_hold_i     (walker_hold),
+    .set_o           (walker_set),
+    .write_i         (walker_write),
+    .key_valid_i     (walker_key_valid),
+    .key_i           (walker_key),
+    .kill_active_o   (kill_active),
+    .kill_event_o    (kill_event),
+    .cancel_valid_o  (cancel_valid),
+    .cancel_ready_i  (cancel_ready),
+    .cancel_token_o  (cancel_token),
+    .busy_o          (walker_busy),
+    .lane_busy_o     (walker_lane_busy),
+    .pass_end_o      (walker_pass_end),
+    .cancel_o        (walker_cancel)
   );
 
   // EGRESS
@@ -393,11 +406,11 @@ module lpw_top #(
     .verdict_valid_i(verdict_valid),
     .verdict_i      (verdict),
     .rej_credit_ok_o(rej_credit_ok),
-      .kill_active_i  (kill_active),
-      .kill_event_i   (kill_event),
-      .cancel_valid_i (cancel_valid),
+    .kill_active_i  (kill_active),
+    .kill_event_i   (kill_event),
+    .cancel_valid_i (cancel_valid),
     .cancel_ready_o (cancel_ready),
-      .cancel_token_i (cancel_token),
+    .cancel_token_i (cancel_token),
     .release_valid_o(release_valid),
     .release_o      (release_req),
     .release_ready_i(release_ready),
@@ -489,27 +502,39 @@ module lpw_top #(
     .stall_limit_o        (stall_limit),
     .fail_closed_i        (fail_closed),
     .live_count_i         (live_count),
-      .free_count_i         (free_count),
-      .walker_busy_i        (walker_busy),
-      .walker_lane_busy_i   (walker_lane_busy),
-      .walker_pass_end_i    (walker_pass_end),
-      .walker_cancel_i      (walker_cancel)
+    .free_count_i         (free_count),
+    .walker_busy_i        (walker_busy),
+    .walker_lane_busy_i   (walker_lane_busy),
+    .walker_pass_end_i    (walker_pass_end),
+    .walker_cancel_i      (walker_cancel)
   );
-
-  // REFERENCE PRICES
-  // The feed port is not built yet and accepts nothing
-  assign ref_tready_o = 1'b0;
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_ref;
-  /* verilator lint_on UNUSEDSIGNAL */
-  assign unused_ref = ^{ref_tvalid_i, ref_tdata_i, ref_tlast_i};
 
   // ASSERTIONS
   `LPW_ASSERT_STATIC(InitFitsAddress_A, SweepCycles <= (1 << InitAddrW))
   `LPW_ASSERT_STATIC(InitPositive_A, SweepCycles > 0)
   `LPW_ASSERT_STATIC(SweepWithinFullSize_A, SweepCycles <= InitCycles)
   `LPW_ASSERT(OneTableAnswer_A, !(core_tbl_rsp_valid && otab_tbl_rsp_valid))
+
+  // Readback bound
+  localparam int unsigned ReadbackBound = 28;
+
+  logic       readback_open_q;
+  logic [5:0] readback_age_q;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      readback_open_q <= 1'b0;
+      readback_age_q  <= '0;
+    end else if (readback) begin
+      readback_open_q <= 1'b1;
+      readback_age_q  <= '0;
+    end else if (readback_open_q) begin
+      readback_open_q <= !tbl_rsp_valid;
+      readback_age_q  <= readback_age_q + 1'b1;
+    end
+  end
+
+  `LPW_ASSERT(ReadbackWithinBound_A, !readback_open_q || (32'(readback_age_q) < ReadbackBound))
   `LPW_ASSERT_IMPL(
       PortsQuietInInit_A, init_q,
       (strat_tready_o == '0) && (rpt_tready_o == '0) && !ref_tready_o && (sess_tvalid_o == '0) && (rej_tvalid_o == '0) && !aud_tvalid_o && !axil_awready_o && !axil_arready_o)
