@@ -1910,7 +1910,8 @@ Outcomes
 The exact cycle in which an entry is read depends on the lanes' backpressure, so the outcome of an overlap is
 stated against the read.
 
-* An order that is live, targeted and without a cancel pending when its entry is read gets one cancel.
+* An order that is live, targeted and without a cancel pending when its entry is read gets one cancel, in
+  that pass or, when the last rule of the check leaves it, in the next.
 * An order that closes before its entry is read gets none. An order that closes after its cancel is queued
   still has the cancel sent.
 * A freed pointer that a new order takes is read as that new order. It gets a cancel only if its own target is

@@ -61,5 +61,5 @@ Each figure names the target that measured it. The top-level tests run a small b
 - Kill walker: the 36,000-cycle target is measured on the walker unit with a model of the order table and the lanes, not on the full-size top level. The top-level tests recognize walker cancels and mark their orders cancel pending in the reference model when the cancel reaches the session port, so an order that closes between the walker's set and that point is not modelled. The full-size top-level sweeps and the overlap tests of the interface specification are not written yet.
 - The account of a cancel or replace is fixed before the serialization point, so in two rare orderings with a same-key new order one or two slots ahead the mode and static checks can use another account (the interface specification's open items). Exposure stays right.
 - A cancel is rejected with SESSION_DISABLED when its (port, session) entry is disabled, so disabling a session also blocks cancels of its live orders.
-- Mutants: 34 rows are drawn (`dv/mutants/mutants.tsv`, deliberate test bugs applied to a copy). The rows of the wrappers, ingress, egress, audit and walker (17) are all killed and run in CI. The four walker rows (M031 to M034) are killed by `walker_random`, M033 through its round-robin bound assertion. Of the other 17, run by hand with `make mutants`, 9 were killed and 8 survived their named test: control M014 (mode register address), order table M017 (record readback bound), execution path M022 (report round-robin pointer), core M023, M027, M028, M029 and M030. Of the core rows, M028 is caught by `core_commit` and M030 by `core_set_full`, while M023 (position write enable), M027 (host read reset value) and M029 (replace credit delta sign) survived every core test tried. Those units join CI once their tests catch them.
+- Mutants: the rows are drawn into `dv/mutants/mutants.tsv` (deliberate test bugs applied to a copy), and the units listed in `dv/mutants/ci_units` run in CI. The walker rows M039 to M042 run in CI: `walker_random` kills M039, M040 and M041, and M042 is waived in `dv/mutants/waivers.txt` as equivalent (it widens a constant that fits either way). Of the first 30 rows, those of the wrappers, ingress, egress and audit (13) are all killed. Of the other 17, run by hand with `make mutants`, 9 were killed and 8 survived their named test: control M014 (mode register address), order table M017 (record readback bound), execution path M022 (report round-robin pointer), core M023, M027, M028, M029 and M030. Of the core rows, M028 is caught by `core_commit` and M030 by `core_set_full`, while M023 (position write enable), M027 (host read reset value) and M029 (replace credit delta sign) survived every core test tried. Those units join CI once their tests catch them.
 - Formal proofs (SymbiYosys) and the coverage target are not in CI yet. CI took 15.5 minutes on an 8-core machine, over the ten minutes it aims at, mostly in Verilator builds of the unit, top-level and mutant tests.
