@@ -12,6 +12,7 @@ RTL and the reference model. The other documents describe how the units meet it 
    core
    msgpath
    order_table
+   walker
    model_checking
    test_plan
    design_review

@@ -1,0 +1,111 @@
+Kill walker
+===========
+
+The walker sends a cancel for every live order of a killed target. It finds the orders through a live-order
+bitmap per session, one bit per record pointer, and reads what a cancel needs from the walker view of the order
+table, so it never takes a record read from orders or reports. Each session lane has a cursor over its own
+bitmap, and one walker-view read port serves the cursors round robin, so the sweep reads one useful entry per
+cycle whatever the layout of the table.
+
+Structure
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Contents
+   * - kill state
+     - previous-cycle copies of the global, session and account kills, the registered kill event and the
+       lanes it starts
+   * - bitmaps
+     - one 1R1W RAM per session of ``NumRecords / 64`` words of 64 bits, updated by read-modify-write
+   * - cursors
+     - per lane: words left in the pass, next word, the bits of the word held, a fetch flag, entries in
+       flight, the settle count and the repass flag
+   * - read arbiter
+     - round robin over the cursors that hold a set bit and have room in their walker queue
+   * - check
+     - one stage after the walker-view read, with forwarding of the record writes and walker sets of the read
+       cycle and the check cycle
+   * - walker queues
+     - one 4-entry FIFO of tokens per lane in front of the egress cancel queue
+
+Bitmaps
+-------
+
+Every record write that accepts a new order sets its bit, and every write that leaves an order not live clears
+it. The word is read in the cycle the write lands and written back in the next, and the word written in the
+previous cycle is forwarded over the RAM data. Updates come at most one a cycle, because the order table lands
+one record write a cycle, and they take the bitmap's read port ahead of the cursor. A cursor reads a word only
+when its bits are used up, so a fetch costs it two cycles and an empty word the same. A full-size pass over an
+empty bitmap takes about 1,000 cycles.
+
+Cursors
+-------
+
+A pass loads every word once, in a ring from the cursor's next word. A kill event starts a pass, or extends one
+that runs, 16 cycles later. By then every order accepted before the kill has landed its record write (at most
+ten cycles after its grant) and its bitmap bit, so the words loaded from then on hold it. The word held when a
+pass is extended is loaded again as the last word of the pass.
+
+A cursor offers the lowest set bit of its word while its walker queue has room for it after every entry it has
+in flight. It never holds an entry while it waits, so the entry it offers is read in the cycle it is granted.
+
+Check and set
+-------------
+
+The walker view entry holds live, the order bit of the cancel pending pair, session, account and token. The
+walker bit comes from its own copy of the walker bits. In the check the entry takes the record writes of the
+read cycle and the check cycle, and the walker bits take the walker sets of those cycles. The entry gets a
+cancel when it is live, of the lane's session, has no cancel pending and is targeted, and no op of its key sits
+in stage 8 or 9 of the order table. Those ops were decided without a set that lands after them. An op in stage 9
+also lands its write in the cycle of the set, so leaving its key alone keeps a set off a pointer that is freed
+or reused in that cycle.
+
+The set lands one cycle after the check, as a write of the new walker bits word of its pointer. The order table
+forwards it into every view that holds the pointer, after the record write of the same cycle, so every op behind
+it sees the cancel pending. The cancel is pushed into the walker queue in the check cycle.
+
+Passes and status
+-----------------
+
+A pass ends when the cursor has loaded its last word, its bits are used up and no entry of it is in flight. It
+starts another at once when a report cleared the cancel pending of a live, targeted order of its session, or
+when the check left one of its entries for an op in flight. ``WALKER_STATUS``, ``WALKER_PASSES`` and
+``WALKER_CANCELS`` report the cursors, pass ends and cancels.
+
+Sweep time
+----------
+
+A global kill on a full table reads 32,768 entries at one a cycle. The bitmaps, the walker bits and the walker
+queues have ports of their own, so acks closing orders at full report rate take nothing from the sweep. A lane
+sends one 4-beat cancel every five cycles, so eight lanes can take 1.6 cancels a cycle, and a cursor that skips
+empty words or waits for its lane leaves the read port to the others.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Layout (32,768 orders, global kill)
+     - Kill to the last beat of the last cancel
+     - Measured by
+   * - sessions interleaved order by order
+     - 32,794 cycles
+     - ``make test-walker_sweep_interleaved``
+   * - sessions in blocks of 4,096
+     - 33,207 cycles
+     - ``make test-walker_sweep_blocks``
+   * - runs of 512 orders per session, eight times
+     - 32,867 cycles
+     - ``make test-walker_sweep_runs``
+
+The requirement is 36,000 cycles. These runs use the walker unit at full size with a lane model of the egress
+cancel queue and the sessions acking every cancel as it leaves its lane. The full-size top-level sweeps have not
+been run.
+
+Timing
+------
+
+The check is the longest walker path: the walker-view RAM output, the forwarding multiplexers, two 35-bit key
+compares and the account kill lookup feed the set register and the queue push. The order table gains one 15-bit
+pointer compare at each forwarding point for the walker set. Neither has been through synthesis yet.
