@@ -9,7 +9,7 @@ module lpw_record_store #(
     input  logic                              rst_ni,
     input  logic                              init_i,
     input  logic                   [    11:0] init_addr_i,
-    // pipeline read, data one cycle later
+    // pipeline read, data two cycles later
     input  logic                              re_i,
     input  logic                   [PtrW-1:0] raddr_i,
     output lpw_pkg::order_record_t            rdata_o,
@@ -53,8 +53,7 @@ module lpw_record_store #(
   logic                                  readback_view_q;
   logic                                  readback_data_q;
   logic                                  readback_error_q;
-  order_record_t                         readback_rec_q;
-  logic          [      2:0]             read_sel_q;
+  logic          [      1:0][       2:0] read_sel_q;
   logic          [      2:0]             walker_sel_q;
   logic          [      2:0]             view_sel_q;
   logic          [Banks-1:0][EntryW-1:0] view_rdata;
@@ -67,7 +66,9 @@ module lpw_record_store #(
   logic          [ PtrW-1:0]             view_raddr;
 
   // RECORDS
-  // Readback takes the read port in a cycle the pipeline leaves free
+  // Readback takes the read port in a cycle the pipeline leaves free. The
+  // record RAM has its row multiplexer registered, so every read returns two
+  // cycles after it is issued.
   assign readback_issue = readback_pending_q && !re_i;
 
   always_comb begin
@@ -76,8 +77,9 @@ module lpw_record_store #(
   end
 
   lpw_ram_1r1w #(
-      .Depth(NumRecords),
-      .Width(RecordW)
+      .Depth    (NumRecords),
+      .Width    (RecordW),
+      .ReadStage(1'b1)
   ) u_records (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -108,8 +110,9 @@ module lpw_record_store #(
   end
 
   lpw_ram_1r1w #(
-      .Depth(BankDepth),
-      .Width(8)
+      .Depth    (BankDepth),
+      .Width    (8),
+      .ReadStage(1'b1)
   ) u_bits_order (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -137,7 +140,7 @@ module lpw_record_store #(
 
   always_comb begin
     rdata_o                = rec_rdata;
-    walker_bit_o           = bits_order_rdata[read_sel_q];
+    walker_bit_o           = bits_order_rdata[read_sel_q[1]];
     rdata_o.cancel_pending = rec_rdata.cancel_pending ^ walker_bit_o;
   end
 
@@ -192,16 +195,14 @@ module lpw_record_store #(
 
   always_ff @(posedge clk_i) begin
     if (re_i || readback_issue) begin
-      read_sel_q <= 3'(re_i ? raddr_i : readback_ptr_q);
+      read_sel_q[0] <= 3'(re_i ? raddr_i : readback_ptr_q);
     end
+    read_sel_q[1] <= read_sel_q[0];
     if (view_re) begin
       view_sel_q <= 3'(view_raddr);
     end
     if (walker_re_i) begin
       walker_sel_q <= 3'(walker_raddr_i);
-    end
-    if (readback_view_q) begin
-      readback_rec_q <= rdata_o;
     end
   end
 
@@ -240,10 +241,10 @@ module lpw_record_store #(
     tbl_rsp_o.error = readback_error_q;
     // The record RAM is not swept, so a pointer whose walker entry is not live reads as zero
     if (readback_data_q && readback_entry.live) begin
-      tbl_rsp_o.rdata[RecordW-1:0]                  = readback_rec_q;
+      tbl_rsp_o.rdata[RecordW-1:0]                  = rdata_o;
       tbl_rsp_o.rdata[EntryBit+:AccountW]           = readback_entry.account;
       tbl_rsp_o.rdata[EntryBit+AccountW+:SessionW]  = readback_entry.session;
-      tbl_rsp_o.rdata[EntryBit+AccountW+SessionW]   = readback_rec_q.cancel_pending;
+      tbl_rsp_o.rdata[EntryBit+AccountW+SessionW]   = rdata_o.cancel_pending;
       tbl_rsp_o.rdata[EntryBit+AccountW+SessionW+1] = 1'b1;
     end
   end
