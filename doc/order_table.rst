@@ -66,7 +66,8 @@ A record read returns the XOR as ``cancel_pending`` and the walker bit beside it
 and every view in the pipeline carries both. A walker set is forwarded like a
 record write that lands after the record write of the same cycle. It sets
 ``cancel_pending`` and takes the new walker bit in every view whose pointer it
-names, and stage 3 applies the set of the read cycle, which the RAM misses. A
+names, and stage 4 applies the sets of the read cycle and of the row stage, which
+the RAM misses. A
 freed pointer keeps its walker bit in the free list, and the next order that
 takes it stores that bit as its order bit, so a new order starts with no cancel
 pending without a read of the walker bits.
