@@ -30,4 +30,5 @@ rtl/lpw_rate_limiter.sv
 rtl/lpw_record_store.sv
 rtl/lpw_token_index.sv
 rtl/lpw_verdict.sv
+rtl/lpw_walker.sv
 rtl/lpw_top.sv

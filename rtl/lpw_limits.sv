@@ -34,6 +34,7 @@ module lpw_limits #(
   input  lpw_pkg::mode_e                                                       mode_wdata_i,
   input  logic                     [lpw_pkg::AccountW-1:0]                     mode_raddr_i,
   output lpw_pkg::mode_e                                                       mode_rdata_o,
+    output logic                     [      NumAccounts-1:0]                     killed_o,
   // commit
   input  logic                                                                 commit_req_i,
   output logic                                                                 commit_busy_o,
@@ -294,6 +295,12 @@ module lpw_limits #(
 
   assign mode_o = mode_q[mode_account_i[AcctAW-1:0]];
   assign mode_rdata_o = mode_q[mode_raddr_i[AcctAW-1:0]];
+
+  always_comb begin
+    for (int a = 0; a < NumAccounts; a++) begin
+      killed_o[a] = (mode_q[a] == MODE_KILLED);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -195,6 +195,24 @@ module lpw_top #(
   logic         [           15:0]            high_water;
   logic         [           31:0]            stall_limit;
   logic         [NumSessions-1:0]            cancel_ready;
+  logic          [NumSessions-1:0]                      cancel_valid;
+  logic          [NumSessions-1:0][         TokenW-1:0] cancel_token;
+  logic          [NumAccounts-1:0]                      account_killed;
+  logic                                                 kill_active;
+  logic                                                 kill_event;
+  logic                                                 walker_re;
+  logic          [    RecPtrW-1:0]                      walker_raddr;
+  walker_entry_t                                        walker_entry;
+  logic          [            7:0]                      walker_word;
+  logic                                                 walker_hold;
+  walker_set_t                                          walker_set;
+  walker_write_t                                        walker_write;
+  logic          [            1:0]                      walker_key_valid;
+  logic          [            1:0][SessionW+TokenW-1:0] walker_key;
+  logic                                                 walker_busy;
+  logic          [NumSessions-1:0]                      walker_lane_busy;
+  logic          [NumSessions-1:0]                      walker_pass_end;
+  logic                                                 walker_cancel;
   logic                                      readback;
 
   // READBACK SLOT
@@ -283,7 +301,16 @@ module lpw_top #(
     .tbl_rsp_o          (otab_tbl_rsp),
     .live_count_o       (live_count),
     .free_count_o       (free_count),
-    .events_o           (otab_events)
+    .events_o           (otab_events),
+    .walker_re_i        (walker_re),
+    .walker_raddr_i     (walker_raddr),
+    .walker_entry_o     (walker_entry),
+    .walker_word_o      (walker_word),
+    .walker_hold_o      (walker_hold),
+    .walker_set_i       (walker_set),
+    .walker_write_o     (walker_write),
+    .walker_key_valid_o (walker_key_valid),
+    .walker_key_o       (walker_key)
   );
 
   // CORE
@@ -318,6 +345,7 @@ module lpw_top #(
     .mode_wdata_i       (mode_wdata),
     .mode_raddr_i       (mode_raddr),
     .mode_rdata_o       (mode_rdata),
+    .account_killed_o   (account_killed),
     .commit_req_i       (commit_req),
     .commit_busy_o      (commit_busy),
     .bank_o             (bank),
@@ -334,8 +362,39 @@ module lpw_top #(
     .verdict_o          (verdict)
   );
 
+  // KILL WALKER
+  lpw_walker #(
+    .NumRecords (NumRecords),
+    .NumAccounts(NumAccounts)
+  ) u_walker (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_n),
+    .init_i          (init_q),
+    .init_addr_i     (init_addr_q),
+    .kill_global_i   (kill_global),
+    .kill_session_i  (kill_session),
+    .account_killed_i(account_killed),
+    .view_re_o       (walker_re),
+    .view_raddr_o    (walker_raddr),
+    .view_entry_i    (walker_entry),
+    .view_word_i     (walker_word),
+    .view_hold_i     (walker_hold),
+    .set_o           (walker_set),
+    .write_i         (walker_write),
+    .key_valid_i     (walker_key_valid),
+    .key_i           (walker_key),
+    .kill_active_o   (kill_active),
+    .kill_event_o    (kill_event),
+    .cancel_valid_o  (cancel_valid),
+    .cancel_ready_i  (cancel_ready),
+    .cancel_token_o  (cancel_token),
+    .busy_o          (walker_busy),
+    .lane_busy_o     (walker_lane_busy),
+    .pass_end_o      (walker_pass_end),
+    .cancel_o        (walker_cancel)
+  );
+
   // EGRESS
-  // The walker is not built yet, so its cancel queues stay empty.
   lpw_egress u_egress (
     .clk_i          (clk_i),
     .rst_ni         (rst_n),
@@ -353,11 +412,11 @@ module lpw_top #(
     .verdict_valid_i(verdict_valid),
     .verdict_i      (verdict),
     .rej_credit_ok_o(rej_credit_ok),
-    .kill_active_i  (1'b0),
-    .kill_event_i   (1'b0),
-    .cancel_valid_i ('0),
+    .kill_active_i  (kill_active),
+    .kill_event_i   (kill_event),
+    .cancel_valid_i (cancel_valid),
     .cancel_ready_o (cancel_ready),
-    .cancel_token_i ('0),
+    .cancel_token_i (cancel_token),
     .release_valid_o(release_valid),
     .release_o      (release_req),
     .release_ready_i(release_ready),
@@ -449,15 +508,12 @@ module lpw_top #(
     .stall_limit_o        (stall_limit),
     .fail_closed_i        (fail_closed),
     .live_count_i         (live_count),
-    .free_count_i         (free_count)
+    .free_count_i         (free_count),
+    .walker_busy_i        (walker_busy),
+    .walker_lane_busy_i   (walker_lane_busy),
+    .walker_pass_end_i    (walker_pass_end),
+    .walker_cancel_i      (walker_cancel)
   );
-
-  // UNUSED SIGNALS
-  // The walker is not built yet, so its cancel ready is unused.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_cancel;
-  /* verilator lint_on UNUSEDSIGNAL */
-  assign unused_cancel = ^{cancel_ready};
 
   // ASSERTIONS
   `LPW_ASSERT_STATIC(InitFitsAddress_A, SweepCycles <= (1 << InitAddrW))

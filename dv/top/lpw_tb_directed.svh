@@ -193,9 +193,11 @@ task automatic test_reasons();
   expect_reason(0, seq["below_filled"], RSN_REPLACE_BELOW_FILLED, 0);
 
   // kill and mode
+  // The cancel goes first, so it reaches its decision before the walker, which
+  // would otherwise set the cancel pending of t2 itself.
   reg_write(RegKillGlobal, 1);
-  seq["kill_global"] = send_new(0, 0, 0, 0, dir_token++, 100, 5, 10);
   seq["kill_global_cancel"] = send_cancel(0, 1, t2);
+  seq["kill_global"] = send_new(0, 0, 0, 0, dir_token++, 100, 5, 10);
   drain();
   reg_read(RegStatus, status);
   if (!status[3]) error("STATUS global kill bit clear while the kill register is set");
@@ -743,6 +745,16 @@ task automatic test_kill();
   repeat (4) @(negedge clk);
   close_all();
   check_state(4);
+  begin
+    logic [31:0] value;
+    reg_read(RegWalkerStatus, value);
+    if (value[0]) error("WALKER_STATUS busy after the sweeps");
+    reg_read(RegWalkerCancels, value);
+    if (value != 32'(walker_cancels))
+      error($sformatf("WALKER_CANCELS %0d, %0d walker cancels seen", value, walker_cancels));
+    reg_read(RegWalkerPasses, value);
+    if (value == 0) error("WALKER_PASSES 0 after the kills");
+  end
 endtask
 
 // FEED PORT FRAMING

@@ -143,7 +143,16 @@ module tb_lpw_order_table #(
     .tbl_rsp_o          (tbl_rsp),
     .live_count_o       (live_count),
     .free_count_o       (free_count),
-    .events_o           (table_events)
+    .events_o           (table_events),
+    .walker_re_i        (1'b0),
+    .walker_raddr_i     ('0),
+    .walker_entry_o     (),
+    .walker_word_o      (),
+    .walker_hold_o      (),
+    .walker_set_i       ('0),
+    .walker_write_o     (),
+    .walker_key_valid_o (),
+    .walker_key_o       ()
   );
 
   // TEST SETTINGS
@@ -756,6 +765,14 @@ module tb_lpw_order_table #(
   bit readback_busy = 0;
   int readback_live = 0;
 
+  // Walker entry fields of a record readback, as the register map lays them out
+  typedef struct packed {
+    logic live;
+    logic cancel_pending;
+    logic [SessionW-1:0] session;
+    logic [AccountW-1:0] account;
+  } readback_entry_t;
+
   task automatic readback();
     tbl_req_valid <= 1'b0;
     if (readback_busy && tbl_rsp_valid && readback_ptr == int'(NumRecords)) begin
@@ -770,7 +787,7 @@ module tb_lpw_order_table #(
       finish_test();
     end else if (readback_busy && tbl_rsp_valid) begin
       order_record_t r = tbl_rsp.rdata[$bits(order_record_t)-1:0];
-      walker_entry_t w = tbl_rsp.rdata[32*(($bits(order_record_t)+31)/32)+:$bits(walker_entry_t)];
+      readback_entry_t w = tbl_rsp.rdata[32*(($bits(order_record_t)+31)/32)+:$bits(readback_entry_t)];
       key_t key = {r.session, r.token};
       readback_busy = 0;
       if (tbl_rsp.error) fail("readback error");
