@@ -152,6 +152,7 @@ void Model::reset() {
   reports_granted_ = 0;
   order_slots_ = 0;
   busy_order_slots_ = 0;
+  walker_reset();
 }
 
 void Model::start(i64 first_cycle) {
@@ -294,8 +295,10 @@ void Model::apply_write(u32 addr, u32 data) {
     }
   } else if (addr == kRegKillGlobal) {
     kill_global_reg_ = data & 1;
+    kill_epoch_++;
   } else if (addr == kRegKillSession) {
     kill_session_reg_ = data & 0xFF;
+    kill_epoch_++;
   } else if (addr == kRegAuditHigh) {
     audit_high_ = data;
   } else if (addr == kRegStallLimit) {
@@ -312,6 +315,7 @@ void Model::apply_write(u32 addr, u32 data) {
     int account = int((addr - kRegMode) / 4);
     mode_log_.push_back({cycle_, account, mode_[account]});
     mode_[account] = int(data & 3);
+    kill_epoch_++;
   }
 }
 
@@ -622,8 +626,12 @@ void Model::evaluate_order(StratMsg &msg) {
       account = records_[ptr].account;
       if (records_[ptr].owner != msg.port) fails.push_back(kNotOwner);
       if (records_[ptr].cancel_pending) fails.push_back(kCancelPending);
+      walker_race_check(msg, ptr);
     }
-    if (finish(true)) records_[ptr].cancel_pending = true;
+    if (finish(true)) {
+      records_[ptr].cancel_pending = true;
+      if (msg.walker_race) walker_races.push_back({msg.port, msg.seq, token});
+    }
     record_credit();
     return;
   }
@@ -824,6 +832,7 @@ void Model::evaluate_order(StratMsg &msg) {
     port_live_[msg.port].push_back(new_ptr);
     live_count_++;
     open_count_++;
+    walker_on_accept(new_ptr);
   } else {
     rec->replace_pending = true;
     rec->new_qty = qty;
@@ -885,6 +894,7 @@ void Model::close_order(int ptr) {
 void Model::free_if_done(int ptr) {
   Record &r = records_[ptr];
   if (!r.closed || r.replace_pending || r.cancel_pending) return;
+  walker_on_free(ptr);
   bucket_count_[r.sub_table][r.bucket]--;
   index_.erase(key(r.session, r.token));
   auto &list = port_live_[r.owner];
@@ -1003,10 +1013,12 @@ void Model::evaluate_report(Report &rpt) {
         else
           settle(false);
       } else {
-        if (!r.cancel_pending)
+        if (!r.cancel_pending) {
           event_counts_[kEvtUnexpected]++;
-        else
+        } else {
           r.cancel_pending = false;
+          walker_on_cancel_reject(ptr);
+        }
       }
       break;
     default:
@@ -1262,7 +1274,11 @@ void Model::step(i64 cycle, u64 time, u32 rej_tready, bool aud_tready, bool kill
   // register writes and pins of this cycle
   for (auto &write : writes_) apply_write(write.first, write.second);
   writes_.clear();
+  if (pin_history_.empty() || pin_history_.back().first != kill_global_pin ||
+      pin_history_.back().second != (kill_session_pins & 0xFF))
+    kill_epoch_++;
   pin_history_.push_back({kill_global_pin, kill_session_pins & 0xFF});
+  walker_scan();
   while (!mode_log_.empty() && mode_log_.front().cycle < cycle - 64) mode_log_.pop_front();
   while (pin_history_.size() > 8) pin_history_.pop_front();
 }

@@ -231,6 +231,9 @@ struct Record {
   int sub_table = 0;
   int bucket = 0;
   int port_slot = 0;  // place in the owner's live list
+  bool walker_killed = false;  // its target was killed while it was open
+  bool walker_sent = false;    // a walker cancel of it is outstanding
+  bool walker_race = false;    // its cancel pending came from a cancel that met the walker
 };
 
 // MESSAGES
@@ -272,6 +275,7 @@ struct StratMsg {
   bool fail_closed = false;
   i64 grant_time = 0;
   bool replace_held = false;
+  bool walker_race = false;   // cancel that may meet a walker cancel of the same order
 
   int type() const { return beats.empty() ? 0 : int(beats[0] & 0xFF); }
   int session() const { return beats.empty() ? 0 : int((beats[0] >> 8) & 0xFF); }
@@ -394,6 +398,22 @@ class Model {
   u64 busy_order_slots() const { return busy_order_slots_; }
   Timing timing;
 
+  // kill walker (lpw_model_walker.cpp)
+  struct WalkerRace {
+    int port;
+    u64 seq;
+    u32 token;
+  };
+  std::string walker_cancel(int lane, const std::vector<u64> &beats);
+  std::string walker_check_done() const;
+  int walker_open_targets() const;
+  void walker_race_settle(int port, u64 seq, bool rejected);
+  int record_session(int ptr) const { return records_[ptr].live ? records_[ptr].session : -1; }
+  std::deque<WalkerRace> walker_races;
+  u64 walker_seen = 0;
+  u64 walker_ghosts = 0;
+  u64 walker_doubles = 0;
+
  private:
   struct Op {
     bool is_order = true;
@@ -426,6 +446,13 @@ class Model {
   bool is_even(i64 cycle) const { return ((cycle - first_cycle_) & 1) == 0; }
   u64 key(int session, u32 token) const { return (u64(session) << 32) | token; }
   void fail(const std::string &text);
+  bool killed_now(const Record &r) const;
+  void walker_scan();
+  void walker_on_accept(int ptr);
+  void walker_on_free(int ptr);
+  void walker_on_cancel_reject(int ptr);
+  void walker_race_check(StratMsg &msg, int ptr);
+  void walker_reset();
 
   Sizes sizes_;
   bool started_ = false;
@@ -507,6 +534,11 @@ class Model {
   u64 reports_granted_ = 0;
   u64 order_slots_ = 0;
   u64 busy_order_slots_ = 0;
+
+  // kill walker
+  u64 kill_epoch_ = 0;
+  u64 walker_epoch_ = ~u64(0);
+  std::map<u64, i64> walker_freed_;  // killed orders freed before any walker cancel was seen
 };
 
 }  // namespace lpw

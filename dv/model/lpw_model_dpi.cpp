@@ -17,6 +17,8 @@ std::string text;
 
 }  // namespace
 
+lpw::Model *lpw_model_instance() { return model.get(); }
+
 extern "C" {
 
 void lpw_model_create(int accounts, int inst_buckets, int pos_sets, int idx_buckets,

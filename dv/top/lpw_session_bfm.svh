@@ -37,6 +37,11 @@ class lpw_session_bfm;
   bit                 answer;  // answer forwarded orders
   bit                 paused;  // hold the report stream
 
+  // walker cancels
+  bit                 walker_answer;  // answer each walker cancel as it arrives
+  int                 walker_reject_pct;  // share answered with an exchange reject
+  longint             walker_cancels;
+
   // report driver
   report_t            current;
   bit                 rpt_active;
@@ -57,6 +62,8 @@ class lpw_session_bfm;
     noise_pct = 0;
     gap_pct = 0;
     answer = 1;
+    walker_answer = 1;
+    walker_reject_pct = 0;
     flush();
   endfunction
 
@@ -74,6 +81,7 @@ class lpw_session_bfm;
     ready_run = 0;
     paused = 0;
     reports_sent = 0;
+    walker_cancels = 0;
   endfunction
 
   function bit busy();
@@ -185,6 +193,18 @@ class lpw_session_bfm;
     endcase
     if ($urandom_range(99) < noise_pct) begin
       push_report(due, RPT_FILL, 0, $urandom(), 1);
+    end
+  endfunction
+
+  // Answer a walker cancel in the next cycle, so acks run at the report port's full rate.
+  function void on_walker_cancel(logic [31:0] token, longint now);
+    walker_cancels++;
+    if (!walker_answer) return;
+    if ($urandom_range(99) < walker_reject_pct) begin
+      push_report(now + 1, RPT_EXCH_REJECT, MSG_CANCEL, token, 0);
+    end else begin
+      push_report(now + 1, RPT_CANCEL_ACK, 0, token, 0);
+      if (book.exists(token)) book.delete(token);
     end
   endfunction
 

@@ -122,6 +122,28 @@ package lpw_tb_pkg;
     output int filled,
     output int pending
   );
+  import "DPI-C" function string lpw_model_walker_cancel(
+    int lane,
+    int beats,
+    longint beat0,
+    longint beat1,
+    longint beat2,
+    longint beat3
+  );
+  import "DPI-C" function string lpw_model_walker_done();
+  import "DPI-C" function int lpw_model_walker_open();
+  import "DPI-C" function int lpw_model_walker_race_pop(
+    output int port,
+    output longint seq,
+    output int token
+  );
+  import "DPI-C" function void lpw_model_walker_race_settle(
+    int port,
+    longint seq,
+    int rejected
+  );
+  import "DPI-C" function longint lpw_model_walker_stat(int which);
+  import "DPI-C" function int lpw_model_record_session(int ptr);
   import "DPI-C" function string lpw_model_error();
   import "DPI-C" function string lpw_model_invariants();
   import "DPI-C" function int lpw_model_inst_hash(int instrument);

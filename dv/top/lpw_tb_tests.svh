@@ -135,6 +135,7 @@ task automatic apply_reset_keep_offer();
   dut_accept.delete();
   axil.flush();
   software.clear();
+  walker_tb_reset();
   for (int p = 0; p < 8; p++) begin
     msg = make_order(MSG_CANCEL, 8'(p), 0, 0, 32'h7000 + p, 0, 0, 0, client_of(p));
     send(p, msg);

@@ -193,6 +193,7 @@ module lpw_tb_top #(
   bit dut_accept[longint];
   bit expect_first_access = 0;
   bit first_access_done = 0;
+  longint last_write_cycle = -1;  // control write accepted most recently
 
   // generator settings
   bit gen_on[8];
@@ -238,6 +239,7 @@ module lpw_tb_top #(
     longint beat0, beat1, valid_cycle;
     int loose;
     rejects_seen++;
+    if (walker_race_reject(port)) return;
     if (!lpw_model_rej_pop(port, beat0, beat1, valid_cycle, loose)) begin
       error(
           $sformatf(
@@ -269,6 +271,7 @@ module lpw_tb_top #(
       error($sformatf("audit: no record expected, seen %h", aud_rx[0]));
       return;
     end
+    walker_race_audit(beat0, beat1);
     if (aud_rx.size() != beats || aud_rx[0] != beat0 || (beats > 1 && aud_rx[1] != beat1) ||
         aud_first != valid_cycle) begin
       audit_beat0_t want, seen;
@@ -397,6 +400,7 @@ module lpw_tb_top #(
       if (egress_q[lane][p].size() != 0 && beats_match(egress_q[lane][p][0], sess[lane].rx_beats))
         found = p;
     end
+    if (found < 0 && walker_lane_message(lane)) return;
     if (found < 0) begin
       string heads;
       heads = "";
@@ -424,7 +428,8 @@ module lpw_tb_top #(
     end
     e = egress_q[lane][found].pop_front();
     messages_forwarded++;
-    if (sess[lane].rx_user != e.abort) begin
+    walker_note_order(lane, e);
+    if (sess[lane].rx_user != e.abort && !walker_race_abort(e, sess[lane].rx_user)) begin
       error($sformatf(
             "session %0d, port %0d message %0d: abort %0d, expected %0d",
             lane,
@@ -694,7 +699,9 @@ module lpw_tb_top #(
         $finish;
       end
       pull_egress();
+      walker_pull_races();
     end
+    if (aw_fire) last_write_cycle = t;
     if (s_fire != 0 || r_fire != 0 || rej_tvalid != 0 || sess_tvalid != 0 || aud_tvalid)
       last_progress = t;
     port_stall_cycles += $countones(strat_tvalid & ~strat_tready);
@@ -829,7 +836,7 @@ module lpw_tb_top #(
       @(negedge clk);
       busy = !lpw_model_idle() || axil.state != 0;
       for (int p = 0; p < 8; p++) begin
-        busy |= strat[p].busy() || sess[p].busy() || sess[p].rx_open;
+        busy |= strat[p].busy() || sess[p].busy() || sess[p].rx_open || sess_tvalid[p];
         for (int q = 0; q < 8; q++) busy |= egress_q[p][q].size() != 0;
       end
       quiet = busy ? 0 : quiet + 1;
@@ -1080,6 +1087,7 @@ module lpw_tb_top #(
     aud_first = -1;
     axil.flush();
     software.clear();
+    walker_tb_reset();
     repeat (cycles) @(posedge clk);
     #0.3 rst_ni = 1'b1;
   endtask

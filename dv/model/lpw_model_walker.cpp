@@ -1,0 +1,209 @@
+#include <cstdio>
+#include <string>
+#include <vector>
+
+#include "lpw_model.h"
+
+lpw::Model *lpw_model_instance();
+
+namespace lpw {
+
+// TARGETS
+bool Model::killed_now(const Record &r) const {
+  bool pin_global = !pin_history_.empty() && pin_history_.back().first;
+  u32 pin_session = pin_history_.empty() ? 0 : pin_history_.back().second;
+  if (kill_global_reg_ || pin_global) return true;
+  if ((((kill_session_reg_ | pin_session) >> r.session) & 1) != 0) return true;
+  return mode_[r.account] == 3;
+}
+
+void Model::walker_reset() {
+  kill_epoch_ = 0;
+  walker_epoch_ = ~u64(0);
+  walker_freed_.clear();
+  walker_races.clear();
+  walker_seen = 0;
+  walker_ghosts = 0;
+  walker_doubles = 0;
+}
+
+// Marks every open order whose target is killed, each time a kill register, pin or mode changes.
+void Model::walker_scan() {
+  if (kill_epoch_ == walker_epoch_) return;
+  walker_epoch_ = kill_epoch_;
+  for (Record &r : records_) {
+    if (r.live && !r.closed && killed_now(r)) r.walker_killed = true;
+  }
+}
+
+// An order granted before its kill and accepted after it is a target too.
+void Model::walker_on_accept(int ptr) {
+  Record &r = records_[ptr];
+  if (killed_now(r)) r.walker_killed = true;
+}
+
+// The walker may have set the cancel pending of a killed order before a report closed it, and
+// then the gate keeps the record until the exchange answers. The key is kept here, so that a
+// walker cancel seen later for it is accepted once.
+void Model::walker_on_free(int ptr) {
+  const Record &r = records_[ptr];
+  if (r.walker_killed && !r.walker_sent) walker_freed_[key(r.session, r.token)] = cycle_;
+}
+
+// An exchange reject of a walker cancel leaves the order open, so a further pass must cancel it.
+void Model::walker_on_cancel_reject(int ptr) {
+  Record &r = records_[ptr];
+  r.walker_sent = false;
+  r.walker_race = false;
+}
+
+// A strategy cancel of a killed order that has no walker cancel yet may find the cancel pending
+// that the walker set. The model takes the accept and the testbench settles the race.
+void Model::walker_race_check(StratMsg &msg, int ptr) {
+  Record &r = records_[ptr];
+  if (r.closed || r.cancel_pending || !r.walker_killed || r.walker_sent) return;
+  if (r.owner != msg.port) return;
+  msg.walker_race = true;
+  r.walker_race = true;
+}
+
+void Model::walker_race_settle(int port, u64 seq, bool rejected) {
+  if (timing.trace)
+    printf("model %lld: walker race port %d seq %llu rejected %d\n", (long long)cycle_, port,
+           (unsigned long long)seq, rejected ? 1 : 0);
+  if (!rejected) return;
+  reject_counts_[kAccept]--;
+  reject_counts_[kCancelPending]++;
+}
+
+// WALKER CANCELS SEEN ON A LANE
+std::string Model::walker_cancel(int lane, const std::vector<u64> &beats) {
+  char text[200];
+  walker_seen++;
+  u64 beat0 = beats.empty() ? 0 : beats[0];
+  bool format = beats.size() == 4 && (beat0 & 0xFF) == 3 && ((beat0 >> 8) & 0xFF) == u64(lane) &&
+                ((beat0 >> 16) & 0xFFFF) == 0;
+  for (size_t b = 1; b < beats.size(); b++) format = format && beats[b] == 0;
+  if (!format) {
+    snprintf(text, sizeof text, "walker cancel on session %d malformed: %zu beats, beat 0 %016llx",
+             lane, beats.size(), (unsigned long long)beat0);
+    return text;
+  }
+  u32 token = u32(beat0 >> 32);
+  int ptr = find_record(lane, token);
+  if (ptr < 0) {
+    auto freed = walker_freed_.find(key(lane, token));
+    if (freed != walker_freed_.end()) {
+      walker_freed_.erase(freed);
+      walker_ghosts++;
+      return "";
+    }
+    snprintf(text, sizeof text, "walker cancel for session %d token %08x, which is not live",
+             lane, token);
+    return text;
+  }
+  Record &r = records_[ptr];
+  if (!r.walker_killed) {
+    snprintf(text, sizeof text,
+             "walker cancel for session %d token %08x, whose target was never killed", lane,
+             token);
+    return text;
+  }
+  if (r.walker_sent) {
+    snprintf(text, sizeof text, "second walker cancel for session %d token %08x", lane, token);
+    return text;
+  }
+  if (r.cancel_pending) {
+    if (!r.walker_race) {
+      snprintf(text, sizeof text,
+               "walker cancel for session %d token %08x, which had a cancel pending before its "
+               "kill",
+               lane, token);
+      return text;
+    }
+    walker_doubles++;
+  }
+  if (timing.trace)
+    printf("model %lld: walker cancel session %d token %x closed %d\n", (long long)cycle_, lane,
+           token, r.closed ? 1 : 0);
+  r.walker_sent = true;
+  r.cancel_pending = true;
+  return "";
+}
+
+// Once the sweep has settled, no open order of a target that is still killed may lack a cancel.
+std::string Model::walker_check_done() const {
+  std::string text;
+  int missing = 0;
+  for (const Record &r : records_) {
+    if (!r.live || r.closed || r.cancel_pending || !killed_now(r)) continue;
+    if (++missing <= 4) {
+      char line[120];
+      snprintf(line, sizeof line, "%ssession %d token %08x account %d", text.empty() ? "" : ", ",
+               r.session, r.token, r.account);
+      text += line;
+    }
+  }
+  if (missing == 0) return "";
+  return std::to_string(missing) + " open orders of a killed target without a cancel: " + text;
+}
+
+int Model::walker_open_targets() const {
+  int count = 0;
+  for (const Record &r : records_) {
+    if (r.live && !r.closed && !r.cancel_pending && killed_now(r)) count++;
+  }
+  return count;
+}
+
+}  // namespace lpw
+
+// DPI
+namespace {
+std::string walker_text;
+}
+
+extern "C" {
+
+const char *lpw_model_walker_cancel(int lane, int beats, long long beat0, long long beat1,
+                                    long long beat2, long long beat3) {
+  std::vector<lpw::u64> data = {lpw::u64(beat0), lpw::u64(beat1), lpw::u64(beat2),
+                                lpw::u64(beat3)};
+  data.resize(size_t(beats > 4 ? 4 : beats));
+  if (beats > 4) data.push_back(~lpw::u64(0));
+  walker_text = lpw_model_instance()->walker_cancel(lane, data);
+  return walker_text.c_str();
+}
+
+const char *lpw_model_walker_done() {
+  walker_text = lpw_model_instance()->walker_check_done();
+  return walker_text.c_str();
+}
+
+int lpw_model_walker_open() { return lpw_model_instance()->walker_open_targets(); }
+
+int lpw_model_walker_race_pop(int *port, long long *seq, int *token) {
+  auto &races = lpw_model_instance()->walker_races;
+  if (races.empty()) return 0;
+  *port = races.front().port;
+  *seq = (long long)races.front().seq;
+  *token = int(races.front().token);
+  races.pop_front();
+  return 1;
+}
+
+void lpw_model_walker_race_settle(int port, long long seq, int rejected) {
+  lpw_model_instance()->walker_race_settle(port, lpw::u64(seq), rejected != 0);
+}
+
+long long lpw_model_walker_stat(int which) {
+  const lpw::Model *model = lpw_model_instance();
+  switch (which) {
+    case 0: return (long long)model->walker_seen;
+    case 1: return (long long)model->walker_ghosts;
+    default: return (long long)model->walker_doubles;
+  }
+}
+
+int lpw_model_record_session(int ptr) { return lpw_model_instance()->record_session(ptr); }
+}
