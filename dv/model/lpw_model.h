@@ -234,6 +234,7 @@ struct Record {
   bool walker_killed = false;  // its target was killed while it was open
   bool walker_sent = false;    // a walker cancel of it is outstanding
   bool walker_race = false;    // its cancel pending came from a cancel that met the walker
+  bool walker_owed = false;    // that cancel was rejected, so the walker's cancel must come
 };
 
 // MESSAGES
@@ -407,9 +408,10 @@ class Model {
   std::string walker_cancel(int lane, const std::vector<u64> &beats);
   std::string walker_check_done() const;
   int walker_open_targets() const;
-  void walker_race_settle(int port, u64 seq, bool rejected);
+  void walker_race_settle(int port, u64 seq, int session, u32 token, bool rejected);
   int record_session(int ptr) const { return records_[ptr].live ? records_[ptr].session : -1; }
   std::deque<WalkerRace> walker_races;
+  std::deque<std::string> walker_errors;
   u64 walker_seen = 0;
   u64 walker_ghosts = 0;
   u64 walker_doubles = 0;

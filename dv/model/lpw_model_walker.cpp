@@ -22,6 +22,7 @@ void Model::walker_reset() {
   walker_epoch_ = ~u64(0);
   walker_freed_.clear();
   walker_races.clear();
+  walker_errors.clear();
   walker_seen = 0;
   walker_ghosts = 0;
   walker_doubles = 0;
@@ -55,6 +56,7 @@ void Model::walker_on_cancel_reject(int ptr) {
   Record &r = records_[ptr];
   r.walker_sent = false;
   r.walker_race = false;
+  r.walker_owed = false;
 }
 
 // A strategy cancel of a killed order that has no walker cancel yet may find the cancel pending
@@ -67,13 +69,30 @@ void Model::walker_race_check(StratMsg &msg, int ptr) {
   r.walker_race = true;
 }
 
-void Model::walker_race_settle(int port, u64 seq, bool rejected) {
+// A strategy cancel rejected with CANCEL_PENDING lost to the walker, whose cancel must then come.
+// One that was accepted won, and the walker must leave the order alone.
+void Model::walker_race_settle(int port, u64 seq, int session, u32 token, bool rejected) {
   if (timing.trace)
     printf("model %lld: walker race port %d seq %llu rejected %d\n", (long long)cycle_, port,
            (unsigned long long)seq, rejected ? 1 : 0);
-  if (!rejected) return;
-  reject_counts_[kAccept]--;
-  reject_counts_[kCancelPending]++;
+  if (rejected) {
+    reject_counts_[kAccept]--;
+    reject_counts_[kCancelPending]++;
+  }
+  int ptr = find_record(session, token);
+  if (ptr < 0) return;
+  Record &r = records_[ptr];
+  if (!r.walker_race) return;
+  r.walker_race = false;
+  if (rejected) {
+    r.walker_owed = !r.walker_sent;
+  } else if (r.walker_sent) {
+    char text[160];
+    snprintf(text, sizeof text,
+             "walker cancel for session %d token %08x, whose strategy cancel was accepted",
+             session, token);
+    walker_errors.push_back(text);
+  }
 }
 
 // WALKER CANCELS SEEN ON A LANE
@@ -113,16 +132,17 @@ std::string Model::walker_cancel(int lane, const std::vector<u64> &beats) {
     snprintf(text, sizeof text, "second walker cancel for session %d token %08x", lane, token);
     return text;
   }
-  if (r.cancel_pending) {
+  if (r.cancel_pending && !r.walker_owed) {
     if (!r.walker_race) {
       snprintf(text, sizeof text,
-               "walker cancel for session %d token %08x, which had a cancel pending before its "
-               "kill",
+               "walker cancel for session %d token %08x, which has a cancel pending from its "
+               "strategy",
                lane, token);
       return text;
     }
     walker_doubles++;
   }
+  r.walker_owed = false;
   if (timing.trace)
     printf("model %lld: walker cancel session %d token %x closed %d\n", (long long)cycle_, lane,
            token, r.closed ? 1 : 0);
@@ -136,6 +156,15 @@ std::string Model::walker_check_done() const {
   std::string text;
   int missing = 0;
   for (const Record &r : records_) {
+    if (r.live && r.walker_owed) {
+      if (++missing <= 4) {
+        char line[120];
+        snprintf(line, sizeof line, "%ssession %d token %08x, cancel rejected CANCEL_PENDING and no walker cancel",
+                 text.empty() ? "" : ", ", r.session, r.token);
+        text += line;
+      }
+      continue;
+    }
     if (!r.live || r.closed || r.cancel_pending || !killed_now(r)) continue;
     if (++missing <= 4) {
       char line[120];
@@ -145,7 +174,7 @@ std::string Model::walker_check_done() const {
     }
   }
   if (missing == 0) return "";
-  return std::to_string(missing) + " open orders of a killed target without a cancel: " + text;
+  return std::to_string(missing) + " orders of a killed target without their walker cancel: " + text;
 }
 
 int Model::walker_open_targets() const {
@@ -192,8 +221,20 @@ int lpw_model_walker_race_pop(int *port, long long *seq, int *token) {
   return 1;
 }
 
-void lpw_model_walker_race_settle(int port, long long seq, int rejected) {
-  lpw_model_instance()->walker_race_settle(port, lpw::u64(seq), rejected != 0);
+void lpw_model_walker_race_settle(int port, long long seq, int session, int token,
+                                  int rejected) {
+  lpw_model_instance()->walker_race_settle(port, lpw::u64(seq), session, lpw::u32(token),
+                                           rejected != 0);
+}
+
+const char *lpw_model_walker_error() {
+  auto &errors = lpw_model_instance()->walker_errors;
+  walker_text.clear();
+  if (!errors.empty()) {
+    walker_text = errors.front();
+    errors.pop_front();
+  }
+  return walker_text.c_str();
 }
 
 long long lpw_model_walker_stat(int which) {

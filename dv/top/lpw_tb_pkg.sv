@@ -140,8 +140,11 @@ package lpw_tb_pkg;
   import "DPI-C" function void lpw_model_walker_race_settle(
     int port,
     longint seq,
+    int session,
+    int token,
     int rejected
   );
+  import "DPI-C" function string lpw_model_walker_error();
   import "DPI-C" function longint lpw_model_walker_stat(int which);
   import "DPI-C" function int lpw_model_record_session(int ptr);
   import "DPI-C" function string lpw_model_error();

@@ -3,6 +3,7 @@
 // WALKER CANCEL BOOKKEEPING
 longint walker_total = 0;  // walker cancels seen on every lane
 longint walker_last_beat = -1;  // cycle of the last beat of the latest walker cancel
+longint kill_event_cycle = -1;  // first cycle of the latest kill, as orders see it
 bit lane_orders[longint];  // new orders seen on their lane, by session and token
 longint race_seq[longint];  // strategy cancels that may meet the walker, by port and token
 bit race_rejects[longint];  // their CANCEL_PENDING reject is seen
@@ -17,6 +18,7 @@ endfunction
 
 function automatic void walker_tb_reset();
   walker_last_beat = -1;
+  kill_event_cycle = -1;
   lane_orders.delete();
   race_seq.delete();
   race_rejects.delete();
@@ -46,6 +48,16 @@ function automatic bit walker_lane_message(int lane);
     error($sformatf(
           "session %0d: walker cancel of token %h before its order on the lane", lane,
           beats[0][63:32]));
+  // A cancel started after a kill must follow every message granted up to that kill on its lane.
+  if (kill_event_cycle >= 0 && sess[lane].rx_first_valid - 2 > kill_event_cycle) begin
+    for (int p = 0; p < 8; p++) begin
+      if (egress_q[lane][p].size() != 0 && egress_q[lane][p][0].grant_cycle <= kill_event_cycle)
+        error($sformatf(
+              "session %0d: walker cancel of token %h ahead of port %0d message %0d granted in %0d, before the kill in %0d",
+              lane, beats[0][63:32], p, egress_q[lane][p][0].seq, egress_q[lane][p][0].grant_cycle,
+              kill_event_cycle));
+    end
+  end
   lane_prev_end[lane] = cycle;
   walker_last_beat = cycle;
   walker_total++;
@@ -59,7 +71,13 @@ endfunction
 function automatic void walker_pull_races();
   int port, token;
   longint seq;
+  string text;
   while (lpw_model_walker_race_pop(port, seq, token)) race_seq[lane_key(port, token)] = seq;
+  text = lpw_model_walker_error();
+  while (text != "") begin
+    error($sformatf("walker: %s", text));
+    text = lpw_model_walker_error();
+  end
 endfunction
 
 function automatic bit walker_race_reject(int port);
@@ -97,7 +115,7 @@ function automatic void walker_race_audit(inout longint beat0, inout longint bea
   if (aud_rx.size() == 2 && aud_rx[0] == alt0 && aud_rx[1] == alt1) begin
     beat0 = alt0;
     beat1 = alt1;
-    lpw_model_walker_race_settle(port, seq, 1);
+    lpw_model_walker_race_settle(port, seq, int'(want0[23:21]), int'(want0[63:32]), 1);
     race_done[key_of(port, seq)] = 1;
     race_rejected++;
     if (race_rejects.exists(key)) begin
@@ -107,7 +125,7 @@ function automatic void walker_race_audit(inout longint beat0, inout longint bea
       race_audit_rejected[key] = 1;
     end
   end else begin
-    lpw_model_walker_race_settle(port, seq, 0);
+    lpw_model_walker_race_settle(port, seq, int'(want0[23:21]), int'(want0[63:32]), 0);
     race_done[key_of(port, seq)] = 0;
     race_accepted++;
     if (race_rejects.exists(key))
@@ -184,6 +202,7 @@ task automatic walker_kill(int kind, int target, output longint at);
     end
   endcase
   at = kind < 3 ? last_write_cycle : cycle + 1;
+  kill_event_cycle = kind < 3 ? at + 1 : at + 2;
 endtask
 
 task automatic walker_unkill();
@@ -210,8 +229,21 @@ task automatic walker_wait(longint limit);
           cycle - start));
 endtask
 
+// Walker registers of the control port
+localparam logic [15:0] WalkerStatusAddr = 16'h0028;
+localparam logic [15:0] WalkerPassesAddr = 16'h002C;
+localparam logic [15:0] WalkerCancelsAddr = 16'h0030;
+
 task automatic walker_finish();
   string text;
+  logic [31:0] status, passes, cancels;
+  reg_read(WalkerStatusAddr, status);
+  reg_read(WalkerPassesAddr, passes);
+  reg_read(WalkerCancelsAddr, cancels);
+  if (status[0]) error($sformatf("WALKER_STATUS %h, busy once the sweep has settled", status));
+  if (cancels != 32'(lpw_model_walker_stat(0)))
+    error($sformatf("WALKER_CANCELS %0d, expected %0d", cancels, lpw_model_walker_stat(0)));
+  if (lpw_model_walker_stat(0) != 0 && passes == 0) error("WALKER_PASSES 0 after a sweep");
   text = lpw_model_walker_done();
   if (text != "") error($sformatf("walker: %s", text));
   if (race_seq.size() != 0)
@@ -228,6 +260,7 @@ task automatic walker_sweep_test(int layout, int kind, int target);
   longint kill_at, cycles, first_count, limit;
   int expected, accounts;
   string make_target;
+  logic [31:0] status;
   directed_setup(4);
   for (int s = 0; s < 8; s++) begin
     sess[s].ready_pct = 100;
@@ -245,6 +278,9 @@ task automatic walker_sweep_test(int layout, int kind, int target);
   end
   first_count = walker_total;
   walker_kill(kind, target, kill_at);
+  repeat (40) @(negedge clk);
+  reg_read(WalkerStatusAddr, status);
+  if (!status[0]) error($sformatf("WALKER_STATUS %h, idle 40 cycles after the kill", status));
   walker_wait(4 * 36000);
   drain(8 * NumRecords + 20000);
   walker_finish();
