@@ -182,6 +182,7 @@ module lpw_tb_top #(
   longint watchdog = 20000;
   longint verdicts_seen = 0;
   longint messages_forwarded = 0;
+  longint walker_cancels = 0;
   longint rejects_seen = 0;
   longint reports_in = 0;
   longint port_stall_cycles = 0;  // strategy beats offered and not taken, summed over ports
@@ -1063,6 +1064,7 @@ module lpw_tb_top #(
     $display("verdicts %0d, forwarded %0d, rejects %0d, reports %0d, order slots %0d busy %0d",
              verdicts_seen, messages_forwarded, rejects_seen, reports_in, lpw_model_stat(2),
              lpw_model_stat(3));
+    if (walker_cancels != 0) $display("walker cancels %0d", walker_cancels);
     if (errors == 0) $display("TEST PASSED: %s, %0d verdicts", test_name, verdicts_seen);
     else $display("TEST FAILED: %s, %0d errors", test_name, errors);
     $finish;

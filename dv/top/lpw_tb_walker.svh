@@ -61,6 +61,7 @@ function automatic bit walker_lane_message(int lane);
   lane_prev_end[lane] = cycle;
   walker_last_beat = cycle;
   walker_total++;
+  walker_cancels++;
   sess[lane].on_walker_cancel(beats[0][63:32], cycle);
   return 1;
 endfunction
