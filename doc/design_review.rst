@@ -4,8 +4,9 @@ Design review
 The plan was reviewed against the requirements before design work began. The reviewers worked concrete cases
 through it, with operations meeting on the same state, full queues, and errors and resets in mid-operation, and
 reported only faults they could show. A second reading of the plan added cases S1 to S5, and the two Murphi
-models of the order life and the serializer added M1 to M6. The table keeps every finding that held, with the fix
-that was made and the test or run that covers it. A test that does not exist yet is marked as planned.
+models of the order life and the serializer added M1 to M6. A review of the changed egress and walker plan added
+the V cases. The table keeps every finding that held, with the fix that was made and the test or run that covers
+it. A test that does not exist yet is marked as planned.
 
 .. list-table::
    :header-rows: 1
@@ -46,7 +47,8 @@ that was made and the test or run that covers it. A test that does not exist yet
      - Eight cursors share the one-entry-per-cycle read, each lane has its own cancel queue, a blocked cursor
        waits while the others go on, and cancels have priority at lane starts during a kill. Superseded in part
        by S4.
-     - planned: kill sweep on a full table, interleaved and session-blocked (walker not built yet)
+     - top_tb_walker_sweep_interleaved and top_tb_walker_sweep_blocks on the small build, and the same
+       sweeps on the full-size table in ``make soak``, each measured against 36,000 cycles
    * - R5
      - With the audit sink stalled, orders already granted still produce records after the FIFO is full, so
        records are lost. At full rate, two-beat fail-closed records keep the FIFO full for good.
@@ -135,7 +137,8 @@ that was made and the test or run that covers it. A test that does not exist yet
      - serious
      - A lane starts the cancels of a kill only after every message granted up to the kill and routed to it has
        started on the lane, so the cancels follow those messages on the wire.
-     - msgpath_egress_walker, order life model, planned: murphi_kill_cancel_after_order (walker not built yet)
+     - msgpath_egress_walker, order life model, top_tb_walker_stalled_lane (orders wait behind a stalled lane
+       when their session is killed), top_tb_walker_join_slots, lane order checked for every walker cancel
    * - S2
      - A commit moves a port to another account with a larger limit. A replace of an order placed under the
        old account is then checked against the new account's limit and mode while reserving against the old
@@ -158,7 +161,8 @@ that was made and the test or run that covers it. A test that does not exist yet
      - serious
      - A live-order bitmap per session and a cursor per lane that follows its own bitmap, so the shared read
        port serves one useful entry per cycle in any layout.
-     - planned: kill sweep on a table filled in runs of 512 per session (walker not built yet)
+     - top_tb_walker_sweep_runs (runs of 16 on the small build), and runs of 512 on the full-size table in
+       ``make soak``
    * - S5
      - Reference prices are kept per slot, so an instrument moved to a slot that last held another instrument
        is collared around the other's price. A software copy of the price loses a feed update that lands
@@ -181,7 +185,8 @@ that was made and the test or run that covers it. A test that does not exist yet
        stays open at the exchange on a killed account.
      - serious
      - A cancel pending bit cleared on a killed target makes the walker run another pass.
-     - order life model, planned: murphi_kill_cut_cancel (walker not built yet)
+     - order life model, top_tb_walker_cancel_reject (strategy cancels pending at the kill are rejected by
+       the exchange after the first pass), top_tb_walker_second_pass (walker cancels rejected at random)
    * - M3
      - An order's record view stops taking updates four cycles after the grant, and two new orders with one
        token in consecutive slots are both accepted.
@@ -209,3 +214,30 @@ that was made and the test or run that covers it. A test that does not exist yet
      - serious
      - Confirms the fixes of R3 and S3.
      - serializer model, top_tb_two_misses_one_set, top_tb_hold_bound
+   * - V1
+     - A global kill on a full table. Each walker cancel sets a cancel pending bit and each cancel ack closes
+       its order, both through the one write port that the phase rule shares, so at most one cancel leaves
+       every two cycles and the last is queued about 65,500 cycles after the kill.
+     - serious
+     - Every walker write, cancel pending and bitmap bits, has a port or cycles of its own, so the sweep is
+       bound by the walker-view reads.
+     - top_tb_walker_sweep_interleaved, top_tb_walker_sweep_blocks and top_tb_walker_sweep_runs with every
+       session acking each walker cancel as it arrives, on the full-size table in ``make soak``
+   * - V3
+     - Account 3 is killed and the walker runs. Account 9 is killed while an order of account 9, granted four
+       cycles earlier, is still in flight. Its cursor passes the order's pointer before the bitmap bit is
+       written and ends its pass without it, so the order stays live on a killed account.
+     - serious
+     - A kill that joins a running sweep fixes each affected cursor's end of pass only after every order
+       accepted before it has written its walker entry and bitmap bit.
+     - top_tb_walker_join_slots (an order of the second account accepted in each of the slots before its kill,
+       while the first account's cursors wait on stalled lanes), top_tb_walker_join
+   * - V4
+     - A cursor reads order X and waits on a full cancel queue. X fills and is freed, a new order of another
+       session takes the pointer, and the walker then sets cancel pending on the new order and sends a stale
+       cancel. The new order can never be cancelled by its strategy and leaks its record.
+     - serious
+     - Cursors reserve queue room before the read. The pending set checks that the pointer still holds the
+       order that was read, and the cancel is queued only if the set took effect.
+     - top_tb_walker_stalled_lane (fills close the swept orders, new orders of other sessions reuse their
+       pointers, and each is then cancelled by its strategy), top_tb_walker_reports

@@ -35,6 +35,34 @@ must equal the sum of the reservations of the live orders, and long and short mu
 leaves of the live orders. An accepted order in enforce mode that leaves a state word above its limit stops the
 test.
 
+Walker cancels
+~~~~~~~~~~~~~~
+
+The exact cycle in which the walker reads an entry depends on lane backpressure, so the model predicts the set of
+walker cancels rather than their cycles. It marks every open order whose target is killed while it is open,
+whether by register, pin or account mode, and an order accepted while its target is killed. A message on a
+session lane that no strategy message explains and that carries type 3 is handed to the model as a walker cancel,
+and the model checks it against that set.
+
+* It is a 4-beat cancel with type 3, the lane's session and a token, zero in every other byte, and no abort.
+* Its key is an order of a killed target that has had no walker cancel since its accept or since an exchange
+  reject of its last cancel, so every order gets exactly one.
+* Its order has no cancel pending from its strategy.
+* Its order has already left on the same lane, and no message granted up to the kill that started it is still
+  waiting on the lane.
+
+The model sets the order's cancel pending when the cancel is seen. The walker set it a few cycles earlier, so an
+order that a report closed in between is freed by the model and kept by the design until the cancel is answered.
+The model keeps the key of every such order of a killed target, and a walker cancel for one of them is accepted
+once. A strategy cancel of a killed order without a walker cancel can meet the walker's set. The model predicts
+the accept, and the testbench takes either the accept or CANCEL_PENDING from the audit record, checks the reject
+and the abort flag against it, and tells the model the outcome. A walker cancel beside an accepted strategy
+cancel is an error, and a strategy cancel rejected with CANCEL_PENDING must be followed by a walker cancel.
+
+Once the sweep has settled, every open order of a target that is still killed must have a cancel pending. The
+testbench also reads ``WALKER_STATUS``, ``WALKER_PASSES`` and ``WALKER_CANCELS`` and compares the cancel count
+with the walker cancels seen since reset.
+
 Testbench
 ---------
 
@@ -228,9 +256,55 @@ Tests
      - On every session, a partial fill and then a completing fill of one order back to back with the
        completing fill of a second order. Both orders are freed.
      - fills on every report port
+   * - top_tb_walker_sweep_interleaved, top_tb_walker_sweep_blocks, top_tb_walker_sweep_runs
+     - Every record holds a live order, and a global kill by register cancels them all with every session
+       ready and acking each walker cancel as it arrives. The layouts put the sessions order by order, in eight
+       blocks, and in runs of 1/64 of the table repeated eight times (512 orders at full size). Each prints the
+       cycles from the kill to the last beat of the last walker cancel and fails past 36,000 scaled to the table
+       size (1,125 cycles for 1,024 records).
+     - mass cancel target, R4, S4, V1
+   * - top_tb_walker_sweep_session, top_tb_walker_sweep_account
+     - The runs layout under a session kill of session 6 and under an account kill of account 3. Only the
+       target's orders get cancels.
+     - session and account kill
+   * - top_tb_walker_join
+     - Random traffic with fills. Account 1 is killed, then account 2 while the walker runs, then account 1
+       again, then session 5.
+     - kill while the walker runs, V3
+   * - top_tb_walker_join_slots
+     - Account 1's orders hold the walker on four stalled lanes. An order of account 2 is sent 0 to 23 cycles
+       before account 2 is killed, so it is accepted in each of the slots before the kill or rejected after it.
+       Every accepted one gets its cancel.
+     - V3, S1
+   * - top_tb_walker_second_pass, top_tb_walker_cancel_reject
+     - The sessions reject 40 % of the walker cancels in random traffic. In the directed test, strategy cancels
+       pending at the kill are rejected by the exchange after the first pass, and the walker cancels their
+       orders in another pass.
+     - second pass, M2
+   * - top_tb_walker_reports
+     - Random traffic with many fills, unsolicited cancels and strategy cancels, through two account kills.
+     - reports and strategy cancels landing on swept orders
+   * - top_tb_walker_pins
+     - In random traffic, a kill by the global register, a session register, an account mode, the global pin
+       and a session pin in turn, each cleared before the next.
+     - kill by pin and register
+   * - top_tb_walker_race
+     - Each port cancels its own orders in pointer order and the global kill lands while the cancels flow, so
+       the walker overtakes them. Both outcomes of the race must occur.
+     - strategy cancel against a walker cancel
+   * - top_tb_walker_stalled_lane
+     - Lane 2 is stalled, session 2 is killed with orders still waiting for the lane, fills close the swept
+       orders, and new orders of sessions 4 and 5 reuse their pointers. Every new order is then accepted by
+       its own strategy's cancel, and every walker cancel leaves after its order.
+     - V4, S1
+   * - top_tb_walker_reset
+     - Reset in the middle of a sweep of a full table, then a sweep by the global kill pin after it.
+     - reset during a sweep
 
 ``make soak`` runs 60,000 random messages on the small build and a smoke test and 40,000 random messages on the
-full-size build.
+full-size build. It also runs the five walker sweeps on the full-size build (512 accounts, 8,192 instruments,
+16,384 positions, 32,768 records), as ``make soak-walker``, because filling 32,768 orders through the strategy
+ports takes too long for CI. The CI runs of the same sweeps use the small build with 1,024 records.
 
 Cover points
 ------------
@@ -248,14 +322,14 @@ The tests print, and the directed tests require, the following:
 Not covered
 -----------
 
-* The rate limiter, the reference price feed and the kill walker are not built. Their rules are in the model
-  where the specification fixes them, but no test expects RATE_SESSION, RATE_ACCOUNT, a feed update or a walker
-  cancel. The feed port is only checked to accept nothing.
-* The 36,000-cycle mass cancel target and review finding R4 wait for the walker.
+* The rate limiter and the reference price feed are not built. Their rules are in the model where the
+  specification fixes them, but no test expects RATE_SESSION, RATE_ACCOUNT or a feed update. The feed port is
+  only checked to accept nothing.
+* The model does not predict the cycle of a walker cancel. It accepts a walker cancel for an order whose kill
+  was cleared before the read, and one for an order that a report closed before the read, when the design may
+  have set its cancel pending first.
 * The layouts of ``ACCOUNT_ST`` and ``POSITION`` are open in the specification. The testbench reads credit used
   from bits [62:0] of ``ACCOUNT_ST`` and long, short and live from bits [63:0], [127:64] and [143:128] of
   ``POSITION``.
-* The model-checking cases of the kill walker are planned for when the walker is built: a kill cancel must
-  not overtake the order it cancels (new order and replace held on a stalled lane, account killed, the
-  walker cancel leaves last), and a kill sweep must cover an order whose pending cancel is cut (the release
-  clears the bit and the walker makes another pass).
+* The model-checking case of a replace held on a stalled lane when its account is killed is covered for new
+  orders only (top_tb_walker_stalled_lane).

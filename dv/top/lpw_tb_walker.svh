@@ -163,6 +163,12 @@ function automatic string layout_name(int layout);
   endcase
 endfunction
 
+// Token of the order at index. CRC-32C is linear, so tokens that step with the layout's session
+// pattern would crowd into a few index buckets. An odd multiplier spreads them.
+function automatic int unsigned fill_token(int unsigned token_base, int index);
+  return token_base ^ (32'(index) * 32'h9E37_79B1);
+endfunction
+
 // With every port backlogged the header arbiter grants the ports in turn, so message j of port p
 // is accepted as order 8j + p and takes that record pointer.
 task automatic fill_table(int total, int layout, int unsigned token_base);
@@ -172,12 +178,16 @@ task automatic fill_table(int total, int layout, int unsigned token_base);
       int index;
       index = 8 * j + p;
       send(p, make_order(MSG_NEW, 8'(layout_session(layout, index, total)), 0, 0,
-                         token_base + index, 100, 1, 10, client_of(p)));
+                         fill_token(token_base, index), 100, 1, 10, client_of(p)));
     end
   end
   drain(40 * total + 20000);
-  if (lpw_model_live_orders() != total)
+  if (lpw_model_live_orders() != total) begin
+    int reasons[int];
+    foreach (dut_reason[k]) reasons[dut_reason[k]]++;
     error($sformatf("fill: %0d orders live, expected %0d", lpw_model_live_orders(), total));
+    foreach (reasons[r]) $display("fill: %0d verdicts with reason %0d", reasons[r], r);
+  end
   mismatches = 0;
   for (int index = 0; index < total; index++)
     if (lpw_model_record_session(index) != layout_session(layout, index, total)) mismatches++;
@@ -390,6 +400,30 @@ task automatic test_walker_reports();
   walker_traffic_end();
 endtask
 
+// Orders whose strategy cancel is pending are skipped. The exchange then rejects those cancels,
+// and the walker must come back for the orders.
+task automatic test_walker_cancel_reject();
+  longint at, seq[$];
+  directed_setup(4);
+  for (int i = 0; i < 96; i++) void'(send_new(i % 8, (i / 8) % 8, 0, 0, 32'h7000_0000 + i, 100, 2, 10));
+  drain();
+  for (int i = 0; i < 96; i += 4) seq.push_back(send_cancel(i % 8, (i / 8) % 8, 32'h7000_0000 + i));
+  drain();
+  foreach (seq[k]) expect_reason(4 * k % 8, seq[k], RSN_ACCEPT, 1);
+  walker_kill(0, 0, at);
+  walker_wait(20000);
+  drain();
+  if (walker_total != 72) error($sformatf("cancel reject: %0d walker cancels before the rejects, expected 72", walker_total));
+  for (int i = 0; i < 96; i += 4) report((i / 8) % 8, RPT_EXCH_REJECT, MSG_CANCEL, 32'h7000_0000 + i, 0, 0);
+  walker_wait(20000);
+  drain();
+  if (walker_total != 96) error($sformatf("cancel reject: %0d walker cancels in all, expected 96", walker_total));
+  walker_finish();
+  walker_unkill();
+  drain();
+  check_state(4);
+endtask
+
 // Kill by pin and by register, each cleared before the next.
 task automatic test_walker_pins();
   longint at;
@@ -415,7 +449,8 @@ task automatic test_walker_race();
   // Each port cancels its own orders in pointer order, and the kill lands while they flow,
   // so the walker overtakes them part way.
   for (int j = 0; j < total / 8; j++) begin
-    for (int p = 0; p < 8; p++) void'(send_cancel(p, (8 * j + p) % 8, 32'h3000_0000 + 8 * j + p));
+    for (int p = 0; p < 8; p++)
+      void'(send_cancel(p, (8 * j + p) % 8, fill_token(32'h3000_0000, 8 * j + p)));
   end
   repeat (total / 4) @(negedge clk);
   walker_kill(0, 0, at);
@@ -541,6 +576,7 @@ task automatic run_walker_test(string name, output bit found);
     "walker_join": test_walker_join();
     "walker_join_slots": test_walker_join_slots();
     "walker_second_pass": test_walker_second_pass();
+    "walker_cancel_reject": test_walker_cancel_reject();
     "walker_reports": test_walker_reports();
     "walker_pins": test_walker_pins();
     "walker_race": test_walker_race();

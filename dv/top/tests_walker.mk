@@ -9,6 +9,7 @@ TOP_TESTS += \
   top_tb_walker_join:small:+test=walker_join,+seed=21 \
   top_tb_walker_join_slots:small:+test=walker_join_slots \
   top_tb_walker_second_pass:small:+test=walker_second_pass,+seed=22 \
+  top_tb_walker_cancel_reject:small:+test=walker_cancel_reject \
   top_tb_walker_reports:small:+test=walker_reports,+seed=23 \
   top_tb_walker_pins:small:+test=walker_pins,+seed=24 \
   top_tb_walker_race:small:+test=walker_race \
