@@ -408,6 +408,7 @@ class Model {
   std::string walker_cancel(int lane, const std::vector<u64> &beats);
   std::string walker_check_done() const;
   int walker_open_targets() const;
+  i64 kill_event() const { return kill_event_; }
   void walker_race_settle(int port, u64 seq, int session, u32 token, bool rejected);
   int record_session(int ptr) const { return records_[ptr].live ? records_[ptr].session : -1; }
   std::deque<WalkerRace> walker_races;
@@ -541,6 +542,10 @@ class Model {
   u64 kill_epoch_ = 0;
   u64 walker_epoch_ = ~u64(0);
   std::map<u64, i64> walker_freed_;  // killed orders freed before any walker cancel was seen
+  i64 kill_event_ = -1;              // first cycle of the latest newly killed target
+  bool killed_global_ = false;
+  u32 killed_sessions_ = 0;
+  std::vector<bool> killed_accounts_;
 };
 
 }  // namespace lpw

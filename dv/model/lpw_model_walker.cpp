@@ -21,6 +21,10 @@ void Model::walker_reset() {
   kill_epoch_ = 0;
   walker_epoch_ = ~u64(0);
   walker_freed_.clear();
+  kill_event_ = -1;
+  killed_global_ = false;
+  killed_sessions_ = 0;
+  killed_accounts_.assign(sizes_.accounts, false);
   walker_races.clear();
   walker_errors.clear();
   walker_seen = 0;
@@ -32,6 +36,23 @@ void Model::walker_reset() {
 void Model::walker_scan() {
   if (kill_epoch_ == walker_epoch_) return;
   walker_epoch_ = kill_epoch_;
+
+  // kill event: a target killed now that was not killed before
+  bool pin_global = !pin_history_.empty() && pin_history_.back().first;
+  u32 pin_session = pin_history_.empty() ? 0 : pin_history_.back().second;
+  bool global = kill_global_reg_ || pin_global;
+  u32 sessions = kill_session_reg_ | pin_session;
+  bool by_register = (kill_global_reg_ && !killed_global_) || (kill_session_reg_ & ~killed_sessions_);
+  bool by_pin = (pin_global && !killed_global_) || (pin_session & ~killed_sessions_);
+  for (int a = 0; a < sizes_.accounts; a++) {
+    bool killed = mode_[a] == 3;
+    if (killed && !killed_accounts_[a]) by_register = true;
+    killed_accounts_[a] = killed;
+  }
+  killed_global_ = global;
+  killed_sessions_ = sessions;
+  if (by_register || by_pin) kill_event_ = cycle_ + (by_register ? 1 : timing.kill_pin_delay);
+
   for (Record &r : records_) {
     if (r.live && !r.closed && killed_now(r)) r.walker_killed = true;
   }
@@ -210,6 +231,8 @@ const char *lpw_model_walker_done() {
 }
 
 int lpw_model_walker_open() { return lpw_model_instance()->walker_open_targets(); }
+
+long long lpw_model_kill_event() { return (long long)lpw_model_instance()->kill_event(); }
 
 int lpw_model_walker_race_pop(int *port, long long *seq, int *token) {
   auto &races = lpw_model_instance()->walker_races;

@@ -3,7 +3,6 @@
 // WALKER CANCEL BOOKKEEPING
 longint walker_total = 0;  // walker cancels seen on every lane
 longint walker_last_beat = -1;  // cycle of the last beat of the latest walker cancel
-longint kill_event_cycle = -1;  // first cycle of the latest kill, as orders see it
 bit lane_orders[longint];  // new orders seen on their lane, by session and token
 longint race_seq[longint];  // strategy cancels that may meet the walker, by port and token
 bit race_rejects[longint];  // their CANCEL_PENDING reject is seen
@@ -18,7 +17,6 @@ endfunction
 
 function automatic void walker_tb_reset();
   walker_last_beat = -1;
-  kill_event_cycle = -1;
   lane_orders.delete();
   race_seq.delete();
   race_rejects.delete();
@@ -37,6 +35,7 @@ function automatic bit walker_lane_message(int lane);
   logic [63:0] beats[4];
   string text;
   int count;
+  longint kill_event_cycle;
   count = sess[lane].rx_beats.size();
   if (count == 0 || sess[lane].rx_beats[0][7:0] != MSG_CANCEL) return 0;
   for (int b = 0; b < 4; b++) beats[b] = b < count ? sess[lane].rx_beats[b] : 64'h0;
@@ -48,7 +47,8 @@ function automatic bit walker_lane_message(int lane);
     error($sformatf(
           "session %0d: walker cancel of token %h before its order on the lane", lane,
           beats[0][63:32]));
-  // A cancel started after a kill must follow every message granted up to that kill on its lane.
+  // A cancel started after a kill event must follow every message granted up to it on its lane.
+  kill_event_cycle = lpw_model_kill_event();
   if (kill_event_cycle >= 0 && sess[lane].rx_first_valid - 2 > kill_event_cycle) begin
     for (int p = 0; p < 8; p++) begin
       if (egress_q[lane][p].size() != 0 && egress_q[lane][p][0].grant_cycle <= kill_event_cycle)
@@ -170,16 +170,20 @@ function automatic int unsigned fill_token(int unsigned token_base, int index);
 endfunction
 
 // With every port backlogged the header arbiter grants the ports in turn, so message j of port p
-// is accepted as order 8j + p and takes that record pointer.
+// is accepted as order 8j + p and takes that record pointer. Where all ports send to one session,
+// the ports drift apart behind the one lane, so those layouts are sent a run at a time and the
+// next run waits for the grants of the last.
 task automatic fill_table(int total, int layout, int unsigned token_base);
-  int mismatches;
-  for (int j = 0; j < total / 8; j++) begin
-    for (int p = 0; p < 8; p++) begin
-      int index;
-      index = 8 * j + p;
-      send(p, make_order(MSG_NEW, 8'(layout_session(layout, index, total)), 0, 0,
-                         fill_token(token_base, index), 100, 1, 10, client_of(p)));
+  int mismatches, group;
+  longint granted;
+  group = layout == 0 ? total : total / 64;
+  granted = lpw_model_stat(0);
+  for (int first = 0; first < total; first += group) begin
+    for (int index = first; index < first + group; index++) begin
+      send(index % 8, make_order(MSG_NEW, 8'(layout_session(layout, index, total)), 0, 0,
+                                 fill_token(token_base, index), 100, 1, 10, client_of(index % 8)));
     end
+    while (lpw_model_stat(0) < granted + first + group) @(negedge clk);
   end
   drain(40 * total + 20000);
   if (lpw_model_live_orders() != total) begin
@@ -213,7 +217,6 @@ task automatic walker_kill(int kind, int target, output longint at);
     end
   endcase
   at = kind < 3 ? last_write_cycle : cycle + 1;
-  kill_event_cycle = kind < 3 ? at + 1 : at + 2;
 endtask
 
 task automatic walker_unkill();

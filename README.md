@@ -49,7 +49,7 @@ Each figure names the target that measured it. The top-level tests run a small b
 | Verdict after the last header beat | 12 cycles when the slot is free, 12 + 2n after n waited slots | equal to the reference model's 12 + 2n on every message of every top-level test | `make test` (`top_tb_*`) |
 | First beat in to first beat out, idle lane | at most 8 cycles | 7 or 8 cycles on every such message | `make test` (`top_tb_*`) |
 | Headers and reports, 100,000 random messages | one header and one report every two cycles, no loss | no loss; headers in 96.6 of 100 order slots with the CI seed and 85.7 to 96.6 over eight seeds, reports in 97.6 to 100 of 100 report slots | `make test` (`top_tb_throughput`) |
-| Full table cancelled after a kill | within 36,000 cycles | not measured, the walker is not built | none |
+| Full table cancelled after a kill, 32,768 orders, every session ready and acking each cancel | within 36,000 cycles | 32,795 cycles with sessions interleaved, 33,205 in blocks of 4,096, 32,867 in runs of 512; a session kill (4,096 orders) 20,697 and an account kill (4,096 orders) 32,787 | `make soak` (`top_soak_walker_*` on the full-size build) |
 | Setup at 600 MHz, slow corner | no negative slack | not met before placement: worst -86.9 ns in the order table and -24.1 ns in the core, dominated by unbuffered fanout of tiled RAM inputs; egress -0.30 ns and control -0.006 ns on logic paths | `make synth` flow steps, see `doc/timing.rst` |
 | Model checking | no error | order life 2,805,531 states, serializer 3,648,877 states, both without error | `make model` |
 
