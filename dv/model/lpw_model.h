@@ -409,6 +409,7 @@ class Model {
   std::string walker_check_done() const;
   int walker_open_targets() const;
   i64 kill_event() const { return kill_event_; }
+  bool walker_target(int session, u32 token) const;
   void walker_race_settle(int port, u64 seq, int session, u32 token, bool rejected);
   int record_session(int ptr) const { return records_[ptr].live ? records_[ptr].session : -1; }
   std::deque<WalkerRace> walker_races;

@@ -198,6 +198,11 @@ std::string Model::walker_check_done() const {
   return std::to_string(missing) + " orders of a killed target without their walker cancel: " + text;
 }
 
+bool Model::walker_target(int session, u32 token) const {
+  int ptr = find_record(session, token);
+  return ptr >= 0 && records_[ptr].walker_killed;
+}
+
 int Model::walker_open_targets() const {
   int count = 0;
   for (const Record &r : records_) {
@@ -231,6 +236,10 @@ const char *lpw_model_walker_done() {
 }
 
 int lpw_model_walker_open() { return lpw_model_instance()->walker_open_targets(); }
+
+int lpw_model_walker_target(int session, int token) {
+  return lpw_model_instance()->walker_target(session, lpw::u32(token)) ? 1 : 0;
+}
 
 long long lpw_model_kill_event() { return (long long)lpw_model_instance()->kill_event(); }
 

@@ -133,6 +133,10 @@ package lpw_tb_pkg;
   import "DPI-C" function string lpw_model_walker_done();
   import "DPI-C" function int lpw_model_walker_open();
   import "DPI-C" function longint lpw_model_kill_event();
+  import "DPI-C" function int lpw_model_walker_target(
+    int session,
+    int token
+  );
   import "DPI-C" function int lpw_model_walker_race_pop(
     output int port,
     output longint seq,

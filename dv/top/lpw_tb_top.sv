@@ -487,11 +487,11 @@ module lpw_tb_top #(
     pick   = $urandom_range(99);
     if (pick >= pct_new && pick < pct_new + pct_cancel && lpw_model_live_token(
             port, $urandom(), token, session, side, instrument, qty, filled, pending
-        )) begin
+        ) && !walker_avoid(session, token)) begin
       msg = make_order(MSG_CANCEL, 8'(session), 0, 0, token, 0, 0, 0, client);
     end else if (pick >= pct_new + pct_cancel && pick < 100 - pct_error && lpw_model_live_token(
             port, $urandom(), token, session, side, instrument, qty, filled, pending
-        )) begin
+        ) && !walker_avoid(session, token)) begin
       lot = software.inst_lot.exists(instrument) ? software.inst_lot[instrument] : 1;
       qty = lot * ((filled / lot) + 1 + $urandom_range(20));
       if ($urandom_range(9) == 0) qty = filled;

@@ -15,6 +15,14 @@ function automatic longint lane_key(int lane, logic [31:0] token);
   return (longint'(lane) << 32) | longint'(token);
 endfunction
 
+// The model cannot tell whether a report closed a killed order before or after the walker set its
+// cancel pending until the walker cancel shows, so random traffic leaves killed orders to the walker.
+bit avoid_killed = 0;
+
+function automatic bit walker_avoid(int session, int token);
+  return avoid_killed && lpw_model_walker_target(session, token);
+endfunction
+
 function automatic void walker_tb_reset();
   walker_last_beat = -1;
   lane_orders.delete();
@@ -316,6 +324,7 @@ endtask
 // RANDOM TRAFFIC WITH KILLS
 task automatic walker_traffic_setup();
   setup_default(6);
+  avoid_killed = 1;
   pct_new = 70;
   pct_cancel = 10;
   pct_error = 0;

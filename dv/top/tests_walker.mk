@@ -14,7 +14,9 @@ TOP_TESTS += \
   top_tb_walker_pins:small:+test=walker_pins,+seed=24 \
   top_tb_walker_race:small:+test=walker_race \
   top_tb_walker_stalled_lane:small:+test=walker_stalled_lane \
-  top_tb_walker_reset:small:+test=walker_reset
+  top_tb_walker_reset:small:+test=walker_reset \
+  top_tb_walker_join_s33:small:+test=walker_join,+seed=33 \
+  top_tb_walker_pins_s33:small:+test=walker_pins,+seed=33
 
 WALKER_SOAK := interleaved blocks runs session account
 
