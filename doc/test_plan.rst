@@ -300,6 +300,10 @@ Tests
    * - top_tb_walker_reset
      - Reset in the middle of a sweep of a full table, then a sweep by the global kill pin after it.
      - reset during a sweep
+   * - top_tb_walker_join_s33, top_tb_walker_pins_s33
+     - top_tb_walker_join and top_tb_walker_pins on seed 33. Both fail and are listed in
+       ``dv/known_issues.txt``.
+     - lane order after a kill event, order table assertions under a sweep
 
 ``make soak`` runs 60,000 random messages on the small build and a smoke test and 40,000 random messages on the
 full-size build. It also runs the five walker sweeps on the full-size build (512 accounts, 8,192 instruments,
@@ -325,6 +329,10 @@ Not covered
 * The rate limiter and the reference price feed are not built. Their rules are in the model where the
   specification fixes them, but no test expects RATE_SESSION, RATE_ACCOUNT or a feed update. The feed port is
   only checked to accept nothing.
+* The random walker tests send no strategy cancel or replace of an order whose target is killed. Until its
+  walker cancel shows, the model cannot tell whether a report that closed such an order came before the
+  walker's set, which keeps the record in the design, so a cancel of the key could get UNKNOWN_TOKEN or
+  CANCEL_PENDING. top_tb_walker_race covers strategy cancels against the walker without reports.
 * The model does not predict the cycle of a walker cancel. It accepts a walker cancel for an order whose kill
   was cleared before the read, and one for an order that a report closed before the read, when the design may
   have set its cancel pending first.
