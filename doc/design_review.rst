@@ -4,9 +4,9 @@ Design review
 The plan was reviewed against the requirements before design work began. The reviewers worked concrete cases
 through it, with operations meeting on the same state, full queues, and errors and resets in mid-operation, and
 reported only faults they could show. A second reading of the plan added cases S1 to S5, and the two Murphi
-models of the order life and the serializer added M1 to M6. A review of the changed egress and walker plan added
-the V cases. The table keeps every finding that held, with the fix that was made and the test or run that covers
-it. A test that does not exist yet is marked as planned.
+models of the order life and the serializer added M1 to M6. The review of the per-session egress queues and the
+walker bitmaps added the V rows. The table keeps every finding that held, with the fix that was made and the test
+or run that covers it. A test that does not exist yet is marked as planned.
 
 .. list-table::
    :header-rows: 1
@@ -47,8 +47,9 @@ it. A test that does not exist yet is marked as planned.
      - Eight cursors share the one-entry-per-cycle read, each lane has its own cancel queue, a blocked cursor
        waits while the others go on, and cancels have priority at lane starts during a kill. Superseded in part
        by S4.
-     - top_tb_walker_sweep_interleaved and top_tb_walker_sweep_blocks on the small build, and the same
-       sweeps on the full-size table in ``make soak``, each measured against 36,000 cycles
+     - walker_sweep_interleaved, walker_sweep_blocks (full-size unit sweeps), top_tb_walker_sweep_interleaved
+       and top_tb_walker_sweep_blocks on the small build and on the full-size table in ``make soak``, each
+       measured against 36,000 cycles
    * - R5
      - With the audit sink stalled, orders already granted still produce records after the FIFO is full, so
        records are lost. At full rate, two-beat fail-closed records keep the FIFO full for good.
@@ -137,8 +138,9 @@ it. A test that does not exist yet is marked as planned.
      - serious
      - A lane starts the cancels of a kill only after every message granted up to the kill and routed to it has
        started on the lane, so the cancels follow those messages on the wire.
-     - msgpath_egress_walker, order life model, top_tb_walker_stalled_lane (orders wait behind a stalled lane
-       when their session is killed), top_tb_walker_join_slots, lane order checked for every walker cancel
+     - msgpath_egress_walker, order life model, top_tb_kill (walker cancels after the orders they cancel),
+       top_tb_walker_stalled_lane (orders wait behind a stalled lane when their session is killed),
+       top_tb_walker_join_slots, lane order after every kill event checked for every walker cancel
    * - S2
      - A commit moves a port to another account with a larger limit. A replace of an order placed under the
        old account is then checked against the new account's limit and mode while reserving against the old
@@ -161,8 +163,8 @@ it. A test that does not exist yet is marked as planned.
      - serious
      - A live-order bitmap per session and a cursor per lane that follows its own bitmap, so the shared read
        port serves one useful entry per cycle in any layout.
-     - top_tb_walker_sweep_runs (runs of 16 on the small build), and runs of 512 on the full-size table in
-       ``make soak``
+     - walker_sweep_runs (full-size unit sweep), top_tb_walker_sweep_runs (runs of 16 on the small build, runs
+       of 512 on the full-size table in ``make soak``)
    * - S5
      - Reference prices are kept per slot, so an instrument moved to a slot that last held another instrument
        is collared around the other's price. A software copy of the price loses a feed update that lands
@@ -185,8 +187,9 @@ it. A test that does not exist yet is marked as planned.
        stays open at the exchange on a killed account.
      - serious
      - A cancel pending bit cleared on a killed target makes the walker run another pass.
-     - order life model, top_tb_walker_cancel_reject (strategy cancels pending at the kill are rejected by
-       the exchange after the first pass), top_tb_walker_second_pass (walker cancels rejected at random)
+     - order life model, walker_repass, walker_random, top_tb_walker_cancel_reject (strategy cancels pending at
+       the kill are rejected by the exchange after the first pass), top_tb_walker_second_pass (walker cancels
+       rejected at random)
    * - M3
      - An order's record view stops taking updates four cycles after the grant, and two new orders with one
        token in consecutive slots are both accepted.
@@ -215,29 +218,35 @@ it. A test that does not exist yet is marked as planned.
      - Confirms the fixes of R3 and S3.
      - serializer model, top_tb_two_misses_one_set, top_tb_hold_bound
    * - V1
-     - A global kill on a full table. Each walker cancel sets a cancel pending bit and each cancel ack closes
-       its order, both through the one write port that the phase rule shares, so at most one cancel leaves
-       every two cycles and the last is queued about 65,500 cycles after the kill.
+     - A global kill on a full table sets a cancel pending bit for every walker cancel and closes an order for
+       every cancel ack, all through the one record write port that orders and reports share by phase. The
+       walker gets at most one cancel every two cycles, about 65,500 cycles for a full table.
      - serious
-     - Every walker write, cancel pending and bitmap bits, has a port or cycles of its own, so the sweep is
-       bound by the walker-view reads.
-     - top_tb_walker_sweep_interleaved, top_tb_walker_sweep_blocks and top_tb_walker_sweep_runs with every
-       session acking each walker cancel as it arrives, on the full-size table in ``make soak``
+     - The cancel pending bit of a record is the XOR of an order bit, written with the record, and a walker
+       bit in RAMs of its own that only the walker writes. The bitmaps have their own RAMs, so the sweep is
+       bound by walker-view reads.
+     - walker_sweep_interleaved, walker_sweep_blocks, walker_sweep_runs (every cancel acked as it leaves its
+       lane), top_tb_walker_sweep_interleaved, top_tb_walker_sweep_blocks and top_tb_walker_sweep_runs with
+       every session acking each walker cancel as it arrives, on the full-size table in ``make soak``
    * - V3
-     - Account 3 is killed and the walker runs. Account 9 is killed while an order of account 9, granted four
-       cycles earlier, is still in flight. Its cursor passes the order's pointer before the bitmap bit is
-       written and ends its pass without it, so the order stays live on a killed account.
+     - Account 3 is killed and the walker runs. Account 9 is killed while an order of account 9 granted four
+       cycles earlier is still in flight, and the cursor passes its pointer before its bitmap bit is written.
+       The order stays live on a killed account.
      - serious
-     - A kill that joins a running sweep fixes each affected cursor's end of pass only after every order
+     - A kill starts or extends each affected cursor's pass 16 cycles after the kill event, when every order
        accepted before it has written its walker entry and bitmap bit.
-     - top_tb_walker_join_slots (an order of the second account accepted in each of the slots before its kill,
-       while the first account's cursors wait on stalled lanes), top_tb_walker_join
+     - walker_join (an order of the second account accepted in each of the twelve cycles before its kill),
+       top_tb_walker_join_slots (the same at the top level while the first account's cursors wait on stalled
+       lanes), top_tb_walker_join
    * - V4
-     - A cursor reads order X and waits on a full cancel queue. X fills and is freed, a new order of another
-       session takes the pointer, and the walker then sets cancel pending on the new order and sends a stale
-       cancel. The new order can never be cancelled by its strategy and leaks its record.
+     - A cursor reads order X and waits for queue room. X fills and is freed, a new order of another session
+       takes the pointer, and the walker sets its cancel pending and sends a stale cancel that the strategy can
+       never replace.
      - serious
-     - Cursors reserve queue room before the read. The pending set checks that the pointer still holds the
-       order that was read, and the cancel is queued only if the set took effect.
-     - top_tb_walker_stalled_lane (fills close the swept orders, new orders of other sessions reuse their
-       pointers, and each is then cancelled by its strategy), top_tb_walker_reports
+     - A cursor reserves room in its lane's walker queue before the read and never waits with an entry. The
+       check in the cycle after the read takes every record write landed since, skips a pointer that holds an
+       order of another session, and leaves an entry whose key has an op in its last two pipeline cycles to
+       another pass.
+     - walker_reuse (a stalled lane, fills freeing swept orders and new orders of other sessions on their
+       pointers), walker_random, top_tb_walker_stalled_lane (the same at the top level, and each new order is
+       then cancelled by its strategy), top_tb_walker_reports

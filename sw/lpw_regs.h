@@ -104,13 +104,16 @@ enum lpw_table {
   LPW_TBL_MOVE_INST = 9,
   LPW_TBL_FIRM_LIM = 10,
   LPW_TBL_FIRM_ST = 11,
-  LPW_TBL_MODE = 12
+  LPW_TBL_MODE = 12,
+  LPW_TBL_SESSION_ST = 13
 };
 
 /* TABLE ENTRY FIELDS
  * Each field is given by its lowest bit and width in the 512-bit data block,
- * where bit b lives in TBL_DATA word b / 32 at bit b % 32. Some fields cross
- * a word boundary, so use lpw_field_get and lpw_field_set. */
+ * where bit b lives in TBL_DATA word b / 32 at bit b % 32. Fields of the
+ * writable tables sit inside one word, or on two whole words when 64 bits wide.
+ * Order record fields are packed and cross word boundaries, so use
+ * lpw_field_get and lpw_field_set for those. */
 #define LPW_FIELD(name, lsb, width) \
   enum { name##_LSB = (lsb), name##_WIDTH = (width) };
 
@@ -120,10 +123,10 @@ LPW_FIELD(LPW_INST_VALID, 32, 1)
 LPW_FIELD(LPW_INST_RESTRICTED, 33, 1)
 LPW_FIELD(LPW_INST_COLLAR_MODE, 34, 2)
 LPW_FIELD(LPW_INST_LOT_SHIFT, 36, 5)
-LPW_FIELD(LPW_INST_COLLAR_FRAC, 52, 16)
-LPW_FIELD(LPW_INST_LOT_INV, 68, 32)
-LPW_FIELD(LPW_INST_LOT_MAX, 100, 32)
-LPW_FIELD(LPW_INST_COLLAR_TICKS, 132, 32)
+LPW_FIELD(LPW_INST_COLLAR_FRAC, 48, 16)
+LPW_FIELD(LPW_INST_LOT_INV, 64, 32)
+LPW_FIELD(LPW_INST_LOT_MAX, 96, 32)
+LPW_FIELD(LPW_INST_COLLAR_TICKS, 128, 32)
 
 enum lpw_collar_mode {
   LPW_COLLAR_OFF = 0,
@@ -150,8 +153,8 @@ LPW_FIELD(LPW_LIM_MAX_QTY, 320, 32)
 LPW_FIELD(LPW_LIM_BUY_ALLOW, 352, 1)
 LPW_FIELD(LPW_LIM_SELL_ALLOW, 353, 1)
 LPW_FIELD(LPW_LIM_TYPE_ALLOW, 360, 8)
-LPW_FIELD(LPW_LIM_RATE_INTERVAL, 368, 32)
-LPW_FIELD(LPW_LIM_RATE_BURST, 400, 32)
+LPW_FIELD(LPW_LIM_RATE_INTERVAL, 384, 32)
+LPW_FIELD(LPW_LIM_RATE_BURST, 416, 32)
 
 /* Session rate parameters, shadow bank, index = session */
 LPW_FIELD(LPW_SESSION_RATE_INTERVAL, 0, 32)
@@ -160,6 +163,9 @@ LPW_FIELD(LPW_SESSION_RATE_BURST, 32, 32)
 /* Account state, read only, index = account */
 LPW_FIELD(LPW_ACCOUNT_ST_CREDIT_USED, 0, 64)
 LPW_FIELD(LPW_ACCOUNT_ST_RATE_TAT, 64, 64)
+
+/* Session rate bucket, read only, index = session */
+LPW_FIELD(LPW_SESSION_ST_RATE_TAT, 0, 64)
 
 /* Position, read only, index = set * 4 + way */
 #define LPW_POSITION_INDEX(set, way) (LPW_POS_WAYS * (uint32_t)(set) + (uint32_t)(way))
@@ -309,6 +315,15 @@ enum lpw_event {
 #define LPW_RPT_EXCH_REJECT  0x14u
 #define LPW_RPT_UNSOL_CANCEL 0x15u
 #define LPW_MSG_REFPRICE     0x21u
+
+/* REFERENCE PRICE UPDATE, two beats on the feed port */
+#define LPW_REFPRICE_BEAT0(instrument) \
+  (((uint64_t)(uint32_t)(instrument) << 32) | LPW_MSG_REFPRICE)
+#define LPW_REFPRICE_BEAT1(price) ((uint64_t)(int64_t)(price))
+
+/* A readback of ACCOUNT_ST, POSITION, FIRM_ST or RECORD waits at most this many
+ * granted order slots before the arbiter leaves one empty for it. */
+#define LPW_READBACK_SLOTS 4u
 
 /* AUDIT RECORDS, beat 0 fields */
 #define LPW_AUD_TIME16(b0)   ((uint32_t)((b0) & 0xFFFFu))

@@ -2,8 +2,8 @@
 `timescale 1ns / 100ps
 
 module tb_lpw_walker #(
-  parameter int unsigned NumRecords  = 256,
-  parameter int unsigned NumAccounts = 8
+    parameter int unsigned NumRecords  = 256,
+    parameter int unsigned NumAccounts = 8
 );
 
   import lpw_pkg::*;
@@ -23,57 +23,57 @@ module tb_lpw_walker #(
   always #1 clk = !clk;
 
   // DUT
-  logic                                      kill_global;
-  logic          [      Lanes-1:0]           kill_session;
-  logic          [NumAccounts-1:0]           account_killed;
-  logic                                      view_re;
-  logic          [    RecPtrW-1:0]           view_raddr;
-  walker_entry_t                             view_entry;
-  logic          [            7:0]           view_word;
-  logic                                      view_hold;
-  walker_set_t                               set;
-  walker_write_t                             write;
-  logic          [            1:0]           key_valid;
+  logic                                                 kill_global;
+  logic          [      Lanes-1:0]                      kill_session;
+  logic          [NumAccounts-1:0]                      account_killed;
+  logic                                                 view_re;
+  logic          [    RecPtrW-1:0]                      view_raddr;
+  walker_entry_t                                        view_entry;
+  logic          [            7:0]                      view_word;
+  logic                                                 view_hold;
+  walker_set_t                                          set;
+  walker_write_t                                        write;
+  logic          [            1:0]                      key_valid;
   logic          [            1:0][SessionW+TokenW-1:0] key;
-  logic                                      kill_active;
-  logic                                      kill_event;
-  logic          [      Lanes-1:0]           cancel_valid;
-  logic          [      Lanes-1:0]           cancel_ready;
-  logic          [      Lanes-1:0][TokenW-1:0] cancel_token;
-  logic                                      busy;
-  logic          [      Lanes-1:0]           lane_busy;
-  logic          [      Lanes-1:0]           pass_end;
-  logic                                      cancel_pulse;
+  logic                                                 kill_active;
+  logic                                                 kill_event;
+  logic          [      Lanes-1:0]                      cancel_valid;
+  logic          [      Lanes-1:0]                      cancel_ready;
+  logic          [      Lanes-1:0][         TokenW-1:0] cancel_token;
+  logic                                                 busy;
+  logic          [      Lanes-1:0]                      lane_busy;
+  logic          [      Lanes-1:0]                      pass_end;
+  logic                                                 cancel_pulse;
 
   lpw_walker #(
-    .NumRecords (NumRecords),
-    .NumAccounts(NumAccounts)
+      .NumRecords (NumRecords),
+      .NumAccounts(NumAccounts)
   ) dut (
-    .clk_i           (clk),
-    .rst_ni          (rst_n),
-    .init_i          (init),
-    .init_addr_i     (init_addr),
-    .kill_global_i   (kill_global),
-    .kill_session_i  (kill_session),
-    .account_killed_i(account_killed),
-    .view_re_o       (view_re),
-    .view_raddr_o    (view_raddr),
-    .view_entry_i    (view_entry),
-    .view_word_i     (view_word),
-    .view_hold_i     (view_hold),
-    .set_o           (set),
-    .write_i         (write),
-    .key_valid_i     (key_valid),
-    .key_i           (key),
-    .kill_active_o   (kill_active),
-    .kill_event_o    (kill_event),
-    .cancel_valid_o  (cancel_valid),
-    .cancel_ready_i  (cancel_ready),
-    .cancel_token_o  (cancel_token),
-    .busy_o          (busy),
-    .lane_busy_o     (lane_busy),
-    .pass_end_o      (pass_end),
-    .cancel_o        (cancel_pulse)
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .init_i          (init),
+      .init_addr_i     (init_addr),
+      .kill_global_i   (kill_global),
+      .kill_session_i  (kill_session),
+      .account_killed_i(account_killed),
+      .view_re_o       (view_re),
+      .view_raddr_o    (view_raddr),
+      .view_entry_i    (view_entry),
+      .view_word_i     (view_word),
+      .view_hold_i     (view_hold),
+      .set_o           (set),
+      .write_i         (write),
+      .key_valid_i     (key_valid),
+      .key_i           (key),
+      .kill_active_o   (kill_active),
+      .kill_event_o    (kill_event),
+      .cancel_valid_o  (cancel_valid),
+      .cancel_ready_i  (cancel_ready),
+      .cancel_token_o  (cancel_token),
+      .busy_o          (busy),
+      .lane_busy_o     (lane_busy),
+      .pass_end_o      (pass_end),
+      .cancel_o        (cancel_pulse)
   );
 
   // RECORD TABLE MODEL
@@ -113,8 +113,13 @@ module tb_lpw_walker #(
   int key_ptr[longint];
   bit busy_ptr[NumRecords];  // an op of the pointer is in flight
   op_t ops[$];
+  op_t requests[$];  // ops waiting to enter, one a cycle
   int unsigned next_token = 1;
   int errors = 0;
+  bit check_pending = 0;
+  bit check_expect;
+  int check_ptr;
+  int check_lane;
   longint cancels_seen = 0;
   longint sets_seen = 0;
 
@@ -156,7 +161,7 @@ module tb_lpw_walker #(
 
   function automatic bit [7:0] bits_word(int ptr);
     bit [7:0] w;
-    for (int i = 0; i < 8; i++) w[i] = records[(ptr & ~7) + i].walker_bit;
+    for (int i = 0; i < 8; i++) w[i] = records[(ptr&~7)+i].walker_bit;
     return w;
   endfunction
 
@@ -183,7 +188,7 @@ module tb_lpw_walker #(
     end
     op.stage = 3;
     busy_ptr[ptr] = 1;
-    ops.push_back(op);
+    requests.push_back(op);
     return 1;
   endfunction
 
@@ -214,8 +219,8 @@ module tb_lpw_walker #(
       // ops in stage 8 and 9, then the one whose write lands now
       for (int i = 0; i < ops.size(); i++) begin
         if (ops[i].stage == 2 || ops[i].stage == 1) begin
-          key_valid[ops[i].stage == 2 ? 0 : 1] = 1'b1;
-          key[ops[i].stage == 2 ? 0 : 1] = {SessionW'(ops[i].session), TokenW'(ops[i].token)};
+          key_valid[ops[i].stage==2?0 : 1] = 1'b1;
+          key[ops[i].stage==2?0 : 1] = {SessionW'(ops[i].session), TokenW'(ops[i].token)};
         end
       end
       landing_valid = 0;
@@ -303,7 +308,8 @@ module tb_lpw_walker #(
         sets_seen++;
         expect_word = bits_word(p);
         expect_word[p%8] = !expect_word[p%8];
-        if (!records[p].live) fail($sformatf("walker set on pointer %0d that holds no live order", p));
+        if (!records[p].live)
+          fail($sformatf("walker set on pointer %0d that holds no live order", p));
         else if (records[p].cancel_pending)
           fail($sformatf("walker set on pointer %0d with a cancel pending", p));
         else if (!targeted_prev(records[p].session, records[p].account))
@@ -313,7 +319,8 @@ module tb_lpw_walker #(
         records[p].walker_bit = !records[p].walker_bit;
         records[p].cancel_pending = 1;
         records[p].walker_cancels++;
-        if (records[p].walker_cancels > 1) fail($sformatf("second walker cancel for pointer %0d", p));
+        if (records[p].walker_cancels > 1)
+          fail($sformatf("second walker cancel for pointer %0d", p));
         expected[records[p].session].push_back(records[p].token);
       end
 
@@ -331,7 +338,7 @@ module tb_lpw_walker #(
             records[p].token = write_op.token;
             records[p].accepted = cycle;
             records[p].walker_cancels = 0;
-            key_ptr[(longint'(write_op.session) << 32) | longint'(write_op.token)] = p;
+            key_ptr[(longint'(write_op.session)<<32)|longint'(write_op.token)] = p;
           end
           OP_STRATEGY_CANCEL: records[p].cancel_pending = 1;
           OP_CLOSE: begin
@@ -357,6 +364,32 @@ module tb_lpw_walker #(
       for (int i = ops.size() - 1; i >= 0; i--) begin
         if (ops[i].stage == 0) ops.delete(i);
         else ops[i].stage--;
+      end
+      if (requests.size() != 0) ops.push_back(requests.pop_front());
+
+      // The entry in the check gets a set in the next cycle exactly when it is
+      // a live order of the reading lane's session with no cancel pending, its
+      // target killed now, and no op of its key in stage 8 or 9.
+      if (check_pending) begin
+        if (set.valid != check_expect || (set.valid && int'(set.ptr) != check_ptr))
+          fail($sformatf("pointer %0d read by lane %0d: walker set %0d, expected %0d", check_ptr,
+                         check_lane, set.valid, check_expect));
+      end
+      check_pending = dut.check_q.valid;
+      if (dut.check_q.valid) begin
+        int p;
+        bit hazard;
+        p = int'(dut.check_q.ptr);
+        check_ptr = p;
+        check_lane = int'(dut.check_q.lane);
+        hazard = 0;
+        for (int k = 0; k < 2; k++)
+          if (key_valid[k] && key[k] == {SessionW'(records[p].session), TokenW'(records[p].token)})
+            hazard = 1;
+        check_expect = records[p].live && records[p].session == check_lane &&
+                       !records[p].cancel_pending && !hazard &&
+                       (kill_global || kill_session[records[p].session] ||
+                        account_killed[records[p].account]);
       end
 
       // walker queue to lane queue
@@ -400,8 +433,8 @@ module tb_lpw_walker #(
   function automatic void answer_cancel(int session, int unsigned token);
     answer_t a;
     a.session = session;
-    a.token = token;
-    a.reject = ($urandom_range(99) < reject_pct);
+    a.token   = token;
+    a.reject  = ($urandom_range(99) < reject_pct);
     answers.push_back(a);
   endfunction
 
@@ -468,7 +501,9 @@ module tb_lpw_walker #(
     quiet = 0;
     for (int i = 0; i < limit; i++) begin
       step();
-      if (!busy && ops.size() == 0 && answers.size() == 0 && expected_empty()) quiet++;
+      if (!busy && ops.size() == 0 && requests.size() == 0 && answers.size() == 0 &&
+          expected_empty())
+        quiet++;
       else quiet = 0;
       if (quiet == 4) return;
     end
@@ -490,12 +525,18 @@ module tb_lpw_walker #(
     int missing;
     missing = 0;
     for (int p = 0; p < NumRecords; p++) begin
-      if (records[p].live && targeted_now(records[p].session, records[p].account) &&
-          !records[p].cancel_pending) begin
+      if (records[p].live && targeted_now(
+              records[p].session, records[p].account
+          ) && !records[p].cancel_pending) begin
         missing++;
         if (missing <= 5)
-          fail($sformatf("%s: live order at pointer %0d (session %0d, account %0d) has no cancel",
-                         where, p, records[p].session, records[p].account));
+          fail($sformatf(
+               "%s: live order at pointer %0d (session %0d, account %0d) has no cancel",
+               where,
+               p,
+               records[p].session,
+               records[p].account
+               ));
       end
     end
   endtask
@@ -503,8 +544,9 @@ module tb_lpw_walker #(
   // No order outside the killed targets has a cancel pending it did not ask for
   task automatic check_untouched(string where);
     for (int p = 0; p < NumRecords; p++) begin
-      if (records[p].live && records[p].walker_cancels != 0 &&
-          !targeted_now(records[p].session, records[p].account) && !kill_global_now) begin
+      if (records[p].live && records[p].walker_cancels != 0 && !targeted_now(
+              records[p].session, records[p].account
+          ) && !kill_global_now) begin
         fail($sformatf("%s: pointer %0d got a walker cancel outside the killed targets", where, p));
       end
     end
@@ -523,6 +565,16 @@ module tb_lpw_walker #(
 
   // TESTS
   task automatic test_random(int rounds);
+    bit [Lanes-1:0] ended;
+    // A global kill held through reset is a kill event in cycle 0
+    ended = '0;
+    for (int i = 0; i < 200; i++) begin
+      step();
+      ended |= pass_end;
+    end
+    if (ended != '1) fail($sformatf("kill held through reset: lanes %b ended a pass", ended));
+    kill_all_clear();
+    step(40);
     op_rate = 40;
     ack_cancels = 1;
     reject_pct = 20;
@@ -534,11 +586,11 @@ module tb_lpw_walker #(
       case (what)
         0: kill_global_now = 1;
         1: kill_session_now[$urandom_range(7)] = 1;
-        default: killed_now[$urandom_range(NumAccounts - 1)] = 1;
+        default: killed_now[$urandom_range(NumAccounts-1)] = 1;
       endcase
       step($urandom_range(5, 400));
       // a second target joins while the walker runs
-      if ($urandom_range(1)) killed_now[$urandom_range(NumAccounts - 1)] = 1;
+      if ($urandom_range(1)) killed_now[$urandom_range(NumAccounts-1)] = 1;
       if ($urandom_range(1)) kill_session_now[$urandom_range(7)] = 1;
       step($urandom_range(5, 400));
       for (int l = 0; l < Lanes; l++) lane_stall[l] = 0;
@@ -586,8 +638,8 @@ module tb_lpw_walker #(
       int p;
       p = late_ptr[i];
       if (!records[p].cancel_pending || records[p].walker_cancels != 1)
-        fail($sformatf("join: order accepted %0d cycles before the kill got no walker cancel",
-                       12 - i));
+        fail($sformatf(
+             "join: order accepted %0d cycles before the kill got no walker cancel", 12 - i));
     end
   endtask
 
@@ -602,8 +654,8 @@ module tb_lpw_walker #(
       p = $urandom_range(NumRecords - 1);
       if (records[p].used && records[p].session == 0 && $urandom_range(1))
         void'(start_op(OP_CLOSE, p));
-      else if (!records[p].used) void'(start_op(OP_ALLOC, p, 1 + $urandom_range(6),
-                                                  $urandom_range(NumAccounts - 1)));
+      else if (!records[p].used)
+        void'(start_op(OP_ALLOC, p, 1 + $urandom_range(6), $urandom_range(NumAccounts - 1)));
       step();
     end
     drain_lanes();
@@ -613,8 +665,9 @@ module tb_lpw_walker #(
     check_untouched("reuse");
     for (int p = 0; p < NumRecords; p++) begin
       if (records[p].live && records[p].session != 0 && records[p].cancel_pending)
-        fail($sformatf("reuse: order of session %0d at pointer %0d cannot be cancelled",
-                       records[p].session, p));
+        fail($sformatf(
+             "reuse: order of session %0d at pointer %0d cannot be cancelled", records[p].session, p
+             ));
     end
   endtask
 
@@ -652,11 +705,62 @@ module tb_lpw_walker #(
     wait_idle(200000);
     check_complete("sweep");
     cycles = last_beat - kill_cycle;
-    $display("sweep layout %0d: %0d orders cancelled, last beat of the last walker cancel %0d cycles after the kill (target %0d)",
-             layout, cancels_seen, cycles, KillTarget);
+    $display(
+        "sweep layout %0d: %0d orders cancelled, last beat of the last walker cancel %0d cycles after the kill (target %0d)",
+        layout, cancels_seen, cycles, KillTarget);
     if (cancels_seen != NumRecords)
       fail($sformatf("sweep: %0d walker cancels for %0d orders", cancels_seen, NumRecords));
     if (cycles > KillTarget) fail("sweep: over the kill target");
+  endtask
+
+  // Reset in the middle of a sweep clears the walker with the whole gate
+  task automatic test_reset();
+    bit seen;
+    fill(NumRecords / 2);
+    lane_stall[1] = 1;
+    kill_global_now = 1;
+    step(60);
+    @(negedge clk);
+    rst_n = 1'b0;
+    init  = 1'b1;
+    for (int p = 0; p < NumRecords; p++) begin
+      records[p]  = '{default: 0};
+      busy_ptr[p] = 0;
+    end
+    key_ptr.delete();
+    ops.delete();
+    requests.delete();
+    answers.delete();
+    for (int l = 0; l < Lanes; l++) begin
+      expected[l].delete();
+      lane_queue[l].delete();
+      lane_stall[l] = 0;
+    end
+    check_pending = 0;
+    kill_all_clear();
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    run_init();
+    seen = 0;
+    for (int i = 0; i < 300; i++) begin
+      step();
+      if (busy || cancel_valid != '0) seen = 1;
+    end
+    if (seen) fail("reset: the walker still ran after reset");
+    fill(NumRecords / 2);
+    ack_cancels = 1;
+    kill_session_now[3] = 1;
+    wait_idle(100000);
+    check_complete("after reset");
+  endtask
+
+  task automatic run_init();
+    for (int i = 0; i < NumRecords / 64; i++) begin
+      @(negedge clk);
+      init_addr = 12'(i);
+    end
+    @(negedge clk);
+    init = 1'b0;
   endtask
 
   // MAIN
@@ -671,6 +775,7 @@ module tb_lpw_walker #(
     void'($urandom(seed));
     for (int p = 0; p < NumRecords; p++) records[p] = '{default: 0};
     kill_all_clear();
+    kill_global_now = (mode == "random") ? 1 : 0;
     kill_global_prev = 0;
     kill_session_prev = '0;
     killed_prev = '0;
@@ -685,18 +790,13 @@ module tb_lpw_walker #(
     end
     repeat (3) @(posedge clk);
     rst_n = 1'b1;
-    // init sweep over the bitmap words
-    for (int i = 0; i < NumRecords / 64; i++) begin
-      @(negedge clk);
-      init_addr = 12'(i);
-    end
-    @(negedge clk);
-    init = 1'b0;
+    run_init();
     case (mode)
       "random": test_random(rounds);
       "join": test_join();
       "reuse": test_reuse();
       "repass": test_repass();
+      "reset": test_reset();
       "interleaved": test_sweep(1);
       "blocks": test_sweep(2);
       "runs": test_sweep(3);
