@@ -18,11 +18,15 @@ TOP_TESTS += \
   top_tb_walker_join_s33:small:+test=walker_join,+seed=33 \
   top_tb_walker_pins_s33:small:+test=walker_pins,+seed=33
 
-WALKER_SOAK := interleaved blocks runs session account
+WALKER_FULL := $(TOP_TB_DIR)/full/lpw_tb_top
 
 .PHONY: soak-walker
-soak-walker: $(TOP_TB_DIR)/full/lpw_tb_top
-	$(foreach t,$(WALKER_SOAK),$(call vl_run,top_soak_walker_$(t),$(TOP_TB_DIR)/full/lpw_tb_top,+test=walker_sweep_$(t)))
+soak-walker: $(WALKER_FULL)
+	$(call vl_run,top_soak_walker_interleaved,$(WALKER_FULL),+test=walker_sweep_interleaved)
+	$(call vl_run,top_soak_walker_blocks,$(WALKER_FULL),+test=walker_sweep_blocks)
+	$(call vl_run,top_soak_walker_runs,$(WALKER_FULL),+test=walker_sweep_runs)
+	$(call vl_run,top_soak_walker_session,$(WALKER_FULL),+test=walker_sweep_session)
+	$(call vl_run,top_soak_walker_account,$(WALKER_FULL),+test=walker_sweep_account)
 	@cat $(RESULTS)/top_soak_walker_*.result
 	@grep -h '^walker sweep:' $(BUILD)/logs/top_soak_walker_*.log
 
