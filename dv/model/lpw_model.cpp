@@ -153,6 +153,7 @@ void Model::reset() {
   reports_granted_ = 0;
   order_slots_ = 0;
   busy_order_slots_ = 0;
+  walker_reset();
 }
 
 void Model::start(i64 first_cycle) {
@@ -295,8 +296,10 @@ void Model::apply_write(u32 addr, u32 data) {
     }
   } else if (addr == kRegKillGlobal) {
     kill_global_reg_ = data & 1;
+    kill_epoch_++;
   } else if (addr == kRegKillSession) {
     kill_session_reg_ = data & 0xFF;
+    kill_epoch_++;
   } else if (addr == kRegAuditHigh) {
     audit_high_ = data;
   } else if (addr == kRegStallLimit) {
@@ -313,6 +316,7 @@ void Model::apply_write(u32 addr, u32 data) {
     int account = int((addr - kRegMode) / 4);
     mode_log_.push_back({cycle_, account, mode_[account]});
     mode_[account] = int(data & 3);
+    kill_epoch_++;
   }
 }
 
@@ -641,8 +645,12 @@ void Model::evaluate_order(StratMsg &msg) {
       if (!unsettled) account = records_[ptr].account;
       if (records_[ptr].owner != msg.port) fails.push_back(kNotOwner);
       if (records_[ptr].cancel_pending) fails.push_back(kCancelPending);
+      walker_race_check(msg, ptr);
     }
-    if (finish(true)) records_[ptr].cancel_pending = true;
+    if (finish(true)) {
+      records_[ptr].cancel_pending = true;
+      if (msg.walker_race) walker_races.push_back({msg.port, msg.seq, token});
+    }
     record_credit();
     return;
   }
@@ -845,6 +853,7 @@ void Model::evaluate_order(StratMsg &msg) {
     port_live_[msg.port].push_back(new_ptr);
     live_count_++;
     open_count_++;
+    walker_on_accept(new_ptr);
   } else {
     rec->replace_pending = true;
     rec->new_qty = qty;
@@ -906,6 +915,7 @@ void Model::close_order(int ptr) {
 void Model::free_if_done(int ptr) {
   Record &r = records_[ptr];
   if (!r.closed || r.replace_pending || r.cancel_pending) return;
+  walker_on_free(ptr);
   bucket_count_[r.sub_table][r.bucket]--;
   index_.erase(key(r.session, r.token));
   auto &list = port_live_[r.owner];
@@ -1024,10 +1034,12 @@ void Model::evaluate_report(Report &rpt) {
         else
           settle(false);
       } else {
-        if (!r.cancel_pending)
+        if (!r.cancel_pending) {
           event_counts_[kEvtUnexpected]++;
-        else
+        } else {
           r.cancel_pending = false;
+          walker_on_cancel_reject(ptr);
+        }
       }
       break;
     default:
@@ -1283,7 +1295,11 @@ void Model::step(i64 cycle, u64 time, u32 rej_tready, bool aud_tready, bool kill
   // register writes and pins of this cycle
   for (auto &write : writes_) apply_write(write.first, write.second);
   writes_.clear();
+  if (pin_history_.empty() || pin_history_.back().first != kill_global_pin ||
+      pin_history_.back().second != (kill_session_pins & 0xFF))
+    kill_epoch_++;
   pin_history_.push_back({kill_global_pin, kill_session_pins & 0xFF});
+  walker_scan();
   while (!mode_log_.empty() && mode_log_.front().cycle < cycle - 64) mode_log_.pop_front();
   while (pin_history_.size() > 8) pin_history_.pop_front();
 }
@@ -1312,16 +1328,6 @@ int Model::live_token(int port, u32 pick, u32 *token, int *session, int *side, u
   *filled = r.filled;
   *pending = (r.replace_pending ? 1 : 0) | (r.cancel_pending ? 2 : 0) | (r.closed ? 4 : 0);
   return 1;
-}
-
-// A walker cancel seen at a session port sets the cancel pending of its order
-bool Model::walker_cancel(int session, u32 token) {
-  auto it = index_.find(key(session, token));
-  if (it == index_.end()) return false;
-  Record &r = records_[it->second];
-  if (!r.live || r.closed || r.cancel_pending) return false;
-  r.cancel_pending = true;
-  return true;
 }
 
 std::string Model::check_invariants() const {

@@ -17,6 +17,8 @@ std::string text;
 
 }  // namespace
 
+lpw::Model *lpw_model_instance() { return model.get(); }
+
 extern "C" {
 
 void lpw_model_create(int accounts, int inst_buckets, int pos_sets, int idx_buckets,
@@ -169,10 +171,6 @@ int lpw_model_position(int index, long long *long_q, long long *short_q, int *li
 
 int lpw_model_find_position(int account, int instrument) {
   return model->find_position(account, u32(instrument));
-}
-
-int lpw_model_walker_cancel(int session, int token) {
-  return model->walker_cancel(session, u32(token)) ? 1 : 0;
 }
 
 int lpw_model_live_token(int port, int pick, int *token, int *session, int *side,

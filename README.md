@@ -50,7 +50,7 @@ Each figure names the target that measured it. The top-level tests run a small b
 | Verdict after the last header beat | 12 cycles when the slot is free, 12 + 2n after n waited slots | equal to the reference model's 12 + 2n on every message of every top-level test | `make test` (`top_tb_*`) |
 | First beat in to first beat out, idle lane | at most 8 cycles | 7 or 8 cycles on every such message | `make test` (`top_tb_*`) |
 | Headers and reports, 100,000 random messages | one header and one report every two cycles, no loss | no loss; headers in 96.6 of 100 order slots with the CI seed and 85.7 to 96.6 over eight seeds, reports in 97.6 to 100 of 100 report slots | `make test` (`top_tb_throughput`) |
-| Full table cancelled after a kill (32,768 orders, eight sessions, every cancel acked as it leaves its lane) | within 36,000 cycles | 32,794 cycles interleaved, 33,207 in blocks of 4,096, 32,867 in runs of 512; measured on the walker unit at full size with a lane model of one 4-beat cancel every 5 cycles, not yet at the top level | `make test-walker_sweep_interleaved`, `make test-walker_sweep_blocks`, `make test-walker_sweep_runs` |
+| Full table cancelled after a kill (32,768 orders, eight sessions, every cancel acked as it arrives) | within 36,000 cycles | top level: 32,795 cycles interleaved, 33,205 in blocks of 4,096, 32,867 in runs of 512, and 20,697 for a session kill and 32,787 for an account kill (4,096 orders each); walker unit with a lane model of one 4-beat cancel every 5 cycles: 32,794, 33,207 and 32,867 | `make soak` (`top_soak_walker_*`, full-size build); `make test-walker_sweep_interleaved`, `make test-walker_sweep_blocks`, `make test-walker_sweep_runs` (unit) |
 | Setup at 600 MHz, slow corner | no negative slack | not met before placement: worst -86.9 ns in the order table and -24.1 ns in the core, dominated by unbuffered fanout of tiled RAM inputs; egress -0.30 ns and control -0.006 ns on logic paths | `make synth` flow steps, see `doc/timing.rst` |
 | Feed updates with full order traffic | one header, one report and one feed update every two cycles, no loss | feed unit: `tready` high in 4,999 of 5,000 cycles at one update every two cycles with an order lookup in every order cycle, no update lost; not yet measured at the top level, where the throughput test does not drive the feed | `make test` (`feed_random`) |
 | Control-port readback under full load | completes within a bound | bound of four granted slots, then one empty order slot; answered within 28 cycles of the request (assertion in `lpw_top`, every top-level test); no top-level test reads under full load yet | `make test` (`top_tb_*`) |
