@@ -246,6 +246,16 @@ Findings
   ``fakeregfile_128x64`` tiles (the order records) to cost most of a cycle
   after the macro access, so the record read should get a registered row
   multiplexer stage.
+
+Since this run two of these paths were changed in the RTL, and neither change
+has been through ``make synth`` yet:
+
+- The record RAM now ends its row multiplexer in a register (``ReadStage`` of
+  ``lpw_ram_1r1w``). The order table takes the record in stage 4 instead of 3,
+  which the early index read leaves room for, so the verdict stays at *H* + 12.
+- The serializer state read (``rd_id``, ``pos_raddr``) is addressed from
+  registers of ``lpw_order_check``. The record position comes with the account
+  at *G* + 4, and ``view_mid`` only masks the op in serializer cycle 1.
 - The late abort path in egress must not depend on ``release_ready_o`` of the
   same cycle. Registering the ready, or taking a late abort only while the
   release register is empty, breaks the 40-level path.

@@ -2,6 +2,7 @@
 module tb_lpw_ram_1r1w #(
   parameter int unsigned Depth = 64,
   parameter int unsigned Width = 32,
+  parameter bit ReadStage = 1'b0,
   parameter int Cycles = 20000
 );
 
@@ -18,8 +19,9 @@ module tb_lpw_ram_1r1w #(
   logic [Width-1:0] wdata = '0;
 
   lpw_ram_1r1w #(
-    .Depth(Depth),
-    .Width(Width)
+    .Depth    (Depth),
+    .Width    (Width),
+    .ReadStage(ReadStage)
   ) dut (
     .clk_i  (clk),
     .rst_ni (rst_ni),
@@ -38,6 +40,8 @@ module tb_lpw_ram_1r1w #(
   bit               model_known           [Depth];
   logic [Width-1:0] expected;
   bit               expected_valid = 1'b0;
+  logic [Width-1:0] expected_late;  // with the read stage, data of the read before
+  bit               expected_late_valid = 1'b0;
   int               checks = 0;
   int               collisions = 0;
   int               errors = 0;
@@ -62,14 +66,17 @@ module tb_lpw_ram_1r1w #(
     for (int cycle = 0; cycle < Cycles; cycle++) begin
       @(negedge clk);
 
-      if (expected_valid) begin
+      if (ReadStage ? expected_late_valid : expected_valid) begin
         checks++;
-        if (rdata !== expected) begin
+        if (rdata !== (ReadStage ? expected_late : expected)) begin
           errors++;
           if (errors <= 5)
-            $display("ERROR cycle %0d: rdata %h expected %h", cycle, rdata, expected);
+            $display("ERROR cycle %0d: rdata %h expected %h", cycle, rdata,
+                     ReadStage ? expected_late : expected);
         end
       end
+      expected_late = expected;
+      expected_late_valid = expected_valid;
 
       // Traffic mode every 500 cycles
       if (cycle % 500 == 0) begin
@@ -86,6 +93,7 @@ module tb_lpw_ram_1r1w #(
         repeat ($urandom_range(1, 3)) @(negedge clk);
         rst_ni = 1'b1;
         expected_valid = 1'b0;
+        expected_late_valid = 1'b0;
       end
 
       re = ($urandom_range(0, 99) < read_pct);

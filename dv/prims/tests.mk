@@ -18,6 +18,8 @@ $(eval $(call prim_test,ram_1p_macro_shallow,tb_lpw_ram_1p,4,-DLPW_ASAP7_MACROS 
 $(eval $(call prim_test,ram_1r1w,tb_lpw_ram_1r1w,1,))
 $(eval $(call prim_test,ram_1r1w_odd,tb_lpw_ram_1r1w,2,-GDepth=5 -GWidth=3))
 $(eval $(call prim_test,ram_1r1w_macro,tb_lpw_ram_1r1w,3,-DLPW_ASAP7_MACROS -GDepth=300 -GWidth=70))
+$(eval $(call prim_test,ram_1r1w_stage,tb_lpw_ram_1r1w,4,-GDepth=37 -GWidth=9 -GReadStage=1))
+$(eval $(call prim_test,ram_1r1w_macro_stage,tb_lpw_ram_1r1w,5,-DLPW_ASAP7_MACROS -GDepth=300 -GWidth=70 -GReadStage=1))
 $(eval $(call prim_test,fifo_depth1,tb_lpw_fifo,2,-GDepth=1 -GWidth=8))
 $(eval $(call prim_test,fifo_odd,tb_lpw_fifo,3,-GDepth=5 -GWidth=7))
 $(eval $(call prim_test,fifo_ram,tb_lpw_fifo,4,-GDepth=300 -GWidth=32))

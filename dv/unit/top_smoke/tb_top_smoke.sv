@@ -38,6 +38,7 @@ module tb_top_smoke #(
   localparam int TblSessionCfg = 3;
   localparam int TblAccountLim = 4;
   localparam int TblSessionRate = 5;
+  localparam int TblMode = 12;
   localparam int TblFirmLim = 10;
 
   localparam int ReasonAccept = 0;
@@ -543,6 +544,24 @@ module tb_top_smoke #(
         fail($sformatf("reject time %0d, expected %0d", reject_beats[1].data, second_verdict));
       end
     end
+
+    // Mode registers across the range, each read back at its own address and
+    // some through the mode table, then the account of the test set back to
+    // enforce
+    for (int a = 0; a < int'(NumAccounts); a++) begin
+      axil_write(RegMode + 16'(4 * a), 32'((a * 7 + 1) % 4));
+    end
+    for (int a = 0; a < int'(NumAccounts); a++) begin
+      axil_read(RegMode + 16'(4 * a), value);
+      if (value !== 32'((a * 7 + 1) % 4)) fail($sformatf("MODE%0d reads %0d", a, value));
+      if (a < 2 || a == int'(NumAccounts) - 1) begin
+        table_command(TblMode, a, 1);
+        if (entry[1:0] !== 2'((a * 7 + 1) % 4))
+          fail($sformatf("mode table entry %0d reads %0d", a, entry[1:0]));
+      end
+    end
+    axil_write(RegMode + 16'(4 * NumAccounts), 32'd1, 2'b10);
+    axil_write(RegMode + 16'(4 * Account), 32'd0);
 
     // Counters and live orders
     axil_read(RegRejectCount + 16'(4 * ReasonAccept), value);

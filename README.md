@@ -20,7 +20,7 @@ Lapwing-PTR is an inline pre-trade risk gate for eight strategy order streams an
 - Eight 64-bit AXI4-Stream strategy ports and eight session ports, cut-through, with the final beat held until the verdict and aborted with `tuser`. A rejected message also returns a 16-byte reject with its reason code to its strategy.
 - One order header per even cycle and one execution report per odd cycle through one serializer. Position (long, short, live orders), account credit and firm exposure are reserved all or nothing, with every in-flight update forwarded from both order and report cycles.
 - Verdict exactly 12 cycles after the last header beat when the slot is free (12 + 2n after n waited slots), and first beat out no later than 8 cycles after the first beat in on an idle lane.
-- Checks: quantity, lot size by modular reciprocal, notional from 16x16 partial products with saturation at both 64-bit limits, price collar in ticks or as a fraction of the reference price, restricted instruments, side and order-type permissions, kill (register and pin), account modes (enforce, monitor, drain, killed), position, credit and firm limits, overflow. Reason codes follow one priority order.
+- Checks: quantity, lot size by modular reciprocal, notional from 16x16 partial products with saturation at both 64-bit limits, price collar in ticks or as a fraction of the reference price, restricted instruments, side and order-type permissions, kill (register and pin), account modes (enforce, monitor, drain, killed), position, credit and firm limits, overflow. Reason codes follow one priority order. A cancel or replace is checked against the account in its order's record, and a replace within two slots of a new order of its key, whose record is not settled yet, is rejected with its own reason. Cancels pass a disabled session, drain and kill.
 - Tables: 8,192 instruments in a two-way cuckoo table placed by software with a hardware move command, 16,384 positions in a four-way table allocated in the serializer, 512 accounts, a token index of 2 x 4,096 buckets of 8 slots over 32,768 order records with a lazily initialized free list.
 - Order life with pending replace terms, fills, acks, exchange rejects, unsolicited cancels and an internal release after a late framing abort. An order closes when its leaves reach zero and frees its record after the last answer.
 - Double-banked limits and session configuration committed at a slot boundary, per-account modes, audit records for every verdict with time-base records and a fail-closed mode, counters per reason and per event.
@@ -56,10 +56,8 @@ Each figure names the target that measured it. The top-level tests run a small b
 ## Known issues
 
 - Throughput: a strategy port streams its messages in grant order, so a message waiting for a busy session lane blocks the port's later messages to other sessions. With random sessions this leaves 3 to 14 of 100 order slots without a staged header. A zero-cycle lane turnaround, a queue of parked headers and deeper payload FIFOs were tried; none reached the requirement on every seed. The fix needs a change to per-port streaming order (`top_tb_throughput`, listed in `dv/known_issues.txt`).
-- Timing: the 600 MHz budget is not shown to be met. Before placement the tiled RAM address and data nets are unbuffered, and three logic paths need a register: the late-abort choice in egress uses the execution path's release ready in the same cycle, order-table forwarding feeds the serializer's state read address combinationally, and the order-record read multiplexer of the tiled RAM may need its own stage. Placement and routing (`make pnr`) have not been run, nor the gate-level reset test.
+- Timing: the 600 MHz budget is not shown to be met. Before placement the tiled RAM address and data nets are unbuffered, and the late-abort choice in egress uses the execution path's release ready in the same cycle. The serializer's state read address and the order-record row multiplexer are now registered in the RTL, but synthesis has not been rerun on them. Placement and routing (`make pnr`) have not been run, nor the gate-level reset test.
 - Not built: the rate limiter (its reason codes are never given), the reference price feed (`ref_tready_o` stays low, prices are written through the control port) and the kill walker with mass cancel. Kill by register and pin, and account kill through the mode, do reject new orders and replaces.
-- The account of a cancel or replace is fixed before the serialization point, so in two rare orderings with a same-key new order one or two slots ahead the mode and static checks can use another account (the interface specification's open items). Exposure stays right.
 - A table readback (records, positions, accounts, firm) waits for a free read cycle and can wait indefinitely under full load.
-- A cancel is rejected with SESSION_DISABLED when its (port, session) entry is disabled, so disabling a session also blocks cancels of its live orders.
 - Mutants: 30 rows are drawn (`dv/mutants/mutants.tsv`, deliberate test bugs applied to a copy). The rows of the wrappers, ingress, egress and audit (13) are all killed and run in CI. Of the other 17, run by hand with `make mutants`, 9 were killed and 8 survived their named test: control M014 (mode register address), order table M017 (record readback bound), execution path M022 (report round-robin pointer), core M023, M027, M028, M029 and M030. Of the core rows, M028 is caught by `core_commit` and M030 by `core_set_full`, while M023 (position write enable), M027 (host read reset value) and M029 (replace credit delta sign) survived every core test tried. Those units join CI once their tests catch them.
 - Formal proofs (SymbiYosys) and the coverage target are not in CI yet. CI took 15.5 minutes on an 8-core machine, over the ten minutes it aims at, mostly in Verilator builds of the unit, top-level and mutant tests.
