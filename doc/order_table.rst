@@ -466,6 +466,10 @@ end, followed by one read past the last pointer, which must be refused.
      - 16, 64
      - an order in every slot and all ports loaded, at least 95 report grants per 100
        report cycles (2,000 of 2,000 measured)
+   * - ``otab_fair``
+     - 16, 64
+     - reports started on every port in the same cycle and sent back to back,
+       so ports tie at the report arbiter after idle report cycles
    * - ``otab_hold_bound``
      - 16, 64
      - a replace in every slot against a held fill

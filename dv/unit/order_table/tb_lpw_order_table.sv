@@ -154,6 +154,7 @@ module tb_lpw_order_table #(
   int unsigned sessions_used;
   int unsigned token_pool;
   int unsigned report_rate;  // percent per cycle per port
+  bit          lockstep;  // reports start on every port at once, beats back to back
   int unsigned release_rate;  // per mille per cycle
   int unsigned accept_rate;  // percent of clean orders the core accepts
   int unsigned order_rate;  // percent of slots with an order op
@@ -548,6 +549,7 @@ module tb_lpw_order_table #(
     if (!$value$plusargs("accept=%d", accept_rate)) accept_rate = 90;
     if (!$value$plusargs("order_rate=%d", order_rate)) order_rate = 85;
     if (!$value$plusargs("min_report_rate=%d", min_report_rate)) min_report_rate = 0;
+    lockstep = $test$plusargs("lockstep");
     begin
       int unsigned r;
       if ($value$plusargs("reset_at=%d", r)) reset_at.push_back(r);
@@ -1126,6 +1128,11 @@ module tb_lpw_order_table #(
 
   // REPORT STREAMS
   task automatic drive_reports();
+    bit burst;
+    burst = lockstep;
+    for (int p = 0; p < Ports; p++) begin
+      if (port_queue[p].size() != 0 || expect_queue[p].size() != 0) burst = 0;
+    end
     for (int p = 0; p < Ports; p++) begin
       // transfer of the beat driven in this cycle
       if (rpt_tvalid[p] && rpt_tready[p]) begin
@@ -1144,9 +1151,9 @@ module tb_lpw_order_table #(
       end
 
       // new traffic
-      if (mode == "random" && port_queue[p].size() < 2 && p < int'(sessions_used) && $urandom_range(
-              99
-          ) < report_rate && t < int'(2 * slots_to_run)) begin
+      if (mode == "random" && port_queue[p].size() < 2 && p < int'(sessions_used) &&
+          (lockstep ? burst : $urandom_range(99) < report_rate) && t < int'(2 * slots_to_run))
+      begin
         int roll = $urandom_range(99);
         if (roll < 5) queue_malformed(p);
         else
@@ -1162,7 +1169,7 @@ module tb_lpw_order_table #(
 
       // drive the next beat unless one is waiting for tready
       if (!(rpt_tvalid[p] && !rpt_tready[p])) begin
-        if (port_queue[p].size() > 0 && $urandom_range(99) < 80) begin
+        if (port_queue[p].size() > 0 && (lockstep || $urandom_range(99) < 80)) begin
           message_t m = port_queue[p][0];
           rpt_tvalid[p] <= 1'b1;
           rpt_tdata[p]  <= m.beats[beat_index[p]];
@@ -1212,6 +1219,7 @@ module tb_lpw_order_table #(
     if (mode == "random") begin
       if (cover_unknown == 0) missing = {missing, " unknown"};
       if (sessions_used > 1 && rr_contended == 0) missing = {missing, " report_contention"};
+      if (lockstep && rr_contended < 100) missing = {missing, " lockstep_contention"};
       if (cover_overfill == 0) missing = {missing, " overfill"};
       if (sessions_used == 1) begin
         if (cover_dup_inflight == 0) missing = {missing, " dup_inflight"};
