@@ -546,10 +546,10 @@ A port *p* is eligible in *G* when it has reject credit and the audit FIFO has s
 
 Every message takes a slot and gets a verdict, including a message with a bad type, a bad session or a framing
 fault. A port that stays eligible waits at most seven slots after its header is staged, not counting slots left
-empty for a readback, and at most one slot in five is left empty. Counted from *H*, a
-port's second header also waits behind its own staged header, so *n* can reach 14 at full load. A port held back by its own reject
-stream, and every port while the audit stream is backed up, can wait longer. The model predicts this from the
-``tready`` of those streams.
+empty for a readback, and at most one slot in five is left empty. Counted from *H*, a port's second header also
+waits behind its own staged header, so *n* can reach 14 at full load, plus the slots left empty for readbacks. A
+port held back by its own reject stream, and every port while the audit stream is backed up, can wait longer. The
+model predicts this from the ``tready`` of those streams.
 
 A strategy port holds ``tready`` low for a beat when any of the following holds.
 
@@ -1452,8 +1452,8 @@ to the banked tables (session configuration, account limits, session rates, firm
 reads included, and wait while ``STATUS[1]`` is set.
 
 Readbacks of exposure, rate state and records (``ACCOUNT_ST``, ``POSITION``, ``FIRM_ST``, ``SESSION_ST``,
-``RECORD``) pass the serialization point in a cycle that no order or report uses, and return the state after every op ahead of them. Under full load
-every cycle is used, so the header arbiter makes room. For a command of one of these five tables written in *W*,
+``RECORD``) pass the serialization point in a cycle that no order or report uses, and return the state after
+every op ahead of them. Under full load every cycle is used, so the header arbiter makes room. For a command of one of these five tables written in *W*,
 whatever its index and whether it is a read or a write, the arbiter looks at the even cycles from the first even
 cycle ≥ *W* + 2.
 
@@ -1461,7 +1461,8 @@ cycle ≥ *W* + 2.
 * If four consecutive even cycles have a grant, the arbiter grants nothing in the fifth, whatever the candidates,
   and the readback takes that slot's read cycle.
 
-A readback therefore waits at most four slots. Busy reads 0 by *W* + 30 in every case.
+A command of one of these tables written while an earlier one is still counted starts the count again. A
+readback therefore waits at most four slots, and busy reads 0 by *W* + 30 in every case.
 
 Entry layouts are given as bit ranges of the 512-bit data vector, where bit *b* is bit *b* mod 32 of data word
 floor(*b* / 32). In every writable table a field lies within one data word, and a 64-bit field takes two whole
@@ -1819,7 +1820,7 @@ first, and ``tready`` stays high.
 
 A host command of ``TBL_INSTRUMENT``, ``TBL_REFPRICE`` or ``TBL_MOVE_INST`` written in *W* is in progress from
 *W* + 2 until its last step is done. Its first step is in *X*\ :sub:`h`, the first odd cycle ≥ *W* + 2 in which no
-feed update writes a price.
+feed update writes a price. An update that found no slot writes nothing, so it never delays a host command.
 
 .. list-table::
    :header-rows: 1

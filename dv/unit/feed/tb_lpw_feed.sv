@@ -185,9 +185,13 @@ module tb_lpw_feed #(
   // Decides the host's first step and the feed's port state for cycle t,
   // before any transfer of t is known.
   function automatic void model_cycle_start();
-    if (m_host != HOST_NONE && m_host_first < 0 && t >= m_host_from && (t % 2 == 1) &&
-        !(m_write_due.exists(t) && m_write_slot[t] >= 0))
-      m_host_first = t;
+    if (m_host != HOST_NONE && m_host_first < 0 && t >= m_host_from && (t % 2 == 1)) begin
+      if (m_write_due.exists(t) && m_write_slot[t] >= 0) host_delayed++;
+      else m_host_first = t;
+    end
+    if (m_host == HOST_MOVE && host_in_progress(t) && m_update_valid && m_host_index < int'(NumSlots) &&
+        m_inst[m_host_index].valid && m_inst[m_host_index].instrument == m_update_inst)
+      move_races++;
     e_lookup = m_update_valid && (t % 2 == 1) && !host_in_progress(t);
     e_ready  = !host_in_progress(t) && (!m_update_valid || e_lookup);
   endfunction
@@ -264,6 +268,7 @@ module tb_lpw_feed #(
   int          host_pct;
   int          order_pct;
   bit          only_updates;
+  int unsigned sweep_reads[$];
   int          rsp_wait;
   longint      order_cycle[$];
   logic [31:0] order_id[$];
@@ -271,6 +276,7 @@ module tb_lpw_feed #(
   inst_entry_t pend_inst[longint];
   refprice_entry_t pend_ref[longint];
   longint      updates, unknowns, malformed, host_cmds, ready_cycles, priced_orders;
+  longint      host_delayed, move_races;
 
   function automatic inst_entry_t random_entry(logic [31:0] id, bit valid);
     inst_entry_t e;
@@ -327,7 +333,22 @@ module tb_lpw_feed #(
     int way;
     valid = 0;
     req   = '0;
-    if (m_host != HOST_NONE || m_rsp_expected || $urandom_range(0, 99) >= host_pct) return;
+    if (m_host != HOST_NONE || m_rsp_expected) return;
+    if (sweep_reads.size() != 0) begin
+      int unsigned r;
+      r = sweep_reads.pop_front();
+      valid = 1;
+      req.table_id = r[16] ? TBL_INSTRUMENT : TBL_REFPRICE;
+      req.index = 16'(r);
+      m_host = r[16] ? HOST_READ_INST : HOST_READ_REF;
+      m_host_index = int'(req.index);
+      m_host_from = t + 1;
+      m_host_first = -1;
+      m_rsp_data = '0;
+      host_cmds++;
+      return;
+    end
+    if ($urandom_range(0, 99) >= host_pct) return;
     valid = 1;
     kind = $urandom_range(0, 99);
     id_pick = $urandom_range(0, 11);
@@ -511,11 +532,32 @@ module tb_lpw_feed #(
   endtask
 
   // PHASES
-  task automatic run_phase(int n, int vpct, int hpct, int opct);
+  // Every phase ends by reading back each slot and price, so a price written to
+  // the wrong slot or lost is seen even when no order looked at it.
+  task automatic run_traffic(int n, int vpct, int hpct, int opct);
     valid_pct = vpct;
     host_pct  = hpct;
     order_pct = opct;
     for (int i = 0; i < n; i++) run_cycle(0);
+  endtask
+
+  task automatic read_back_all();
+    for (int i = 0; i < NumSlots; i++) begin
+      sweep_reads.push_back(i);
+      sweep_reads.push_back(32'h1_0000 | i);
+    end
+    for (int i = 0; sweep_reads.size() != 0 || m_host != HOST_NONE || m_rsp_expected; i++) begin
+      if (i == 4 * NumSlots * 20) begin
+        error("read-back of every slot did not finish");
+        break;
+      end
+      run_cycle(0);
+    end
+  endtask
+
+  task automatic run_phase(int n, int vpct, int hpct, int opct);
+    run_traffic(n, vpct, hpct, opct);
+    read_back_all();
   endtask
 
   initial begin
@@ -534,11 +576,12 @@ module tb_lpw_feed #(
       ready_before = ready_cycles;
       t_before = t;
       only_updates = 1;
-      run_phase(int'(cycles / 4), 100, 0, 100);
+      run_traffic(int'(cycles / 4), 100, 0, 100);
       only_updates = 0;
       $display("full rate: tready high in %0d of %0d cycles", ready_cycles - ready_before, t - t_before);
       if ((ready_cycles - ready_before) * 100 < (t - t_before) * 99)
         error($sformatf("full rate: tready high in %0d of %0d cycles", ready_cycles - ready_before, t - t_before));
+      read_back_all();
     end
 
     // mixed traffic with host commands
@@ -552,6 +595,9 @@ module tb_lpw_feed #(
 
     $display("feed: %0d updates written, %0d unknown, %0d malformed, %0d host commands",
              updates, unknowns, malformed, host_cmds);
+    $display("feed: %0d host commands behind a feed write, %0d cycles of an update held by a move of its instrument",
+             host_delayed, move_races);
+    if (host_delayed < 10 || move_races < 10) error("a race between host commands and the feed was too rare");
     if (updates < 1000 || unknowns < 10 || malformed < 10 || host_cmds < 100 || priced_orders < 1000)
       error("too little traffic of some kind");
     if (errors == 0) $display("TEST PASSED: feed_random seed %0d, %0d updates, %0d orders with a price", seed, updates, priced_orders);

@@ -52,6 +52,8 @@ Each figure names the target that measured it. The top-level tests run a small b
 | Headers and reports, 100,000 random messages | one header and one report every two cycles, no loss | no loss; headers in 96.6 of 100 order slots with the CI seed and 85.7 to 96.6 over eight seeds, reports in 97.6 to 100 of 100 report slots | `make test` (`top_tb_throughput`) |
 | Full table cancelled after a kill | within 36,000 cycles | not measured, the walker is not built | none |
 | Setup at 600 MHz, slow corner | no negative slack | not met before placement: worst -86.9 ns in the order table and -24.1 ns in the core, dominated by unbuffered fanout of tiled RAM inputs; egress -0.30 ns and control -0.006 ns on logic paths | `make synth` flow steps, see `doc/timing.rst` |
+| Feed updates with full order traffic | one header, one report and one feed update every two cycles, no loss | feed unit: `tready` high in 4,999 of 5,000 cycles at one update every two cycles with an order lookup in every order cycle, no update lost; not yet measured at the top level, where the throughput test does not drive the feed | `make test` (`feed_random`) |
+| Control-port readback under full load | completes within a bound | bound of four granted slots, then one empty order slot; answered within 28 cycles of the request (assertion in `lpw_top`, every top-level test); no top-level test reads under full load yet | `make test` (`top_tb_*`) |
 | Model checking | no error | order life 2,805,531 states, serializer 3,648,877 states, both without error | `make model` |
 
 ## Known issues
@@ -59,5 +61,5 @@ Each figure names the target that measured it. The top-level tests run a small b
 - Throughput: a strategy port streams its messages in grant order, so a message waiting for a busy session lane blocks the port's later messages to other sessions. With random sessions this leaves 3 to 14 of 100 order slots without a staged header. A zero-cycle lane turnaround, a queue of parked headers and deeper payload FIFOs were tried; none reached the requirement on every seed. The fix needs a change to per-port streaming order (`top_tb_throughput`, listed in `dv/known_issues.txt`).
 - Timing: the 600 MHz budget is not shown to be met. Before placement the tiled RAM address and data nets are unbuffered, and the late-abort choice in egress uses the execution path's release ready in the same cycle. The serializer's state read address and the order-record row multiplexer are now registered in the RTL, but synthesis has not been rerun on them. Placement and routing (`make pnr`) have not been run, nor the gate-level reset test.
 - Not built: the rate limiter (its reason codes are never given) and the kill walker with mass cancel. Kill by register and pin, and account kill through the mode, do reject new orders and replaces.
-- Mutants: 38 rows are drawn (`dv/mutants/mutants.tsv`, deliberate test bugs applied to a copy). The rows of the wrappers, ingress, egress, audit, rate limiter, control, order table, execution path and core run in CI. The control, order table, execution path and core rows were run one unit at a time (`MUTANT_UNITS=<file> scripts/mutant_run`), and each is killed by its named test except M014 (mode register address) and M023 (position write enable). Both are equivalent to the design and are waived in `dv/mutants/waivers.txt` with the reason. The feed rows (M035 to M038) are not in CI yet.
+- Mutants: 38 rows are drawn (`dv/mutants/mutants.tsv`, deliberate test bugs applied to a copy). The rows of the wrappers, ingress, egress, audit, rate limiter, feed, control, order table, execution path and core run in CI, and the four feed rows (M035 to M038) are killed by `feed_random`. The control, order table, execution path and core rows were run one unit at a time (`MUTANT_UNITS=<file> scripts/mutant_run`), and each is killed by its named test except M014 (mode register address) and M023 (position write enable). Both are equivalent to the design and are waived in `dv/mutants/waivers.txt` with the reason.
 - Formal proofs (SymbiYosys) and the coverage target are not in CI yet. CI took 15.5 minutes on an 8-core machine, over the ten minutes it aims at, mostly in Verilator builds of the unit, top-level and mutant tests.
