@@ -547,17 +547,22 @@ port's second header also waits behind its own staged header, so *n* can reach 1
 stream, and every port while the audit stream is backed up, can wait longer. The model predicts this from the
 ``tready`` of those streams.
 
-A strategy port holds ``tready`` low for a beat when any of the following holds.
+A strategy port takes each beat into an input register and moves it in the next cycle into the payload buffer
+of that port, into the queue of the session named in the message's beat 0. The buffer holds one queue per session
+(``VoqDepth`` = 16 beats and ``VoqMsgs`` = 4 messages each). A message whose session is 8 or more goes into no
+queue, and its beats are discarded as they move. A strategy port holds ``tready`` low for a beat when any of the
+following holds.
 
-* The payload FIFO (64 beats) has no room. A beat enters the FIFO one cycle after its transfer, so the beat
-  transferred in the previous cycle counts as present.
+* The input register holds a beat that cannot move in this cycle. A beat can move when its queue holds fewer
+  than 16 beats at the start of the cycle. Beat 0 also needs fewer than 4 messages in its queue and at most 4
+  entries in the port's late-abort queue. A message counts in its queue from its beat 0 until its last beat
+  leaves the queue toward egress. A beat that leaves a queue makes room only from the next cycle.
 * The beat is one of the first four beats of a message and a complete header is already waiting behind the
   staging register.
-* The beat would be beat 0 of a message and the payload FIFO already holds 16 messages. A message counts from
-  its beat 0 until its last beat leaves the FIFO toward egress.
 
-The payload FIFO drains when a lane streams the port's messages, or when a message that is not forwarded, or the
-rest of a cut message, is discarded.
+A queue drains when its lane streams the queue's messages, or when a message that is not forwarded, or the rest
+of a cut message, is discarded. A full queue stops only its own port, and only once a beat for that queue reaches
+the input register. The other queues of the port keep streaming.
 
 Verdict cycle
 ~~~~~~~~~~~~~
@@ -603,17 +608,18 @@ Egress timing
 ~~~~~~~~~~~~~
 
 A message is forwarded on the session lane named in its beat 0. Messages with a FRAMING, BAD_TYPE or BAD_SESSION
-reason are not forwarded, and their beats are discarded at the port. Every other message is forwarded, including
-one that is then rejected, which leaves with ``tuser`` set.
+reason are not forwarded, and their beats are discarded. Every other message is forwarded, including one that is
+then rejected, which leaves with ``tuser`` set.
 
-Each port streams one message at a time, in grant order. A port requests lane *s* when its oldest granted message
-that has not started is forwarded to session *s*, its beat 0 is in the payload FIFO, and the port is not
-streaming an earlier message on any lane. A lane that is idle picks one request per cycle by round robin over
-nine requesters, ports 0 to 7 and its own walker cancel queue as number 8. Each lane has a pointer, 0 after
-reset, and the pick is the first requester in the order pointer, pointer + 1, ... (mod 9). The pointer then
-becomes the pick plus 1 (mod 9) for a port and 0 for the cancel queue. While a kill is active, a cancel request
-wins over every port. The port is free to start its next message, on any lane, once the last beat of the current
-one has been taken from its FIFO.
+Each (port, session) queue streams its messages in grant order, one at a time. The queues of one port are
+independent, so a message that waits for a busy lane holds back only the later messages of its own queue. Queue
+(*p*, *s*) requests lane *s* when its oldest granted message that has not started is forwarded, its beat 0 is in
+the queue, and no earlier message of the queue is being discarded. A message that is not forwarded is discarded
+once it reaches the head of its queue. A lane that is idle picks one request per cycle by round robin over nine
+requesters, the queues of ports 0 to 7 and its own walker cancel queue as number 8. Each lane has a pointer, 0
+after reset, and the pick is the first requester in the order pointer, pointer + 1, ... (mod 9). The pointer
+then becomes the pick plus 1 (mod 9) for a port and 0 for the cancel queue. While a kill is active, a cancel
+request wins over every port.
 
 A message started in cycle *S* has beat 0 valid on the session port in *S* + 2. The earliest start is *S* = *G*
 + 1, so when the lane holds no earlier message, beat 0 is valid in *G* + 3. With header beats transferred back to
@@ -623,9 +629,30 @@ cycle after it reached the lane if that is later, with ``tuser`` = 1 if the verd
 waits behind another on the same lane is started in the first cycle in which the earlier message's final beat is
 valid, so its beat 0 is valid two cycles after that at the earliest.
 
-Verdicts are delivered in each port's message order. A verdict goes to the lane that holds the port's oldest
-message still waiting for one, or waits for that message to start. A message that is not forwarded takes its
-verdict without a lane.
+Each port keeps its granted messages in grant order, each with its session or, for a message that is not
+forwarded, as a drop entry. Verdicts come in that order. The verdict of a forwarded message goes to the
+(port, session) queue of the message. The lane takes it at once when it holds the message, and otherwise the queue
+keeps it until the message starts. A drop entry takes its verdict without a lane.
+
+Per-port order
+~~~~~~~~~~~~~~
+
+The invariant that every message leaves exactly once in per-port order means the following.
+
+* Verdicts, rejects and audit records follow each port's grant order.
+* A port's messages keep their grant order on every session port.
+* Two messages of one port on two different session ports may start in either order.
+
+For example, port 0 sends A1 to session 3 and then B1 to session 5 while lane 3 is held by another port's
+message. B1 can start and leave before A1. A lane is held from a message's start until its verdict releases the
+final beat, about ten cycles, so keeping start order across sessions would hold every port at the rate of one
+lane. The sessions are separate TCP engines and no receiver sees an order between them.
+
+A LATE_ABORT reject is the one exception to grant order on the reject stream. It follows the verdict of its own
+message, and the late aborts of one port reach its reject stream in the order in which they are taken.
+
+Rejects and audit records
+~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A reject is pushed into the port's reject FIFO (8 messages) in *V* and has its beat 0 valid from *V* + 1 when the
 FIFO was empty. A reject counts in the FIFO until its beat 1 is transferred. The audit record is pushed into the
@@ -1090,12 +1117,19 @@ which the cut beat was loaded. If the verdict is accept, the exchange
 has seen an aborted message, so the gate raises a late abort from max(*C*, *V*) + 1.
 
 Late aborts are taken at most one per cycle, by round robin over the lanes with a pointer that is 0 after reset
-and becomes the taken lane plus 1 (mod 8). A late abort is taken in cycle *A* only when the release register is
-empty or is emptied in *A*, the port gets no verdict in *A*, and ``rej_level`` + ``inflight`` + 1 ≤ 8 for that
-port (the entry kept by the reject credit rule). In *A* the LATE_ABORT reject is pushed into the port's reject
-FIFO. It carries the session, message type and token bytes of the cut message as received, and ``time_i`` of
-cycle *A*. The lane is idle again from *A* + 1, and the release request is valid from *A* + 1 until the execution
-path takes it.
+and becomes the taken lane plus 1 (mod 8). A late abort is taken in cycle *A* only when, at the start of *A*, the
+release queue (4 requests) has room and the port's late-abort queue (44 entries) has room. In *A* the cut
+message's descriptor is pushed into both. The lane is idle again from *A* + 1, whatever the strategy's reject
+stream does. The release queue is shared by all ports and offers its oldest request to the execution path, valid
+from *A* + 1 when the queue was empty.
+
+The port's late-abort queue pushes its oldest LATE_ABORT reject into the reject FIFO in the first cycle from *A* +
+1 in which the port gets no verdict and ``rej_level`` + ``inflight`` + 1 ≤ 8 (the entry kept by the reject
+credit rule). The reject carries the session, message type and token bytes of the cut message as received, and
+``time_i`` of the cycle in which it is pushed. The late-abort queue is as deep as the messages that a port can
+have in flight, because beat 0 of a message moves into the buffer only while that queue holds at most 4
+entries. So several lanes can cut messages of one port at once while its reject stream is stalled, and every one
+is free at once.
 
 The release is an op of its own. It takes the first report cycle from *A* + 1 in which the report hold does not
 block it, ahead of session reports, and acts exactly like an exchange reject of the cut message's type.
@@ -1621,6 +1655,9 @@ Requests that meet
      - Both come from one port and are granted in port order, so the cancel is behind the order. If the order
        was accepted, the cancel finds it live. If it was rejected, the cancel gets UNKNOWN_TOKEN. On the lane
        the cancel always follows the order.
+   * - Two messages of one port to two sessions
+     - They may start in either order (see per-port order). Their verdicts, rejects and audit records keep
+       grant order.
    * - Report against a cancel of the same key
      - Resolved in serialization order. The report in the same slot is behind the cancel and sees its cancel
        pending bit if the cancel is accepted.
