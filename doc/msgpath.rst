@@ -16,12 +16,15 @@ framing fault, and returns rejects to the strategies.
    * - ``lpw_ingress``
      - Eight ``lpw_ingress_port`` instances, the header arbiter and the op register
    * - ``lpw_ingress_port``
-     - Beat count, header assembly and staging, header checks, input register, payload FIFO
+     - Beat count, header assembly and staging, header checks, input register and the route of its beat
    * - ``lpw_hdr_arbiter``
      - Round-robin pointer and the grant of the even cycle
    * - ``lpw_egress``
-     - Per-port start, in-flight and verdict queues, discard state, kill barrier, late-abort
-       arbiter, release register, eight lanes and eight reject streams
+     - Per-port payload buffers, in-flight queues, verdict queues per (port, session), kill barrier,
+       late-abort arbiter, release queue, late-abort queues, eight lanes and eight reject streams
+   * - ``lpw_egress_voq``
+     - Payload buffer of one port: one payload queue, start queue, message count and discard state per
+       session
    * - ``lpw_egress_lane``
      - One session lane: message start, streaming, final-beat hold, cuts and the walker cancel queue
    * - ``lpw_egress_reject``
@@ -36,10 +39,12 @@ Ingress
 Strategy ports
 ~~~~~~~~~~~~~~
 
-Every beat that a port takes is written into an input register and pushed into the port's payload FIFO in the
-next cycle. Every beat of every message goes into the FIFO, including the beats of messages that will not be
-forwarded, so that the FIFO holds whole messages in port order. Egress drops the beats of a message that is not
-forwarded.
+Every beat that a port takes is written into an input register together with its route, the session byte of
+the message's beat 0. In the next cycle it moves into the egress payload queue of that session, unless the
+queue has no room, in which case the input register holds it. A message whose session byte is 8 or more goes
+into no queue and its beats are dropped as they leave the input register. Every other message goes into its
+queue whole, including one with a bad type or a framing fault, so each queue holds whole messages in the port's
+order. Egress drops the beats of a queued message that is not forwarded.
 
 Header beats 0 to 2 are kept in assembly registers. The header completes on beat 3, or earlier on a beat with
 ``tlast``, and that cycle is *H*. The complete header is written straight into the staging register, so it is
@@ -50,12 +55,11 @@ short message never sent read as zero.
 ``strat_tready_o[p]`` is high when all of the following hold, and it depends on registers and ``init_i`` only:
 
 * the port is out of reset and ``init_i`` is low,
-* the payload FIFO level plus the beat in the input register is below ``PayloadDepth``,
-* no header is parked, unless the next beat is beat 4 or later of the current message,
-* on beat 0, fewer than ``PayloadDepth / 4`` messages are held in the input register and FIFO.
+* the input register is empty or its beat moves on in this cycle (``pay_ready_i``),
+* no header is parked, unless the next beat is beat 4 or later of the current message.
 
-The last condition bounds the messages in the FIFO, and with them the egress start queue. A port is first
-ready in cycle 0 after the init sweep.
+``pay_ready_i`` comes from egress and depends on the route in the input register and registered queue levels
+only. A port is first ready in cycle 0 after the init sweep.
 
 Header checks
 ~~~~~~~~~~~~~
@@ -112,20 +116,38 @@ checks in every run.
      - Meaning
    * - ``grant_o``, ``grant_port_o``
      - Grant in *G*
+   * - ``grant_queued_o``
+     - The granted message went into a payload queue (session byte below 8)
    * - ``grant_forward_o``
      - The granted message is forwarded (reason ACCEPT at ingress)
    * - ``grant_session_o``
-     - Session of a forwarded message, the low 3 bits of the session byte
+     - Session of a queued message, the low 3 bits of the session byte
    * - ``pay_valid_o``, ``pay_ready_i``, ``pay_data_o``, ``pay_last_o``
-     - Head of each payload FIFO, first-word fall-through, ``pay_last_o`` as received
+     - Input register of each port, ``pay_last_o`` as received
+   * - ``pay_first_o``, ``pay_queued_o``, ``pay_session_o``
+     - Route of the beat in the input register: beat 0, queued, and its session
 
 Egress
 ------
 
-Port queues
-~~~~~~~~~~~
+Payload buffers
+~~~~~~~~~~~~~~~
 
-Each strategy port has three small queues in egress, all pushed in the grant cycle.
+Each strategy port has a payload buffer, ``lpw_egress_voq``, with one static queue per session
+(``VoqDepth`` beats). A beat moves from the input register into its queue when, at the start of the cycle,
+the queue holds fewer than ``VoqDepth`` beats, and for beat 0 also fewer than ``VoqMsgs`` messages and at most
+``LateSlack`` entries in the port's late-abort queue. A message counts in its queue from beat 0 until its last
+beat leaves. Room is judged on registered levels only, so the ready path back to the strategy port never
+passes through a lane.
+
+Each queue has a start queue of ``VoqMsgs`` entries, pushed at the grant of every queued message with its
+forward bit. Messages of one (port, session) pair are granted in the order their beats entered the queue, so
+the head of the start queue always belongs to the message at the head of the payload queue. When that head is
+a dropped message and no lane streams from the queue, the queue enters a discard state in the next cycle and
+pops beats until the one with ``tlast``. A forwarded head asks its lane for a start once its beat 0 is in
+the queue.
+
+The port keeps two more queues, pushed in the grant cycle.
 
 .. list-table::
    :header-rows: 1
@@ -134,25 +156,21 @@ Each strategy port has three small queues in egress, all pushed in the grant cyc
    * - Queue
      - Depth
      - Entry and use
-   * - start
-     - ``PayloadDepth / 4``
-     - Route (forward bit, session) of granted messages whose beat 0 has not yet left the payload FIFO
    * - in-flight
      - ``RejFifoDepth``
-     - Route of granted messages up to their verdict. Its level is ``inflight(p)`` of the credit rule.
+     - Route (forward bit, session) of granted messages up to their verdict. A message that is not forwarded is
+       a drop entry. Its level is ``inflight(p)`` of the credit rule.
    * - verdict
-     - ``PayloadDepth / 4 + 2``
-     - Accept bit and lane of forwarded messages whose verdict came before their lane asked for it
-
-When the head of the start queue is a dropped message, the port enters a discard state in the next cycle and
-pops beats until the one with ``pay_last``. A forwarded head waits for its lane.
+     - ``VoqMsgs`` per session
+     - Accept bit of forwarded messages whose verdict came before their message started
 
 Lanes
 ~~~~~
 
 A lane is idle, streaming, waiting for the verdict of a held final beat, resolving a cut, or sending a walker
-cancel. An idle lane chooses in each cycle among the ports whose start-queue head is a forwarded message routed
-to it, whose port is neither streaming nor discarding, and whose FIFO head is valid, plus its own cancel queue.
+cancel. An idle lane chooses in each cycle among the queues of its session, one per port, whose start-queue
+head is a forwarded message, which is not discarding, and whose payload head is valid, plus its own cancel
+queue. The queues of one port are independent, so a port can stream on several lanes at once.
 The choice is round robin over nine requesters (ports 0 to 7, then the cancel queue), and the pointer moves to
 the chosen requester plus 1. While ``kill_active_i`` is high and the cancel queue may send, the cancel queue
 wins.
@@ -170,12 +188,12 @@ A granted message reaches its idle lane as follows, which gives beat 0 on the se
    * - *G* + 1
      - Lane choice registered, start queue popped
    * - *G* + 2
-     - Beat 0 popped from the port FIFO through the 8:1 multiplexer into the lane output register
+     - Beat 0 popped from the payload queue through the 8:1 multiplexer into the lane output register
    * - *G* + 3
      - Beat 0 valid on the session port
 
-The lane then pops one beat per cycle while the port FIFO has one and the output register is empty or being
-taken. The output register is the only register between the FIFO heads and the session port, so the crossbar
+The lane then pops one beat per cycle while its queue has one and the output register is empty or being
+taken. The output register is the only register between the queue heads and the session port, so the crossbar
 is one multiplexer deep.
 
 The final beat (beat 7 of a new order or replace, beat 3 of a cancel) is loaded into the output register with
@@ -188,11 +206,12 @@ final beat became valid.
 Verdicts
 ~~~~~~~~
 
-A verdict in *V* pops the port's in-flight queue. For a forwarded message it is offered to the lane named in
-the entry in the same cycle. The lane takes it if it holds a message of that port without a verdict.
-Otherwise it is pushed into the port's verdict queue, and the head of that queue is offered every cycle. Port
-order makes the offered verdict belong to the oldest message of the port that has not taken one, and that
-message is the one in the lane whenever the lane is busy with this port.
+A verdict in *V* pops the port's in-flight queue. For a forwarded message it is offered to the lane of the
+session named in the entry in the same cycle. The lane takes it if it holds a message of that port without a
+verdict. Otherwise it is pushed into the verdict queue of that (port, session) pair, whose head is offered
+every cycle. A lane holds one message at a time and each queue starts its messages in grant order, so the
+offered verdict belongs to the oldest message of the pair without one, and that message is the one in the
+lane whenever the lane is busy with this port.
 
 Rejects and credit
 ~~~~~~~~~~~~~~~~~~
@@ -228,19 +247,25 @@ With the session ready, the cut beat is valid *L* cycles after the last beat tak
 off.
 
 A cut lane waits for the message's verdict. If it is a reject, nothing more is sent, because the reject went
-out in *V*, and the lane is idle from max(cut load, *V*) + 2. If it is an accept, the lane asks
-for a late abort. The request is issued in cycle *I*, the first cycle from max(cut load + 1, *V* + 1) in which
-all of the following hold:
+out in *V*, and the lane is idle from max(cut load, *V*) + 2. If it is an accept, the lane asks for a late
+abort from max(cut load + 1, *V* + 1). One request is taken per cycle, round robin over the lanes, when the
+release queue (``ReleaseDepth``) and the late-abort queue of the lane's port both have room at the start of
+the cycle. The choice never looks at ``release_ready_i``, so the path from the execution path's report arbiter
+ends at the release queue. In the cycle *A* the request is taken, the port, session, kind and token go into the
+release queue, ``late_abort_o`` pulses in *A* + 1 with ``late_abort_port_o``, and the lane is idle from
+*A* + 1. ``release_valid_o`` is the release queue's head.
 
-* the release register is empty or is taken in *I*,
-* the port's reject FIFO level plus in-flight level is at most ``RejFifoDepth`` - 1,
-* no verdict for the same port arrives in *I*,
-* the round-robin pointer over the eight lanes picks this lane among the lanes that qualify.
+The LATE_ABORT reject goes into the port's reject FIFO in *A* when the port's late-abort queue is empty, no
+verdict for the port arrives in *A*, and the reject FIFO level plus the in-flight level is at most
+``RejFifoDepth`` - 1. Otherwise it waits in the late-abort queue, which pushes its head under the same
+condition in a later cycle. The margin of one entry is the one the credit rule keeps, so a late abort never
+takes the place of a verdict reject of an earlier grant.
 
-In *I* the LATE_ABORT reject is pushed with ``time_i`` of *I*, and the release register is loaded with the
-port, session, kind and token. ``release_valid_o`` is high from *I* + 1 until ``release_ready_i``, and
-``late_abort_o`` pulses in *I* + 1. The margin of one entry is the one the credit rule keeps, so a late abort
-never takes the place of a verdict reject of an earlier grant.
+The late-abort queue holds ``NumSessions`` x (``VoqMsgs`` + 1) + ``LateSlack`` entries. A port can have at
+most ``VoqMsgs`` messages in each queue and one more on each lane, and beat 0 of a new message enters only
+while the late-abort queue holds at most ``LateSlack`` entries, so the queue never fills. Several lanes can
+therefore cut messages of one port while its strategy reads no rejects, and each is free at once. An
+assertion checks that no lane ever waits on a full late-abort queue.
 
 Walker cancels and the kill barrier
 -----------------------------------
@@ -251,8 +276,8 @@ type 3, the lane's session and the token, and beats 1 to 3 are zero. It has no v
 A kill's cancel must not overtake an order granted before the kill. Egress counts, per port and lane, the
 forwarded messages granted but not yet started. In a cycle with ``kill_event_i`` each count is copied, grants
 and starts of that cycle included, and the copy is decremented on each later start of that port on that lane.
-Because a port starts its messages in grant order, the first starts after the kill are the messages granted
-up to it. A lane sends a cancel only when every copy for the lane is zero. Every message granted up to the
+Because each (port, session) queue starts its messages in grant order, the first starts after the kill are
+the messages granted up to it. A lane sends a cancel only when every copy for the lane is zero. Every message granted up to the
 kill has then been loaded into the lane ahead of the cancel, so it leaves first. A later kill overwrites the
 copies, which can only delay cancels already queued.
 
@@ -266,9 +291,18 @@ Parameters
    * - Parameter
      - Default
      - Use
-   * - ``PayloadDepth``
-     - 64
-     - Beats per payload FIFO. The start queue and message limit are ``PayloadDepth / 4``.
+   * - ``VoqDepth``
+     - 16
+     - Beats per (port, session) payload queue
+   * - ``VoqMsgs``
+     - 4
+     - Messages per (port, session) payload queue, and the depth of its start and verdict queues
+   * - ``LateSlack``
+     - 4
+     - Late-abort queue entries above which a port takes no new beat 0
+   * - ``ReleaseDepth``
+     - 4
+     - Internal releases waiting for a report cycle
    * - ``RejFifoDepth``
      - 8
      - Reject messages per port, and the in-flight queue depth

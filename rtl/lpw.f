@@ -10,6 +10,7 @@ rtl/lpw_collar.sv
 rtl/lpw_core.sv
 rtl/lpw_ctrl.sv
 rtl/lpw_egress.sv
+rtl/lpw_egress_voq.sv
 rtl/lpw_egress_lane.sv
 rtl/lpw_egress_reject.sv
 rtl/lpw_exec_path.sv

@@ -2,146 +2,180 @@
 `include "lpw_assert.svh"
 
 module lpw_egress #(
-    parameter int unsigned PayloadDepth     = lpw_pkg::PayloadDepth,
+    parameter int unsigned VoqDepth         = lpw_pkg::VoqDepth,
+    parameter int unsigned VoqMsgs          = lpw_pkg::VoqMsgs,
     parameter int unsigned RejFifoDepth     = lpw_pkg::RejFifoDepth,
-    parameter int unsigned CancelQueueDepth = lpw_pkg::CancelQueueDepth
+    parameter int unsigned CancelQueueDepth = lpw_pkg::CancelQueueDepth,
+    parameter int unsigned LateSlack        = lpw_pkg::LateSlack,
+    parameter int unsigned ReleaseDepth     = lpw_pkg::ReleaseDepth
 ) (
-    input  logic                                                                  clk_i,
-    input  logic                                                                  rst_ni,
-    input  logic                                                                  init_i,
-    input  logic                  [      lpw_pkg::TimeW-1:0]                      time_i,
-    input  logic                  [                    31:0]                      stall_limit_i,
+    input logic clk_i,
+    input logic rst_ni,
+    input logic init_i,
+    input logic [lpw_pkg::TimeW-1:0] time_i,
+    input logic [31:0] stall_limit_i,
     // grant from ingress, in G
-    input  logic                                                                  grant_i,
-    input  logic                  [      lpw_pkg::PortW-1:0]                      grant_port_i,
-    input  logic                                                                  grant_forward_i,
-    input  logic                  [   lpw_pkg::SessionW-1:0]                      grant_session_i,
-    // payload from ingress
-    input  logic                  [   lpw_pkg::NumPorts-1:0]                      pay_valid_i,
-    output logic                  [   lpw_pkg::NumPorts-1:0]                      pay_ready_o,
-    input  logic                  [   lpw_pkg::NumPorts-1:0][ lpw_pkg::BeatW-1:0] pay_data_i,
-    input  logic                  [   lpw_pkg::NumPorts-1:0]                      pay_last_i,
+    input logic grant_i,
+    input logic [lpw_pkg::PortW-1:0] grant_port_i,
+    input logic grant_queued_i,
+    input logic grant_forward_i,
+    input logic [lpw_pkg::SessionW-1:0] grant_session_i,
+    // payload from the strategy port input registers
+    input logic [lpw_pkg::NumPorts-1:0] pay_valid_i,
+    output logic [lpw_pkg::NumPorts-1:0] pay_ready_o,
+    input logic [lpw_pkg::NumPorts-1:0][lpw_pkg::BeatW-1:0] pay_data_i,
+    input logic [lpw_pkg::NumPorts-1:0] pay_last_i,
+    input logic [lpw_pkg::NumPorts-1:0] pay_first_i,
+    input logic [lpw_pkg::NumPorts-1:0] pay_queued_i,
+    input logic [lpw_pkg::NumPorts-1:0][lpw_pkg::SessionW-1:0] pay_session_i,
     // verdict, in V
-    input  logic                                                                  verdict_valid_i,
-    input  lpw_pkg::verdict_t                                                     verdict_i,
+    input logic verdict_valid_i,
+    input lpw_pkg::verdict_t verdict_i,
     // reject credit toward the arbiter
-    output logic                  [   lpw_pkg::NumPorts-1:0]                      rej_credit_ok_o,
+    output logic [lpw_pkg::NumPorts-1:0] rej_credit_ok_o,
     // walker cancels, one queue per lane
-    input  logic                                                                  kill_active_i,
-    input  logic                                                                  kill_event_i,
-    input  logic                  [lpw_pkg::NumSessions-1:0]                      cancel_valid_i,
-    output logic                  [lpw_pkg::NumSessions-1:0]                      cancel_ready_o,
-    input  logic                  [lpw_pkg::NumSessions-1:0][lpw_pkg::TokenW-1:0] cancel_token_i,
+    input logic kill_active_i,
+    input logic kill_event_i,
+    input logic [lpw_pkg::NumSessions-1:0] cancel_valid_i,
+    output logic [lpw_pkg::NumSessions-1:0] cancel_ready_o,
+    input logic [lpw_pkg::NumSessions-1:0][lpw_pkg::TokenW-1:0] cancel_token_i,
     // release after a late abort, toward the execution path
-    output logic                                                                  release_valid_o,
-    output lpw_pkg::release_req_t                                                 release_o,
-    input  logic                                                                  release_ready_i,
-    output logic                                                                  late_abort_o,
+    output logic release_valid_o,
+    output lpw_pkg::release_req_t release_o,
+    input logic release_ready_i,
+    output logic late_abort_o,
+    output logic [lpw_pkg::PortW-1:0] late_abort_port_o,
     // session order out
-    output logic                  [lpw_pkg::NumSessions-1:0]                      sess_tvalid_o,
-    input  logic                  [lpw_pkg::NumSessions-1:0]                      sess_tready_i,
-    output logic                  [lpw_pkg::NumSessions-1:0][ lpw_pkg::BeatW-1:0] sess_tdata_o,
-    output logic                  [lpw_pkg::NumSessions-1:0]                      sess_tlast_o,
-    output logic                  [lpw_pkg::NumSessions-1:0]                      sess_tuser_o,
+    output logic [lpw_pkg::NumSessions-1:0] sess_tvalid_o,
+    input logic [lpw_pkg::NumSessions-1:0] sess_tready_i,
+    output logic [lpw_pkg::NumSessions-1:0][lpw_pkg::BeatW-1:0] sess_tdata_o,
+    output logic [lpw_pkg::NumSessions-1:0] sess_tlast_o,
+    output logic [lpw_pkg::NumSessions-1:0] sess_tuser_o,
     // strategy reject out
-    output logic                  [   lpw_pkg::NumPorts-1:0]                      rej_tvalid_o,
-    input  logic                  [   lpw_pkg::NumPorts-1:0]                      rej_tready_i,
-    output logic                  [   lpw_pkg::NumPorts-1:0][ lpw_pkg::BeatW-1:0] rej_tdata_o,
-    output logic                  [   lpw_pkg::NumPorts-1:0]                      rej_tlast_o
+    output logic [lpw_pkg::NumPorts-1:0] rej_tvalid_o,
+    input logic [lpw_pkg::NumPorts-1:0] rej_tready_i,
+    output logic [lpw_pkg::NumPorts-1:0][lpw_pkg::BeatW-1:0] rej_tdata_o,
+    output logic [lpw_pkg::NumPorts-1:0] rej_tlast_o
 );
 
   import lpw_pkg::*;
-  localparam int unsigned MsgDepth = (PayloadDepth >= HeaderBeats) ? PayloadDepth / HeaderBeats : 1;
-  localparam int unsigned VerdictDepth = MsgDepth + 2;
-  localparam int unsigned RejLevelW = $clog2(RejFifoDepth + 1);
 
-  // Route of a granted message as its port queues hold it
+  // A port holds at most this many messages that a lane could still cut
+  localparam int unsigned PortMsgs = NumSessions * (VoqMsgs + 1);
+  localparam int unsigned LateDepth = PortMsgs + LateSlack;
+  localparam int unsigned RejLevelW = $clog2(RejFifoDepth + 1);
+  localparam int unsigned LateLevelW = $clog2(LateDepth + 1);
+  localparam int unsigned WaitingW = $clog2(VoqMsgs + 1);
+
+  // Route of a granted message as the in-flight queue holds it
   typedef struct packed {
     logic                forward;
     logic [SessionW-1:0] session;
   } route_t;
 
+  // LATE_ABORT reject fields of a cut message
   typedef struct packed {
-    logic                accept;
-    logic [SessionW-1:0] session;
-  } lane_verdict_t;
+    logic [7:0]        msg_type;
+    logic [7:0]        session;
+    logic [TokenW-1:0] token;
+  } late_reject_t;
 
   // LANE SIGNALS
-  logic          [NumSessions-1:0][              NumPorts-1:0] start_req;
-  logic          [NumSessions-1:0][              NumPorts-1:0] lane_start;
-  logic          [NumSessions-1:0][              NumPorts-1:0] lane_pop;
-  logic          [NumSessions-1:0][              NumPorts-1:0] lane_discard;
-  logic          [NumSessions-1:0][                 PortW-1:0] lane_src;
-  logic          [NumSessions-1:0]                             lane_streaming;
-  logic          [NumSessions-1:0]                             lane_wait;
-  logic          [NumSessions-1:0]                             lane_verdict_valid;
-  logic          [NumSessions-1:0]                             lane_verdict_accept;
-  logic          [NumSessions-1:0]                             late_req;
-  logic          [NumSessions-1:0]                             late_ack;
-  msg_kind_e     [NumSessions-1:0]                             late_kind;
-  logic          [NumSessions-1:0][                       7:0] late_type;
-  logic          [NumSessions-1:0][                       7:0] late_session;
-  logic          [NumSessions-1:0][                TokenW-1:0] late_token;
+  logic         [NumSessions-1:0][   NumPorts-1:0]            start_req;
+  logic         [NumSessions-1:0][   NumPorts-1:0]            lane_start;
+  logic         [NumSessions-1:0][   NumPorts-1:0]            lane_pop;
+  logic         [NumSessions-1:0][   NumPorts-1:0]            lane_discard;
+  logic         [NumSessions-1:0][   NumPorts-1:0]            lane_head_valid;
+  logic         [NumSessions-1:0][   NumPorts-1:0][BeatW-1:0] lane_head_data;
+  logic         [NumSessions-1:0][   NumPorts-1:0]            lane_head_last;
+  logic         [NumSessions-1:0][      PortW-1:0]            lane_src;
+  logic         [NumSessions-1:0]                             lane_streaming;
+  logic         [NumSessions-1:0]                             lane_wait;
+  logic         [NumSessions-1:0]                             lane_verdict_valid;
+  logic         [NumSessions-1:0]                             lane_verdict_accept;
+  logic         [NumSessions-1:0]                             late_req;
+  logic         [NumSessions-1:0]                             late_ack;
+  msg_kind_e    [NumSessions-1:0]                             late_kind;
+  logic         [NumSessions-1:0][            7:0]            late_type;
+  logic         [NumSessions-1:0][            7:0]            late_session;
+  logic         [NumSessions-1:0][     TokenW-1:0]            late_token;
 
   // PORT SIGNALS
-  logic          [   NumPorts-1:0]                             grant_here;
-  route_t                                                      grant_route;
-  logic          [   NumPorts-1:0]                             start_valid;
-  route_t        [   NumPorts-1:0]                             start_head;
-  logic          [   NumPorts-1:0]                             start_pop;
-  logic          [   NumPorts-1:0]                             start_in_ready;
-  logic          [   NumPorts-1:0][    $clog2(MsgDepth+1)-1:0] start_level;
-  logic          [   NumPorts-1:0][$clog2(VerdictDepth+1)-1:0] queued_level;
-  logic          [   NumPorts-1:0]                             inflight_valid;
-  route_t        [   NumPorts-1:0]                             inflight_head;
-  logic          [   NumPorts-1:0]                             inflight_in_ready;
-  logic          [   NumPorts-1:0][             RejLevelW-1:0] inflight;
-  logic          [   NumPorts-1:0]                             verdict_here;
-  logic          [   NumPorts-1:0]                             incoming;
-  lane_verdict_t                                               incoming_verdict;
-  logic          [   NumPorts-1:0]                             queued_valid;
-  lane_verdict_t [   NumPorts-1:0]                             queued_head;
-  logic          [   NumPorts-1:0]                             queued_in_ready;
-  lane_verdict_t [   NumPorts-1:0]                             offered;
-  logic          [   NumPorts-1:0]                             offered_valid;
-  logic          [   NumPorts-1:0]                             deliver;
-  logic          [   NumPorts-1:0]                             discard_q;
-  logic          [   NumPorts-1:0]                             busy;
-  logic          [   NumPorts-1:0]                             drop_start;
-  logic          [   NumPorts-1:0][             RejLevelW-1:0] rej_level;
-  logic          [   NumPorts-1:0]                             rej_push;
-  reject_msg_t   [   NumPorts-1:0]                             rej_msg;
-  logic          [   NumPorts-1:0]                             late_room;
-  logic          [   NumPorts-1:0]                             late_push;
+  logic         [   NumPorts-1:0]                             grant_here;
+  route_t                                                     grant_route;
+  logic         [   NumPorts-1:0][NumSessions-1:0]            voq_start_req;
+  logic         [   NumPorts-1:0][NumSessions-1:0]            voq_start;
+  logic         [   NumPorts-1:0][NumSessions-1:0]            voq_streaming;
+  logic         [   NumPorts-1:0][NumSessions-1:0]            voq_head_valid;
+  logic         [   NumPorts-1:0][NumSessions-1:0][BeatW-1:0] voq_head_data;
+  logic         [   NumPorts-1:0][NumSessions-1:0]            voq_head_last;
+  logic         [   NumPorts-1:0][NumSessions-1:0]            voq_pop;
+  logic         [   NumPorts-1:0][NumSessions-1:0]            voq_discard;
+  logic         [   NumPorts-1:0]                             inflight_valid;
+  route_t       [   NumPorts-1:0]                             inflight_head;
+  logic         [   NumPorts-1:0]                             inflight_in_ready;
+  logic         [   NumPorts-1:0][  RejLevelW-1:0]            inflight;
+  logic         [   NumPorts-1:0]                             verdict_here;
+  logic         [   NumPorts-1:0][NumSessions-1:0]            deliver;
+  logic         [   NumPorts-1:0][NumSessions-1:0]            offered_accept;
+  logic         [   NumPorts-1:0][  RejLevelW-1:0]            rej_level;
+  logic         [   NumPorts-1:0]                             rej_push;
+  reject_msg_t  [   NumPorts-1:0]                             rej_msg;
+  logic         [   NumPorts-1:0]                             late_room;
+  logic         [   NumPorts-1:0]                             late_ok;
+  logic         [   NumPorts-1:0]                             late_take;
+  logic         [   NumPorts-1:0]                             late_bypass;
+  logic         [   NumPorts-1:0]                             late_push;
+  logic         [   NumPorts-1:0]                             late_in_ready;
+  logic         [   NumPorts-1:0]                             late_valid;
+  logic         [   NumPorts-1:0]                             late_pop;
+  late_reject_t [   NumPorts-1:0]                             late_head;
+  logic         [   NumPorts-1:0][ LateLevelW-1:0]            late_level;
+  late_reject_t                                               late_pick_fields;
 
   assign grant_route = '{forward: grant_forward_i, session: grant_session_i};
-  assign incoming_verdict = '{
-          accept: verdict_i.accept,
-          session: inflight_head[verdict_i.port].session
-      };
 
   // PER-PORT QUEUES
   for (genvar p = 0; p < NumPorts; p++) begin : g_port
     assign grant_here[p]   = grant_i && (grant_port_i == PortW'(p));
     assign verdict_here[p] = verdict_valid_i && (verdict_i.port == PortW'(p));
 
-    // granted messages not yet started on a lane or dropped
-    lpw_fifo #(
-        .Width($bits(route_t)),
-        .Depth(MsgDepth)
-    ) u_start_queue (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .in_valid_i (grant_here[p]),
-        .in_ready_o (start_in_ready[p]),
-        .in_data_i  (grant_route),
-        .out_valid_o(start_valid[p]),
-        .out_ready_i(start_pop[p]),
-        .out_data_o (start_head[p]),
-        .level_o    (start_level[p])
+    for (genvar l = 0; l < NumSessions; l++) begin : g_lane_map
+      assign voq_start[p][l] = lane_start[l][p];
+      assign voq_streaming[p][l] = lane_streaming[l] && (lane_src[l] == PortW'(p));
+      assign voq_pop[p][l] = lane_pop[l][p];
+      assign voq_discard[p][l] = lane_discard[l][p];
+    end
+
+    lpw_egress_voq #(
+        .VoqDepth(VoqDepth),
+        .VoqMsgs (VoqMsgs)
+    ) u_voq (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .in_valid_i     (pay_valid_i[p]),
+        .in_ready_o     (pay_ready_o[p]),
+        .in_data_i      (pay_data_i[p]),
+        .in_last_i      (pay_last_i[p]),
+        .in_first_i     (pay_first_i[p]),
+        .in_queued_i    (pay_queued_i[p]),
+        .in_session_i   (pay_session_i[p]),
+        .late_ok_i      (late_ok[p]),
+        .grant_i        (grant_here[p]),
+        .grant_queued_i (grant_queued_i),
+        .grant_forward_i(grant_forward_i),
+        .grant_session_i(grant_session_i),
+        .start_req_o    (voq_start_req[p]),
+        .start_i        (voq_start[p]),
+        .streaming_i    (voq_streaming[p]),
+        .head_valid_o   (voq_head_valid[p]),
+        .head_data_o    (voq_head_data[p]),
+        .head_last_o    (voq_head_last[p]),
+        .pop_i          (voq_pop[p]),
+        .discard_i      (voq_discard[p])
     );
 
-    // granted messages whose verdict has not been given
+    // granted messages whose verdict has not been given, with drop entries
     lpw_fifo #(
         .Width($bits(route_t)),
         .Depth(RejFifoDepth)
@@ -157,75 +191,71 @@ module lpw_egress #(
         .level_o    (inflight[p])
     );
 
-    // verdicts of forwarded messages not yet taken by their lane
-    assign incoming[p] = verdict_here[p] && inflight_head[p].forward;
-    assign offered_valid[p] = queued_valid[p] || incoming[p];
-    assign offered[p] = queued_valid[p] ? queued_head[p] : incoming_verdict;
-    assign deliver[p] = offered_valid[p] && lane_wait[offered[p].session] &&
-        (lane_src[offered[p].session] == PortW'(p));
+    // VERDICT QUEUES
+    // Verdicts of forwarded messages wait per session until their message starts
+    for (genvar s = 0; s < NumSessions; s++) begin : g_verdict
+      logic                incoming;
+      logic                queued_valid;
+      logic                queued_accept;
+      logic                queued_in_ready;
+      logic                queue_push;
+      logic [WaitingW-1:0] queued_level;
 
-    lpw_fifo #(
-        .Width($bits(lane_verdict_t)),
-        .Depth(VerdictDepth)
-    ) u_verdict_queue (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .in_valid_i (incoming[p] && !(deliver[p] && !queued_valid[p])),
-        .in_ready_o (queued_in_ready[p]),
-        .in_data_i  (incoming_verdict),
-        .out_valid_o(queued_valid[p]),
-        .out_ready_i(deliver[p] && queued_valid[p]),
-        .out_data_o (queued_head[p]),
-        .level_o    (queued_level[p])
-    );
+      assign incoming = verdict_here[p] && inflight_head[p].forward &&
+          (inflight_head[p].session == SessionW'(s));
+      assign offered_accept[p][s] = queued_valid ? queued_accept : verdict_i.accept;
+      assign deliver[p][s] = (queued_valid || incoming) && lane_wait[s] &&
+          (lane_src[s] == PortW'(p));
+      assign queue_push = incoming && !(deliver[p][s] && !queued_valid);
 
-    // port FIFO head: started on a lane, dropped or discarded
-    always_comb begin
-      busy[p] = 1'b0;
-      for (int l = 0; l < NumSessions; l++) begin
-        busy[p] |= lane_streaming[l] && (lane_src[l] == PortW'(p));
-      end
+      lpw_fifo #(
+          .Width(1),
+          .Depth(VoqMsgs)
+      ) u_verdict_queue (
+          .clk_i      (clk_i),
+          .rst_ni     (rst_ni),
+          .in_valid_i (queue_push),
+          .in_ready_o (queued_in_ready),
+          .in_data_i  (verdict_i.accept),
+          .out_valid_o(queued_valid),
+          .out_ready_i(deliver[p][s] && queued_valid),
+          .out_data_o (queued_accept),
+          .level_o    (queued_level)
+      );
+
+      `LPW_ASSERT(VerdictQueueNoOverflow_A, !queue_push || queued_in_ready)
+      `LPW_ASSERT(QueuedLevelBound_A, 32'(queued_level) <= VoqMsgs)
     end
 
-    assign drop_start[p] = start_valid[p] && !start_head[p].forward && !discard_q[p] && !busy[p];
-
-    for (genvar l = 0; l < NumSessions; l++) begin : g_request
-      assign start_req[l][p] = start_valid[p] && start_head[p].forward &&
-          (start_head[p].session == SessionW'(l)) && !discard_q[p] && !busy[p] && pay_valid_i[p];
-    end
-
-    always_comb begin
-      start_pop[p]   = drop_start[p];
-      pay_ready_o[p] = discard_q[p];
-      for (int l = 0; l < NumSessions; l++) begin
-        start_pop[p] |= lane_start[l][p];
-        pay_ready_o[p] |= lane_pop[l][p];
-      end
-    end
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        discard_q[p] <= 1'b0;
-      end else begin
-        if (discard_q[p] && pay_valid_i[p] && pay_last_i[p]) begin
-          discard_q[p] <= 1'b0;
-        end
-        for (int l = 0; l < NumSessions; l++) begin
-          if (lane_discard[l][p]) begin
-            discard_q[p] <= 1'b1;
-          end
-        end
-        if (drop_start[p]) begin
-          discard_q[p] <= 1'b1;
-        end
-      end
-    end
-
-    // REJECT STREAM
-    // Verdict rejects have the cycle; a late abort waits for a cycle without one.
-    assign rej_credit_ok_o[p] = (32'(rej_level[p]) + 32'(inflight[p]) + 2) <= RejFifoDepth;
+    // LATE-ABORT QUEUE
+    // Holds the LATE_ABORT rejects of cut messages, so a cut lane is free at
+    // once even while the strategy reads no rejects. A reject that finds the
+    // queue empty and the reject FIFO with room skips the queue.
+    assign late_take[p] = |(late_ack & lane_port_match(PortW'(p)));
     assign late_room[p] = !verdict_here[p] &&
         ((32'(rej_level[p]) + 32'(inflight[p]) + 1) <= RejFifoDepth);
+    assign late_bypass[p] = late_take[p] && !late_valid[p] && late_room[p];
+    assign late_push[p] = late_take[p] && !late_bypass[p];
+    assign late_pop[p] = late_valid[p] && late_room[p];
+    assign late_ok[p] = (32'(late_level[p]) <= LateSlack);
+
+    lpw_fifo #(
+        .Width($bits(late_reject_t)),
+        .Depth(LateDepth)
+    ) u_late_queue (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .in_valid_i (late_push[p]),
+        .in_ready_o (late_in_ready[p]),
+        .in_data_i  (late_pick_fields),
+        .out_valid_o(late_valid[p]),
+        .out_ready_i(late_pop[p]),
+        .out_data_o (late_head[p]),
+        .level_o    (late_level[p])
+    );
+
+    // REJECT STREAM
+    assign rej_credit_ok_o[p] = (32'(rej_level[p]) + 32'(inflight[p]) + 2) <= RejFifoDepth;
 
     always_comb begin
       rej_push[p] = 1'b0;
@@ -238,15 +268,18 @@ module lpw_egress #(
         rej_msg[p].reason   = verdict_i.reason;
         rej_msg[p].msg_type = verdict_i.msg_type;
         rej_msg[p].token    = verdict_i.token;
-      end
-      for (int l = 0; l < NumSessions; l++) begin
-        if (late_ack[l] && (lane_src[l] == PortW'(p))) begin
-          rej_push[p]         = 1'b1;
-          rej_msg[p].session  = late_session[l];
-          rej_msg[p].reason   = RSN_LATE_ABORT;
-          rej_msg[p].msg_type = late_type[l];
-          rej_msg[p].token    = late_token[l];
-        end
+      end else if (late_pop[p]) begin
+        rej_push[p]         = 1'b1;
+        rej_msg[p].session  = late_head[p].session;
+        rej_msg[p].reason   = RSN_LATE_ABORT;
+        rej_msg[p].msg_type = late_head[p].msg_type;
+        rej_msg[p].token    = late_head[p].token;
+      end else if (late_bypass[p]) begin
+        rej_push[p]         = 1'b1;
+        rej_msg[p].session  = late_pick_fields.session;
+        rej_msg[p].reason   = RSN_LATE_ABORT;
+        rej_msg[p].msg_type = late_pick_fields.msg_type;
+        rej_msg[p].token    = late_pick_fields.token;
       end
     end
 
@@ -264,18 +297,15 @@ module lpw_egress #(
         .tlast_o   (rej_tlast_o[p])
     );
 
-    assign late_push[p] = |(late_ack & lane_port_match(PortW'(p)));
-
-    `LPW_ASSERT(StartQueueNoOverflow_A, !grant_here[p] || start_in_ready[p])
     `LPW_ASSERT(InflightNoOverflow_A, !grant_here[p] || inflight_in_ready[p])
     `LPW_ASSERT(VerdictHasGrant_A, !verdict_here[p] || inflight_valid[p])
-    `LPW_ASSERT(VerdictQueueNoOverflow_A,
-                !(incoming[p] && !(deliver[p] && !queued_valid[p])) || queued_in_ready[p])
     `LPW_ASSERT(DroppedIsRejected_A,
                 !(verdict_here[p] && !inflight_head[p].forward) || !verdict_i.accept)
-    `LPW_ASSERT(StartLevelBound_A, 32'(start_level[p]) <= MsgDepth)
-    `LPW_ASSERT(QueuedLevelBound_A, 32'(queued_level[p]) <= VerdictDepth)
-    `LPW_ASSERT(OneRejectPush_A, !(late_push[p] && verdict_here[p]))
+    `LPW_ASSERT(ForwardIsQueued_A, !(grant_here[p] && grant_forward_i) || grant_queued_i)
+    `LPW_ASSERT(LateQueueNoOverflow_A, !late_push[p] || late_in_ready[p])
+    `LPW_ASSERT(LatePopNotWithVerdict_A, !((late_pop[p] || late_bypass[p]) && verdict_here[p]))
+    `LPW_COVER(LateWaitsForRoom_C, late_valid[p] && !late_room[p])
+    `LPW_COVER(TwoLateAborts_C, 32'(late_level[p]) >= 2)
   end
 
   function automatic logic [NumSessions-1:0] lane_port_match(input logic [PortW-1:0] port);
@@ -289,10 +319,9 @@ module lpw_egress #(
   // KILL BARRIER
   // A lane sends cancels only after the messages granted to it up to the kill
   // have started. Per port and lane we count granted messages not yet started,
-  // copy the count at a kill, and take it down as those messages start. Port
-  // order makes the first starts after the kill the ones granted before it.
-  localparam int unsigned WaitingW = $clog2(MsgDepth + 1);
-
+  // copy the count at a kill, and take it down as those messages start. Each
+  // (port, session) queue starts in grant order, so the first starts after the
+  // kill are the ones granted before it.
   logic [   NumPorts-1:0][NumSessions-1:0][WaitingW-1:0] waiting_q;
   logic [   NumPorts-1:0][NumSessions-1:0][WaitingW-1:0] before_kill_q;
   logic [NumSessions-1:0]                                barrier_ok;
@@ -321,7 +350,7 @@ module lpw_egress #(
         end
       end
 
-      `LPW_ASSERT(WaitingBound_A, 32'(waiting_q[p][l]) <= MsgDepth)
+      `LPW_ASSERT(WaitingBound_A, 32'(waiting_q[p][l]) <= VoqMsgs)
       `LPW_ASSERT(BeforeKillBound_A, before_kill_q[p][l] <= waiting_q[p][l])
     end
   end
@@ -339,9 +368,16 @@ module lpw_egress #(
   for (genvar l = 0; l < NumSessions; l++) begin : g_lane
     logic [PortW-1:0] src;
 
+    for (genvar p = 0; p < NumPorts; p++) begin : g_head
+      assign start_req[l][p] = voq_start_req[p][l];
+      assign lane_head_valid[l][p] = voq_head_valid[p][l];
+      assign lane_head_data[l][p] = voq_head_data[p][l];
+      assign lane_head_last[l][p] = voq_head_last[p][l];
+    end
+
     assign src = lane_src[l];
-    assign lane_verdict_valid[l] = deliver[src] && (offered[src].session == SessionW'(l));
-    assign lane_verdict_accept[l] = offered[src].accept;
+    assign lane_verdict_valid[l] = deliver[src][l];
+    assign lane_verdict_accept[l] = offered_accept[src][l];
 
     lpw_egress_lane #(
         .Session         (SessionW'(l)),
@@ -352,9 +388,9 @@ module lpw_egress #(
         .init_i          (init_i),
         .stall_limit_i   (stall_limit_i),
         .start_req_i     (start_req[l]),
-        .pay_valid_i     (pay_valid_i),
-        .pay_data_i      (pay_data_i),
-        .pay_last_i      (pay_last_i),
+        .pay_valid_i     (lane_head_valid[l]),
+        .pay_data_i      (lane_head_data[l]),
+        .pay_last_i      (lane_head_last[l]),
         .start_o         (lane_start[l]),
         .pop_o           (lane_pop[l]),
         .discard_o       (lane_discard[l]),
@@ -380,23 +416,27 @@ module lpw_egress #(
         .tlast_o         (sess_tlast_o[l]),
         .tuser_o         (sess_tuser_o[l])
     );
+
+    // A cut lane never waits on a port whose strategy reads no rejects
+    `LPW_ASSERT(LateNeverBlocked_A, !late_req[l] || late_in_ready[lane_src[l]])
   end
 
   // LATE ABORTS
-  // One release a cycle, taken round robin over the lanes. The release
-  // register frees when the execution path takes its request.
-  logic         [NumSessions-1:0] late_eligible;
-  logic         [   SessionW-1:0] late_rr_q;
-  logic                           late_found;
-  logic         [   SessionW-1:0] late_pick;
-  logic                           release_valid_q;
-  release_req_t                   release_q;
-  logic                           late_abort_q;
+  // One late abort a cycle, taken round robin over the lanes. The choice sees
+  // only registered FIFO levels, never the execution path's release ready.
+  logic         [           NumSessions-1:0] late_eligible;
+  logic         [              SessionW-1:0] late_rr_q;
+  logic                                      late_found;
+  logic         [              SessionW-1:0] late_pick;
+  logic                                      release_in_ready;
+  release_req_t                              release_pick;
+  logic         [$clog2(ReleaseDepth+1)-1:0] release_level;
+  logic                                      late_abort_q;
+  logic         [                 PortW-1:0] late_abort_port_q;
 
   always_comb begin
     for (int l = 0; l < NumSessions; l++) begin
-      late_eligible[l] = late_req[l] && late_room[lane_src[l]] &&
-          (!release_valid_q || release_ready_i);
+      late_eligible[l] = late_req[l] && release_in_ready && late_in_ready[lane_src[l]];
     end
     late_found = 1'b0;
     late_pick  = '0;
@@ -412,31 +452,49 @@ module lpw_egress #(
     late_ack[late_pick] = late_found;
   end
 
+  assign release_pick = '{
+          port: lane_src[late_pick],
+          session: late_pick,
+          kind: late_kind[late_pick],
+          token: late_token[late_pick]
+      };
+  assign late_pick_fields = '{
+          msg_type: late_type[late_pick],
+          session: late_session[late_pick],
+          token: late_token[late_pick]
+      };
+
+  lpw_fifo #(
+      .Width($bits(release_req_t)),
+      .Depth(ReleaseDepth)
+  ) u_release_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (late_found),
+      .in_ready_o (release_in_ready),
+      .in_data_i  (release_pick),
+      .out_valid_o(release_valid_o),
+      .out_ready_i(release_ready_i),
+      .out_data_o (release_o),
+      .level_o    (release_level)
+  );
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      late_rr_q       <= '0;
-      release_valid_q <= 1'b0;
-      release_q       <= '0;
-      late_abort_q    <= 1'b0;
+      late_rr_q         <= '0;
+      late_abort_q      <= 1'b0;
+      late_abort_port_q <= '0;
     end else begin
       late_abort_q <= late_found;
-      if (release_valid_q && release_ready_i) begin
-        release_valid_q <= 1'b0;
-      end
       if (late_found) begin
         late_rr_q         <= late_pick + 1'b1;
-        release_valid_q   <= 1'b1;
-        release_q.port    <= lane_src[late_pick];
-        release_q.session <= late_pick;
-        release_q.kind    <= late_kind[late_pick];
-        release_q.token   <= late_token[late_pick];
+        late_abort_port_q <= lane_src[late_pick];
       end
     end
   end
 
-  assign release_valid_o = release_valid_q;
-  assign release_o = release_q;
   assign late_abort_o = late_abort_q;
+  assign late_abort_port_o = late_abort_port_q;
 
   // Verdict fields used by the core and audit only
   logic unused_verdict;
@@ -446,7 +504,9 @@ module lpw_egress #(
   // ASSERTIONS
   `LPW_ASSERT_NEXT(ReleaseStable_A, release_valid_o && !release_ready_i,
                    release_valid_o && (release_o == $past(release_o)))
+  `LPW_ASSERT(ReleaseLevelBound_A, 32'(release_level) <= ReleaseDepth)
   `LPW_ASSERT(NoCancelReadyInInit_A, !(init_i && (cancel_ready_o != '0)))
+  `LPW_ASSERT_STATIC(LateSlackFits_A, LateSlack >= 1)
   `LPW_ASSERT_KNOWN(VerdictValidKnown_A, verdict_valid_i)
   `LPW_ASSERT_KNOWN(GrantKnown_A, grant_i)
 

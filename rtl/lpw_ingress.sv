@@ -1,38 +1,40 @@
 // Strategy order ports, header staging and the header arbiter.
 `include "lpw_assert.svh"
 
-module lpw_ingress #(
-    parameter int unsigned PayloadDepth = lpw_pkg::PayloadDepth
-) (
-    input  logic                                                        clk_i,
-    input  logic                                                        rst_ni,
-    input  logic                                                        init_i,
-    input  logic                                                        phase_i,
+module lpw_ingress (
+    input  logic                                                           clk_i,
+    input  logic                                                           rst_ni,
+    input  logic                                                           init_i,
+    input  logic                                                           phase_i,
     // strategy order in
-    input  logic         [   lpw_pkg::NumPorts-1:0]                     strat_tvalid_i,
-    output logic         [   lpw_pkg::NumPorts-1:0]                     strat_tready_o,
-    input  logic         [   lpw_pkg::NumPorts-1:0][lpw_pkg::BeatW-1:0] strat_tdata_i,
-    input  logic         [   lpw_pkg::NumPorts-1:0]                     strat_tlast_i,
+    input  logic         [   lpw_pkg::NumPorts-1:0]                        strat_tvalid_i,
+    output logic         [   lpw_pkg::NumPorts-1:0]                        strat_tready_o,
+    input  logic         [   lpw_pkg::NumPorts-1:0][   lpw_pkg::BeatW-1:0] strat_tdata_i,
+    input  logic         [   lpw_pkg::NumPorts-1:0]                        strat_tlast_i,
     // admission
-    input  logic         [   lpw_pkg::NumPorts-1:0]                     rej_credit_ok_i,
-    input  logic                                                        audit_ok_i,
+    input  logic         [   lpw_pkg::NumPorts-1:0]                        rej_credit_ok_i,
+    input  logic                                                           audit_ok_i,
     // sampled at grant
-    input  logic                                                        kill_global_i,
-    input  logic         [lpw_pkg::NumSessions-1:0]                     kill_session_i,
-    input  logic                                                        bank_i,
+    input  logic                                                           kill_global_i,
+    input  logic         [lpw_pkg::NumSessions-1:0]                        kill_session_i,
+    input  logic                                                           bank_i,
     // grant, in G
-    output logic                                                        grant_o,
-    output logic         [      lpw_pkg::PortW-1:0]                     grant_port_o,
-    output logic                                                        grant_forward_o,
-    output logic         [   lpw_pkg::SessionW-1:0]                     grant_session_o,
+    output logic                                                           grant_o,
+    output logic         [      lpw_pkg::PortW-1:0]                        grant_port_o,
+    output logic                                                           grant_queued_o,
+    output logic                                                           grant_forward_o,
+    output logic         [   lpw_pkg::SessionW-1:0]                        grant_session_o,
     // order op, in G+1
-    output logic                                                        op_valid_o,
-    output lpw_pkg::op_t                                                op_o,
-    // payload toward egress
-    output logic         [   lpw_pkg::NumPorts-1:0]                     pay_valid_o,
-    input  logic         [   lpw_pkg::NumPorts-1:0]                     pay_ready_i,
-    output logic         [   lpw_pkg::NumPorts-1:0][lpw_pkg::BeatW-1:0] pay_data_o,
-    output logic         [   lpw_pkg::NumPorts-1:0]                     pay_last_o
+    output logic                                                           op_valid_o,
+    output lpw_pkg::op_t                                                   op_o,
+    // payload toward the egress queues
+    output logic         [   lpw_pkg::NumPorts-1:0]                        pay_valid_o,
+    input  logic         [   lpw_pkg::NumPorts-1:0]                        pay_ready_i,
+    output logic         [   lpw_pkg::NumPorts-1:0][   lpw_pkg::BeatW-1:0] pay_data_o,
+    output logic         [   lpw_pkg::NumPorts-1:0]                        pay_last_o,
+    output logic         [   lpw_pkg::NumPorts-1:0]                        pay_first_o,
+    output logic         [   lpw_pkg::NumPorts-1:0]                        pay_queued_o,
+    output logic         [   lpw_pkg::NumPorts-1:0][lpw_pkg::SessionW-1:0] pay_session_o
 );
 
   import lpw_pkg::*;
@@ -44,9 +46,7 @@ module lpw_ingress #(
 
   // STRATEGY PORTS
   for (genvar p = 0; p < NumPorts; p++) begin : g_port
-    lpw_ingress_port #(
-        .PayloadDepth(PayloadDepth)
-    ) u_port (
+    lpw_ingress_port u_port (
         .clk_i          (clk_i),
         .rst_ni         (rst_ni),
         .init_i         (init_i),
@@ -63,7 +63,10 @@ module lpw_ingress #(
         .pay_valid_o    (pay_valid_o[p]),
         .pay_ready_i    (pay_ready_i[p]),
         .pay_data_o     (pay_data_o[p]),
-        .pay_last_o     (pay_last_o[p])
+        .pay_last_o     (pay_last_o[p]),
+        .pay_first_o    (pay_first_o[p]),
+        .pay_queued_o   (pay_queued_o[p]),
+        .pay_session_o  (pay_session_o[p])
     );
   end
 
@@ -92,6 +95,7 @@ module lpw_ingress #(
   assign grant_hdr = staged_hdr[grant_port_o];
   assign grant_reason = staged_reason[grant_port_o];
   assign session_valid = grant_hdr.session < 8'(NumSessions);
+  assign grant_queued_o = session_valid;
   assign grant_forward_o = (grant_reason == RSN_ACCEPT);
   assign grant_session_o = grant_hdr.session[SessionW-1:0];
 

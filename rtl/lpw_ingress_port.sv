@@ -1,32 +1,30 @@
-// One strategy port: beat counting, header staging, checks and payload FIFO.
+// One strategy port: beat counting, header staging, checks and payload routing.
 `include "lpw_assert.svh"
 
-module lpw_ingress_port #(
-    parameter int unsigned PayloadDepth = lpw_pkg::PayloadDepth,
-    localparam int unsigned MsgDepth = (PayloadDepth >= lpw_pkg::HeaderBeats) ? PayloadDepth / lpw_pkg::HeaderBeats : 1,
-    localparam int unsigned LevelW = $clog2(PayloadDepth + 1),
-    localparam int unsigned MsgCountW = $clog2(MsgDepth + 1)
-) (
-    input  logic                                     clk_i,
-    input  logic                                     rst_ni,
-    input  logic                                     init_i,
-    input  logic                                     phase_i,
+module lpw_ingress_port (
+    input  logic                                        clk_i,
+    input  logic                                        rst_ni,
+    input  logic                                        init_i,
+    input  logic                                        phase_i,
     // strategy order in
-    input  logic                                     tvalid_i,
-    output logic                                     tready_o,
-    input  logic                [lpw_pkg::BeatW-1:0] tdata_i,
-    input  logic                                     tlast_i,
+    input  logic                                        tvalid_i,
+    output logic                                        tready_o,
+    input  logic                [   lpw_pkg::BeatW-1:0] tdata_i,
+    input  logic                                        tlast_i,
     // staged header
-    output logic                                     staged_o,
-    output lpw_pkg::order_hdr_t                      staged_hdr_o,
-    output lpw_pkg::reason_e                         staged_reason_o,
-    output logic                                     staged_hold_o,
-    input  logic                                     grant_i,
-    // payload toward egress
-    output logic                                     pay_valid_o,
-    input  logic                                     pay_ready_i,
-    output logic                [lpw_pkg::BeatW-1:0] pay_data_o,
-    output logic                                     pay_last_o
+    output logic                                        staged_o,
+    output lpw_pkg::order_hdr_t                         staged_hdr_o,
+    output lpw_pkg::reason_e                            staged_reason_o,
+    output logic                                        staged_hold_o,
+    input  logic                                        grant_i,
+    // payload toward the egress queue of its session
+    output logic                                        pay_valid_o,
+    input  logic                                        pay_ready_i,
+    output logic                [   lpw_pkg::BeatW-1:0] pay_data_o,
+    output logic                                        pay_last_o,
+    output logic                                        pay_first_o,
+    output logic                                        pay_queued_o,
+    output logic                [lpw_pkg::SessionW-1:0] pay_session_o
 );
 
   import lpw_pkg::*;
@@ -47,19 +45,17 @@ module lpw_ingress_port #(
   logic in_valid_q;
   logic [BeatW-1:0] in_data_q;
   logic in_last_q;
-  logic fifo_in_ready;
-  logic [LevelW-1:0] fifo_level;
-  logic [MsgCountW-1:0] msg_count_q;
-  logic msg_in;
-  logic msg_out;
-  logic room;
+  logic in_first_q;
+  logic in_queued_q;
+  logic [SessionW-1:0] in_session_q;
+  logic route_queued_q;  // session of the message in flight, from its beat 0
+  logic [SessionW-1:0] route_session_q;
 
   // PORT READY
-  // A beat is pushed into the FIFO one cycle after it is taken, so the FIFO
-  // level plus the beat in the input register must leave room for it.
-  assign room = (32'(fifo_level) + 32'(in_valid_q)) < PayloadDepth;
-  assign tready_o = enable_q && !init_i && room && !(pending_q && (beat_q != PastHeader)) &&
-      !((beat_q == 3'd0) && (32'(msg_count_q) == MsgDepth));
+  // The input register takes a beat while it is empty or its beat moves on
+  // into the egress queue of its session.
+  assign tready_o = enable_q && !init_i && (!in_valid_q || pay_ready_i) &&
+      !(pending_q && (beat_q != PastHeader));
   assign transfer = tvalid_i && tready_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -187,54 +183,52 @@ module lpw_ingress_port #(
   assign staged_hold_o = staged_hold_q;
 
   // INPUT REGISTER
+  logic                first_now;
+  logic                queued_now;
+  logic [SessionW-1:0] session_now;
+
+  assign first_now   = (beat_q == 3'd0);
+  assign queued_now  = first_now ? (tdata_i[15:8] < 8'(NumSessions)) : route_queued_q;
+  assign session_now = first_now ? tdata_i[8+:SessionW] : route_session_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      in_valid_q <= 1'b0;
+      in_valid_q      <= 1'b0;
+      route_queued_q  <= 1'b0;
+      route_session_q <= '0;
     end else begin
-      in_valid_q <= transfer;
+      if (transfer) begin
+        in_valid_q <= 1'b1;
+      end else if (pay_ready_i) begin
+        in_valid_q <= 1'b0;
+      end
+      if (transfer && first_now) begin
+        route_queued_q  <= queued_now;
+        route_session_q <= session_now;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (transfer) begin
-      in_data_q <= tdata_i;
-      in_last_q <= tlast_i;
+      in_data_q    <= tdata_i;
+      in_last_q    <= tlast_i;
+      in_first_q   <= first_now;
+      in_queued_q  <= queued_now;
+      in_session_q <= session_now;
     end
   end
 
-  // PAYLOAD FIFO
-  lpw_fifo #(
-      .Width(BeatW + 1),
-      .Depth(PayloadDepth)
-  ) u_payload (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (in_valid_q),
-      .in_ready_o (fifo_in_ready),
-      .in_data_i  ({in_last_q, in_data_q}),
-      .out_valid_o(pay_valid_o),
-      .out_ready_i(pay_ready_i),
-      .out_data_o ({pay_last_o, pay_data_o}),
-      .level_o    (fifo_level)
-  );
-
-  // MESSAGE COUNT
-  // Bounds the messages held in the FIFO, and so the egress start queue.
-  assign msg_in  = transfer && (beat_q == 3'd0);
-  assign msg_out = pay_valid_o && pay_ready_i && pay_last_o;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      msg_count_q <= '0;
-    end else if (msg_in != msg_out) begin
-      msg_count_q <= msg_in ? msg_count_q + 1'b1 : msg_count_q - 1'b1;
-    end
-  end
+  assign pay_valid_o   = in_valid_q;
+  assign pay_data_o    = in_data_q;
+  assign pay_last_o    = in_last_q;
+  assign pay_first_o   = in_first_q;
+  assign pay_queued_o  = in_queued_q;
+  assign pay_session_o = in_session_q;
 
   // ASSERTIONS
   `LPW_ASSERT(NoReadyInInit_A, !(init_i && tready_o))
-  `LPW_ASSERT(PushNeverBlocked_A, !in_valid_q || fifo_in_ready)
-  `LPW_ASSERT(MsgCountBound_A, 32'(msg_count_q) <= MsgDepth)
+  `LPW_ASSERT(TakeOnlyWhenMoving_A, !(transfer && in_valid_q) || pay_ready_i)
   `LPW_ASSERT(NoGrantUnstaged_A, !grant_i || staged_q)
   `LPW_ASSERT_NEXT(InputStable_A, tvalid_i && !tready_o, tvalid_i && (tdata_i == $past(tdata_i)
                    ) && (tlast_i == $past(tlast_i)))

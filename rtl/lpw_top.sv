@@ -140,6 +140,7 @@ module lpw_top #(
   // UNIT SIGNALS
   logic                                      grant;
   logic         [      PortW-1:0]            grant_port;
+  logic                                      grant_queued;
   logic                                      grant_forward;
   logic         [   SessionW-1:0]            grant_session;
   logic                                      op_valid;
@@ -148,6 +149,9 @@ module lpw_top #(
   logic         [   NumPorts-1:0]            pay_ready;
   logic         [   NumPorts-1:0][BeatW-1:0] pay_data;
   logic         [   NumPorts-1:0]            pay_last;
+  logic         [   NumPorts-1:0]            pay_first;
+  logic         [   NumPorts-1:0]            pay_queued;
+  logic         [   NumPorts-1:0][SessionW-1:0] pay_session;
   logic         [   NumPorts-1:0]            rej_credit_ok;
   logic                                      audit_ok;
   logic                                      fail_closed;
@@ -158,6 +162,7 @@ module lpw_top #(
   release_req_t                              release_req;
   logic                                      release_ready;
   logic                                      late_abort;
+  logic         [      PortW-1:0]            late_abort_port;
   logic                                      rpt_valid;
   op_t                                       rpt;
   logic                                      replace_held;
@@ -211,6 +216,7 @@ module lpw_top #(
     .bank_i         (bank),
     .grant_o        (grant),
     .grant_port_o   (grant_port),
+    .grant_queued_o (grant_queued),
     .grant_forward_o(grant_forward),
     .grant_session_o(grant_session),
     .op_valid_o     (op_valid),
@@ -218,7 +224,10 @@ module lpw_top #(
     .pay_valid_o    (pay_valid),
     .pay_ready_i    (pay_ready),
     .pay_data_o     (pay_data),
-    .pay_last_o     (pay_last)
+    .pay_last_o     (pay_last),
+    .pay_first_o    (pay_first),
+    .pay_queued_o   (pay_queued),
+    .pay_session_o  (pay_session)
   );
 
   // EXECUTION PATH
@@ -325,12 +334,16 @@ module lpw_top #(
     .stall_limit_i  (stall_limit),
     .grant_i        (grant),
     .grant_port_i   (grant_port),
+    .grant_queued_i (grant_queued),
     .grant_forward_i(grant_forward),
     .grant_session_i(grant_session),
     .pay_valid_i    (pay_valid),
     .pay_ready_o    (pay_ready),
     .pay_data_i     (pay_data),
     .pay_last_i     (pay_last),
+    .pay_first_i    (pay_first),
+    .pay_queued_i   (pay_queued),
+    .pay_session_i  (pay_session),
     .verdict_valid_i(verdict_valid),
     .verdict_i      (verdict),
     .rej_credit_ok_o(rej_credit_ok),
@@ -343,6 +356,7 @@ module lpw_top #(
     .release_o      (release_req),
     .release_ready_i(release_ready),
     .late_abort_o   (late_abort),
+    .late_abort_port_o(late_abort_port),
     .sess_tvalid_o  (sess_tvalid_o),
     .sess_tready_i  (sess_tready_i),
     .sess_tdata_o   (sess_tdata_o),
@@ -358,6 +372,12 @@ module lpw_top #(
     egress_events = '0;
     egress_events[EVT_LATE_ABORT] = late_abort;
   end
+
+  // The counters take late aborts without their port
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_late_abort_port;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign unused_late_abort_port = ^late_abort_port;
 
   // AUDIT
   lpw_audit u_audit (

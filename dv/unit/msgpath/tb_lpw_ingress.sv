@@ -6,7 +6,7 @@ module tb_lpw_ingress;
   import lpw_pkg::*;
   import msgpath_tb_pkg::*;
 
-  parameter int unsigned PayloadDepth = 64;
+  parameter int unsigned PayReadyPercent = 75;
 
   localparam int InitLength = 12;
   localparam longint Watchdog = 400000;
@@ -29,6 +29,7 @@ module tb_lpw_ingress;
   logic                              bank;
   logic                              grant;
   logic [      PortW-1:0]            grant_port;
+  logic                              grant_queued;
   logic                              grant_forward;
   logic [   SessionW-1:0]            grant_session;
   logic                              op_valid;
@@ -37,10 +38,11 @@ module tb_lpw_ingress;
   logic [   NumPorts-1:0]            pay_ready;
   logic [   NumPorts-1:0][BeatW-1:0] pay_data;
   logic [   NumPorts-1:0]            pay_last;
+  logic [   NumPorts-1:0]            pay_first;
+  logic [   NumPorts-1:0]            pay_queued;
+  logic [   NumPorts-1:0][SessionW-1:0] pay_session;
 
-  lpw_ingress #(
-      .PayloadDepth(PayloadDepth)
-  ) dut (
+  lpw_ingress dut (
       .clk_i          (clk),
       .rst_ni         (rst_n),
       .init_i         (init),
@@ -56,6 +58,7 @@ module tb_lpw_ingress;
       .bank_i         (bank),
       .grant_o        (grant),
       .grant_port_o   (grant_port),
+      .grant_queued_o (grant_queued),
       .grant_forward_o(grant_forward),
       .grant_session_o(grant_session),
       .op_valid_o     (op_valid),
@@ -63,7 +66,10 @@ module tb_lpw_ingress;
       .pay_valid_o    (pay_valid),
       .pay_ready_i    (pay_ready),
       .pay_data_o     (pay_data),
-      .pay_last_o     (pay_last)
+      .pay_last_o     (pay_last),
+      .pay_first_o    (pay_first),
+      .pay_queued_o   (pay_queued),
+      .pay_session_o  (pay_session)
   );
 
   // TESTBENCH STATE
@@ -82,7 +88,8 @@ module tb_lpw_ingress;
   int gap_left[NumPorts];
   bit presenting[NumPorts];
   tb_msg headers[NumPorts][$];
-  logic [BeatW:0] payload[NumPorts][$];
+  // beat as it should reach the egress queues: first, queued, session, last, data
+  logic [BeatW+SessionW+2:0] payload[NumPorts][$];
   int rr;
   bit op_due;
   tb_msg op_msg;
@@ -222,6 +229,7 @@ module tb_lpw_ingress;
       if (grant_forward !== fwd)
         fail($sformatf("grant_forward %b for shape %s", grant_forward, m.shape.name()));
       if (fwd && grant_session !== m.session_byte() [2:0]) fail("grant_session");
+      if (grant_queued !== (m.session_byte() < 8)) fail("grant_queued");
       if (test_name == "starve" && expect_port == starve_port && cycle >= starve_from &&
           cycle < starve_to) begin
         fail("starved port granted");
@@ -260,7 +268,13 @@ module tb_lpw_ingress;
       // strategy side
       if (strat_tvalid[p] && strat_tready[p]) begin
         tb_msg m = current[p];
-        payload[p].push_back({strat_tlast[p], strat_tdata[p]});
+        payload[p].push_back({
+          beat_index[p] == 0,
+          m.session_byte() < 8,
+          m.session_byte()[SessionW-1:0],
+          strat_tlast[p],
+          strat_tdata[p]
+        });
         if (beat_index[p] == header_last_beat(m)) begin
           m.h_cycle = run_cycle;
           headers[p].push_back(m);
@@ -275,10 +289,11 @@ module tb_lpw_ingress;
         if (payload[p].size() == 0) begin
           fail($sformatf("port %0d payload beat with nothing expected", p));
         end else begin
-          logic [BeatW:0] want = payload[p].pop_front();
-          if ({pay_last[p], pay_data[p]} !== want) begin
-            fail($sformatf("port %0d payload %h expected %h", p, {pay_last[p], pay_data[p]}, want));
-          end
+          logic [BeatW+SessionW+2:0] want = payload[p].pop_front();
+          logic [BeatW+SessionW+2:0] got = {
+            pay_first[p], pay_queued[p], pay_session[p], pay_last[p], pay_data[p]
+          };
+          if (got !== want) fail($sformatf("port %0d payload %h expected %h", p, got, want));
         end
       end
     end
@@ -301,7 +316,7 @@ module tb_lpw_ingress;
     if (!$value$plusargs("msgs=%d", msgs_per_port)) msgs_per_port = 300;
     void'($urandom(seed));
     valid_percent = (test_name == "fair") ? 100 : 70;
-    ready_percent = (test_name == "fair") ? 100 : 75;
+    ready_percent = (test_name == "fair") ? 100 : PayReadyPercent;
     starve_port = (test_name == "starve") ? 2 : -1;
     starve_from = 2000;
     starve_to = 6000;

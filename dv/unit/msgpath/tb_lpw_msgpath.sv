@@ -6,7 +6,8 @@ module tb_lpw_msgpath;
   import lpw_pkg::*;
   import msgpath_tb_pkg::*;
 
-  parameter int unsigned PayloadDepth = 64;
+  parameter int unsigned VoqDepth = 16;
+  parameter int unsigned VoqMsgs = 4;
   parameter int unsigned RejFifoDepth = 8;
   parameter int unsigned CancelQueueDepth = 16;
 
@@ -31,6 +32,7 @@ module tb_lpw_msgpath;
   logic                                       audit_ok;
   logic                                       grant;
   logic         [      PortW-1:0]             grant_port;
+  logic                                       grant_queued;
   logic                                       grant_forward;
   logic         [   SessionW-1:0]             grant_session;
   logic                                       op_valid;
@@ -39,6 +41,9 @@ module tb_lpw_msgpath;
   logic         [   NumPorts-1:0]             pay_ready;
   logic         [   NumPorts-1:0][ BeatW-1:0] pay_data;
   logic         [   NumPorts-1:0]             pay_last;
+  logic         [   NumPorts-1:0]             pay_first;
+  logic         [   NumPorts-1:0]             pay_queued;
+  logic         [   NumPorts-1:0][SessionW-1:0] pay_session;
   logic                                       verdict_valid;
   verdict_t                                   verdict;
   logic                                       kill_active;
@@ -50,6 +55,7 @@ module tb_lpw_msgpath;
   release_req_t                               release_req;
   logic                                       release_ready;
   logic                                       late_abort;
+  logic         [      PortW-1:0]             late_abort_port;
   logic         [NumSessions-1:0]             sess_tvalid;
   logic         [NumSessions-1:0]             sess_tready;
   logic         [NumSessions-1:0][ BeatW-1:0] sess_tdata;
@@ -60,9 +66,7 @@ module tb_lpw_msgpath;
   logic         [   NumPorts-1:0][ BeatW-1:0] rej_tdata;
   logic         [   NumPorts-1:0]             rej_tlast;
 
-  lpw_ingress #(
-      .PayloadDepth(PayloadDepth)
-  ) u_ingress (
+  lpw_ingress u_ingress (
       .clk_i          (clk),
       .rst_ni         (rst_n),
       .init_i         (init),
@@ -78,6 +82,7 @@ module tb_lpw_msgpath;
       .bank_i         (1'b0),
       .grant_o        (grant),
       .grant_port_o   (grant_port),
+      .grant_queued_o (grant_queued),
       .grant_forward_o(grant_forward),
       .grant_session_o(grant_session),
       .op_valid_o     (op_valid),
@@ -85,11 +90,15 @@ module tb_lpw_msgpath;
       .pay_valid_o    (pay_valid),
       .pay_ready_i    (pay_ready),
       .pay_data_o     (pay_data),
-      .pay_last_o     (pay_last)
+      .pay_last_o     (pay_last),
+      .pay_first_o    (pay_first),
+      .pay_queued_o   (pay_queued),
+      .pay_session_o  (pay_session)
   );
 
   lpw_egress #(
-      .PayloadDepth    (PayloadDepth),
+      .VoqDepth        (VoqDepth),
+      .VoqMsgs         (VoqMsgs),
       .RejFifoDepth    (RejFifoDepth),
       .CancelQueueDepth(CancelQueueDepth)
   ) u_egress (
@@ -100,12 +109,16 @@ module tb_lpw_msgpath;
       .stall_limit_i  (stall_limit),
       .grant_i        (grant),
       .grant_port_i   (grant_port),
+      .grant_queued_i (grant_queued),
       .grant_forward_i(grant_forward),
       .grant_session_i(grant_session),
       .pay_valid_i    (pay_valid),
       .pay_ready_o    (pay_ready),
       .pay_data_i     (pay_data),
       .pay_last_i     (pay_last),
+      .pay_first_i    (pay_first),
+      .pay_queued_i   (pay_queued),
+      .pay_session_i  (pay_session),
       .verdict_valid_i(verdict_valid),
       .verdict_i      (verdict),
       .rej_credit_ok_o(rej_credit_ok),
@@ -118,6 +131,7 @@ module tb_lpw_msgpath;
       .release_o      (release_req),
       .release_ready_i(release_ready),
       .late_abort_o   (late_abort),
+      .late_abort_port_o(late_abort_port),
       .sess_tvalid_o  (sess_tvalid),
       .sess_tready_i  (sess_tready),
       .sess_tdata_o   (sess_tdata),
@@ -168,6 +182,8 @@ module tb_lpw_msgpath;
   int accept_percent;
   int gap_percent;
   int hold_session;  // session whose tready is held low, or -1
+  longint hold_until[NumSessions];  // session tready low before this cycle
+  longint rej_hold_until[NumPorts];  // reject tready low before this cycle
   bit one_at_a_time;
 
   // expectations
@@ -184,7 +200,16 @@ module tb_lpw_msgpath;
   int release_count[logic [TokenW-1:0]];
   bit cut_seen[logic [TokenW-1:0]];
   longint first_valid[logic [TokenW-1:0]];
-  int last_start_seq[NumPorts];
+  int last_start_seq[NumPorts][NumSessions];
+  int late_queue[NumPorts];  // LATE_ABORT rejects waiting in the port's late-abort queue
+  int late_queue_max[NumPorts];
+  int late_taken[NumPorts];
+  bit late_room_prev[NumPorts];
+  bit late_empty_prev[NumPorts];
+  int stall_run[NumPorts];  // consecutive cycles a presented beat was refused
+  int stall_run_max[NumPorts];
+  tb_msg directed[string];  // messages the directed checks name
+  longint gap_start = -1;
   int late_abort_pulses = 0;
   int releases = 0;
   int cuts = 0;
@@ -214,6 +239,10 @@ module tb_lpw_msgpath;
   endfunction
 
   // STIMULUS
+  function automatic bit directed_test();
+    return test_name inside {"hol", "drop", "headabort", "stallother", "latecut"};
+  endfunction
+
   function automatic shape_e random_shape();
     int weights[] = '{35, 10, 30, 4, 4, 4, 3, 3, 4, 3};
     int rejstall_weights[] = '{20, 5, 20, 2, 2, 2, 2, 2, 35, 10};
@@ -222,7 +251,96 @@ module tb_lpw_msgpath;
     return shape_e'(pick_weighted(weights));
   endfunction
 
+  function automatic tb_msg add_msg(int p, shape_e shape, int session);
+    tb_msg m = make_msg(p, todo[p].size(), shape, session);
+    todo[p].push_back(m);
+    return m;
+  endfunction
+
+  // Random new orders from every port but one, avoiding the listed sessions
+  function automatic void add_background(int skip_port, int count, int avoid[]);
+    for (int p = 0; p < NumPorts; p++) begin
+      if (p == skip_port) continue;
+      for (int i = 0; i < count; i++) begin
+        int session;
+        bit clash;
+        do begin
+          session = int'($urandom_range(0, NumSessions - 1));
+          clash = 1'b0;
+          foreach (avoid[k]) clash |= (avoid[k] == session);
+        end while (clash);
+        void'(add_msg(p, ShapeNew, session));
+      end
+    end
+  endfunction
+
+  function automatic void build_directed();
+    case (test_name)
+      "hol": begin
+        // port 1's message holds lane 3 while port 0 goes on to other sessions
+        int others[] = '{5, 1, 2, 4, 6, 0};
+        hold_until[3] = 1500;
+        directed["X"] = add_msg(1, ShapeNew, 3);
+        directed["B0"] = add_msg(0, ShapeNew, 6);
+        directed["A1"] = add_msg(0, ShapeNew, 3);
+        foreach (others[i]) directed[$sformatf("B%0d", i + 1)] = add_msg(0, ShapeNew, others[i]);
+        directed["A2"] = add_msg(0, ShapeNew, 3);
+        directed["A3"] = add_msg(0, ShapeNew, 3);
+        directed["C1"] = add_msg(0, ShapeNew, 5);
+        add_background(0, 10, '{3});
+      end
+      "drop": begin
+        // drop entries between messages queued for a held session
+        hold_until[2] = 600;
+        directed["M1"] = add_msg(1, ShapeCancel, 2);
+        directed["M2"] = add_msg(1, ShapeBadType, 2);
+        directed["M3"] = add_msg(1, ShapeCancel, 2);
+        directed["M4"] = add_msg(1, ShapeShort, 2);
+        directed["M5"] = add_msg(1, ShapeCancel, 2);
+        add_background(1, 10, '{2});
+      end
+      "headabort": begin
+        // cut messages reach the head of a queue while its session is held
+        hold_until[4] = 500;
+        directed["M1"] = add_msg(2, ShapeOrderEarlyEnd, 4);
+        directed["M2"] = add_msg(2, ShapeNew, 4);
+        directed["M3"] = add_msg(2, ShapeOrderLong, 4);
+        directed["M4"] = add_msg(2, ShapeNew, 4);
+        add_background(2, 10, '{4});
+      end
+      "stallother": begin
+        // a tail stalls past the limit on lane 1 while lanes 2 and 3 drain the port
+        hold_until[2] = Watchdog;
+        hold_until[3] = Watchdog;
+        directed["A"] = add_msg(0, ShapeNew, 2);
+        directed["B"] = add_msg(0, ShapeNew, 3);
+        directed["A2"] = add_msg(0, ShapeNew, 2);
+        directed["C"] = add_msg(0, ShapeNew, 1);
+        directed["C"].gap_beat = 5;
+        directed["C"].gap_len = int'(stall_limit) + 200;
+        add_background(0, 6, '{1, 2, 3});
+      end
+      "latecut": begin
+        // Five orders of port 2 sit on held lanes, its rejects stop and fill the
+        // reject FIFO, then all five lanes cut their orders at once.
+        int sessions[] = '{1, 3, 5, 6, 0};
+        rej_hold_until[2] = 3000;
+        foreach (sessions[i]) begin
+          hold_until[sessions[i]] = 1000;
+          directed[$sformatf("L%0d", i + 1)] = add_msg(2, ShapeOrderEarlyEnd, sessions[i]);
+        end
+        for (int i = 0; i < 6; i++) void'(add_msg(2, ShapeBadType, 7));
+        add_background(2, 12, '{});
+      end
+      default: ;
+    endcase
+  endfunction
+
   function automatic void build_traffic();
+    if (directed_test()) begin
+      build_directed();
+      return;
+    end
     for (int p = 0; p < NumPorts; p++) begin
       int ports = (test_name == "latency") ? 1 : NumPorts;
       if (p >= ports) continue;
@@ -289,11 +407,20 @@ module tb_lpw_msgpath;
       // one strategy stops reading its rejects for a while
       if (test_name == "backpressure" && p == 3 && cycle >= 500 && cycle < 4000)
         rej_tready[p] = 1'b0;
+      if (cycle < rej_hold_until[p]) rej_tready[p] = 1'b0;
+    end
+
+    // the held sessions of the stall test open a few cycles into the stalled tail
+    if (test_name == "stallother" && hold_until[2] == Watchdog && current[0] == directed["C"] &&
+        gap_left[0] > 0) begin
+      gap_start = cycle;
+      hold_until[2] = cycle + 5;
+      hold_until[3] = cycle + 5;
     end
 
     for (int s = 0; s < NumSessions; s++) begin
       sess_tready[s] = int'($urandom_range(0, 99)) < sess_ready_percent;
-      if (s == hold_session) sess_tready[s] = 1'b0;
+      if (s == hold_session || cycle < hold_until[s]) sess_tready[s] = 1'b0;
     end
     release_ready = int'($urandom_range(0, 99)) < release_ready_percent;
     audit_ok = (test_name == "latency") || (int'($urandom_range(0, 99)) < 95);
@@ -423,10 +550,13 @@ module tb_lpw_msgpath;
     if (ingress_reason(m) != RSN_ACCEPT)
       fail($sformatf("message %h should not be forwarded", token));
     if (m.session_byte() != 8'(s)) fail($sformatf("message %h on session %0d", token, s));
-    if (m.seq <= last_start_seq[m.port]) begin
-      fail($sformatf("port %0d message %0d started after %0d", m.port, m.seq, last_start_seq[m.port]
+    // grant order holds per session, not across sessions
+    if (m.seq <= last_start_seq[m.port][s]) begin
+      fail($sformatf(
+           "port %0d message %0d on session %0d after %0d", m.port, m.seq, s, last_start_seq[m.port][s]
            ));
     end
+    last_start_seq[m.port][s] = m.seq;
 
     // lane must hold the message until its header was granted
     if (sess_beat0_valid[s] < m.g_cycle + 3) begin
@@ -503,10 +633,18 @@ module tb_lpw_msgpath;
       end
     end
 
-    // late-abort reject pushed in the previous cycle
+    // Late abort taken in the previous cycle. Its reject went straight into the
+    // reject FIFO if the port's late-abort queue was empty and had room then.
     if (late_abort) begin
+      int p = int'(late_abort_port);
       late_abort_pulses++;
-      rej_level[release_req.port]++;
+      late_taken[p]++;
+      if (late_empty_prev[p] && late_room_prev[p]) begin
+        rej_level[p]++;
+      end else begin
+        late_queue[p]++;
+        if (late_queue[p] > late_queue_max[p]) late_queue_max[p] = late_queue[p];
+      end
     end
 
     // an op seen in G+1 is in flight from this cycle on
@@ -531,6 +669,18 @@ module tb_lpw_msgpath;
       end
     end
 
+    // late-abort queues push into the reject FIFOs in cycles without a verdict
+    for (int p = 0; p < NumPorts; p++) begin
+      bit here = verdict_valid && (int'(verdict.port) == p);
+      bit room = !here && (rej_level[p] + inflight_v[p].size() + 1 <= RejFifoDepth);
+      late_room_prev[p]  = room;
+      late_empty_prev[p] = (late_queue[p] == 0);
+      if (!in_reset && late_queue[p] != 0 && room) begin
+        late_queue[p]--;
+        rej_level[p]++;
+      end
+    end
+
     // verdicts given in this cycle
     if (verdict_valid) begin
       tb_msg m = verdict_msg_at[cycle];
@@ -548,6 +698,12 @@ module tb_lpw_msgpath;
 
     // strategy ports
     for (int p = 0; p < NumPorts; p++) begin
+      if (strat_tvalid[p] && !strat_tready[p] && !in_reset && !init) begin
+        stall_run[p]++;
+        if (stall_run[p] > stall_run_max[p]) stall_run_max[p] = stall_run[p];
+      end else begin
+        stall_run[p] = 0;
+      end
       if (strat_tvalid[p] && strat_tready[p]) begin
         tb_msg m = current[p];
         if (beat_index[p] == header_last_beat(m)) m.h_cycle = cycle;
@@ -728,7 +884,10 @@ module tb_lpw_msgpath;
       inflight_v[p].delete();
       rej_half[p] = 1'b0;
       rej_expect_cycle[p] = -1;
-      last_start_seq[p] = -1;
+      foreach (last_start_seq[p][s]) last_start_seq[p][s] = -1;
+      late_queue[p] = 0;
+      late_empty_prev[p] = 1'b1;
+      late_room_prev[p] = 1'b0;
     end
     for (int s = 0; s < NumSessions; s++) begin
       routed[s].delete();
@@ -755,7 +914,7 @@ module tb_lpw_msgpath;
   function automatic bit all_done();
     for (int p = 0; p < NumPorts; p++) begin
       if (todo[p].size() != 0 || current[p] != null || rejects_due[p].size() != 0 ||
-          rej_level[p] != 0) begin
+          rej_level[p] != 0 || late_queue[p] != 0) begin
         return 1'b0;
       end
     end
@@ -784,6 +943,70 @@ module tb_lpw_msgpath;
       end
     end
     if (late_abort_pulses != releases) fail("late_abort pulses differ from releases");
+  endfunction
+
+  // DIRECTED CHECKS
+  function automatic longint out_at(string name);
+    tb_msg m = directed[name];
+    return first_valid.exists(m.token()) ? first_valid[m.token()] : longint'(Watchdog);
+  endfunction
+
+  // Taken at the cycle a held stream opens again
+  function automatic void directed_midway();
+    if (test_name == "latecut" && cycle == rej_hold_until[2]) begin
+      for (int i = 0; i < all_msgs.size(); i++) begin
+        tb_msg m = all_msgs[i];
+        if (m.port != 2 && !out_count.exists(m.token())) begin
+          fail($sformatf("message %h of port %0d waited for port 2's rejects", m.token(), m.port));
+        end
+      end
+      if (late_taken[2] != 5) begin
+        fail($sformatf("%0d of 5 cut lanes freed while the rejects stalled", late_taken[2]));
+      end
+      if (late_queue_max[2] == 0) fail("no late abort waited in the late-abort queue");
+    end
+  endfunction
+
+  function automatic void directed_checks();
+    case (test_name)
+      "hol": begin
+        if (out_at("B1") >= out_at("A1")) fail("B1 did not leave before A1");
+        for (int i = 1; i <= 6; i++) begin
+          if (out_at($sformatf("B%0d", i)) >= hold_until[3]) begin
+            fail($sformatf("B%0d waited for the held session", i));
+          end
+        end
+        if (out_at("C1") < hold_until[3]) fail("C1 passed a full queue");
+        if (stall_run_max[0] < 100) fail("port 0 was never held by its full queue");
+      end
+      "drop": begin
+        if (directed["M3"].h_cycle >= hold_until[2]) fail("M2 was not queued between M1 and M3");
+        if (out_at("M1") >= out_at("M3") || out_at("M3") >= out_at("M5")) fail("session order");
+      end
+      "headabort": begin
+        if (directed["M2"].h_cycle >= hold_until[4]) fail("M2 did not queue behind M1");
+        if (late_taken[2] != 2) fail($sformatf("%0d late aborts, expected 2", late_taken[2]));
+      end
+      "stallother": begin
+        tb_msg c = directed["C"];
+        if (!cut_seen.exists(c.token())) fail("C was not cut by the stall limit");
+        if (gap_start < 0) fail("C never stalled");
+        // A and B sat on their lanes, A2 waited in its queue
+        foreach (directed[name]) begin
+          if (name == "A" || name == "B" || name == "A2") begin
+            tb_msg m = directed[name];
+            if (m.final_valid_cycle <= gap_start || m.final_valid_cycle >= c.final_valid_cycle) begin
+              fail($sformatf("%s did not leave while C stalled", name));
+            end
+          end
+        end
+        if (out_at("A2") <= gap_start) fail("A2 started before the held session opened");
+      end
+      "latecut": begin
+        if (late_taken[2] != 5) fail($sformatf("%0d late aborts, expected 5", late_taken[2]));
+      end
+      default: ;
+    endcase
   endfunction
 
   // MAIN LOOP
@@ -838,6 +1061,14 @@ module tb_lpw_msgpath;
         msgs_per_port  = 4;
         accept_percent = 100;
       end
+      "hol", "drop", "headabort", "stallother", "latecut": begin
+        valid_percent = 100;
+        sess_ready_percent = 100;
+        rej_ready_percent = 100;
+        release_ready_percent = 100;
+        accept_percent = (test_name == "hol" || test_name == "drop") ? 60 : 100;
+        stall_limit = 40;
+      end
       default: ;
     endcase
 
@@ -847,11 +1078,20 @@ module tb_lpw_msgpath;
       rej_level[p] = 0;
       rej_half[p] = 1'b0;
       rej_expect_cycle[p] = -1;
-      last_start_seq[p] = -1;
+      foreach (last_start_seq[p][s]) last_start_seq[p][s] = -1;
+      late_queue[p] = 0;
+      late_queue_max[p] = 0;
+      late_taken[p] = 0;
+      late_empty_prev[p] = 1'b1;
+      late_room_prev[p] = 1'b0;
+      stall_run[p] = 0;
+      stall_run_max[p] = 0;
+      rej_hold_until[p] = 0;
     end
     for (int s = 0; s < NumSessions; s++) begin
       sess_beat0_valid[s] = -1;
       sess_final_valid[s] = -1;
+      hold_until[s] = 0;
     end
     build_traffic();
     reset_at[0] = longint'($urandom_range(300, 1200));
@@ -881,6 +1121,7 @@ module tb_lpw_msgpath;
       drive();
       #1;
       sample ();
+      directed_midway();
       @(posedge clk);
       cycle++;
       if (!in_reset && init_left > 0) begin
@@ -898,6 +1139,7 @@ module tb_lpw_msgpath;
     end
 
     final_checks();
+    directed_checks();
     if (test_name == "stall" && stall_cuts == 0) fail("no stall cut happened");
     if ((test_name == "random" || test_name == "backpressure") && releases == 0) begin
       fail("no late abort happened");

@@ -1,5 +1,6 @@
 MSGPATH_RTL := rtl/lpw_prims.f rtl/lpw_pkg.sv rtl/lpw_hdr_arbiter.sv rtl/lpw_ingress_port.sv \
-  rtl/lpw_ingress.sv rtl/lpw_egress_reject.sv rtl/lpw_egress_lane.sv rtl/lpw_egress.sv
+  rtl/lpw_ingress.sv rtl/lpw_egress_reject.sv rtl/lpw_egress_lane.sv rtl/lpw_egress_voq.sv \
+  rtl/lpw_egress.sv
 MSGPATH_DEPS := $(RTL_SRCS) dv/unit/msgpath/msgpath_tb_pkg.sv
 
 # $(call msgpath_build,variant,testbench,flags)
@@ -17,9 +18,9 @@ test-msgpath_$(1): $(BUILD)/msgpath/$(2)/$(3)
 endef
 
 $(eval $(call msgpath_build,ingress,tb_lpw_ingress,))
-$(eval $(call msgpath_build,ingress_small,tb_lpw_ingress,-GPayloadDepth=8))
+$(eval $(call msgpath_build,ingress_small,tb_lpw_ingress,-GPayReadyPercent=15))
 $(eval $(call msgpath_build,egress,tb_lpw_msgpath,))
-$(eval $(call msgpath_build,egress_small,tb_lpw_msgpath,-GPayloadDepth=16 -GRejFifoDepth=4 -GCancelQueueDepth=2))
+$(eval $(call msgpath_build,egress_small,tb_lpw_msgpath,-GVoqDepth=8 -GVoqMsgs=2 -GRejFifoDepth=4 -GCancelQueueDepth=2))
 
 # arbiter and strategy ports
 $(eval $(call msgpath_test,arb_random,ingress,tb_lpw_ingress,random,1))
@@ -38,3 +39,11 @@ $(eval $(call msgpath_test,egress_walker,egress,tb_lpw_msgpath,walker,6))
 $(eval $(call msgpath_test,egress_reset,egress,tb_lpw_msgpath,reset,7))
 $(eval $(call msgpath_test,egress_small_random,egress_small,tb_lpw_msgpath,random,8))
 $(eval $(call msgpath_test,egress_small_rejstall,egress_small,tb_lpw_msgpath,rejstall,9))
+
+# payload queues per (port, session)
+$(eval $(call msgpath_test,voq_hol,egress,tb_lpw_msgpath,hol,10))
+$(eval $(call msgpath_test,voq_drop,egress,tb_lpw_msgpath,drop,11))
+$(eval $(call msgpath_test,voq_head_abort,egress,tb_lpw_msgpath,headabort,12))
+$(eval $(call msgpath_test,voq_stall_other,egress,tb_lpw_msgpath,stallother,13))
+$(eval $(call msgpath_test,voq_late_cuts,egress,tb_lpw_msgpath,latecut,14))
+$(eval $(call msgpath_test,voq_small_backpressure,egress_small,tb_lpw_msgpath,backpressure,15))
