@@ -548,21 +548,21 @@ stream, and every port while the audit stream is backed up, can wait longer. The
 ``tready`` of those streams.
 
 A strategy port takes each beat into an input register and moves it in the next cycle into the payload buffer
-of that port, into the queue of the session named in the message's beat 0. The buffer holds one queue per session
-(``VoqDepth`` = 16 beats and ``VoqMsgs`` = 4 messages each). A message whose session is 8 or more goes into no
-queue, and its beats are discarded as they move. A strategy port holds ``tready`` low for a beat when any of the
-following holds.
+of that port, onto the queue of the session named in the message's beat 0. The buffer holds 128 beats and 32
+messages (``VoqDepth`` and ``VoqMsgs``), shared by one queue per session. A message whose session is 8 or more
+goes into no queue, and its beats are discarded as they move. A strategy port holds ``tready`` low for a beat
+when any of the following holds.
 
-* The input register holds a beat that cannot move in this cycle. A beat can move when its queue holds fewer
-  than 16 beats at the start of the cycle. Beat 0 also needs fewer than 4 messages in its queue and at most 4
-  entries in the port's late-abort queue. A message counts in its queue from its beat 0 until its last beat
-  leaves the queue toward egress. A beat that leaves a queue makes room only from the next cycle.
+* The input register holds a beat that cannot move in this cycle. A beat can move when the buffer holds fewer
+  than 128 beats at the start of the cycle. Beat 0 also needs fewer than 32 messages in the buffer and at most 4
+  entries in the port's late-abort queue. A message counts in the buffer from its beat 0 until its last beat
+  leaves toward egress. A beat that leaves the buffer makes room only from the next cycle.
 * The beat is one of the first four beats of a message and a complete header is already waiting behind the
   staging register.
 
 A queue drains when its lane streams the queue's messages, or when a message that is not forwarded, or the rest
-of a cut message, is discarded. A full queue stops only its own port, and only once a beat for that queue reaches
-the input register. The other queues of the port keep streaming.
+of a cut message, is discarded. A full buffer stops only its own port, and the queues of the port keep
+streaming.
 
 Verdict cycle
 ~~~~~~~~~~~~~

@@ -23,7 +23,7 @@ framing fault, and returns rejects to the strategies.
      - Per-port payload buffers, in-flight queues, verdict queues per (port, session), kill barrier,
        late-abort arbiter, release queue, late-abort queues, eight lanes and eight reject streams
    * - ``lpw_egress_voq``
-     - Payload buffer of one port: one payload queue, start queue, message count and discard state per
+     - Payload buffer of one port: shared beat store with a linked queue, start queue and discard state per
        session
    * - ``lpw_egress_lane``
      - One session lane: message start, streaming, final-beat hold, cuts and the walker cancel queue
@@ -40,8 +40,8 @@ Strategy ports
 ~~~~~~~~~~~~~~
 
 Every beat that a port takes is written into an input register together with its route, the session byte of
-the message's beat 0. In the next cycle it moves into the egress payload queue of that session, unless the
-queue has no room, in which case the input register holds it. A message whose session byte is 8 or more goes
+the message's beat 0. In the next cycle it moves into the egress payload buffer of the port, onto the queue of
+that session, unless the buffer has no room, in which case the input register holds it. A message whose session byte is 8 or more goes
 into no queue and its beats are dropped as they leave the input register. Every other message goes into its
 queue whole, including one with a bad type or a framing fault, so each queue holds whole messages in the port's
 order. Egress drops the beats of a queued message that is not forwarded.
@@ -133,12 +133,19 @@ Egress
 Payload buffers
 ~~~~~~~~~~~~~~~
 
-Each strategy port has a payload buffer, ``lpw_egress_voq``, with one static queue per session
-(``VoqDepth`` beats). A beat moves from the input register into its queue when, at the start of the cycle,
-the queue holds fewer than ``VoqDepth`` beats, and for beat 0 also fewer than ``VoqMsgs`` messages and at most
-``LateSlack`` entries in the port's late-abort queue. A message counts in its queue from beat 0 until its last
-beat leaves. Room is judged on registered levels only, so the ready path back to the strategy port never
-passes through a lane.
+Each strategy port has a payload buffer, ``lpw_egress_voq``, of ``VoqDepth`` beat slots shared by one linked
+queue per session. A slot holds the beat and its ``tlast``, and a link to the next slot of its queue. Each
+queue keeps a head, a tail and a beat count, and a used bit per slot marks the free slots. A beat that enters
+takes the lowest free slot, found from the registered used bits, and is linked behind the tail of its queue.
+Each queue's head slot drives its lane directly, and a beat that leaves frees its slot at the end of the
+cycle. A beat moves from the input register into the buffer when, at the start of the cycle, the buffer holds
+fewer than ``VoqDepth`` beats, and for beat 0 also fewer than ``VoqMsgs`` messages and at most ``LateSlack``
+entries in the port's late-abort queue. A message counts from beat 0 until its last beat leaves. Room is judged
+on registered levels only, so the ready path back to the strategy port never passes through a lane.
+
+A static queue per (port, session) was tried first, with 16 beats each (128 per port, the same storage). With
+the sessions of the throughput test, which are not uniform, the queue of the busiest session filled in every
+port and stopped it, and headers reached 89 % of the order slots in ``top_tb_throughput``.
 
 Each queue has a start queue of ``VoqMsgs`` entries, pushed at the grant of every queued message with its
 forward bit. Messages of one (port, session) pair are granted in the order their beats entered the queue, so
@@ -261,8 +268,8 @@ verdict for the port arrives in *A*, and the reject FIFO level plus the in-fligh
 condition in a later cycle. The margin of one entry is the one the credit rule keeps, so a late abort never
 takes the place of a verdict reject of an earlier grant.
 
-The late-abort queue holds ``NumSessions`` x (``VoqMsgs`` + 1) + ``LateSlack`` entries. A port can have at
-most ``VoqMsgs`` messages in each queue and one more on each lane, and beat 0 of a new message enters only
+The late-abort queue holds ``VoqMsgs`` + ``NumSessions`` + ``LateSlack`` entries. A port can have at most
+``VoqMsgs`` messages in its buffer and one more on each lane, and beat 0 of a new message enters only
 while the late-abort queue holds at most ``LateSlack`` entries, so the queue never fills. Several lanes can
 therefore cut messages of one port while its strategy reads no rejects, and each is free at once. An
 assertion checks that no lane ever waits on a full late-abort queue.
@@ -292,11 +299,11 @@ Parameters
      - Default
      - Use
    * - ``VoqDepth``
-     - 16
-     - Beats per (port, session) payload queue
+     - 128
+     - Beat slots per port payload buffer
    * - ``VoqMsgs``
-     - 4
-     - Messages per (port, session) payload queue, and the depth of its start and verdict queues
+     - 32
+     - Messages per port payload buffer, and the depth of each start and verdict queue
    * - ``LateSlack``
      - 4
      - Late-abort queue entries above which a port takes no new beat 0

@@ -61,7 +61,7 @@ module lpw_egress #(
   import lpw_pkg::*;
 
   // A port holds at most this many messages that a lane could still cut
-  localparam int unsigned PortMsgs = NumSessions * (VoqMsgs + 1);
+  localparam int unsigned PortMsgs = VoqMsgs + NumSessions;
   localparam int unsigned LateDepth = PortMsgs + LateSlack;
   localparam int unsigned RejLevelW = $clog2(RejFifoDepth + 1);
   localparam int unsigned LateLevelW = $clog2(LateDepth + 1);

@@ -16,8 +16,8 @@ package lpw_pkg;
   localparam int unsigned InitCycles = 4096;  // largest swept table depth in words
   localparam int unsigned RejFifoDepth = 8;  // reject messages per port
   localparam int unsigned AuditDepth = 32;  // audit records
-  localparam int unsigned VoqDepth = 16;  // beats per (port, session) payload queue
-  localparam int unsigned VoqMsgs = 4;  // messages per (port, session) payload queue
+  localparam int unsigned VoqDepth = 128;  // beats per port payload buffer, shared by its session queues
+  localparam int unsigned VoqMsgs = 32;  // messages per port payload buffer
   localparam int unsigned LateSlack = 4;  // late aborts a port may hold and still take a message
   localparam int unsigned ReleaseDepth = 4;  // internal releases waiting for a report cycle
   localparam int unsigned CancelQueueDepth = 16;  // walker cancels per lane

@@ -6,8 +6,8 @@ module tb_lpw_msgpath;
   import lpw_pkg::*;
   import msgpath_tb_pkg::*;
 
-  parameter int unsigned VoqDepth = 16;
-  parameter int unsigned VoqMsgs = 4;
+  parameter int unsigned VoqDepth = 128;
+  parameter int unsigned VoqMsgs = 32;
   parameter int unsigned RejFifoDepth = 8;
   parameter int unsigned CancelQueueDepth = 16;
 
@@ -284,8 +284,8 @@ module tb_lpw_msgpath;
         directed["B0"] = add_msg(0, ShapeNew, 6);
         directed["A1"] = add_msg(0, ShapeNew, 3);
         foreach (others[i]) directed[$sformatf("B%0d", i + 1)] = add_msg(0, ShapeNew, others[i]);
-        directed["A2"] = add_msg(0, ShapeNew, 3);
-        directed["A3"] = add_msg(0, ShapeNew, 3);
+        // enough for session 3 to fill the port's buffer
+        for (int i = 0; i <= int'(VoqDepth) / 8; i++) void'(add_msg(0, ShapeNew, 3));
         directed["C1"] = add_msg(0, ShapeNew, 5);
         add_background(0, 10, '{3});
       end
