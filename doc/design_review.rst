@@ -4,7 +4,8 @@ Design review
 The plan was reviewed against the requirements before design work began. The reviewers worked concrete cases
 through it, with operations meeting on the same state, full queues, and errors and resets in mid-operation, and
 reported only faults they could show. A second reading of the plan added cases S1 to S5, and the two Murphi
-models of the order life and the serializer added M1 to M6. The table keeps every finding that held, with the fix
+models of the order life and the serializer added M1 to M6. The review of the per-session egress queues added V2
+and V5. The table keeps every finding that held, with the fix
 that was made and the test or run that covers it. A test that does not exist yet is marked as planned.
 
 .. list-table::
@@ -168,6 +169,26 @@ that was made and the test or run that covers it. A test that does not exist yet
        in one step, holding feed updates meanwhile. A new instrument's slot has its price written before its
        entry.
      - core_move, planned: a move during a feed update (feed not built yet)
+   * - V2
+     - Port 0 sends A1 to session 3 and then B1 to session 5 while lane 3 is held by another port's message.
+       B1 starts first. A scoreboard that keeps start order across sessions fails, and a design that keeps it
+       holds every port at the head-of-line limit, since a lane is held about ten cycles per message until its
+       verdict.
+     - serious
+     - Per-port order is defined in the specification: verdicts, rejects and audit records in grant order, and a
+       port's messages in order on each session port. Each port has a payload buffer with a queue per session,
+       and its queues start independently.
+     - msgpath_voq_hol (B1 leaves before A1, per-session order and the reject stream checked),
+       msgpath_egress_random; top-level scoreboard on the verifier's branch
+   * - V5
+     - Port 2 has five accepted messages with early ``tlast`` in five session queues and stops reading rejects.
+       Each cut lane waits for reject FIFO room that never comes, and its session stops for every strategy.
+     - serious
+     - A cut lane pushes its late abort into a release queue and the port's late-abort queue, sized for every
+       message the port can have in flight, and is free at once. Releases go to report cycles, and LATE_ABORT
+       rejects drain from the late-abort queue when the reject FIFO has room.
+     - msgpath_voq_late_cuts (five cuts at once with the reject stream stalled, other ports' traffic on those
+       sessions completes), LateNeverBlocked_A in lpw_egress, msgpath_egress_rejstall
    * - M1
      - An order has a replace pending when the exchange rejects the new order. The gate frees the key at once,
        the strategy reuses the token with a new order and a new replace, and the exchange reject of the first

@@ -625,9 +625,11 @@ A message started in cycle *S* has beat 0 valid on the session port in *S* + 2. 
 + 1, so when the lane holds no earlier message, beat 0 is valid in *G* + 3. With header beats transferred back to
 back from *F*, this is *F* + 7 or *F* + 8. Later beats follow one per cycle as they arrive and as the session
 accepts them. The final beat is held until the verdict. It is valid on the session port from *V* + 1, or from the
-cycle after it reached the lane if that is later, with ``tuser`` = 1 if the verdict is a reject. A message that
-waits behind another on the same lane is started in the first cycle in which the earlier message's final beat is
-valid, so its beat 0 is valid two cycles after that at the earliest.
+cycle after it reached the lane if that is later, with ``tuser`` = 1 if the verdict is a reject. A lane starts its
+next message in the cycle in which the final beat of the current one is released, that is, loaded with its
+verdict known or given its verdict in that cycle. The next message's beat 0 is then valid one cycle after the
+final beat at the earliest. In a cycle in which the lane takes the final beat from the queue of port *p*, that
+queue is no requester, because its head is still that beat.
 
 Each port keeps its granted messages in grant order, each with its session or, for a message that is not
 forwarded, as a drop entry. Verdicts come in that order. The verdict of a forwarded message goes to the

@@ -205,10 +205,12 @@ is one multiplexer deep.
 
 The final beat (beat 7 of a new order or replace, beat 3 of a cancel) is loaded into the output register with
 ``tvalid`` low until the verdict is known. It is valid from max(load + 1, *V* + 1) with ``tuser`` set for a
-reject. The lane is free for a new choice as soon as the final beat is loaded with its verdict known, so the
-next message's beat 0 can follow one cycle after the final beat is taken. Beat 0 of a message that waited
-behind another on the same lane is therefore valid at the earliest two cycles after the earlier message's
-final beat became valid.
+reject. The lane makes its next choice in the cycle in which the final beat is released, loaded with its verdict
+known or given its verdict, so the next message's beat 0 follows the final beat with no idle cycle while the
+session is ready. The queue whose final beat is popped in that cycle is left out of that choice, because its
+head is still the final beat. It can start one cycle later. Without this a lane lost one cycle in nine on
+8-beat messages and one in five on cancels, and a busy lane of the throughput test backed up into every
+port.
 
 Verdicts
 ~~~~~~~~
@@ -325,9 +327,10 @@ Two testbenches in ``dv/unit/msgpath`` build their expected values from the mess
 contents from the observed header cycles, and checks every payload beat. ``tb_lpw_msgpath`` joins ingress and
 egress and replaces the core with a verdict model that answers in *V* = *G* + 10 + ``hold`` with a random
 verdict. Its scoreboard checks the content of every session message, including each kind of cut, the hold of
-the final beat until *V* + 1, beat 0 not before *G* + 3, per-port start order, every reject and its time,
-every release and LATE_ABORT reject, the reject credit in every cycle, and that no cancel overtakes a message
-granted before its kill. Both run random traffic on fixed seeds with random backpressure on every output, and
+the final beat until *V* + 1, beat 0 not before *G* + 3, grant order on each session port, verdict rejects in
+grant order with their times, every release and LATE_ABORT reject, the reject credit in every cycle, and that no
+cancel overtakes a message granted before its kill. The reject credit check models the late-abort queue of each
+port from ``late_abort_o`` and ``late_abort_port_o`` and the push rule above. Both run random traffic on fixed seeds with random backpressure on every output, and
 stop on a cycle watchdog.
 
 .. list-table::
@@ -345,7 +348,7 @@ stop on a cycle watchdog.
    * - ``msgpath_arb_reset``
      - Resets in mid-traffic, each followed by an init sweep
    * - ``msgpath_arb_small_random``
-     - ``PayloadDepth`` = 8, so FIFO full and the message limit apply
+     - Egress takes a beat from the input register in 15 % of cycles, so ``tready`` follows it
    * - ``msgpath_egress_latency``
      - One message at a time: beat 0 exactly in *G* + 3, final beat exactly in *V* + 1, reject beat 0 in
        *V* + 1, stall cut exactly *L* cycles after the last beat, release exactly in *I* + 1
@@ -361,14 +364,34 @@ stop on a cycle watchdog.
      - A session stalled mid-message, an order behind it, a kill and a cancel; the order leaves first
    * - ``msgpath_egress_reset``
      - Resets in mid-traffic
-   * - ``msgpath_egress_small_*``
-     - ``PayloadDepth`` = 16, ``RejFifoDepth`` = 4, ``CancelQueueDepth`` = 2
+   * - ``msgpath_egress_small_*``, ``msgpath_voq_small_backpressure``
+     - ``VoqDepth`` = 16, ``VoqMsgs`` = 4, ``RejFifoDepth`` = 4, ``CancelQueueDepth`` = 2, so the buffer and
+       its message limit fill
+   * - ``msgpath_voq_hol``
+     - Port 1's message holds lane 3 while port 0 sends to session 3 and then to six other sessions. Port 0's
+       message to session 5 leaves before its earlier one to session 3, every later message to another
+       session leaves while lane 3 is held, and further messages to session 3 fill the buffer and hold the
+       port until the lane opens.
+   * - ``msgpath_voq_drop``
+     - A bad-type message and a short one between cancels queued for a held session. They are dropped from
+       the middle of the queue and the cancels leave in order.
+   * - ``msgpath_voq_head_abort``
+     - Orders with early and missing ``tlast`` at the head of a queue behind a held session, each cut with a
+       release and a LATE_ABORT reject, and the orders behind them leave whole.
+   * - ``msgpath_voq_stall_other``
+     - A tail that stalls past ``stall_limit_i`` on lane 1 while two queued orders of the same port leave on
+       lanes 2 and 3 and a third waits in its queue and starts during the stall
+   * - ``msgpath_voq_late_cuts``
+     - Five accepted orders of port 2 on five held lanes, and port 2's reject stream stopped with six rejects
+       in its FIFO. The lanes open, all five are cut at once and freed, other ports' traffic on those sessions
+       completes while the rejects stay stalled, and every release and LATE_ABORT reject arrives once the
+       stream runs.
 
 Limitations
 -----------
 
-* A cut lane that needs a late abort stays busy until the port's reject FIFO has room, so a strategy that stops
-  reading its rejects can hold one session lane. Its own grants stop first, through the credit rule.
+* A strategy that stops reading its rejects while its messages are cut fills its late-abort queue. Its port
+  then takes no new message, while its lanes and every other port go on.
 * A stall cut waits for the output register, so it can come later than *L* cycles when the session holds
   ``tready`` low.
 * A kill delays every cancel queued on a lane until the lane's earlier messages have started, even cancels

@@ -110,14 +110,19 @@ module lpw_egress_lane #(
   end
 
   // MESSAGE START
+  // The next message starts in the cycle the final beat is released, so the
+  // session sees no idle cycle between messages. The port whose final beat is
+  // popped in that cycle is left out, because its queue head is that beat.
   logic [NumRequests-1:0] requests;
+  logic                   finishing;
+  logic [   NumPorts-1:0] popping_port;
   logic                   cancel_req;
   logic                   pick_valid;
   logic [   RequestW-1:0] pick;
   logic [     RequestW:0] index;
 
   assign cancel_req = cancel_head_valid && barrier_ok_i;
-  assign requests   = {cancel_req, start_req_i};
+  assign requests   = {cancel_req, start_req_i & ~popping_port};
 
   always_comb begin
     pick_valid = 1'b0;
@@ -143,7 +148,7 @@ module lpw_egress_lane #(
   logic start;
   logic start_cancel;
 
-  assign start = (state_q == LaneIdle) && pick_valid;
+  assign start = ((state_q == LaneIdle) || finishing) && pick_valid;
   assign start_cancel = start && (pick == CancelRequest);
   assign cancel_pop = start_cancel;
 
@@ -180,6 +185,13 @@ module lpw_egress_lane #(
   assign stall_cut = (state_q == LaneStream) && !src_valid && can_take &&
       (stall_limit_i != '0) && (stall_q >= stall_limit_i - 1'b1);
   assign late_cut = pop && !src_last && at_final;
+  assign finishing = ((state_q == LaneStream) && pop && src_last && at_final && verdict_now) ||
+      ((state_q == LaneFinal) && verdict_valid_i);
+
+  always_comb begin
+    popping_port = '0;
+    popping_port[src_q] = (state_q == LaneStream);
+  end
   assign start_data = pay_data_i[pick[PortW-1:0]];
   assign start_kind = kind_of(start_data[7:0]);
   assign unused_start_data = ^start_data[31:16];
@@ -221,27 +233,7 @@ module lpw_egress_lane #(
       end
 
       case (state_q)
-        LaneIdle: begin
-          if (start) begin
-            rr_q   <= (pick == CancelRequest) ? '0 : pick + 1'b1;
-            beat_q <= '0;
-            if (start_cancel) begin
-              state_q <= LaneCancel;
-              token_q <= cancel_head;
-            end else begin
-              state_q         <= LaneStream;
-              src_q           <= pick[PortW-1:0];
-              kind_q          <= start_kind;
-              final_beat_q    <= 3'(beats_of(start_kind) - 1);
-              type_q          <= start_data[7:0];
-              session_q       <= start_data[15:8];
-              token_q         <= start_data[63:32];
-              verdict_known_q <= 1'b0;
-              late_done_q     <= 1'b0;
-              stall_q         <= '0;
-            end
-          end
-        end
+        LaneIdle: ;
 
         LaneStream: begin
           if (pop) begin
@@ -307,6 +299,26 @@ module lpw_egress_lane #(
 
         default: state_q <= LaneIdle;
       endcase
+
+      if (start) begin
+        rr_q   <= (pick == CancelRequest) ? '0 : pick + 1'b1;
+        beat_q <= '0;
+        if (start_cancel) begin
+          state_q <= LaneCancel;
+          token_q <= cancel_head;
+        end else begin
+          state_q         <= LaneStream;
+          src_q           <= pick[PortW-1:0];
+          kind_q          <= start_kind;
+          final_beat_q    <= 3'(beats_of(start_kind) - 1);
+          type_q          <= start_data[7:0];
+          session_q       <= start_data[15:8];
+          token_q         <= start_data[63:32];
+          verdict_known_q <= 1'b0;
+          late_done_q     <= 1'b0;
+          stall_q         <= '0;
+        end
+      end
     end
   end
 

@@ -153,4 +153,79 @@ package msgpath_tb_pkg;
     return (m.len < 4) ? m.len - 1 : 3;
   endfunction
 
+  // One strategy port's stimulus: the message on offer and its next beat
+  class port_stim;
+    tb_msg current;
+    int beat;
+    int gap_left;
+    bit presenting;
+
+    function new();
+      flush();
+    endfunction
+
+    function void flush();
+      current = null;
+      beat = 0;
+      gap_left = 0;
+      presenting = 1'b0;
+    endfunction
+
+    function void load(tb_msg m, int gap);
+      current = m;
+      beat = 0;
+      gap_left = gap;
+    endfunction
+
+    // Offers the next beat once any gap has passed
+    function void offer(int valid_percent);
+      if (presenting || current == null) return;
+      if (gap_left > 0) gap_left--;
+      else if (int'($urandom_range(0, 99)) < valid_percent) presenting = 1'b1;
+    endfunction
+
+    function logic [63:0] data();
+      return current.beats[beat];
+    endfunction
+
+    function bit last();
+      return presenting && (beat == current.len - 1);
+    endfunction
+
+    function bit header_beat();
+      return beat == header_last_beat(current);
+    endfunction
+
+    // Takes the offered beat and returns the message once its last beat is gone
+    function tb_msg take();
+      tb_msg m = current;
+      presenting = 1'b0;
+      beat++;
+      if (beat == m.len) begin
+        current = null;
+        return m;
+      end
+      if (beat == m.gap_beat) gap_left = m.gap_len;
+      return null;
+    endfunction
+  endclass
+
+  // Resets in mid-traffic: two at drawn cycles, more at random, each held a few cycles
+  class reset_plan;
+    longint at[2];
+
+    function new();
+      at[0] = longint'($urandom_range(300, 1200));
+      at[1] = longint'($urandom_range(1500, 2500));
+    endfunction
+
+    function bit starts(longint cycle);
+      return cycle == at[0] || cycle == at[1] || $urandom_range(0, 2999) == 0;
+    endfunction
+
+    function bit ends(longint cycle);
+      return cycle > 3 && $urandom_range(0, 2) == 0;
+    endfunction
+  endclass
+
 endpackage

@@ -83,10 +83,7 @@ module tb_lpw_ingress;
   bit in_reset;
 
   tb_msg todo[NumPorts][$];
-  tb_msg current[NumPorts];
-  int beat_index[NumPorts];
-  int gap_left[NumPorts];
-  bit presenting[NumPorts];
+  port_stim stim[NumPorts];
   tb_msg headers[NumPorts][$];
   // beat as it should reach the egress queues: first, queued, session, last, data
   logic [BeatW+SessionW+2:0] payload[NumPorts][$];
@@ -104,7 +101,7 @@ module tb_lpw_ingress;
   longint starve_from;
   longint starve_to;
   int reset_count;
-  longint reset_at[2];  // resets that every reset run has
+  reset_plan resets;
 
   function automatic void fail(string what);
     errors++;
@@ -128,9 +125,8 @@ module tb_lpw_ingress;
 
   function automatic void flush_for_reset();
     for (int p = 0; p < NumPorts; p++) begin
-      if (current[p] != null) lost++;
-      current[p] = null;
-      presenting[p] = 1'b0;
+      if (stim[p].current != null) lost++;
+      stim[p].flush();
       headers[p].delete();
       payload[p].delete();
       wait_slots[p] = 0;
@@ -146,21 +142,14 @@ module tb_lpw_ingress;
     phase = (!init) && run_cycle[0];
 
     for (int p = 0; p < NumPorts; p++) begin
-      if (current[p] == null && todo[p].size() != 0 && !in_reset) begin
-        current[p] = todo[p].pop_front();
-        beat_index[p] = 0;
-        gap_left[p] = int'($urandom_range(0, 3)) == 0 ? int'($urandom_range(0, 6)) : 0;
+      if (stim[p].current == null && todo[p].size() != 0 && !in_reset) begin
+        stim[p].load(todo[p].pop_front(), int'($urandom_range(0, 3)) == 0 ? int'($urandom_range(0, 6)
+                     ) : 0);
       end
-      if (!presenting[p] && current[p] != null) begin
-        if (gap_left[p] > 0) begin
-          gap_left[p]--;
-        end else if (int'($urandom_range(0, 99)) < valid_percent) begin
-          presenting[p] = 1'b1;
-        end
-      end
-      strat_tvalid[p] = presenting[p];
-      strat_tdata[p] = presenting[p] ? current[p].beats[beat_index[p]] : {$urandom, $urandom};
-      strat_tlast[p] = presenting[p] && (beat_index[p] == current[p].len - 1);
+      stim[p].offer(valid_percent);
+      strat_tvalid[p] = stim[p].presenting;
+      strat_tdata[p] = stim[p].presenting ? stim[p].data() : {$urandom, $urandom};
+      strat_tlast[p] = stim[p].last();
       pay_ready[p] = int'($urandom_range(0, 99)) < ready_percent;
       rej_credit_ok[p] = (test_name == "fair") || (int'($urandom_range(0, 99)) < 90);
       if (starve_port == p && cycle >= starve_from && cycle < starve_to) rej_credit_ok[p] = 1'b0;
@@ -267,21 +256,19 @@ module tb_lpw_ingress;
     for (int p = 0; p < NumPorts; p++) begin
       // strategy side
       if (strat_tvalid[p] && strat_tready[p]) begin
-        tb_msg m = current[p];
+        tb_msg m = stim[p].current;
         payload[p].push_back({
-          beat_index[p] == 0,
+          stim[p].beat == 0,
           m.session_byte() < 8,
           m.session_byte()[SessionW-1:0],
           strat_tlast[p],
           strat_tdata[p]
         });
-        if (beat_index[p] == header_last_beat(m)) begin
+        if (stim[p].header_beat()) begin
           m.h_cycle = run_cycle;
           headers[p].push_back(m);
         end
-        presenting[p] = 1'b0;
-        beat_index[p]++;
-        if (beat_index[p] == m.len) current[p] = null;
+        void'(stim[p].take());
       end
 
       // payload side
@@ -301,7 +288,7 @@ module tb_lpw_ingress;
 
   function automatic bit all_done();
     for (int p = 0; p < NumPorts; p++) begin
-      if (todo[p].size() != 0 || current[p] != null || headers[p].size() != 0 ||
+      if (todo[p].size() != 0 || stim[p].current != null || headers[p].size() != 0 ||
           payload[p].size() != 0) begin
         return 1'b0;
       end
@@ -326,14 +313,12 @@ module tb_lpw_ingress;
     rr = 0;
     op_due = 1'b0;
     for (int p = 0; p < NumPorts; p++) begin
-      current[p] = null;
-      presenting[p] = 1'b0;
+      stim[p] = new();
       wait_slots[p] = 0;
       grants[p] = 0;
     end
     build_traffic();
-    reset_at[0] = longint'($urandom_range(300, 1200));
-    reset_at[1] = longint'($urandom_range(1500, 2500));
+    resets = new();
 
     // reset is low from time zero, so the first rising edge applies it
     rst_n = 1'b0;
@@ -345,13 +330,11 @@ module tb_lpw_ingress;
     forever begin
       @(negedge clk);
       if (cycle == 3) in_reset = 1'b0;
-      if (test_name == "reset" && !in_reset && (cycle == reset_at[0] || cycle == reset_at[1] || $urandom_range(
-              0, 2999
-          ) == 0)) begin
+      if (test_name == "reset" && !in_reset && resets.starts(cycle)) begin
         in_reset = 1'b1;
         reset_count++;
         flush_for_reset();
-      end else if (in_reset && cycle > 3 && $urandom_range(0, 2) == 0) begin
+      end else if (in_reset && resets.ends(cycle)) begin
         in_reset  = 1'b0;
         init_left = InitLength;
       end

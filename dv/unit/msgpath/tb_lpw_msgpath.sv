@@ -166,15 +166,12 @@ module tb_lpw_msgpath;
   int init_left;
   bit in_reset;
   int reset_count = 0;
-  longint reset_at[2];  // resets that every reset run has
+  reset_plan resets;
   int drain = 0;
 
   // stimulus
   tb_msg todo[NumPorts][$];
-  tb_msg current[NumPorts];
-  int beat_index[NumPorts];
-  int gap_left[NumPorts];
-  bit presenting[NumPorts];
+  port_stim stim[NumPorts];
   int valid_percent;
   int sess_ready_percent;
   int rej_ready_percent;
@@ -384,25 +381,16 @@ module tb_lpw_msgpath;
     time_now = 64'(cycle);
 
     for (int p = 0; p < NumPorts; p++) begin
-      if (current[p] == null && todo[p].size() != 0 && !in_reset && (!one_at_a_time || port_quiet(
-              p
-          ))) begin
-        current[p] = todo[p].pop_front();
-        beat_index[p] = 0;
-        gap_left[p] = 0;
-        all_msgs.push_back(current[p]);
-        by_token[current[p].token()] = current[p];
+      if (stim[p].current == null && todo[p].size() != 0 && !in_reset && (!one_at_a_time ||
+                                                                           port_quiet(p))) begin
+        stim[p].load(todo[p].pop_front(), 0);
+        all_msgs.push_back(stim[p].current);
+        by_token[stim[p].current.token()] = stim[p].current;
       end
-      if (!presenting[p] && current[p] != null) begin
-        if (gap_left[p] > 0) begin
-          gap_left[p]--;
-        end else if (int'($urandom_range(0, 99)) < valid_percent) begin
-          presenting[p] = 1'b1;
-        end
-      end
-      strat_tvalid[p] = presenting[p];
-      strat_tdata[p]  = presenting[p] ? current[p].beats[beat_index[p]] : '0;
-      strat_tlast[p]  = presenting[p] && (beat_index[p] == current[p].len - 1);
+      stim[p].offer(valid_percent);
+      strat_tvalid[p] = stim[p].presenting;
+      strat_tdata[p]  = stim[p].presenting ? stim[p].data() : '0;
+      strat_tlast[p]  = stim[p].last();
       rej_tready[p]   = int'($urandom_range(0, 99)) < rej_ready_percent;
       // one strategy stops reading its rejects for a while
       if (test_name == "backpressure" && p == 3 && cycle >= 500 && cycle < 4000)
@@ -411,8 +399,8 @@ module tb_lpw_msgpath;
     end
 
     // the held sessions of the stall test open a few cycles into the stalled tail
-    if (test_name == "stallother" && hold_until[2] == Watchdog && current[0] == directed["C"] &&
-        gap_left[0] > 0) begin
+    if (test_name == "stallother" && hold_until[2] == Watchdog &&
+        stim[0].current == directed["C"] && stim[0].gap_left > 0) begin
       gap_start = cycle;
       hold_until[2] = cycle + 5;
       hold_until[3] = cycle + 5;
@@ -705,16 +693,10 @@ module tb_lpw_msgpath;
         stall_run[p] = 0;
       end
       if (strat_tvalid[p] && strat_tready[p]) begin
-        tb_msg m = current[p];
-        if (beat_index[p] == header_last_beat(m)) m.h_cycle = cycle;
-        presenting[p] = 1'b0;
-        beat_index[p]++;
-        if (beat_index[p] == m.len) begin
-          m.sent = 1'b1;
-          current[p] = null;
-        end else if (beat_index[p] == m.gap_beat) begin
-          gap_left[p] = m.gap_len;
-        end
+        tb_msg done;
+        if (stim[p].header_beat()) stim[p].current.h_cycle = cycle;
+        done = stim[p].take();
+        if (done != null) done.sent = 1'b1;
       end
     end
 
@@ -877,8 +859,7 @@ module tb_lpw_msgpath;
 
   function automatic void flush_for_reset();
     for (int p = 0; p < NumPorts; p++) begin
-      current[p] = null;
-      presenting[p] = 1'b0;
+      stim[p].flush();
       rejects_due[p].delete();
       rej_level[p] = 0;
       inflight_v[p].delete();
@@ -913,7 +894,7 @@ module tb_lpw_msgpath;
 
   function automatic bit all_done();
     for (int p = 0; p < NumPorts; p++) begin
-      if (todo[p].size() != 0 || current[p] != null || rejects_due[p].size() != 0 ||
+      if (todo[p].size() != 0 || stim[p].current != null || rejects_due[p].size() != 0 ||
           rej_level[p] != 0 || late_queue[p] != 0) begin
         return 1'b0;
       end
@@ -1073,8 +1054,7 @@ module tb_lpw_msgpath;
     endcase
 
     for (int p = 0; p < NumPorts; p++) begin
-      current[p] = null;
-      presenting[p] = 1'b0;
+      stim[p] = new();
       rej_level[p] = 0;
       rej_half[p] = 1'b0;
       rej_expect_cycle[p] = -1;
@@ -1094,8 +1074,7 @@ module tb_lpw_msgpath;
       hold_until[s] = 0;
     end
     build_traffic();
-    reset_at[0] = longint'($urandom_range(300, 1200));
-    reset_at[1] = longint'($urandom_range(1500, 2500));
+    resets = new();
 
     // reset is low from time zero, so the first rising edge applies it
     rst_n = 1'b0;
@@ -1107,13 +1086,11 @@ module tb_lpw_msgpath;
     forever begin
       @(negedge clk);
       if (cycle == 3) in_reset = 1'b0;
-      if (test_name == "reset" && !in_reset && (cycle == reset_at[0] || cycle == reset_at[1] || $urandom_range(
-              0, 2999
-          ) == 0)) begin
+      if (test_name == "reset" && !in_reset && resets.starts(cycle)) begin
         in_reset = 1'b1;
         reset_count++;
         flush_for_reset();
-      end else if (in_reset && cycle > 3 && $urandom_range(0, 2) == 0) begin
+      end else if (in_reset && resets.ends(cycle)) begin
         in_reset  = 1'b0;
         init_left = InitLength;
       end

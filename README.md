@@ -48,15 +48,15 @@ Each figure names the target that measured it. The top-level tests run a small b
 | --- | --- | --- | --- |
 | Verdict after the last header beat | 12 cycles when the slot is free, 12 + 2n after n waited slots | equal to the reference model's 12 + 2n on every message of every top-level test | `make test` (`top_tb_*`) |
 | First beat in to first beat out, idle lane | at most 8 cycles | 7 or 8 cycles on every such message | `make test` (`top_tb_*`) |
-| Headers and reports, 100,000 random messages | one header and one report every two cycles, no loss | no loss; headers in 96.6 of 100 order slots with the CI seed and 85.7 to 96.6 over eight seeds, reports in 97.6 to 100 of 100 report slots | `make test` (`top_tb_throughput`) |
+| Headers and reports, 100,000 random messages | one header and one report every two cycles, no loss | no loss; headers in 98.5 of 100 order slots with the CI seed and in 93.7 to 100 over seeds 2 to 10; headers and reports both met on seed 7 only | `make test` (`top_tb_throughput`, other seeds with `+seed=N`) |
 | Full table cancelled after a kill | within 36,000 cycles | not measured, the walker is not built | none |
 | Setup at 600 MHz, slow corner | no negative slack | not met before placement: worst -86.9 ns in the order table and -24.1 ns in the core, dominated by unbuffered fanout of tiled RAM inputs; egress -0.30 ns and control -0.006 ns on logic paths | `make synth` flow steps, see `doc/timing.rst` |
 | Model checking | no error | order life 2,805,531 states, serializer 3,648,877 states, both without error | `make model` |
 
 ## Known issues
 
-- Throughput: a strategy port streams its messages in grant order, so a message waiting for a busy session lane blocks the port's later messages to other sessions. With random sessions this leaves 3 to 14 of 100 order slots without a staged header. A zero-cycle lane turnaround, a queue of parked headers and deeper payload FIFOs were tried; none reached the requirement on every seed. The fix needs a change to per-port streaming order (`top_tb_throughput`, listed in `dv/known_issues.txt`).
-- Timing: the 600 MHz budget is not shown to be met. Before placement the tiled RAM address and data nets are unbuffered, and three logic paths need a register: the late-abort choice in egress uses the execution path's release ready in the same cycle, order-table forwarding feeds the serializer's state read address combinationally, and the order-record read multiplexer of the tiled RAM may need its own stage. Placement and routing (`make pnr`) have not been run, nor the gate-level reset test.
+- Throughput: egress now keeps a payload buffer per port with a queue per session, so a message waiting for a busy lane no longer holds back the port's other sessions, and a lane starts its next message with no idle cycle. The requirement is still missed on most seeds (`top_tb_throughput`, listed in `dv/known_issues.txt`). The test picks cancels and replaces among a port's live orders, and orders that wait on a busy session stay live longer, so traffic gathers on one or two sessions. In one CI-seed run lanes 0 and 3 carried 22 % and 18 % of the messages, and the busiest lane's queue then fills every port's buffer.
+- Timing: the 600 MHz budget is not shown to be met. Before placement the tiled RAM address and data nets are unbuffered, and two logic paths need a register: order-table forwarding feeds the serializer's state read address combinationally, and the order-record read multiplexer of the tiled RAM may need its own stage. Placement and routing (`make pnr`) have not been run, nor the gate-level reset test.
 - Not built: the rate limiter (its reason codes are never given), the reference price feed (`ref_tready_o` stays low, prices are written through the control port) and the kill walker with mass cancel. Kill by register and pin, and account kill through the mode, do reject new orders and replaces.
 - The account of a cancel or replace is fixed before the serialization point, so in two rare orderings with a same-key new order one or two slots ahead the mode and static checks can use another account (the interface specification's open items). Exposure stays right.
 - A table readback (records, positions, accounts, firm) waits for a free read cycle and can wait indefinitely under full load.
