@@ -29,7 +29,8 @@ LINT_BUILDS ?= $(if $(wildcard rtl/lpw.f),lpw_top:rtl/lpw.f) \
   lpw_sync:rtl/lpw_prims.f \
   lpw_reset_sync:rtl/lpw_prims.f \
   lpw_ram_1p:rtl/lpw_prims.f:-DLPW_ASAP7_MACROS,-GDepth=32768,-GWidth=200 \
-  lpw_ram_1r1w:rtl/lpw_prims.f:-DLPW_ASAP7_MACROS,-GDepth=32768,-GWidth=200
+  lpw_ram_1r1w:rtl/lpw_prims.f:-DLPW_ASAP7_MACROS,-GDepth=32768,-GWidth=200 \
+  lpw_ram_1r1w:rtl/lpw_prims.f:-DLPW_ASAP7_MACROS,-GDepth=32768,-GWidth=323,-GReadStage=1
 
 # slang runs with its extra and pedantic groups, every warning an error.
 # --ignore-unknown-modules is not used, so a missing module fails lint.
@@ -42,8 +43,13 @@ if [[ "$$flags" == *LPW_ASAP7_MACROS* ]]; then extra=$(MACRO_MODELS); fi
 endef
 
 # SIMULATION
-VL_FLAGS := --binary --timing --assert -Wno-fatal --x-initial unique --x-assign unique \
-  --timescale 1ns/100ps -j 2
+# Verilator's generated C++ goes through ccache where it is installed, so the
+# mutant copies rebuild only the files their fault touches.
+VL_JOBS ?= 2
+VL_FLAGS = --binary --timing --assert -Wno-fatal --x-initial unique --x-assign unique \
+  --timescale 1ns/100ps -j $(VL_JOBS)
+export OBJCACHE ?= $(if $(shell command -v ccache),ccache)
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 
 # $(call vl_binary,dir,top,sources and file lists,extra flags) builds dir/top
 define vl_binary

@@ -168,7 +168,8 @@ that was made and the test or run that covers it. A test that does not exist yet
      - A hardware move command (TBL_MOVE_INST) copies the entry and its current price and clears the old slot
        in one step, holding feed updates meanwhile. A new instrument's slot has its price written before its
        entry.
-     - core_move, planned: a move during a feed update (feed not built yet)
+     - core_move, feed_random (host moves, writes and reads racing feed updates of the same instruments),
+       planned at the top level: a feed update during a move
    * - V2
      - Port 0 sends A1 to session 3 and then B1 to session 5 while lane 3 is held by another port's message.
        B1 starts first. A scoreboard that keeps start order across sessions fails, and a design that keeps it

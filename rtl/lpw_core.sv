@@ -11,6 +11,7 @@ module lpw_core #(
   input  logic                                           init_i,
   input  logic                  [                  11:0] init_addr_i,
   input  logic                                           phase_i,
+  input  logic                  [    lpw_pkg::TimeW-1:0] time_i,
   // ops
   input  logic                                           op_valid_i,
   input  lpw_pkg::op_t                                   op_i,
@@ -18,6 +19,8 @@ module lpw_core #(
   input  lpw_pkg::op_t                                   rpt_i,
   // order table
   input  logic                  [ lpw_pkg::AccountW-1:0] ord_account_i,
+  input  logic                  [  lpw_pkg::PosSetW-1:0] ord_pos_set_i,
+  input  logic                  [  lpw_pkg::PosWayW-1:0] ord_pos_way_i,
   input  logic                                           ord_hit_i,
   input  lpw_pkg::otab_view_t                            ord_view_i,
   input  lpw_pkg::reason_e                               ord_struct_reason_i,
@@ -41,6 +44,11 @@ module lpw_core #(
   output logic                                           tbl_rsp_valid_o,
   output lpw_pkg::tbl_rsp_t                              tbl_rsp_o,
   output logic                  [lpw_pkg::NumEvents-1:0] events_o,
+  // reference price in
+  input  logic                                           ref_tvalid_i,
+  output logic                                           ref_tready_o,
+  input  logic                  [    lpw_pkg::BeatW-1:0] ref_tdata_i,
+  input  logic                                           ref_tlast_i,
   // verdict
   output logic                                           verdict_valid_o,
   output lpw_pkg::verdict_t                              verdict_o
@@ -59,6 +67,10 @@ module lpw_core #(
   account_limits_t                           lim;
   logic            [         1:0][WordW-1:0] firm_limit;
   mode_e                                     mode;
+  logic                                      rate_req;
+  logic                                      rate_bank;
+  logic            [SessionW-1:0]            rate_index;
+  session_rate_t                             rate;
   logic                                      lim_rsp_valid;
   tbl_rsp_t                                  lim_rsp;
 
@@ -74,6 +86,10 @@ module lpw_core #(
     .cfg_bank_i     (cfg_bank),
     .cfg_index_i    (cfg_index),
     .cfg_o          (cfg),
+    .rate_req_i     (rate_req),
+    .rate_bank_i    (rate_bank),
+    .rate_index_i   (rate_index),
+    .rate_o         (rate),
     .lim_req_i      (lim_req),
     .lim_bank_i     (lim_bank),
     .lim_account_i  (lim_account),
@@ -102,6 +118,8 @@ module lpw_core #(
   logic            [PosSetW-1:0] pos_set;
   logic                          lookup_rsp_valid;
   tbl_rsp_t                      lookup_rsp;
+  logic                          feed_malformed;
+  logic                          feed_unknown;
 
   lpw_lookup #(
     .InstBuckets(InstBuckets),
@@ -121,8 +139,14 @@ module lpw_core #(
     .pos_set_o      (pos_set),
     .tbl_req_valid_i(tbl_req_valid_i),
     .tbl_req_i      (tbl_req_i),
-    .tbl_rsp_valid_o(lookup_rsp_valid),
-    .tbl_rsp_o      (lookup_rsp)
+    .tbl_rsp_valid_o (lookup_rsp_valid),
+    .tbl_rsp_o       (lookup_rsp),
+    .ref_tvalid_i    (ref_tvalid_i),
+    .ref_tready_o    (ref_tready_o),
+    .ref_tdata_i     (ref_tdata_i),
+    .ref_tlast_i     (ref_tlast_i),
+    .feed_malformed_o(feed_malformed),
+    .feed_unknown_o  (feed_unknown)
   );
 
   // ORDER CHECKS
@@ -136,7 +160,6 @@ module lpw_core #(
   position_tag_t                ser_rd_tag;
   logic                         ser_rd_acct;
   logic          [AccountW-1:0] ser_rd_account;
-  logic                         ser_ahead;
   logic                         ser_acct;
   logic                         ser_apply;
   logic                         ser_side;
@@ -157,6 +180,7 @@ module lpw_core #(
   reason_e                      vd_nonwaivable;
   reason_e                      vd_waivable;
   logic                         vd_monitor;
+  logic                         vd_acct_void;
   logic          [AccountW-1:0] vd_account;
   logic          [   WordW-2:0] vd_notional;
 
@@ -177,11 +201,12 @@ module lpw_core #(
     .ref_i              (ref_price),
     .pos_set_i          (pos_set),
     .ord_account_i      (ord_account_i),
+    .ord_pos_set_i      (ord_pos_set_i),
+    .ord_pos_way_i      (ord_pos_way_i),
     .ord_hit_i          (ord_hit_i),
     .ord_view_i         (ord_view_i),
     .ord_struct_reason_i(ord_struct_reason_i),
     .fail_closed_i      (fail_closed_i),
-    .ahead_accept_i     (res_valid && res_accept),
     .lim_req_o          (lim_req),
     .lim_bank_o         (lim_bank),
     .lim_account_o      (lim_account),
@@ -196,7 +221,6 @@ module lpw_core #(
     .ser_rd_tag_o       (ser_rd_tag),
     .ser_rd_acct_o      (ser_rd_acct),
     .ser_rd_account_o   (ser_rd_account),
-    .ser_ahead_o        (ser_ahead),
     .ser_acct_o         (ser_acct),
     .ser_apply_o        (ser_apply),
     .ser_side_o         (ser_side),
@@ -217,12 +241,47 @@ module lpw_core #(
     .vd_nonwaivable_o   (vd_nonwaivable),
     .vd_waivable_o      (vd_waivable),
     .vd_monitor_o       (vd_monitor),
+    .vd_acct_void_o     (vd_acct_void),
     .vd_account_o       (vd_account),
     .vd_notional_o      (vd_notional)
   );
 
+  // RATE LIMITER
+  logic                                  rate_valid;
+  logic                                  rate_sess_fail;
+  logic                                  rate_acct_fail;
+  logic                                  rate_acct_move;
+  logic     [           TimeW-1:0]       rate_acct_tat;
+  logic     [           TimeW-1:0]       rate_acct_base;
+  logic     [NumSessions-1:0][TimeW-1:0] rate_sess_tat;
+  logic                                  ser_accept;
+
+  lpw_rate_limiter u_rate_limiter (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .time_i      (time_i),
+    .op_valid_i  (op_valid_i),
+    .op_i        (op_i),
+    .rate_req_o  (rate_req),
+    .rate_bank_o (rate_bank),
+    .rate_index_o(rate_index),
+    .rate_i      (rate),
+    .lim_i       (lim),
+    .check_i     (ser_apply),
+    .acct_tat_i  (rate_acct_base),
+    .accept_i    (ser_accept),
+    .valid_o     (rate_valid),
+    .sess_fail_o (rate_sess_fail),
+    .acct_fail_o (rate_acct_fail),
+    .acct_move_o (rate_acct_move),
+    .acct_tat_o  (rate_acct_tat),
+    .sess_tat_o  (rate_sess_tat)
+  );
+
   // EXPOSURE STORE
   logic                   res_set_full;
+  logic                   res_rate_session;
+  logic                   res_rate_account;
   logic                   res_overflow;
   logic                   res_pos_limit;
   logic                   res_credit_limit;
@@ -252,7 +311,6 @@ module lpw_core #(
     .ord_rd_tag_i       (ser_rd_tag),
     .ord_rd_acct_i      (ser_rd_acct),
     .ord_rd_account_i   (ser_rd_account),
-    .ord_ahead_i        (ser_ahead),
     .ord_acct_i         (ser_acct),
     .ord_apply_i        (ser_apply),
     .ord_side_i         (ser_side),
@@ -268,6 +326,14 @@ module lpw_core #(
     .ord_firm_lim_hi_i  (ser_firm_lim_hi),
     .ord_pass_i         (ser_pass),
     .ord_waive_i        (ser_waive),
+    .rate_acct_tat_o    (rate_acct_base),
+    .rate_valid_i       (rate_valid),
+    .rate_sess_fail_i   (rate_sess_fail),
+    .rate_acct_fail_i   (rate_acct_fail),
+    .rate_acct_move_i   (rate_acct_move),
+    .rate_acct_tat_i    (rate_acct_tat),
+    .rate_sess_tat_i    (rate_sess_tat),
+    .ord_accept_next_o  (ser_accept),
     .ord_res_valid_o    (res_valid),
     .ord_accept_o       (res_accept),
     .ord_set_full_o     (res_set_full),
@@ -275,6 +341,8 @@ module lpw_core #(
     .ord_pos_limit_o    (res_pos_limit),
     .ord_credit_limit_o (res_credit_limit),
     .ord_firm_limit_o   (res_firm_limit),
+    .ord_rate_session_o (res_rate_session),
+    .ord_rate_account_o (res_rate_account),
     .ord_pos_set_o      (res_pos_set),
     .ord_pos_way_o      (res_pos_way),
     .ord_credit_used_o  (res_credit_used),
@@ -297,6 +365,7 @@ module lpw_core #(
     .vd_nonwaivable_i  (vd_nonwaivable),
     .vd_waivable_i     (vd_waivable),
     .vd_monitor_i      (vd_monitor),
+    .vd_acct_void_i    (vd_acct_void),
     .vd_account_i      (vd_account),
     .vd_notional_i     (vd_notional),
     .ser_valid_i       (res_valid),
@@ -306,6 +375,8 @@ module lpw_core #(
     .ser_pos_limit_i   (res_pos_limit),
     .ser_credit_limit_i(res_credit_limit),
     .ser_firm_limit_i  (res_firm_limit),
+    .ser_rate_session_i(res_rate_session),
+    .ser_rate_account_i(res_rate_account),
     .ser_pos_set_i     (res_pos_set),
     .ser_pos_way_i     (res_pos_way),
     .ser_credit_used_i (res_credit_used),
@@ -324,6 +395,8 @@ module lpw_core #(
     events_o = '0;
     events_o[EVT_SATURATION] = saturation;
     events_o[EVT_POSITION_FREE] = position_free;
+    events_o[EVT_MALFORMED_FEED] = feed_malformed;
+    events_o[EVT_FEED_UNKNOWN] = feed_unknown;
   end
 
   // UNUSED INPUTS

@@ -29,6 +29,8 @@ module tb_lpw_core #(
   logic                         rpt_valid_i;
   op_t                          rpt_i;
   logic         [ AccountW-1:0] ord_account_i;
+  logic         [  PosSetW-1:0] ord_pos_set_i;
+  logic         [  PosWayW-1:0] ord_pos_way_i;
   logic                         ord_hit_i;
   otab_view_t                   ord_view_i;
   reason_e                      ord_struct_reason_i;
@@ -52,6 +54,7 @@ module tb_lpw_core #(
   logic         [NumEvents-1:0] events_o;
   logic                         verdict_valid_o;
   verdict_t                     verdict_o;
+  logic                         ref_tready_o;
 
   lpw_core #(
     .NumAccounts(NumAccounts),
@@ -63,11 +66,14 @@ module tb_lpw_core #(
     .init_i             (init_i),
     .init_addr_i        (init_addr_i),
     .phase_i            (phase_i),
+    .time_i             (TimeW'(cyc)),
     .op_valid_i         (op_valid_i),
     .op_i               (op_i),
     .rpt_valid_i        (rpt_valid_i),
     .rpt_i              (rpt_i),
     .ord_account_i      (ord_account_i),
+    .ord_pos_set_i      (ord_pos_set_i),
+    .ord_pos_way_i      (ord_pos_way_i),
     .ord_hit_i          (ord_hit_i),
     .ord_view_i         (ord_view_i),
     .ord_struct_reason_i(ord_struct_reason_i),
@@ -89,6 +95,10 @@ module tb_lpw_core #(
     .tbl_rsp_valid_o    (tbl_rsp_valid_o),
     .tbl_rsp_o          (tbl_rsp_o),
     .events_o           (events_o),
+    .ref_tvalid_i       (1'b0),
+    .ref_tready_o       (ref_tready_o),
+    .ref_tdata_i        ('0),
+    .ref_tlast_i        (1'b0),
     .verdict_valid_o    (verdict_valid_o),
     .verdict_o          (verdict_o)
   );
@@ -166,6 +176,9 @@ module tb_lpw_core #(
   account_limits_t        mlim           [          2]           [         NumAccounts];
   session_cfg_t           mcfg           [          2]           [NumPorts*NumSessions];
   longint                 mfirm_lim      [          2];
+  session_rate_t          msrate         [          2]           [         NumSessions];
+  longint unsigned        msess_tat      [NumSessions];
+  longint unsigned        macct_tat      [NumAccounts];
   mode_e                  mmode          [NumAccounts];
   int                     mbank;
   inst_entry_t            minst          [logic          [31:0]];
@@ -185,6 +198,8 @@ module tb_lpw_core #(
     bit           rpt_v;
     bit           acct_v;
     logic [8:0]   acct;
+    logic [PosSetW-1:0] pset;
+    logic [PosWayW-1:0] pway;
     bit           hit;
     bit           view_v;
     otab_view_t   view;
@@ -247,6 +262,17 @@ module tb_lpw_core #(
     return longint'(s);
   endfunction
 
+  // t + B >= T on exact integers, and max(T, t) + I modulo 2^64
+  function automatic bit rate_conforms(input longint unsigned t, input logic [31:0] burst,
+                                       input longint unsigned tat);
+    return 66'(t) + 66'(burst) >= 66'(tat);
+  endfunction
+
+  function automatic longint unsigned rate_next(input longint unsigned t, input logic [31:0] interval,
+                                                input longint unsigned tat);
+    return ((tat > t) ? tat : t) + 64'(interval);
+  endfunction
+
   function automatic reason_e rmin(input reason_e a, input reason_e b);
     if (a == RSN_ACCEPT) return b;
     if (b == RSN_ACCEPT) return a;
@@ -275,6 +301,8 @@ module tb_lpw_core #(
   // Latest new order of each token that reached the order table, and its grant
   slot_order_t last_new   [int unsigned];
   int          last_new_at[int unsigned];
+  // Grant of the latest new order of each token that passed the framing group
+  int          last_open_at[int unsigned];
 
   function automatic int pos_set_of(input logic [31:0] inst, input int account);
     logic [31:0] h;
@@ -302,6 +330,8 @@ module tb_lpw_core #(
     reason_e                 waiv;
     reason_e                 reason;
     bit                      accept;
+    session_rate_t           sess_rate;
+    bit                      rate_checked;
     longint                  n_new;
     longint                  dq;
     longint                  dn;
@@ -318,6 +348,7 @@ module tb_lpw_core #(
     verdict_t                v;
     otab_commit_t            cm;
     int                      gap;
+    bit                      unsettled;
 
     is_new = o.kind == KIND_NEW;
     is_rep = o.kind == KIND_REPLACE;
@@ -326,12 +357,14 @@ module tb_lpw_core #(
     cfg_ok = cfg.enable && cfg.account < NumAccounts && o.session < NumSessions;
     hit = mrecs.exists(o.token);
     if (hit) rec = mrecs[o.token];
+    unsettled = (is_rep || is_cxl) && last_open_at.exists(o.token) &&
+                (g - last_open_at[o.token] == 2 || g - last_open_at[o.token] == 4);
     acct_ok = 1'b0;
     acct = 0;
     if (is_new && cfg_ok) begin
       acct_ok = 1'b1;
       acct = int'(cfg.account);
-    end else if ((is_rep || is_cxl) && hit) begin
+    end else if ((is_rep || is_cxl) && hit && !unsettled) begin
       acct_ok = 1'b1;
       acct = rec.account;
     end
@@ -357,7 +390,7 @@ module tb_lpw_core #(
     nonw = RSN_ACCEPT;
     if (o.framing != RSN_ACCEPT) nonw = o.framing;
     else if (o.kind == KIND_INVALID) nonw = RSN_BAD_TYPE;
-    else if (!cfg_ok) nonw = RSN_SESSION_DISABLED;
+    else if (!cfg_ok && !is_cxl) nonw = RSN_SESSION_DISABLED;
     else if (o.fail_closed) nonw = RSN_FAIL_CLOSED;
     else if (!is_cxl) begin
       if (o.kill_global) nonw = RSN_KILL_GLOBAL;
@@ -368,6 +401,7 @@ module tb_lpw_core #(
     end
     if (o.fail_closed && nonw > RSN_FAIL_CLOSED) nonw = RSN_FAIL_CLOSED;
     nonw = rmin(nonw, o.struct_reason);
+    if (is_rep && unsettled) nonw = rmin(nonw, RSN_ACCOUNT_UNSETTLED);
 
     // static checks
     waiv = RSN_ACCEPT;
@@ -437,6 +471,16 @@ module tb_lpw_core #(
       end
     end
 
+    // rate buckets, with time_i in G equal to the grant cycle
+    sess_rate = msrate[bank][o.session%NumSessions];
+    rate_checked = acct_ok && (is_new || is_rep);
+    if (rate_checked && sess_rate.rate_interval != 0 &&
+        !rate_conforms(g, sess_rate.rate_burst, msess_tat[o.session%NumSessions]))
+      nonw = rmin(nonw, RSN_RATE_SESSION);
+    if (rate_checked && lim.rate_interval != 0 && !rate_conforms(g, lim.rate_burst, macct_tat[acct]) &&
+        waiv == RSN_ACCEPT)
+      waiv = RSN_RATE_ACCOUNT;
+
     accept = nonw == RSN_ACCEPT && (monitor || waiv == RSN_ACCEPT);
     if (monitor) reason = accept ? waiv : nonw;
     else reason = rmin(nonw, waiv);
@@ -476,6 +520,13 @@ module tb_lpw_core #(
       mrecs[o.token].new_qty = o.qty;
       mrecs[o.token].new_notional = n_new;
       mrecs[o.token].since = g;
+    end
+    if (accept && rate_checked) begin
+      if (sess_rate.rate_interval != 0) begin
+        msess_tat[o.session%NumSessions] =
+            rate_next(g, sess_rate.rate_interval, msess_tat[o.session%NumSessions]);
+      end
+      if (lim.rate_interval != 0) macct_tat[acct] = rate_next(g, lim.rate_interval, macct_tat[acct]);
     end
     if (accept && acct_ok && (is_new || is_rep)) begin
       if (o.side % 2 != 0) mpos[set][way].short_q += dq;
@@ -540,6 +591,8 @@ module tb_lpw_core #(
     ring[at(g+4)].acct_v = 1'b1;
     ring[at(g+4)].hit = (is_rep || is_cxl) && (hit || gap == 2 || gap == 4);
     ring[at(g+4)].acct = (gap == 2 || gap == 4) ? 9'd0 : hit ? 9'(rec.account) : 9'($urandom);
+    ring[at(g+4)].pset = (gap == 2 || gap == 4) ? '0 : hit ? PosSetW'(rec.set) : PosSetW'($urandom);
+    ring[at(g+4)].pway = (gap == 2 || gap == 4) ? '0 : hit ? PosWayW'(rec.way) : PosWayW'($urandom);
     view = '0;
     view.hit = (is_rep || is_cxl) && hit;
     if (gap == 2) begin
@@ -570,6 +623,7 @@ module tb_lpw_core #(
     if (is_new && o.framing == RSN_ACCEPT) begin
       last_new[o.token] = o;
       last_new_at[o.token] = g;
+      if (cfg_ok) last_open_at[o.token] = g;
     end
     ring[at(g+8)].st_v = 1'b1;
     ring[at(g+8)].st = o.struct_reason;
@@ -832,6 +886,7 @@ module tb_lpw_core #(
         mcfg[1-mbank] = mcfg[mbank];
         mlim[1-mbank] = mlim[mbank];
         mfirm_lim[1-mbank] = mfirm_lim[mbank];
+        msrate[1-mbank] = msrate[mbank];
       end
       rpt = RPT_NONE;
       rtoken = 0;
@@ -862,6 +917,8 @@ module tb_lpw_core #(
     rpt_i.op_class = OP_REPORT;
     ord_hit_i = s.acct_v ? s.hit : 1'($urandom);
     ord_account_i = s.acct_v ? s.acct : AccountW'($urandom);
+    ord_pos_set_i = s.acct_v ? s.pset : PosSetW'($urandom);
+    ord_pos_way_i = s.acct_v ? s.pway : PosWayW'($urandom);
     ord_view_i = s.view_v ? s.view :
                  otab_view_t'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom,
                                $urandom, $urandom, $urandom, $urandom, $urandom});
@@ -888,11 +945,23 @@ module tb_lpw_core #(
     end
   end
 
+  // TABLE RESPONSES
+  // A response answers exactly one request, from the first cycle after reset on
+  int table_pending = 0;
+
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      if (tbl_rsp_valid_o && table_pending == 0) fail("table response without a request");
+      table_pending = table_pending + int'(tbl_req_valid_i) - int'(tbl_rsp_valid_o);
+    end
+  end
+
   // RACES SEEN IN THE SERIALIZER
   int free_racing_hit = 0;
   int miss_after_alloc = 0;
   int report_after_order = 0;
-  int taken_ahead = 0;
+  int unsettled_replaces = 0;
+  int unsettled_cancels = 0;
   int alloc_freed_ahead = 0;
 
   always @(posedge clk_i) begin
@@ -906,7 +975,10 @@ module tb_lpw_core #(
         dut.u_exposure_store.w2_q.id.set == dut.u_exposure_store.s2_q.id.set &&
         dut.u_exposure_store.w2_q.id.tag != dut.u_exposure_store.s2_q.id.tag)
       miss_after_alloc++;
-    if (dut.u_order_check.take_ahead) taken_ahead++;
+    if (dut.u_order_check.p9_q.valid && dut.u_order_check.p9_q.unsettled) begin
+      if (dut.u_order_check.p9_q.is_replace) unsettled_replaces++;
+      if (dut.u_order_check.p9_q.is_cancel) unsettled_cancels++;
+    end
     // a new position takes the way that the report of the slot before freed
     if (dut.u_exposure_store.s2_q.id.valid && dut.u_exposure_store.s2_q.id.new_pos &&
         !dut.u_exposure_store.hit_s2 && !dut.u_exposure_store.set_full &&
@@ -956,6 +1028,7 @@ module tb_lpw_core #(
     mcfg[1-mbank] = mcfg[mbank];
     mlim[1-mbank] = mlim[mbank];
     mfirm_lim[1-mbank] = mfirm_lim[mbank];
+    msrate[1-mbank] = msrate[mbank];
     do step(); while (commit_busy_o);
   endtask
 
@@ -1205,6 +1278,15 @@ module tb_lpw_core #(
       if (longint'(rsp.rdata[63:0]) != mcredit[a])
         fail($sformatf(
              "account %0d credit %0d, expected %0d", a, longint'(rsp.rdata[63:0]), mcredit[a]));
+      if (rsp.rdata[127:64] != macct_tat[a])
+        fail($sformatf("account %0d rate bucket %0d, expected %0d", a, rsp.rdata[127:64],
+                       macct_tat[a]));
+    end
+    for (int s = 0; s < NumSessions; s++) begin
+      table_access(1'b0, TBL_SESSION_ST, s, '0, rsp);
+      if (rsp.rdata[63:0] != msess_tat[s])
+        fail($sformatf("session %0d rate bucket %0d, expected %0d", s, rsp.rdata[63:0],
+                       msess_tat[s]));
     end
     table_access(1'b0, TBL_FIRM_ST, 0, '0, rsp);
     if (longint'(rsp.rdata[63:0]) != mfirm)
@@ -1273,11 +1355,47 @@ module tb_lpw_core #(
     run_random(slots);
   endtask
 
+  // Drain passes a replace that adds nothing: the same terms, and a lower
+  // quantity at a higher price with the same notional.
   task automatic scenario_modes();
+    directed_t d;
+    for (int i = 0; i < 3; i++) begin
+      d = '0;
+      d.rpt = RPT_DO_DEAD;
+      d.order.kind = KIND_NEW;
+      d.order.token = 32'h9000_0000 + 32'(i);
+      d.order.instrument = inst_ids[0];
+      d.order.qty = 100;
+      d.order.price = 1000;
+      directed.push_back(d);
+    end
+    drain();
+    set_mode(0, MODE_DRAIN);
+    for (int i = 0; i < 3; i++) begin
+      d = '0;
+      d.rpt = RPT_DO_DEAD;
+      d.order.kind = KIND_REPLACE;
+      d.order.token = 32'h9000_0000 + 32'(i);
+      d.order.instrument = inst_ids[0];
+      d.order.qty = (i == 0) ? 100 : 50;
+      d.order.price = (i == 1) ? 2000 : 1000;
+      directed.push_back(d);
+    end
+    drain();
+    check_state();
+    set_mode(0, MODE_ENFORCE);
     p_mode = 60;
     p_kill = 20;
     p_fc   = 40;
     run_random(slots);
+  endtask
+
+  task automatic set_mode(input int account, input mode_e mode);
+    ring[at(cyc+2)].mode_v = 1'b1;
+    ring[at(cyc+2)].mode_acct = account;
+    ring[at(cyc+2)].mode_val = mode;
+    mmode[account] = mode;
+    idle(8);
   endtask
 
   // notional at both 64-bit limits, state words near overflow, report saturation
@@ -1465,6 +1583,41 @@ module tb_lpw_core #(
     check_state();
   endtask
 
+  // rate buckets with new parameters committed in the middle of traffic
+  task automatic write_rates();
+    account_limits_t lim;
+    session_rate_t   rate;
+    for (int s = 0; s < NumSessions; s++) begin
+      rate.rate_interval = ($urandom_range(0, 4) == 0) ? 32'd0 : 32'($urandom_range(1, 10));
+      rate.rate_burst = 32'($urandom_range(0, 3)) * rate.rate_interval + 32'($urandom_range(0, 3));
+      msrate[1-mbank][s] = rate;
+      table_write(TBL_SESSION_RATE, s, 512'(rate));
+    end
+    for (int a = 0; a < NumAccounts; a++) begin
+      lim = mlim[1-mbank][a];
+      lim.rate_interval = ($urandom_range(0, 4) == 0) ? 32'd0 : 32'($urandom_range(2, 24));
+      lim.rate_burst = 32'($urandom_range(0, 40));
+      mlim[1-mbank][a] = lim;
+      table_write(TBL_ACCOUNT_LIM, a, 512'(lim));
+    end
+  endtask
+
+  task automatic scenario_rate();
+    p_mode = 20;
+    for (int i = 0; i < slots / 500; i++) begin
+      write_rates();
+      random_left = 500;
+      idle($urandom_range(10, 200));
+      commit_req_i = 1'b1;
+      step();
+      commit_req_i = 1'b0;
+      step();
+      while (commit_busy_o) step();
+      drain();
+      check_state();
+    end
+  endtask
+
   // MAIN
   initial begin
     tbl_rsp_t rsp;
@@ -1475,15 +1628,18 @@ module tb_lpw_core #(
     void'($urandom(seed));
     for (int i = 0; i < Ring; i++) ring[i] = '0;
     for (int a = 0; a < NumAccounts; a++) begin
-      mcredit[a] = 0;
-      mmode[a]   = MODE_ENFORCE;
+      mcredit[a]   = 0;
+      mmode[a]     = MODE_ENFORCE;
+      macct_tat[a] = 0;
     end
+    for (int i = 0; i < NumSessions; i++) msess_tat[i] = 0;
     for (int s = 0; s < PosSets; s++) for (int w = 0; w < PosWays; w++) mpos[s][w] = '{default: 0};
     mfirm = 0;
     mbank = 0;
     for (int b = 0; b < 2; b++) begin
       mfirm_lim[b] = 0;
       for (int a = 0; a < NumAccounts; a++) mlim[b][a] = '0;
+      for (int i = 0; i < NumSessions; i++) msrate[b][i] = '0;
       for (int i = 0; i < NumPorts * NumSessions; i++) mcfg[b][i] = '0;
     end
 
@@ -1496,6 +1652,8 @@ module tb_lpw_core #(
     rpt_valid_i = 1'b0;
     rpt_i = '0;
     ord_account_i = '0;
+    ord_pos_set_i = '0;
+    ord_pos_way_i = '0;
     ord_hit_i = 1'b0;
     ord_view_i = '0;
     ord_struct_reason_i = RSN_ACCEPT;
@@ -1532,6 +1690,7 @@ module tb_lpw_core #(
       "commit": scenario_commit();
       "move": scenario_move();
       "ahead": scenario_ahead();
+      "rate": scenario_rate();
       default: run_random(slots);
     endcase
     idle(20);
@@ -1558,11 +1717,12 @@ module tb_lpw_core #(
       fail("set full, a free racing a hit, two misses in one set or a freed way taken never seen");
     if (scenario == "one_position" && report_after_order == 0)
       fail("no report met an order on its position");
-    $display("views of a new order one slot ahead %0d, taken from it %0d", early_views,
-             taken_ahead);
-    if (scenario == "ahead" && (taken_ahead < 8 || reason_seen[RSN_POSITION_LIMIT] == 0 ||
-                                reason_seen[RSN_CREDIT_LIMIT] == 0))
-      fail("a replace or cancel behind its own new order, or its limit outcome, never seen");
+    $display("views of a new order one slot ahead %0d, unsettled replaces %0d and cancels %0d",
+             early_views, unsettled_replaces, unsettled_cancels);
+    if (scenario == "ahead" && (reason_seen[RSN_ACCOUNT_UNSETTLED] < 8 || unsettled_cancels < 4))
+      fail("a replace or cancel behind its own new order was never seen");
+    if (scenario == "rate" && (reason_seen[RSN_RATE_SESSION] == 0 || reason_seen[RSN_RATE_ACCOUNT] == 0))
+      fail("a rate reason was never seen");
     if (scenario == "extreme" && (reason_seen[RSN_OVERFLOW] == 0 || saturations == 0))
       fail("overflow or saturation never seen");
     if (scenario == "modes" && (reason_seen[RSN_DRAIN] == 0 || reason_seen[RSN_KILL_ACCOUNT] == 0 ||

@@ -23,10 +23,11 @@ Lapwing-PTR is an inline pre-trade risk gate for eight strategy order streams an
 - Checks: quantity, lot size by modular reciprocal, notional from 16x16 partial products with saturation at both 64-bit limits, price collar in ticks or as a fraction of the reference price, restricted instruments, side and order-type permissions, kill (register and pin), account modes (enforce, monitor, drain, killed), position, credit and firm limits, overflow. Reason codes follow one priority order.
 - Tables: 8,192 instruments in a two-way cuckoo table placed by software with a hardware move command, 16,384 positions in a four-way table allocated in the serializer, 512 accounts, a token index of 2 x 4,096 buckets of 8 slots over 32,768 order records with a lazily initialized free list.
 - Order life with pending replace terms, fills, acks, exchange rejects, unsolicited cancels and an internal release after a late framing abort. An order closes when its leaves reach zero and frees its record after the last answer.
+- Reference prices from the feed port, one update every two cycles alongside full order and report traffic, looked up and written in report cycles so every order sees a wholly old or a wholly new price.
 - Double-banked limits and session configuration committed at a slot boundary, per-account modes, audit records for every verdict with time-base records and a fail-closed mode, counters per reason and per event.
 - Every table size is a parameter, so the tests run small builds of the same RTL.
 
-Not yet built (the specification defines them): the rate limiter, the reference price feed port and the kill walker with mass cancel.
+Not yet built (the specification defines them): the rate limiter and the kill walker with mass cancel.
 
 ## Build and test
 
@@ -51,15 +52,16 @@ Each figure names the target that measured it. The top-level tests run a small b
 | Headers and reports, 100,000 random messages | one header and one report every two cycles, no loss | no loss; headers in 98.5 of 100 order slots with the CI seed and in 93.7 to 100 over seeds 2 to 10; headers and reports both met on seed 7 only | `make test` (`top_tb_throughput`, other seeds with `+seed=N`) |
 | Full table cancelled after a kill | within 36,000 cycles | not measured, the walker is not built | none |
 | Setup at 600 MHz, slow corner | no negative slack | not met before placement: worst -86.9 ns in the order table and -24.1 ns in the core, dominated by unbuffered fanout of tiled RAM inputs; egress -0.30 ns and control -0.006 ns on logic paths | `make synth` flow steps, see `doc/timing.rst` |
+| Feed updates with full order traffic | one header, one report and one feed update every two cycles, no loss | feed unit: `tready` high in 4,999 of 5,000 cycles at one update every two cycles with an order lookup in every order cycle, no update lost; not yet measured at the top level, where the throughput test does not drive the feed | `make test` (`feed_random`) |
+| Control-port readback under full load | completes within a bound | bound of four granted slots, then one empty order slot; answered within 28 cycles of the request (assertion in `lpw_top`, every top-level test); no top-level test reads under full load yet | `make test` (`top_tb_*`) |
 | Model checking | no error | order life 2,805,531 states, serializer 3,648,877 states, both without error | `make model` |
 
 ## Known issues
 
 - Throughput: egress now keeps a payload buffer per port with a queue per session, so a message waiting for a busy lane no longer holds back the port's other sessions, and a lane starts its next message with no idle cycle. The requirement is still missed on most seeds (`top_tb_throughput`, listed in `dv/known_issues.txt`). The test picks cancels and replaces among a port's live orders, and orders that wait on a busy session stay live longer, so traffic gathers on one or two sessions. In one CI-seed run lanes 0 and 3 carried 22 % and 18 % of the messages, and the busiest lane's queue then fills every port's buffer.
 - Timing: the 600 MHz budget is not shown to be met. Before placement the tiled RAM address and data nets are unbuffered, and two logic paths need a register: order-table forwarding feeds the serializer's state read address combinationally, and the order-record read multiplexer of the tiled RAM may need its own stage. Placement and routing (`make pnr`) have not been run, nor the gate-level reset test.
-- Not built: the rate limiter (its reason codes are never given), the reference price feed (`ref_tready_o` stays low, prices are written through the control port) and the kill walker with mass cancel. Kill by register and pin, and account kill through the mode, do reject new orders and replaces.
+- Not built: the rate limiter (its reason codes are never given) and the kill walker with mass cancel. Kill by register and pin, and account kill through the mode, do reject new orders and replaces.
 - The account of a cancel or replace is fixed before the serialization point, so in two rare orderings with a same-key new order one or two slots ahead the mode and static checks can use another account (the interface specification's open items). Exposure stays right.
-- A table readback (records, positions, accounts, firm) waits for a free read cycle and can wait indefinitely under full load.
 - A cancel is rejected with SESSION_DISABLED when its (port, session) entry is disabled, so disabling a session also blocks cancels of its live orders.
-- Mutants: 30 rows are drawn (`dv/mutants/mutants.tsv`, deliberate test bugs applied to a copy). The rows of the wrappers, ingress, egress and audit (13) are all killed and run in CI. Of the other 17, run by hand with `make mutants`, 9 were killed and 8 survived their named test: control M014 (mode register address), order table M017 (record readback bound), execution path M022 (report round-robin pointer), core M023, M027, M028, M029 and M030. Of the core rows, M028 is caught by `core_commit` and M030 by `core_set_full`, while M023 (position write enable), M027 (host read reset value) and M029 (replace credit delta sign) survived every core test tried. Those units join CI once their tests catch them.
+- Mutants: 38 rows are drawn (`dv/mutants/mutants.tsv`, deliberate test bugs applied to a copy). The rows of the wrappers, ingress, egress, audit, the rate limiter and the feed (21) run in CI, and the four feed rows (M035 to M038) are killed by `feed_random`. Of the other 17, run by hand with `make mutants`, 9 were killed and 8 survived their named test: control M014 (mode register address), order table M017 (record readback bound), execution path M022 (report round-robin pointer), core M023, M027, M028, M029 and M030. Of the core rows, M028 is caught by `core_commit` and M030 by `core_set_full`, while M023 (position write enable), M027 (host read reset value) and M029 (replace credit delta sign) survived every core test tried. Those units join CI once their tests catch them.
 - Formal proofs (SymbiYosys) and the coverage target are not in CI yet. CI took 15.5 minutes on an 8-core machine, over the ten minutes it aims at, mostly in Verilator builds of the unit, top-level and mutant tests.
