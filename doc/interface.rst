@@ -619,8 +619,8 @@ Each (port, session) queue streams its messages in grant order, one at a time. T
 independent, so a message that waits for a busy lane holds back only the later messages of its own queue. Queue
 (*p*, *s*) requests lane *s* when its oldest granted message that has not started is forwarded, its beat 0 is in
 the queue, and no earlier message of the queue is being discarded. A message that is not forwarded is discarded
-once it reaches the head of its queue. A lane that is idle picks one request per cycle by round robin over nine
-requesters, the queues of ports 0 to 7 and its own walker cancel queue as number 8. Each lane has a pointer, 0
+once it reaches the head of its queue. A lane that is idle, or releases a final beat as stated below, picks one
+request by round robin over nine requesters, the queues of ports 0 to 7 and its own walker cancel queue as number 8. Each lane has a pointer, 0
 after reset, and the pick is the first requester in the order pointer, pointer + 1, ... (mod 9). The pointer
 then becomes the pick plus 1 (mod 9) for a port and 0 for the cancel queue. While a kill is active, a cancel
 request wins over every port.

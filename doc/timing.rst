@@ -249,6 +249,9 @@ Findings
 - The late abort path in egress must not depend on ``release_ready_o`` of the
   same cycle. Registering the ready, or taking a late abort only while the
   release register is empty, breaks the 40-level path.
+  Egress now takes a late abort by the registered levels of its release queue
+  and of the port's late-abort queue, so ``release_ready_o`` only pops the
+  release queue. The path has not been timed again in this run.
 - The event counters in ``lpw_ctrl`` should take a registered copy of the
   event vector. One cycle of counter delay is not visible to software.
 - Yosys infers the order table's ``view_q`` pipeline array as a memory. With

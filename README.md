@@ -63,5 +63,5 @@ Each figure names the target that measured it. The top-level tests run a small b
 - Not built: the rate limiter (its reason codes are never given) and the kill walker with mass cancel. Kill by register and pin, and account kill through the mode, do reject new orders and replaces.
 - The account of a cancel or replace is fixed before the serialization point, so in two rare orderings with a same-key new order one or two slots ahead the mode and static checks can use another account (the interface specification's open items). Exposure stays right.
 - A cancel is rejected with SESSION_DISABLED when its (port, session) entry is disabled, so disabling a session also blocks cancels of its live orders.
-- Mutants: 38 rows are drawn (`dv/mutants/mutants.tsv`, deliberate test bugs applied to a copy). The rows of the wrappers, ingress, egress, audit, the rate limiter and the feed (21) run in CI, and the four feed rows (M035 to M038) are killed by `feed_random`. Of the other 17, run by hand with `make mutants`, 9 were killed and 8 survived their named test: control M014 (mode register address), order table M017 (record readback bound), execution path M022 (report round-robin pointer), core M023, M027, M028, M029 and M030. Of the core rows, M028 is caught by `core_commit` and M030 by `core_set_full`, while M023 (position write enable), M027 (host read reset value) and M029 (replace credit delta sign) survived every core test tried. Those units join CI once their tests catch them.
+- Mutants: 41 rows are drawn (`dv/mutants/mutants.tsv`, deliberate test bugs applied to a copy). Rows M005, M006 and M010 left the table when the payload FIFO lines they named were replaced by the egress payload buffers, and M039 to M044 were drawn in the buffer and the late-abort queues. The rows of the wrappers, ingress, egress, audit, the rate limiter and the feed (24) run in CI. The four feed rows (M035 to M038) are killed by `feed_random`, and the eleven ingress and egress rows by their named tests. Of the other 17, run by hand with `make mutants`, 9 were killed and 8 survived their named test: control M014 (mode register address), order table M017 (record readback bound), execution path M022 (report round-robin pointer), core M023, M027, M028, M029 and M030. Of the core rows, M028 is caught by `core_commit` and M030 by `core_set_full`, while M023 (position write enable), M027 (host read reset value) and M029 (replace credit delta sign) survived every core test tried. Those units join CI once their tests catch them.
 - Formal proofs (SymbiYosys) and the coverage target are not in CI yet. CI took 15.5 minutes on an 8-core machine, over the ten minutes it aims at, mostly in Verilator builds of the unit, top-level and mutant tests.
