@@ -175,6 +175,26 @@ or run that covers it. A test that does not exist yet is marked as planned.
        entry.
      - core_move, feed_random (host moves, writes and reads racing feed updates of the same instruments),
        planned at the top level: a feed update during a move
+   * - V2
+     - Port 0 sends A1 to session 3 and then B1 to session 5 while lane 3 is held by another port's message.
+       B1 starts first. A scoreboard that keeps start order across sessions fails, and a design that keeps it
+       holds every port at the head-of-line limit, since a lane is held about ten cycles per message until its
+       verdict.
+     - serious
+     - Per-port order is defined in the specification: verdicts, rejects and audit records in grant order, and a
+       port's messages in order on each session port. Each port has a payload buffer with a queue per session,
+       and its queues start independently.
+     - msgpath_voq_hol (B1 leaves before A1, per-session order and the reject stream checked),
+       msgpath_egress_random; top-level scoreboard on the verifier's branch
+   * - V5
+     - Port 2 has five accepted messages with early ``tlast`` in five session queues and stops reading rejects.
+       Each cut lane waits for reject FIFO room that never comes, and its session stops for every strategy.
+     - serious
+     - A cut lane pushes its late abort into a release queue and the port's late-abort queue, sized for every
+       message the port can have in flight, and is free at once. Releases go to report cycles, and LATE_ABORT
+       rejects drain from the late-abort queue when the reject FIFO has room.
+     - msgpath_voq_late_cuts (five cuts at once with the reject stream stalled, other ports' traffic on those
+       sessions completes), LateNeverBlocked_A in lpw_egress, msgpath_egress_rejstall
    * - M1
      - An order has a replace pending when the exchange rejects the new order. The gate frees the key at once,
        the strategy reuses the token with a new order and a new replace, and the exchange reject of the first

@@ -16,12 +16,15 @@ framing fault, and returns rejects to the strategies.
    * - ``lpw_ingress``
      - Eight ``lpw_ingress_port`` instances, the header arbiter and the op register
    * - ``lpw_ingress_port``
-     - Beat count, header assembly and staging, header checks, input register, payload FIFO
+     - Beat count, header assembly and staging, header checks, input register and the route of its beat
    * - ``lpw_hdr_arbiter``
      - Round-robin pointer and the grant of the even cycle
    * - ``lpw_egress``
-     - Per-port start, in-flight and verdict queues, discard state, kill barrier, late-abort
-       arbiter, release register, eight lanes and eight reject streams
+     - Per-port payload buffers, in-flight queues, verdict queues per (port, session), kill barrier,
+       late-abort arbiter, release queue, late-abort queues, eight lanes and eight reject streams
+   * - ``lpw_egress_voq``
+     - Payload buffer of one port: shared beat store with a linked queue, start queue and discard state per
+       session
    * - ``lpw_egress_lane``
      - One session lane: message start, streaming, final-beat hold, cuts and the walker cancel queue
    * - ``lpw_egress_reject``
@@ -36,10 +39,12 @@ Ingress
 Strategy ports
 ~~~~~~~~~~~~~~
 
-Every beat that a port takes is written into an input register and pushed into the port's payload FIFO in the
-next cycle. Every beat of every message goes into the FIFO, including the beats of messages that will not be
-forwarded, so that the FIFO holds whole messages in port order. Egress drops the beats of a message that is not
-forwarded.
+Every beat that a port takes is written into an input register together with its route, the session byte of
+the message's beat 0. In the next cycle it moves into the egress payload buffer of the port, onto the queue of
+that session, unless the buffer has no room, in which case the input register holds it. A message whose session byte is 8 or more goes
+into no queue and its beats are dropped as they leave the input register. Every other message goes into its
+queue whole, including one with a bad type or a framing fault, so each queue holds whole messages in the port's
+order. Egress drops the beats of a queued message that is not forwarded.
 
 Header beats 0 to 2 are kept in assembly registers. The header completes on beat 3, or earlier on a beat with
 ``tlast``, and that cycle is *H*. The complete header is written straight into the staging register, so it is
@@ -50,12 +55,11 @@ short message never sent read as zero.
 ``strat_tready_o[p]`` is high when all of the following hold, and it depends on registers and ``init_i`` only:
 
 * the port is out of reset and ``init_i`` is low,
-* the payload FIFO level plus the beat in the input register is below ``PayloadDepth``,
-* no header is parked, unless the next beat is beat 4 or later of the current message,
-* on beat 0, fewer than ``PayloadDepth / 4`` messages are held in the input register and FIFO.
+* the input register is empty or its beat moves on in this cycle (``pay_ready_i``),
+* no header is parked, unless the next beat is beat 4 or later of the current message.
 
-The last condition bounds the messages in the FIFO, and with them the egress start queue. A port is first
-ready in cycle 0 after the init sweep.
+``pay_ready_i`` comes from egress and depends on the route in the input register and registered queue levels
+only. A port is first ready in cycle 0 after the init sweep.
 
 Header checks
 ~~~~~~~~~~~~~
@@ -117,20 +121,45 @@ seven-slot bound.
      - Meaning
    * - ``grant_o``, ``grant_port_o``
      - Grant in *G*
+   * - ``grant_queued_o``
+     - The granted message went into a payload queue (session byte below 8)
    * - ``grant_forward_o``
      - The granted message is forwarded (reason ACCEPT at ingress)
    * - ``grant_session_o``
-     - Session of a forwarded message, the low 3 bits of the session byte
+     - Session of a queued message, the low 3 bits of the session byte
    * - ``pay_valid_o``, ``pay_ready_i``, ``pay_data_o``, ``pay_last_o``
-     - Head of each payload FIFO, first-word fall-through, ``pay_last_o`` as received
+     - Input register of each port, ``pay_last_o`` as received
+   * - ``pay_first_o``, ``pay_queued_o``, ``pay_session_o``
+     - Route of the beat in the input register: beat 0, queued, and its session
 
 Egress
 ------
 
-Port queues
-~~~~~~~~~~~
+Payload buffers
+~~~~~~~~~~~~~~~
 
-Each strategy port has three small queues in egress, all pushed in the grant cycle.
+Each strategy port has a payload buffer, ``lpw_egress_voq``, of ``VoqDepth`` beat slots shared by one linked
+queue per session. A slot holds the beat and its ``tlast``, and a link to the next slot of its queue. Each
+queue keeps a head, a tail and a beat count, and a used bit per slot marks the free slots. A beat that enters
+takes the lowest free slot, found from the registered used bits, and is linked behind the tail of its queue.
+Each queue's head slot drives its lane directly, and a beat that leaves frees its slot at the end of the
+cycle. A beat moves from the input register into the buffer when, at the start of the cycle, the buffer holds
+fewer than ``VoqDepth`` beats, and for beat 0 also fewer than ``VoqMsgs`` messages and at most ``LateSlack``
+entries in the port's late-abort queue. A message counts from beat 0 until its last beat leaves. Room is judged
+on registered levels only, so the ready path back to the strategy port never passes through a lane.
+
+A static queue per (port, session) was tried first, with 16 beats each (128 per port, the same storage). With
+the sessions of the throughput test, which are not uniform, the queue of the busiest session filled in every
+port and stopped it, and headers reached 89 % of the order slots in ``top_tb_throughput``.
+
+Each queue has a start queue of ``VoqMsgs`` entries, pushed at the grant of every queued message with its
+forward bit. Messages of one (port, session) pair are granted in the order their beats entered the queue, so
+the head of the start queue always belongs to the message at the head of the payload queue. When that head is
+a dropped message and no lane streams from the queue, the queue enters a discard state in the next cycle and
+pops beats until the one with ``tlast``. A forwarded head asks its lane for a start once its beat 0 is in
+the queue.
+
+The port keeps two more queues, pushed in the grant cycle.
 
 .. list-table::
    :header-rows: 1
@@ -139,25 +168,21 @@ Each strategy port has three small queues in egress, all pushed in the grant cyc
    * - Queue
      - Depth
      - Entry and use
-   * - start
-     - ``PayloadDepth / 4``
-     - Route (forward bit, session) of granted messages whose beat 0 has not yet left the payload FIFO
    * - in-flight
      - ``RejFifoDepth``
-     - Route of granted messages up to their verdict. Its level is ``inflight(p)`` of the credit rule.
+     - Route (forward bit, session) of granted messages up to their verdict. A message that is not forwarded is
+       a drop entry. Its level is ``inflight(p)`` of the credit rule.
    * - verdict
-     - ``PayloadDepth / 4 + 2``
-     - Accept bit and lane of forwarded messages whose verdict came before their lane asked for it
-
-When the head of the start queue is a dropped message, the port enters a discard state in the next cycle and
-pops beats until the one with ``pay_last``. A forwarded head waits for its lane.
+     - ``VoqMsgs`` per session
+     - Accept bit of forwarded messages whose verdict came before their message started
 
 Lanes
 ~~~~~
 
 A lane is idle, streaming, waiting for the verdict of a held final beat, resolving a cut, or sending a walker
-cancel. An idle lane chooses in each cycle among the ports whose start-queue head is a forwarded message routed
-to it, whose port is neither streaming nor discarding, and whose FIFO head is valid, plus its own cancel queue.
+cancel. An idle lane chooses in each cycle among the queues of its session, one per port, whose start-queue
+head is a forwarded message, which is not discarding, and whose payload head is valid, plus its own cancel
+queue. The queues of one port are independent, so a port can stream on several lanes at once.
 The choice is round robin over nine requesters (ports 0 to 7, then the cancel queue), and the pointer moves to
 the chosen requester plus 1. While ``kill_active_i`` is high and the cancel queue may send, the cancel queue
 wins.
@@ -175,29 +200,32 @@ A granted message reaches its idle lane as follows, which gives beat 0 on the se
    * - *G* + 1
      - Lane choice registered, start queue popped
    * - *G* + 2
-     - Beat 0 popped from the port FIFO through the 8:1 multiplexer into the lane output register
+     - Beat 0 popped from the payload queue through the 8:1 multiplexer into the lane output register
    * - *G* + 3
      - Beat 0 valid on the session port
 
-The lane then pops one beat per cycle while the port FIFO has one and the output register is empty or being
-taken. The output register is the only register between the FIFO heads and the session port, so the crossbar
+The lane then pops one beat per cycle while its queue has one and the output register is empty or being
+taken. The output register is the only register between the queue heads and the session port, so the crossbar
 is one multiplexer deep.
 
 The final beat (beat 7 of a new order or replace, beat 3 of a cancel) is loaded into the output register with
 ``tvalid`` low until the verdict is known. It is valid from max(load + 1, *V* + 1) with ``tuser`` set for a
-reject. The lane is free for a new choice as soon as the final beat is loaded with its verdict known, so the
-next message's beat 0 can follow one cycle after the final beat is taken. Beat 0 of a message that waited
-behind another on the same lane is therefore valid at the earliest two cycles after the earlier message's
-final beat became valid.
+reject. The lane makes its next choice in the cycle in which the final beat is released, loaded with its verdict
+known or given its verdict, so the next message's beat 0 follows the final beat with no idle cycle while the
+session is ready. The queue whose final beat is popped in that cycle is left out of that choice, because its
+head is still the final beat. It can start one cycle later. Without this a lane lost one cycle in nine on
+8-beat messages and one in five on cancels, and a busy lane of the throughput test backed up into every
+port.
 
 Verdicts
 ~~~~~~~~
 
-A verdict in *V* pops the port's in-flight queue. For a forwarded message it is offered to the lane named in
-the entry in the same cycle. The lane takes it if it holds a message of that port without a verdict.
-Otherwise it is pushed into the port's verdict queue, and the head of that queue is offered every cycle. Port
-order makes the offered verdict belong to the oldest message of the port that has not taken one, and that
-message is the one in the lane whenever the lane is busy with this port.
+A verdict in *V* pops the port's in-flight queue. For a forwarded message it is offered to the lane of the
+session named in the entry in the same cycle. The lane takes it if it holds a message of that port without a
+verdict. Otherwise it is pushed into the verdict queue of that (port, session) pair, whose head is offered
+every cycle. A lane holds one message at a time and each queue starts its messages in grant order, so the
+offered verdict belongs to the oldest message of the pair without one, and that message is the one in the
+lane whenever the lane is busy with this port.
 
 Rejects and credit
 ~~~~~~~~~~~~~~~~~~
@@ -233,19 +261,25 @@ With the session ready, the cut beat is valid *L* cycles after the last beat tak
 off.
 
 A cut lane waits for the message's verdict. If it is a reject, nothing more is sent, because the reject went
-out in *V*, and the lane is idle from max(cut load, *V*) + 2. If it is an accept, the lane asks
-for a late abort. The request is issued in cycle *I*, the first cycle from max(cut load + 1, *V* + 1) in which
-all of the following hold:
+out in *V*, and the lane is idle from max(cut load, *V*) + 2. If it is an accept, the lane asks for a late
+abort from max(cut load + 1, *V* + 1). One request is taken per cycle, round robin over the lanes, when the
+release queue (``ReleaseDepth``) and the late-abort queue of the lane's port both have room at the start of
+the cycle. The choice never looks at ``release_ready_i``, so the path from the execution path's report arbiter
+ends at the release queue. In the cycle *A* the request is taken, the port, session, kind and token go into the
+release queue, ``late_abort_o`` pulses in *A* + 1 with ``late_abort_port_o``, and the lane is idle from
+*A* + 1. ``release_valid_o`` is the release queue's head.
 
-* the release register is empty or is taken in *I*,
-* the port's reject FIFO level plus in-flight level is at most ``RejFifoDepth`` - 1,
-* no verdict for the same port arrives in *I*,
-* the round-robin pointer over the eight lanes picks this lane among the lanes that qualify.
+The LATE_ABORT reject goes into the port's reject FIFO in *A* when the port's late-abort queue is empty, no
+verdict for the port arrives in *A*, and the reject FIFO level plus the in-flight level is at most
+``RejFifoDepth`` - 1. Otherwise it waits in the late-abort queue, which pushes its head under the same
+condition in a later cycle. The margin of one entry is the one the credit rule keeps, so a late abort never
+takes the place of a verdict reject of an earlier grant.
 
-In *I* the LATE_ABORT reject is pushed with ``time_i`` of *I*, and the release register is loaded with the
-port, session, kind and token. ``release_valid_o`` is high from *I* + 1 until ``release_ready_i``, and
-``late_abort_o`` pulses in *I* + 1. The margin of one entry is the one the credit rule keeps, so a late abort
-never takes the place of a verdict reject of an earlier grant.
+The late-abort queue holds ``VoqMsgs`` + ``NumSessions`` + ``LateSlack`` entries. A port can have at most
+``VoqMsgs`` messages in its buffer and one more on each lane, and beat 0 of a new message enters only
+while the late-abort queue holds at most ``LateSlack`` entries, so the queue never fills. Several lanes can
+therefore cut messages of one port while its strategy reads no rejects, and each is free at once. An
+assertion checks that no lane ever waits on a full late-abort queue.
 
 Walker cancels and the kill barrier
 -----------------------------------
@@ -256,8 +290,8 @@ type 3, the lane's session and the token, and beats 1 to 3 are zero. It has no v
 A kill's cancel must not overtake an order granted before the kill. Egress counts, per port and lane, the
 forwarded messages granted but not yet started. In a cycle with ``kill_event_i`` each count is copied, grants
 and starts of that cycle included, and the copy is decremented on each later start of that port on that lane.
-Because a port starts its messages in grant order, the first starts after the kill are the messages granted
-up to it. A lane sends a cancel only when every copy for the lane is zero. Every message granted up to the
+Because each (port, session) queue starts its messages in grant order, the first starts after the kill are
+the messages granted up to it. A lane sends a cancel only when every copy for the lane is zero. Every message granted up to the
 kill has then been loaded into the lane ahead of the cancel, so it leaves first. A later kill overwrites the
 copies, which can only delay cancels already queued.
 
@@ -271,9 +305,18 @@ Parameters
    * - Parameter
      - Default
      - Use
-   * - ``PayloadDepth``
-     - 64
-     - Beats per payload FIFO. The start queue and message limit are ``PayloadDepth / 4``.
+   * - ``VoqDepth``
+     - 128
+     - Beat slots per port payload buffer
+   * - ``VoqMsgs``
+     - 32
+     - Messages per port payload buffer, and the depth of each start and verdict queue
+   * - ``LateSlack``
+     - 4
+     - Late-abort queue entries above which a port takes no new beat 0
+   * - ``ReleaseDepth``
+     - 4
+     - Internal releases waiting for a report cycle
    * - ``RejFifoDepth``
      - 8
      - Reject messages per port, and the in-flight queue depth
@@ -289,9 +332,10 @@ Two testbenches in ``dv/unit/msgpath`` build their expected values from the mess
 contents from the observed header cycles, and checks every payload beat. ``tb_lpw_msgpath`` joins ingress and
 egress and replaces the core with a verdict model that answers in *V* = *G* + 10 + ``hold`` with a random
 verdict. Its scoreboard checks the content of every session message, including each kind of cut, the hold of
-the final beat until *V* + 1, beat 0 not before *G* + 3, per-port start order, every reject and its time,
-every release and LATE_ABORT reject, the reject credit in every cycle, and that no cancel overtakes a message
-granted before its kill. Both run random traffic on fixed seeds with random backpressure on every output, and
+the final beat until *V* + 1, beat 0 not before *G* + 3, grant order on each session port, verdict rejects in
+grant order with their times, every release and LATE_ABORT reject, the reject credit in every cycle, and that no
+cancel overtakes a message granted before its kill. The reject credit check models the late-abort queue of each
+port from ``late_abort_o`` and ``late_abort_port_o`` and the push rule above. Both run random traffic on fixed seeds with random backpressure on every output, and
 stop on a cycle watchdog.
 
 .. list-table::
@@ -309,7 +353,7 @@ stop on a cycle watchdog.
    * - ``msgpath_arb_reset``
      - Resets in mid-traffic, each followed by an init sweep
    * - ``msgpath_arb_small_random``
-     - ``PayloadDepth`` = 8, so FIFO full and the message limit apply
+     - Egress takes a beat from the input register in 15 % of cycles, so ``tready`` follows it
    * - ``msgpath_arb_readback``
      - Saturated ports with a readback command in one cycle of 40. Every slot left empty is predicted, and at
        least ten must occur.
@@ -328,14 +372,34 @@ stop on a cycle watchdog.
      - A session stalled mid-message, an order behind it, a kill and a cancel; the order leaves first
    * - ``msgpath_egress_reset``
      - Resets in mid-traffic
-   * - ``msgpath_egress_small_*``
-     - ``PayloadDepth`` = 16, ``RejFifoDepth`` = 4, ``CancelQueueDepth`` = 2
+   * - ``msgpath_egress_small_*``, ``msgpath_voq_small_backpressure``
+     - ``VoqDepth`` = 16, ``VoqMsgs`` = 4, ``RejFifoDepth`` = 4, ``CancelQueueDepth`` = 2, so the buffer and
+       its message limit fill
+   * - ``msgpath_voq_hol``
+     - Port 1's message holds lane 3 while port 0 sends to session 3 and then to six other sessions. Port 0's
+       message to session 5 leaves before its earlier one to session 3, every later message to another
+       session leaves while lane 3 is held, and further messages to session 3 fill the buffer and hold the
+       port until the lane opens.
+   * - ``msgpath_voq_drop``
+     - A bad-type message and a short one between cancels queued for a held session. They are dropped from
+       the middle of the queue and the cancels leave in order.
+   * - ``msgpath_voq_head_abort``
+     - Orders with early and missing ``tlast`` at the head of a queue behind a held session, each cut with a
+       release and a LATE_ABORT reject, and the orders behind them leave whole.
+   * - ``msgpath_voq_stall_other``
+     - A tail that stalls past ``stall_limit_i`` on lane 1 while two queued orders of the same port leave on
+       lanes 2 and 3 and a third waits in its queue and starts during the stall
+   * - ``msgpath_voq_late_cuts``
+     - Five accepted orders of port 2 on five held lanes, and port 2's reject stream stopped with six rejects
+       in its FIFO. The lanes open, all five are cut at once and freed, other ports' traffic on those sessions
+       completes while the rejects stay stalled, and every release and LATE_ABORT reject arrives once the
+       stream runs.
 
 Limitations
 -----------
 
-* A cut lane that needs a late abort stays busy until the port's reject FIFO has room, so a strategy that stops
-  reading its rejects can hold one session lane. Its own grants stop first, through the credit rule.
+* A strategy that stops reading its rejects while its messages are cut fills its late-abort queue. Its port
+  then takes no new message, while its lanes and every other port go on.
 * A stall cut waits for the output register, so it can come later than *L* cycles when the session holds
   ``tready`` low.
 * A kill delays every cancel queued on a lane until the lane's earlier messages have started, even cancels

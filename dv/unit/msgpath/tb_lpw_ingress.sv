@@ -6,7 +6,7 @@ module tb_lpw_ingress;
   import lpw_pkg::*;
   import msgpath_tb_pkg::*;
 
-  parameter int unsigned PayloadDepth = 64;
+  parameter int unsigned PayReadyPercent = 75;
 
   localparam int InitLength = 12;
   localparam longint Watchdog = 400000;
@@ -30,6 +30,7 @@ module tb_lpw_ingress;
   logic                              bank;
   logic                              grant;
   logic [      PortW-1:0]            grant_port;
+  logic                              grant_queued;
   logic                              grant_forward;
   logic [   SessionW-1:0]            grant_session;
   logic                              op_valid;
@@ -38,10 +39,11 @@ module tb_lpw_ingress;
   logic [   NumPorts-1:0]            pay_ready;
   logic [   NumPorts-1:0][BeatW-1:0] pay_data;
   logic [   NumPorts-1:0]            pay_last;
+  logic [   NumPorts-1:0]            pay_first;
+  logic [   NumPorts-1:0]            pay_queued;
+  logic [   NumPorts-1:0][SessionW-1:0] pay_session;
 
-  lpw_ingress #(
-      .PayloadDepth(PayloadDepth)
-  ) dut (
+  lpw_ingress dut (
       .clk_i          (clk),
       .rst_ni         (rst_n),
       .init_i         (init),
@@ -58,6 +60,7 @@ module tb_lpw_ingress;
       .bank_i         (bank),
       .grant_o        (grant),
       .grant_port_o   (grant_port),
+      .grant_queued_o (grant_queued),
       .grant_forward_o(grant_forward),
       .grant_session_o(grant_session),
       .op_valid_o     (op_valid),
@@ -65,7 +68,10 @@ module tb_lpw_ingress;
       .pay_valid_o    (pay_valid),
       .pay_ready_i    (pay_ready),
       .pay_data_o     (pay_data),
-      .pay_last_o     (pay_last)
+      .pay_last_o     (pay_last),
+      .pay_first_o    (pay_first),
+      .pay_queued_o   (pay_queued),
+      .pay_session_o  (pay_session)
   );
 
   // TESTBENCH STATE
@@ -79,12 +85,10 @@ module tb_lpw_ingress;
   bit in_reset;
 
   tb_msg todo[NumPorts][$];
-  tb_msg current[NumPorts];
-  int beat_index[NumPorts];
-  int gap_left[NumPorts];
-  bit presenting[NumPorts];
+  port_stim stim[NumPorts];
   tb_msg headers[NumPorts][$];
-  logic [BeatW:0] payload[NumPorts][$];
+  // beat as it should reach the egress queues: first, queued, session, last, data
+  logic [BeatW+SessionW+2:0] payload[NumPorts][$];
   int rr;
   bit op_due;
   tb_msg op_msg;
@@ -99,7 +103,7 @@ module tb_lpw_ingress;
   longint starve_from;
   longint starve_to;
   int reset_count;
-  longint reset_at[2];  // resets that every reset run has
+  reset_plan resets;
   bit readback_wait;  // readback slot model
   int readback_count;
   int readback_slots;
@@ -126,9 +130,8 @@ module tb_lpw_ingress;
 
   function automatic void flush_for_reset();
     for (int p = 0; p < NumPorts; p++) begin
-      if (current[p] != null) lost++;
-      current[p] = null;
-      presenting[p] = 1'b0;
+      if (stim[p].current != null) lost++;
+      stim[p].flush();
       headers[p].delete();
       payload[p].delete();
       wait_slots[p] = 0;
@@ -145,21 +148,14 @@ module tb_lpw_ingress;
     phase = (!init) && run_cycle[0];
 
     for (int p = 0; p < NumPorts; p++) begin
-      if (current[p] == null && todo[p].size() != 0 && !in_reset) begin
-        current[p] = todo[p].pop_front();
-        beat_index[p] = 0;
-        gap_left[p] = int'($urandom_range(0, 3)) == 0 ? int'($urandom_range(0, 6)) : 0;
+      if (stim[p].current == null && todo[p].size() != 0 && !in_reset) begin
+        stim[p].load(todo[p].pop_front(), int'($urandom_range(0, 3)) == 0 ? int'($urandom_range(0, 6)
+                     ) : 0);
       end
-      if (!presenting[p] && current[p] != null) begin
-        if (gap_left[p] > 0) begin
-          gap_left[p]--;
-        end else if (int'($urandom_range(0, 99)) < valid_percent) begin
-          presenting[p] = 1'b1;
-        end
-      end
-      strat_tvalid[p] = presenting[p];
-      strat_tdata[p] = presenting[p] ? current[p].beats[beat_index[p]] : {$urandom, $urandom};
-      strat_tlast[p] = presenting[p] && (beat_index[p] == current[p].len - 1);
+      stim[p].offer(valid_percent);
+      strat_tvalid[p] = stim[p].presenting;
+      strat_tdata[p] = stim[p].presenting ? stim[p].data() : {$urandom, $urandom};
+      strat_tlast[p] = stim[p].last();
       pay_ready[p] = int'($urandom_range(0, 99)) < ready_percent;
       rej_credit_ok[p] = (test_name == "fair") || (int'($urandom_range(0, 99)) < 90);
       if (starve_port == p && cycle >= starve_from && cycle < starve_to) rej_credit_ok[p] = 1'b0;
@@ -231,6 +227,7 @@ module tb_lpw_ingress;
       if (grant_forward !== fwd)
         fail($sformatf("grant_forward %b for shape %s", grant_forward, m.shape.name()));
       if (fwd && grant_session !== m.session_byte() [2:0]) fail("grant_session");
+      if (grant_queued !== (m.session_byte() < 8)) fail("grant_queued");
       if (test_name == "starve" && expect_port == starve_port && cycle >= starve_from &&
           cycle < starve_to) begin
         fail("starved port granted");
@@ -278,15 +275,19 @@ module tb_lpw_ingress;
     for (int p = 0; p < NumPorts; p++) begin
       // strategy side
       if (strat_tvalid[p] && strat_tready[p]) begin
-        tb_msg m = current[p];
-        payload[p].push_back({strat_tlast[p], strat_tdata[p]});
-        if (beat_index[p] == header_last_beat(m)) begin
+        tb_msg m = stim[p].current;
+        payload[p].push_back({
+          stim[p].beat == 0,
+          m.session_byte() < 8,
+          m.session_byte()[SessionW-1:0],
+          strat_tlast[p],
+          strat_tdata[p]
+        });
+        if (stim[p].header_beat()) begin
           m.h_cycle = run_cycle;
           headers[p].push_back(m);
         end
-        presenting[p] = 1'b0;
-        beat_index[p]++;
-        if (beat_index[p] == m.len) current[p] = null;
+        void'(stim[p].take());
       end
 
       // payload side
@@ -294,10 +295,11 @@ module tb_lpw_ingress;
         if (payload[p].size() == 0) begin
           fail($sformatf("port %0d payload beat with nothing expected", p));
         end else begin
-          logic [BeatW:0] want = payload[p].pop_front();
-          if ({pay_last[p], pay_data[p]} !== want) begin
-            fail($sformatf("port %0d payload %h expected %h", p, {pay_last[p], pay_data[p]}, want));
-          end
+          logic [BeatW+SessionW+2:0] want = payload[p].pop_front();
+          logic [BeatW+SessionW+2:0] got = {
+            pay_first[p], pay_queued[p], pay_session[p], pay_last[p], pay_data[p]
+          };
+          if (got !== want) fail($sformatf("port %0d payload %h expected %h", p, got, want));
         end
       end
     end
@@ -305,7 +307,7 @@ module tb_lpw_ingress;
 
   function automatic bit all_done();
     for (int p = 0; p < NumPorts; p++) begin
-      if (todo[p].size() != 0 || current[p] != null || headers[p].size() != 0 ||
+      if (todo[p].size() != 0 || stim[p].current != null || headers[p].size() != 0 ||
           payload[p].size() != 0) begin
         return 1'b0;
       end
@@ -320,7 +322,7 @@ module tb_lpw_ingress;
     if (!$value$plusargs("msgs=%d", msgs_per_port)) msgs_per_port = 300;
     void'($urandom(seed));
     valid_percent = (test_name inside {"fair", "readback"}) ? 100 : 70;
-    ready_percent = (test_name inside {"fair", "readback"}) ? 100 : 75;
+    ready_percent = (test_name inside {"fair", "readback"}) ? 100 : PayReadyPercent;
     readback_wait = 0;
     readback_slots = 0;
     starve_port = (test_name == "starve") ? 2 : -1;
@@ -332,14 +334,12 @@ module tb_lpw_ingress;
     rr = 0;
     op_due = 1'b0;
     for (int p = 0; p < NumPorts; p++) begin
-      current[p] = null;
-      presenting[p] = 1'b0;
+      stim[p] = new();
       wait_slots[p] = 0;
       grants[p] = 0;
     end
     build_traffic();
-    reset_at[0] = longint'($urandom_range(300, 1200));
-    reset_at[1] = longint'($urandom_range(1500, 2500));
+    resets = new();
 
     // reset is low from time zero, so the first rising edge applies it
     rst_n = 1'b0;
@@ -351,13 +351,11 @@ module tb_lpw_ingress;
     forever begin
       @(negedge clk);
       if (cycle == 3) in_reset = 1'b0;
-      if (test_name == "reset" && !in_reset && (cycle == reset_at[0] || cycle == reset_at[1] || $urandom_range(
-              0, 2999
-          ) == 0)) begin
+      if (test_name == "reset" && !in_reset && resets.starts(cycle)) begin
         in_reset = 1'b1;
         reset_count++;
         flush_for_reset();
-      end else if (in_reset && cycle > 3 && $urandom_range(0, 2) == 0) begin
+      end else if (in_reset && resets.ends(cycle)) begin
         in_reset  = 1'b0;
         init_left = InitLength;
       end

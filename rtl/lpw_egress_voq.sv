@@ -1,0 +1,203 @@
+// Payload buffer of one strategy port, shared by one linked queue per destination session.
+`include "lpw_assert.svh"
+
+module lpw_egress_voq #(
+    parameter  int unsigned VoqDepth = lpw_pkg::VoqDepth,
+    parameter  int unsigned VoqMsgs  = lpw_pkg::VoqMsgs,
+    localparam int unsigned SlotW    = $clog2(VoqDepth),
+    localparam int unsigned LevelW   = $clog2(VoqDepth + 1),
+    localparam int unsigned MsgW     = $clog2(VoqMsgs + 1)
+) (
+    input  logic                                                clk_i,
+    input  logic                                                rst_ni,
+    // beats from the port input register
+    input  logic                                                in_valid_i,
+    output logic                                                in_ready_o,
+    input  logic [      lpw_pkg::BeatW-1:0]                     in_data_i,
+    input  logic                                                in_last_i,
+    input  logic                                                in_first_i,
+    input  logic                                                in_queued_i,
+    input  logic [   lpw_pkg::SessionW-1:0]                     in_session_i,
+    input  logic                                                late_ok_i,
+    // grant of this port's header, in G
+    input  logic                                                grant_i,
+    input  logic                                                grant_queued_i,
+    input  logic                                                grant_forward_i,
+    input  logic [   lpw_pkg::SessionW-1:0]                     grant_session_i,
+    // queue heads toward the lanes
+    output logic [lpw_pkg::NumSessions-1:0]                     start_req_o,
+    input  logic [lpw_pkg::NumSessions-1:0]                     start_i,
+    input  logic [lpw_pkg::NumSessions-1:0]                     streaming_i,
+    output logic [lpw_pkg::NumSessions-1:0]                     head_valid_o,
+    output logic [lpw_pkg::NumSessions-1:0][lpw_pkg::BeatW-1:0] head_data_o,
+    output logic [lpw_pkg::NumSessions-1:0]                     head_last_o,
+    input  logic [lpw_pkg::NumSessions-1:0]                     pop_i,
+    input  logic [lpw_pkg::NumSessions-1:0]                     discard_i
+);
+
+  import lpw_pkg::*;
+
+  // SHARED STORE
+  // Beats and links are written before they are read, so they have no reset.
+  logic [        BeatW:0]             beat_q     [VoqDepth];
+  logic [      SlotW-1:0]             link_q     [VoqDepth];
+  logic [   VoqDepth-1:0]             used_q;
+  logic [     LevelW-1:0]             total_q;
+  logic [       MsgW-1:0]             msgs_q;
+  logic                               free_found;
+  logic [      SlotW-1:0]             free_slot;
+  logic                               push;
+  logic [NumSessions-1:0]             take;
+  logic [NumSessions-1:0]             msg_out;
+  logic [NumSessions-1:0][ SlotW-1:0] head_q;
+  logic [NumSessions-1:0][ SlotW-1:0] tail_q;
+  logic [NumSessions-1:0][LevelW-1:0] count_q;
+
+  // Lowest free slot, from registered state only
+  always_comb begin
+    free_found = 1'b0;
+    free_slot  = '0;
+    for (int i = VoqDepth - 1; i >= 0; i--) begin
+      if (!used_q[i]) begin
+        free_found = 1'b1;
+        free_slot  = SlotW'(i);
+      end
+    end
+  end
+
+  // INPUT
+  // Room is judged on registered levels, so a beat that leaves a queue makes
+  // room only from the next cycle and in_ready_o stays off the lane paths.
+  assign in_ready_o = !in_queued_i || ((32'(total_q) < VoqDepth) &&
+      (!in_first_i || ((32'(msgs_q) < VoqMsgs) && late_ok_i)));
+  assign push = in_valid_i && in_ready_o && in_queued_i;
+
+  always_ff @(posedge clk_i) begin
+    if (push) begin
+      beat_q[free_slot] <= {in_last_i, in_data_i};
+      if (count_q[in_session_i] != '0) begin
+        link_q[tail_q[in_session_i]] <= free_slot;
+      end
+    end
+  end
+
+  // OCCUPANCY
+  logic [VoqDepth-1:0] freed;
+  logic [  LevelW-1:0] taken;
+  logic [    MsgW-1:0] msgs_out;
+
+  always_comb begin
+    freed = '0;
+    taken = '0;
+    msgs_out = '0;
+    for (int s = 0; s < NumSessions; s++) begin
+      if (take[s]) begin
+        freed[head_q[s]] = 1'b1;
+        taken = taken + 1'b1;
+      end
+      msgs_out = msgs_out + MsgW'(msg_out[s]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      used_q  <= '0;
+      total_q <= '0;
+      msgs_q  <= '0;
+    end else begin
+      used_q  <= (used_q & ~freed) | (VoqDepth'(push) << free_slot);
+      total_q <= total_q + LevelW'(push) - taken;
+      msgs_q  <= msgs_q + MsgW'(push && in_first_i) - msgs_out;
+    end
+  end
+
+  // SESSION QUEUES
+  for (genvar s = 0; s < NumSessions; s++) begin : g_queue
+    logic            push_here;
+    logic            start_valid;
+    logic            start_forward;
+    logic            start_in_ready;
+    logic            start_pop;
+    logic [MsgW-1:0] start_level;
+    logic            drop;
+    logic            discard_q;
+
+    assign push_here = push && (in_session_i == SessionW'(s));
+    assign head_valid_o[s] = (count_q[s] != '0);
+    assign {head_last_o[s], head_data_o[s]} = beat_q[head_q[s]];
+    assign take[s] = pop_i[s] || (discard_q && head_valid_o[s]);
+    assign msg_out[s] = take[s] && head_valid_o[s] && head_last_o[s];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        head_q[s]  <= '0;
+        tail_q[s]  <= '0;
+        count_q[s] <= '0;
+      end else begin
+        if (push_here) begin
+          tail_q[s] <= free_slot;
+        end
+        if (push_here && ((count_q[s] == '0) || ((count_q[s] == LevelW'(1)) && take[s]))) begin
+          head_q[s] <= free_slot;
+        end else if (take[s]) begin
+          head_q[s] <= link_q[head_q[s]];
+        end
+        count_q[s] <= count_q[s] + LevelW'(push_here) - LevelW'(take[s]);
+      end
+    end
+
+    // granted messages not yet started or dropped
+    lpw_fifo #(
+        .Width(1),
+        .Depth(VoqMsgs)
+    ) u_start_queue (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .in_valid_i (grant_i && grant_queued_i && (grant_session_i == SessionW'(s))),
+        .in_ready_o (start_in_ready),
+        .in_data_i  (grant_forward_i),
+        .out_valid_o(start_valid),
+        .out_ready_i(start_pop),
+        .out_data_o (start_forward),
+        .level_o    (start_level)
+    );
+
+    // A message that is not forwarded is dropped once the one ahead has left
+    assign drop = start_valid && !start_forward && !discard_q && !streaming_i[s];
+    assign start_pop = drop || start_i[s];
+    assign start_req_o[s] = start_valid && start_forward && !discard_q && head_valid_o[s];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        discard_q <= 1'b0;
+      end else begin
+        if (discard_q && head_valid_o[s] && head_last_o[s]) begin
+          discard_q <= 1'b0;
+        end
+        if (discard_i[s] || drop) begin
+          discard_q <= 1'b1;
+        end
+      end
+    end
+
+    `LPW_ASSERT(CountBound_A, 32'(count_q[s]) <= VoqDepth)
+    `LPW_ASSERT(StartQueueNoOverflow_A,
+                !(grant_i && grant_queued_i && (grant_session_i == SessionW'(s))) || start_in_ready)
+    `LPW_ASSERT(StartedIsGranted_A, !start_i[s] || (start_valid && start_forward))
+    `LPW_ASSERT(PopFromHead_A, !pop_i[s] || (head_valid_o[s] && !discard_q))
+    `LPW_ASSERT(NoDiscardWhileStreaming_A, !(discard_q && streaming_i[s] && !discard_i[s]))
+    `LPW_ASSERT(StartLevelBound_A, 32'(start_level) <= VoqMsgs)
+    `LPW_ASSERT(HeadIsUsed_A, !head_valid_o[s] || used_q[head_q[s]])
+  end
+
+  // ASSERTIONS
+  `LPW_ASSERT(PushHasSlot_A, !push || free_found)
+  `LPW_ASSERT(TotalBound_A, 32'(total_q) <= VoqDepth)
+  `LPW_ASSERT(MsgBound_A, 32'(msgs_q) <= VoqMsgs)
+  `LPW_ASSERT(TotalIsUsed_A, 32'(total_q) == $countones(used_q))
+  `LPW_ASSERT_KNOWN(InValidKnown_A, in_valid_i)
+  `LPW_ASSERT_KNOWN(GrantKnown_A, grant_i)
+  `LPW_COVER(BufferFull_C, 32'(total_q) == VoqDepth)
+  `LPW_COVER(MsgLimit_C, 32'(msgs_q) == VoqMsgs)
+
+endmodule
