@@ -3,9 +3,10 @@ Design review
 
 The plan was reviewed against the requirements before design work began. The reviewers worked concrete cases
 through it, with operations meeting on the same state, full queues, and errors and resets in mid-operation, and
-reported only faults they could show. A second reading of the plan added cases S1 to S5, and the two Murphi
-models of the order life and the serializer added M1 to M6. The table keeps every finding that held, with the fix
-that was made and the test or run that covers it. A test that does not exist yet is marked as planned.
+reported only faults they could show. A second reading of the plan added cases S1 to S5, and the two Murphi models
+of the order life and the serializer added M1 to M6. A review of the egress and walker changes added V1 to V5. The
+table keeps every finding that held, with the fix that was made and the test or run that covers it. A test that
+does not exist yet is marked as planned.
 
 .. list-table::
    :header-rows: 1
@@ -209,3 +210,22 @@ that was made and the test or run that covers it. A test that does not exist yet
      - serious
      - Confirms the fixes of R3 and S3.
      - serializer model, top_tb_two_misses_one_set, top_tb_hold_bound
+   * - V2
+     - Port 0 sends A1 to session 3 and then B1 to session 5 while lane 3 is held by another port's message.
+       If a port keeps start order across sessions, B1 waits for A1, and a lane is held about ten cycles per
+       message until its verdict, so every port runs at the head-of-line limit. A scoreboard that checks start
+       order across sessions fails a design that lets B1 go first.
+     - serious
+     - Payload queues per (port, session). Per-port order is defined as grant order for verdicts, rejects and
+       audit records, and grant order on each session port. Two messages of one port on two sessions may
+       start in either order.
+     - top_tb_v2_lane_held, top_tb_session_held, top_tb_throughput and its eight soak seeds
+   * - V5
+     - Port 2 has five accepted messages with early ``tlast`` waiting in five session queues and stops reading
+       its rejects. Each lane that cuts one waits for reject FIFO room that never comes, and those sessions
+       stop for every strategy.
+     - serious
+     - A lane that cuts an accepted message pushes it into a shared release queue and its port's late-abort
+       queue, as deep as the port's messages in flight, and is free at once. The LATE_ABORT reject moves into
+       the reject FIFO when it has room.
+     - top_tb_v5_cuts_stalled

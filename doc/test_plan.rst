@@ -24,9 +24,9 @@ predicts:
 A message cut by its lane leaves at once, without waiting for its verdict. The testbench tells the model the
 cycle in which the cut beat first becomes valid on the session port, which is one cycle after the lane loaded
 it. The strategies write their port and message number into the client data of beat 3, which names the
-message. From that cycle and the verdict the model places the late abort by the rule of the specification, so the
-LATE_ABORT reject is checked like every other reject, time field and first valid cycle included, and the
-release takes its place in the serialization order.
+message. From that cycle and the verdict the model places the late abort by the rule of the specification, through the
+shared release queue and the port's late-abort queue, so the LATE_ABORT reject is checked like every other
+reject, time field and first valid cycle included, and the release takes its place in the serialization order.
 
 The model computes CRC-32C bit by bit from the polynomial, so the testbench places instruments with cuckoo moves
 (``TBL_MOVE_INST``) the way software would, and the directed tests pick tokens and instruments that collide in
@@ -53,8 +53,9 @@ contains these bus-functional models:
 The scoreboard checks every message:
 
 * each strategy message gets exactly one audit record, and one reject when it is rejected,
-* each forwarded message appears once on its session lane, after the messages of its port that precede it,
-  with ``tuser`` on its final beat equal to the model's abort flag,
+* each forwarded message appears once on its session lane, after the messages of its port that precede it on
+  that session, with ``tuser`` on its final beat equal to the model's abort flag. Messages of one port on two
+  sessions may leave in either order, as the specification's per-port order allows,
 * each reject and audit record matches the model beat for beat and starts in the predicted cycle,
 * the final beat of every forwarded message that is not cut is not valid before *V* + 1.
 
@@ -77,7 +78,7 @@ Measured targets
 For every message it records *V* - *H* and fails when it differs from 12 + 2\ *n*, where *n* is the model's wait
 in slots, so a message whose slot is free must show exactly 12. It also records the first beat in to first beat
 out latency of every forwarded message. A message counts as uncontended when *n* = 0, its four header beats
-arrived back to back, its lane was idle at *G*, and the previous message of its port had left the port FIFO. Such
+arrived back to back, its lane was idle at *G*, and the previous message of its (port, session) queue had left the queue. Such
 a message must show its beat 0 on the session port in *G* + 3, at most 8 cycles after its first beat. Both
 distributions are printed at the end of every test.
 
@@ -228,9 +229,48 @@ Tests
      - On every session, a partial fill and then a completing fill of one order back to back with the
        completing fill of a second order. Both orders are freed.
      - fills on every report port
+   * - top_tb_session_held
+     - Port 0 sends two orders to session 3, whose ``tready`` is held low for 400 cycles, and then 21 orders
+       to the other sessions. Each of those leaves while session 3 is held, at most 8 cycles after its first
+       beat. Session 3 then drains its two orders in order.
+     - payload queues per session, first beat latency
+   * - top_tb_v2_lane_held
+     - Port 1 holds lane 3 with a stalled tail (``STALL_LIMIT`` = 0). Port 0 sends A1 to session 3, then a
+       rejected order and B1 to session 5, a rejected order to session 3, a bad session and a cancel of B1.
+       Session 5 and the reject stream go on while lane 3 is held, and B1 starts before A1. The scoreboard
+       still checks order on each session and on the reject stream.
+     - V2, per-port order
+   * - top_tb_v5_cuts_stalled
+     - Port 2 stalls its reject stream, starts five accepted orders that end at beat 4 on five held sessions
+       and fills its reject FIFO with six rejects. The sessions are released, so the five lanes cut at once.
+       Ports 0 and 1 then send to the same sessions and must get through while port 2 reads nothing. Every
+       release closes its order before the stream runs, and the five LATE_ABORT rejects arrive after it does.
+     - V5, R1
+   * - top_tb_account_new_ahead
+     - Session 2 names a different account on ports 0, 1 and 2 (enforce with a tight credit limit, monitor,
+       killed). Ports 0 and 1 send new orders for one key in consecutive slots, the first rejected and the
+       second accepted, and port 1 follows with a replace or a cancel one to four slots behind, set by filler
+       messages from the other ports. A replace within two slots gets ACCOUNT_UNSETTLED, a later one is
+       checked against the monitor account, and a cancel is never rejected for its account.
+     - account of a cancel or replace, first ordering
+   * - top_tb_account_closed_behind
+     - Port 0 owns a live order. Port 1 sends a new order for its key, a cancel ack closes it in a report cycle
+       swept from six cycles before to eight after, and port 0 sends a replace or a cancel zero to three slots
+       behind the new order. Both outcomes of the replace occur, and a cancel is never rejected for its
+       account.
+     - account of a cancel or replace, second ordering
+   * - top_tb_account_race
+     - 1,500 bursts of two to four new orders, replaces and cancels from ports 0 to 3 on three keys of each
+       of sessions 4 and 5, landing within two slots of each other. The sessions answer within eight cycles, a
+       commit moves every port to a random account every six bursts, and account modes change. Accounts
+       differ in credit limit and mode. State is checked every 300 bursts, and the model stops the test on an
+       accepted order past an enabled limit.
+     - account rule in every ordering, limit invariant
 
 ``make soak`` runs 60,000 random messages on the small build and a smoke test and 40,000 random messages on the
-full-size build.
+full-size build. It also runs top_tb_throughput on seeds 2 to 9 (``top_soak_throughput_s2`` to ``_s9``), each
+with 100,000 messages, since eight more runs of it would not fit the CI time. One seed can be run alone with
+``make soak-top_soak_throughput_s3``.
 
 Cover points
 ------------

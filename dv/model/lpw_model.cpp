@@ -90,6 +90,7 @@ void Model::reset() {
     rej_beat_[p] = 0;
     port_live_[p].clear();
     forward_[p].clear();
+    aborts_[p].clear();
     rej_valid[p] = false;
     rej_out[p].clear();
     seq_[p] = 0;
@@ -99,9 +100,10 @@ void Model::reset() {
   inflight_.clear();
   cuts_.clear();
   rr_abort_ = 0;
-  release_.reset();
-  release_load_ = 0;
+  releases_.clear();
+  releases_at_start_ = 0;
   release_blocked_ = false;
+  new_grants_.clear();
   writes_.clear();
   egress.clear();
   verdicts.clear();
@@ -464,6 +466,7 @@ void Model::order_grant(i64 cycle) {
   msg->verdict_cycle = cycle + timing.verdict_offset + (msg->hold ? 1 : 0);
   msg->bank_at_grant = active_bank_;
   msg->grant_time = i64(time_);
+  note_new_grant(*msg);
 
   bool pin_global = false;
   u32 pin_session = 0;
@@ -483,8 +486,9 @@ void Model::order_grant(i64 cycle) {
       const auto &rpt = rpt_staged_[session].front();
       if (rpt->held && rpt->token() == msg->token()) msg->replace_held = true;
     }
-    if (release_ && release_blocked_ && release_->release_session == session &&
-        release_->release_token == msg->token())
+    if (!releases_.empty() && release_blocked_ &&
+        releases_.front().rpt->release_session == session &&
+        releases_.front().rpt->release_token == msg->token())
       msg->replace_held = true;
   }
 
@@ -514,12 +518,12 @@ bool Model::release_held(const Report &rpt, i64 cycle) const {
 
 void Model::report_grant(i64 cycle) {
   std::shared_ptr<Report> chosen;
-  if (release_ && release_load_ <= cycle - 1) {
-    if (release_held(*release_, cycle)) {
+  if (!releases_.empty() && releases_.front().load <= cycle - 1) {
+    if (release_held(*releases_.front().rpt, cycle)) {
       release_blocked_ = true;
     } else {
-      chosen = release_;
-      release_.reset();
+      chosen = releases_.front().rpt;
+      releases_.pop_front();
       release_blocked_ = false;
     }
   }
@@ -599,7 +603,7 @@ void Model::evaluate_order(StratMsg &msg) {
     return;
   }
   const SessionCfg &cfg = bank.session_cfg[msg.port * kSessions + session];
-  if (!cfg.enable || cfg.account >= sizes_.accounts) {
+  if (kind != kKindCancel && (!cfg.enable || cfg.account >= sizes_.accounts)) {
     fails.push_back(kSessionDisabled);
     finish(false);
     record_credit();
@@ -613,13 +617,14 @@ void Model::evaluate_order(StratMsg &msg) {
   }
 
   int ptr = find_record(session, token);
+  bool unsettled = account_unsettled(msg);
 
   // cancel
   if (kind == kKindCancel) {
     if (ptr < 0) {
       fails.push_back(kUnknownToken);
     } else {
-      account = records_[ptr].account;
+      account = unsettled ? -1 : records_[ptr].account;
       if (records_[ptr].owner != msg.port) fails.push_back(kNotOwner);
       if (records_[ptr].cancel_pending) fails.push_back(kCancelPending);
     }
@@ -634,7 +639,7 @@ void Model::evaluate_order(StratMsg &msg) {
     account = cfg.account;
   } else if (ptr >= 0) {
     rec = &records_[ptr];
-    account = rec->account;
+    account = unsettled ? -1 : rec->account;
   }
   const AccountLimits *lim = account >= 0 ? &bank.limits[account] : nullptr;
   int mode = account >= 0 ? mode_at(account, msg.grant_cycle + timing.mode_offset) : 0;
@@ -767,6 +772,14 @@ void Model::evaluate_order(StratMsg &msg) {
   if (rate_session_on &&
       i128(session_tat_[session]) - now > i128(bank.session_rate[session].burst))
     fails.push_back(kRateSession);
+
+  // An unsettled replace keeps only the codes that need no account, up to POSITION_SET_FULL.
+  if (kind == kKindReplace && unsettled) {
+    fails.erase(std::remove_if(fails.begin(), fails.end(),
+                               [](int code) { return code > kPositionSetFull; }),
+                fails.end());
+    if (fails.empty()) fails.push_back(kAccountUnsettled);
+  }
 
   if (!finish(account >= 0)) {
     record_credit();
@@ -1032,56 +1045,6 @@ void Model::last_beat_valid(int port, u64 seq, i64 cycle) {
   }
 }
 
-// Issue at most one late abort in the cycle, for a cut message whose verdict was accept.
-void Model::late_abort(i64 cycle) {
-  int inflight_port[kPorts] = {};
-  bool verdict_now[kPorts] = {};
-  for (const Op &op : inflight_) {
-    if (!op.is_order || op.grant >= cycle || op.verdict < cycle) continue;
-    inflight_port[op.msg->port]++;
-    if (op.verdict == cycle) verdict_now[op.msg->port] = true;
-  }
-  cuts_.erase(std::remove_if(cuts_.begin(), cuts_.end(),
-                             [](const std::shared_ptr<StratMsg> &m) {
-                               return m->verdict_given && !m->accept;
-                             }),
-              cuts_.end());
-  if (release_) return;
-  for (int i = 0; i < kSessions; i++) {
-    int lane = (rr_abort_ + i) % kSessions;
-    for (auto it = cuts_.begin(); it != cuts_.end(); ++it) {
-      StratMsg &msg = **it;
-      if (msg.session() != lane || msg.cut_cycle < 0 || !msg.verdict_given) continue;
-      if (cycle < std::max(msg.cut_cycle + 1, msg.verdict_cycle + 1)) continue;
-      int port = msg.port;
-      if (rej_level(port) + inflight_port[port] > sizes_.rej_depth - 1 || verdict_now[port])
-        continue;
-      auto rpt = std::make_shared<Report>();
-      rpt->release = true;
-      rpt->release_kind = msg.kind();
-      rpt->release_session = msg.session();
-      rpt->release_token = msg.token();
-      rpt->port = msg.session();
-      release_ = rpt;
-      release_load_ = cycle;
-      release_blocked_ = false;
-      msg.released = true;
-      OutMsg out;
-      out.beats.push_back(u64(0x04) | (u64(msg.session() & 0xFF) << 8) |
-                          (u64(kLateAbort) << 16) | (u64(msg.type() & 0xFF) << 24) |
-                          (u64(msg.token()) << 32));
-      out.beats.push_back(time_);
-      out.push_cycle = cycle;
-      rej_fifo_[port].push_back(out);
-      reject_counts_[kLateAbort]++;
-      event_counts_[kEvtLateAbort]++;
-      rr_abort_ = (lane + 1) % kSessions;
-      cuts_.erase(it);
-      return;
-    }
-  }
-}
-
 // VERDICT OUTPUT
 void Model::push_verdict(StratMsg &msg) {
   u64 time = time_;
@@ -1188,6 +1151,7 @@ void Model::step(i64 cycle, u64 time, u32 rej_tready, bool aud_tready, bool kill
   }
 
   // grants
+  releases_at_start_ = releases_.size();
   if (is_even(cycle)) {
     if (commit_pending_) {
       active_ ^= 1;
@@ -1200,6 +1164,7 @@ void Model::step(i64 cycle, u64 time, u32 rej_tready, bool aud_tready, bool kill
     report_grant(cycle);
   }
   late_abort(cycle);
+  abort_rejects(cycle);
 
   // serialization point
   for (Op &op : inflight_) {
@@ -1274,7 +1239,9 @@ bool Model::idle() const {
         !rej_fifo_[p].empty() || !forward_[p].empty())
       return false;
   }
-  return inflight_.empty() && cuts_.empty() && !release_ && audit_fifo_.empty() &&
+  for (int p = 0; p < kPorts; p++)
+    if (!aborts_[p].empty()) return false;
+  return inflight_.empty() && cuts_.empty() && releases_.empty() && audit_fifo_.empty() &&
          writes_.empty();
 }
 

@@ -147,6 +147,8 @@ struct Sizes {
   int records = 32768;
   int rej_depth = 8;
   int audit_depth = 32;
+  int release_depth = 4;   // release queue shared by the ports
+  int abort_depth = 44;    // late-abort queue of each port
 };
 
 // TABLES
@@ -414,6 +416,10 @@ class Model {
   void emit_ready();
   void late_abort(i64 cycle);
   bool release_held(const Report &rpt, i64 cycle) const;
+  void release_push(i64 cycle, const StratMsg &msg);
+  void abort_rejects(i64 cycle);
+  void note_new_grant(const StratMsg &msg);
+  bool account_unsettled(const StratMsg &msg) const;
   void apply_write(u32 addr, u32 data);
   void table_write();
   void close_order(int ptr);
@@ -448,9 +454,20 @@ class Model {
   // reports
   std::vector<u64> rpt_rx_[kPorts];
   std::deque<std::shared_ptr<Report>> rpt_staged_[kPorts];
-  std::shared_ptr<Report> release_;  // release register
-  i64 release_load_ = 0;
+  struct Release {
+    std::shared_ptr<Report> rpt;
+    i64 load = 0;
+  };
+  std::deque<Release> releases_;  // release queue, the head is offered to the report cycles
+  size_t releases_at_start_ = 0;
   bool release_blocked_ = false;
+  std::deque<OutMsg> aborts_[kPorts];  // late-abort queue of each port
+  struct NewGrant {
+    i64 grant;
+    int session;
+    u32 token;
+  };
+  std::deque<NewGrant> new_grants_;  // new orders that can leave a key's account unsettled
   int rr_report_ = 0;
 
   // control

@@ -191,6 +191,9 @@ module lpw_tb_top #(
   int first_beat_free_hist[int];
   int dut_reason[longint];  // by port and sequence number
   bit dut_accept[longint];
+  longint egress_first_seen[longint];  // first beat valid on the lane, by port and sequence number
+  longint egress_done_seen[longint];   // last beat taken by the session
+  longint egress_latency_seen[longint];  // first beat in to first beat out
   bit expect_first_access = 0;
   bit first_access_done = 0;
 
@@ -424,6 +427,9 @@ module lpw_tb_top #(
     end
     e = egress_q[lane][found].pop_front();
     messages_forwarded++;
+    egress_first_seen[key_of(e.port, e.seq)] = sess[lane].rx_first_valid;
+    egress_done_seen[key_of(e.port, e.seq)] = cycle;
+    egress_latency_seen[key_of(e.port, e.seq)] = sess[lane].rx_first_valid - e.first_in;
     if (sess[lane].rx_user != e.abort) begin
       error($sformatf(
             "session %0d, port %0d message %0d: abort %0d, expected %0d",

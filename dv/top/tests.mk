@@ -7,11 +7,12 @@ TOP_TB_FLAGS := +incdir+dv/top -Wno-MULTIDRIVEN -Wno-WIDTH -Wno-UNUSED --no-skip
   -LDFLAGS $(CURDIR)/$(TOP_MODEL_LIB)
 
 # The model is built apart at -O2, so the generated design keeps Verilator's own optimization level.
-$(TOP_MODEL_LIB): dv/model/lpw_model.cpp dv/model/lpw_model_dpi.cpp dv/model/lpw_model.h
+$(TOP_MODEL_LIB): $(wildcard dv/model/*.cpp dv/model/*.h)
 	@mkdir -p $(@D)
 	$(CXX) -std=c++17 -O2 -Wall -Wextra -c dv/model/lpw_model.cpp -o $(@D)/lpw_model.o
 	$(CXX) -std=c++17 -O2 -Wall -Wextra -c dv/model/lpw_model_dpi.cpp -o $(@D)/lpw_model_dpi.o
-	ar rcs $@ $(@D)/lpw_model.o $(@D)/lpw_model_dpi.o
+	$(CXX) -std=c++17 -O2 -Wall -Wextra -c dv/model/lpw_model_order.cpp -o $(@D)/lpw_model_order.o
+	ar rcs $@ $(@D)/lpw_model.o $(@D)/lpw_model_dpi.o $(@D)/lpw_model_order.o
 TOP_SMALL := -GNumAccounts=4 -GInstBuckets=4 -GPosSets=8 -GIdxBuckets=128 -GNumRecords=1024
 
 $(TOP_TB_DIR)/small/lpw_tb_top: $(TOP_TB_DEPS) $(TOP_MODEL_LIB)
