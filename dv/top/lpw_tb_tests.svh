@@ -61,6 +61,8 @@ task automatic run_throughput(longint messages);
   gen_budget = gen_count + messages;
   set_traffic(1);
   repeat (2000) @(negedge clk);
+  // Both ends of the window fall on the same phase, so it holds as many report cycles as order cycles.
+  while (((cycle - start_cycle) & 1) == 0) @(negedge clk);
   first_slot = lpw_model_stat(2);
   first_grant = lpw_model_stat(0);
   first_reports = lpw_model_stat(1);
@@ -69,6 +71,7 @@ task automatic run_throughput(longint messages);
   stall0 = port_stall_cycles;
   lane0 = lane_busy_cycles;
   while (gen_count < gen_budget - 2000) @(negedge clk);
+  while (((cycle - start_cycle) & 1) == 0) @(negedge clk);
   slots = lpw_model_stat(2) - first_slot;
   grants = lpw_model_stat(0) - first_grant;
   reports = lpw_model_stat(1) - first_reports;
