@@ -602,6 +602,7 @@ void Model::evaluate_order(StratMsg &msg) {
     record_credit();
     return;
   }
+  // a cancel only lowers exposure, so a disabled session configuration passes it
   const SessionCfg &cfg = bank.session_cfg[msg.port * kSessions + session];
   if (kind != kKindCancel && (!cfg.enable || cfg.account >= sizes_.accounts)) {
     fails.push_back(kSessionDisabled);
