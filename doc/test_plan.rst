@@ -261,7 +261,7 @@ Tests
      - account of a cancel or replace, second ordering
    * - top_tb_account_race
      - 1,500 bursts of two to four new orders, replaces and cancels from ports 0 to 3 on three keys of each
-       of sessions 4 and 5, landing within two slots of each other. The sessions answer within eight cycles, a
+       of sessions 4 and 5, landing within two slots of each other. The sessions answer within 20 cycles, a
        commit moves every port to a random account every six bursts, and account modes change. Accounts
        differ in credit limit and mode. State is checked every 300 bursts, and the model stops the test on an
        accepted order past an enabled limit.

@@ -292,7 +292,8 @@ endtask
 
 // RANDOM SAME-KEY RACE
 // Ports 0 to 3 send new orders, replaces and cancels for a few keys on sessions 4 and 5 in bursts that
-// land within two slots of each other. The sessions answer quickly, so reports close orders between
+// land within two slots of each other, and race new orders against the owner's replace or cancel of a
+// live key. The sessions answer quickly, so reports close orders between
 // them, and commits move the ports between accounts with different limits and modes. The model's limit
 // invariant stops the test on an accepted order past an enabled limit.
 task automatic test_account_race();
@@ -309,7 +310,7 @@ task automatic test_account_race();
   set_mode_now(1, MODE_MONITOR);
   for (int s = 4; s < 6; s++) begin
     sess[s].answer = 1;
-    sess[s].delay_max = 8;
+    sess[s].delay_max = 20;
     sess[s].fill_pct = 40;
     sess[s].reject_pct = 10;
     sess[s].unsol_pct = 10;
@@ -324,6 +325,26 @@ task automatic test_account_race();
       software.commit_q();
     end
     if (round % 25 == 12) software.set_mode($urandom_range(3), $urandom_range(2));
+    // A new order from one port for a key that another port owns, then the owner's replace or cancel
+    // zero to two cycles later, so they land in consecutive slots or one apart.
+    if ($urandom_range(9) < 6) begin
+      int owner_port, other, session, side, instrument, qty, filled, pending;
+      int unsigned token;
+      owner_port = $urandom_range(3);
+      other = (owner_port + 1 + $urandom_range(2)) % 4;
+      if (lpw_model_live_token(owner_port, $urandom(), token, session, side, instrument, qty, filled,
+                               pending) && session >= 4 && session < 6) begin
+        void'(send_new(other, session, side, 0, token, 100, 1 + $urandom_range(60),
+                       5 + $urandom_range(40)));
+        repeat ($urandom_range(2)) @(negedge clk);
+        if ($urandom_range(2) != 0)
+          void'(send_replace(owner_port, session, side, token, instrument,
+                             filled + 1 + $urandom_range(80), 5 + $urandom_range(40)));
+        else void'(send_cancel(owner_port, session, token));
+        repeat ($urandom_range(14)) @(negedge clk);
+        continue;
+      end
+    end
     burst = 2 + $urandom_range(2);
     for (int i = 0; i < burst; i++) begin
       int s, port, pick;
