@@ -260,17 +260,68 @@ Tests
        account.
      - account of a cancel or replace, second ordering
    * - top_tb_account_race
-     - 1,500 bursts of two to four new orders, replaces and cancels from ports 0 to 3 on three keys of each
-       of sessions 4 and 5, landing within two slots of each other. The sessions answer within 20 cycles, a
-       commit moves every port to a random account every six bursts, and account modes change. Accounts
-       differ in credit limit and mode. State is checked every 300 bursts, and the model stops the test on an
-       accepted order past an enabled limit.
+     - 1,500 rounds on three keys of each of sessions 4 and 5 from ports 0 to 3. Most rounds send a new
+       order for a key that another port owns and, zero to two cycles later, the owner's replace or cancel.
+       The others send bursts of two to four new orders, replaces and cancels that land within two slots of
+       each other. The sessions answer within 20 cycles, a commit moves every port to a random account every
+       six rounds once the last one is written, and account modes change. Accounts differ in credit limit and
+       mode. State is checked every 300 rounds, and the model stops the test on an accepted order past an
+       enabled limit.
      - account rule in every ordering, limit invariant
 
 ``make soak`` runs 60,000 random messages on the small build and a smoke test and 40,000 random messages on the
 full-size build. It also runs top_tb_throughput on seeds 2 to 9 (``top_soak_throughput_s2`` to ``_s9``), each
 with 100,000 messages, since eight more runs of it would not fit the CI time. One seed can be run alone with
 ``make soak-top_soak_throughput_s3``.
+
+The figures below were measured with the payload queues per (port, session) of 16 beats and 4 messages. Each
+row is one run of 100,000 messages, and the share is of the order slots (headers) and report slots (reports) in
+the window. Every run misses the requirement, so top_tb_throughput stays in the known issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Target
+     - Seed
+     - Headers per 100 slots
+     - Reports per 100 slots
+   * - ``make test-top_tb_throughput``
+     - CI
+     - 89.3
+     - 97.8
+   * - ``make soak-top_soak_throughput_s2``
+     - 2
+     - 91.5
+     - 98.0
+   * - ``make soak-top_soak_throughput_s3``
+     - 3
+     - 90.9
+     - 97.4
+   * - ``make soak-top_soak_throughput_s4``
+     - 4
+     - 92.2
+     - 98.2
+   * - ``make soak-top_soak_throughput_s5``
+     - 5
+     - 90.4
+     - 97.8
+   * - ``make soak-top_soak_throughput_s6``
+     - 6
+     - 91.2
+     - 97.7
+   * - ``make soak-top_soak_throughput_s7``
+     - 7
+     - 92.1
+     - 98.3
+   * - ``make soak-top_soak_throughput_s8``
+     - 8
+     - 91.5
+     - 97.8
+   * - ``make soak-top_soak_throughput_s9``
+     - 9
+     - 89.3
+     - 97.9
 
 Cover points
 ------------

@@ -319,12 +319,13 @@ task automatic test_account_race();
 
   for (int round = 0; round < rounds; round++) begin
     int burst;
-    if (round % 6 == 0) begin
+    // A remap is queued only once the last one has been written, so the control port never backs up.
+    if (round % 6 == 0 && axil.idle()) begin
       for (int p = 0; p < 4; p++)
         for (int s = 4; s < 6; s++) software.set_session(p, s, 1, $urandom_range(3));
       software.commit_q();
     end
-    if (round % 25 == 12) software.set_mode($urandom_range(3), $urandom_range(2));
+    if (round % 25 == 12 && axil.idle()) software.set_mode($urandom_range(3), $urandom_range(2));
     // A new order from one port for a key that another port owns, then the owner's replace or cancel
     // zero to two cycles later, so they land in consecutive slots or one apart.
     if ($urandom_range(9) < 6) begin

@@ -130,7 +130,7 @@ task automatic apply_reset_keep_offer();
     for (int q = 0; q < 8; q++) egress_q[p][q].delete();
     lane_prev_end[p] = 0;
     prev_grant[p] = -1;
-    port_prev_body[p] = 0;
+    for (int q = 0; q < 8; q++) port_prev_body[p][q] = 0;
   end
   aud_rx.delete();
   aud_first = -1;

@@ -213,7 +213,7 @@ module lpw_tb_top #(
   // expected session messages by lane and port
   lpw_egress_exp egress_q[8][8][$];
   longint lane_prev_end[8];
-  longint port_prev_body[8];
+  longint port_prev_body[8][8];  // by port and session, since each (port, session) queue streams alone
 
   int max_waited[8];
   int max_staged_wait[8];
@@ -451,11 +451,11 @@ module lpw_tb_top #(
             ));
     end
 
-    // first beat latency, strict when the lane and the port hold nothing earlier
+    // first beat latency, strict when the lane and the port's queue for it hold nothing earlier
     out_latency = sess[lane].rx_first_valid - e.first_in;
     first_beat_hist[int'(out_latency)]++;
     free = e.waited == 0 && e.header_cycle == e.first_in + 3 && lane_prev_end[lane] <= e.grant_cycle &&
-        port_prev_body[e.port] <= e.grant_cycle;
+        port_prev_body[e.port][lane] <= e.grant_cycle;
     if (free) begin
       first_beat_free_hist[int'(out_latency)]++;
       if (sess[lane].rx_first_valid != e.grant_cycle + 3 || out_latency > 8) begin
@@ -470,7 +470,7 @@ module lpw_tb_top #(
       end
     end
     lane_prev_end[lane] = cycle;
-    port_prev_body[e.port] = sess[lane].rx_body_end;
+    port_prev_body[e.port][lane] = sess[lane].rx_body_end;
 
     if (!sess[lane].rx_user) sess[lane].on_order(sess[lane].rx_beats, cycle);
   endfunction
@@ -840,7 +840,15 @@ module lpw_tb_top #(
       end
       quiet = busy ? 0 : quiet + 1;
     end
-    if (quiet < 40) error("drain: traffic did not settle");
+    if (quiet < 40) begin
+      error("drain: traffic did not settle");
+      $display("  model idle %0d, strategy valid %b ready %b, session valid %b ready %b, report valid %b ready %b",
+               lpw_model_idle(), strat_tvalid, strat_tready, sess_tvalid, sess_tready, rpt_tvalid,
+               rpt_tready);
+      for (int p = 0; p < 8; p++)
+        $display("  port %0d: %0d queued, beat %0d; session %0d: %0d reports pending", p,
+                 strat[p].queue.size(), strat[p].beat, p, sess[p].pending.size());
+    end
   endtask
 
   // Lists the records the design holds, once, to help find a leaked order.
@@ -1080,7 +1088,7 @@ module lpw_tb_top #(
       for (int q = 0; q < 8; q++) egress_q[p][q].delete();
       lane_prev_end[p] = 0;
       prev_grant[p] = -1;
-      port_prev_body[p] = 0;
+      for (int q = 0; q < 8; q++) port_prev_body[p][q] = 0;
     end
     aud_rx.delete();
     aud_first = -1;
