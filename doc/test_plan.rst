@@ -274,9 +274,12 @@ full-size build. It also runs top_tb_throughput on seeds 2 to 9 (``top_soak_thro
 with 100,000 messages, since eight more runs of it would not fit the CI time. One seed can be run alone with
 ``make soak-top_soak_throughput_s3``.
 
-The figures below were measured with the payload queues per (port, session) of 16 beats and 4 messages. Each
-row is one run of 100,000 messages, and the share is of the order slots (headers) and report slots (reports) in
-the window. Every run misses the requirement, so top_tb_throughput stays in the known issues.
+The figures below were measured with one shared payload buffer of 128 beats and 32 messages per port, holding a
+linked queue per session. Each row is one run of 100,000 messages, and the share is of the order slots (headers)
+and report slots (reports) in the window. Every run misses the requirement, so top_tb_throughput stays in the
+known issues. On the slow seeds some messages wait about 1,500 cycles from their first beat in to their first beat
+out, while the lanes are valid in about a third of their cycles. With a queue of 16 beats per (port, session), an
+earlier build gave 89.3 headers per 100 slots on the CI seed and 89.3 to 92.2 on seeds 2 to 9.
 
 .. list-table::
    :header-rows: 1
@@ -288,40 +291,40 @@ the window. Every run misses the requirement, so top_tb_throughput stays in the 
      - Reports per 100 slots
    * - ``make test-top_tb_throughput``
      - CI
-     - 89.3
-     - 97.8
+     - 92.5
+     - 99.2
    * - ``make soak-top_soak_throughput_s2``
      - 2
-     - 91.5
-     - 98.0
+     - 87.5
+     - 93.0
    * - ``make soak-top_soak_throughput_s3``
      - 3
-     - 90.9
-     - 97.4
+     - 91.5
+     - 97.6
    * - ``make soak-top_soak_throughput_s4``
      - 4
-     - 92.2
-     - 98.2
+     - 95.8
+     - 99.7
    * - ``make soak-top_soak_throughput_s5``
      - 5
-     - 90.4
-     - 97.8
+     - 77.7
+     - 83.9
    * - ``make soak-top_soak_throughput_s6``
      - 6
-     - 91.2
-     - 97.7
+     - 92.9
+     - 99.1
    * - ``make soak-top_soak_throughput_s7``
      - 7
-     - 92.1
-     - 98.3
+     - 84.4
+     - 89.8
    * - ``make soak-top_soak_throughput_s8``
      - 8
-     - 91.5
-     - 97.8
+     - 71.8
+     - 77.8
    * - ``make soak-top_soak_throughput_s9``
      - 9
-     - 89.3
-     - 97.9
+     - 73.8
+     - 80.6
 
 Cover points
 ------------
