@@ -55,7 +55,8 @@ The scoreboard checks every message:
 * each strategy message gets exactly one audit record, and one reject when it is rejected,
 * each forwarded message appears once on its session lane, after the messages of its port that precede it on
   that session, with ``tuser`` on its final beat equal to the model's abort flag. Messages of one port on two
-  sessions may leave in either order, as the specification's per-port order allows,
+  sessions may leave in either order, as the specification's per-port order allows, and the number of messages
+  that left after a later message of their port is printed at the end of every test,
 * each reject and audit record matches the model beat for beat and starts in the predicted cycle,
 * the final beat of every forwarded message that is not cut is not valid before *V* + 1.
 

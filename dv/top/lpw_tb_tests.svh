@@ -131,6 +131,7 @@ task automatic apply_reset_keep_offer();
     lane_prev_end[p] = 0;
     prev_grant[p] = -1;
     for (int q = 0; q < 8; q++) port_prev_body[p][q] = 0;
+    port_last_left[p] = 0;
   end
   aud_rx.delete();
   aud_first = -1;

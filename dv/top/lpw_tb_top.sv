@@ -194,6 +194,8 @@ module lpw_tb_top #(
   longint egress_first_seen[longint];  // first beat valid on the lane, by port and sequence number
   longint egress_done_seen[longint];   // last beat taken by the session
   longint egress_latency_seen[longint];  // first beat in to first beat out
+  longint port_last_left[8];  // highest sequence number that has left on any lane
+  longint cross_session_overtakes = 0;
   bit expect_first_access = 0;
   bit first_access_done = 0;
 
@@ -430,6 +432,8 @@ module lpw_tb_top #(
     egress_first_seen[key_of(e.port, e.seq)] = sess[lane].rx_first_valid;
     egress_done_seen[key_of(e.port, e.seq)] = cycle;
     egress_latency_seen[key_of(e.port, e.seq)] = sess[lane].rx_first_valid - e.first_in;
+    if (e.seq < port_last_left[e.port]) cross_session_overtakes++;
+    else port_last_left[e.port] = e.seq;
     if (sess[lane].rx_user != e.abort) begin
       error($sformatf(
             "session %0d, port %0d message %0d: abort %0d, expected %0d",
@@ -1067,6 +1071,8 @@ module lpw_tb_top #(
     print_hist("verdict latency (cycles after last header beat)", latency_hist);
     print_hist("first beat in to first beat out, all", first_beat_hist);
     print_hist("first beat in to first beat out, free lane", first_beat_free_hist);
+    $display("messages that left after a later message of their port on another session: %0d",
+             cross_session_overtakes);
     $display("verdicts %0d, forwarded %0d, rejects %0d, reports %0d, order slots %0d busy %0d",
              verdicts_seen, messages_forwarded, rejects_seen, reports_in, lpw_model_stat(2),
              lpw_model_stat(3));
@@ -1089,6 +1095,7 @@ module lpw_tb_top #(
       lane_prev_end[p] = 0;
       prev_grant[p] = -1;
       for (int q = 0; q < 8; q++) port_prev_body[p][q] = 0;
+      port_last_left[p] = 0;
     end
     aud_rx.delete();
     aud_first = -1;
