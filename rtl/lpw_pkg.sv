@@ -146,7 +146,7 @@ package lpw_pkg;
 
   function automatic logic reason_is_waivable(reason_e r);
     return (r >= RSN_QTY_ZERO && r <= RSN_TYPE_NOT_PERMITTED) ||
-           (r >= RSN_POSITION_LIMIT && r <= RSN_RATE_ACCOUNT);
+           (r >= RSN_POSITION_LIMIT && r <= RSN_FIRM_LIMIT) || r == RSN_RATE_ACCOUNT;
   endfunction
 
   // ACCOUNT MODES
@@ -239,7 +239,7 @@ package lpw_pkg;
     logic [31:0] lot_max;
     logic [31:0] lot_inv;
     logic [15:0] collar_frac;  // fraction of the reference price, Q0.16
-    logic [10:0] reserved;
+    logic [6:0] reserved;
     logic [4:0] lot_shift;
     collar_mode_e collar_mode;
     logic restricted;
@@ -262,6 +262,7 @@ package lpw_pkg;
   typedef struct packed {
     logic [31:0] rate_burst;  // rate bucket tolerance, ns
     logic [31:0] rate_interval;  // rate bucket emission interval, ns (0 = off)
+    logic [15:0] reserved_high;
     logic [NumOrderTypes-1:0] type_allow;
     logic [5:0] reserved;
     logic sell_allow;
@@ -416,7 +417,8 @@ package lpw_pkg;
     TBL_MOVE_INST    = 8'd9,  // write: move instrument slot (data word 0 = destination slot index)
     TBL_FIRM_LIM     = 8'd10,  // shadow bank, index 0: firm limit in data words 0 and 1
     TBL_FIRM_ST      = 8'd11,  // read only, index 0: firm used in data words 0 and 1
-    TBL_MODE         = 8'd12   // account mode, index = account (also mapped at RegMode)
+    TBL_MODE         = 8'd12,  // account mode, index = account (also mapped at RegMode)
+    TBL_SESSION_ST   = 8'd13   // read only: session rate bucket, index = session
   } tbl_id_e;
 
   localparam int unsigned TblDataWords = 16;
