@@ -279,11 +279,11 @@ with 100,000 messages, since eight more runs of it would not fit the CI time. On
 ``make soak-top_soak_throughput_s3``.
 
 The figures below were measured with one shared payload buffer of 128 beats and 32 messages per port, holding a
-linked queue per session. Each row is one run of 100,000 messages, and the share is of the order slots (headers)
-and report slots (reports) in the window. Every run misses the requirement, so top_tb_throughput stays in the
-known issues. On the slow seeds some messages wait about 1,500 cycles from their first beat in to their first beat
-out, while the lanes are valid in about a third of their cycles. With a queue of 16 beats per (port, session), an
-earlier build gave 89.3 headers per 100 slots on the CI seed and 89.3 to 92.2 on seeds 2 to 9.
+linked queue per session, and lanes that start the next message as the final beat is released. Each row is one
+run of 100,000 messages, and the share is of the order slots (headers) and report slots (reports) in the window.
+Only seed 7 meets the requirement, so top_tb_throughput stays in the known issues. Two earlier builds gave less:
+queues of 16 beats per (port, session) reached 89.3 to 92.2 headers per 100 slots over the nine runs, and the
+shared buffer before the lane change 71.8 to 95.8.
 
 .. list-table::
    :header-rows: 1
@@ -295,40 +295,40 @@ earlier build gave 89.3 headers per 100 slots on the CI seed and 89.3 to 92.2 on
      - Reports per 100 slots
    * - ``make test-top_tb_throughput``
      - CI
-     - 92.5
-     - 99.2
+     - 98.5
+     - 99.9
    * - ``make soak-top_soak_throughput_s2``
      - 2
-     - 87.5
-     - 93.0
+     - 95.2
+     - 99.3
    * - ``make soak-top_soak_throughput_s3``
      - 3
-     - 91.5
-     - 97.6
+     - 99.4
+     - 99.5
    * - ``make soak-top_soak_throughput_s4``
      - 4
-     - 95.8
+     - 97.8
      - 99.7
    * - ``make soak-top_soak_throughput_s5``
      - 5
-     - 77.7
-     - 83.9
+     - 95.9
+     - 99.6
    * - ``make soak-top_soak_throughput_s6``
      - 6
-     - 92.9
-     - 99.1
+     - 100
+     - 99.9
    * - ``make soak-top_soak_throughput_s7``
      - 7
-     - 84.4
-     - 89.8
+     - 100
+     - 100
    * - ``make soak-top_soak_throughput_s8``
      - 8
-     - 71.8
-     - 77.8
+     - 95.8
+     - 99.4
    * - ``make soak-top_soak_throughput_s9``
      - 9
-     - 73.8
-     - 80.6
+     - 93.7
+     - 99.3
 
 Cover points
 ------------
