@@ -185,7 +185,7 @@ or run that covers it. A test that does not exist yet is marked as planned.
        port's messages in order on each session port. Each port has a payload buffer with a queue per session,
        and its queues start independently.
      - msgpath_voq_hol (B1 leaves before A1, per-session order and the reject stream checked),
-       msgpath_egress_random; top-level scoreboard on the verifier's branch
+       msgpath_egress_random, top_tb_v2_lane_held, top_tb_session_held
    * - V5
      - Port 2 has five accepted messages with early ``tlast`` in five session queues and stops reading rejects.
        Each cut lane waits for reject FIFO room that never comes, and its session stops for every strategy.
@@ -194,7 +194,7 @@ or run that covers it. A test that does not exist yet is marked as planned.
        message the port can have in flight, and is free at once. Releases go to report cycles, and LATE_ABORT
        rejects drain from the late-abort queue when the reject FIFO has room.
      - msgpath_voq_late_cuts (five cuts at once with the reject stream stalled, other ports' traffic on those
-       sessions completes), LateNeverBlocked_A in lpw_egress, msgpath_egress_rejstall
+       sessions completes), LateNeverBlocked_A in lpw_egress, msgpath_egress_rejstall, top_tb_v5_cuts_stalled
    * - M1
      - An order has a replace pending when the exchange rejects the new order. The gate frees the key at once,
        the strategy reuses the token with a new order and a new replace, and the exchange reject of the first

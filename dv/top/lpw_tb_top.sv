@@ -212,6 +212,11 @@ module lpw_tb_top #(
   int first_beat_free_hist[int];
   int dut_reason[longint];  // by port and sequence number
   bit dut_accept[longint];
+  longint egress_first_seen[longint];  // first beat valid on the lane, by port and sequence number
+  longint egress_done_seen[longint];   // last beat taken by the session
+  longint egress_latency_seen[longint];  // first beat in to first beat out
+  longint port_last_left[8];  // highest sequence number that has left on any lane
+  longint cross_session_overtakes = 0;
   bit expect_first_access = 0;
   bit first_access_done = 0;
   longint last_write_cycle = -1;  // control write accepted most recently
@@ -232,7 +237,7 @@ module lpw_tb_top #(
   // expected session messages by lane and port
   lpw_egress_exp egress_q[8][8][$];
   longint lane_prev_end[8];
-  longint port_prev_body[8];
+  longint port_prev_body[8][8];  // by port and session, since each (port, session) queue streams alone
 
   int max_waited[8];
   int max_staged_wait[8];
@@ -450,6 +455,11 @@ module lpw_tb_top #(
     e = egress_q[lane][found].pop_front();
     messages_forwarded++;
     walker_note_order(lane, e);
+    egress_first_seen[key_of(e.port, e.seq)] = sess[lane].rx_first_valid;
+    egress_done_seen[key_of(e.port, e.seq)] = cycle;
+    egress_latency_seen[key_of(e.port, e.seq)] = sess[lane].rx_first_valid - e.first_in;
+    if (e.seq < port_last_left[e.port]) cross_session_overtakes++;
+    else port_last_left[e.port] = e.seq;
     if (sess[lane].rx_user != e.abort && !walker_race_abort(e, sess[lane].rx_user)) begin
       error($sformatf(
             "session %0d, port %0d message %0d: abort %0d, expected %0d",
@@ -471,11 +481,11 @@ module lpw_tb_top #(
             ));
     end
 
-    // first beat latency, strict when the lane and the port hold nothing earlier
+    // first beat latency, strict when the lane and the port's queue for it hold nothing earlier
     out_latency = sess[lane].rx_first_valid - e.first_in;
     first_beat_hist[int'(out_latency)]++;
     free = e.waited == 0 && e.header_cycle == e.first_in + 3 && lane_prev_end[lane] <= e.grant_cycle &&
-        port_prev_body[e.port] <= e.grant_cycle;
+        port_prev_body[e.port][lane] <= e.grant_cycle;
     if (free) begin
       first_beat_free_hist[int'(out_latency)]++;
       if (sess[lane].rx_first_valid != e.grant_cycle + 3 || out_latency > 8) begin
@@ -490,7 +500,7 @@ module lpw_tb_top #(
       end
     end
     lane_prev_end[lane] = cycle;
-    port_prev_body[e.port] = sess[lane].rx_body_end;
+    port_prev_body[e.port][lane] = sess[lane].rx_body_end;
 
     if (!sess[lane].rx_user) sess[lane].on_order(sess[lane].rx_beats, cycle);
   endfunction
@@ -862,7 +872,15 @@ module lpw_tb_top #(
       end
       quiet = busy ? 0 : quiet + 1;
     end
-    if (quiet < 40) error("drain: traffic did not settle");
+    if (quiet < 40) begin
+      error("drain: traffic did not settle");
+      $display("  model idle %0d, strategy valid %b ready %b, session valid %b ready %b, report valid %b ready %b",
+               lpw_model_idle(), strat_tvalid, strat_tready, sess_tvalid, sess_tready, rpt_tvalid,
+               rpt_tready);
+      for (int p = 0; p < 8; p++)
+        $display("  port %0d: %0d queued, beat %0d; session %0d: %0d reports pending", p,
+                 strat[p].queue.size(), strat[p].beat, p, sess[p].pending.size());
+    end
   endtask
 
   // Lists the records the design holds, once, to help find a leaked order.
@@ -1081,6 +1099,8 @@ module lpw_tb_top #(
     print_hist("verdict latency (cycles after last header beat)", latency_hist);
     print_hist("first beat in to first beat out, all", first_beat_hist);
     print_hist("first beat in to first beat out, free lane", first_beat_free_hist);
+    $display("messages that left after a later message of their port on another session: %0d",
+             cross_session_overtakes);
     $display("verdicts %0d, forwarded %0d, rejects %0d, reports %0d, order slots %0d busy %0d",
              verdicts_seen, messages_forwarded, rejects_seen, reports_in, lpw_model_stat(2),
              lpw_model_stat(3));
@@ -1103,7 +1123,8 @@ module lpw_tb_top #(
       for (int q = 0; q < 8; q++) egress_q[p][q].delete();
       lane_prev_end[p] = 0;
       prev_grant[p] = -1;
-      port_prev_body[p] = 0;
+      for (int q = 0; q < 8; q++) port_prev_body[p][q] = 0;
+      port_last_left[p] = 0;
     end
     aud_rx.delete();
     aud_first = -1;
