@@ -41,8 +41,13 @@ module lpw_verdict (
   // an accept gives the first waived one. An op without an account takes no
   // reason from the serializer, since ACCOUNT_UNSETTLED ranks ahead of them.
   logic ser_checked;
+  logic framing_reject;
 
   assign ser_checked = !vd_acct_void_i;
+
+  // A framing-group reject reports no account, also for a replace whose record names one
+  assign framing_reject = vd_nonwaivable_i inside {RSN_FRAMING, RSN_BAD_TYPE, RSN_BAD_SESSION,
+                                                   RSN_SESSION_DISABLED};
 
   reason_e nonwaivable;
   reason_e waivable;
@@ -104,7 +109,7 @@ module lpw_verdict (
     verdict_d.session     = vd_op_i.hdr.session;
     verdict_d.msg_type    = vd_op_i.hdr.msg_type;
     verdict_d.token       = vd_op_i.hdr.token;
-    verdict_d.credit_used = ser_checked ? ser_credit_used_i : '0;
+    verdict_d.credit_used = (ser_checked && !framing_reject) ? ser_credit_used_i : '0;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
