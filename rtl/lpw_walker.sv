@@ -44,6 +44,7 @@ module lpw_walker #(
   localparam int unsigned WordBits = 64;
   localparam int unsigned NumWords = NumRecords / WordBits;
   localparam int unsigned IndexW = (NumWords > 1) ? $clog2(NumWords) : 1;
+  localparam logic [IndexW:0] PassWords = (IndexW + 1)'(NumWords);  // words loaded in one pass
   localparam int unsigned PtrW = $clog2(NumRecords);
   localparam int unsigned BitW = $clog2(WordBits);
   localparam int unsigned LevelW = $clog2(QueueDepth + 1);
@@ -244,7 +245,7 @@ module lpw_walker #(
 
         if (start[l]) begin
           busy_q[l]   <= 1'b1;
-          left_q[l]   <= (IndexW + 1)'(NumWords);
+          left_q[l]   <= PassWords;
           repass_q[l] <= 1'b0;
         end else begin
           if (pass_end[l]) begin
