@@ -39,7 +39,7 @@ u32 token_hash(u32 token, u32 session) {
 
 bool waivable(int reason) {
   return (reason >= kQtyZero && reason <= kTypeNotPermitted) ||
-         (reason >= kPositionLimit && reason <= kRateAccount);
+         (reason >= kPositionLimit && reason <= kFirmLimit) || reason == kRateAccount;
 }
 
 int StratMsg::kind() const {
@@ -152,6 +152,7 @@ void Model::reset() {
   reports_granted_ = 0;
   order_slots_ = 0;
   busy_order_slots_ = 0;
+  ring_reset();
 }
 
 void Model::start(i64 first_cycle) {
@@ -307,7 +308,7 @@ void Model::apply_write(u32 addr, u32 data) {
   } else if (addr >= kRegTblData && addr < kRegTblData + 4 * kTblWords) {
     tbl_data_[(addr - kRegTblData) / 4] = data;
   } else if (addr == kRegTblCmd) {
-    if (data == 2) table_write();
+    if (!host_command(data & 3) && (data & 3) == 2) table_write();
   } else if (addr >= kRegMode && addr < kRegMode + 4 * u32(sizes_.accounts)) {
     int account = int((addr - kRegMode) / 4);
     mode_log_.push_back({cycle_, account, mode_[account]});
@@ -431,6 +432,7 @@ int Model::find_position(int account, u32 instrument) const {
 // ARBITRATION
 void Model::order_grant(i64 cycle) {
   order_slots_++;
+  if (readback_skip(cycle)) return;
   int inflight_all = 0;
   int inflight_port[kPorts] = {};
   for (const Op &op : inflight_) {
@@ -449,6 +451,7 @@ void Model::order_grant(i64 cycle) {
     if (credit && audit_room && chosen < 0) chosen = port;
   }
   if (any_staged) busy_order_slots_++;
+  readback_grant(cycle, chosen >= 0);
   if (chosen < 0) return;
 
   rr_order_ = (chosen + 1) % kPorts;
@@ -599,7 +602,7 @@ void Model::evaluate_order(StratMsg &msg) {
     return;
   }
   const SessionCfg &cfg = bank.session_cfg[msg.port * kSessions + session];
-  if (!cfg.enable || cfg.account >= sizes_.accounts) {
+  if (kind != kKindCancel && (!cfg.enable || cfg.account >= sizes_.accounts)) {
     fails.push_back(kSessionDisabled);
     finish(false);
     record_credit();
@@ -642,7 +645,9 @@ void Model::evaluate_order(StratMsg &msg) {
   i64 price = msg.price();
   int side = msg.side();
   int order_type = msg.order_type();
-  int inst = lookup_instrument(msg.instrument());
+  InstEntry inst_entry;
+  RefPrice ref_entry;
+  int inst = lookup_instrument_at(msg.instrument(), msg.grant_cycle + 2, &inst_entry, &ref_entry);
   i64 notional_signed = i64(sat_notional(price, qty));
   i64 credit_new = credit_of(price, qty);
 
@@ -685,12 +690,12 @@ void Model::evaluate_order(StratMsg &msg) {
   if (qty == 0) fails.push_back(kQtyZero);
   if (lim && qty > lim->max_qty) fails.push_back(kQtyMax);
   if (inst >= 0) {
-    const InstEntry &e = inst_[inst];
+    const InstEntry &e = inst_entry;
     bool low_clear = e.lot_shift == 0 || (qty & ((u32(1) << e.lot_shift) - 1)) == 0;
     u32 odd_part = u32(u64(qty >> e.lot_shift) * e.lot_inv);
     if (!low_clear || odd_part > e.lot_max) fails.push_back(kLotSize);
     if (e.collar_mode == 1 || e.collar_mode == 2) {
-      const RefPrice &ref = refprice_[inst];
+      const RefPrice &ref = ref_entry;
       if (!ref.valid) {
         fails.push_back(kNoRefPrice);
       } else {
@@ -752,7 +757,7 @@ void Model::evaluate_order(StratMsg &msg) {
   }
 
   // limits
-  i64 now = msg.grant_time;
+  u64 now = u64(msg.grant_time);
   bool rate_session_on = bank.session_rate[session].interval != 0;
   bool rate_account_on = lim && lim->rate_interval != 0;
   if (lim) {
@@ -761,11 +766,11 @@ void Model::evaluate_order(StratMsg &msg) {
     if (i128(credit_[account]) + credit_delta > i128(lim->credit_limit))
       fails.push_back(kCreditLimit);
     if (i128(firm_) + credit_delta > i128(bank.firm_limit)) fails.push_back(kFirmLimit);
-    if (rate_account_on && i128(account_tat_[account]) - now > i128(lim->rate_burst))
+    if (rate_account_on && i128(u64(account_tat_[account])) - i128(now) > i128(lim->rate_burst))
       fails.push_back(kRateAccount);
   }
-  if (rate_session_on &&
-      i128(session_tat_[session]) - now > i128(bank.session_rate[session].burst))
+  if (rate_session_on && i128(u64(session_tat_[session])) - i128(now) >
+                             i128(bank.session_rate[session].burst))
     fails.push_back(kRateSession);
 
   if (!finish(account >= 0)) {
@@ -776,9 +781,9 @@ void Model::evaluate_order(StratMsg &msg) {
   // commit
   if (rate_session_on)
     session_tat_[session] =
-        std::max(session_tat_[session], now) + i64(bank.session_rate[session].interval);
+        i64(std::max(u64(session_tat_[session]), now) + bank.session_rate[session].interval);
   if (rate_account_on)
-    account_tat_[account] = std::max(account_tat_[account], now) + i64(lim->rate_interval);
+    account_tat_[account] = i64(std::max(u64(account_tat_[account]), now) + lim->rate_interval);
   Position &pos = positions_[pos_index];
   if (pos_alloc) {
     pos = Position();
@@ -1186,6 +1191,7 @@ void Model::step(i64 cycle, u64 time, u32 rej_tready, bool aud_tready, bool kill
     writes_.clear();
     return;
   }
+  ring_cycle(cycle);
 
   // grants
   if (is_even(cycle)) {
@@ -1275,7 +1281,8 @@ bool Model::idle() const {
       return false;
   }
   return inflight_.empty() && cuts_.empty() && !release_ && audit_fifo_.empty() &&
-         writes_.empty();
+         writes_.empty() && host_cmds_.empty() && feed_reg_.empty() && feed_writes_.empty() &&
+         ref_rx_.empty();
 }
 
 int Model::live_token(int port, u32 pick, u32 *token, int *session, int *side, u32 *instrument,

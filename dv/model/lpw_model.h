@@ -90,6 +90,8 @@ enum Event : int {
   kEvtSaturation = 9,
   kEvtLateAbort = 10,
   kEvtRelease = 11,
+  kEvtMalformedFeed = 12,
+  kEvtFeedUnknown = 13,
   kEvtOrderEnd = 14,
   kEvtPositionFree = 15,
   kNumEvents = 17
@@ -135,6 +137,7 @@ struct Timing {
   int audit_margin = 2;         // audit space needed for a grant
   int report_stage = 2;         // a report is staged H_r + 2 after its last beat
   int report_blind = 5;         // a report does not see a new order granted R - 1 .. R - 5
+  int readback_grants = 4;      // granted even cycles before one is left empty for a readback
   bool trace = false;
 };
 
@@ -388,6 +391,16 @@ class Model {
                  u32 *qty, u32 *filled, int *pending) const;
   std::string check_invariants() const;
   int mode(int account) const { return mode_[account]; }
+
+  // second ring
+  void ref_beat(i64 cycle, u64 data, bool last);
+  bool ref_ready = false;  // expected ref_tready in the cycle just stepped
+  i64 account_tat(int account) const { return account_tat_[account]; }
+  i64 session_tat(int session) const { return session_tat_[session]; }
+  const RefPrice &refprice(int slot) const { return refprice_[slot]; }
+  const InstEntry &instrument(int slot) const { return inst_[slot]; }
+  u64 readback_skips() const { return readback_skips_; }
+  u64 feed_applied() const { return feed_applied_; }
   u64 ops_granted() const { return ops_granted_; }
   u64 reports_granted() const { return reports_granted_; }
   u64 order_slots() const { return order_slots_; }
@@ -426,6 +439,54 @@ class Model {
   bool is_even(i64 cycle) const { return ((cycle - first_cycle_) & 1) == 0; }
   u64 key(int session, u32 token) const { return (u64(session) << 32) | token; }
   void fail(const std::string &text);
+
+  // second ring
+  struct HostCmd {
+    i64 written = 0;
+    i64 first_step = -1;
+    i64 end = -1;
+    int table = 0;
+    bool write = false;
+    u32 index = 0;
+    u32 data[kTblWords] = {};
+    InstEntry move_entry;
+    RefPrice move_price;
+  };
+  struct FeedUpdate {
+    u32 instrument = 0;
+    i64 price = 0;
+    i64 enter = 0;
+  };
+  struct FeedWrite {
+    i64 cycle = 0;
+    int slot = -1;
+    i64 price = 0;
+  };
+  struct TableLog {
+    i64 cycle = 0;
+    int slot = 0;
+    InstEntry entry;
+    RefPrice price;
+  };
+  void ring_reset();
+  void ring_cycle(i64 cycle);
+  bool host_command(u32 command);
+  bool host_busy(i64 cycle) const;
+  bool readback_skip(i64 cycle);
+  void readback_grant(i64 cycle, bool granted);
+  void set_slot(int slot, const InstEntry &entry, const RefPrice &price);
+  int lookup_instrument_at(u32 instrument, i64 cycle, InstEntry *entry, RefPrice *price) const;
+  std::deque<HostCmd> host_cmds_;
+  std::vector<u64> ref_rx_;
+  std::vector<std::pair<u64, bool>> ref_beats_now_;
+  std::deque<FeedUpdate> feed_reg_;
+  std::deque<FeedWrite> feed_writes_;
+  std::deque<TableLog> table_log_;
+  bool readback_wait_ = false;
+  i64 readback_from_ = 0;
+  int readback_count_ = 0;
+  u64 readback_skips_ = 0;
+  u64 feed_applied_ = 0;
 
   Sizes sizes_;
   bool started_ = false;

@@ -38,6 +38,7 @@ void lpw_model_set_option(const char *name, int value) {
   if (!strcmp(name, "audit_high_reset")) t.audit_high_reset = value;
   if (!strcmp(name, "kill_pin_delay")) t.kill_pin_delay = value;
   if (!strcmp(name, "trace")) t.trace = value != 0;
+  if (!strcmp(name, "readback_grants")) t.readback_grants = value;
 }
 
 void lpw_model_reset() { model->reset(); }
@@ -180,6 +181,24 @@ int lpw_model_live_token(int port, int pick, int *token, int *session, int *side
   *qty = int(q);
   *filled = int(f);
   return found;
+}
+
+// SECOND RING
+void lpw_model_ref_beat(long long cycle, long long data, int last) {
+  model->ref_beat(cycle, u64(data), last != 0);
+}
+int lpw_model_ref_ready() { return model->ref_ready ? 1 : 0; }
+long long lpw_model_account_tat(int account) { return model->account_tat(account); }
+long long lpw_model_session_tat(int session) { return model->session_tat(session); }
+int lpw_model_refprice(int slot, long long *price) {
+  *price = model->refprice(slot).price;
+  return model->refprice(slot).valid ? 1 : 0;
+}
+int lpw_model_inst_slot(int slot) {
+  return model->instrument(slot).valid ? int(model->instrument(slot).instrument) : -1;
+}
+long long lpw_model_ring_stat(int which) {
+  return (long long)(which == 0 ? model->readback_skips() : model->feed_applied());
 }
 
 const char *lpw_model_error() { return model->error.c_str(); }

@@ -745,11 +745,10 @@ task automatic test_kill();
   check_state(4);
 endtask
 
-// FEED PORT IS NOT BUILT: IT MUST ACCEPT NOTHING
+// FEED PORT UNDER RANDOM ORDER TRAFFIC
 task automatic test_feed_port();
   setup_default(4);
-  ref_valid_next = 1;
-  run_random(300, 300, 0, 0);
+  run_feed_port();
 endtask
 
 // MODEL-CHECKING COUNTEREXAMPLES

@@ -122,6 +122,20 @@ package lpw_tb_pkg;
     output int filled,
     output int pending
   );
+  import "DPI-C" function void lpw_model_ref_beat(
+    longint cycle,
+    longint data,
+    int last
+  );
+  import "DPI-C" function int lpw_model_ref_ready();
+  import "DPI-C" function longint lpw_model_account_tat(int account);
+  import "DPI-C" function longint lpw_model_session_tat(int session);
+  import "DPI-C" function int lpw_model_refprice(
+    int slot,
+    output longint price
+  );
+  import "DPI-C" function int lpw_model_inst_slot(int slot);
+  import "DPI-C" function longint lpw_model_ring_stat(int which);
   import "DPI-C" function string lpw_model_error();
   import "DPI-C" function string lpw_model_invariants();
   import "DPI-C" function int lpw_model_inst_hash(int instrument);
@@ -164,6 +178,18 @@ package lpw_tb_pkg;
     for (int b = 4; b < beats; b++) msg.beats.push_back({client[31:0], 32'(b)});
     msg.last_at = beats - 1;
     for (int b = 0; b < beats; b++) msg.gaps.push_back(0);
+    msg.stall = 0;
+    msg.stall_at = 0;
+    return msg;
+  endfunction
+
+  function automatic lpw_tb_msg_t make_update(logic [31:0] instrument, longint price);
+    lpw_tb_msg_t msg;
+    msg.beats.push_back({instrument, 24'h0, RefPriceMsgType});
+    msg.beats.push_back(price);
+    msg.gaps.push_back(0);
+    msg.gaps.push_back(0);
+    msg.last_at = 1;
     msg.stall = 0;
     msg.stall_at = 0;
     return msg;
@@ -214,6 +240,7 @@ package lpw_tb_pkg;
   `include "lpw_strategy_bfm.svh"
   `include "lpw_session_bfm.svh"
   `include "lpw_axil_bfm.svh"
+  `include "lpw_feed_bfm.svh"
   `include "lpw_tb_soft.svh"
 
 endpackage

@@ -28,6 +28,8 @@ task automatic run_random(longint messages, int chunk, bit errors_on, bit pressu
     drain();
     errors_before = errors;
     check_state(NumAccounts < 8 ? NumAccounts : 8);
+    check_rate_state(NumAccounts < 8 ? NumAccounts : 8);
+    check_feed_events();
     if (recheck && errors != errors_before) begin
       // Tell a lost update from one that waits for later traffic.
       recheck = 0;
@@ -94,6 +96,7 @@ task automatic run_reset_test();
   longint ticket_w, ticket_r;
   gen_budget = gen_count + 400;
   pct_error  = 5;
+  feed.rate_pct = 40;
   set_traffic(1);
   repeat (300) @(negedge clk);
   set_traffic(0);
@@ -110,8 +113,10 @@ task automatic run_reset_test();
   set_traffic(1);
   while (gen_count < gen_budget) @(negedge clk);
   set_traffic(0);
+  feed.rate_pct = 0;
   drain();
   check_state(NumAccounts < 8 ? NumAccounts : 8);
+  check_feed_events();
 endtask
 
 task automatic apply_reset_keep_offer();
@@ -135,6 +140,8 @@ task automatic apply_reset_keep_offer();
   dut_accept.delete();
   axil.flush();
   software.clear();
+  feed.flush();
+  feed.push(make_update(32'h7200, 64'd5));
   for (int p = 0; p < 8; p++) begin
     msg = make_order(MSG_CANCEL, 8'(p), 0, 0, 32'h7000 + p, 0, 0, 0, client_of(p));
     send(p, msg);
@@ -163,12 +170,15 @@ task automatic run_test(string name);
       longint messages;
       if (!$value$plusargs("messages=%d", messages)) messages = 4000;
       setup_default(6);
+      ring_random_setup();
+      feed.malformed_pct = 5;
       run_random(messages, 1000, 1, 1);
     end
     "random_clean": begin
       longint messages;
       if (!$value$plusargs("messages=%d", messages)) messages = 3000;
       setup_default(6);
+      ring_random_setup();
       run_random(messages, 1000, 0, 1);
     end
     "throughput": begin

@@ -17,12 +17,13 @@ module lpw_tb_top #(
   logic rst_ni = 1'b1;
   longint cycle = 0;
   logic [63:0] time_ns;
+  longint time_step = 0;  // added to time_i, a multiple of 2^16 keeps time16 on the cycle count
 
   always #1 clk = !clk;
 
   always @(posedge clk) begin
     cycle   <= cycle + 1;
-    time_ns <= TimeBase + 64'(cycle + 1);
+    time_ns <= TimeBase + 64'(cycle + 1) + 64'(time_step);
   end
 
   // DUT PORTS
@@ -133,6 +134,7 @@ module lpw_tb_top #(
   lpw_session_bfm sess[8];
   lpw_axil_bfm axil;
   lpw_tb_soft software;
+  lpw_feed_bfm feed;
 
   int rej_ready_pct[8];
   int aud_ready_pct;
@@ -140,7 +142,6 @@ module lpw_tb_top #(
   bit aud_ready_next;
   bit kill_global_next;
   bit [7:0] kill_session_next;
-  bit ref_valid_next;
 
   always @(posedge clk) begin
     for (int p = 0; p < 8; p++) begin
@@ -164,9 +165,9 @@ module lpw_tb_top #(
     axil_rready <= axil.rready;
     kill_global <= kill_global_next;
     kill_session <= kill_session_next;
-    ref_tvalid <= ref_valid_next;
-    ref_tdata <= {32'd7, 32'h21};
-    ref_tlast <= 1'b0;
+    ref_tvalid <= feed.valid;
+    ref_tdata <= feed.data;
+    ref_tlast <= feed.last;
   end
 
   // TEST STATE
@@ -192,6 +193,7 @@ module lpw_tb_top #(
   int dut_reason[longint];  // by port and sequence number
   bit dut_accept[longint];
   bit expect_first_access = 0;
+  longint last_write_cycle = 0;
   bit first_access_done = 0;
 
   // generator settings
@@ -629,6 +631,7 @@ module lpw_tb_top #(
         sess[p].report_advance(0, t);
       end
       axil.advance(0, 0, 0, 0, 0, 0, 0);
+      feed.advance(0);
       return;
     end
 
@@ -646,17 +649,16 @@ module lpw_tb_top #(
                 rpt_tready
                 ));
         if (expect_first_access) begin
-          if (strat_tvalid != 8'hFF || rpt_tvalid != 8'hFF || !axil_awvalid)
+          if (strat_tvalid != 8'hFF || rpt_tvalid != 8'hFF || !axil_awvalid || !ref_tvalid)
             error("first access: stimulus not presented in cycle 0");
           if (!(axil_awready && axil_wready)) error("first access: write not accepted in cycle 0");
           first_access_done = 1;
         end
-      end else if (rpt_tready != 0 || axil_awready || axil_wready || axil_arready ||
+      end else if (rpt_tready != 0 || ref_tready || axil_awready || axil_wready || axil_arready ||
                    rej_tvalid != 0 || sess_tvalid != 0 || aud_tvalid) begin
         error("a port is active before the strategy ports accept");
       end
     end
-    if (ref_tready) error("reference price port accepted an update");
 
     // inputs of this cycle
     s_fire = strat_tvalid & strat_tready;
@@ -678,6 +680,8 @@ module lpw_tb_top #(
         end
       end
       if (aw_fire) lpw_model_reg_write(int'(axil_awaddr), int'(axil_wdata));
+      if (aw_fire) last_write_cycle = t;
+      if (ref_tvalid && ref_tready) lpw_model_ref_beat(t, ref_tdata, int'(ref_tlast));
 
       // A cut message is named by the port and sequence number in its client data (beat 3).
       for (int s = 0; s < 8; s++) begin
@@ -694,6 +698,9 @@ module lpw_tb_top #(
         $finish;
       end
       pull_egress();
+      if (ref_tready != lpw_model_ref_ready())
+        error($sformatf("reference price tready %0d, expected %0d", ref_tready,
+                        lpw_model_ref_ready()));
     end
     if (s_fire != 0 || r_fire != 0 || rej_tvalid != 0 || sess_tvalid != 0 || aud_tvalid)
       last_progress = t;
@@ -744,6 +751,9 @@ module lpw_tb_top #(
       rej_ready_next[p] = $urandom_range(99) < rej_ready_pct[p];
     end
     aud_ready_next = $urandom_range(99) < aud_ready_pct;
+    if (feed.rate_pct != 0 && feed.queue.size() == 0 && $urandom_range(99) < feed.rate_pct)
+      feed.random_update(software.inst_ids);
+    feed.advance(ref_tvalid && ref_tready);
     axil.advance(aw_fire, b_fire, axil_bresp, ar_fire, r_fire_axil, axil_rdata, axil_rresp);
     while (axil.failures.size() != 0) error(axil.failures.pop_front());
     while (software.failures.size() != 0) error(software.failures.pop_front());
@@ -827,7 +837,7 @@ module lpw_tb_top #(
     quiet = 0;
     while (quiet < 40 && cycle - begin_cycle < limit) begin
       @(negedge clk);
-      busy = !lpw_model_idle() || axil.state != 0;
+      busy = !lpw_model_idle() || axil.state != 0 || feed.busy();
       for (int p = 0; p < 8; p++) begin
         busy |= strat[p].busy() || sess[p].busy() || sess[p].rx_open;
         for (int q = 0; q < 8; q++) busy |= egress_q[p][q].size() != 0;
@@ -1080,6 +1090,7 @@ module lpw_tb_top #(
     aud_first = -1;
     axil.flush();
     software.clear();
+    feed.flush();
     repeat (cycles) @(posedge clk);
     #0.3 rst_ni = 1'b1;
   endtask
@@ -1096,12 +1107,12 @@ module lpw_tb_top #(
     end
     axil = new();
     software = new(axil, InstBuckets);
+    feed = new();
     aud_ready_pct = 100;
     rej_ready_next = '1;
     aud_ready_next = 1;
     kill_global_next = 0;
     kill_session_next = 0;
-    ref_valid_next = 0;
     lpw_model_create(NumAccounts, InstBuckets, PosSets, IdxBuckets, NumRecords);
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));

@@ -12,6 +12,7 @@ $(TOP_MODEL_LIB): dv/model/lpw_model.cpp dv/model/lpw_model_dpi.cpp dv/model/lpw
 	$(CXX) -std=c++17 -O2 -Wall -Wextra -c dv/model/lpw_model.cpp -o $(@D)/lpw_model.o
 	$(CXX) -std=c++17 -O2 -Wall -Wextra -c dv/model/lpw_model_dpi.cpp -o $(@D)/lpw_model_dpi.o
 	ar rcs $@ $(@D)/lpw_model.o $(@D)/lpw_model_dpi.o
+	$(CXX) -std=c++17 -O2 -Wall -Wextra -c dv/model/lpw_model_ring.cpp -o $(@D)/lpw_model_ring.o && ar rs $@ $(@D)/lpw_model_ring.o
 TOP_SMALL := -GNumAccounts=4 -GInstBuckets=4 -GPosSets=8 -GIdxBuckets=128 -GNumRecords=1024
 
 $(TOP_TB_DIR)/small/lpw_tb_top: $(TOP_TB_DEPS) $(TOP_MODEL_LIB)
