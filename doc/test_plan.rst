@@ -179,8 +179,10 @@ Tests
      - The global kill pin swept around an order of a monitor account, and a session kill pin.
      - R11, kill pin timing
    * - top_tb_feed_port
-     - ``ref_tvalid_i`` is held high through random traffic and ``ref_tready_o`` must stay low.
-     - feed port not built
+     - Random reference price updates of known and unknown instruments, with ``tvalid`` gaps and malformed
+       messages, through 300 random orders. ``ref_tready_o`` is compared with the model in every cycle, and
+       ``MALFORMED_FEED`` and ``FEED_UNKNOWN`` are read back.
+     - feed port, update register
    * - top_tb_dup_next_slot
      - Two ports send a new order for one key in the same cycle, so they are granted in consecutive slots.
        One is accepted and the other gets DUP_TOKEN.
@@ -228,9 +230,66 @@ Tests
      - On every session, a partial fill and then a completing fill of one order back to back with the
        completing fill of a second order. Both orders are freed.
      - fills on every report port
+   * - top_tb_rate_reasons
+     - RATE_SESSION, RATE_ACCOUNT, both failing at once (RATE_SESSION wins), and RATE_ACCOUNT waived for a
+       monitor account.
+     - rate reasons and their priority
+   * - top_tb_rate_burst
+     - Sixteen back-to-back orders of one account with a tolerance of five intervals, then one order every 48
+       cycles at an interval of 40 ns. The first six must pass, RATE_ACCOUNT must appear, and every steady
+       order must pass.
+     - burst and steady rate
+   * - top_tb_rate_time_jump
+     - ``time_i`` jumps forward and steps back by whole 2\ :sup:`16` ns epochs, and a jump is swept over the
+       cycles around the grant of an order. Both outcomes must occur.
+     - time sampled in *G*, backward step
+   * - top_tb_rate_forward
+     - Two ports of one account, and two ports on one session, send at offsets of 0 to 11 cycles. Each pair
+       gives exactly one accept.
+     - rate forwarding between consecutive slots
+   * - top_tb_rate_reject_free
+     - Orders rejected with QTY_ZERO and CREDIT_LIMIT move no bucket, so the order behind them passes.
+     - all or nothing with exposure
+   * - top_tb_rate_commit
+     - A commit that turns a full account bucket off, swept between two orders of one port. Both outcomes
+       must occur.
+     - rate parameters at a commit
+   * - top_tb_rate_replace_cancel
+     - A replace is rejected by the account and by the session bucket, and a cancel right behind it passes.
+     - which messages are rate checked
+   * - top_tb_feed_race
+     - An update that moves the reference price from 500 to 515 is swept from 8 cycles before to 10 cycles
+       after a buy at 520 with a 10-tick collar. Both prices must be seen, each where the model puts it.
+     - feed against orders, whole old or whole new price
+   * - top_tb_feed_move
+     - ``TBL_MOVE_INST`` of an instrument with an update for it swept over 16 offsets, and orders for it in
+       flight. Both slots are read back after each move.
+     - host move against a feed update (S5)
+   * - top_tb_feed_unknown
+     - An update for an instrument not in the table, a first price for an instrument without one, and three
+       malformed messages. The counters are read back.
+     - FEED_UNKNOWN, MALFORMED_FEED, valid bit of a feed price
+   * - top_tb_feed_full_rate
+     - Back-to-back updates with orders and reports at full rate for 6,000 cycles. At least one update every
+       two cycles must be taken.
+     - feed throughput
+   * - top_tb_cancel_disabled
+     - Cancels of live orders with the session configuration disabled, in drain, killed and monitor mode, and
+       under a global and a session kill register. New orders and replaces next to them are rejected.
+     - cancel rule
+   * - top_tb_readback_bound
+     - Forty readbacks of ``ACCOUNT_ST``, ``POSITION``, ``FIRM_ST`` and ``RECORD`` under full load with feed
+       traffic. Busy must read 0 by *W* + 30, and the model must have left at least one order slot empty.
+     - readback bound
+
+The random tests (``top_tb_random_s1``, ``top_tb_random_s2``, ``top_tb_random_clean``) draw random rate
+parameters for every session and account and run the feed handler with random updates of known and unknown
+instruments, so the invariants are checked with the whole second ring active. At every state check they also
+read the rate bucket of every session and account in use and the feed counters. The reset test runs feed
+traffic before the reset and offers an update in cycle 0 after it.
 
 ``make soak`` runs 60,000 random messages on the small build and a smoke test and 40,000 random messages on the
-full-size build.
+full-size build, and 40,000 random messages with the second ring on each of two more seeds.
 
 Cover points
 ------------
@@ -248,9 +307,9 @@ The tests print, and the directed tests require, the following:
 Not covered
 -----------
 
-* The rate limiter, the reference price feed and the kill walker are not built. Their rules are in the model
-  where the specification fixes them, but no test expects RATE_SESSION, RATE_ACCOUNT, a feed update or a walker
-  cancel. The feed port is only checked to accept nothing.
+* The kill walker is not built, so no test expects a walker cancel.
+* A host ``TBL_INSTRUMENT`` or ``TBL_REFPRICE`` write is never issued while random feed traffic runs, so the
+  order of a host write and an update on one slot is only checked in ``top_tb_feed_move``.
 * The 36,000-cycle mass cancel target and review finding R4 wait for the walker.
 * The layouts of ``ACCOUNT_ST`` and ``POSITION`` are open in the specification. The testbench reads credit used
   from bits [62:0] of ``ACCOUNT_ST`` and long, short and live from bits [63:0], [127:64] and [143:128] of

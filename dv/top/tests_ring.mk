@@ -12,3 +12,10 @@ TOP_TESTS += \
   top_tb_feed_full_rate:small:+test=feed_full_rate \
   top_tb_cancel_disabled:small:+test=cancel_disabled \
   top_tb_readback_bound:small:+test=readback_bound
+
+# Long runs with the second ring active
+.PHONY: soak-ring
+soak: soak-ring
+soak-ring: $(TOP_TB_DIR)/small/lpw_tb_top
+	$(call vl_run,top_soak_ring_s21,$(TOP_TB_DIR)/small/lpw_tb_top,+test=random +messages=40000 +seed=21)
+	$(call vl_run,top_soak_ring_s22,$(TOP_TB_DIR)/small/lpw_tb_top,+test=random +messages=40000 +seed=22)
