@@ -642,11 +642,12 @@ module lpw_tb_top #(
         start_cycle = t;
         in_reset = 0;
         last_progress = t;
-        if (strat_tready != 8'hFF || rpt_tready != 8'hFF)
+        if (strat_tready != 8'hFF || rpt_tready != 8'hFF || !ref_tready)
           error($sformatf(
-                "cycle 0: strategy ready %b, report ready %b, expected all ports ready",
+                "cycle 0: strategy ready %b, report ready %b, feed ready %b, expected all ports ready",
                 strat_tready,
-                rpt_tready
+                rpt_tready,
+                ref_tready
                 ));
         if (expect_first_access) begin
           if (strat_tvalid != 8'hFF || rpt_tvalid != 8'hFF || !axil_awvalid || !ref_tvalid)
