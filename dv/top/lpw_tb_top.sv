@@ -198,6 +198,7 @@ module lpw_tb_top #(
 
   // generator settings
   bit gen_on[8];
+  bit feed_on = 0;  // random feed updates run with the random orders
   int pct_new = 60;
   int pct_cancel = 20;
   int pct_error = 0;
@@ -752,7 +753,7 @@ module lpw_tb_top #(
       rej_ready_next[p] = $urandom_range(99) < rej_ready_pct[p];
     end
     aud_ready_next = $urandom_range(99) < aud_ready_pct;
-    if (feed.rate_pct != 0 && feed.queue.size() == 0 && $urandom_range(99) < feed.rate_pct)
+    if (feed_on && feed.queue.size() == 0 && $urandom_range(99) < feed.rate_pct)
       feed.random_update(software.inst_ids);
     feed.advance(ref_tvalid && ref_tready);
     axil.advance(aw_fire, b_fire, axil_bresp, ar_fire, r_fire_axil, axil_rdata, axil_rresp);
@@ -1004,6 +1005,7 @@ module lpw_tb_top #(
 
   task automatic set_traffic(bit on);
     for (int p = 0; p < 8; p++) gen_on[p] = on;
+    feed_on = on;
   endtask
 
   function automatic void send(int port, lpw_tb_msg_t msg);
