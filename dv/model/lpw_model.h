@@ -475,6 +475,7 @@ class Model {
   bool readback_skip(i64 cycle);
   void readback_grant(i64 cycle, bool granted);
   void set_slot(int slot, const InstEntry &entry, const RefPrice &price);
+  void host_write(const HostCmd &cmd);
   int lookup_instrument_at(u32 instrument, i64 cycle, InstEntry *entry, RefPrice *price) const;
   std::deque<HostCmd> host_cmds_;
   std::vector<u64> ref_rx_;

@@ -5,29 +5,6 @@
 
 namespace lpw {
 
-static u64 field(const u32 *words, int low, int width) {
-  u64 value = 0;
-  for (int i = 0; i < width; i++) {
-    int bit = low + i;
-    if ((words[bit / 32] >> (bit % 32)) & 1) value |= u64(1) << i;
-  }
-  return value;
-}
-
-static InstEntry inst_from_words(const u32 *w) {
-  InstEntry e;
-  e.instrument = u32(field(w, 0, 32));
-  e.valid = field(w, 32, 1);
-  e.restricted = field(w, 33, 1);
-  e.collar_mode = int(field(w, 34, 2));
-  e.lot_shift = int(field(w, 36, 5));
-  e.collar_frac = u32(field(w, 52, 16));
-  e.lot_inv = u32(field(w, 68, 32));
-  e.lot_max = u32(field(w, 100, 32));
-  e.collar_ticks = u32(field(w, 132, 32));
-  return e;
-}
-
 void Model::ring_reset() {
   host_cmds_.clear();
   ref_rx_.clear();
@@ -96,6 +73,29 @@ void Model::set_slot(int slot, const InstEntry &entry, const RefPrice &price) {
   table_log_.push_back(log);
   inst_[slot] = entry;
   refprice_[slot] = price;
+}
+
+// A host write lands through the register decode of the table, with the old entry kept in the log.
+void Model::host_write(const HostCmd &cmd) {
+  int slot = int(cmd.index);
+  InstEntry entry = inst_[slot];
+  RefPrice price = refprice_[slot];
+  u32 sel = tbl_sel_;
+  u32 index = tbl_index_;
+  u32 data[kTblWords];
+  std::copy(tbl_data_, tbl_data_ + kTblWords, data);
+  tbl_sel_ = u32(cmd.table);
+  tbl_index_ = cmd.index;
+  std::copy(cmd.data, cmd.data + kTblWords, tbl_data_);
+  table_write();
+  tbl_sel_ = sel;
+  tbl_index_ = index;
+  std::copy(data, data + kTblWords, tbl_data_);
+  InstEntry new_entry = inst_[slot];
+  RefPrice new_price = refprice_[slot];
+  inst_[slot] = entry;
+  refprice_[slot] = price;
+  set_slot(slot, new_entry, new_price);
 }
 
 // Instrument lookup as an order reading in the given cycle sees it: every write of an earlier cycle.
@@ -221,13 +221,8 @@ void Model::ring_cycle(i64 cycle) {
   for (HostCmd &cmd : host_cmds_) {
     if (cmd.first_step < 0) continue;
     int index = int(cmd.index);
-    if (cycle == cmd.first_step && cmd.write && cmd.table == kTblInstrument) {
-      set_slot(index, inst_from_words(cmd.data), refprice_[index]);
-    } else if (cycle == cmd.first_step && cmd.write && cmd.table == kTblRefPrice) {
-      RefPrice price;
-      price.price = i64(field(cmd.data, 0, 64));
-      price.valid = field(cmd.data, 64, 1);
-      set_slot(index, inst_[index], price);
+    if (cycle == cmd.first_step && cmd.write && cmd.table != kTblMoveInst) {
+      host_write(cmd);
     } else if (cmd.table == kTblMoveInst) {
       int dest = int(cmd.data[0]);
       if (cycle == cmd.first_step) {
