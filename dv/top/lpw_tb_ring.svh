@@ -4,19 +4,22 @@ localparam int TblSessionSt = 13;
 
 // HELPERS
 function automatic void set_account_rate(int account, int unsigned interval, int unsigned burst);
+  account_limits_t limits;
   logic [511:0] data;
+  limits = '0;
+  limits.credit_limit = 64'd1_000_000_000_000;
+  limits.long_limit = 64'd100_000_000;
+  limits.short_limit = 64'd100_000_000;
+  limits.max_notional = 64'sd1 <<< 60;
+  limits.min_notional = -(64'sd1 <<< 60);
+  limits.max_qty = 1_000_000;
+  limits.buy_allow = 1'b1;
+  limits.sell_allow = 1'b1;
+  limits.type_allow = 8'h7F;
+  limits.rate_interval = interval;
+  limits.rate_burst = burst;
   data = '0;
-  data[63:0] = 64'd1_000_000_000_000;
-  data[127:64] = 64'd100_000_000;
-  data[191:128] = 64'd100_000_000;
-  data[255:192] = 64'sd1 <<< 60;
-  data[319:256] = -(64'sd1 <<< 60);
-  data[351:320] = 1_000_000;
-  data[352] = 1'b1;
-  data[353] = 1'b1;
-  data[367:360] = 8'h7F;
-  data[399:368] = interval;
-  data[431:400] = burst;
+  data[$bits(account_limits_t)-1:0] = limits;
   software.tbl_write(TBL_ACCOUNT_LIM, account, data, 14);
 endfunction
 
