@@ -118,7 +118,7 @@ Ports
    * - Time
      - ``time_i[63:0]``
      - in
-     - PTP nanoseconds, sampled at each verdict
+     - PTP nanoseconds, sampled in *G* for the rate check and in *V* for the reject and audit record
      - ignored
      - ignored
      - sampled
@@ -507,6 +507,8 @@ under control timing.
    * - Kill registers and synchronized kill pins
      - in *G*
    * - Active bank (session configuration, account limits, session rates, firm limit)
+     - in *G*
+   * - ``time_i`` for the rate check
      - in *G*
    * - Instrument slots and reference prices
      - in *G* + 2
@@ -974,7 +976,7 @@ exception for monitor mode given below. The reject message, the audit record and
      - see formulas
    * - 35
      - RATE_SESSION
-     - limit
+     - limit, never waived
      - see the rate limiter
    * - 36
      - RATE_ACCOUNT
@@ -991,9 +993,10 @@ Modes, kill and fail closed
 Every account has a mode, written at run time and effective without a commit.
 
 * Enforce (0). Every check rejects.
-* Monitor (1). The static checks (codes 10 to 18) and the limit checks (codes 32 to 36) of new orders and
-  replaces are evaluated but do not reject. If only such checks fail, the message is accepted and its exposure
-  reserved. Its audit record carries accept = 1 and the lowest waived code. If any other check fails, the
+* Monitor (1). The static checks (codes 10 to 18) and the limit checks (codes 32 to 34 and 36) of new orders
+  and replaces are evaluated but do not reject. RATE_SESSION rejects in every mode, see the rate limiter. If
+  only such checks fail, the message is accepted and its exposure reserved. Its audit record carries accept = 1
+  and the lowest waived code. If any other check fails, the
   message is rejected with the lowest code that is not waivable, even when a waivable code below it also
   failed.
 * Drain (2). New orders and replaces that add exposure are rejected with DRAIN. Replaces that add nothing, and
@@ -1421,9 +1424,9 @@ first odd cycle *X* ≥ *W* + 2 in which no feed update writes a price (see refe
 to the banked tables (session configuration, account limits, session rates, firm limit) go to the shadow bank,
 reads included, and wait while ``STATUS[1]`` is set.
 
-Readbacks of exposure and records (``ACCOUNT_ST``, ``POSITION``, ``FIRM_ST``, ``RECORD``) pass the serialization
-point in a cycle that no order or report uses, and return the state after every op ahead of them. Under full load
-every cycle is used, so the header arbiter makes room. For a command of one of these four tables written in *W*,
+Readbacks of exposure, rate state and records (``ACCOUNT_ST``, ``POSITION``, ``FIRM_ST``, ``SESSION_ST``,
+``RECORD``) pass the serialization point in a cycle that no order or report uses, and return the state after every op ahead of them. Under full load
+every cycle is used, so the header arbiter makes room. For a command of one of these five tables written in *W*,
 whatever its index and whether it is a read or a write, the arbiter looks at the even cycles from the first even
 cycle ≥ *W* + 2.
 
@@ -1434,7 +1437,8 @@ cycle ≥ *W* + 2.
 A readback therefore waits at most four slots. Busy reads 0 by *W* + 30 in every case.
 
 Entry layouts are given as bit ranges of the 512-bit data vector, where bit *b* is bit *b* mod 32 of data word
-floor(*b* / 32).
+floor(*b* / 32). In every writable table a field lies within one data word, and a 64-bit field takes two whole
+words. The read-only order record is packed, and its fields cross word boundaries.
 
 .. list-table::
    :header-rows: 1
@@ -1450,8 +1454,8 @@ floor(*b* / 32).
      - slot (way × 8,192 + bucket × 2 + slot)
      - RW
      - [31:0] instrument ID, [32] valid, [33] restricted, [35:34] collar mode (0 off, 1 ticks, 2 fraction),
-       [40:36] lot shift, [51:41] reserved, [67:52] collar fraction (unsigned Q0.16), [99:68] lot inverse,
-       [131:100] lot max, [163:132] collar ticks
+       [40:36] lot shift, [47:41] reserved, [63:48] collar fraction (unsigned Q0.16), [95:64] lot inverse,
+       [127:96] lot max, [159:128] collar ticks
    * - 2
      - REFPRICE
      - slot
@@ -1468,8 +1472,8 @@ floor(*b* / 32).
      - RW, shadow bank
      - [63:0] credit limit, [127:64] long limit, [191:128] short limit, [255:192] max notional, [319:256] min
        notional (all signed), [351:320] max quantity, [352] buy allow, [353] sell allow, [359:354] reserved,
-       [367:360] order type allow (bit *t* for type *t*), [399:368] rate interval (ns, 0 off), [431:400] rate
-       burst (ns)
+       [367:360] order type allow (bit *t* for type *t*), [383:368] reserved, [415:384] rate interval (ns, 0
+       off), [447:416] rate burst (ns)
    * - 5
      - SESSION_RATE
      - session
@@ -1510,6 +1514,11 @@ floor(*b* / 32).
      - account
      - RW
      - [1:0] mode, the same state as MODE\ *a*
+   * - 13
+     - SESSION_ST
+     - session
+     - RO
+     - [63:0] session rate bucket arrival time (ns)
 
 A record read with ``RECORD`` has the layout below. A pointer whose order is not live reads as all zero. The
 walker entry holds the account in [360:352], the session in [363:361],
@@ -1657,7 +1666,10 @@ Requests that meet
      - The order uses the bank active at its grant for every banked read, even if the bank flips before its
        verdict.
    * - Limit commit between two orders of one port
-     - The order granted before *E* uses the old limits and the one granted from *E* the new.
+     - The order granted before *E* uses the old limits and the one granted from *E* the new. Rate parameters
+       follow the same rule, and the rate buckets are not reset by a commit.
+   * - Two orders of one session or one account in consecutive slots
+     - The second is rate checked against the bucket as the first left it, accepted or rejected.
    * - Kill against an order in flight
      - An order granted before the kill takes effect completes normally and, if accepted, is cancelled by the
        walker.
@@ -1683,21 +1695,53 @@ Second ring
 -----------
 
 The rate limiter, the reference price feed, and the kill walker with mass cancel are specified here in full.
-The rate limiter and the walker are not in the RTL yet.
+The rate limiter and the reference price feed are in the RTL. The walker is not built yet.
 
 Rate limiter
 ~~~~~~~~~~~~
 
-There is a bucket for each session and each account. A bucket holds a theoretical arrival time *T* in
-nanoseconds (64-bit unsigned, 0 after reset) and has an emission interval *I* and a burst tolerance *B*, both in
-nanoseconds, from the session rate table or the account limits of the active bank. A bucket with *I* = 0 is off.
+Every session and every account has a rate bucket in the virtual-scheduling form of a token bucket. A bucket
+holds a theoretical arrival time *T*, an unsigned 64-bit count of nanoseconds that is 0 after reset. Its
+emission interval *I* and burst tolerance *B*, both unsigned 32-bit nanosecond values, come from the session
+rate table (session buckets) and the rate fields of the account limits (account buckets) in the bank active at
+*G*. A bucket with *I* = 0 is off. A bucket that is on with *B* = *k* × *I* lets a burst of *k* + 1 orders
+through at once and then one order every *I* nanoseconds.
 
-An order arriving at time *t* conforms to a bucket when *I* = 0 or *t* + *B* ≥ *T*. An order that fails the
-session bucket gets RATE_SESSION, and one that fails only the account bucket gets RATE_ACCOUNT. When the order is
-accepted, each bucket that is on moves to *T* = max(*T*, *t*) + *I*. A rejected order changes no bucket. The
-session bucket is the bucket of the message's session, and the account bucket is that of the order's account.
-Rate checks apply to new orders and replaces. This is the virtual-scheduling form of a token bucket with rate
-1/*I* and depth 1 + floor(*B* / *I*).
+New orders and replaces are rate checked. Cancels never are, and they never move a bucket. A message is
+checked against two buckets:
+
+* the session bucket of the session named in beat 0,
+* the account bucket of the order's account, which for a replace is the account in the order's record.
+
+Let *t* be ``time_i`` in the grant cycle *G*. The message conforms to a bucket when the bucket is off or
+*t* + *B* ≥ *T*, evaluated on exact integers. The check fails with RATE_SESSION when the message does not conform
+to its session bucket, and with RATE_ACCOUNT when it does not conform to its account bucket. Both codes follow the
+general rule of the lowest code, so POSITION_LIMIT, CREDIT_LIMIT and FIRM_LIMIT come first and RATE_SESSION
+comes before RATE_ACCOUNT.
+
+The buckets are part of the state reserved all or nothing at the serialization point. When the message is
+accepted, every bucket it was checked against that is on moves to
+
+   *T* = (max(*T*, *t*) + *I*) mod 2\ :sup:`64`.
+
+A rejected message changes no bucket, whatever its reason. A message that is not checked, because it is a cancel
+or because its account is not known, changes none either. Each message sees the buckets as every message ahead
+of it in serialization order left them, so two orders of one session or one account in consecutive slots are
+checked one after the other. Reports never touch a bucket.
+
+The following rules complete the definition.
+
+* In monitor mode RATE_ACCOUNT is waived like the other limit checks, and the accepted message moves the account
+  bucket by the formula above even though it did not conform. RATE_SESSION is never waived. The session bucket
+  is shared by every account on the session and stands for the exchange's own message rate limit, so an account
+  in monitor mode must not use up the rate of the accounts in enforce mode.
+* ``time_i`` may jump in either direction, and no jump is detected or counted. A bucket is never moved by time
+  alone. After a backward step *T* stays where it was, so messages are rejected until *t* + *B* has caught up
+  with *T* again. A forward jump past *T* makes a full burst available at once.
+* A commit that changes *I* or *B* leaves *T* as it is. Messages granted from the flip use the new parameters
+  against the old *T*.
+* Reads of ``ACCOUNT_ST`` (bits [127:64]) and ``SESSION_ST`` return *T* of the bucket as it stands after every op
+  ahead of the readback in serialization order. *T* is returned as stored, also for a bucket that is off.
 
 Reference price feed
 ~~~~~~~~~~~~~~~~~~~~
@@ -1822,5 +1866,3 @@ rule.
    record's: a new order of the key two slots ahead is rejected while one a slot ahead is accepted and their
    session configurations name different accounts, or the live record is closed by a report after a new order of
    the key found it live and a cancel or replace of the key follows within two slots. Exposure is right in both.
-#. In the second ring, the cycle in which ``time_i`` is sampled for the rate check, and whether replaces are rate
-   checked as stated above.
