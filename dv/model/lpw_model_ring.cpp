@@ -5,6 +5,8 @@
 
 namespace lpw {
 
+constexpr int kTblSessionSt = 13;
+
 void Model::ring_reset() {
   host_cmds_.clear();
   ref_rx_.clear();
@@ -36,7 +38,7 @@ bool Model::host_command(u32 command) {
   if (command != 1 && command != 2) return false;
   int table = int(tbl_sel_);
   if (table == kTblAccountSt || table == kTblPosition || table == kTblRecord ||
-      table == kTblFirmSt) {
+      table == kTblFirmSt || table == kTblSessionSt) {
     readback_wait_ = true;
     readback_from_ = is_even(cycle_ + 2) ? cycle_ + 2 : cycle_ + 3;
     readback_count_ = 0;

@@ -140,18 +140,32 @@ function automatic int count_seen(longint seqs[$], int port, int reason, bit acc
 endfunction
 
 // Random rate parameters for every session and account, drawn so that some orders conform and
-// some do not at random traffic rates
+// some do not at random traffic rates. Session 0 and account 0 are always on and tight.
 task automatic ring_random_setup();
   for (int s = 0; s < 8; s++) begin
-    if ($urandom_range(2) == 0) software.set_session_rate(s, 0, 0);
+    if (s == 0) software.set_session_rate(s, 24 + $urandom_range(24), $urandom_range(48));
+    else if ($urandom_range(2) == 0) software.set_session_rate(s, 0, 0);
     else software.set_session_rate(s, 8 + $urandom_range(40), $urandom_range(300));
   end
   for (int a = 0; a < NumAccounts && a < 8; a++) begin
-    if ($urandom_range(2) == 0) set_account_rate(a, 0, 0);
+    if (a == 0) set_account_rate(a, 16 + $urandom_range(16), $urandom_range(32));
+    else if ($urandom_range(2) == 0) set_account_rate(a, 0, 0);
     else set_account_rate(a, 4 + $urandom_range(24), $urandom_range(200));
   end
   commit();
   feed.rate_pct = 30;
+endtask
+
+// The random tests must see both rate reasons and feed prices
+task automatic ring_random_report();
+  longint session_rejects, account_rejects, prices;
+  session_rejects = lpw_model_reject_count(RSN_RATE_SESSION);
+  account_rejects = lpw_model_reject_count(RSN_RATE_ACCOUNT);
+  prices = lpw_model_ring_stat(1);
+  $display("second ring: RATE_SESSION %0d, RATE_ACCOUNT %0d, feed prices written %0d",
+           session_rejects, account_rejects, prices);
+  if (session_rejects == 0 || account_rejects == 0 || prices == 0)
+    error("second ring: a rate reason or the feed was not exercised");
 endtask
 
 // RATE REASONS, SESSION AND ACCOUNT

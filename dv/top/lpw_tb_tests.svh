@@ -173,6 +173,7 @@ task automatic run_test(string name);
       ring_random_setup();
       feed.malformed_pct = 5;
       run_random(messages, 1000, 1, 1);
+      ring_random_report();
     end
     "random_clean": begin
       longint messages;
@@ -180,6 +181,7 @@ task automatic run_test(string name);
       setup_default(6);
       ring_random_setup();
       run_random(messages, 1000, 0, 1);
+      ring_random_report();
     end
     "throughput": begin
       longint messages;
