@@ -243,6 +243,10 @@ Tests
      - ``time_i`` jumps forward and steps back by whole 2\ :sup:`16` ns epochs, and a jump is swept over the
        cycles around the grant of an order. Both outcomes must occur.
      - time sampled in *G*, backward step
+   * - top_tb_rate_time_wrap
+     - ``time_i`` runs past 2\ :sup:`64`. An order just before the wrap leaves *T* small, so the next one
+       conforms, and right after the wrap RATE_ACCOUNT returns until *t* has passed *T*.
+     - bucket arithmetic modulo 2\ :sup:`64`
    * - top_tb_rate_forward
      - Two ports of one account, and two ports on one session, send at offsets of 0 to 11 cycles. Each pair
        gives exactly one accept.
@@ -265,6 +269,10 @@ Tests
      - ``TBL_MOVE_INST`` of an instrument with an update for it swept over 16 offsets, and orders for it in
        flight. Both slots are read back after each move.
      - host move against a feed update (S5)
+   * - top_tb_feed_host_write
+     - A ``TBL_REFPRICE`` write and an ``TBL_INSTRUMENT`` removal of one slot with an update for it swept over
+       20 offsets each. The slot is read back after each, and both orders of host step and update must occur.
+     - host write against a feed update, no price on a cleared slot
    * - top_tb_feed_unknown
      - An update for an instrument not in the table, a first price for an instrument without one, and three
        malformed messages. The counters are read back.

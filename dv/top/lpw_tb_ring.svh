@@ -170,7 +170,7 @@ endtask
 
 // RATE REASONS, SESSION AND ACCOUNT
 task automatic test_rate_reasons();
-  longint s[8];
+  longint s[9];
   directed_setup(4);
   software.set_session_rate(2, 5000, 0);
   set_account_rate(1, 5000, 0);
@@ -185,6 +185,7 @@ task automatic test_rate_reasons();
   s[4] = send_new(1, 2, 0, 0, dir_token++, 100, 5, 10);
   s[5] = send_new(3, 0, 0, 0, dir_token++, 100, 5, 10);
   s[6] = send_new(7, 1, 0, 0, dir_token++, 100, 5, 10);
+  s[7] = send_new(7, 2, 0, 0, dir_token++, 100, 5, 10);
   drain();
   expect_reason(0, s[0], RSN_ACCEPT, 1);
   expect_reason(2, s[1], RSN_RATE_SESSION, 0);
@@ -193,6 +194,7 @@ task automatic test_rate_reasons();
   expect_reason(1, s[4], RSN_RATE_SESSION, 0);
   expect_reason(3, s[5], RSN_ACCEPT, 1);
   expect_reason(7, s[6], RSN_RATE_ACCOUNT, 1);
+  expect_reason(7, s[7], RSN_RATE_SESSION, 0);
   check_rate_state(4);
   set_mode_now(3, MODE_ENFORCE);
   close_all();
@@ -277,6 +279,38 @@ task automatic test_rate_time_jump();
   $display("rate time jump: second order sampled before the jump %0d times, after %0d", early,
            late);
   if (early == 0 || late == 0) error("rate time jump: the sweep did not reach both sides");
+  check_rate_state(4);
+  close_all();
+  check_state(4);
+endtask
+
+// TIME_I WRAPS PAST 2^64
+// The bucket moves modulo 2^64 and the compare is on exact integers, so an order just before the
+// wrap leaves T small and the next one conforms. Right after the wrap T is ahead again.
+task automatic test_rate_time_wrap();
+  longint wrap_at;
+  longint s[4];
+  directed_setup(4);
+  set_account_rate(1, 1000, 0);
+  commit();
+  watchdog = 100000;
+  wrap_at = ((cycle >>> 16) + 1) <<< 16;
+  if (wrap_at - cycle < 2000) wrap_at += TimeEpoch;
+  time_step = -TimeBase - wrap_at;
+  while (cycle < wrap_at - 400) @(negedge clk);
+  s[0] = send_new(1, 0, 0, 0, dir_token++, 100, 1, 10);
+  s[1] = send_new(1, 0, 0, 0, dir_token++, 100, 1, 10);
+  drain();
+  while (cycle < wrap_at + 100) @(negedge clk);
+  s[2] = send_new(1, 0, 0, 0, dir_token++, 100, 1, 10);
+  drain();
+  repeat (1100) @(negedge clk);
+  s[3] = send_new(1, 0, 0, 0, dir_token++, 100, 1, 10);
+  drain();
+  expect_reason(1, s[0], RSN_ACCEPT, 1);
+  expect_reason(1, s[1], RSN_ACCEPT, 1);
+  expect_reason(1, s[2], RSN_RATE_ACCOUNT, 0);
+  expect_reason(1, s[3], RSN_ACCEPT, 1);
   check_rate_state(4);
   close_all();
   check_state(4);
@@ -465,6 +499,69 @@ task automatic test_feed_move();
   if (count_seen(orders, 0, RSN_ACCEPT, 1) == 0 || count_seen(orders, 0, RSN_COLLAR, 0) == 0)
     error("feed move: orders did not see both prices");
   check_feed_events();
+  check_state(4);
+endtask
+
+// HOST PRICE WRITE AND INSTRUMENT REMOVAL AGAINST A FEED UPDATE ON ONE SLOT
+task automatic test_feed_host_write();
+  lpw_tb_inst_t inst;
+  logic [511:0] data;
+  longint price;
+  int slot, host_last, feed_last, lost, landed;
+  directed_setup(4);
+  place_collar_instrument(303, 10, 500);
+  slot = slot_holding(303);
+  inst.id = 303;
+  inst.lot = 1;
+  inst.restricted = 0;
+  inst.collar_mode = COLLAR_TICKS;
+  inst.collar_ticks = 10;
+  inst.collar_frac = 0;
+  inst.ref_valid = 1;
+  inst.ref_price = 500;
+  host_last = 0;
+  feed_last = 0;
+  lost = 0;
+  landed = 0;
+  for (int d = 0; d < 20; d++) begin
+    feed_now(303, 500);
+    data = '0;
+    data[63:0] = 64'd600;
+    data[64] = 1'b1;
+    software.tbl_write(TBL_REFPRICE, slot, data, 3);
+    repeat (d) @(negedge clk);
+    feed.push(make_update(303, 515));
+    axil_sync();
+    drain();
+    check_slot(slot, "host price write");
+    void'(send_new(0, d % 8, 0, 0, dir_token++, 303, 1, 530));
+    drain();
+    void'(lpw_model_refprice(slot, price));
+    if (price == 600) host_last++;
+    else feed_last++;
+  end
+  for (int d = 0; d < 20; d++) begin
+    longint unknown;
+    unknown = lpw_model_event_count(EVT_FEED_UNKNOWN);
+    data = '0;
+    software.tbl_write(TBL_INSTRUMENT, slot, data, 6);
+    software.slot_valid[slot] = 0;
+    repeat (d) @(negedge clk);
+    feed.push(make_update(303, 520 + d));
+    axil_sync();
+    drain();
+    check_slot(slot, "instrument removal");
+    if (lpw_model_event_count(EVT_FEED_UNKNOWN) != unknown) lost++;
+    else landed++;
+    software.write_inst_slot(slot, inst);
+    axil_sync();
+  end
+  $display("feed host write: host price last %0d, feed price last %0d; removal first %0d, update first %0d",
+           host_last, feed_last, lost, landed);
+  if (host_last == 0 || feed_last == 0 || lost == 0 || landed == 0)
+    error("feed host write: the sweep did not reach both orders");
+  check_feed_events();
+  close_all();
   check_state(4);
 endtask
 
@@ -679,6 +776,8 @@ task automatic run_ring_test(string name, output bit found);
     "rate_burst": test_rate_burst();
     "rate_time_jump": test_rate_time_jump();
     "rate_forward": test_rate_forward();
+    "rate_time_wrap": test_rate_time_wrap();
+    "feed_host_write": test_feed_host_write();
     "rate_reject_free": test_rate_reject_free();
     "rate_commit": test_rate_commit();
     "rate_replace_cancel": test_rate_replace_cancel();
