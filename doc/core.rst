@@ -342,7 +342,7 @@ cycle in which the record RAM is not read.
 
 Under full load neither port is ever free, so the header arbiter bounds the
 wait. ``lpw_top`` flags every command of ``TBL_ACCOUNT_ST``, ``TBL_POSITION``,
-``TBL_FIRM_ST`` and ``TBL_RECORD`` to the arbiter, which counts the order slots
+``TBL_FIRM_ST``, ``TBL_SESSION_ST`` and ``TBL_RECORD`` to the arbiter, which counts the order slots
 granted after it. After four granted slots in a row the arbiter grants nothing
 in the next even cycle, and the readback takes that slot's read cycle. A slot
 without a grant ends the count early, because it leaves a read cycle free on its
@@ -538,8 +538,12 @@ messages) with random ``tvalid`` gaps, random host reads, writes and moves of
 instrument and price slots, and an order lookup in most order cycles. A model
 in the testbench, written from the interface specification with its own CRC,
 predicts ``ref_tready_o`` in every cycle, the cycle of every feed event, the
-host read data and the entry and price that every order sees in *G* + 4. The
-run includes a stretch at full update and order rate, where ``tready`` must be
+host read data and the entry and price that every order sees in *G* + 4. Each
+phase of the run ends by reading back every slot and price, so a price that is
+lost or written to the wrong slot is seen even when no order looked at it. The
+test fails unless host commands waited behind a feed write and updates were
+held by a move of their own instrument at least ten times each. The run
+includes a stretch at full update and order rate, where ``tready`` must be
 high in 99 of 100 cycles, and a reset in mid-traffic.
 
 .. list-table::
@@ -550,8 +554,8 @@ high in 99 of 100 cycles, and a reset in mid-traffic.
      - Content
    * - ``feed_random``
      - 1
-     - 28,000 cycles, about 2,500 prices written and 3,800 orders that read a
-       valid price
+     - 28,000 cycles of traffic, about 2,650 prices written and 4,000 orders
+       that read a valid price
    * - ``feed_random_s2``
      - 2
      - the same with another seed

@@ -317,7 +317,8 @@ Not covered
 
 * The kill walker is not built, so no test expects a walker cancel.
 * A host ``TBL_INSTRUMENT`` or ``TBL_REFPRICE`` write is never issued while random feed traffic runs, so the
-  order of a host write and an update on one slot is only checked in ``top_tb_feed_move``.
+  order of a host write and an update on one slot is only checked in ``top_tb_feed_move`` and
+  ``top_tb_feed_host_write``.
 * The 36,000-cycle mass cancel target and review finding R4 wait for the walker.
 * The layouts of ``ACCOUNT_ST`` and ``POSITION`` are open in the specification. The testbench reads credit used
   from bits [62:0] of ``ACCOUNT_ST`` and long, short and live from bits [63:0], [127:64] and [143:128] of

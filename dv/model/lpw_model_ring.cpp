@@ -156,7 +156,7 @@ void Model::ring_cycle(i64 cycle) {
     i64 step = is_even(cmd.written + 2) ? cmd.written + 3 : cmd.written + 2;
     for (bool clash = true; clash;) {
       clash = false;
-      for (const FeedWrite &w : feed_writes_) clash = clash || w.cycle == step;
+      for (const FeedWrite &w : feed_writes_) clash = clash || (w.cycle == step && w.slot >= 0);
       if (clash) step += 2;
     }
     cmd.first_step = step;
