@@ -209,11 +209,10 @@ Tests
      - The global kill pin swept around an order of a monitor account, and a session kill pin.
      - R11, kill pin timing
    * - top_tb_feed_port
-     - An update without ``tlast`` is held on the feed port through random traffic, then ended, followed by
-       wrong types, one-beat and three-beat messages, and two updates of an instrument that is not placed.
-       ``MALFORMED_FEED`` must count each malformed message and ``FEED_UNKNOWN`` the two updates, and no
-       price changes. ``ref_tready_o`` must be high in cycle 0.
-     - feed port framing
+     - Random reference price updates of known and unknown instruments, with ``tvalid`` gaps and malformed
+       messages, through 300 random orders. ``ref_tready_o`` is compared with the model in every cycle, and
+       ``MALFORMED_FEED`` and ``FEED_UNKNOWN`` are read back.
+     - feed port, update register
    * - top_tb_dup_next_slot
      - Two ports send a new order for one key in the same cycle, so they are granted in consecutive slots.
        One is accepted and the other gets DUP_TOKEN.
@@ -348,11 +347,78 @@ Tests
        mode. State is checked every 300 rounds, and the model stops the test on an accepted order past an
        enabled limit.
      - account rule in every ordering, limit invariant
+   * - top_tb_rate_reasons
+     - RATE_SESSION, RATE_ACCOUNT, both failing at once (RATE_SESSION wins), and RATE_ACCOUNT waived for a
+       monitor account.
+     - rate reasons and their priority
+   * - top_tb_rate_burst
+     - Sixteen back-to-back orders of one account with a tolerance of five intervals, then one order every 48
+       cycles at an interval of 40 ns. The first six must pass, RATE_ACCOUNT must appear, and every steady
+       order must pass.
+     - burst and steady rate
+   * - top_tb_rate_time_jump
+     - ``time_i`` jumps forward and steps back by whole 2\ :sup:`16` ns epochs, and a jump is swept over the
+       cycles around the grant of an order. Both outcomes must occur.
+     - time sampled in *G*, backward step
+   * - top_tb_rate_time_wrap
+     - ``time_i`` runs past 2\ :sup:`64`. An order just before the wrap leaves *T* small, so the next one
+       conforms, and right after the wrap RATE_ACCOUNT returns until *t* has passed *T*.
+     - bucket arithmetic modulo 2\ :sup:`64`
+   * - top_tb_rate_forward
+     - Two ports of one account, and two ports on one session, send at offsets of 0 to 11 cycles. Each pair
+       gives exactly one accept.
+     - rate forwarding between consecutive slots
+   * - top_tb_rate_reject_free
+     - Orders rejected with QTY_ZERO and CREDIT_LIMIT move no bucket, so the order behind them passes.
+     - all or nothing with exposure
+   * - top_tb_rate_commit
+     - A commit that turns a full account bucket off, swept between two orders of one port. Both outcomes
+       must occur.
+     - rate parameters at a commit
+   * - top_tb_rate_replace_cancel
+     - A replace is rejected by the account and by the session bucket, and a cancel right behind it passes.
+     - which messages are rate checked
+   * - top_tb_feed_race
+     - An update that moves the reference price from 500 to 515 is swept from 8 cycles before to 10 cycles
+       after a buy at 520 with a 10-tick collar. Both prices must be seen, each where the model puts it.
+     - feed against orders, whole old or whole new price
+   * - top_tb_feed_move
+     - ``TBL_MOVE_INST`` of an instrument with an update for it swept over 16 offsets, and orders for it in
+       flight. Both slots are read back after each move.
+     - host move against a feed update (S5)
+   * - top_tb_feed_host_write
+     - A ``TBL_REFPRICE`` write and an ``TBL_INSTRUMENT`` removal of one slot with an update for it swept over
+       20 offsets each. The slot is read back after each, and both orders of host step and update must occur.
+     - host write against a feed update, no price on a cleared slot
+   * - top_tb_feed_unknown
+     - An update for an instrument not in the table, a first price for an instrument without one, and three
+       malformed messages. The counters are read back.
+     - FEED_UNKNOWN, MALFORMED_FEED, valid bit of a feed price
+   * - top_tb_feed_full_rate
+     - Back-to-back updates with orders and reports at full rate for 6,000 cycles. At least one update every
+       two cycles must be taken.
+     - feed throughput
+   * - top_tb_cancel_disabled
+     - Cancels of live orders with the session configuration disabled, in drain, killed and monitor mode, and
+       under a global and a session kill register. New orders and replaces next to them are rejected.
+     - cancel rule
+   * - top_tb_readback_bound
+     - Forty readbacks of ``ACCOUNT_ST``, ``POSITION``, ``FIRM_ST`` and ``RECORD`` under full load with feed
+       traffic. Busy must read 0 by *W* + 30, and the model must have left at least one order slot empty.
+     - readback bound
+
+The random tests (``top_tb_random_s1``, ``top_tb_random_s2``, ``top_tb_random_clean``) draw random rate
+parameters for every session and account and run the feed handler with random updates of known and unknown
+instruments, so the invariants are checked with the whole second ring active. At every state check they also
+read the rate bucket of every session and account in use and the feed counters. The reset test runs feed
+traffic before the reset and offers an update in cycle 0 after it.
+
 
 ``make soak`` runs 60,000 random messages on the small build and a smoke test and 40,000 random messages on the
 full-size build. It also runs top_tb_throughput on seeds 2 to 9 (``top_soak_throughput_s2`` to ``_s9``), each
 with 100,000 messages, since eight more runs of it would not fit the CI time. One seed can be run alone with
-``make soak-top_soak_throughput_s3``.
+``make soak-top_soak_throughput_s3``. It also runs 40,000 random messages with the second ring
+on each of two more seeds (``make soak-ring``).
 
 The figures below were measured with one shared payload buffer of 128 beats and 32 messages per port, holding a
 linked queue per session, and lanes that start the next message as the final beat is released. Each row is one
@@ -474,10 +540,6 @@ The tests print, and the directed tests require, the following:
 Not covered
 -----------
 
-* No top-level test sends a valid feed update or reads a table under full load yet. Feed updates are checked
-  by the feed unit tests (``feed_random``, ``feed_random_s2``), the slot left empty for a readback by
-  ``msgpath_arb_readback``, and the readback bound by an assertion in ``lpw_top`` that holds in every top-level
-  test.
 * The random walker tests send no strategy cancel or replace of an order whose target is killed. Until its
   walker cancel shows, the model cannot tell whether a report that closed such an order came before the
   walker's set, which keeps the record in the design, so a cancel of the key could get UNKNOWN_TOKEN or
@@ -485,6 +547,9 @@ Not covered
 * The model does not predict the cycle of a walker cancel. It accepts a walker cancel for an order whose kill
   was cleared before the read, and one for an order that a report closed before the read, when the design may
   have set its cancel pending first.
+* A host ``TBL_INSTRUMENT`` or ``TBL_REFPRICE`` write is never issued while random feed traffic runs, so the
+  order of a host write and an update on one slot is only checked in ``top_tb_feed_move`` and
+  ``top_tb_feed_host_write``.
 * The layouts of ``ACCOUNT_ST`` and ``POSITION`` are open in the specification. The testbench reads credit used
   from bits [62:0] of ``ACCOUNT_ST`` and long, short and live from bits [63:0], [127:64] and [143:128] of
   ``POSITION``.

@@ -17,12 +17,13 @@ module lpw_tb_top #(
   logic rst_ni = 1'b1;
   longint cycle = 0;
   logic [63:0] time_ns;
+  longint time_step = 0;  // added to time_i, a multiple of 2^16 keeps time16 on the cycle count
 
   always #1 clk = !clk;
 
   always @(posedge clk) begin
     cycle   <= cycle + 1;
-    time_ns <= TimeBase + 64'(cycle + 1);
+    time_ns <= TimeBase + 64'(cycle + 1) + 64'(time_step);
   end
 
   // DUT PORTS
@@ -133,6 +134,7 @@ module lpw_tb_top #(
   lpw_session_bfm sess[8];
   lpw_axil_bfm axil;
   lpw_tb_soft software;
+  lpw_feed_bfm feed;
 
   int rej_ready_pct[8];
   int aud_ready_pct;
@@ -140,11 +142,6 @@ module lpw_tb_top #(
   bit aud_ready_next;
   bit kill_global_next;
   bit [7:0] kill_session_next;
-  bit ref_valid_next;
-  logic [63:0] feed_data_q[$];
-  bit feed_queued_head;
-  bit feed_last_q[$];
-  longint feed_beats;
 
   always @(posedge clk) begin
     for (int p = 0; p < 8; p++) begin
@@ -168,25 +165,9 @@ module lpw_tb_top #(
     axil_rready <= axil.rready;
     kill_global <= kill_global_next;
     kill_session <= kill_session_next;
-    // Queued feed beats go first, then an endless update without tlast
-    if (ref_tvalid && ref_tready && rst_ni) begin
-      feed_beats++;
-      if (feed_data_q.size() != 0 && feed_queued_head) begin
-        void'(feed_data_q.pop_front());
-        void'(feed_last_q.pop_front());
-      end
-    end
-    if (feed_data_q.size() != 0) begin
-      ref_tvalid <= 1'b1;
-      ref_tdata <= feed_data_q[0];
-      ref_tlast <= feed_last_q[0];
-      feed_queued_head <= 1'b1;
-    end else begin
-      ref_tvalid <= ref_valid_next;
-      ref_tdata <= {32'd7, 32'h21};
-      ref_tlast <= 1'b0;
-      feed_queued_head <= 1'b0;
-    end
+    ref_tvalid <= feed.valid;
+    ref_tdata <= feed.data;
+    ref_tlast <= feed.last;
   end
 
   // TEST STATE
@@ -223,6 +204,7 @@ module lpw_tb_top #(
 
   // generator settings
   bit gen_on[8];
+  bit feed_on = 0;  // random feed updates run with the random orders
   int pct_new = 60;
   int pct_cancel = 20;
   int pct_error = 0;
@@ -665,6 +647,7 @@ module lpw_tb_top #(
         sess[p].report_advance(0, t);
       end
       axil.advance(0, 0, 0, 0, 0, 0, 0);
+      feed.advance(0);
       return;
     end
 
@@ -683,13 +666,13 @@ module lpw_tb_top #(
                 ref_tready
                 ));
         if (expect_first_access) begin
-          if (strat_tvalid != 8'hFF || rpt_tvalid != 8'hFF || !axil_awvalid)
+          if (strat_tvalid != 8'hFF || rpt_tvalid != 8'hFF || !axil_awvalid || !ref_tvalid)
             error("first access: stimulus not presented in cycle 0");
           if (!(axil_awready && axil_wready)) error("first access: write not accepted in cycle 0");
           first_access_done = 1;
         end
-      end else if (rpt_tready != 0 || axil_awready || axil_wready || axil_arready ||
-                   rej_tvalid != 0 || sess_tvalid != 0 || aud_tvalid || ref_tready) begin
+      end else if (rpt_tready != 0 || ref_tready || axil_awready || axil_wready || axil_arready ||
+                   rej_tvalid != 0 || sess_tvalid != 0 || aud_tvalid) begin
         error("a port is active before the strategy ports accept");
       end
     end
@@ -714,6 +697,8 @@ module lpw_tb_top #(
         end
       end
       if (aw_fire) lpw_model_reg_write(int'(axil_awaddr), int'(axil_wdata));
+      if (aw_fire) last_write_cycle = t;
+      if (ref_tvalid && ref_tready) lpw_model_ref_beat(t, ref_tdata, int'(ref_tlast));
 
       // A cut message is named by the port and sequence number in its client data (beat 3).
       for (int s = 0; s < 8; s++) begin
@@ -731,8 +716,10 @@ module lpw_tb_top #(
       end
       pull_egress();
       walker_pull_races();
+      if (ref_tready != lpw_model_ref_ready())
+        error($sformatf("reference price tready %0d, expected %0d", ref_tready,
+                        lpw_model_ref_ready()));
     end
-    if (aw_fire) last_write_cycle = t;
     if (s_fire != 0 || r_fire != 0 || rej_tvalid != 0 || sess_tvalid != 0 || aud_tvalid)
       last_progress = t;
     port_stall_cycles += $countones(strat_tvalid & ~strat_tready);
@@ -782,6 +769,9 @@ module lpw_tb_top #(
       rej_ready_next[p] = $urandom_range(99) < rej_ready_pct[p];
     end
     aud_ready_next = $urandom_range(99) < aud_ready_pct;
+    if (feed_on && feed.queue.size() == 0 && $urandom_range(99) < feed.rate_pct)
+      feed.random_update(software.inst_ids);
+    feed.advance(ref_tvalid && ref_tready);
     axil.advance(aw_fire, b_fire, axil_bresp, ar_fire, r_fire_axil, axil_rdata, axil_rresp);
     while (axil.failures.size() != 0) error(axil.failures.pop_front());
     while (software.failures.size() != 0) error(software.failures.pop_front());
@@ -865,7 +855,7 @@ module lpw_tb_top #(
     quiet = 0;
     while (quiet < 40 && cycle - begin_cycle < limit) begin
       @(negedge clk);
-      busy = !lpw_model_idle() || axil.state != 0;
+      busy = !lpw_model_idle() || axil.state != 0 || feed.busy();
       for (int p = 0; p < 8; p++) begin
         busy |= strat[p].busy() || sess[p].busy() || sess[p].rx_open || sess_tvalid[p];
         for (int q = 0; q < 8; q++) busy |= egress_q[p][q].size() != 0;
@@ -1039,6 +1029,7 @@ module lpw_tb_top #(
 
   task automatic set_traffic(bit on);
     for (int p = 0; p < 8; p++) gen_on[p] = on;
+    feed_on = on;
   endtask
 
   function automatic void send(int port, lpw_tb_msg_t msg);
@@ -1131,6 +1122,7 @@ module lpw_tb_top #(
     axil.flush();
     software.clear();
     walker_tb_reset();
+    feed.flush();
     repeat (cycles) @(posedge clk);
     #0.3 rst_ni = 1'b1;
   endtask
@@ -1147,12 +1139,12 @@ module lpw_tb_top #(
     end
     axil = new();
     software = new(axil, InstBuckets);
+    feed = new();
     aud_ready_pct = 100;
     rej_ready_next = '1;
     aud_ready_next = 1;
     kill_global_next = 0;
     kill_session_next = 0;
-    ref_valid_next = 0;
     lpw_model_create(NumAccounts, InstBuckets, PosSets, IdxBuckets, NumRecords);
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));

@@ -20,7 +20,7 @@ Lapwing-PTR is an inline pre-trade risk gate for eight strategy order streams an
 - Eight 64-bit AXI4-Stream strategy ports and eight session ports, cut-through, with the final beat held until the verdict and aborted with `tuser`. A rejected message also returns a 16-byte reject with its reason code to its strategy.
 - One order header per even cycle and one execution report per odd cycle through one serializer. Position (long, short, live orders), account credit and firm exposure are reserved all or nothing, with every in-flight update forwarded from both order and report cycles.
 - Verdict exactly 12 cycles after the last header beat when the slot is free (12 + 2n after n waited slots), and first beat out no later than 8 cycles after the first beat in on an idle lane.
-- Checks: quantity, lot size by modular reciprocal, notional from 16x16 partial products with saturation at both 64-bit limits, price collar in ticks or as a fraction of the reference price, restricted instruments, side and order-type permissions, kill (register and pin), account modes (enforce, monitor, drain, killed), position, credit and firm limits, overflow. Reason codes follow one priority order. A cancel or replace is checked against the account in its order's record, and a replace within two slots of a new order of its key, whose record is not settled yet, is rejected with its own reason. Cancels pass a disabled session, drain and kill.
+- Checks: quantity, lot size by modular reciprocal, notional from 16x16 partial products with saturation at both 64-bit limits, price collar in ticks or as a fraction of the reference price, restricted instruments, side and order-type permissions, kill (register and pin), account modes (enforce, monitor, drain, killed), position, credit and firm limits, overflow. Reason codes follow one priority order.
 - Tables: 8,192 instruments in a two-way cuckoo table placed by software with a hardware move command, 16,384 positions in a four-way table allocated in the serializer, 512 accounts, a token index of 2 x 4,096 buckets of 8 slots over 32,768 order records with a lazily initialized free list.
 - Order life with pending replace terms, fills, acks, exchange rejects, unsolicited cancels and an internal release after a late framing abort. An order closes when its leaves reach zero and frees its record after the last answer.
 - Reference prices from the feed port, one update every two cycles alongside full order and report traffic, looked up and written in report cycles so every order sees a wholly old or a wholly new price.
