@@ -652,7 +652,9 @@ module tb_lpw_core #(
     v.session = 8'(o.session);
     v.msg_type = op.hdr.msg_type;
     v.token = o.token;
-    v.credit_used = acct_ok ? 63'(mcredit[acct]) : '0;
+    // A framing-group reject reports no account, also for a replace whose record names one
+    v.credit_used = (acct_ok && !(nonw inside {RSN_FRAMING, RSN_BAD_TYPE, RSN_BAD_SESSION,
+                                               RSN_SESSION_DISABLED})) ? 63'(mcredit[acct]) : '0;
     ring[at(g+10+int'(o.hold))].exp_verdict_v = 1'b1;
     ring[at(g+10+int'(o.hold))].exp_verdict = v;
   endtask
