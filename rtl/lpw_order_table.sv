@@ -230,6 +230,16 @@ module lpw_order_table #(
     return result;
   endfunction
 
+  // A walker set that lands on the record keeps it, unless the report clears the cancel
+  function automatic mod_t keep_on_set(mod_t mod, view_t view, walker_set_t set);
+    mod_t result;
+    result = mod;
+    if (set.valid && view.hit && (view.ptr == set.ptr) && !mod.clear_cancel) begin
+      result.free = 1'b0;
+    end
+    return result;
+  endfunction
+
   function automatic logic [1:0][Slots-1:0] occupancy_update(logic [1:0][Slots-1:0] occ,
                                                              write_t write, info_t info);
     logic [1:0][Slots-1:0] result;
@@ -321,6 +331,7 @@ module lpw_order_table #(
   view_t view_q[2:LastStage];
   logic [1:0][Slots-1:0] occ_q[3:LastStage];
   mod_t mod_q[6:LastStage];
+  mod_t mod_seen[6:8];  // free guess after the walker set of this cycle
   logic captured_q[2:3];  // view came from a write, not the RAMs
   logic from_ram_q[3:4];  // the record comes from the RAM at stage 4
   calc_t calc_q;
@@ -422,6 +433,16 @@ module lpw_order_table #(
         occupancy_update(occupancy_update(idx_valid, write_prev_q, info_q[2]), wr, info_q[2]);
   end
 
+  // FREE GUESS AND WALKER SETS
+  // The walker leaves alone only the keys in stages 8 and 9, so its set can
+  // land on the record of a report in stages 6 to 8, after the report guessed
+  // a free without it. Each stage drops the guess when a set hits the record.
+  always_comb begin
+    for (int s = 6; s <= 8; s++) begin
+      mod_seen[s] = keep_on_set(mod_q[s], view_q[s], walker_set_i);
+    end
+  end
+
   // STAGES 3 AND 4 RECORD DATA
   // The record read issued in stage 2 returns in stage 4. A write of the key
   // landing in stage 3 replaces it, as one in stage 2 did.
@@ -480,8 +501,8 @@ module lpw_order_table #(
 
     key = info_key(info_q[4]);
     report_base = forward_all(view4, wr, walker_set_i, key);
-    report_base = apply_mod(report_base, mod_q[8], info_key(info_q[8]) == key);
-    report_base = apply_mod(report_base, mod_q[6], info_key(info_q[6]) == key);
+    report_base = apply_mod(report_base, mod_seen[8], info_key(info_q[8]) == key);
+    report_base = apply_mod(report_base, mod_seen[6], info_key(info_q[6]) == key);
 
     diff_old = {1'b0, report_base.rec.qty} - {1'b0, report_base.rec.filled};
     diff_new = {1'b0, report_base.rec.new_qty} - {1'b0, report_base.rec.filled};
@@ -697,7 +718,7 @@ module lpw_order_table #(
 
     view_early = forward_all(view4, wr, walker_set_i, key4);
     view_early = apply_mod(view_early, mod_q[9], info_key(info_q[9]) == key4);
-    view_early = apply_mod(view_early, mod_q[7], info_key(info_q[7]) == key4);
+    view_early = apply_mod(view_early, mod_seen[7], info_key(info_q[7]) == key4);
     for (int s = 8; s >= 6; s -= 2) begin
       if (!view_early.hit && info_q[s].valid && (info_q[s].kind == KIND_NEW) && (info_key(
               info_q[s]
@@ -709,7 +730,7 @@ module lpw_order_table #(
 
     view_mid = forward_all(view_q[6], wr, walker_set_i, key6);
     view_mid = apply_mod(view_mid, mod_q[9], info_key(info_q[9]) == key6);
-    view_mid = apply_mod(view_mid, mod_q[7], info_key(info_q[7]) == key6);
+    view_mid = apply_mod(view_mid, mod_seen[7], info_key(info_q[7]) == key6);
     if (!view_mid.hit && info_q[8].valid && (info_q[8].kind == KIND_NEW) && (info_key(
             info_q[8]
         ) == key6)) begin
@@ -905,8 +926,8 @@ module lpw_order_table #(
       from_ram_q[4]  <= from_ram3_next;
 
       mod_q[6]       <= mod_next;
-      mod_q[7]       <= mod_q[6];
-      mod_q[8]       <= mod_q[7];
+      mod_q[7]       <= mod_seen[6];
+      mod_q[8]       <= mod_seen[7];
       mod_q[9]       <= mod_exact;
       mod_q[10]      <= mod_q[9];
 
@@ -1043,7 +1064,7 @@ module lpw_order_table #(
   `LPW_ASSERT_IMPL(RecordAfterInsert_A, write_q.valid && write_q.alloc, write_q.idx_we)
   `LPW_ASSERT_IMPL(FreeByReport_A, write_q.valid && write_q.release_ptr,
                    info_q[LastStage].report && (write_q.rec.state == REC_FREE))
-  `LPW_ASSERT_IMPL(GuessedFreeIsFree_A, mod_q[8].free && mod_exact.live, mod_exact.free)
+  `LPW_ASSERT_IMPL(GuessedFreeIsFree_A, mod_seen[8].free && mod_exact.live, mod_exact.free)
   `LPW_ASSERT_KNOWN(WriteKnown_A, write_q.valid)
   `LPW_COVER(FreeAndReuse_C, write_q.valid && write_q.release_ptr && (free_list_count == '0))
 
