@@ -257,7 +257,9 @@ A kill's cancel must not overtake an order granted before the kill. Egress count
 forwarded messages granted but not yet started. In a cycle with ``kill_event_i`` each count is copied, grants
 and starts of that cycle included, and the copy is decremented on each later start of that port on that lane.
 Because a port starts its messages in grant order, the first starts after the kill are the messages granted
-up to it. A lane sends a cancel only when every copy for the lane is zero. Every message granted up to the
+up to it. A lane sends a cancel only when every copy for the lane is zero and, in a cycle with
+``kill_event_i``, every count for the lane is zero as well. The copy is first used in the cycle after
+``kill_event_i``, and the count covers the cycle of the event itself. Every message granted up to the
 kill has then been loaded into the lane ahead of the cancel, so it leaves first. A later kill overwrites the
 copies, which can only delay cancels already queued.
 

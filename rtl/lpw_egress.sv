@@ -291,6 +291,8 @@ module lpw_egress #(
   // have started. Per port and lane we count granted messages not yet started,
   // copy the count at a kill, and take it down as those messages start. Port
   // order makes the first starts after the kill the ones granted before it.
+  // The kill event comes one cycle after the kill and its copy counts from the
+  // cycle after that, so in the event cycle the live count holds the lane.
   localparam int unsigned WaitingW = $clog2(MsgDepth + 1);
 
   logic [   NumPorts-1:0][NumSessions-1:0][WaitingW-1:0] waiting_q;
@@ -330,7 +332,7 @@ module lpw_egress #(
     for (int l = 0; l < NumSessions; l++) begin
       barrier_ok[l] = 1'b1;
       for (int p = 0; p < NumPorts; p++) begin
-        barrier_ok[l] &= (before_kill_q[p][l] == '0);
+        barrier_ok[l] &= (before_kill_q[p][l] == '0) && !(kill_event_i && (waiting_q[p][l] != '0));
       end
     end
   end
