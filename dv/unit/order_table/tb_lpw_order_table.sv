@@ -92,6 +92,8 @@ module tb_lpw_order_table #(
   logic [RecPtrW:0] free_count;
   logic [NumEvents-1:0] table_events;
   logic [NumEvents-1:0] exec_events;
+  walker_set_t walker_set;
+  walker_write_t walker_write;
 
   lpw_exec_path u_exec (
     .clk_i          (clk),
@@ -149,8 +151,8 @@ module tb_lpw_order_table #(
     .walker_entry_o     (),
     .walker_word_o      (),
     .walker_hold_o      (),
-    .walker_set_i       ('0),
-    .walker_write_o     (),
+    .walker_set_i       (walker_set),
+    .walker_write_o     (walker_write),
     .walker_key_valid_o (),
     .walker_key_o       ()
   );
@@ -164,6 +166,7 @@ module tb_lpw_order_table #(
   int unsigned token_pool;
   int unsigned report_rate;  // percent per cycle per port
   int unsigned release_rate;  // per mille per cycle
+  int unsigned walker_rate;  // percent of even cycles with a walker set decided
   int unsigned accept_rate;  // percent of clean orders the core accepts
   int unsigned order_rate;  // percent of slots with an order op
   int unsigned min_report_rate;  // required report grants per hundred report cycles
@@ -406,6 +409,15 @@ module tb_lpw_order_table #(
   otab_view_t slot_view[Ring];
   int fill_slot[key_t];  // last slot in which a fill of the key was applied
 
+  // WALKER STAND-IN STATE
+  logic [NumRecords-1:0] walker_bits;
+  int walker_ptr[key_t];  // pointer of the latest accept of each key
+  bit walker_next_valid;
+  walker_set_t walker_next;
+  key_t walker_key;
+  int walker_land = -1;  // cycle in which the set lands
+  int cover_walker_sets, cover_walker_fill;
+
   // REPORT SOURCES
   message_t port_queue[Ports][$];
   message_t expect_queue[Ports][$];
@@ -557,6 +569,7 @@ module tb_lpw_order_table #(
     if (!$value$plusargs("accept=%d", accept_rate)) accept_rate = 90;
     if (!$value$plusargs("order_rate=%d", order_rate)) order_rate = 85;
     if (!$value$plusargs("min_report_rate=%d", min_report_rate)) min_report_rate = 0;
+    if (!$value$plusargs("walker_rate=%d", walker_rate)) walker_rate = 0;
     begin
       int unsigned r;
       if ($value$plusargs("reset_at=%d", r)) reset_at.push_back(r);
@@ -617,6 +630,10 @@ module tb_lpw_order_table #(
     end
     release_pending = 0;
     fill_slot.delete();
+    walker_ptr.delete();
+    foreach (walker_bits[i]) walker_bits[i] = 1'b0;
+    walker_next_valid = 0;
+    walker_land = -1;
   endtask
 
   // Full-table sequence state
@@ -663,6 +680,7 @@ module tb_lpw_order_table #(
         rst_n <= 1'b0;
         reset_hold = 4;
         op_valid <= 1'b0;
+        walker_set <= '0;
         commit_valid <= 1'b0;
         release_valid <= 1'b0;
         rpt_tvalid <= '0;
@@ -678,6 +696,7 @@ module tb_lpw_order_table #(
     commit = '0;
     release_valid = 0;
     release_req = '0;
+    walker_set = '0;
     rpt_tvalid = '0;
     rpt_tdata = '0;
     rpt_tlast = '0;
@@ -725,6 +744,10 @@ module tb_lpw_order_table #(
     // order decision at G + 8, then the commit, then the report of the same slot
     if (t >= 8 && t % 2 == 0) begin
       k = (t - 8) / 2;
+      if (walker_land == t) begin
+        model[walker_key].cancel_pending = 1;
+        walker_land = -1;
+      end
       settle_slot(k);
       commit_valid <= slot_order[k%Ring];
     end else begin
@@ -755,6 +778,7 @@ module tb_lpw_order_table #(
 
     drive_reports();
     drive_release();
+    drive_walker();
 
     if (t >= int'(2 * slots_to_run + 400)) readback();
   endtask
@@ -1207,6 +1231,75 @@ module tb_lpw_order_table #(
     end
   endtask
 
+  // WALKER STAND-IN
+  // Sets the cancel pending of a live order the way the walker does: one walker
+  // bits word per set, never on a key with an op in stage 8 or 9 in the cycle
+  // before the set lands. Sets land in even cycles only, so the model applies
+  // one before the order and report of the slot settled in that cycle.
+  function automatic bit clears_cancel(op_t r);
+    if (r.op_class == OP_RELEASE) return r.kind == KIND_CANCEL;
+    if (r.rpt_type == RPT_CANCEL_ACK) return 1;
+    return (r.rpt_type == RPT_EXCH_REJECT) && (r.rejected_type != 8'd1) &&
+        (r.rejected_type != 8'd2);
+  endfunction
+
+  function automatic key_t op_key(op_t o);
+    return {o.hdr.session[2:0], o.hdr.token};
+  endfunction
+
+  // In t0 the set is decided for t0 + 2, after every op granted up to t0 - 7 is settled
+  function automatic bit walker_may_set(key_t key, int t0);
+    int first = (t0 - 8) / 2;
+    if (!visible(key) || model[key].closed || model[key].cancel_pending) return 0;
+    if (!walker_ptr.exists(key)) return 0;
+    if (slot_order[first%Ring] && op_key(slot_op[first%Ring]) == key) return 0;
+    for (int k = first; k <= (t0 - 2) / 2; k++) begin
+      if (!slot_report[k%Ring] || op_key(slot_rpt[k%Ring]) != key) continue;
+      if (k == first || clears_cancel(slot_rpt[k%Ring])) return 0;
+    end
+    return 1;
+  endfunction
+
+  task automatic drive_walker();
+    if (walker_write.valid && walker_write.alloc)
+      walker_ptr[{walker_write.session, walker_write.token}] = int'(walker_write.ptr);
+    walker_set <= '0;
+    if (walker_next_valid) begin
+      walker_set <= walker_next;
+      walker_next_valid = 0;
+    end
+
+    if (walker_rate == 0 || t % 2 != 0 || t < 8 || walker_land >= 0) return;
+    if (t >= int'(2 * slots_to_run) || $urandom_range(99) >= walker_rate) return;
+    begin
+      key_t candidates[$];
+      key_t key;
+      int fill_k = (t - 6) / 2;
+      bit fill_race = 0;
+      if (slot_report[fill_k%Ring] && slot_rpt[fill_k%Ring].op_class == OP_REPORT &&
+          slot_rpt[fill_k%Ring].rpt_type == RPT_FILL &&
+          walker_may_set(op_key(slot_rpt[fill_k%Ring]), t) && $urandom_range(99) < 70) begin
+        key = op_key(slot_rpt[fill_k%Ring]);
+        fill_race = 1;
+      end else begin
+        foreach (model[k]) if (walker_may_set(k, t)) candidates.push_back(k);
+        if (candidates.size() == 0) return;
+        key = candidates[$urandom_range(candidates.size() - 1)];
+      end
+      walker_next = '0;
+      walker_next.valid = 1'b1;
+      walker_next.ptr = RecPtrW'(walker_ptr[key]);
+      walker_bits[walker_ptr[key]] = ~walker_bits[walker_ptr[key]];
+      for (int b = 0; b < 8; b++)
+        walker_next.word[b] = walker_bits[(walker_ptr[key] & ~7) + b];
+      walker_next_valid = 1;
+      walker_key = key;
+      walker_land = t + 2;
+      cover_walker_sets++;
+      if (fill_race) cover_walker_fill++;
+    end
+  endtask
+
   // END OF TEST
   task automatic finish_test();
     int expect_malformed;
@@ -1243,6 +1336,7 @@ module tb_lpw_order_table #(
         missing = {missing, " drain_refill"};
     end
     if (mode == "hold" && cover_held == 0) missing = {missing, " replace_held"};
+    if (walker_rate > 0 && cover_walker_fill == 0) missing = {missing, " walker_set_behind_fill"};
     if (mode == "late") begin
       if (cover_late < 3) missing = {missing, " late_answers"};
       if (cover_late_free < 2) missing = {missing, " late_free"};
@@ -1266,6 +1360,7 @@ module tb_lpw_order_table #(
         cover_reuse, reset_count);
     $display("cases: late %0d late_free %0d closed_dup %0d fill_then_below %0d", cover_late,
              cover_late_free, cover_closed_dup, cover_fill_then_below);
+    $display("cases: walker sets %0d behind a fill %0d", cover_walker_sets, cover_walker_fill);
     $display("rate: %0d report grants and %0d order ops in %0d cycles", report_grants, order_ops,
              slots_to_run);
     $display("events: fill %0d end %0d malformed %0d hold %0d release %0d", dut_events[EVT_FILL],
