@@ -244,6 +244,11 @@ granted at G-2:
   granted just ahead of that report. The early outputs take every such cancel
   that is still undecided as accepted, so they show the record as closed where
   the report in fact frees it. ``ord_struct_reason_o`` is exact.
+* A walker set can land on the record of a closing report in its stages 6 to 8,
+  because the walker leaves alone only the keys in stages 8 and 9. The report
+  guessed its free in stage 5 without that set, so each later stage drops the
+  guess when a set names the record's pointer. The early outputs then show the
+  record as closed with its cancel pending, as the free decided at R+8 keeps it.
 
 Order checks
 ------------
@@ -507,3 +512,8 @@ end, followed by one read past the last pointer, which must be refused.
    * - ``otab_full_small``, ``otab_full``
      - 16, 64 and 4,096, 32,768
      - fill every record, one more refused, drain by cancel acks, refill half
+   * - ``otab_walker_sets``
+     - 16, 64
+     - two sessions, four tokens, with the testbench landing walker sets as the
+       walker does (never on a key in stage 8 or 9), some while a fill of the key
+       is in stage 7
