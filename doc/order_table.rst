@@ -246,9 +246,11 @@ granted at G-2:
   the report in fact frees it. ``ord_struct_reason_o`` is exact.
 * A walker set can land on the record of a closing report in its stages 6 to 8,
   because the walker leaves alone only the keys in stages 8 and 9. The report
-  guessed its free in stage 5 without that set, so each later stage drops the
-  guess when a set names the record's pointer. The early outputs then show the
-  record as closed with its cancel pending, as the free decided at R+8 keeps it.
+  guessed its free in stage 5 without that set. A set lands two cycles after its
+  walker-view read, so in stage 6 the report drops the guess when the set
+  landing then, or the walker-view read of that cycle or the cycle before, names
+  the record's pointer. The report two slots behind and the early outputs then
+  see the record closed, and the free decided at R+8 settles it.
 
 Order checks
 ------------

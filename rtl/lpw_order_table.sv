@@ -230,16 +230,6 @@ module lpw_order_table #(
     return result;
   endfunction
 
-  // A walker set that lands on the record keeps it, unless the report clears the cancel
-  function automatic mod_t keep_on_set(mod_t mod, view_t view, walker_set_t set);
-    mod_t result;
-    result = mod;
-    if (set.valid && view.hit && (view.ptr == set.ptr) && !mod.clear_cancel) begin
-      result.free = 1'b0;
-    end
-    return result;
-  endfunction
-
   function automatic logic [1:0][Slots-1:0] occupancy_update(logic [1:0][Slots-1:0] occ,
                                                              write_t write, info_t info);
     logic [1:0][Slots-1:0] result;
@@ -331,7 +321,7 @@ module lpw_order_table #(
   view_t view_q[2:LastStage];
   logic [1:0][Slots-1:0] occ_q[3:LastStage];
   mod_t mod_q[6:LastStage];
-  mod_t mod_seen[6:8];  // free guess after the walker set of this cycle
+  mod_t mod_seen;  // stage 6 free guess after the walker reads and sets
   logic captured_q[2:3];  // view came from a write, not the RAMs
   logic from_ram_q[3:4];  // the record comes from the RAM at stage 4
   calc_t calc_q;
@@ -436,10 +426,22 @@ module lpw_order_table #(
   // FREE GUESS AND WALKER SETS
   // The walker leaves alone only the keys in stages 8 and 9, so its set can
   // land on the record of a report in stages 6 to 8, after the report guessed
-  // a free without it. Each stage drops the guess when a set hits the record.
+  // a free without it. A set lands two cycles after its walker-view read, so in
+  // stage 6 every set that can still reach the record is landing or has been
+  // read. The guess is dropped there when one of them names the record.
+  logic               walker_read_q;
+  logic [RecPtrW-1:0] walker_raddr_q;
+
   always_comb begin
-    for (int s = 6; s <= 8; s++) begin
-      mod_seen[s] = keep_on_set(mod_q[s], view_q[s], walker_set_i);
+    logic [RecPtrW-1:0] ptr;
+    logic named;
+    ptr = view_q[6].ptr;
+    named = (walker_set_i.valid && (walker_set_i.ptr == ptr)) ||
+            (walker_read_q && (walker_raddr_q == ptr)) ||
+            (walker_re_i && (walker_raddr_i == ptr));
+    mod_seen = mod_q[6];
+    if (named && view_q[6].hit && !mod_q[6].clear_cancel) begin
+      mod_seen.free = 1'b0;
     end
   end
 
@@ -501,8 +503,8 @@ module lpw_order_table #(
 
     key = info_key(info_q[4]);
     report_base = forward_all(view4, wr, walker_set_i, key);
-    report_base = apply_mod(report_base, mod_seen[8], info_key(info_q[8]) == key);
-    report_base = apply_mod(report_base, mod_seen[6], info_key(info_q[6]) == key);
+    report_base = apply_mod(report_base, mod_q[8], info_key(info_q[8]) == key);
+    report_base = apply_mod(report_base, mod_seen, info_key(info_q[6]) == key);
 
     diff_old = {1'b0, report_base.rec.qty} - {1'b0, report_base.rec.filled};
     diff_new = {1'b0, report_base.rec.new_qty} - {1'b0, report_base.rec.filled};
@@ -718,7 +720,7 @@ module lpw_order_table #(
 
     view_early = forward_all(view4, wr, walker_set_i, key4);
     view_early = apply_mod(view_early, mod_q[9], info_key(info_q[9]) == key4);
-    view_early = apply_mod(view_early, mod_seen[7], info_key(info_q[7]) == key4);
+    view_early = apply_mod(view_early, mod_q[7], info_key(info_q[7]) == key4);
     for (int s = 8; s >= 6; s -= 2) begin
       if (!view_early.hit && info_q[s].valid && (info_q[s].kind == KIND_NEW) && (info_key(
               info_q[s]
@@ -730,7 +732,7 @@ module lpw_order_table #(
 
     view_mid = forward_all(view_q[6], wr, walker_set_i, key6);
     view_mid = apply_mod(view_mid, mod_q[9], info_key(info_q[9]) == key6);
-    view_mid = apply_mod(view_mid, mod_seen[7], info_key(info_q[7]) == key6);
+    view_mid = apply_mod(view_mid, mod_q[7], info_key(info_q[7]) == key6);
     if (!view_mid.hit && info_q[8].valid && (info_q[8].kind == KIND_NEW) && (info_key(
             info_q[8]
         ) == key6)) begin
@@ -914,6 +916,7 @@ module lpw_order_table #(
       write_prev_q   <= '0;
       set_prev_q     <= '0;
       set_prev2_q    <= '0;
+      walker_read_q  <= 1'b0;
       effect_valid_q <= 1'b0;
     end else begin
       info_q[2] <= init_i ? '0 : info_in;
@@ -926,8 +929,8 @@ module lpw_order_table #(
       from_ram_q[4]  <= from_ram3_next;
 
       mod_q[6]       <= mod_next;
-      mod_q[7]       <= mod_seen[6];
-      mod_q[8]       <= mod_seen[7];
+      mod_q[7]       <= mod_seen;
+      mod_q[8]       <= mod_q[7];
       mod_q[9]       <= mod_exact;
       mod_q[10]      <= mod_q[9];
 
@@ -935,6 +938,7 @@ module lpw_order_table #(
       write_prev_q   <= wr;
       set_prev_q     <= walker_set_i;
       set_prev2_q    <= set_prev_q;
+      walker_read_q  <= walker_re_i;
       effect_valid_q <= info_q[5].valid && info_q[5].report;
     end
   end
@@ -952,6 +956,7 @@ module lpw_order_table #(
     effect_q     <= effect_next;
     reason_q     <= reason_next;
     insert_loc_q <= insert_loc_next;
+    walker_raddr_q <= walker_raddr_i;
   end
 
   assign rpt_effect_valid_o = effect_valid_q;
@@ -1064,7 +1069,7 @@ module lpw_order_table #(
   `LPW_ASSERT_IMPL(RecordAfterInsert_A, write_q.valid && write_q.alloc, write_q.idx_we)
   `LPW_ASSERT_IMPL(FreeByReport_A, write_q.valid && write_q.release_ptr,
                    info_q[LastStage].report && (write_q.rec.state == REC_FREE))
-  `LPW_ASSERT_IMPL(GuessedFreeIsFree_A, mod_seen[8].free && mod_exact.live, mod_exact.free)
+  `LPW_ASSERT_IMPL(GuessedFreeIsFree_A, mod_q[8].free && mod_exact.live, mod_exact.free)
   `LPW_ASSERT_KNOWN(WriteKnown_A, write_q.valid)
   `LPW_COVER(FreeAndReuse_C, write_q.valid && write_q.release_ptr && (free_list_count == '0))
 

@@ -93,6 +93,8 @@ module tb_lpw_order_table #(
   logic [NumEvents-1:0] table_events;
   logic [NumEvents-1:0] exec_events;
   walker_set_t walker_set;
+  logic walker_read;
+  logic [RecPtrW-1:0] walker_raddr;
   walker_write_t walker_write;
 
   lpw_exec_path u_exec (
@@ -146,8 +148,8 @@ module tb_lpw_order_table #(
     .live_count_o       (live_count),
     .free_count_o       (free_count),
     .events_o           (table_events),
-    .walker_re_i        (1'b0),
-    .walker_raddr_i     ('0),
+    .walker_re_i        (walker_read),
+    .walker_raddr_i     (walker_raddr),
     .walker_entry_o     (),
     .walker_word_o      (),
     .walker_hold_o      (),
@@ -681,6 +683,7 @@ module tb_lpw_order_table #(
         reset_hold = 4;
         op_valid <= 1'b0;
         walker_set <= '0;
+        walker_read <= 1'b0;
         commit_valid <= 1'b0;
         release_valid <= 1'b0;
         rpt_tvalid <= '0;
@@ -697,6 +700,8 @@ module tb_lpw_order_table #(
     release_valid = 0;
     release_req = '0;
     walker_set = '0;
+    walker_read = 1'b0;
+    walker_raddr = '0;
     rpt_tvalid = '0;
     rpt_tdata = '0;
     rpt_tlast = '0;
@@ -1232,10 +1237,11 @@ module tb_lpw_order_table #(
   endtask
 
   // WALKER STAND-IN
-  // Sets the cancel pending of a live order the way the walker does: one walker
-  // bits word per set, never on a key with an op in stage 8 or 9 in the cycle
-  // before the set lands. Sets land in even cycles only, so the model applies
-  // one before the order and report of the slot settled in that cycle.
+  // Sets the cancel pending of a live order the way the walker does: a walker
+  // view read, a walker bits word written two cycles later, and never a key
+  // with an op in stage 8 or 9 in the cycle before the set lands. Sets land in
+  // even cycles only, so the model applies one before the order and report of
+  // the slot settled in that cycle.
   function automatic bit clears_cancel(op_t r);
     if (r.op_class == OP_RELEASE) return r.kind == KIND_CANCEL;
     if (r.rpt_type == RPT_CANCEL_ACK) return 1;
@@ -1247,13 +1253,15 @@ module tb_lpw_order_table #(
     return {o.hdr.session[2:0], o.hdr.token};
   endfunction
 
-  // In t0 the set is decided for t0 + 2, after every op granted up to t0 - 7 is settled
+  // The set is read in t0 and lands in t0 + 2. Ops granted up to t0 - 9 are
+  // settled, and the key has no op granted in t0 - 8 or t0 - 7.
   function automatic bit walker_may_set(key_t key, int t0);
     int first = (t0 - 8) / 2;
     if (!visible(key) || model[key].closed || model[key].cancel_pending) return 0;
-    if (!walker_ptr.exists(key)) return 0;
+    // the pointer of the accept is known once its record write has landed
+    if (!walker_ptr.exists(key) || model[key].ins_slot > first - 2) return 0;
     if (slot_order[first%Ring] && op_key(slot_op[first%Ring]) == key) return 0;
-    for (int k = first; k <= (t0 - 2) / 2; k++) begin
+    for (int k = first; k <= (t0 - 4) / 2; k++) begin
       if (!slot_report[k%Ring] || op_key(slot_rpt[k%Ring]) != key) continue;
       if (k == first || clears_cancel(slot_rpt[k%Ring])) return 0;
     end
@@ -1263,26 +1271,29 @@ module tb_lpw_order_table #(
   task automatic drive_walker();
     if (walker_write.valid && walker_write.alloc)
       walker_ptr[{walker_write.session, walker_write.token}] = int'(walker_write.ptr);
-    walker_set <= '0;
-    if (walker_next_valid) begin
+    walker_set  <= '0;
+    walker_read <= 1'b0;
+    if (walker_next_valid && t == walker_land - 1) begin
       walker_set <= walker_next;
       walker_next_valid = 0;
     end
 
-    if (walker_rate == 0 || t % 2 != 0 || t < 8 || walker_land >= 0) return;
+    // decided in an odd t, read in t + 1, landing in t + 3
+    if (walker_rate == 0 || t % 2 != 1 || t < 9 || walker_land >= 0) return;
     if (t >= int'(2 * slots_to_run) || $urandom_range(99) >= walker_rate) return;
     begin
       key_t candidates[$];
       key_t key;
-      int fill_k = (t - 6) / 2;
+      int t0 = t + 1;
+      int fill_k = (t0 - 6) / 2;
       bit fill_race = 0;
       if (slot_report[fill_k%Ring] && slot_rpt[fill_k%Ring].op_class == OP_REPORT &&
           slot_rpt[fill_k%Ring].rpt_type == RPT_FILL &&
-          walker_may_set(op_key(slot_rpt[fill_k%Ring]), t) && $urandom_range(99) < 70) begin
+          walker_may_set(op_key(slot_rpt[fill_k%Ring]), t0) && $urandom_range(99) < 70) begin
         key = op_key(slot_rpt[fill_k%Ring]);
         fill_race = 1;
       end else begin
-        foreach (model[k]) if (walker_may_set(k, t)) candidates.push_back(k);
+        foreach (model[k]) if (walker_may_set(k, t0)) candidates.push_back(k);
         if (candidates.size() == 0) return;
         key = candidates[$urandom_range(candidates.size() - 1)];
       end
@@ -1294,7 +1305,9 @@ module tb_lpw_order_table #(
         walker_next.word[b] = walker_bits[(walker_ptr[key] & ~7) + b];
       walker_next_valid = 1;
       walker_key = key;
-      walker_land = t + 2;
+      walker_land = t0 + 2;
+      walker_read <= 1'b1;
+      walker_raddr <= RecPtrW'(walker_ptr[key]);
       cover_walker_sets++;
       if (fill_race) cover_walker_fill++;
     end
