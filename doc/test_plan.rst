@@ -304,8 +304,8 @@ Tests
      - Reset in the middle of a sweep of a full table, then a sweep by the global kill pin after it.
      - reset during a sweep
    * - top_tb_walker_join_s33, top_tb_walker_pins_s33
-     - top_tb_walker_join and top_tb_walker_pins on seed 33. Both fail and are listed in
-       ``dv/known_issues.txt``.
+     - top_tb_walker_join and top_tb_walker_pins on seed 33, the seed on which each first showed its fault.
+       ``otab_walker_sets`` covers the order table fault at unit level.
      - lane order after a kill event, order table assertions under a sweep
 
 ``make soak`` runs 60,000 random messages on the small build and a smoke test and 40,000 random messages on the
