@@ -244,6 +244,13 @@ granted at G-2:
   granted just ahead of that report. The early outputs take every such cancel
   that is still undecided as accepted, so they show the record as closed where
   the report in fact frees it. ``ord_struct_reason_o`` is exact.
+* A walker set can land on the record of a closing report in its stages 6 to 8,
+  because the walker leaves alone only the keys in stages 8 and 9. The report
+  guessed its free in stage 5 without that set. A set lands two cycles after its
+  walker-view read, so in stage 6 the report drops the guess when the set
+  landing then, or the walker-view read of that cycle or the cycle before, names
+  the record's pointer. The report two slots behind and the early outputs then
+  see the record closed, and the free decided at R+8 settles it.
 
 Order checks
 ------------
@@ -511,3 +518,8 @@ end, followed by one read past the last pointer, which must be refused.
    * - ``otab_full_small``, ``otab_full``
      - 16, 64 and 4,096, 32,768
      - fill every record, one more refused, drain by cancel acks, refill half
+   * - ``otab_walker_sets``
+     - 16, 64
+     - two sessions, four tokens, with the testbench landing walker sets as the
+       walker does (never on a key in stage 8 or 9), some while a fill of the key
+       is in stage 7

@@ -305,8 +305,8 @@ Tests
      - Reset in the middle of a sweep of a full table, then a sweep by the global kill pin after it.
      - reset during a sweep
    * - top_tb_walker_join_s33, top_tb_walker_pins_s33
-     - top_tb_walker_join and top_tb_walker_pins on seed 33. Both fail and are listed in
-       ``dv/known_issues.txt``.
+     - top_tb_walker_join and top_tb_walker_pins on seed 33, the seed on which each first showed its fault.
+       ``otab_walker_sets`` covers the order table fault at unit level.
      - lane order after a kill event, order table assertions under a sweep
    * - top_tb_session_held
      - Port 0 sends two orders to session 3, whose ``tready`` is held low for 400 cycles, and then 21 orders

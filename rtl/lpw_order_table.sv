@@ -321,6 +321,7 @@ module lpw_order_table #(
   view_t view_q[2:LastStage];
   logic [1:0][Slots-1:0] occ_q[3:LastStage];
   mod_t mod_q[6:LastStage];
+  mod_t mod_seen;  // stage 6 free guess after the walker reads and sets
   logic captured_q[2:3];  // view came from a write, not the RAMs
   logic from_ram_q[3:4];  // the record comes from the RAM at stage 4
   calc_t calc_q;
@@ -422,6 +423,28 @@ module lpw_order_table #(
         occupancy_update(occupancy_update(idx_valid, write_prev_q, info_q[2]), wr, info_q[2]);
   end
 
+  // FREE GUESS AND WALKER SETS
+  // The walker leaves alone only the keys in stages 8 and 9, so its set can
+  // land on the record of a report in stages 6 to 8, after the report guessed
+  // a free without it. A set lands two cycles after its walker-view read, so in
+  // stage 6 every set that can still reach the record is landing or has been
+  // read. The guess is dropped there when one of them names the record.
+  logic               walker_read_q;
+  logic [RecPtrW-1:0] walker_raddr_q;
+
+  always_comb begin
+    logic [RecPtrW-1:0] ptr;
+    logic named;
+    ptr = view_q[6].ptr;
+    named = (walker_set_i.valid && (walker_set_i.ptr == ptr)) ||
+            (walker_read_q && (walker_raddr_q == ptr)) ||
+            (walker_re_i && (walker_raddr_i == ptr));
+    mod_seen = mod_q[6];
+    if (named && view_q[6].hit && !mod_q[6].clear_cancel) begin
+      mod_seen.free = 1'b0;
+    end
+  end
+
   // STAGES 3 AND 4 RECORD DATA
   // The record read issued in stage 2 returns in stage 4. A write of the key
   // landing in stage 3 replaces it, as one in stage 2 did.
@@ -481,7 +504,7 @@ module lpw_order_table #(
     key = info_key(info_q[4]);
     report_base = forward_all(view4, wr, walker_set_i, key);
     report_base = apply_mod(report_base, mod_q[8], info_key(info_q[8]) == key);
-    report_base = apply_mod(report_base, mod_q[6], info_key(info_q[6]) == key);
+    report_base = apply_mod(report_base, mod_seen, info_key(info_q[6]) == key);
 
     diff_old = {1'b0, report_base.rec.qty} - {1'b0, report_base.rec.filled};
     diff_new = {1'b0, report_base.rec.new_qty} - {1'b0, report_base.rec.filled};
@@ -893,6 +916,7 @@ module lpw_order_table #(
       write_prev_q   <= '0;
       set_prev_q     <= '0;
       set_prev2_q    <= '0;
+      walker_read_q  <= 1'b0;
       effect_valid_q <= 1'b0;
     end else begin
       info_q[2] <= init_i ? '0 : info_in;
@@ -905,7 +929,7 @@ module lpw_order_table #(
       from_ram_q[4]  <= from_ram3_next;
 
       mod_q[6]       <= mod_next;
-      mod_q[7]       <= mod_q[6];
+      mod_q[7]       <= mod_seen;
       mod_q[8]       <= mod_q[7];
       mod_q[9]       <= mod_exact;
       mod_q[10]      <= mod_q[9];
@@ -914,6 +938,7 @@ module lpw_order_table #(
       write_prev_q   <= wr;
       set_prev_q     <= walker_set_i;
       set_prev2_q    <= set_prev_q;
+      walker_read_q  <= walker_re_i;
       effect_valid_q <= info_q[5].valid && info_q[5].report;
     end
   end
@@ -931,6 +956,7 @@ module lpw_order_table #(
     effect_q     <= effect_next;
     reason_q     <= reason_next;
     insert_loc_q <= insert_loc_next;
+    walker_raddr_q <= walker_raddr_i;
   end
 
   assign rpt_effect_valid_o = effect_valid_q;

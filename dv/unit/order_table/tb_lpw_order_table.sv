@@ -92,6 +92,10 @@ module tb_lpw_order_table #(
   logic [RecPtrW:0] free_count;
   logic [NumEvents-1:0] table_events;
   logic [NumEvents-1:0] exec_events;
+  walker_set_t walker_set;
+  logic walker_read;
+  logic [RecPtrW-1:0] walker_raddr;
+  walker_write_t walker_write;
 
   lpw_exec_path u_exec (
     .clk_i          (clk),
@@ -144,13 +148,13 @@ module tb_lpw_order_table #(
     .live_count_o       (live_count),
     .free_count_o       (free_count),
     .events_o           (table_events),
-    .walker_re_i        (1'b0),
-    .walker_raddr_i     ('0),
+    .walker_re_i        (walker_read),
+    .walker_raddr_i     (walker_raddr),
     .walker_entry_o     (),
     .walker_word_o      (),
     .walker_hold_o      (),
-    .walker_set_i       ('0),
-    .walker_write_o     (),
+    .walker_set_i       (walker_set),
+    .walker_write_o     (walker_write),
     .walker_key_valid_o (),
     .walker_key_o       ()
   );
@@ -165,6 +169,7 @@ module tb_lpw_order_table #(
   int unsigned report_rate;  // percent per cycle per port
   bit          lockstep;  // reports start on every port at once, beats back to back
   int unsigned release_rate;  // per mille per cycle
+  int unsigned walker_rate;  // percent of even cycles with a walker set decided
   int unsigned accept_rate;  // percent of clean orders the core accepts
   int unsigned order_rate;  // percent of slots with an order op
   int unsigned min_report_rate;  // required report grants per hundred report cycles
@@ -407,6 +412,15 @@ module tb_lpw_order_table #(
   otab_view_t slot_view[Ring];
   int fill_slot[key_t];  // last slot in which a fill of the key was applied
 
+  // WALKER STAND-IN STATE
+  logic [NumRecords-1:0] walker_bits;
+  int walker_ptr[key_t];  // pointer of the latest accept of each key
+  bit walker_next_valid;
+  walker_set_t walker_next;
+  key_t walker_key;
+  int walker_land = -1;  // cycle in which the set lands
+  int cover_walker_sets, cover_walker_fill;
+
   // REPORT SOURCES
   message_t port_queue[Ports][$];
   message_t expect_queue[Ports][$];
@@ -559,6 +573,7 @@ module tb_lpw_order_table #(
     if (!$value$plusargs("order_rate=%d", order_rate)) order_rate = 85;
     if (!$value$plusargs("min_report_rate=%d", min_report_rate)) min_report_rate = 0;
     lockstep = $test$plusargs("lockstep");
+    if (!$value$plusargs("walker_rate=%d", walker_rate)) walker_rate = 0;
     begin
       int unsigned r;
       if ($value$plusargs("reset_at=%d", r)) reset_at.push_back(r);
@@ -619,6 +634,10 @@ module tb_lpw_order_table #(
     end
     release_pending = 0;
     fill_slot.delete();
+    walker_ptr.delete();
+    foreach (walker_bits[i]) walker_bits[i] = 1'b0;
+    walker_next_valid = 0;
+    walker_land = -1;
   endtask
 
   // Full-table sequence state
@@ -665,6 +684,8 @@ module tb_lpw_order_table #(
         rst_n <= 1'b0;
         reset_hold = 4;
         op_valid <= 1'b0;
+        walker_set <= '0;
+        walker_read <= 1'b0;
         commit_valid <= 1'b0;
         release_valid <= 1'b0;
         rpt_tvalid <= '0;
@@ -680,6 +701,9 @@ module tb_lpw_order_table #(
     commit = '0;
     release_valid = 0;
     release_req = '0;
+    walker_set = '0;
+    walker_read = 1'b0;
+    walker_raddr = '0;
     rpt_tvalid = '0;
     rpt_tdata = '0;
     rpt_tlast = '0;
@@ -727,6 +751,10 @@ module tb_lpw_order_table #(
     // order decision at G + 8, then the commit, then the report of the same slot
     if (t >= 8 && t % 2 == 0) begin
       k = (t - 8) / 2;
+      if (walker_land == t) begin
+        model[walker_key].cancel_pending = 1;
+        walker_land = -1;
+      end
       settle_slot(k);
       commit_valid <= slot_order[k%Ring];
     end else begin
@@ -757,6 +785,7 @@ module tb_lpw_order_table #(
 
     drive_reports();
     drive_release();
+    drive_walker();
 
     if (t >= int'(2 * slots_to_run + 400)) readback();
   endtask
@@ -1214,6 +1243,83 @@ module tb_lpw_order_table #(
     end
   endtask
 
+  // WALKER STAND-IN
+  // Sets the cancel pending of a live order the way the walker does: a walker
+  // view read, a walker bits word written two cycles later, and never a key
+  // with an op in stage 8 or 9 in the cycle before the set lands. Sets land in
+  // even cycles only, so the model applies one before the order and report of
+  // the slot settled in that cycle.
+  function automatic bit clears_cancel(op_t r);
+    if (r.op_class == OP_RELEASE) return r.kind == KIND_CANCEL;
+    if (r.rpt_type == RPT_CANCEL_ACK) return 1;
+    return (r.rpt_type == RPT_EXCH_REJECT) && (r.rejected_type != 8'd1) &&
+        (r.rejected_type != 8'd2);
+  endfunction
+
+  function automatic key_t op_key(op_t o);
+    return {o.hdr.session[2:0], o.hdr.token};
+  endfunction
+
+  // The set is read in t0 and lands in t0 + 2. Ops granted up to t0 - 9 are
+  // settled, and the key has no op granted in t0 - 8 or t0 - 7.
+  function automatic bit walker_may_set(key_t key, int t0);
+    int first = (t0 - 8) / 2;
+    if (!visible(key) || model[key].closed || model[key].cancel_pending) return 0;
+    // the pointer of the accept is known once its record write has landed
+    if (!walker_ptr.exists(key) || model[key].ins_slot > first - 2) return 0;
+    if (slot_order[first%Ring] && op_key(slot_op[first%Ring]) == key) return 0;
+    for (int k = first; k <= (t0 - 4) / 2; k++) begin
+      if (!slot_report[k%Ring] || op_key(slot_rpt[k%Ring]) != key) continue;
+      if (k == first || clears_cancel(slot_rpt[k%Ring])) return 0;
+    end
+    return 1;
+  endfunction
+
+  task automatic drive_walker();
+    if (walker_write.valid && walker_write.alloc)
+      walker_ptr[{walker_write.session, walker_write.token}] = int'(walker_write.ptr);
+    walker_set  <= '0;
+    walker_read <= 1'b0;
+    if (walker_next_valid && t == walker_land - 1) begin
+      walker_set <= walker_next;
+      walker_next_valid = 0;
+    end
+
+    // decided in an odd t, read in t + 1, landing in t + 3
+    if (walker_rate == 0 || t % 2 != 1 || t < 9 || walker_land >= 0) return;
+    if (t >= int'(2 * slots_to_run) || $urandom_range(99) >= walker_rate) return;
+    begin
+      key_t candidates[$];
+      key_t key;
+      int t0 = t + 1;
+      int fill_k = (t0 - 6) / 2;
+      bit fill_race = 0;
+      if (slot_report[fill_k%Ring] && slot_rpt[fill_k%Ring].op_class == OP_REPORT &&
+          slot_rpt[fill_k%Ring].rpt_type == RPT_FILL &&
+          walker_may_set(op_key(slot_rpt[fill_k%Ring]), t0) && $urandom_range(99) < 70) begin
+        key = op_key(slot_rpt[fill_k%Ring]);
+        fill_race = 1;
+      end else begin
+        foreach (model[k]) if (walker_may_set(k, t0)) candidates.push_back(k);
+        if (candidates.size() == 0) return;
+        key = candidates[$urandom_range(candidates.size() - 1)];
+      end
+      walker_next = '0;
+      walker_next.valid = 1'b1;
+      walker_next.ptr = RecPtrW'(walker_ptr[key]);
+      walker_bits[walker_ptr[key]] = ~walker_bits[walker_ptr[key]];
+      for (int b = 0; b < 8; b++)
+        walker_next.word[b] = walker_bits[(walker_ptr[key] & ~7) + b];
+      walker_next_valid = 1;
+      walker_key = key;
+      walker_land = t0 + 2;
+      walker_read <= 1'b1;
+      walker_raddr <= RecPtrW'(walker_ptr[key]);
+      cover_walker_sets++;
+      if (fill_race) cover_walker_fill++;
+    end
+  endtask
+
   // END OF TEST
   task automatic finish_test();
     int expect_malformed;
@@ -1251,6 +1357,7 @@ module tb_lpw_order_table #(
         missing = {missing, " drain_refill"};
     end
     if (mode == "hold" && cover_held == 0) missing = {missing, " replace_held"};
+    if (walker_rate > 0 && cover_walker_fill == 0) missing = {missing, " walker_set_behind_fill"};
     if (mode == "late") begin
       if (cover_late < 3) missing = {missing, " late_answers"};
       if (cover_late_free < 2) missing = {missing, " late_free"};
@@ -1274,6 +1381,7 @@ module tb_lpw_order_table #(
         cover_reuse, reset_count);
     $display("cases: late %0d late_free %0d closed_dup %0d fill_then_below %0d", cover_late,
              cover_late_free, cover_closed_dup, cover_fill_then_below);
+    $display("cases: walker sets %0d behind a fill %0d", cover_walker_sets, cover_walker_fill);
     $display("rate: %0d report grants and %0d order ops in %0d cycles", report_grants, order_ops,
              slots_to_run);
     $display("events: fill %0d end %0d malformed %0d hold %0d release %0d", dut_events[EVT_FILL],
