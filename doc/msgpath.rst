@@ -269,11 +269,11 @@ ends at the release queue. In the cycle *A* the request is taken, the port, sess
 release queue, ``late_abort_o`` pulses in *A* + 1 with ``late_abort_port_o``, and the lane is idle from
 *A* + 1. ``release_valid_o`` is the release queue's head.
 
-The LATE_ABORT reject goes into the port's reject FIFO in *A* when the port's late-abort queue is empty, no
-verdict for the port arrives in *A*, and the reject FIFO level plus the in-flight level is at most
-``RejFifoDepth`` - 1. Otherwise it waits in the late-abort queue, which pushes its head under the same
-condition in a later cycle. The margin of one entry is the one the credit rule keeps, so a late abort never
-takes the place of a verdict reject of an earlier grant.
+The LATE_ABORT reject is pushed into the port's late-abort queue in *A*, and the queue pushes its head into the
+reject FIFO in the first cycle from *A* + 1 in which no verdict for the port arrives and the reject FIFO level
+plus the in-flight level is at most ``RejFifoDepth`` - 1. The reject is not pushed in *A* even when the queue is
+empty, and its time field is that of *A* + 1 at the earliest. The margin of one entry is the one the
+credit rule keeps, so a late abort never takes the place of a verdict reject of an earlier grant.
 
 The late-abort queue holds ``VoqMsgs`` + ``NumSessions`` + ``LateSlack`` entries. A port can have at most
 ``VoqMsgs`` messages in its buffer and one more on each lane, and beat 0 of a new message enters only

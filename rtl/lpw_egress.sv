@@ -124,7 +124,6 @@ module lpw_egress #(
   logic         [   NumPorts-1:0]                             late_room;
   logic         [   NumPorts-1:0]                             late_ok;
   logic         [   NumPorts-1:0]                             late_take;
-  logic         [   NumPorts-1:0]                             late_bypass;
   logic         [   NumPorts-1:0]                             late_push;
   logic         [   NumPorts-1:0]                             late_in_ready;
   logic         [   NumPorts-1:0]                             late_valid;
@@ -229,13 +228,13 @@ module lpw_egress #(
 
     // LATE-ABORT QUEUE
     // Holds the LATE_ABORT rejects of cut messages, so a cut lane is free at
-    // once even while the strategy reads no rejects. A reject that finds the
-    // queue empty and the reject FIFO with room skips the queue.
+    // once even while the strategy reads no rejects. Every late abort passes
+    // through the queue, because its reject may be pushed only from the cycle
+    // after it was taken.
     assign late_take[p] = |(late_ack & lane_port_match(PortW'(p)));
     assign late_room[p] = !verdict_here[p] &&
         ((32'(rej_level[p]) + 32'(inflight[p]) + 1) <= RejFifoDepth);
-    assign late_bypass[p] = late_take[p] && !late_valid[p] && late_room[p];
-    assign late_push[p] = late_take[p] && !late_bypass[p];
+    assign late_push[p] = late_take[p];
     assign late_pop[p] = late_valid[p] && late_room[p];
     assign late_ok[p] = (32'(late_level[p]) <= LateSlack);
 
@@ -274,12 +273,6 @@ module lpw_egress #(
         rej_msg[p].reason   = RSN_LATE_ABORT;
         rej_msg[p].msg_type = late_head[p].msg_type;
         rej_msg[p].token    = late_head[p].token;
-      end else if (late_bypass[p]) begin
-        rej_push[p]         = 1'b1;
-        rej_msg[p].session  = late_pick_fields.session;
-        rej_msg[p].reason   = RSN_LATE_ABORT;
-        rej_msg[p].msg_type = late_pick_fields.msg_type;
-        rej_msg[p].token    = late_pick_fields.token;
       end
     end
 
@@ -303,7 +296,7 @@ module lpw_egress #(
                 !(verdict_here[p] && !inflight_head[p].forward) || !verdict_i.accept)
     `LPW_ASSERT(ForwardIsQueued_A, !(grant_here[p] && grant_forward_i) || grant_queued_i)
     `LPW_ASSERT(LateQueueNoOverflow_A, !late_push[p] || late_in_ready[p])
-    `LPW_ASSERT(LatePopNotWithVerdict_A, !((late_pop[p] || late_bypass[p]) && verdict_here[p]))
+    `LPW_ASSERT(LatePopNotWithVerdict_A, !(late_pop[p] && verdict_here[p]))
     `LPW_COVER(LateWaitsForRoom_C, late_valid[p] && !late_room[p])
     `LPW_COVER(TwoLateAborts_C, 32'(late_level[p]) >= 2)
   end

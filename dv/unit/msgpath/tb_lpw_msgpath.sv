@@ -202,8 +202,6 @@ module tb_lpw_msgpath;
   int late_queue[NumPorts];  // LATE_ABORT rejects waiting in the port's late-abort queue
   int late_queue_max[NumPorts];
   int late_taken[NumPorts];
-  bit late_room_prev[NumPorts];
-  bit late_empty_prev[NumPorts];
   int stall_run[NumPorts];  // consecutive cycles a presented beat was refused
   int stall_run_max[NumPorts];
   tb_msg directed[string];  // messages the directed checks name
@@ -622,18 +620,13 @@ module tb_lpw_msgpath;
       end
     end
 
-    // Late abort taken in the previous cycle. Its reject went straight into the
-    // reject FIFO if the port's late-abort queue was empty and had room then.
+    // Late abort taken in the previous cycle. Its reject waits in the port's
+    // late-abort queue and can be pushed from this cycle on.
     if (late_abort) begin
       int p = int'(late_abort_port);
       late_abort_pulses++;
       late_taken[p]++;
-      if (late_empty_prev[p] && late_room_prev[p]) begin
-        rej_level[p]++;
-      end else begin
-        late_queue[p]++;
-        if (late_queue[p] > late_queue_max[p]) late_queue_max[p] = late_queue[p];
-      end
+      late_queue[p]++;
     end
 
     // an op seen in G+1 is in flight from this cycle on
@@ -662,12 +655,11 @@ module tb_lpw_msgpath;
     for (int p = 0; p < NumPorts; p++) begin
       bit here = verdict_valid && (int'(verdict.port) == p);
       bit room = !here && (rej_level[p] + inflight_v[p].size() + 1 <= RejFifoDepth);
-      late_room_prev[p]  = room;
-      late_empty_prev[p] = (late_queue[p] == 0);
       if (!in_reset && late_queue[p] != 0 && room) begin
         late_queue[p]--;
         rej_level[p]++;
       end
+      if (late_queue[p] > late_queue_max[p]) late_queue_max[p] = late_queue[p];
     end
 
     // verdicts given in this cycle
@@ -868,8 +860,6 @@ module tb_lpw_msgpath;
       rej_expect_cycle[p] = -1;
       foreach (last_start_seq[p][s]) last_start_seq[p][s] = -1;
       late_queue[p] = 0;
-      late_empty_prev[p] = 1'b1;
-      late_room_prev[p] = 1'b0;
     end
     for (int s = 0; s < NumSessions; s++) begin
       routed[s].delete();
@@ -1063,8 +1053,6 @@ module tb_lpw_msgpath;
       late_queue[p] = 0;
       late_queue_max[p] = 0;
       late_taken[p] = 0;
-      late_empty_prev[p] = 1'b1;
-      late_room_prev[p] = 1'b0;
       stall_run[p] = 0;
       stall_run_max[p] = 0;
       rej_hold_until[p] = 0;
