@@ -552,13 +552,13 @@ port held back by its own reject stream, and every port while the audit stream i
 model predicts this from the ``tready`` of those streams.
 
 A strategy port takes each beat into an input register and moves it in the next cycle into the payload buffer
-of that port, onto the queue of the session named in the message's beat 0. The buffer holds 128 beats and 32
+of that port, onto the queue of the session named in the message's beat 0. The buffer holds 60 beats and 32
 messages (``VoqDepth`` and ``VoqMsgs``), shared by one queue per session. A message whose session is 8 or more
 goes into no queue, and its beats are discarded as they move. A strategy port holds ``tready`` low for a beat
 when any of the following holds.
 
 * The input register holds a beat that cannot move in this cycle. A beat can move when the buffer holds fewer
-  than 128 beats at the start of the cycle. Beat 0 also needs fewer than 32 messages in the buffer and at most 4
+  than 60 beats at the start of the cycle. Beat 0 also needs fewer than 32 messages in the buffer and at most 4
   entries in the port's late-abort queue. A message counts in the buffer from its beat 0 until its last beat
   leaves toward egress. A beat that leaves the buffer makes room only from the next cycle.
 * The beat is one of the first four beats of a message and a complete header is already waiting behind the

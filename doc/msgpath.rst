@@ -308,8 +308,8 @@ Parameters
      - Default
      - Use
    * - ``VoqDepth``
-     - 128
-     - Beat slots per port payload buffer
+     - 60
+     - Beat slots per port payload buffer, flops kept within the flow's 4,096-bit memory limit
    * - ``VoqMsgs``
      - 32
      - Messages per port payload buffer, and the depth of each start and verdict queue

@@ -644,6 +644,13 @@ task automatic test_feed_full_rate();
 endtask
 
 // CANCELS UNDER A DISABLED SESSION CONFIGURATION, IN EVERY MODE AND UNDER KILLS
+// A fresh order of port 0 on a session, accepted before the test goes on
+task automatic renew_order(int session, output int unsigned token);
+  token = dir_token++;
+  void'(send_new(0, session, 0, 0, token, 100, 5, 10));
+  drain();
+endtask
+
 task automatic test_cancel_disabled();
   int unsigned tokens[8];
   longint s[16];
@@ -674,20 +681,26 @@ task automatic test_cancel_disabled();
   s[7] = send_cancel(0, 3, tokens[3]);
   s[8] = send_replace(0, 4, 0, tokens[4], 100, 6, 10);
   drain();
+  // The walker cancels every live order of a killed target, so each later
+  // phase cancels an order placed after the previous kill was cleared.
   set_mode_now(0, MODE_MONITOR);
+  renew_order(4, tokens[4]);
   s[9] = send_cancel(0, 4, tokens[4]);
   drain();
   set_mode_now(0, MODE_ENFORCE);
 
   // kills by register
+  renew_order(5, tokens[5]);
   reg_write(RegKillGlobal, 1);
   s[10] = send_cancel(0, 5, tokens[5]);
   drain();
   reg_write(RegKillGlobal, 0);
+  renew_order(6, tokens[6]);
   reg_write(RegKillSession, 8'h40);
   s[11] = send_cancel(0, 6, tokens[6]);
   drain();
   reg_write(RegKillSession, 0);
+  renew_order(7, tokens[7]);
   s[12] = send_cancel(0, 7, tokens[7]);
   drain();
 
