@@ -15,4 +15,5 @@ RTL and the reference model. The other documents describe how the units meet it 
    walker
    model_checking
    test_plan
+   timing
    design_review

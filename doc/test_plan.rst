@@ -420,12 +420,12 @@ with 100,000 messages, since eight more runs of it would not fit the CI time. On
 ``make soak-top_soak_throughput_s3``. It also runs 40,000 random messages with the second ring
 on each of two more seeds (``make soak-ring``).
 
-The figures below were measured with one shared payload buffer of 128 beats and 32 messages per port, holding a
-linked queue per session, and lanes that start the next message as the final beat is released. Each row is one
+The figures below were measured with the committed payload buffer of 60 beats and 32 messages per port, holding
+a linked queue per session, and lanes that start the next message as the final beat is released. Each row is one
 run of 100,000 messages, and the share is of the order slots (headers) and report slots (reports) in the window.
-Only seed 7 meets the requirement, so top_tb_throughput stays in the known issues. Two earlier builds gave less:
-queues of 16 beats per (port, session) reached 89.3 to 92.2 headers per 100 slots over the nine runs, and the
-shared buffer before the lane change 71.8 to 95.8.
+No seed meets the requirement, so top_tb_throughput stays in the known issues. Earlier builds gave 89.3 to 92.2
+headers per 100 slots with queues of 16 beats per (port, session), and 93.7 to 100 with a shared buffer of 128
+beats (98.5 on the CI seed), which is over the flow's 4,096-bit memory limit.
 
 .. list-table::
    :header-rows: 1
@@ -437,40 +437,40 @@ shared buffer before the lane change 71.8 to 95.8.
      - Reports per 100 slots
    * - ``make test-top_tb_throughput``
      - CI
-     - 98.5
-     - 99.9
+     - 91.7
+     - 97.4
    * - ``make soak-top_soak_throughput_s2``
      - 2
-     - 95.2
-     - 99.3
+     - 90.2
+     - 97.3
    * - ``make soak-top_soak_throughput_s3``
      - 3
-     - 99.4
-     - 99.5
+     - 97.1
+     - 99.2
    * - ``make soak-top_soak_throughput_s4``
      - 4
-     - 97.8
-     - 99.7
+     - 91.2
+     - 97.0
    * - ``make soak-top_soak_throughput_s5``
      - 5
-     - 95.9
-     - 99.6
+     - 92.2
+     - 96.9
    * - ``make soak-top_soak_throughput_s6``
      - 6
-     - 100
-     - 99.9
+     - 98.7
+     - 99.8
    * - ``make soak-top_soak_throughput_s7``
      - 7
-     - 100
-     - 100
+     - 91.7
+     - 97.2
    * - ``make soak-top_soak_throughput_s8``
      - 8
-     - 95.8
-     - 99.4
+     - 92.7
+     - 97.2
    * - ``make soak-top_soak_throughput_s9``
      - 9
-     - 93.7
-     - 99.3
+     - 97.8
+     - 99.8
 
 ``make soak`` runs 60,000 random messages on the small build and a smoke test and 40,000 random messages on the
 full-size build. It also runs the five walker sweeps on the full-size build (512 accounts, 8,192 instruments,

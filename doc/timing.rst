@@ -1,14 +1,16 @@
 Synthesis and timing
 ====================
 
-The block is synthesized at full size for ASAP7 with the OpenROAD flow, and the
-netlist is timed with OpenSTA before placement. ``make synth`` does both. It
-needs ``FLOW_HOME`` to point at the flow, runs outside CI, and writes
-everything under ``build/syn``. The numbers on this page come from one run of
-the same flow steps and report script (``syn/timing.tcl``) started by hand on
-the whole of ``lpw_top``, on the RTL of the first complete integration. The RTL
-has changed since, so ``make synth`` must be rerun to refresh them. No unit was
-synthesized alone.
+We time the block in two ways with the OpenROAD flow in ``FLOW_HOME``, both
+outside CI and both writing under ``build/syn``. ``make synth`` synthesizes the
+whole of ``lpw_top`` at full size and times the netlist before placement.
+``make place`` takes one unit (``SYN_DESIGN``, with ``SYN_PARAMS`` for its
+sizes) through floorplan, global placement, the resizer's design repair,
+detailed placement and timing repair, and times the placed design with wire
+parasitics estimated from the placement. Both use the same report script,
+``syn/timing.tcl``, which gives per unit the worst setup slack at the slow
+corner, the total negative slack, the worst slack of paths launched inside the
+design (registers and macros, as opposed to input ports) and the worst paths.
 
 Flow setup
 ----------
@@ -17,32 +19,30 @@ Flow setup
   ``LPW_ASAP7_MACROS`` defined, so every array over 4,096 bits is built from
   the platform's ``fakeram7`` and ``fakeregfile`` macros.
 - Synthesis keeps the units as separate modules (``SYNTH_HIERARCHICAL = 1``),
-  so area and paths can be told apart per unit. Logic is not optimized across
-  unit boundaries.
+  so area and paths can be told apart per unit.
 - ``syn/constraints.sdc`` has one clock of 1,666 ps on ``clk_i``. Every input
-  and output has a maximum delay of 500 ps (30% of the period). The minimum
-  input delay is 50 ps, and the minimum output delay is -50 ps, which stands for
-  a 50 ps hold time at the receiver.
+  and output has a maximum delay of 500 ps (30% of the period), a minimum input
+  delay of 50 ps and a minimum output delay of -50 ps. A unit run alone gets
+  the same SDC, so its inputs see the top level's 500 ps input delay even where
+  they come from a register of the neighbouring unit. The column of internal
+  paths gives the slack without that assumption.
 - The kill pins are asynchronous, so the path from each pin into its first
   synchronizer flop is false.
-- ``syn/timing.tcl`` reports setup at the slow corner (WC, 0.63 V, 100 C) and
-  hold at the fast corner (BC, 0.77 V, 25 C). Recovery and removal checks are
-  cut there because the reset tree is not buffered before placement.
+- Setup is reported at the slow corner (WC, 0.63 V, 100 C) and hold at the fast
+  corner (BC, 0.77 V, 25 C). Recovery and removal checks are cut on the netlist,
+  whose reset tree is not buffered, and kept on the placed design.
 
-The netlist is timed with pin loads only. There is no placement, no wire
-parasitics, no clock tree (the clock is ideal) and no buffering. Nothing past
-synthesis was run: floorplan, placement, clock tree synthesis, routing and
-parasitic extraction are left to ``make pnr``, which has not been run.
+Clock tree synthesis, routing and parasitic extraction (``make pnr``) were not
+run, and neither was the gate-level reset test.
 
-Results
--------
+Full-size synthesis
+-------------------
 
-Synthesis of the whole block took 44 minutes on one core, and the timing
-report took 4 minutes. Most of the synthesis time goes to the read multiplexers
-of the tiled order record RAM.
-
-Area
-~~~~
+``make synth`` ran on the RTL with the rate limiter, the reference price feed,
+the unsettled-account rule and the two registered order-table paths, but before
+the kill walker and the per-session egress queues were merged. It took about an
+hour on two cores of a loaded machine. The final RTL was not synthesized in full
+in this session.
 
 .. list-table::
    :header-rows: 1
@@ -51,219 +51,147 @@ Area
      - Cells
      - Macros
      - Area (um\ :sup:`2`)
+     - Worst setup (ps)
+     - Internal (ps)
+     - Failing endpoints
    * - ``u_ingress``
-     - 29,766
+     - 30,855
      - 16
-     - 8,352
+     - 8,432
+     - 161.7
+     - 161.7
+     - 0
    * - ``u_core``
-     - 170,477
+     - 184,741
      - 456
-     - 343,475
+     - 345,769
+     - -13,261.6
+     - -13,261.6
+     - 7,147
    * - ``u_order_table``
-     - 243,593
+     - 245,743
      - 2,560
-     - 742,450
+     - 743,086
+     - -51,170.9
+     - -51,170.9
+     - 158,490
    * - ``u_exec_path``
-     - 12,623
+     - 12,927
      - 0
-     - 1,831
-   * - ``u_egress``
-     - 103,701
+     - 1,844
+     - 467.3
+     - 467.3
      - 0
-     - 14,083
+   * - ``u_egress`` (earlier egress)
+     - 103,599
+     - 0
+     - 14,084
+     - -270.9
+     - -270.9
+     - 8,298
    * - ``u_ctrl``
-     - 17,498
+     - 16,823
      - 0
-     - 2,356
+     - 2,290
+     - 386.5
+     - 386.5
+     - 0
    * - ``u_audit``
      - 3,120
      - 4
      - 843
+     - 231.8
+     - 513.5
+     - 0
    * - top level
-     - 1,250
+     - 1,260
      - 0
-     - 117
-   * - total
-     - 582,028
-     - 3,036
-     - 1,113,506
+     - 118
+     - 1,175.6
+     - 1,175.6
+     - 0
 
-Cells are standard cells. Area counts standard cells and macros at their LEF
-size, without the placement halo, and the macros are nearly all of it.
+The failures in ``u_core`` and ``u_order_table`` are still unbuffered nets, as
+in the first run. The worst order-table path drives the write data of every
+index slot RAM from ``write_q`` (5 cells deep, 52.8 ns), and the worst core path
+is ``rpt_effect_o`` of the order table into the serializer's first stage (6
+cells deep, 12.6 ns), a net that fans out to every state word. Neither is logic
+depth. Hold fails only where a flop drives a pin directly (the ingress data
+register into the payload path, -1.5 ps, and output ports, -5.0 ps), which hold
+repair after clock tree synthesis is expected to fix.
 
-Setup at the slow corner
-~~~~~~~~~~~~~~~~~~~~~~~~
+The egress in this run is the earlier one with one payload FIFO per port. Its
+40-cell path from the granted op through the execution path's release ready
+into the reject FIFO is gone from the RTL, because the late-abort choice now
+reads registered queue levels only.
 
-A path is counted in the unit of its endpoint.
+The per-session payload buffer of the final egress did not pass the flow's
+memory check at first: at 128 beats it was an 8,320-bit array per port, over
+the flow's 4,096-bit limit, and up to eight lanes read it in one cycle, so it
+cannot map onto a one-read macro. It now holds 60 beats (3,900 bits of flops per
+port). ``make place SYN_DESIGN=lpw_egress`` with the 60-beat buffer was not run.
+
+Placed units
+------------
+
+The placed runs are unit by unit, because the whole block at full size (about
+600,000 cells and 3,000 macros) does not place on this machine in a session.
 
 .. list-table::
    :header-rows: 1
 
-   * - Unit
-     - Worst slack (ps)
+   * - Unit (sizes)
+     - Cells
+     - Worst setup (ps)
+     - Internal (ps)
      - Failing endpoints
-     - Endpoints
-   * - ``u_ingress``
-     - 239
-     - 0
-     - 11,595
-   * - ``u_core``
-     - -24,104
-     - 6,947
-     - 165,448
-   * - ``u_order_table``
-     - -86,908
-     - 158,086
-     - 751,448
-   * - ``u_exec_path``
-     - 433
-     - 0
-     - 2,562
-   * - ``u_egress``
-     - -301
-     - 8,308
-     - 21,279
-   * - ``u_ctrl``
-     - -6
-     - 6
-     - 7,230
-   * - ``u_audit``
-     - 234
-     - 0
-     - 1,660
-   * - output ports
-     - 461
-     - 0
-     - 1,188
+     - Worst hold (ps)
+   * - ``lpw_exec_path`` (full size)
+     - 13,826
+     - -89.1
+     - 268.3
+     - 173
+     - 7.0
+   * - ``lpw_walker`` (full size, 32 bitmap macros)
+     - 31,967
+     - -383.8
+     - 40.9
+     - 1,161
+     - 11.6
 
-The failures in ``u_core`` and ``u_order_table`` come from unbuffered nets,
-not from logic depth. The synthesized netlist drives the address and write
-data pins of every tile of a tiled RAM from one flop, with fanouts in the
-thousands, and without buffers such a net takes tens of nanoseconds. These
-numbers say nothing yet about the logic in those units.
+Both placed units meet setup on every path launched inside them. Every failing
+path starts at an input port and carries the SDC's 500 ps input delay:
 
-Worst paths
-~~~~~~~~~~~
+- ``lpw_exec_path``: ``op_i`` (the granted op, a register of the header
+  arbiter in ``lpw_ingress``) through the replace hold compare into ``rpt_o``
+  and ``events_o``, 24 cells, -89.1 ps. With the op launched from its register
+  in place, about 450 ps of the input delay is not there.
+- ``lpw_walker``: ``write_i`` (the record write of the order table, from its
+  stage 10 register) through the walker's check forwarding into its walker
+  queues, 24 cells, -280.0 ps, and on to the ``cancel_o`` output, -383.8 ps.
+  The path from ``write_i`` to ``cancel_o`` is combinational through the walker,
+  so in place it continues into the push of the egress cancel queue. That
+  cross-unit path has not been timed, and it is the walker path we expect to
+  need a register if the whole block is placed.
 
-Depth counts the cells between the launching flop (or port) and the endpoint.
-Where many bits of one bus fail together, one bit is listed.
+``make place`` was also started on ``lpw_order_table`` with 256 index buckets
+and 2,048 records (196,328 instances with its RAMs on macros) and on ``lpw_core``
+with 4 accounts, 16 instrument buckets and 16 position sets (228,504
+instances, its tables in flops). Neither finished global placement within the
+session and both were stopped, so the core and order-table logic, the
+registered serializer read address and the registered record row multiplexer
+have no placed figures. ``lpw_egress`` with the 60-beat buffer was not run.
 
-.. list-table::
-   :header-rows: 1
+Misses
+------
 
-   * - Slack (ps)
-     - Depth
-     - Start
-     - End
-     - Path
-   * - -86,908
-     - 5
-     - ``u_order_table/write_q[325]``
-     - index slot macro ``wdata_in``
-     - The stage-10 write register of the order table drives the write data
-       of all 16 index slot RAMs through ``wr`` without buffers.
-   * - -70,011
-     - 6
-     - ``u_order_table/write_q[323]``
-     - ``u_order_table/write_q[323]``
-     - The same net, through the record forwarding compares back into
-       ``write_next``.
-   * - -68,789
-     - 9
-     - ``u_order_table/write_q[325]``
-     - walker view bank macro ``wen_in``
-     - The same net into the row decode of the eight walker view banks.
-   * - -24,104
-     - 13
-     - ``u_order_table/wr[321]``
-     - ``u_core/u_exposure_store/s1_q[190]``
-     - The in-flight write is forwarded into the record view of a cancel or
-       replace (``view_mid`` in ``lpw_order_table``), whose position set is
-       picked by ``ser_rd_set_o`` in ``lpw_order_check`` and becomes the
-       serializer read address (``rd_id`` and ``pos_raddr`` in
-       ``lpw_exposure_store``) and ``s1_q``. The start net has a fanout of 263
-       and takes 8.2 ns alone.
-   * - -301
-     - 40
-     - ``u_ingress/op_o[8]``
-     - reject FIFO write pointer in ``u_egress``
-     - The granted op is compared against held replaces in
-       ``lpw_exec_path`` (``replace_held_o``, ``hold_now``, ``release_blocked``),
-       which gates ``release_ready_o``. In the same cycle ``lpw_egress`` picks a
-       late abort by that ready (``late_eligible``, ``late_ack``) and steers it
-       into ``rej_push`` and the reject FIFO.
-   * - -6
-     - 31
-     - ``u_core/u_exposure_store/w1_q[1155]``
-     - ``u_ctrl/event_count_q[317]``
-     - The saturation event (``saturation_o`` from ``w1_q``) goes through
-       ``events_o`` of ``lpw_core`` into the 32-bit event counter add of
-       ``lpw_ctrl``.
-   * - 234
-     - 12
-     - ``time_i[20]``
-     - ``u_audit/next_epoch_q[46]``
-     - The epoch compare of the audit time base, from the input port.
-   * - 239
-     - 32
-     - ``u_audit/inflight_q[2]``
-     - ``u_ingress`` staged header
-     - Audit room for in-flight records gates the header grant, which loads
-       the staging register.
-
-Hold at the fast corner
-~~~~~~~~~~~~~~~~~~~~~~~
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Worst slack (ps)
-     - Failing endpoints
-   * - ``u_ingress``
-     - -1.5
-     - 520
-   * - output ports
-     - -5.0
-     - 373
-   * - every other unit
-     - 12 or more
-     - 0
-
-Both failures are flops that drive a pin with no logic between them. In
-``u_ingress`` the input data register feeds the payload RAM write data
-directly, and at the ports an output flop meets the 50 ps receiver hold. Hold
-repair after clock tree synthesis is expected to fix both with a buffer. Note
-that the macro libraries come in one corner only, so macro pins are timed with
-the same model at both corners.
-
-Findings
---------
-
-- The tiled RAMs need their address, write data and enable nets buffered, or
-  a register copy per row of tiles. Placement will buffer them, but we expect
-  the read multiplexer of ``lpw_ram_1r1w`` over 256 rows of
-  ``fakeregfile_128x64`` tiles (the order records) to cost most of a cycle
-  after the macro access, so the record read should get a registered row
-  multiplexer stage.
-
-Since this run two of these paths were changed in the RTL, and neither change
-has been through ``make synth`` yet:
-
-- The record RAM now ends its row multiplexer in a register (``ReadStage`` of
-  ``lpw_ram_1r1w``). The order table takes the record in stage 4 instead of 3,
-  which the early index read leaves room for, so the verdict stays at *H* + 12.
-- The serializer state read (``rd_id``, ``pos_raddr``) is addressed from
-  registers of ``lpw_order_check``. The record position comes with the account
-  at *G* + 4, and ``view_mid`` only masks the op in serializer cycle 1.
-- The late abort path in egress must not depend on ``release_ready_o`` of the
-  same cycle. Registering the ready, or taking a late abort only while the
-  release register is empty, breaks the 40-level path.
-  Egress now takes a late abort by the registered levels of its release queue
-  and of the port's late-abort queue, so ``release_ready_o`` only pops the
-  release queue. The path has not been timed again in this run.
-- The event counters in ``lpw_ctrl`` should take a registered copy of the
-  event vector. One cycle of counter delay is not visible to software.
-- Yosys infers the order table's ``view_q`` pipeline array as a memory. With
-  the units flattened it is one 5,680-bit word, and the flow's memory check
-  stops synthesis. Kept as a separate module it is 3,195 bits and passes.
+- 600 MHz is not shown for the whole block. The full-size netlist fails by tens
+  of nanoseconds on unbuffered RAM fanout, which only placement repairs, and
+  the units that hold those RAMs (``lpw_core``, ``lpw_order_table``) and the
+  final egress have no placed run. Of the placed units, every internal path
+  meets the clock, and the port paths fail only under the top level's input
+  delay.
+- The walker's combinational path from ``write_i`` to ``cancel_o`` and on into
+  egress is untimed across the unit boundary.
+- Hold is only checked before clock tree synthesis, where two flop-to-pin paths
+  fail by 1.5 ps and 5.0 ps.
