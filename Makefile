@@ -5,7 +5,7 @@ export TMPDIR := /tmp
 
 BUILD ?= build
 RESULTS := $(BUILD)/results
-JOBS ?= $(shell n=$$(nproc); echo $$(( n > 2 ? n / 2 : 1 )))
+JOBS ?= $(shell nproc)
 SEED ?= 1
 TEST_TIMEOUT ?= 900
 MODEL_TIMEOUT ?= 300
@@ -43,11 +43,12 @@ if [[ "$$flags" == *LPW_ASAP7_MACROS* ]]; then extra=$(MACRO_MODELS); fi
 endef
 
 # SIMULATION
-# Verilator's generated C++ goes through ccache where it is installed, so the
-# mutant copies rebuild only the files their fault touches.
-VL_JOBS ?= 2
-VL_FLAGS = --binary --timing --assert -Wno-fatal --x-initial unique --x-assign unique \
-  --timescale 1ns/100ps -j $(VL_JOBS)
+# Verilator writes the C++ and our own make compiles it, so every build draws its
+# compile jobs from the one pool of JOBS. The C++ goes through ccache where it is
+# installed, so the mutant copies rebuild only the files their fault touches.
+VL_FLAGS = --cc --exe --main --timing --assert -Wno-fatal --x-initial unique --x-assign unique \
+  --timescale 1ns/100ps --verilate-jobs 2
+VL_OPT ?= -O1
 export OBJCACHE ?= $(if $(shell command -v ccache),ccache)
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 
@@ -58,6 +59,9 @@ define vl_binary
 @$(VERILATOR) $(VL_FLAGS) --Mdir $(1) --top-module $(2) -o $(2) \
   $(foreach f,$(3),$(if $(filter %.f,$(f)),-f $(f),$(f))) $(4) > $(1)/build.log 2>&1 \
   || { tail -n 30 $(1)/build.log; exit 1; }
+@rm -f $(1)/$(2)
+@$(MAKE) --no-print-directory -C $(1) -f V$(2).mk -f $(CURDIR)/dv/vl_build.mk OPT_FAST=$(VL_OPT) \
+  >> $(1)/build.log 2>&1 || { tail -n 30 $(1)/build.log; exit 1; }
 endef
 
 # $(call vl_run,test,binary,plusargs) runs a testbench and writes its result file
@@ -71,10 +75,12 @@ elif [ $$rc = 0 ] && grep -q '^TEST PASSED' $$log; then echo "PASS $$(grep -m1 '
 else echo "FAIL $$(grep -m1 -E 'TEST FAILED|%Error|%Fatal|Assertion' $$log | cut -c1-160)"; fi > $(RESULTS)/$(1).result
 endef
 
+# Builds and tests that start ahead of the rest, longest first
+TEST_FIRST :=
 TESTS :=
 include $(wildcard dv/*/tests.mk dv/unit/*/tests.mk)
 
-.PHONY: all lint test elab model mutants clean $(addprefix test-,$(TESTS))
+.PHONY: all ci lint test elab model mutants clean $(addprefix test-,$(TESTS))
 
 all: lint test elab
 
@@ -88,9 +94,11 @@ lint:
 	if [ $$fail = 0 ]; then echo "lint: passed"; else echo "lint: FAILED"; exit 1; fi
 
 # TEST
+TEST_GOALS = $(TEST_FIRST) $(addprefix test-,$(TESTS))
+
 test:
 	@rm -rf $(RESULTS)
-	@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix test-,$(TESTS)) || true
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(TEST_GOALS) || true
 	@scripts/test_summary $(RESULTS) dv/known_issues.txt $(TESTS)
 
 # ELABORATION
@@ -125,8 +133,34 @@ model:
 	done; exit $$fail
 
 # MUTANTS
+# Each enabled row is a target that waits for its test to pass on this tree,
+# then applies the row to a copy under build/mutants and runs the test there.
+MUTANT_ENV = RESULTS=$(RESULTS) MUTANT_WORK=$(BUILD)/mutants
+ifneq ($(filter ci mutants mutant-%,$(MAKECMDGOALS)),)
+MUTANT_ROWS := $(shell scripts/mutant_run --list)
+endif
+MUTANT_GOALS = $(foreach r,$(MUTANT_ROWS),mutant-$(word 1,$(subst :, ,$(r))))
+
+define mutant_rule
+.PHONY: mutant-$(1)
+mutant-$(1): test-$(2)
+	@$(MUTANT_ENV) scripts/mutant_run $(1)
+endef
+$(foreach r,$(MUTANT_ROWS),$(eval $(call mutant_rule,$(word 1,$(subst :, ,$(r))),$(word 2,$(subst :, ,$(r))))))
+
 mutants:
-	@JOBS=$(JOBS) scripts/mutant_run
+	@rm -rf $(BUILD)/mutants
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(MUTANT_GOALS) || true
+	@$(MUTANT_ENV) scripts/mutant_run --summary
+
+# CI
+# The tests and the mutant copies run in one make and share its jobs, so a copy
+# starts as soon as its test has passed, while the long top-level tests still run.
+ci: lint elab
+	@rm -rf $(RESULTS) $(BUILD)/mutants
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(TEST_GOALS) $(MUTANT_GOALS) || true
+	@status=0; scripts/test_summary $(RESULTS) dv/known_issues.txt $(TESTS) || status=1; \
+	$(MUTANT_ENV) scripts/mutant_run --summary || status=1; exit $$status
 
 clean:
 	rm -rf $(BUILD) obj_dir

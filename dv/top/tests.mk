@@ -19,8 +19,8 @@ $(TOP_MODEL_LIB): $(TOP_MODEL_OBJS)
 	ar rcs $@ $^
 TOP_SMALL := -GNumAccounts=4 -GInstBuckets=4 -GPosSets=8 -GIdxBuckets=128 -GNumRecords=1024
 
-# Every top-level test waits for this build, so it takes all the cores.
-$(TOP_TB_DIR)/small/lpw_tb_top: VL_JOBS = $(shell nproc)
+TEST_FIRST += $(TOP_TB_DIR)/small/lpw_tb_top test-top_tb_throughput
+
 $(TOP_TB_DIR)/small/lpw_tb_top: $(TOP_TB_DEPS) $(TOP_MODEL_LIB)
 	$(call vl_binary,$(TOP_TB_DIR)/small,lpw_tb_top,$(TOP_TB_SRCS),$(TOP_TB_FLAGS) $(TOP_SMALL))
 
