@@ -43,12 +43,14 @@ if [[ "$$flags" == *LPW_ASAP7_MACROS* ]]; then extra=$(MACRO_MODELS); fi
 endef
 
 # SIMULATION
-# Verilator writes the C++ and our own make compiles it, so every build draws its
-# compile jobs from the one pool of JOBS. The C++ goes through ccache where it is
-# installed, so the mutant copies rebuild only the files their fault touches.
+# Verilator writes the C++ and our own make compiles it. Under make -j every build
+# draws its compile jobs from the one pool, and a build made alone runs VL_JOBS.
+# The C++ goes through ccache where it is installed, so the mutant copies rebuild
+# only the files their fault touches.
 VL_FLAGS = --cc --exe --main --timing --assert -Wno-fatal --x-initial unique --x-assign unique \
   --timescale 1ns/100ps --verilate-jobs 2
 VL_OPT ?= -O1
+VL_JOBS ?= 2
 export OBJCACHE ?= $(if $(shell command -v ccache),ccache)
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 
@@ -61,6 +63,7 @@ define vl_binary
   || { tail -n 30 $(1)/build.log; exit 1; }
 @rm -f $(1)/$(2)
 @$(MAKE) --no-print-directory -C $(1) -f V$(2).mk -f $(CURDIR)/dv/vl_build.mk OPT_FAST=$(VL_OPT) \
+  $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(VL_JOBS)) \
   >> $(1)/build.log 2>&1 || { tail -n 30 $(1)/build.log; exit 1; }
 endef
 
@@ -154,12 +157,13 @@ mutants:
 	@$(MUTANT_ENV) scripts/mutant_run --summary
 
 # CI
-# The tests and the mutant copies run in one make and share its jobs, so a copy
-# starts as soon as its test has passed, while the long top-level tests still run.
-ci: lint elab
+# Lint, elaboration, the tests and the mutant copies run in one make and share
+# its jobs, so a copy starts as soon as its test has passed, while the long
+# top-level tests still run.
+ci:
 	@rm -rf $(RESULTS) $(BUILD)/mutants
-	@$(MAKE) --no-print-directory -k -j$(JOBS) $(TEST_GOALS) $(MUTANT_GOALS) || true
-	@status=0; scripts/test_summary $(RESULTS) dv/known_issues.txt $(TESTS) || status=1; \
+	@status=0; $(MAKE) --no-print-directory -k -j$(JOBS) -Otarget lint elab $(TEST_GOALS) $(MUTANT_GOALS) || status=1; \
+	scripts/test_summary $(RESULTS) dv/known_issues.txt $(TESTS) || status=1; \
 	$(MUTANT_ENV) scripts/mutant_run --summary || status=1; exit $$status
 
 clean:

@@ -1,30 +1,22 @@
 TOP_TB_DIR := $(BUILD)/top_tb
 TOP_TB_DEPS := $(RTL_SRCS) $(wildcard dv/top/*.sv dv/top/*.svh dv/model/*.cpp dv/model/*.h)
 TOP_TB_SRCS := rtl/lpw.f dv/top/lpw_tb_pkg.sv dv/top/lpw_tb_top.sv
-TOP_MODEL_LIB := $(TOP_TB_DIR)/model/liblpw_model.a
-# Verilator skips an unchanged design even when only the model library changed, so skipping is off.
-TOP_TB_FLAGS := +incdir+dv/top -Wno-MULTIDRIVEN -Wno-WIDTH -Wno-UNUSED --no-skip-identical \
-  -LDFLAGS $(CURDIR)/$(TOP_MODEL_LIB)
+TOP_TB_FLAGS := +incdir+dv/top -Wno-MULTIDRIVEN -Wno-WIDTH -Wno-UNUSED
 
-# The model is built apart at -O2, so the generated design keeps Verilator's own optimization level.
-TOP_MODEL_SRCS := $(wildcard dv/model/*.cpp)
-TOP_MODEL_OBJS := $(patsubst dv/model/%.cpp,$(TOP_TB_DIR)/model/%.o,$(TOP_MODEL_SRCS))
+# The model's C++ is compiled in the testbench build, so its files share the job pool with the generated ones.
+TOP_TB_SRCS += $(abspath $(wildcard dv/model/*.cpp))
 
-$(TOP_TB_DIR)/model/%.o: dv/model/%.cpp $(wildcard dv/model/*.h)
-	@mkdir -p $(@D)
-	$(CXX) -std=c++17 -O2 -Wall -Wextra -c $< -o $@
-
-$(TOP_MODEL_LIB): $(TOP_MODEL_OBJS)
-	rm -f $@
-	ar rcs $@ $^
 TOP_SMALL := -GNumAccounts=4 -GInstBuckets=4 -GPosSets=8 -GIdxBuckets=128 -GNumRecords=1024
 
 TEST_FIRST += $(TOP_TB_DIR)/small/lpw_tb_top test-top_tb_throughput
 
-$(TOP_TB_DIR)/small/lpw_tb_top: $(TOP_TB_DEPS) $(TOP_MODEL_LIB)
+# Every top-level test waits for this build, so made alone it takes all the cores.
+$(TOP_TB_DIR)/small/lpw_tb_top: VL_JOBS = $(shell nproc)
+
+$(TOP_TB_DIR)/small/lpw_tb_top: $(TOP_TB_DEPS)
 	$(call vl_binary,$(TOP_TB_DIR)/small,lpw_tb_top,$(TOP_TB_SRCS),$(TOP_TB_FLAGS) $(TOP_SMALL))
 
-$(TOP_TB_DIR)/full/lpw_tb_top: $(TOP_TB_DEPS) $(TOP_MODEL_LIB)
+$(TOP_TB_DIR)/full/lpw_tb_top: $(TOP_TB_DEPS)
 	$(call vl_binary,$(TOP_TB_DIR)/full,lpw_tb_top,$(TOP_TB_SRCS),$(TOP_TB_FLAGS))
 
 # name:build:plusargs

@@ -35,14 +35,29 @@ Lapwing-PTR is an inline pre-trade risk gate for eight strategy order streams an
 The tests need Verilator 5, Yosys with `read_slang`, slang, GNU make, a C++ compiler, ccache and Python 3. From the repository root:
 
 ```
-make lint test elab mutants
+make ci
 ```
 
-This is the command CI runs (`.ci/run`, which installs the Debian packages it finds missing). `make lint` runs Verilator `-Wall` and slang on each shipped build, `make test` runs every registered testbench and ends with a `test: N passed, N failed` line, `make elab` reads each build into Yosys and checks for latches, loops and undriven or multiply driven nets, and `make mutants` runs the mutant rows of the units listed in `dv/mutants/ci_units` against copies of the tree. Verilator's C++ goes through ccache, so each mutant copy rebuilds only what its fault touches.
+This is the command CI runs (`.ci/run`, which installs the Debian packages it finds missing). It runs the checks of `make lint`, `make elab`, `make test` and `make mutants` together in one make of `JOBS` jobs (the number of cores by default), and fails if any of them fails. Each of the four targets also runs alone. `make lint` runs Verilator `-Wall` and slang on each shipped build, `make test` runs every registered testbench and ends with a `test: N passed, N failed` line, `make elab` reads each build into Yosys and checks for latches, loops and undriven or multiply driven nets, and `make mutants` runs the mutant rows of the units listed in `dv/mutants/ci_units` against copies of the tree.
 
-Outside CI, `make model` runs the Murphi models in `dv/murphi` through rumur, `make soak` runs the long top-level tests (the full-size walker sweeps, eight more throughput seeds and longer random runs), `make synth` synthesizes and times the design with the OpenROAD flow, and `make place` places one unit and times it (see `doc/timing.rst`).
+Outside CI, `make model` runs the Murphi models in `dv/murphi` through rumur, `make soak` runs the long top-level tests, `make synth` synthesizes and times the design with the OpenROAD flow, and `make place` places one unit and times it (see `doc/timing.rst`).
 
-`make test` runs the unit testbenches (wrappers, message path, core, rate limiter, feed, order table, walker) and the top-level tests on a small build (4 accounts, 4 instrument buckets a way, 8 position sets, 128 index buckets, 1,024 records) of the same RTL. The walker unit tests include the three sweeps at full size. All output goes to `build/`. Known failing tests are listed in `dv/known_issues.txt`, one per line with the test name followed by the reason.
+`make test` runs the unit testbenches (wrappers, message path, core, rate limiter, feed, order table, walker) and the top-level tests on a small build (4 accounts, 4 instrument buckets a way, 8 position sets, 128 index buckets, 1,024 records) of the same RTL. All output goes to `build/`. Known failing tests are listed in `dv/known_issues.txt`, one per line with the test name followed by the reason.
+
+| Target | Where it runs | Tests |
+| --- | --- | --- |
+| `make test` (CI) | unit testbenches | `prim_*`, `msgpath_*`, `core_*`, `rate_*`, `feed_*`, `otab_*` (with `otab_full` on the full-size table), `walker_*` (the three `walker_sweep_*` at full size), `top_smoke`, `top_smoke_small` |
+| `make test` (CI) | top-level testbench, small build | every `top_tb_*` test, including `top_tb_throughput` with 100,000 messages and the five `top_tb_walker_sweep_*` against the scaled limit |
+| `make soak` | top-level testbench, small build | 60,000 random messages, `top_tb_throughput` on seeds 2 to 9 (`make soak-order`), 40,000 random messages on seeds 21 and 22 (`make soak-ring`) |
+| `make soak` | top-level testbench, full-size build | smoke test, 40,000 random messages, the five walker sweeps (`make soak-walker`) |
+
+Every stated target is measured in CI. The verdict cycle and the first beat out are checked on every message of every `top_tb_*` test, the throughput by `top_tb_throughput`, and the kill sweep bound by the unit sweeps at full size and the top-level sweeps on the small build. `make soak` repeats them on more seeds and on the full-size build.
+
+### CI time
+
+Verilator only writes the C++, and the Makefile compiles it with a recursive make, so the compile jobs of every build come from the one pool of `JOBS`. The tests of one configuration share its build. The top-level build and `top_tb_throughput`, together the longest path, are started first. The C++ is compiled at `-O1`, and generated files over 4 MB at `-O0` (`dv/vl_build.mk`), because at `-Os` gcc spent over twenty minutes on the top-level testbench's initial block, which holds every test task. A mutant row waits for its test to pass on the unmutated tree and then builds its copy through ccache, so only the files its fault touches are compiled again.
+
+CI_TIME_PLACEHOLDER
 
 ## Measured results
 
