@@ -78,7 +78,7 @@ elif [ $$rc = 0 ] && grep -q '^TEST PASSED' $$log; then echo "PASS $$(grep -m1 '
 else echo "FAIL $$(grep -m1 -E 'TEST FAILED|%Error|%Fatal|Assertion' $$log | cut -c1-160)"; fi > $(RESULTS)/$(1).result
 endef
 
-# Builds and tests that start ahead of the rest, longest first
+# Builds and tests of the longest path, run apart from the rest
 TEST_FIRST :=
 TESTS :=
 include $(wildcard dv/*/tests.mk dv/unit/*/tests.mk)
@@ -97,11 +97,22 @@ lint:
 	if [ $$fail = 0 ]; then echo "lint: passed"; else echo "lint: FAILED"; exit 1; fi
 
 # TEST
-TEST_GOALS = $(TEST_FIRST) $(addprefix test-,$(TESTS))
+# Two makes share the job pool, one for the tests named in TEST_FIRST and one for
+# the rest, because make starts the tests of a finished build only on its next
+# pass over all goals, which may come after every other build has started.
+TEST_REST = $(filter-out $(TEST_FIRST),$(addprefix test-,$(TESTS)))
+LANE_REST ?= $(TEST_REST)
+
+.PHONY: lane-first lane-rest
+lane-first:
+	@$(MAKE) --no-print-directory -k $(TEST_FIRST)
+
+lane-rest:
+	@$(MAKE) --no-print-directory -k $(LANE_REST)
 
 test:
 	@rm -rf $(RESULTS)
-	@$(MAKE) --no-print-directory -k -j$(JOBS) $(TEST_GOALS) || true
+	@$(MAKE) --no-print-directory -k -j$(JOBS) -Otarget lane-first lane-rest || true
 	@scripts/test_summary $(RESULTS) dv/known_issues.txt $(TESTS)
 
 # ELABORATION
@@ -157,12 +168,12 @@ mutants:
 	@$(MUTANT_ENV) scripts/mutant_run --summary
 
 # CI
-# Lint, elaboration, the tests and the mutant copies run in one make and share
-# its jobs, so a copy starts as soon as its test has passed, while the long
-# top-level tests still run.
+# Lint, elaboration, the tests and the mutant copies share the job pool, so a
+# copy starts as soon as its test has passed, while the top-level tests still run.
 ci:
 	@rm -rf $(RESULTS) $(BUILD)/mutants
-	@status=0; $(MAKE) --no-print-directory -k -j$(JOBS) -Otarget lint elab $(TEST_GOALS) $(MUTANT_GOALS) || status=1; \
+	@status=0; $(MAKE) --no-print-directory -k -j$(JOBS) -Otarget lane-first lane-rest \
+	  LANE_REST="lint elab $(TEST_REST) $(MUTANT_GOALS)" || status=1; \
 	scripts/test_summary $(RESULTS) dv/known_issues.txt $(TESTS) || status=1; \
 	$(MUTANT_ENV) scripts/mutant_run --summary || status=1; exit $$status
 

@@ -8,8 +8,6 @@ TOP_TB_SRCS += $(abspath $(wildcard dv/model/*.cpp))
 
 TOP_SMALL := -GNumAccounts=4 -GInstBuckets=4 -GPosSets=8 -GIdxBuckets=128 -GNumRecords=1024
 
-TEST_FIRST += $(TOP_TB_DIR)/small/lpw_tb_top test-top_tb_throughput
-
 # Every top-level test waits for this build, so made alone it takes all the cores.
 $(TOP_TB_DIR)/small/lpw_tb_top: VL_JOBS = $(shell nproc)
 
@@ -64,6 +62,10 @@ endef
 
 comma := ,
 $(foreach t,$(TOP_TESTS),$(eval $(call top_test_rule,$(t))))
+
+# The top-level build and its tests run apart, the throughput test first.
+TEST_FIRST += $(TOP_TB_DIR)/small/lpw_tb_top test-top_tb_throughput \
+  $(foreach t,$(TOP_TESTS),test-$(word 1,$(subst :, ,$(t))))
 
 .PHONY: soak
 soak: $(TOP_TB_DIR)/small/lpw_tb_top $(TOP_TB_DIR)/full/lpw_tb_top
