@@ -55,9 +55,9 @@ Every stated target is measured in CI. The verdict cycle and the first beat out 
 
 ### CI time
 
-Verilator only writes the C++, and the Makefile compiles it with a recursive make, so the compile jobs of every build come from the one pool of `JOBS`. The tests of one configuration share its build. The top-level build and its tests, the longest path, run in a make of their own beside the rest, with `top_tb_throughput` first. The C++ is compiled at `-O1`, and generated files over 4 MB at `-O0` (`dv/vl_build.mk`). The one such file holds the top-level testbench's initial block with every test task, on which gcc spent 774 CPU seconds at `-Os` and 66 at `-O0`. A mutant row waits for its test to pass on the unmutated tree and then builds its copy through ccache, so only the files its fault touches are compiled again.
+Verilator only writes the C++, and the Makefile compiles it with a recursive make, so the compile jobs of every build come from the one pool of `JOBS`. The tests of one configuration share its build. The top-level build and its tests, the longest path, run in a make of their own beside the rest, with `top_tb_throughput` first. The C++ is compiled at `-O1`, and generated files over 4 MB at `-O0` (`dv/vl_build.mk`). The one such file holds the top-level testbench's initial block with every test task, on which gcc spent 774 CPU seconds at `-Os` and under 70 at `-O0`. A mutant row waits for its test to pass on the unmutated tree and then builds its copy through ccache, so only the files its fault touches are compiled again.
 
-CI_TIME_PLACEHOLDER
+A clean `.ci/run` in a fresh clone on this machine (8 cores) passed in 9 minutes 40 seconds and used 2,666 CPU seconds. Other jobs were running, and the load average stayed between 9 and 12. The top-level build was ready after 5 minutes 7 seconds and `top_tb_throughput` had finished after 6 minutes, and the rest of the run was mutant copies. At a load average of about 23 the same `make ci` took 19 minutes 55 seconds. Before these changes `.ci/run` took 30 minutes, and the top-level build alone took 24 minutes and 992 CPU seconds.
 
 ## Measured results
 
@@ -73,14 +73,14 @@ Each figure names the target that measured it.
 | Control-port readback under full load | completes within a bound | the arbiter leaves the fifth order slot empty after four granted slots, and busy reads 0 by 30 cycles after the command in 40 readbacks under full load | `make test` (`top_tb_readback_bound`) |
 | Setup at 600 MHz, slow corner | no negative slack | not shown for the whole block: full-size netlist before placement fails by up to 51 ns on unbuffered RAM fanout in the order table and core; placed units `lpw_exec_path` and `lpw_walker` meet setup on every internal path (+268 ps, +41 ps) and fail only on input-port paths under the 500 ps input delay; core, order table and the final egress were not placed | `make synth`, `make place`, see `doc/timing.rst` |
 | Model checking | no error | order life 2,805,531 states, serializer 3,648,877 states, both without error (models of the earlier RTL, not rerun) | `make model` |
-| CI time | ten minutes | not met: about half an hour with every unit's mutants (`make test` alone took 16 minutes on a loaded machine) | `.ci/run` |
+| CI time | ten minutes | 9 minutes 40 seconds with every unit's mutants, at a load average of 9 to 12 from other jobs; 19 minutes 55 seconds at about 23 | `.ci/run` |
 
 ## Known issues
 
 - Throughput is missed. With sessions always ready the lanes keep up on average, but the test's cancels and replaces follow live orders, and orders waiting for a busy lane stay live longer, so traffic gathers on the busiest session and its queue fills the port buffers. Queues of 16 beats per (port, session), a shared 128-beat buffer per port, and lanes that start the next message as they release the final beat were tried. The best build, the shared 128-beat buffer, reached 98.5 headers per 100 order slots on the CI seed and 93.7 to 100 on seeds 2 to 9 (only seed 7 met the target), but at 8,320 bits of flops per port read by eight lanes it exceeds the flow's 4,096-bit memory limit. The committed 60-beat buffer gives 91.7 on the CI seed and 90.2 to 98.7 on seeds 2 to 9 (`top_tb_throughput`, listed in `dv/known_issues.txt`).
 - The egress payload buffer is a flop array with eight read ports per strategy port. It does not sit behind a RAM wrapper, since no macro has eight read ports, and it has not been through synthesis or placement.
 - Timing: 600 MHz is not shown for the whole block. The full-size synthesis ran on the RTL before the walker and the per-session egress were merged, and its failures are unbuffered RAM fanout. `lpw_exec_path` and `lpw_walker` were placed and meet setup on every internal path. Placement of `lpw_core` and `lpw_order_table` (over 190,000 instances each at the reduced sizes tried) did not finish in the time available, and the final egress was not placed. The walker's `write_i` to `cancel_o` path is combinational into egress and untimed across the boundary. Routing (`make pnr`) and the gate-level reset test were not run. See `doc/timing.rst`.
-- CI takes about half an hour on this machine, over the ten minutes it aims at. Most of it is the top-level testbench build, one C++ file of which compiles for over ten minutes, and the mutant copies of `top_smoke_small`, which build the whole block.
+- CI meets ten minutes only while other jobs leave it most of the machine. It needs about 2,700 CPU seconds, so at a load average of about 23 it took 20 minutes.
 - Mutants: 45 rows are drawn (`dv/mutants/mutants.tsv`, deliberate test bugs applied to a copy) and every unit's rows run in CI. M014 (mode register address) and M023 (position write enable) survive and are waived in `dv/mutants/waivers.txt` as equivalent, by the arithmetic and reachability arguments given there. Neither was proved with eqy.
 - Kill walker: egress holds walker cancels from the cycle after a kill event, so a cancel already queued from a running sweep can start in the kill event cycle itself. The top-level model learns of a walker cancel only when it reaches the session port, so an order that closes between the walker's set and that point is not modelled, and the random walker tests send no strategy cancel or replace of a killed order.
 - A readback's value under load is not predicted by the model, only its bound; values are checked at quiet points.
