@@ -633,7 +633,7 @@ cycle after it reached the lane if that is later, with ``tuser`` = 1 if the verd
 next message in the cycle in which the final beat of the current one is released, that is, loaded with its
 verdict known or given its verdict in that cycle. The next message's beat 0 is then valid one cycle after the
 final beat at the earliest. In a cycle in which the lane takes the final beat from the queue of port *p*, that
-queue is no requester, because its head is still that beat.
+queue is a requester only when beat 0 of its next message is already in the queue behind that final beat.
 
 Each port keeps its granted messages in grant order, each with its session or, for a message that is not
 forwarded, as a drop entry. Verdicts come in that order. The verdict of a forwarded message goes to the

@@ -152,6 +152,11 @@ A static queue per (port, session) was tried first, with 16 beats each (128 per 
 the sessions of the throughput test, which are not uniform, the queue of the busiest session filled in every
 port and stopped it, and headers reached 89 % of the order slots in ``top_tb_throughput``.
 
+A spill FIFO of 192 beats in RAM between the input register and the buffer was tried later. It lowered the
+header rate of ``top_tb_throughput`` (95.5 of 100 order slots on the CI seed against 98.9 for the same lanes
+without it), because the beats for the other sessions waited behind those of the busiest session, and their
+lanes stood idle with granted messages in 40 % of the cycles.
+
 Each queue has a start queue of ``VoqMsgs`` entries, pushed at the grant of every queued message with its
 forward bit. Messages of one (port, session) pair are granted in the order their beats entered the queue, so
 the head of the start queue always belongs to the message at the head of the payload queue. When that head is
@@ -212,10 +217,12 @@ The final beat (beat 7 of a new order or replace, beat 3 of a cancel) is loaded 
 ``tvalid`` low until the verdict is known. It is valid from max(load + 1, *V* + 1) with ``tuser`` set for a
 reject. The lane makes its next choice in the cycle in which the final beat is released, loaded with its verdict
 known or given its verdict, so the next message's beat 0 follows the final beat with no idle cycle while the
-session is ready. The queue whose final beat is popped in that cycle is left out of that choice, because its
-head is still the final beat. It can start one cycle later. Without this a lane lost one cycle in nine on
-8-beat messages and one in five on cancels, and a busy lane of the throughput test backed up into every
-port.
+session is ready. The queue whose final beat is popped in that cycle takes part in that choice only when it
+holds a beat behind the final beat, which is then beat 0 of its next message. The lane reads the type,
+session and token of a message from beat 0 as it pops it, one cycle after the start, so a start needs no
+beat 0 through the multiplexer. Without the early choice a lane lost one cycle in nine on 8-beat messages and
+one in five on cancels, and a busy lane of the throughput test backed up into every port. Until the same
+queue could follow itself, a lane fed by one port alone still lost a cycle between its messages.
 
 Verdicts
 ~~~~~~~~

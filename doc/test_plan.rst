@@ -116,6 +116,12 @@ The throughput test offers a header on every port in every cycle and a report st
 is the requirement of one order header and one report every two cycles.
 It also prints the share of port cycles in which a strategy port held ``tready`` low against an offered beat and
 the share of lane cycles with a valid beat, which tells a full egress from a gap in the stimulus.
+For each lane it then prints the share of cycles with a valid beat, with the final beat held for its verdict,
+streaming with no beat from the port, idle while a granted message for the lane has not started, and idle,
+next to the beats per cycle that entered the payload buffers for that session. For each strategy port it
+prints the share of cycles in which an offered beat was held back by the buffer's beat limit, its message
+limit or the late-abort slack, and the mean beats in each session queue while the buffer was full. These
+tell a lane at line rate from one that loses cycles.
 
 Builds
 ------

@@ -82,6 +82,7 @@ module lpw_egress #(
 
   // LANE SIGNALS
   logic         [NumSessions-1:0][   NumPorts-1:0]            start_req;
+  logic         [NumSessions-1:0][   NumPorts-1:0]            next_valid;
   logic         [NumSessions-1:0][   NumPorts-1:0]            lane_start;
   logic         [NumSessions-1:0][   NumPorts-1:0]            lane_pop;
   logic         [NumSessions-1:0][   NumPorts-1:0]            lane_discard;
@@ -104,6 +105,7 @@ module lpw_egress #(
   logic         [   NumPorts-1:0]                             grant_here;
   route_t                                                     grant_route;
   logic         [   NumPorts-1:0][NumSessions-1:0]            voq_start_req;
+  logic         [   NumPorts-1:0][NumSessions-1:0]            voq_next_valid;
   logic         [   NumPorts-1:0][NumSessions-1:0]            voq_start;
   logic         [   NumPorts-1:0][NumSessions-1:0]            voq_streaming;
   logic         [   NumPorts-1:0][NumSessions-1:0]            voq_head_valid;
@@ -165,6 +167,7 @@ module lpw_egress #(
         .grant_forward_i(grant_forward_i),
         .grant_session_i(grant_session_i),
         .start_req_o    (voq_start_req[p]),
+        .next_valid_o   (voq_next_valid[p]),
         .start_i        (voq_start[p]),
         .streaming_i    (voq_streaming[p]),
         .head_valid_o   (voq_head_valid[p]),
@@ -365,6 +368,7 @@ module lpw_egress #(
 
     for (genvar p = 0; p < NumPorts; p++) begin : g_head
       assign start_req[l][p] = voq_start_req[p][l];
+      assign next_valid[l][p] = voq_next_valid[p][l];
       assign lane_head_valid[l][p] = voq_head_valid[p][l];
       assign lane_head_data[l][p] = voq_head_data[p][l];
       assign lane_head_last[l][p] = voq_head_last[p][l];
@@ -383,6 +387,7 @@ module lpw_egress #(
         .init_i          (init_i),
         .stall_limit_i   (stall_limit_i),
         .start_req_i     (start_req[l]),
+        .next_valid_i    (next_valid[l]),
         .pay_valid_i     (lane_head_valid[l]),
         .pay_data_i      (lane_head_data[l]),
         .pay_last_i      (lane_head_last[l]),

@@ -13,6 +13,7 @@ module lpw_egress_lane #(
     input  logic               [                 31:0]                     stall_limit_i,
     // port FIFO heads
     input  logic               [lpw_pkg::NumPorts-1:0]                     start_req_i,
+    input  logic               [lpw_pkg::NumPorts-1:0]                     next_valid_i,
     input  logic               [lpw_pkg::NumPorts-1:0]                     pay_valid_i,
     input  logic               [lpw_pkg::NumPorts-1:0][lpw_pkg::BeatW-1:0] pay_data_i,
     input  logic               [lpw_pkg::NumPorts-1:0]                     pay_last_i,
@@ -112,7 +113,8 @@ module lpw_egress_lane #(
   // MESSAGE START
   // The next message starts in the cycle the final beat is released, so the
   // session sees no idle cycle between messages. The port whose final beat is
-  // popped in that cycle is left out, because its queue head is that beat.
+  // popped in that cycle may start again only when its queue already holds the
+  // beat behind that final beat.
   logic [NumRequests-1:0] requests;
   logic                   finishing;
   logic [   NumPorts-1:0] popping_port;
@@ -122,7 +124,7 @@ module lpw_egress_lane #(
   logic [     RequestW:0] index;
 
   assign cancel_req = cancel_head_valid && barrier_ok_i;
-  assign requests   = {cancel_req, start_req_i & ~popping_port};
+  assign requests   = {cancel_req, start_req_i & ~(popping_port & ~next_valid_i)};
 
   always_comb begin
     pick_valid = 1'b0;
@@ -170,9 +172,9 @@ module lpw_egress_lane #(
   logic                  accept_now;
   logic                  stall_cut;
   logic                  late_cut;
-  logic      [BeatW-1:0] start_data;
-  logic                  unused_start_data;
-  msg_kind_e             start_kind;
+  logic                  first_pop;
+  msg_kind_e             src_kind;
+  logic                  unused_src_data;
 
   assign can_take = !out_valid_q || tready_i;
   assign src_valid = pay_valid_i[src_q];
@@ -180,6 +182,7 @@ module lpw_egress_lane #(
   assign src_last = pay_last_i[src_q];
   assign pop = (state_q == LaneStream) && src_valid && can_take;
   assign at_final = (beat_q == final_beat_q);
+  assign first_pop = pop && (beat_q == '0);
   assign verdict_now = verdict_known_q || verdict_valid_i;
   assign accept_now = verdict_known_q ? accept_q : verdict_accept_i;
   assign stall_cut = (state_q == LaneStream) && !src_valid && can_take &&
@@ -192,9 +195,8 @@ module lpw_egress_lane #(
     popping_port = '0;
     popping_port[src_q] = (state_q == LaneStream);
   end
-  assign start_data = pay_data_i[pick[PortW-1:0]];
-  assign start_kind = kind_of(start_data[7:0]);
-  assign unused_start_data = ^start_data[31:16];
+  assign src_kind = kind_of(src_data[7:0]);
+  assign unused_src_data = ^src_data[31:16];
 
   always_comb begin
     pop_o = '0;
@@ -236,6 +238,14 @@ module lpw_egress_lane #(
         LaneIdle: ;
 
         LaneStream: begin
+          // message fields from beat 0
+          if (first_pop) begin
+            kind_q       <= src_kind;
+            final_beat_q <= 3'(beats_of(src_kind) - 1);
+            type_q       <= src_data[7:0];
+            session_q    <= src_data[15:8];
+            token_q      <= src_data[63:32];
+          end
           if (pop) begin
             stall_q    <= '0;
             beat_q     <= beat_q + 1'b1;
@@ -307,13 +317,10 @@ module lpw_egress_lane #(
           state_q <= LaneCancel;
           token_q <= cancel_head;
         end else begin
+          // Beat 0 is never the final beat, whatever its type turns out to be
           state_q         <= LaneStream;
           src_q           <= pick[PortW-1:0];
-          kind_q          <= start_kind;
-          final_beat_q    <= 3'(beats_of(start_kind) - 1);
-          type_q          <= start_data[7:0];
-          session_q       <= start_data[15:8];
-          token_q         <= start_data[63:32];
+          final_beat_q    <= '1;
           verdict_known_q <= 1'b0;
           late_done_q     <= 1'b0;
           stall_q         <= '0;

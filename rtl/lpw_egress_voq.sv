@@ -26,6 +26,7 @@ module lpw_egress_voq #(
     input  logic [   lpw_pkg::SessionW-1:0]                     grant_session_i,
     // queue heads toward the lanes
     output logic [lpw_pkg::NumSessions-1:0]                     start_req_o,
+    output logic [lpw_pkg::NumSessions-1:0]                     next_valid_o,
     input  logic [lpw_pkg::NumSessions-1:0]                     start_i,
     input  logic [lpw_pkg::NumSessions-1:0]                     streaming_i,
     output logic [lpw_pkg::NumSessions-1:0]                     head_valid_o,
@@ -124,6 +125,7 @@ module lpw_egress_voq #(
 
     assign push_here = push && (in_session_i == SessionW'(s));
     assign head_valid_o[s] = (count_q[s] != '0);
+    assign next_valid_o[s] = (count_q[s] > LevelW'(1));
     assign {head_last_o[s], head_data_o[s]} = beat_q[head_q[s]];
     assign take[s] = pop_i[s] || (discard_q && head_valid_o[s]);
     assign msg_out[s] = take[s] && head_valid_o[s] && head_last_o[s];

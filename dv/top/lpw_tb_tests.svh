@@ -72,6 +72,8 @@ task automatic run_throughput(longint messages);
   first_cycle = cycle;
   stall0 = port_stall_cycles;
   lane0 = lane_busy_cycles;
+  egress_counts_clear();
+  egress_count_on = 1;
   while (gen_count < gen_budget - 2000) @(negedge clk);
   while (((cycle - start_cycle) & 1) == 0) @(negedge clk);
   slots = lpw_model_stat(2) - first_slot;
@@ -81,6 +83,7 @@ task automatic run_throughput(longint messages);
   window = cycle - first_cycle;
   stall = port_stall_cycles - stall0;
   lane = lane_busy_cycles - lane0;
+  egress_count_on = 0;
   while (gen_count < gen_budget) @(negedge clk);
   set_traffic(0);
   drain();
@@ -89,6 +92,7 @@ task automatic run_throughput(longint messages);
            slots, grants, reports, busy);
   $display("throughput: %0d cycles, strategy ports stalled %0d%%, session lanes valid %0d%%",
            window, stall * 100 / (8 * window), lane * 100 / (8 * window));
+  egress_counts_print(window);
   // The requirement is one header and one report in every slot of the window.
   if (grants < slots) error("throughput: fewer headers than order slots");
   if (reports < slots) error("throughput: fewer reports than report slots");

@@ -785,6 +785,103 @@ module lpw_tb_top #(
 
   always @(negedge clk) if (sim_on) tb_cycle();
 
+  // EGRESS COUNTERS
+  // Each lane cycle falls in one class: a beat valid, a final beat held for its
+  // verdict, streaming without a beat from the port, idle while a granted message
+  // for the lane has not started, or idle. The strategy port stalls are split by
+  // the buffer limit that holds the beat back.
+  bit egress_count_on = 0;
+  longint lane_valid_count[8];
+  longint lane_hold_count[8];
+  longint lane_hold_known_count[8];  // held while another port's head for the lane has its verdict
+  longint lane_starve_count[8];
+  longint lane_bubble_count[8];
+  longint lane_idle_count[8];
+  longint session_beat_count[8];
+  longint port_full_count[8];  // beat held back by the beat limit
+  longint port_msgs_count[8];  // beat 0 held back by the message limit
+  longint port_late_count[8];  // beat 0 held back by the late-abort slack
+  longint port_full_queue_beats[8][8];  // beats per session queue, summed over cycles with a full buffer
+
+  for (genvar l = 0; l < 8; l++) begin : g_lane_count
+    logic [7:0] known_head;
+    logic [7:0] waiting;
+    int state;
+
+    for (genvar p = 0; p < 8; p++) begin : g_port_head
+      assign known_head[p] = dut.u_egress.voq_start_req[p][l] &&
+          dut.u_egress.g_port[p].g_verdict[l].queued_valid;
+      assign waiting[p] = dut.u_egress.waiting_q[p][l] != 0;
+    end
+    assign state = int'(dut.u_egress.g_lane[l].u_lane.state_q);
+
+    always @(negedge clk) begin
+      if (egress_count_on) begin
+        if (sess_tvalid[l]) lane_valid_count[l]++;
+        else if (state == 2) begin
+          lane_hold_count[l]++;
+          if (known_head != 0) lane_hold_known_count[l]++;
+        end else if (state == 1) lane_starve_count[l]++;
+        else if (state == 0 && waiting != 0) lane_bubble_count[l]++;
+        else lane_idle_count[l]++;
+      end
+    end
+  end
+
+  for (genvar p = 0; p < 8; p++) begin : g_port_count
+    always @(negedge clk) begin
+      if (egress_count_on) begin
+        if (dut.u_egress.pay_valid_i[p] && dut.u_egress.pay_ready_o[p] &&
+            dut.u_egress.pay_queued_i[p])
+          session_beat_count[dut.u_egress.pay_session_i[p]]++;
+        if (dut.u_egress.pay_valid_i[p] && !dut.u_egress.pay_ready_o[p]) begin
+          if (32'(dut.u_egress.g_port[p].u_voq.total_q) >= VoqDepth) begin
+            port_full_count[p]++;
+            for (int s = 0; s < 8; s++)
+              port_full_queue_beats[p][s] += longint'(dut.u_egress.g_port[p].u_voq.count_q[s]);
+          end else if (32'(dut.u_egress.g_port[p].u_voq.msgs_q) >= VoqMsgs) port_msgs_count[p]++;
+          else port_late_count[p]++;
+        end
+      end
+    end
+  end
+
+  function automatic void egress_counts_clear();
+    for (int i = 0; i < 8; i++) begin
+      lane_valid_count[i] = 0;
+      lane_hold_count[i] = 0;
+      lane_hold_known_count[i] = 0;
+      lane_starve_count[i] = 0;
+      lane_bubble_count[i] = 0;
+      lane_idle_count[i] = 0;
+      session_beat_count[i] = 0;
+      port_full_count[i] = 0;
+      port_msgs_count[i] = 0;
+      port_late_count[i] = 0;
+      for (int s = 0; s < 8; s++) port_full_queue_beats[i][s] = 0;
+    end
+  endfunction
+
+  function automatic void egress_counts_print(longint window);
+    $display("egress: lane  valid%%  hold%%  (known head)  starve%%  bubble%%  idle%%  beats offered%%");
+    for (int l = 0; l < 8; l++)
+      $display("egress: %0d  %0d  %0d  (%0d)  %0d  %0d  %0d  %0d", l,
+               lane_valid_count[l] * 100 / window, lane_hold_count[l] * 100 / window,
+               lane_hold_known_count[l] * 100 / window, lane_starve_count[l] * 100 / window,
+               lane_bubble_count[l] * 100 / window, lane_idle_count[l] * 100 / window,
+               session_beat_count[l] * 100 / window);
+    $display("egress: port  stalled on beats%%  on messages%%  on late slack%%  mean queue beats when full");
+    for (int p = 0; p < 8; p++) begin
+      string mean;
+      mean = "";
+      for (int s = 0; s < 8; s++)
+        mean = {mean, $sformatf(" %0d", port_full_count[p] == 0 ? 0 :
+                                port_full_queue_beats[p][s] / port_full_count[p])};
+      $display("egress: %0d  %0d  %0d  %0d %s", p, port_full_count[p] * 100 / window,
+               port_msgs_count[p] * 100 / window, port_late_count[p] * 100 / window, mean);
+    end
+  endfunction
+
   // SOFTWARE TASKS
   task automatic wait_cycles(int count);
     repeat (count) @(negedge clk);

@@ -52,7 +52,7 @@ Each figure names the target that measured it.
 | --- | --- | --- | --- |
 | Verdict after the last header beat | 12 cycles when the slot is free, 12 + 2n after n waited slots | equal to the reference model's 12 + 2n on every message of every top-level test | `make test` (`top_tb_*`) |
 | First beat in to first beat out, idle lane | at most 8 cycles | 7 or 8 cycles on every such message | `make test` (`top_tb_*`) |
-| Headers and reports, 100,000 random messages, sessions always ready | one header and one report every two cycles, no loss | not met: no loss; with the committed 60-beat payload buffer, headers in 91.7 of 100 order slots and reports in 97.4 of 100 report slots on the CI seed, 90.2 to 98.7 headers and 96.9 to 99.8 reports on seeds 2 to 9; the best build, a 128-beat buffer that exceeds the flow's memory limit, reached 98.5 on the CI seed and 93.7 to 100 on seeds 2 to 9 | `make test` (`top_tb_throughput`), `make soak-order` (seeds 2 to 9) |
+| Headers and reports, 100,000 random messages, sessions always ready | one header and one report every two cycles, no loss | not met: no loss; with the committed 60-beat payload buffer, headers in 91.2 of 100 order slots and reports in 97.0 of 100 report slots on the CI seed, 91.3 to 99.1 headers and 97.1 to 100 reports on seeds 2 to 9; the best build, a 128-beat buffer that exceeds the flow's memory limit, reached 98.5 on the CI seed and 93.7 to 100 on seeds 2 to 9 | `make test` (`top_tb_throughput`), `make soak-order` (seeds 2 to 9) |
 | Full table cancelled after a kill (32,768 orders, eight sessions, every cancel acked as it arrives) | within 36,000 cycles | top level, full-size build: 32,795 cycles interleaved, 33,205 in blocks of 4,096, 32,867 in runs of 512, and 20,697 for a session kill and 32,787 for an account kill (4,096 orders each); walker unit at full size with a lane model of one 4-beat cancel every 5 cycles: 32,794, 33,207 and 32,867. `make test` runs the same five sweeps on the small build (1,024 records) against the scaled limit | `make soak-walker` (top level), `make test-walker_sweep_interleaved`, `make test-walker_sweep_blocks`, `make test-walker_sweep_runs` (unit) |
 | Feed updates with full order and report traffic | one update every two cycles beside them, no loss | at least one update taken every two cycles over 6,000 cycles at full order and report rate | `make test` (`top_tb_feed_full_rate`) |
 | Control-port readback under full load | completes within a bound | the arbiter leaves the fifth order slot empty after four granted slots, and busy reads 0 by 30 cycles after the command in 40 readbacks under full load | `make test` (`top_tb_readback_bound`) |
@@ -62,7 +62,7 @@ Each figure names the target that measured it.
 
 ## Known issues
 
-- Throughput is missed. With sessions always ready the lanes keep up on average, but the test's cancels and replaces follow live orders, and orders waiting for a busy lane stay live longer, so traffic gathers on the busiest session and its queue fills the port buffers. Queues of 16 beats per (port, session), a shared 128-beat buffer per port, and lanes that start the next message as they release the final beat were tried. The best build, the shared 128-beat buffer, reached 98.5 headers per 100 order slots on the CI seed and 93.7 to 100 on seeds 2 to 9 (only seed 7 met the target), but at 8,320 bits of flops per port read by eight lanes it exceeds the flow's 4,096-bit memory limit. The committed 60-beat buffer gives 91.7 on the CI seed and 90.2 to 98.7 on seeds 2 to 9 (`top_tb_throughput`, listed in `dv/known_issues.txt`).
+- Throughput is missed. With sessions always ready the lanes keep up on average, but the test's cancels and replaces follow live orders, and orders waiting for a busy lane stay live longer, so traffic gathers on one session and its queue fills the port buffers. That session carries 24 to 29 percent of all beats, close to one beat a cycle at the full header rate. Its lane shows a valid beat in 81 to 89 percent of the cycles and loses at most 5 percent to final-beat holds and 1 percent each to waits for beats and to bubbles, so the lane is not the limit (`top_tb_throughput` prints these counts). Queues of 16 beats per (port, session), a shared 128-beat buffer per port, lanes that start the next message as they release the final beat, a lane that lets the same queue follow itself, a lane choice that prefers messages whose verdict is known, and a 192-beat spill FIFO in RAM ahead of each buffer were tried. The spill FIFO made it worse (95.5 on the CI seed and 89.7 on seed 2, against 98.9 and 92.2 for the same lanes without it), because beats for idle sessions wait behind the busy session's beats in it, and the verdict-first choice moved single seeds both ways without a trend. The best build, the shared 128-beat buffer, reached 98.5 headers per 100 order slots on the CI seed and 93.7 to 100 on seeds 2 to 9, but at 8,320 bits of flops per port read by eight lanes it exceeds the flow's 4,096-bit memory limit. The committed 60-beat buffer gives 91.2 on the CI seed and 91.3 to 99.1 on seeds 2 to 9 (`top_tb_throughput`, listed in `dv/known_issues.txt`).
 - The egress payload buffer is a flop array with eight read ports per strategy port. It does not sit behind a RAM wrapper, since no macro has eight read ports, and it has not been through synthesis or placement.
 - Timing: 600 MHz is not shown for the whole block. The full-size synthesis ran on the RTL before the walker and the per-session egress were merged, and its failures are unbuffered RAM fanout. `lpw_exec_path` and `lpw_walker` were placed and meet setup on every internal path. Placement of `lpw_core` and `lpw_order_table` (over 190,000 instances each at the reduced sizes tried) did not finish in the time available, and the final egress was not placed. The walker's `write_i` to `cancel_o` path is combinational into egress and untimed across the boundary. Routing (`make pnr`) and the gate-level reset test were not run. See `doc/timing.rst`.
 - CI takes about half an hour on this machine, over the ten minutes it aims at. Most of it is the top-level testbench build, one C++ file of which compiles for over ten minutes, and the mutant copies of `top_smoke_small`, which build the whole block.
