@@ -298,9 +298,13 @@ A kill's cancel must not overtake an order granted before the kill. Egress count
 forwarded messages granted but not yet started. In a cycle with ``kill_event_i`` each count is copied, grants
 and starts of that cycle included, and the copy is decremented on each later start of that port on that lane.
 Because each (port, session) queue starts its messages in grant order, the first starts after the kill are
-the messages granted up to it. A lane sends a cancel only when every copy for the lane is zero and, in a cycle with
-``kill_event_i``, every count for the lane is zero as well. The copy is first used in the cycle after
-``kill_event_i``, and the count covers the cycle of the event itself. Every message granted up to the
+the messages granted up to it. ``kill_event_i`` is high in the kill event cycle *k* itself, the cycle in
+which the walker sees a kill that was not there in the cycle before. A lane sends a cancel only when every copy
+for the lane is zero and, in a cycle with ``kill_event_i``, every count for the lane is zero and no message for
+the lane is granted in that cycle. The copy is first used in the cycle after ``kill_event_i``, and the count
+and the grant cover the cycle of the event itself. An earlier build took the walker's registered event, one
+cycle late, so a queued cancel could start in *k* ahead of a message granted a few cycles before
+(``top_tb_walker_join`` shows it). Every message granted up to the
 kill has then been loaded into the lane ahead of the cancel, so it leaves first. A later kill overwrites the
 copies, which can only delay cancels already queued.
 

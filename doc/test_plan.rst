@@ -48,8 +48,10 @@ and the model checks it against that set.
 * Its key is an order of a killed target that has had no walker cancel since its accept or since an exchange
   reject of its last cancel, so every order gets exactly one.
 * Its order has no cancel pending from its strategy.
-* Its order has already left on the same lane. When it starts after a kill event, no message granted up to
-  that event and routed to the lane is still waiting.
+* Its order has already left on the same lane. When it starts in or after a kill event, no message granted up
+  to that event and routed to the lane is still waiting. The testbench checks this twice: against the
+  messages the model has released when the cancel ends, and, for every later message on the lane, against the
+  start cycles of the lane's earlier walker cancels.
 
 The model sets the order's cancel pending when the cancel is seen. The walker set it a few cycles earlier, so an
 order that a report closed in between is freed by the model and kept by the design until the cancel is answered.

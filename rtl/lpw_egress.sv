@@ -318,10 +318,11 @@ module lpw_egress #(
   // copy the count at a kill, and take it down as those messages start. Each
   // (port, session) queue starts in grant order, so the first starts after the
   // kill are the ones granted before it.
-  // The kill event comes one cycle after the kill and its copy counts from the
-  // cycle after that, so in the event cycle the live count holds the lane.
+  // The copy counts from the cycle after the event, so in the event cycle the
+  // live count and the grants of that cycle hold the lane.
   logic [   NumPorts-1:0][NumSessions-1:0][WaitingW-1:0] waiting_q;
   logic [   NumPorts-1:0][NumSessions-1:0][WaitingW-1:0] before_kill_q;
+  logic [   NumPorts-1:0][NumSessions-1:0]               granted_now;
   logic [NumSessions-1:0]                                barrier_ok;
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_barrier_port
@@ -332,6 +333,7 @@ module lpw_egress #(
 
       assign arrive = grant_here[p] && grant_forward_i && (grant_session_i == SessionW'(l));
       assign leave = lane_start[l][p];
+      assign granted_now[p][l] = arrive;
       assign waiting_d = waiting_q[p][l] + WaitingW'(arrive) - WaitingW'(leave);
 
       always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -357,7 +359,8 @@ module lpw_egress #(
     for (int l = 0; l < NumSessions; l++) begin
       barrier_ok[l] = 1'b1;
       for (int p = 0; p < NumPorts; p++) begin
-        barrier_ok[l] &= (before_kill_q[p][l] == '0) && !(kill_event_i && (waiting_q[p][l] != '0));
+        barrier_ok[l] &= (before_kill_q[p][l] == '0) &&
+            !(kill_event_i && ((waiting_q[p][l] != '0) || granted_now[p][l]));
       end
     end
   end

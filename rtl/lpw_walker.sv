@@ -88,7 +88,8 @@ module lpw_walker #(
     end
   end
 
-  assign kill_event_o  = event_q;
+  // Egress gets the event in its own cycle, because the lane barrier holds from then on
+  assign kill_event_o  = !init_i && (rise_global || (rise_session != '0) || rise_account);
   assign kill_active_o = kill_global_i || (kill_session_i != '0) || any_killed_q;
 
   function automatic logic targeted(logic [SessionW-1:0] session, logic [AccountW-1:0] account);

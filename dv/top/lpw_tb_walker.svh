@@ -4,6 +4,8 @@
 longint walker_total = 0;  // walker cancels seen on every lane
 longint walker_last_beat = -1;  // cycle of the last beat of the latest walker cancel
 bit lane_orders[longint];  // new orders seen on their lane, by session and token
+longint cancel_start[8][$];  // start cycles of recent walker cancels, by lane
+longint cancel_kill[8][$];  // latest kill event up to each of those starts
 longint race_seq[longint];  // strategy cancels that may meet the walker, by port and token
 bit race_rejects[longint];  // their CANCEL_PENDING reject is seen
 bit race_audit_rejected[longint];  // their audit record says CANCEL_PENDING
@@ -26,6 +28,10 @@ endfunction
 function automatic void walker_tb_reset();
   walker_last_beat = -1;
   lane_orders.delete();
+  for (int l = 0; l < 8; l++) begin
+    cancel_start[l].delete();
+    cancel_kill[l].delete();
+  end
   race_seq.delete();
   race_rejects.delete();
   race_audit_rejected.delete();
@@ -34,7 +40,22 @@ function automatic void walker_tb_reset();
   kill_session_next = 0;
 endfunction
 
+// A walker cancel that started in or after a kill event k must not be followed on its lane by a
+// message granted in k or earlier. The start of a lane message is two cycles before its beat 0.
 function automatic void walker_note_order(int lane, lpw_egress_exp e);
+  longint start;
+  start = sess[lane].rx_first_valid - 2;
+  while (cancel_start[lane].size() != 0 && cancel_start[lane][0] < start - 5000) begin
+    void'(cancel_start[lane].pop_front());
+    void'(cancel_kill[lane].pop_front());
+  end
+  foreach (cancel_start[lane][i]) begin
+    if (cancel_kill[lane][i] >= 0 && cancel_start[lane][i] >= cancel_kill[lane][i] &&
+        cancel_start[lane][i] < start && e.grant_cycle <= cancel_kill[lane][i])
+      error($sformatf(
+            "session %0d: port %0d message %0d granted in %0d started in %0d, after a walker cancel started in %0d from the kill in %0d",
+            lane, e.port, e.seq, e.grant_cycle, start, cancel_start[lane][i], cancel_kill[lane][i]));
+  end
   if (e.beats[0][7:0] == MSG_NEW) lane_orders[lane_key(lane, e.beats[0][63:32])] = 1;
 endfunction
 
@@ -65,6 +86,10 @@ function automatic bit walker_lane_message(int lane);
               lane, beats[0][63:32], p, egress_q[lane][p][0].seq, egress_q[lane][p][0].grant_cycle,
               kill_event_cycle));
     end
+  end
+  if (kill_event_cycle <= sess[lane].rx_first_valid - 2) begin
+    cancel_start[lane].push_back(sess[lane].rx_first_valid - 2);
+    cancel_kill[lane].push_back(kill_event_cycle);
   end
   lane_prev_end[lane] = cycle;
   walker_last_beat = cycle;
