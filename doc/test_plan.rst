@@ -48,8 +48,10 @@ and the model checks it against that set.
 * Its key is an order of a killed target that has had no walker cancel since its accept or since an exchange
   reject of its last cancel, so every order gets exactly one.
 * Its order has no cancel pending from its strategy.
-* Its order has already left on the same lane. When it starts after a kill event, no message granted up to
-  that event and routed to the lane is still waiting.
+* Its order has already left on the same lane. When it starts in or after a kill event, no message granted up
+  to that event and routed to the lane is still waiting. The testbench checks this twice: against the
+  messages the model has released when the cancel ends, and, for every later message on the lane, against the
+  start cycles of the lane's earlier walker cancels.
 
 The model sets the order's cancel pending when the cancel is seen. The walker set it a few cycles earlier, so an
 order that a report closed in between is freed by the model and kept by the design until the cancel is answered.
@@ -116,6 +118,12 @@ The throughput test offers a header on every port in every cycle and a report st
 is the requirement of one order header and one report every two cycles.
 It also prints the share of port cycles in which a strategy port held ``tready`` low against an offered beat and
 the share of lane cycles with a valid beat, which tells a full egress from a gap in the stimulus.
+For each lane it then prints the share of cycles with a valid beat, with the final beat held for its verdict,
+streaming with no beat from the port, idle while a granted message for the lane has not started, and idle,
+next to the beats per cycle that entered the payload buffers for that session. For each strategy port it
+prints the share of cycles in which an offered beat was held back by the buffer's beat limit, its message
+limit or the late-abort slack, and the mean beats in each session queue while the buffer was full. These
+tell a lane at line rate from one that loses cycles.
 
 Builds
 ------

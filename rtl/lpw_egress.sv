@@ -82,6 +82,7 @@ module lpw_egress #(
 
   // LANE SIGNALS
   logic         [NumSessions-1:0][   NumPorts-1:0]            start_req;
+  logic         [NumSessions-1:0][   NumPorts-1:0]            next_valid;
   logic         [NumSessions-1:0][   NumPorts-1:0]            lane_start;
   logic         [NumSessions-1:0][   NumPorts-1:0]            lane_pop;
   logic         [NumSessions-1:0][   NumPorts-1:0]            lane_discard;
@@ -104,6 +105,7 @@ module lpw_egress #(
   logic         [   NumPorts-1:0]                             grant_here;
   route_t                                                     grant_route;
   logic         [   NumPorts-1:0][NumSessions-1:0]            voq_start_req;
+  logic         [   NumPorts-1:0][NumSessions-1:0]            voq_next_valid;
   logic         [   NumPorts-1:0][NumSessions-1:0]            voq_start;
   logic         [   NumPorts-1:0][NumSessions-1:0]            voq_streaming;
   logic         [   NumPorts-1:0][NumSessions-1:0]            voq_head_valid;
@@ -165,6 +167,7 @@ module lpw_egress #(
         .grant_forward_i(grant_forward_i),
         .grant_session_i(grant_session_i),
         .start_req_o    (voq_start_req[p]),
+        .next_valid_o   (voq_next_valid[p]),
         .start_i        (voq_start[p]),
         .streaming_i    (voq_streaming[p]),
         .head_valid_o   (voq_head_valid[p]),
@@ -315,10 +318,11 @@ module lpw_egress #(
   // copy the count at a kill, and take it down as those messages start. Each
   // (port, session) queue starts in grant order, so the first starts after the
   // kill are the ones granted before it.
-  // The kill event comes one cycle after the kill and its copy counts from the
-  // cycle after that, so in the event cycle the live count holds the lane.
+  // The copy counts from the cycle after the event, so in the event cycle the
+  // live count and the grants of that cycle hold the lane.
   logic [   NumPorts-1:0][NumSessions-1:0][WaitingW-1:0] waiting_q;
   logic [   NumPorts-1:0][NumSessions-1:0][WaitingW-1:0] before_kill_q;
+  logic [   NumPorts-1:0][NumSessions-1:0]               granted_now;
   logic [NumSessions-1:0]                                barrier_ok;
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_barrier_port
@@ -329,6 +333,7 @@ module lpw_egress #(
 
       assign arrive = grant_here[p] && grant_forward_i && (grant_session_i == SessionW'(l));
       assign leave = lane_start[l][p];
+      assign granted_now[p][l] = arrive;
       assign waiting_d = waiting_q[p][l] + WaitingW'(arrive) - WaitingW'(leave);
 
       always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -354,7 +359,8 @@ module lpw_egress #(
     for (int l = 0; l < NumSessions; l++) begin
       barrier_ok[l] = 1'b1;
       for (int p = 0; p < NumPorts; p++) begin
-        barrier_ok[l] &= (before_kill_q[p][l] == '0) && !(kill_event_i && (waiting_q[p][l] != '0));
+        barrier_ok[l] &= (before_kill_q[p][l] == '0) &&
+            !(kill_event_i && ((waiting_q[p][l] != '0) || granted_now[p][l]));
       end
     end
   end
@@ -365,6 +371,7 @@ module lpw_egress #(
 
     for (genvar p = 0; p < NumPorts; p++) begin : g_head
       assign start_req[l][p] = voq_start_req[p][l];
+      assign next_valid[l][p] = voq_next_valid[p][l];
       assign lane_head_valid[l][p] = voq_head_valid[p][l];
       assign lane_head_data[l][p] = voq_head_data[p][l];
       assign lane_head_last[l][p] = voq_head_last[p][l];
@@ -383,6 +390,7 @@ module lpw_egress #(
         .init_i          (init_i),
         .stall_limit_i   (stall_limit_i),
         .start_req_i     (start_req[l]),
+        .next_valid_i    (next_valid[l]),
         .pay_valid_i     (lane_head_valid[l]),
         .pay_data_i      (lane_head_data[l]),
         .pay_last_i      (lane_head_last[l]),
