@@ -65,7 +65,7 @@ module lpw_ctrl #(
     input  logic                                         walker_busy_i,
     input  logic              [lpw_pkg::NumSessions-1:0] walker_lane_busy_i,
     input  logic              [lpw_pkg::NumSessions-1:0] walker_pass_end_i,
-    input  logic                                         walker_cancel_i
+    input  logic                                         walker_cancel_i  // registered in the walker
 );
 
   import lpw_pkg::*;
@@ -415,7 +415,6 @@ module lpw_ctrl #(
   logic [     CountW-1:0] walker_passes_q;
   logic [     CountW-1:0] walker_cancels_q;
   logic [NumSessions-1:0] walker_pass_end_q;
-  logic                   walker_cancel_q;
   logic [           31:0] walker_status;
   logic [            3:0] walker_pass_step;
 
@@ -432,18 +431,16 @@ module lpw_ctrl #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       walker_pass_end_q <= '0;
-      walker_cancel_q   <= 1'b0;
       walker_passes_q   <= '0;
       walker_cancels_q  <= '0;
     end else begin
       walker_pass_end_q <= walker_pass_end_i;
-      walker_cancel_q   <= walker_cancel_i;
       if (clear_counters) begin
         walker_passes_q  <= '0;
         walker_cancels_q <= '0;
       end else begin
         walker_passes_q  <= walker_passes_q + CountW'(walker_pass_step);
-        walker_cancels_q <= walker_cancels_q + CountW'(walker_cancel_q);
+        walker_cancels_q <= walker_cancels_q + CountW'(walker_cancel_i);
       end
     end
   end

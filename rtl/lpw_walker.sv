@@ -352,16 +352,46 @@ module lpw_walker #(
   walker_set_t         set_q;
   walker_set_t         set_prev_q;
   walker_entry_t       entry;
+  logic          [2:0] source;  // write, previous write, view
   logic          [7:0] bits_word;
-  logic                cancel_pending;
+  logic                bit_pending;
+  logic          [2:0] source_eligible;
+  logic          [2:0] source_hazard;
   logic                hazard;
   logic                eligible;
   logic                do_set;
   logic                leave;
+  logic                cancel_q;
+
+  // Each source of the entry is judged on its own, and the pointer compares
+  // only pick the result. Judging the selected entry put the account decode
+  // behind the compares, the longest path of the walker.
+  function automatic walker_entry_t entry_of(walker_write_t write);
+    walker_entry_t result;
+    result.live      = write.live;
+    result.order_bit = write.order_bit;
+    result.session   = write.session;
+    result.account   = write.account;
+    result.token     = write.token;
+    return result;
+  endfunction
+
+  function automatic logic judge_eligible(walker_entry_t source_entry, logic [LaneW-1:0] lane,
+                                          logic walker_bit);
+    return source_entry.live && (source_entry.session == lane) &&
+           !(source_entry.order_bit ^ walker_bit) &&
+           targeted(source_entry.session, source_entry.account);
+  endfunction
+
+  function automatic logic judge_hazard(walker_entry_t source_entry);
+    logic [KeyW-1:0] key;
+    key = {source_entry.session, source_entry.token};
+    return (key_valid_i[0] && (key_i[0] == key)) || (key_valid_i[1] && (key_i[1] == key));
+  endfunction
 
   always_comb begin
-    logic [KeyW-1:0] key;
     entry = view_entry_i;
+    source = 3'b001;
     bits_word = view_word_i;
     if (write_prev_q.valid && (write_prev_q.ptr[PtrW-1:0] == check_q.ptr)) begin
       entry.live      = write_prev_q.live;
@@ -369,6 +399,7 @@ module lpw_walker #(
       entry.session   = write_prev_q.session;
       entry.account   = write_prev_q.account;
       entry.token     = write_prev_q.token;
+      source          = 3'b010;
     end
     if (write_i.valid && (write_i.ptr[PtrW-1:0] == check_q.ptr)) begin
       entry.live      = write_i.live;
@@ -376,6 +407,7 @@ module lpw_walker #(
       entry.session   = write_i.session;
       entry.account   = write_i.account;
       entry.token     = write_i.token;
+      source          = 3'b100;
     end
     if (set_prev_q.valid && (set_prev_q.ptr[PtrW-1:3] == check_q.ptr[PtrW-1:3])) begin
       bits_word = set_prev_q.word;
@@ -383,12 +415,19 @@ module lpw_walker #(
     if (set_q.valid && (set_q.ptr[PtrW-1:3] == check_q.ptr[PtrW-1:3])) begin
       bits_word = set_q.word;
     end
-    cancel_pending = entry.order_bit ^ bits_word[check_q.ptr[2:0]];
+    bit_pending = bits_word[check_q.ptr[2:0]];
+  end
 
-    key = {entry.session, entry.token};
-    hazard = (key_valid_i[0] && (key_i[0] == key)) || (key_valid_i[1] && (key_i[1] == key));
-    eligible = check_q.valid && entry.live && (entry.session == check_q.lane) &&
-               !cancel_pending && targeted(entry.session, entry.account);
+  always_comb begin
+    source_eligible[2] = judge_eligible(entry_of(write_i), check_q.lane, bit_pending);
+    source_eligible[1] = judge_eligible(entry_of(write_prev_q), check_q.lane, bit_pending);
+    source_eligible[0] = judge_eligible(view_entry_i, check_q.lane, bit_pending);
+    source_hazard[2] = judge_hazard(entry_of(write_i));
+    source_hazard[1] = judge_hazard(entry_of(write_prev_q));
+    source_hazard[0] = judge_hazard(view_entry_i);
+
+    eligible = check_q.valid && ((source & source_eligible) != '0);
+    hazard = (source & source_hazard) != '0;
     do_set = eligible && !hazard;
     leave = eligible && hazard;
   end
@@ -398,13 +437,15 @@ module lpw_walker #(
       write_prev_q <= '0;
       set_q        <= '0;
       set_prev_q   <= '0;
+      cancel_q     <= 1'b0;
     end else begin
-      write_prev_q <= write_i;
-      set_prev_q   <= set_q;
-      set_q.valid  <= do_set;
-      set_q.ptr    <= '0;
+      write_prev_q        <= write_i;
+      cancel_q            <= do_set;
+      set_prev_q          <= set_q;
+      set_q.valid         <= do_set;
+      set_q.ptr           <= '0;
       set_q.ptr[PtrW-1:0] <= check_q.ptr;
-      set_q.word   <= bits_word ^ (8'd1 << check_q.ptr[2:0]);
+      set_q.word          <= bits_word ^ (8'd1 << check_q.ptr[2:0]);
     end
   end
 
@@ -466,7 +507,7 @@ module lpw_walker #(
 
   assign busy_o     = (lane_busy_o != '0) || check_q.valid || !queues_empty;
   assign pass_end_o = pass_end;
-  assign cancel_o   = do_set;
+  assign cancel_o   = cancel_q;
 
   // The previous write is forwarded for its entry fields only
   /* verilator lint_off UNUSEDSIGNAL */
