@@ -348,66 +348,48 @@ module lpw_walker #(
   // r + 1, and a set lands in r + 2. An op of the same key in its last two
   // pipeline cycles is decided without the set, so the entry is left to
   // another pass instead.
-  walker_write_t       write_prev_q;
-  walker_set_t         set_q;
-  walker_set_t         set_prev_q;
-  walker_entry_t       entry;
-  logic          [2:0] source;  // write, previous write, view
-  logic          [7:0] bits_word;
-  logic                bit_pending;
-  logic          [2:0] source_eligible;
-  logic          [2:0] source_hazard;
-  logic                hazard;
-  logic                eligible;
-  logic                do_set;
-  logic                leave;
-  logic                cancel_q;
+  walker_write_t              write_prev_q;
+  walker_set_t                set_q;
+  walker_set_t                set_prev_q;
+  logic          [TokenW-1:0] token;
+  logic          [       2:0] source;  // write, previous write, view
+  logic          [       7:0] bits_word;
+  logic                       bit_pending;
+  logic          [       2:0] source_eligible;
+  logic          [       2:0] source_hazard;
+  logic                       hazard;
+  logic                       eligible;
+  logic                       do_set;
+  logic                       leave;
+  logic                       cancel_q;
 
   // Each source of the entry is judged on its own, and the pointer compares
   // only pick the result. Judging the selected entry put the account decode
   // behind the compares, the longest path of the walker.
-  function automatic walker_entry_t entry_of(walker_write_t write);
-    walker_entry_t result;
-    result.live      = write.live;
-    result.order_bit = write.order_bit;
-    result.session   = write.session;
-    result.account   = write.account;
-    result.token     = write.token;
-    return result;
-  endfunction
-
-  function automatic logic judge_eligible(walker_entry_t source_entry, logic [LaneW-1:0] lane,
+  function automatic logic judge_eligible(logic live, logic order_bit, logic [SessionW-1:0] session,
+                                          logic [AccountW-1:0] account, logic [LaneW-1:0] lane,
                                           logic walker_bit);
-    return source_entry.live && (source_entry.session == lane) &&
-           !(source_entry.order_bit ^ walker_bit) &&
-           targeted(source_entry.session, source_entry.account);
+    return live && (session == lane) && !(order_bit ^ walker_bit) && targeted(session, account);
   endfunction
 
-  function automatic logic judge_hazard(walker_entry_t source_entry);
+  function automatic logic judge_hazard(logic [SessionW-1:0] session,
+                                        logic [TokenW-1:0] entry_token);
     logic [KeyW-1:0] key;
-    key = {source_entry.session, source_entry.token};
+    key = {session, entry_token};
     return (key_valid_i[0] && (key_i[0] == key)) || (key_valid_i[1] && (key_i[1] == key));
   endfunction
 
   always_comb begin
-    entry = view_entry_i;
+    token = view_entry_i.token;
     source = 3'b001;
     bits_word = view_word_i;
     if (write_prev_q.valid && (write_prev_q.ptr[PtrW-1:0] == check_q.ptr)) begin
-      entry.live      = write_prev_q.live;
-      entry.order_bit = write_prev_q.order_bit;
-      entry.session   = write_prev_q.session;
-      entry.account   = write_prev_q.account;
-      entry.token     = write_prev_q.token;
-      source          = 3'b010;
+      token  = write_prev_q.token;
+      source = 3'b010;
     end
     if (write_i.valid && (write_i.ptr[PtrW-1:0] == check_q.ptr)) begin
-      entry.live      = write_i.live;
-      entry.order_bit = write_i.order_bit;
-      entry.session   = write_i.session;
-      entry.account   = write_i.account;
-      entry.token     = write_i.token;
-      source          = 3'b100;
+      token  = write_i.token;
+      source = 3'b100;
     end
     if (set_prev_q.valid && (set_prev_q.ptr[PtrW-1:3] == check_q.ptr[PtrW-1:3])) begin
       bits_word = set_prev_q.word;
@@ -419,12 +401,27 @@ module lpw_walker #(
   end
 
   always_comb begin
-    source_eligible[2] = judge_eligible(entry_of(write_i), check_q.lane, bit_pending);
-    source_eligible[1] = judge_eligible(entry_of(write_prev_q), check_q.lane, bit_pending);
-    source_eligible[0] = judge_eligible(view_entry_i, check_q.lane, bit_pending);
-    source_hazard[2] = judge_hazard(entry_of(write_i));
-    source_hazard[1] = judge_hazard(entry_of(write_prev_q));
-    source_hazard[0] = judge_hazard(view_entry_i);
+    source_eligible[2] = judge_eligible(write_i.live, write_i.order_bit, write_i.session,
+                                        write_i.account, check_q.lane, bit_pending);
+    source_eligible[1] = judge_eligible(
+      write_prev_q.live,
+      write_prev_q.order_bit,
+      write_prev_q.session,
+      write_prev_q.account,
+      check_q.lane,
+      bit_pending
+    );
+    source_eligible[0] = judge_eligible(
+      view_entry_i.live,
+      view_entry_i.order_bit,
+      view_entry_i.session,
+      view_entry_i.account,
+      check_q.lane,
+      bit_pending
+    );
+    source_hazard[2] = judge_hazard(write_i.session, write_i.token);
+    source_hazard[1] = judge_hazard(write_prev_q.session, write_prev_q.token);
+    source_hazard[0] = judge_hazard(view_entry_i.session, view_entry_i.token);
 
     eligible = check_q.valid && ((source & source_eligible) != '0);
     hazard = (source & source_hazard) != '0;
@@ -484,7 +481,7 @@ module lpw_walker #(
         .rst_ni     (rst_ni),
         .in_valid_i (push),
         .in_ready_o (in_ready),
-        .in_data_i  (entry.token),
+        .in_data_i  (token),
         .out_valid_o(cancel_valid_o[l]),
         .out_ready_i(cancel_ready_i[l]),
         .out_data_o (cancel_token_o[l]),
