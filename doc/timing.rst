@@ -31,167 +31,208 @@ Flow setup
 - Setup is reported at the slow corner (WC, 0.63 V, 100 C) and hold at the fast
   corner (BC, 0.77 V, 25 C). Recovery and removal checks are cut on the netlist,
   whose reset tree is not buffered, and kept on the placed design.
+- The order table is placed with ``GPL_TIMING_DRIVEN=0 GPL_ROUTABILITY_DRIVEN=0``.
+  Global placement then runs without its own timing and congestion passes,
+  which did not finish on a unit of this size before. The resizer's design
+  repair and timing repair still run after global placement, so the figures are
+  of a repaired design, but the cells were not placed with timing weights.
 
 Clock tree synthesis, routing and parasitic extraction (``make pnr``) were not
 run, and neither was the gate-level reset test.
 
-Full-size synthesis
--------------------
-
-``make synth`` ran on the RTL with the rate limiter, the reference price feed,
-the unsettled-account rule and the two registered order-table paths, but before
-the kill walker and the per-session egress queues were merged. It took about an
-hour on two cores of a loaded machine. The final RTL was not synthesized in full
-in this session.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Cells
-     - Macros
-     - Area (um\ :sup:`2`)
-     - Worst setup (ps)
-     - Internal (ps)
-     - Failing endpoints
-   * - ``u_ingress``
-     - 30,855
-     - 16
-     - 8,432
-     - 161.7
-     - 161.7
-     - 0
-   * - ``u_core``
-     - 184,741
-     - 456
-     - 345,769
-     - -13,261.6
-     - -13,261.6
-     - 7,147
-   * - ``u_order_table``
-     - 245,743
-     - 2,560
-     - 743,086
-     - -51,170.9
-     - -51,170.9
-     - 158,490
-   * - ``u_exec_path``
-     - 12,927
-     - 0
-     - 1,844
-     - 467.3
-     - 467.3
-     - 0
-   * - ``u_egress`` (earlier egress)
-     - 103,599
-     - 0
-     - 14,084
-     - -270.9
-     - -270.9
-     - 8,298
-   * - ``u_ctrl``
-     - 16,823
-     - 0
-     - 2,290
-     - 386.5
-     - 386.5
-     - 0
-   * - ``u_audit``
-     - 3,120
-     - 4
-     - 843
-     - 231.8
-     - 513.5
-     - 0
-   * - top level
-     - 1,260
-     - 0
-     - 118
-     - 1,175.6
-     - 1,175.6
-     - 0
-
-The failures in ``u_core`` and ``u_order_table`` are still unbuffered nets, as
-in the first run. The worst order-table path drives the write data of every
-index slot RAM from ``write_q`` (5 cells deep, 52.8 ns), and the worst core path
-is ``rpt_effect_o`` of the order table into the serializer's first stage (6
-cells deep, 12.6 ns), a net that fans out to every state word. Neither is logic
-depth. Hold fails only where a flop drives a pin directly (the ingress data
-register into the payload path, -1.5 ps, and output ports, -5.0 ps), which hold
-repair after clock tree synthesis is expected to fix.
-
-The egress in this run is the earlier one with one payload FIFO per port. Its
-40-cell path from the granted op through the execution path's release ready
-into the reject FIFO is gone from the RTL, because the late-abort choice now
-reads registered queue levels only.
-
-The per-session payload buffer of the final egress did not pass the flow's
-memory check at first: at 128 beats it was an 8,320-bit array per port, over
-the flow's 4,096-bit limit, and up to eight lanes read it in one cycle, so it
-cannot map onto a one-read macro. It now holds 60 beats (3,900 bits of flops per
-port). ``make place SYN_DESIGN=lpw_egress`` with the 60-beat buffer was not run.
-
 Placed units
 ------------
 
-The placed runs are unit by unit, because the whole block at full size (about
-600,000 cells and 3,000 macros) does not place on this machine in a session.
+The whole block at full size (about 600,000 cells and 3,000 macros before the
+final egress, which alone synthesizes to over 600,000 cells) does not place on
+this machine in the time a run can take, so we place unit by unit. A reduced order table keeps
+every array that is over 4,096 bits at full size over 4,096 bits, so each still
+maps to the same kind of macro, with fewer rows of tiles behind each read
+multiplexer.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit (sizes)
      - Cells
+     - Macros
      - Worst setup (ps)
      - Internal (ps)
      - Failing endpoints
      - Worst hold (ps)
-   * - ``lpw_exec_path`` (full size)
+   * - ``lpw_order_table`` (256 buckets per sub-table, 8,192 records)
+     - 176,371
+     - 560
+     - -2,473.2
+     - -2,473.2
+     - 8,862
+     - 11.7
+   * - ``lpw_walker`` (full size)
+     - 32,777
+     - 32
+     - -4.4
+     - 62.9
+     - 34
+     - 6.3
+   * - ``lpw_exec_path`` (full size, earlier RTL)
      - 13,826
+     - 0
      - -89.1
      - 268.3
      - 173
      - 7.0
-   * - ``lpw_walker`` (full size, 32 bitmap macros)
-     - 31,967
-     - -383.8
-     - 40.9
-     - 1,161
-     - 11.6
 
-Both placed units meet setup on every path launched inside them. Every failing
-path starts at an input port and carries the SDC's 500 ps input delay:
+Every figure comes from ``make place`` with ``SYN_CORES=2``. The order table
+did not get through detailed placement and timing repair in the time
+available, so its row gives ``syn/timing.tcl`` run on the design after global
+placement and the resizer's design repair (``3_4_place_resized.odb``). Timing
+repair would remove part of it, not the worst paths below. The order table
+ran with ``SYN_DESIGN=lpw_order_table SYN_PARAMS="IdxBuckets 256 NumRecords
+8192"``. Its macros are all ``fakeregfile_128x64``: 384 for the record RAM
+(64 rows of 6 tiles), 64 for the walker view (8 banks of 8 tiles), 64 for the
+free list, 32 for the token index (16 slot RAMs of 2 tiles) and 16 for the two
+walker bit RAMs. After floorplan the unit has about 124,000 cells, of which
+about 47,000 are tie cells for the macros' write masks and unused data bits.
+``lpw_exec_path`` was placed on an earlier RTL and not again.
 
-- ``lpw_exec_path``: ``op_i`` (the granted op, a register of the header
-  arbiter in ``lpw_ingress``) through the replace hold compare into ``rpt_o``
-  and ``events_o``, 24 cells, -89.1 ps. With the op launched from its register
-  in place, about 450 ps of the input delay is not there.
-- ``lpw_walker``: ``write_i`` (the record write of the order table, from its
-  stage 10 register) through the walker's check forwarding into its walker
-  queues, 24 cells, -280.0 ps, and on to the ``cancel_o`` output, -383.8 ps.
-  The path from ``write_i`` to ``cancel_o`` is combinational through the walker,
-  so in place it continues into the push of the egress cancel queue. That
-  cross-unit path has not been timed, and it is the walker path we expect to
-  need a register if the whole block is placed.
+Order table
+~~~~~~~~~~~
 
-``make place`` was also started on ``lpw_order_table`` with 256 index buckets
-and 2,048 records (196,328 instances with its RAMs on macros) and on ``lpw_core``
-with 4 accounts, 16 instrument buckets and 16 position sets (228,504
-instances, its tables in flops). Neither finished global placement within the
-session and both were stopped, so the core and order-table logic, the
-registered serializer read address and the registered record row multiplexer
-have no placed figures. ``lpw_egress`` with the 60-beat buffer was not run.
+The order table fails by more than a clock period on paths launched inside it.
+The worst are these.
+
+- Index hit into the record read address, -2,473.2 ps, 65 cells. The
+  registered row select of an index slot RAM picks the slot word, the key
+  compare and the hit select form the record pointer in H+4, and the pointer
+  drives the address pins of all 384 record macros. The logic up to the pointer
+  takes about 1.9 ns, and the buffer tree across the 650 um die adds about 2 ns.
+  At full size the record RAM has 1,536 macros, so this path gets longer.
+- Index slot read into the stage view (``view_q``), -870.1 ps, 30 cells, the
+  same hit select feeding the forwarding of the record view.
+- The stage 10 write register into the core's view of the order
+  (``ord_struct_reason_o``, ``ord_account_o``, ``ord_pos_set_o``), -1,044.8 ps
+  with the 500 ps output delay.
+- The row select of a walker view bank into the control readback
+  (``tbl_rsp_o``), -981.7 ps with the 500 ps output delay.
+- The free list write and read enables, -96.7 ps, from the stage 10 write
+  through the row decode of 64 macros.
+
+The record read address is the one the order budget cannot absorb. The hit
+select is in H+4 so that the record is read in H+5 and registered in H+6, and
+the record's row multiplexer already has a register of its own. A register on
+the pointer moves the record read to H+6 and the record fields to H+7, which the
+verdict at H+12 does not leave room for unless a later stage is removed. No
+change has been made to the order table RTL for these paths yet.
+
+Walker
+~~~~~~
+
+The walker's longest path ran from the record write (``write_i``) through the
+pointer compares of the check, the forward select of the entry fields, the
+decode of the entry's account against the killed accounts, and the push into
+the lane's walker queue, 24 cells and -280.0 ps under the input delay. The
+check now judges each source of the entry (the walker view, the previous record
+write and the current one) on its own and lets the pointer compares pick the
+result, so the account decode runs beside the compares. The same path is now 21
+cells and -4.4 ps under the input delay, and the worst internal path went from
++40.9 ps to +62.9 ps. Behaviour is unchanged, and the walker unit tests and
+every ``top_tb_walker_*`` test pass.
+
+The cancel pulse for the ``WALKER_CANCELS`` counter (``cancel_o``) used to leave
+the walker straight from the check and was registered in the control block.
+The register now sits in the walker, so the port is driven by a flop (+907.9 ps
+under the output delay) and the counter counts in the same cycle as before.
+This pulse was the only combinational path from ``write_i`` to an output. The
+walker cancels that egress reads (``cancel_valid_o``, ``cancel_token_o``) come
+from the walker queues, which are registered.
+
+The walker figures were measured with a forward select that still carried every
+entry field. The RTL now selects only the token there, which removes logic from
+the same cone and leaves the judged paths as they were, and it was not placed
+again.
+
+Paths from input ports
+~~~~~~~~~~~~~~~~~~~~~~
+
+A failing path that starts at a port carries the SDC's 500 ps input delay. In
+place, each port is driven by the neighbouring unit, and the delay it really
+sees depends on that driver.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port path
+     - Slack under the SDC (ps)
+     - Driver in ``lpw_top``
+     - In place
+   * - ``lpw_walker`` ``write_i`` to the walker queues
+     - -4.4
+     - order table stage 10 register (``write_q``), the account and token
+       fields directly and the pointer through the allocation multiplexer (2
+       cells)
+     - real, but arrives about 100 ps after the clock, so it meets by about
+       400 ps
+   * - ``lpw_walker`` ``view_entry_i`` to the walker queues
+     - +37.3
+     - walker view macros in the order table (218 ps access), their row
+       multiplexer and the bank select
+     - real, and near the 500 ps assumed at full size (32 rows of tiles), so
+       it is the walker's tightest cross-unit path
+   * - ``lpw_walker`` ``bits_q`` to ``view_raddr_o``
+     - -2.0
+     - output into the walker view read address (readback multiplexer, then
+       the address pins of the view macros)
+     - real, with a multiplexer, a buffer tree and the 50 ps macro setup in
+       place of the 500 ps output delay, so it meets by about 250 ps
+   * - ``lpw_exec_path`` ``op_i`` to ``rpt_o`` and ``events_o``
+     - -89.1
+     - header arbiter register in ``lpw_ingress``
+     - not real, about 450 ps of the input delay is not there
+   * - ``lpw_order_table`` ``rpt_valid_i`` to the index read enables
+     - -1,334.7
+     - report grant register in ``lpw_exec_path``, with no logic before the
+       port
+     - real, about 400 ps of the input delay is not there, and it still fails
+       by about 900 ps
+
+Full-size synthesis
+-------------------
+
+``make synth SYN_DESIGN=lpw_top SYN_CORES=2`` was started on the final RTL
+and did not finish. After 1 hour and 43 minutes in Yosys, the technology mapping
+of the walker module ended with ABC killed (exit status 9), so there is no
+netlist or timing report of the final RTL at full size.
+
+The two units that were still to be placed at full size did not get there
+either:
+
+- ``make place SYN_DESIGN=lpw_core SYN_CORES=3 GPL_TIMING_DRIVEN=0
+  GPL_ROUTABILITY_DRIVEN=0`` synthesized the core to 185,470 cells and 456
+  macros. Macro placement failed after 67 minutes, because the macro placer
+  found no legal arrangement for the cluster of the exposure store's state RAM
+  (``MPL-0040``).
+- ``make place SYN_DESIGN=lpw_egress SYN_CORES=2`` synthesized the final egress
+  to 616,504 cells and no macros, since each port's payload buffer is a flop
+  array read by eight lanes. The timing repair of the floorplan ended at
+  -18.2 ns on the unbuffered reset of the lane state, and the run then stopped
+  during floorplan.
+
+The last complete full-size synthesis ran on the RTL before the kill walker and
+the per-session egress were merged. Its failures in ``u_core`` (-13.3 ns,
+7,147 endpoints) and ``u_order_table`` (-51.2 ns, 158,490 endpoints) were
+unbuffered RAM fanout, and the other units met setup on every path. Hold failed
+only where a flop drives a pin directly (-1.5 ps and -5.0 ps).
 
 Misses
 ------
 
-- 600 MHz is not shown for the whole block. The full-size netlist fails by tens
-  of nanoseconds on unbuffered RAM fanout, which only placement repairs, and
-  the units that hold those RAMs (``lpw_core``, ``lpw_order_table``) and the
-  final egress have no placed run. Of the placed units, every internal path
-  meets the clock, and the port paths fail only under the top level's input
-  delay.
-- The walker's combinational path from ``write_i`` to ``cancel_o`` and on into
-  egress is untimed across the unit boundary.
-- Hold is only checked before clock tree synthesis, where two flop-to-pin paths
-  fail by 1.5 ps and 5.0 ps.
+- 600 MHz is not shown for the whole block. The order table, placed at a
+  reduced size, fails by 2,473.2 ps from the index hit select into the record
+  read address and by up to 1,044.8 ps on four other internal paths (after
+  global placement and design repair, before timing repair). No RTL change to
+  these paths was tried yet. The core and the final egress have no placed
+  figures, and the full-size netlist of the final RTL has no timing report.
+- Cross-unit paths are timed only by the input and output delays of each unit
+  run alone. The walker view read, from the order table's macros into the
+  walker's check, is the one whose real delay is close to the 500 ps assumed.
+- Hold is checked before clock tree synthesis only.

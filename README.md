@@ -56,7 +56,7 @@ Each figure names the target that measured it.
 | Full table cancelled after a kill (32,768 orders, eight sessions, every cancel acked as it arrives) | within 36,000 cycles | top level, full-size build: 32,795 cycles interleaved, 33,205 in blocks of 4,096, 32,867 in runs of 512, and 20,697 for a session kill and 32,787 for an account kill (4,096 orders each); walker unit at full size with a lane model of one 4-beat cancel every 5 cycles: 32,794, 33,207 and 32,867. `make test` runs the same five sweeps on the small build (1,024 records) against the scaled limit | `make soak-walker` (top level), `make test-walker_sweep_interleaved`, `make test-walker_sweep_blocks`, `make test-walker_sweep_runs` (unit) |
 | Feed updates with full order and report traffic | one update every two cycles beside them, no loss | at least one update taken every two cycles over 6,000 cycles at full order and report rate | `make test` (`top_tb_feed_full_rate`) |
 | Control-port readback under full load | completes within a bound | the arbiter leaves the fifth order slot empty after four granted slots, and busy reads 0 by 30 cycles after the command in 40 readbacks under full load | `make test` (`top_tb_readback_bound`) |
-| Setup at 600 MHz, slow corner | no negative slack | not shown for the whole block: full-size netlist before placement fails by up to 51 ns on unbuffered RAM fanout in the order table and core; placed units `lpw_exec_path` and `lpw_walker` meet setup on every internal path (+268 ps, +41 ps) and fail only on input-port paths under the 500 ps input delay; core, order table and the final egress were not placed | `make synth`, `make place`, see `doc/timing.rst` |
+| Setup at 600 MHz, slow corner | no negative slack | not shown for the whole block: `lpw_order_table` placed at 8,192 records and 2 x 256 index buckets (560 macros) fails on internal paths by up to 2,473 ps after global placement and design repair (the index hit select into the record read address), timing repair not reached; `lpw_walker` (full size) and `lpw_exec_path` meet setup on every internal path (+62.9 ps, +268.3 ps) and fail only on port paths under the 500 ps input delay (-4.4 ps, -89.1 ps); the core and the final egress did not finish placement and the final RTL has no full-size timing report | `make place`, `make synth`, see `doc/timing.rst` |
 | Model checking | no error | order life 2,805,531 states, serializer 3,648,877 states, both without error (models of the earlier RTL, not rerun) | `make model` |
 | CI time | ten minutes | not met: about half an hour with every unit's mutants (`make test` alone took 16 minutes on a loaded machine) | `.ci/run` |
 
@@ -64,7 +64,7 @@ Each figure names the target that measured it.
 
 - Throughput is missed. With sessions always ready the lanes keep up on average, but the test's cancels and replaces follow live orders, and orders waiting for a busy lane stay live longer, so traffic gathers on the busiest session and its queue fills the port buffers. Queues of 16 beats per (port, session), a shared 128-beat buffer per port, and lanes that start the next message as they release the final beat were tried. The best build, the shared 128-beat buffer, reached 98.5 headers per 100 order slots on the CI seed and 93.7 to 100 on seeds 2 to 9 (only seed 7 met the target), but at 8,320 bits of flops per port read by eight lanes it exceeds the flow's 4,096-bit memory limit. The committed 60-beat buffer gives 91.7 on the CI seed and 90.2 to 98.7 on seeds 2 to 9 (`top_tb_throughput`, listed in `dv/known_issues.txt`).
 - The egress payload buffer is a flop array with eight read ports per strategy port. It does not sit behind a RAM wrapper, since no macro has eight read ports, and it has not been through synthesis or placement.
-- Timing: 600 MHz is not shown for the whole block. The full-size synthesis ran on the RTL before the walker and the per-session egress were merged, and its failures are unbuffered RAM fanout. `lpw_exec_path` and `lpw_walker` were placed and meet setup on every internal path. Placement of `lpw_core` and `lpw_order_table` (over 190,000 instances each at the reduced sizes tried) did not finish in the time available, and the final egress was not placed. The walker's `write_i` to `cancel_o` path is combinational into egress and untimed across the boundary. Routing (`make pnr`) and the gate-level reset test were not run. See `doc/timing.rst`.
+- Timing: 600 MHz is not shown for the whole block. The order table, placed at 8,192 records, fails by up to 2,473 ps on internal paths, worst from the index hit select into the record RAM read address, which a register would move the record read a cycle later than the 12-cycle verdict allows; no RTL change was tried. `lpw_walker` and `lpw_exec_path` meet setup on every internal path. The full-size synthesis of the final RTL did not finish (ABC was killed in the walker module), the core failed in macro placement, and the final egress (616,504 cells of flops) stopped in floorplan. Cross-unit paths are timed only through the 500 ps port delays of units placed alone. Routing (`make pnr`) and the gate-level reset test were not run. See `doc/timing.rst`.
 - CI takes about half an hour on this machine, over the ten minutes it aims at. Most of it is the top-level testbench build, one C++ file of which compiles for over ten minutes, and the mutant copies of `top_smoke_small`, which build the whole block.
 - Mutants: 45 rows are drawn (`dv/mutants/mutants.tsv`, deliberate test bugs applied to a copy) and every unit's rows run in CI. M014 (mode register address) and M023 (position write enable) survive and are waived in `dv/mutants/waivers.txt` as equivalent, by the arithmetic and reachability arguments given there. Neither was proved with eqy.
 - Kill walker: egress holds walker cancels from the cycle after a kill event, so a cancel already queued from a running sweep can start in the kill event cycle itself. The top-level model learns of a walker cancel only when it reaches the session port, so an order that closes between the walker's set and that point is not modelled, and the random walker tests send no strategy cancel or replace of a killed order.
