@@ -85,8 +85,10 @@ multiplexer.
 Every figure comes from ``make place`` with ``SYN_CORES=2``. The order table
 did not get through detailed placement and timing repair in the time
 available, so its row gives ``syn/timing.tcl`` run on the design after global
-placement and the resizer's design repair (``3_4_place_resized.odb``). Timing
-repair would remove part of it, not the worst paths below. The order table
+placement and the resizer's design repair (``3_4_place_resized.odb``).
+Detailed placement ran for over 25 minutes without finishing, and timing repair
+was not reached. Timing repair would remove part of the failures, not the worst
+paths below. The order table
 ran with ``SYN_DESIGN=lpw_order_table SYN_PARAMS="IdxBuckets 256 NumRecords
 8192"``. Its macros are all ``fakeregfile_128x64``: 384 for the record RAM
 (64 rows of 6 tiles), 64 for the walker view (8 banks of 8 tiles), 64 for the
