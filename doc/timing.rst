@@ -165,7 +165,7 @@ sees depends on that driver.
 
    * - Port path
      - Slack under the SDC (ps)
-     - Driver in ``lpw_top``
+     - Other end in ``lpw_top``
      - In place
    * - ``lpw_walker`` ``write_i`` to the walker queues
      - -4.4
@@ -182,7 +182,7 @@ sees depends on that driver.
        it is the walker's tightest cross-unit path
    * - ``lpw_walker`` ``bits_q`` to ``view_raddr_o``
      - -2.0
-     - output into the walker view read address (readback multiplexer, then
+     - walker view read address in the order table (readback multiplexer, then
        the address pins of the view macros)
      - real, with a multiplexer, a buffer tree and the 50 ps macro setup in
        place of the 500 ps output delay, so it meets by about 250 ps
