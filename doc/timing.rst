@@ -86,8 +86,9 @@ Every figure comes from ``make place`` with ``SYN_CORES=2``. The order table
 did not get through detailed placement and timing repair in the time
 available, so its row gives ``syn/timing.tcl`` run on the design after global
 placement and the resizer's design repair (``3_4_place_resized.odb``).
-Detailed placement ran for over 25 minutes without finishing, and timing repair
-was not reached. Timing repair would remove part of the failures, not the worst
+Detailed placement failed after 27 minutes, because 643 cells, tie cells of the
+record macros' pins, found no legal site among the macros (``DPL-0036``), so
+timing repair was not reached. Timing repair would remove part of the failures, not the worst
 paths below. The order table
 ran with ``SYN_DESIGN=lpw_order_table SYN_PARAMS="IdxBuckets 256 NumRecords
 8192"``. Its macros are all ``fakeregfile_128x64``: 384 for the record RAM

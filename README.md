@@ -56,7 +56,7 @@ Each figure names the target that measured it.
 | Full table cancelled after a kill (32,768 orders, eight sessions, every cancel acked as it arrives) | within 36,000 cycles | top level, full-size build: 32,795 cycles interleaved, 33,205 in blocks of 4,096, 32,867 in runs of 512, and 20,697 for a session kill and 32,787 for an account kill (4,096 orders each); walker unit at full size with a lane model of one 4-beat cancel every 5 cycles: 32,794, 33,207 and 32,867. `make test` runs the same five sweeps on the small build (1,024 records) against the scaled limit | `make soak-walker` (top level), `make test-walker_sweep_interleaved`, `make test-walker_sweep_blocks`, `make test-walker_sweep_runs` (unit) |
 | Feed updates with full order and report traffic | one update every two cycles beside them, no loss | at least one update taken every two cycles over 6,000 cycles at full order and report rate | `make test` (`top_tb_feed_full_rate`) |
 | Control-port readback under full load | completes within a bound | the arbiter leaves the fifth order slot empty after four granted slots, and busy reads 0 by 30 cycles after the command in 40 readbacks under full load | `make test` (`top_tb_readback_bound`) |
-| Setup at 600 MHz, slow corner | no negative slack | not shown for the whole block: `lpw_order_table` placed at 8,192 records and 2 x 256 index buckets (560 macros) fails on internal paths by up to 2,473 ps after global placement and design repair (the index hit select into the record read address), timing repair not reached; `lpw_walker` (full size) and `lpw_exec_path` meet setup on every internal path (+62.9 ps, +268.3 ps) and fail only on port paths under the 500 ps input delay (-4.4 ps, -89.1 ps); the core and the final egress did not finish placement and the final RTL has no full-size timing report | `make place`, `make synth`, see `doc/timing.rst` |
+| Setup at 600 MHz, slow corner | no negative slack | not shown for the whole block: `lpw_order_table` placed at 8,192 records and 2 x 256 index buckets (560 macros) fails on internal paths by up to 2,473 ps after global placement and design repair (the index hit select into the record read address); detailed placement failed on 643 tie cells among the macros, so timing repair was not reached; `lpw_walker` (full size) and `lpw_exec_path` meet setup on every internal path (+62.9 ps, +268.3 ps) and fail only on port paths under the 500 ps input delay (-4.4 ps, -89.1 ps); the core and the final egress did not finish placement and the final RTL has no full-size timing report | `make place`, `make synth`, see `doc/timing.rst` |
 | Model checking | no error | order life 2,805,531 states, serializer 3,648,877 states, both without error (models of the earlier RTL, not rerun) | `make model` |
 | CI time | ten minutes | not met: about half an hour with every unit's mutants (`make test` alone took 16 minutes on a loaded machine) | `.ci/run` |
 
