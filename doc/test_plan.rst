@@ -325,6 +325,69 @@ Tests
        Ports 0 and 1 then send to the same sessions and must get through while port 2 reads nothing. Every
        release closes its order before the stream runs, and the five LATE_ABORT rejects arrive after it does.
      - V5, R1
+   * - top_tb_egress_full_random, top_tb_egress_full_random_s34
+     - 6,000 random messages on two seeds with sessions ready about a third of the time and reject streams
+       stopped in runs of 50 to 300 cycles, so every port's buffer is full at once (every port stalled in 12
+       of 16 cycles must occur). One message in ten carries a header fault (``tlast`` on beat 0 to 3, a
+       message past beat 3) or a tail fault (``tlast`` on beat 4 to 6, no ``tlast`` on beat 7).
+       ``STALL_LIMIT`` is 0. Then one order per port on an idle lane must show its first beat within 8 cycles
+       and its final beat at *V* + 1.
+     - full buffers, drop entries and cuts under backpressure, first beat after full buffers
+   * - top_tb_egress_drop_between
+     - On held session 2, port 0 queues an accepted order, a message that is not forwarded (each of FRAMING,
+       BAD_TYPE, BAD_SESSION, a new order ending at beat 3 and a cancel running past beat 3), a rejected
+       order and an accepted order, with an order to session 4 and one from port 1 in between. Then 24 such
+       groups with session 2 ready a quarter of the time. Every verdict reaches its own message and session 2
+       keeps the port's order.
+     - drop entries in a session queue, R7
+   * - top_tb_egress_cut_at_head
+     - On held session 1, port 0 queues an order, three accepted messages that its lane cuts (``tlast`` on
+       beat 5, no ``tlast`` on beat 7, a replace ending at beat 6) and a rejected one ending at beat 4, then
+       sends to every other session. Those leave within 8 cycles of their first beat while session 1 is
+       held. Each cut leaves in queue order, and exactly three LATE_ABORT rejects follow per round.
+     - cut at a queue head beside the port's other queues, R1
+   * - top_tb_egress_stall_lane
+     - With ``STALL_LIMIT`` = 40, port 0 stalls the tail of an order on session 1 while its orders on
+       sessions 2 to 5 wait for their sessions. Those drain before the cut, the cut beat is taken 40 to 46
+       cycles after the last beat in, and port 1's order on session 1 starts only after the cut. Rounds with
+       an accepted and a rejected order, then a tail with 30-cycle gaps that must not be cut.
+     - stall timeout on one lane
+   * - top_tb_egress_lane_round_robin
+     - Port 0 takes idle lane 6 and queues a second order behind, then ports 1 to 7 queue one order each
+       while session 6 is held. The lane must pick ports 1 to 7 and then port 0, each first beat valid in the
+       cycle after the final beat before it. A second round from port 5 checks the pointer after a pick.
+     - lane round robin, back-to-back messages on a lane
+   * - top_tb_egress_kill_random
+     - An account kill and then a session kill in 2,400 random messages with faults, sessions ready about a
+       third of the time and reject streams stopped in runs. The walker must cancel every killed order.
+     - kill against full buffers in random traffic
+   * - top_tb_egress_kill_busy, top_tb_egress_kill_busy_s35
+     - A global kill while sessions 0 to 3 are ready a fifth of the time, so lanes are mid message, and
+       sessions 4 to 7 are held with every buffer full. Then a session kill of a held lane with a full queue.
+       Every walker cancel follows its order and every message granted before the kill on its lane.
+     - kill barrier against busy lanes and full queues
+   * - top_tb_egress_reset_full
+     - Every session is held until every port has stopped with at least 61 beats taken, then the block is
+       reset with every port offering an access from cycle 0. Nothing from before the reset leaves, one
+       order per port shows its first beat within 8 cycles and its final beat at *V* + 1, and random traffic
+       follows.
+     - reset with every queue full, first access after reset
+   * - top_tb_egress_first_beat_after_full
+     - Every buffer filled against held sessions, then drained with the sessions ready 40% of the time. One
+       order per port on an idle lane must show its first beat within 8 cycles.
+     - first beat latency after full buffers
+   * - top_tb_egress_abort_gate
+     - Port 2 stops its reject stream, fills its reject FIFO with six rejects and has ten accepted orders cut
+       on sessions 1 to 7, which leaves more than four entries in its late-abort queue. Its next message must
+       not get past beat 0 while ports 0 and 1 go on over the same sessions. A monitor checks in every test
+       that runs it that no beat is taken behind a beat 0 that could not move.
+     - late-abort queue gate on beat 0, V5
+   * - top_tb_egress_buffer_limits
+     - Port 0 fills its buffer towards held sessions 3 and 4. It must take at least 61 beats (buffer and
+       input register) and at most 77 (one message more in each lane), the other ports go on, and once
+       session 4 runs port 0's queue for it drains and frees room. Then 40 one-beat framing faults behind an
+       order on held session 3: exactly 33 first beats are taken, the buffer's 32 messages and one more.
+     - buffer size in beats and messages, a full buffer stops only its own port
    * - top_tb_account_new_ahead
      - Session 2 names a different account on ports 0, 1 and 2 (enforce with a tight credit limit, monitor,
        killed). Ports 0 and 1 send new orders for one key in consecutive slots, the first rejected and the

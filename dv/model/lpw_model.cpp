@@ -201,8 +201,9 @@ void Model::strat_beat(i64 cycle, int port, u64 data, bool last) {
       staged_now = true;
       if (msg->expect_beats == 4) {
         msg->complete = true;
+        // A bad type has no length of its own, so running past beat 3 is no framing fault.
         if (!last) {
-          msg->framing = kFraming;
+          if (msg->kind() == kKindCancel) msg->framing = kFraming;
           discard_[port] = true;
         }
       } else if (last) {

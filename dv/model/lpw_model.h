@@ -392,6 +392,7 @@ class Model {
   int open_orders() const { return open_count_; }
   const Record &record(int ptr) const { return records_[ptr]; }
   u64 reject_count(int reason) const { return reject_counts_[reason]; }
+  int abort_level(int port) const { return int(aborts_[port].size()); }
   u64 event_count(int event) const { return event_counts_[event]; }
   bool idle() const;
   int find_position(int account, u32 instrument) const;

@@ -149,6 +149,7 @@ int lpw_model_open_orders() { return model->open_orders(); }
 int lpw_model_idle() { return model->idle() ? 1 : 0; }
 int lpw_model_mode(int account) { return model->mode(account); }
 long long lpw_model_reject_count(int reason) { return (long long)model->reject_count(reason); }
+int lpw_model_abort_level(int port) { return model->abort_level(port); }
 long long lpw_model_event_count(int event) { return (long long)model->event_count(event); }
 long long lpw_model_stat(int which) {
   switch (which) {

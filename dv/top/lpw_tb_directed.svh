@@ -1146,6 +1146,7 @@ task automatic run_directed(string name);
       run_walker_test(name, found);
       if (!found) run_ring_test(name, found);
       if (!found) run_order_test(name, found);
+      if (!found) run_egress_test(name, found);
       if (!found) error($sformatf("unknown test %s", name));
     end
   endcase

@@ -97,6 +97,7 @@ package lpw_tb_pkg;
   import "DPI-C" function int lpw_model_idle();
   import "DPI-C" function int lpw_model_mode(int account);
   import "DPI-C" function longint lpw_model_reject_count(int reason);
+  import "DPI-C" function int lpw_model_abort_level(int port);
   import "DPI-C" function longint lpw_model_event_count(int event_code);
   import "DPI-C" function longint lpw_model_stat(int which);
   import "DPI-C" function int lpw_model_position(

@@ -163,6 +163,7 @@ endtask
 `include "lpw_tb_walker.svh"
 `include "lpw_tb_ring.svh"
 `include "lpw_tb_order.svh"
+`include "lpw_tb_egress.svh"
 `include "lpw_tb_directed.svh"
 
 task automatic run_test(string name);

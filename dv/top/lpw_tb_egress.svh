@@ -1,0 +1,825 @@
+// EGRESS TESTS
+
+// SPECIFIED SIZES
+localparam int EgressBufferBeats = 60;  // VoqDepth
+localparam int EgressBufferMsgs = 32;  // VoqMsgs
+localparam int EgressAbortGate = 4;  // late-abort entries that still let beat 0 move
+localparam int EgressLaneBeats = 8;  // one message, the most a lane holds before its final beat
+
+// PORT MONITOR
+// Samples each strategy port after the testbench cycle, so the model's late-abort queue read here
+// is its level at the start of the next cycle.
+bit egress_monitor_on = 0;
+longint egress_beats[8];  // beats transferred
+longint egress_starts[8];  // beat-0 transfers
+logic [15:0] egress_stall_history[8];  // tvalid high and tready low, one bit a cycle
+longint egress_all_full = 0;  // cycles in which every port was stalled in 12 of the last 16
+bit egress_in_msg[8];
+bit egress_beat0_held[8];  // beat 0 transferred, no later beat yet
+bit egress_beat0_free[8];  // some cycle since then began with the late-abort queue at the gate
+int egress_abort_prev[8];
+
+function automatic void egress_monitor_clear();
+  for (int p = 0; p < 8; p++) begin
+    egress_in_msg[p] = 0;
+    egress_beat0_held[p] = 0;
+    egress_beat0_free[p] = 0;
+    egress_abort_prev[p] = 0;
+    egress_stall_history[p] = '0;
+  end
+endfunction
+
+task automatic egress_monitor();
+  bit fire, all_full;
+  egress_monitor_clear();
+  forever begin
+    @(negedge clk);
+    #0.2;
+    if (!rst_ni || !lpw_model_started()) begin
+      egress_monitor_clear();
+      continue;
+    end
+    all_full = 1;
+    for (int p = 0; p < 8; p++) begin
+      fire = strat_tvalid[p] && strat_tready[p];
+
+      // Beat 0 moves on only in a cycle that starts with at most four late-abort entries, and the
+      // port's next transfer needs its input register free.
+      if (egress_beat0_held[p] && egress_abort_prev[p] <= EgressAbortGate) egress_beat0_free[p] = 1;
+      if (fire && egress_beat0_held[p]) begin
+        if (!egress_beat0_free[p])
+          error($sformatf("port %0d: beat taken while its beat 0 could not move (late-abort queue over %0d)",
+                          p, EgressAbortGate));
+        egress_beat0_held[p] = 0;
+      end
+      if (fire) begin
+        egress_beats[p]++;
+        if (!egress_in_msg[p]) begin
+          egress_starts[p]++;
+          egress_beat0_held[p] = 1;
+          egress_beat0_free[p] = 0;
+        end
+        egress_in_msg[p] = !strat_tlast[p];
+      end
+
+      egress_stall_history[p] = {egress_stall_history[p][14:0], strat_tvalid[p] && !strat_tready[p]};
+      if ($countones(egress_stall_history[p]) < 12) all_full = 0;
+      egress_abort_prev[p] = lpw_model_abort_level(p);
+    end
+    if (all_full) egress_all_full++;
+  end
+endtask
+
+task automatic egress_monitor_start();
+  if (egress_monitor_on) return;
+  egress_monitor_on = 1;
+  fork
+    egress_monitor();
+  join_none
+endtask
+
+// RANDOM GENERATOR WITH FAULTS
+// Header faults, a tail cut early or run past beat 7, on the generator's own messages.
+bit egress_gen_on = 0;
+bit egress_gen_started = 0;
+int egress_fault_pct = 0;
+bit egress_reject_stalls = 0;
+
+function automatic void egress_fault(int port);
+  lpw_tb_msg_t msg;
+  int last;
+  bit long_msg;
+  last = strat[port].queue.size() - 1;
+  msg = strat[port].queue[last];
+  long_msg = msg.beats.size() == 8;
+  case ($urandom_range(4))
+    0: if (long_msg) msg.last_at = 4 + $urandom_range(2);
+    1:
+    if (long_msg) begin
+      repeat (1 + $urandom_range(2)) begin
+        msg.beats.push_back(64'hFEED_0000 + msg.beats.size());
+        msg.gaps.push_back(0);
+      end
+      msg.last_at = msg.beats.size() - 1;
+    end
+    2: msg.last_at = $urandom_range(2);
+    default: begin
+      if (long_msg) begin
+        msg.last_at = 3;
+      end else begin
+        msg.beats.push_back(64'hFEED_0004);
+        msg.gaps.push_back(0);
+        msg.last_at = 4;
+      end
+    end
+  endcase
+  strat[port].queue[last] = msg;
+endfunction
+
+task automatic egress_generator();
+  int stall_left[8];
+  foreach (stall_left[p]) stall_left[p] = 0;
+  forever begin
+    @(negedge clk);
+    #0.1;
+    if (!egress_gen_on) continue;
+    for (int p = 0; p < 8; p++) begin
+      if (strat[p].queue.size() == 0 && gen_count < gen_budget) begin
+        gen_message(p);
+        if ($urandom_range(99) < egress_fault_pct) egress_fault(p);
+      end
+      // reject streams stopped in runs
+      if (egress_reject_stalls) begin
+        if (stall_left[p] > 0) begin
+          stall_left[p]--;
+          if (stall_left[p] == 0) rej_ready_pct[p] = 60;
+        end else if ($urandom_range(999) < 4) begin
+          stall_left[p] = 50 + $urandom_range(250);
+          rej_ready_pct[p] = 0;
+        end
+      end
+    end
+  end
+endtask
+
+task automatic egress_generator_start();
+  if (egress_gen_started) return;
+  egress_gen_started = 1;
+  fork
+    egress_generator();
+  join_none
+endtask
+
+task automatic egress_random(longint messages, int chunk);
+  longint done;
+  egress_generator_start();
+  done = 0;
+  while (done < messages) begin
+    gen_budget = gen_count + chunk;
+    egress_gen_on = 1;
+    while (gen_count < gen_budget) @(negedge clk);
+    egress_gen_on = 0;
+    egress_reject_stalls = 0;
+    for (int p = 0; p < 8; p++) rej_ready_pct[p] = 100;
+    fill_bg_pct = 0;
+    drain();
+    check_state(NumAccounts < 8 ? NumAccounts : 8);
+    done += chunk;
+  end
+endtask
+
+// HELPERS
+function automatic int free_lane_count();
+  int total;
+  total = 0;
+  foreach (first_beat_free_hist[k]) total += first_beat_free_hist[k];
+  return total;
+endfunction
+
+// One message per port, each on an idle lane and alone at the arbiter, must show its first beat
+// no later than 8 cycles after its first beat in.
+task automatic first_beat_probe(string name);
+  longint seq[8];
+  int free_before;
+  free_before = free_lane_count();
+  for (int s = 0; s < 8; s++) sess[s].ready_pct = 100;
+  drain();
+  for (int p = 0; p < 8; p++) begin
+    seq[p] = send_new(p, (p + 3) % 8, p % 2, 0, dir_token++, 100, 5, 10);
+    repeat (30) @(negedge clk);
+  end
+  drain();
+  for (int p = 0; p < 8; p++) begin
+    if (!egress_latency_seen.exists(key_of(p, seq[p])))
+      error($sformatf("%s: port %0d probe never left", name, p));
+    else if (egress_latency_seen[key_of(p, seq[p])] > 8)
+      error($sformatf("%s: port %0d probe left %0d cycles after its first beat", name, p,
+                      egress_latency_seen[key_of(p, seq[p])]));
+    else if (final_beat_delay(p, seq[p]) != 16)
+      error($sformatf("%s: port %0d probe's final beat taken %0d cycles after its first beat in, expected V + 1 = 16",
+                      name, p, final_beat_delay(p, seq[p])));
+  end
+  if (free_lane_count() - free_before != 8)
+    error($sformatf("%s: %0d of 8 probes were measured on a free lane", name,
+                    free_lane_count() - free_before));
+endtask
+
+// Cycle of the final beat on a ready session, counted from the first beat in. A lone 8-beat order with
+// its header back to back has V = F + 15, so its final beat is valid from F + 16.
+function automatic longint final_beat_delay(int port, longint seq);
+  longint key;
+  key = key_of(port, seq);
+  return egress_done_seen[key] - (egress_first_seen[key] - egress_latency_seen[key]);
+endfunction
+
+function automatic lpw_tb_msg_t tail_cut(int port, int session, int unsigned token, int last_at,
+                                         int unsigned qty);
+  lpw_tb_msg_t msg;
+  msg = make_order(MSG_NEW, 8'(session), 0, 0, token, 100, qty, 10, client_of(port));
+  if (last_at > 7) begin
+    for (int b = 8; b <= last_at; b++) begin
+      msg.beats.push_back(64'hFEED_0000 + b);
+      msg.gaps.push_back(0);
+    end
+  end
+  msg.last_at = last_at;
+  return msg;
+endfunction
+
+task automatic expect_session_order(int port, longint seqs[$], string name);
+  for (int i = 1; i < seqs.size(); i++) begin
+    if (egress_done_seen.exists(key_of(port, seqs[i])) &&
+        egress_done_seen.exists(key_of(port, seqs[i-1])) &&
+        egress_done_seen[key_of(port, seqs[i])] <= egress_done_seen[key_of(port, seqs[i-1])])
+      error($sformatf("%s: port %0d message %0d left before message %0d of the same session", name,
+                      port, seqs[i], seqs[i-1]));
+  end
+endtask
+
+task automatic expect_late_aborts(longint count, string name);
+  if (lpw_model_reject_count(RSN_LATE_ABORT) != count)
+    error($sformatf("%s: %0d LATE_ABORT rejects in the model, the test expects %0d", name,
+                    lpw_model_reject_count(RSN_LATE_ABORT), count));
+endtask
+
+// EVERY BUFFER FULL UNDER RANDOM BACKPRESSURE
+// Sessions are ready a third of the time and reject streams stop in runs, so every port's buffer
+// fills. One message in ten carries a header or tail fault.
+task automatic test_egress_full_random();
+  longint messages;
+  setup_default(6);
+  reg_write(RegStallLimit, 0);
+  egress_monitor_start();
+  pct_new = 60;
+  pct_cancel = 20;
+  pct_error = 8;
+  gap_pct = 0;
+  egress_fault_pct = 10;
+  for (int s = 0; s < 8; s++) begin
+    sess[s].ready_pct = 30;
+    sess[s].delay_max = 30;
+  end
+  if (!$value$plusargs("messages=%d", messages)) messages = 6000;
+  for (longint done = 0; done < messages; done += 1000) begin
+    egress_reject_stalls = 1;
+    fill_bg_pct = 20;
+    egress_random(1000, 1000);
+  end
+  $display("full random: %0d cycles with every port stalled in 12 of the last 16", egress_all_full);
+  if (egress_all_full == 0) error("full random: the buffers were never full at once");
+  if (lpw_model_reject_count(RSN_LATE_ABORT) == 0) error("full random: no tail was cut");
+  if (lpw_model_reject_count(RSN_FRAMING) == 0) error("full random: no framing fault");
+  first_beat_probe("full random");
+  check_state(4);
+endtask
+
+// DROP ENTRIES BETWEEN QUEUED MESSAGES OF ONE SESSION
+// Port 0 queues an accepted order, a message that is not forwarded, a rejected order and another
+// accepted order on held session 2, with an order to session 4 among them. Port 1 adds its own
+// message to session 2. Each verdict must reach its own message.
+task automatic test_egress_drop_between();
+  lpw_tb_msg_t drop;
+  longint seqs[$];
+  longint order_seqs[$];
+  longint side_seq[5];
+  longint drop_seq[5];
+  longint other_seq[5];
+  int drop_reason[5] = '{RSN_FRAMING, RSN_BAD_TYPE, RSN_BAD_SESSION, RSN_FRAMING, RSN_FRAMING};
+  directed_setup(4);
+  for (int variant = 0; variant < 5; variant++) begin
+    hold_session(2, 1);
+    repeat (4) @(negedge clk);
+    seqs.delete();
+    seqs.push_back(send_new(0, 2, 0, 0, dir_token++, 100, 5, 10));
+    case (variant)
+      0: begin
+        drop = make_order(MSG_NEW, 2, 0, 0, dir_token++, 100, 5, 10, client_of(0));
+        drop.last_at = 1;
+      end
+      1: drop = make_order(8'h09, 2, 0, 0, dir_token++, 100, 5, 10, client_of(0));
+      2: drop = make_order(MSG_NEW, 8'd9, 0, 0, dir_token++, 100, 5, 10, client_of(0));
+      3: begin
+        drop = make_order(MSG_NEW, 2, 0, 0, dir_token++, 100, 5, 10, client_of(0));
+        drop.last_at = 3;
+      end
+      default: begin
+        drop = make_order(MSG_CANCEL, 2, 0, 0, dir_token++, 0, 0, 0, client_of(0));
+        drop.beats.push_back(64'h1);
+        drop.beats.push_back(64'h2);
+        drop.gaps.push_back(0);
+        drop.gaps.push_back(0);
+        drop.last_at = 5;
+      end
+    endcase
+    drop_seq[variant] = send_msg(0, drop);
+    side_seq[variant] = send_new(0, 4, 1, 0, dir_token++, 100, 5, 10);
+    seqs.push_back(send_new(0, 2, 1, 0, dir_token++, 100, 0, 10));
+    other_seq[variant] = send_new(1, 2, 0, 0, dir_token++, 100, 5, 10);
+    seqs.push_back(send_new(0, 2, 0, 0, dir_token++, 100, 5, 10));
+    repeat (200) @(negedge clk);
+    if (!left_lane(0, side_seq[variant]))
+      error($sformatf("drop between %0d: the order to session 4 waits behind session 2", variant));
+    foreach (seqs[i])
+      if (reached_lane(0, seqs[i])) error($sformatf("drop between %0d: session 2 started while held", variant));
+    hold_session(2, 0);
+    drain();
+    expect_reason(0, seqs[0], RSN_ACCEPT, 1);
+    expect_reason(0, drop_seq[variant], drop_reason[variant], 0);
+    expect_reason(0, seqs[1], RSN_QTY_ZERO, 0);
+    expect_reason(0, seqs[2], RSN_ACCEPT, 1);
+    expect_reason(0, side_seq[variant], RSN_ACCEPT, 1);
+    expect_reason(1, other_seq[variant], RSN_ACCEPT, 1);
+    expect_session_order(0, seqs, $sformatf("drop between %0d", variant));
+    foreach (seqs[i]) if (!left_lane(0, seqs[i])) error($sformatf("drop between %0d: message lost", variant));
+  end
+  check_state(4);
+
+  // the same stream with the session ready a quarter of the time and no pauses
+  sess[2].ready_pct = 25;
+  order_seqs.delete();
+  for (int i = 0; i < 24; i++) begin
+    order_seqs.push_back(send_new(0, 2, i % 2, 0, dir_token++, 100, 5, 10));
+    drop = make_order(MSG_NEW, 2, 0, 0, dir_token++, 100, 5, 10, client_of(0));
+    drop.last_at = i % 3;
+    void'(send_msg(0, drop));
+    order_seqs.push_back(send_new(0, 2, 0, 0, dir_token++, 100, i % 4 == 0 ? 0 : 5, 10));
+    if (i % 3 == 0) void'(send_new(0, 8'd12, 0, 0, dir_token++, 100, 5, 10));
+  end
+  drain();
+  expect_session_order(0, order_seqs, "drop between, backpressure");
+  sess[2].ready_pct = 100;
+  check_state(4);
+  close_all();
+  check_state(4);
+endtask
+
+// CUTS AT A QUEUE HEAD WHILE THE PORT GOES ON
+// Port 0 queues on held session 1 an order, three accepted messages whose tail is cut (tlast on
+// beat 5, no tlast on beat 7, a replace ending at beat 6) and a rejected one ending at beat 4,
+// then sends to every other session. Those leave while session 1 is held, and once it runs every
+// cut leaves aborted in queue order.
+task automatic test_egress_cut_at_head();
+  longint seqs[$];
+  longint others[$];
+  longint rejected;
+  int unsigned replaced;
+  lpw_tb_msg_t msg;
+  directed_setup(4);
+  replaced = dir_token++;
+  void'(send_new(0, 1, 0, 0, replaced, 100, 5, 10));
+  drain();
+  for (int round = 0; round < 2; round++) begin
+    hold_session(1, 1);
+    repeat (4) @(negedge clk);
+    seqs.delete();
+    others.delete();
+    seqs.push_back(send_new(0, 1, 0, 0, dir_token++, 100, 5, 10));
+    seqs.push_back(send_msg(0, tail_cut(0, 1, dir_token++, 5, 5)));
+    seqs.push_back(send_msg(0, tail_cut(0, 1, dir_token++, 9, 5)));
+    rejected = send_msg(0, tail_cut(0, 1, dir_token++, 4, 0));
+    seqs.push_back(rejected);
+    msg = make_order(MSG_REPLACE, 1, 0, 0, replaced, 100, 7 + round, 10, client_of(0));
+    msg.last_at = 6;
+    seqs.push_back(send_msg(0, msg));
+    for (int s = 2; s < 8; s++) others.push_back(send_new(0, s, s % 2, 0, dir_token++, 100, 5, 10));
+    seqs.push_back(send_new(0, 1, 1, 0, dir_token++, 100, 5, 10));
+    repeat (200) @(negedge clk);
+    foreach (others[i]) begin
+      if (!left_lane(0, others[i]))
+        error($sformatf("cut at head: port 0 message %0d to session %0d waits behind session 1",
+                        others[i], i + 2));
+      else if (egress_latency_seen[key_of(0, others[i])] > 8)
+        error($sformatf("cut at head: message %0d to session %0d left %0d cycles after its first beat",
+                        others[i], i + 2, egress_latency_seen[key_of(0, others[i])]));
+    end
+    foreach (seqs[i]) if (reached_lane(0, seqs[i])) error("cut at head: session 1 started while held");
+    hold_session(1, 0);
+    if (round == 1) sess[1].ready_pct = 30;
+    drain();
+    sess[1].ready_pct = 100;
+    foreach (seqs[i]) begin
+      if (!left_lane(0, seqs[i])) error($sformatf("cut at head: message %0d never left", seqs[i]));
+      else if (seqs[i] == rejected) expect_reason(0, seqs[i], RSN_QTY_ZERO, 0);
+      else expect_reason(0, seqs[i], RSN_ACCEPT, 1);
+    end
+    expect_session_order(0, seqs, "cut at head");
+    expect_late_aborts(3 * (round + 1), "cut at head");
+    check_state(4);
+  end
+  close_all();
+  check_state(4);
+endtask
+
+// STALL TIMEOUT ON ONE LANE WHILE THE PORT'S OTHER LANES GO ON
+// Port 0 queues one order on each of the held sessions 2 to 5, then stalls the tail of an order
+// on session 1 after beat 5. Sessions 2 to 5 run once the tail stalls and must drain before the
+// cut, which comes STALL_LIMIT cycles after the last beat taken. Port 1 waits behind the cut on
+// lane 1. A tail with gaps a little shorter than the limit must not be cut.
+task automatic test_egress_stall_lane();
+  localparam int Limit = 40;
+  lpw_tb_msg_t msg;
+  longint queued[4];
+  longint stalled_seq, behind, beside, gapped;
+  longint stall_cycle, cut_cycle;
+  directed_setup(4);
+  reg_write(RegStallLimit, Limit);
+  for (int round = 0; round < 2; round++) begin
+    for (int s = 2; s < 6; s++) hold_session(s, 1);
+    repeat (4) @(negedge clk);
+    for (int s = 2; s < 6; s++) queued[s-2] = send_new(0, s, 0, 0, dir_token++, 100, 5, 10);
+    msg = make_order(MSG_NEW, 1, 0, 0, dir_token++, 100, round == 0 ? 5 : 0, 10, client_of(0));
+    msg.stall = 1;
+    msg.stall_at = 4 + round;
+    stalled_seq = send_msg(0, msg);
+    while (!strat[0].stalled()) @(negedge clk);
+    stall_cycle = cycle;
+    lpw_model_mark_stalled(0);
+    behind = send_new(1, 1, 1, 0, dir_token++, 100, 5, 10);
+    beside = send_new(1, 6, 1, 0, dir_token++, 100, 5, 10);
+    for (int s = 2; s < 6; s++) hold_session(s, 0);
+    while (cycle < stall_cycle + Limit - 6) @(negedge clk);
+    foreach (queued[i])
+      if (!left_lane(0, queued[i]))
+        error($sformatf("stall lane: port 0 message to session %0d waits behind the stalled lane", i + 2));
+    if (!left_lane(1, beside)) error("stall lane: port 1 message to session 6 waits");
+    if (reached_lane(0, stalled_seq) && left_lane(0, stalled_seq))
+      error($sformatf("stall lane: tail cut %0d cycles after its last beat, limit %0d",
+                      egress_done_seen[key_of(0, stalled_seq)] - stall_cycle, Limit));
+    while (!left_lane(0, stalled_seq) && cycle < stall_cycle + 10 * Limit) @(negedge clk);
+    if (!left_lane(0, stalled_seq)) begin
+      error("stall lane: the stalled tail was never cut");
+    end else begin
+      cut_cycle = egress_done_seen[key_of(0, stalled_seq)];
+      if (cut_cycle < stall_cycle + Limit || cut_cycle > stall_cycle + Limit + 6)
+        error($sformatf("stall lane: cut beat taken %0d cycles after the last beat in, limit %0d",
+                        cut_cycle - stall_cycle, Limit));
+    end
+    strat[0].release_stall = 1;
+    drain();
+    if (left_lane(1, behind) && left_lane(0, stalled_seq) &&
+        egress_first_seen[key_of(1, behind)] <= egress_done_seen[key_of(0, stalled_seq)])
+      error("stall lane: port 1 started on lane 1 before the cut");
+    expect_reason(0, stalled_seq, round == 0 ? RSN_ACCEPT : RSN_QTY_ZERO, round == 0);
+    expect_reason(1, behind, RSN_ACCEPT, 1);
+  end
+  expect_late_aborts(1, "stall lane");
+
+  // gaps in the tail shorter than the limit
+  msg = make_order(MSG_NEW, 1, 0, 0, dir_token++, 100, 5, 10, client_of(2));
+  for (int b = 4; b < 8; b++) msg.gaps[b] = Limit - 10;
+  gapped = send_msg(2, msg);
+  drain();
+  expect_reason(2, gapped, RSN_ACCEPT, 1);
+  expect_late_aborts(1, "stall lane, gapped tail");
+  reg_write(RegStallLimit, 256);
+  check_state(4);
+  close_all();
+  check_state(4);
+endtask
+
+// KILL INTO BUSY LANES
+// Every session holds live orders. Sessions 0 to 3 accept a fifth of the time, so lanes are mid
+// message, and sessions 4 to 7 are held, so their queues and every port's buffer are full, when
+// the global kill lands. Then a session kill of a held lane with a full queue.
+task automatic test_egress_kill_busy();
+  longint at;
+  int accepted, killed;
+  directed_setup(4);
+  for (int i = 0; i < 64; i++) void'(send_new(i % 8, (i / 8) % 8, 0, 0, 32'h6500_0000 + i, 100, 1, 10));
+  drain();
+  for (int s = 0; s < 4; s++) sess[s].ready_pct = 20;
+  for (int s = 4; s < 8; s++) hold_session(s, 1);
+  for (int i = 0; i < 16; i++)
+    for (int p = 0; p < 8; p++)
+      void'(send_new(p, (i % 2) ? 4 + (i / 2) % 4 : (i / 2) % 4, 0, 0, 32'h6600_0000 + 16 * p + i, 100, 1, 10));
+  repeat (150) @(negedge clk);
+  walker_kill(0, 0, at);
+  repeat (200) @(negedge clk);
+  for (int s = 4; s < 8; s++) sess[s].ready_pct = 30;
+  repeat (300) @(negedge clk);
+  for (int s = 0; s < 8; s++) sess[s].ready_pct = 100;
+  walker_wait(20000);
+  drain(40000);
+  walker_finish();
+  accepted = 0;
+  killed = count_reason(RSN_KILL_GLOBAL);
+  foreach (dut_accept[k]) accepted += dut_accept[k];
+  $display("kill busy: %0d accepted, %0d rejected by the kill", accepted, killed);
+  if (accepted <= 64 || killed == 0) error("kill busy: the kill did not fall inside the burst");
+  walker_unkill();
+  close_all();
+  check_state(4);
+
+  // session kill of a held lane with a full queue
+  for (int i = 0; i < 32; i++) void'(send_new(i % 8, 5, 0, 0, 32'h6700_0000 + i, 100, 1, 10));
+  drain();
+  hold_session(5, 1);
+  for (int i = 0; i < 12; i++)
+    for (int p = 0; p < 8; p++)
+      void'(send_new(p, i % 3 == 2 ? 6 : 5, 1, 0, 32'h6800_0000 + 16 * p + i, 100, 1, 10));
+  repeat (200) @(negedge clk);
+  walker_kill(1, 5, at);
+  repeat (300) @(negedge clk);
+  hold_session(5, 0);
+  walker_wait(20000);
+  drain(40000);
+  walker_finish();
+  if (count_reason(RSN_KILL_SESSION) == 0) error("kill busy: no order rejected by the session kill");
+  walker_unkill();
+  close_all();
+  check_state(4);
+endtask
+
+// RESET WITH EVERY QUEUE FULL
+// Every session is held until each port's buffer is full, then the block is reset with every port
+// offering an access from the first cycle. Nothing from before the reset may leave.
+task automatic test_egress_reset_full();
+  setup_default(4);
+  egress_monitor_start();
+  for (int s = 0; s < 8; s++) hold_session(s, 1);
+  for (int p = 0; p < 8; p++) egress_beats[p] = 0;
+  for (int p = 0; p < 8; p++)
+    for (int i = 0; i < 12; i++) void'(send_new(p, (p + i) % 8, 0, 0, dir_token++, 100, 5, 10));
+  repeat (300) @(negedge clk);
+  for (int p = 0; p < 8; p++) begin
+    if (!(strat_tvalid[p] && !strat_tready[p]))
+      error($sformatf("reset full: port %0d still takes beats with every session held", p));
+    if (egress_beats[p] < EgressBufferBeats + 1)
+      error($sformatf("reset full: port %0d stopped after %0d beats, the buffer holds %0d", p,
+                      egress_beats[p], EgressBufferBeats));
+  end
+  for (int s = 0; s < 8; s++) sess[s].ready_pct = 100;
+  @(posedge clk);
+  #0.3;
+  apply_reset_keep_offer();
+  while (!lpw_model_started()) @(negedge clk);
+  if (!first_access_done) error("reset full: first access after reset not checked");
+  egress_first_seen.delete();
+  egress_done_seen.delete();
+  egress_latency_seen.delete();
+  repeat (40) @(negedge clk);
+  setup_default(4);
+  first_beat_probe("reset full");
+  gen_budget = gen_count + 400;
+  set_traffic(1);
+  while (gen_count < gen_budget) @(negedge clk);
+  set_traffic(0);
+  drain();
+  check_state(4);
+endtask
+
+// FIRST BEAT AFTER FULL BUFFERS
+task automatic test_egress_first_beat_after_full();
+  directed_setup(4);
+  for (int s = 0; s < 8; s++) hold_session(s, 1);
+  for (int p = 0; p < 8; p++)
+    for (int i = 0; i < 10; i++) void'(send_new(p, (p + 2 * i) % 8, i % 2, 0, dir_token++, 100, 5, 10));
+  repeat (250) @(negedge clk);
+  if (strat_tready == 8'hFF) error("first beat after full: no port is stalled with every session held");
+  for (int s = 0; s < 8; s++) begin
+    hold_session(s, 0);
+    sess[s].ready_pct = 40;
+  end
+  repeat (200) @(negedge clk);
+  first_beat_probe("first beat after full");
+  check_state(4);
+  close_all();
+  check_state(4);
+endtask
+
+// LATE-ABORT QUEUE ABOVE ITS GATE
+// Port 2 fills its reject FIFO with six rejects while its reject stream is stopped, then ten of its
+// accepted orders are cut on sessions 1 to 7. Their late aborts leave more than four entries in the
+// port's late-abort queue, so the port's next message must not get past beat 0, while ports 0 and 1
+// go on over the same sessions.
+task automatic test_egress_abort_gate();
+  int cut_sessions[10] = '{1, 2, 3, 4, 5, 6, 7, 1, 2, 3};
+  longint cut[10];
+  longint rejected[6];
+  longint others[$];
+  longint next_seq, released_at;
+  directed_setup(4);
+  egress_monitor_start();
+  for (int s = 1; s < 8; s++) hold_session(s, 1);
+  rej_ready_pct[2] = 0;
+  repeat (4) @(negedge clk);
+  foreach (cut_sessions[i]) cut[i] = send_msg(2, tail_cut(2, cut_sessions[i], dir_token++, 4, 5));
+  foreach (rejected[i]) rejected[i] = send_new(2, 0, 0, 0, dir_token++, 100, 0, 10);
+  repeat (300) @(negedge clk);
+  foreach (rejected[i])
+    if (!dut_reason.exists(key_of(2, rejected[i]))) error("abort gate: port 2 was not granted");
+
+  for (int s = 1; s < 8; s++) hold_session(s, 0);
+  released_at = cycle;
+  repeat (60) @(negedge clk);
+  next_seq = send_cancel(2, 0, 32'hFFFF_FE00);
+  for (int p = 0; p < 2; p++)
+    for (int s = 1; s < 8; s++) others.push_back(send_new(p, s, p, 0, dir_token++, 100, 5, 10));
+  while (cycle - released_at < 400) @(negedge clk);
+  foreach (cut[i]) if (!left_lane(2, cut[i])) error($sformatf("abort gate: cut message %0d never left", cut[i]));
+  foreach (others[i])
+    if (!left_lane(i / 7, others[i]))
+      error($sformatf("abort gate: port %0d message %0d waits for port 2's rejects", i / 7, others[i]));
+  $display("abort gate: late-abort queue of port 2 holds %0d", lpw_model_abort_level(2));
+  if (lpw_model_abort_level(2) <= EgressAbortGate)
+    error($sformatf("abort gate: only %0d entries in the late-abort queue", lpw_model_abort_level(2)));
+  if (dut_reason.exists(key_of(2, next_seq)))
+    error("abort gate: port 2's next message was granted over a full late-abort queue");
+
+  rej_ready_pct[2] = 100;
+  drain();
+  foreach (cut[i]) expect_reason(2, cut[i], RSN_ACCEPT, 1);
+  foreach (rejected[i]) expect_reason(2, rejected[i], RSN_QTY_ZERO, 0);
+  expect_reason(2, next_seq, RSN_UNKNOWN_TOKEN, 0);
+  expect_late_aborts(10, "abort gate");
+  check_state(4);
+  close_all();
+  check_state(4);
+endtask
+
+// ONE PORT'S BUFFER FULL
+// Port 0 queues three orders on held session 4 and then fills its buffer towards held session 3.
+// The port must take at least the buffer and its input register, and no more than that plus one
+// message in each lane. The other ports go on, and once session 4 runs port 0's queue for it drains
+// and frees room. Then 1-beat framing faults behind an order on held session 3 fill the message
+// count, so exactly the buffer's messages and one more beat 0 are taken.
+task automatic test_egress_buffer_limits();
+  longint to4[3];
+  longint others[$];
+  longint first, taken, start_beats, start_msgs, held_seq;
+  lpw_tb_msg_t msg;
+  directed_setup(4);
+  egress_monitor_start();
+  hold_session(3, 1);
+  hold_session(4, 1);
+  repeat (4) @(negedge clk);
+  start_beats = egress_beats[0];
+  foreach (to4[i]) to4[i] = send_new(0, 4, 0, 0, dir_token++, 100, 5, 10);
+  for (int i = 0; i < 14; i++) void'(send_new(0, 3, i % 2, 0, dir_token++, 100, 5, 10));
+  for (int p = 1; p < 8; p++)
+    for (int s = 0; s < 8; s++)
+      if (s != 3 && s != 4) others.push_back(send_new(p, s, 0, 0, dir_token++, 100, 5, 10));
+  repeat (400) @(negedge clk);
+  taken = egress_beats[0] - start_beats;
+  $display("buffer limits: port 0 took %0d beats with sessions 3 and 4 held", taken);
+  if (!(strat_tvalid[0] && !strat_tready[0])) error("buffer limits: port 0 is not stalled");
+  if (taken < EgressBufferBeats + 1 || taken > EgressBufferBeats + 1 + 2 * EgressLaneBeats)
+    error($sformatf("buffer limits: port 0 took %0d beats, expected %0d to %0d", taken,
+                    EgressBufferBeats + 1, EgressBufferBeats + 1 + 2 * EgressLaneBeats));
+  foreach (others[i])
+    if (!left_lane(1 + i / 6, others[i]))
+      error($sformatf("buffer limits: port %0d message %0d waits while port 0 is full", 1 + i / 6,
+                      others[i]));
+
+  first = egress_beats[0];
+  hold_session(4, 0);
+  repeat (150) @(negedge clk);
+  foreach (to4[i]) if (!left_lane(0, to4[i])) error("buffer limits: port 0's queue for session 4 waits");
+  if (egress_beats[0] - first < 3 * 8 - EgressLaneBeats)
+    error($sformatf("buffer limits: port 0 took only %0d beats after session 4 drained",
+                    egress_beats[0] - first));
+  hold_session(3, 0);
+  drain();
+  check_state(4);
+
+  // message count
+  hold_session(3, 1);
+  repeat (4) @(negedge clk);
+  start_msgs = egress_starts[0];
+  held_seq = send_new(0, 3, 0, 0, dir_token++, 100, 5, 10);
+  for (int i = 0; i < EgressBufferMsgs + 8; i++) begin
+    msg = make_order(MSG_NEW, 3, 0, 0, dir_token++, 100, 5, 10, client_of(0));
+    msg.last_at = 0;
+    void'(send_msg(0, msg));
+  end
+  repeat (500) @(negedge clk);
+  taken = egress_starts[0] - start_msgs;
+  $display("buffer limits: port 0 started %0d messages with session 3 held", taken);
+  if (taken != EgressBufferMsgs + 1)
+    error($sformatf("buffer limits: port 0 took beat 0 of %0d messages, expected %0d", taken,
+                    EgressBufferMsgs + 1));
+  hold_session(3, 0);
+  drain();
+  expect_reason(0, held_seq, RSN_ACCEPT, 1);
+  if (count_reason(RSN_FRAMING) != EgressBufferMsgs + 8)
+    error($sformatf("buffer limits: %0d FRAMING verdicts, expected %0d", count_reason(RSN_FRAMING),
+                    EgressBufferMsgs + 8));
+  check_state(4);
+  close_all();
+  check_state(4);
+endtask
+
+// KILLS IN RANDOM TRAFFIC WITH FULL BUFFERS
+// An account kill and then a session kill land in random traffic with faults, sessions ready about a
+// third of the time and reject streams stopped in runs. Killed orders are left to the walker.
+task automatic test_egress_kill_random();
+  longint at, start;
+  setup_default(6);
+  reg_write(RegStallLimit, 0);
+  egress_monitor_start();
+  egress_generator_start();
+  avoid_killed = 1;
+  pct_new = 70;
+  pct_cancel = 10;
+  pct_error = 4;
+  egress_fault_pct = 10;
+  fill_bg_pct = 0;
+  for (int s = 0; s < 8; s++) begin
+    sess[s].ready_pct = 35;
+    sess[s].delay_max = 30;
+    sess[s].fill_pct = 30;
+    sess[s].walker_answer = 1;
+  end
+  start = gen_count;
+  gen_budget = start + 2400;
+  egress_reject_stalls = 1;
+  egress_gen_on = 1;
+  while (gen_count < start + 800) @(negedge clk);
+  walker_kill(2, 1, at);
+  while (gen_count < start + 1600) @(negedge clk);
+  walker_kill(1, 3, at);
+  while (gen_count < gen_budget) @(negedge clk);
+  egress_gen_on = 0;
+  egress_reject_stalls = 0;
+  for (int p = 0; p < 8; p++) rej_ready_pct[p] = 100;
+  for (int s = 0; s < 8; s++) sess[s].ready_pct = 100;
+  walker_traffic_end();
+  if (count_reason(RSN_KILL_ACCOUNT) == 0 || count_reason(RSN_KILL_SESSION) == 0)
+    error("kill random: a kill rejected nothing");
+  if (walker_total == 0) error("kill random: no walker cancel");
+endtask
+
+// LANE ROUND ROBIN
+// Lane 6 carries nothing before this test, so its pointer is 0. Port 0 takes it with A and queues B
+// behind, then ports 1 to 7 queue one order each while session 6 is held. Once it runs, the lane must
+// pick ports 1 to 7 and then port 0, one message right behind the other. A second round starts from
+// port 5, whose pick leaves the pointer at 6.
+task automatic test_egress_lane_round_robin();
+  int first_port[2] = '{0, 5};
+  int order_port[$];
+  longint order_seq[$];
+  longint head, tail;
+  directed_setup(4);
+  for (int round = 0; round < 2; round++) begin
+    int first;
+    first = first_port[round];
+    order_port.delete();
+    order_seq.delete();
+    hold_session(6, 1);
+    repeat (4) @(negedge clk);
+    head = send_new(first, 6, 0, 0, dir_token++, 100, 5, 10);
+    tail = send_new(first, 6, 1, 0, dir_token++, 100, 5, 10);
+    repeat (40) @(negedge clk);
+    order_port.push_back(first);
+    order_seq.push_back(head);
+    for (int i = 1; i < 8; i++) begin
+      int p;
+      p = (first + i) % 8;
+      order_port.push_back(p);
+      order_seq.push_back(send_new(p, 6, 0, 0, dir_token++, 100, 5, 10));
+    end
+    order_port.push_back(first);
+    order_seq.push_back(tail);
+    repeat (150) @(negedge clk);
+    hold_session(6, 0);
+    drain();
+    for (int i = 0; i < order_seq.size(); i++) begin
+      longint key;
+      key = key_of(order_port[i], order_seq[i]);
+      if (!egress_done_seen.exists(key)) begin
+        error($sformatf("round robin %0d: port %0d message %0d never left", round, order_port[i],
+                        order_seq[i]));
+        continue;
+      end
+      if (i == 0) continue;
+      if (egress_first_seen[key] <= egress_done_seen[key_of(order_port[i-1], order_seq[i-1])])
+        error($sformatf("round robin %0d: port %0d left before port %0d, expected pick %0d to be port %0d",
+                        round, order_port[i], order_port[i-1], i - 1, order_port[i-1]));
+      else if (egress_first_seen[key] != egress_done_seen[key_of(order_port[i-1], order_seq[i-1])] + 1)
+        error($sformatf("round robin %0d: port %0d first beat %0d cycles after the final beat before it, expected 1",
+                        round, order_port[i],
+                        egress_first_seen[key] - egress_done_seen[key_of(order_port[i-1], order_seq[i-1])]));
+    end
+    check_state(4);
+  end
+  close_all();
+  check_state(4);
+endtask
+
+task automatic run_egress_test(string name, output bit found);
+  found = 1;
+  case (name)
+    "egress_full_random": test_egress_full_random();
+    "egress_drop_between": test_egress_drop_between();
+    "egress_cut_at_head": test_egress_cut_at_head();
+    "egress_stall_lane": test_egress_stall_lane();
+    "egress_kill_busy": test_egress_kill_busy();
+    "egress_reset_full": test_egress_reset_full();
+    "egress_first_beat_after_full": test_egress_first_beat_after_full();
+    "egress_abort_gate": test_egress_abort_gate();
+    "egress_buffer_limits": test_egress_buffer_limits();
+    "egress_lane_round_robin": test_egress_lane_round_robin();
+    "egress_kill_random": test_egress_kill_random();
+    default: found = 0;
+  endcase
+endtask

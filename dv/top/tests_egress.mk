@@ -1,0 +1,15 @@
+# Egress: full buffers, drop entries, cuts, stall timeout, lane picks, kill and reset against busy lanes
+TOP_TESTS += \
+  top_tb_egress_full_random:small:+test=egress_full_random,+seed=31 \
+  top_tb_egress_full_random_s34:small:+test=egress_full_random,+seed=34 \
+  top_tb_egress_drop_between:small:+test=egress_drop_between \
+  top_tb_egress_cut_at_head:small:+test=egress_cut_at_head \
+  top_tb_egress_stall_lane:small:+test=egress_stall_lane \
+  top_tb_egress_lane_round_robin:small:+test=egress_lane_round_robin \
+  top_tb_egress_kill_busy:small:+test=egress_kill_busy,+seed=32 \
+  top_tb_egress_kill_busy_s35:small:+test=egress_kill_busy,+seed=35 \
+  top_tb_egress_kill_random:small:+test=egress_kill_random,+seed=36 \
+  top_tb_egress_reset_full:small:+test=egress_reset_full \
+  top_tb_egress_first_beat_after_full:small:+test=egress_first_beat_after_full \
+  top_tb_egress_abort_gate:small:+test=egress_abort_gate \
+  top_tb_egress_buffer_limits:small:+test=egress_buffer_limits
