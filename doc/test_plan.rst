@@ -108,7 +108,9 @@ For every message it records *V* - *H* and fails when it differs from 12 + 2\ *n
 in slots, so a message whose slot is free must show exactly 12. It also records the first beat in to first beat
 out latency of every forwarded message. A message counts as uncontended when *n* = 0, its four header beats
 arrived back to back, its lane was idle at *G*, and the previous message of its (port, session) queue had left the queue. Such
-a message must show its beat 0 on the session port in *G* + 3, at most 8 cycles after its first beat. Both
+a message must show its beat 0 on the session port in *G* + 3, at most 8 cycles after its first beat. A message
+right behind a cut message on its lane, which holds the lane until its late abort, or behind a FRAMING or BAD_TYPE
+drop entry of its own queue, which is discarded before the queue requests, does not count as uncontended. Both
 distributions are printed at the end of every test.
 
 The throughput test offers a header on every port in every cycle and a report stream from every session. Between

@@ -184,6 +184,9 @@ task automatic first_beat_probe(string name);
   free_before = free_lane_count();
   for (int s = 0; s < 8; s++) sess[s].ready_pct = 100;
   drain();
+
+  // Every late abort is taken once drained, so no lane is still held by a cut.
+  foreach (lane_prev_cut[lane]) lane_prev_cut[lane] = 0;
   for (int p = 0; p < 8; p++) begin
     seq[p] = send_new(p, (p + 3) % 8, p % 2, 0, dir_token++, 100, 5, 10);
     repeat (30) @(negedge clk);

@@ -220,6 +220,9 @@ module lpw_tb_top #(
   lpw_egress_exp egress_q[8][8][$];
   longint lane_prev_end[8];
   longint port_prev_body[8][8];  // by port and session, since each (port, session) queue streams alone
+  longint queue_prev_grant[8][8];  // grant of the last forwarded message of each queue
+  longint drop_grants[8][8][$];  // grants of FRAMING and BAD_TYPE drop entries by port and session
+  bit lane_prev_cut[8];  // the lane's last message was cut, so the lane was held until its late abort
 
   int max_waited[8];
   int max_staged_wait[8];
@@ -347,6 +350,8 @@ module lpw_tb_top #(
             12 + 2 * waited
             ));
     end
+    if (reason == RSN_FRAMING || reason == RSN_BAD_TYPE)
+      drop_grants[port][int'(beat0[23:21])].push_back(grant_cycle);
     dut_reason[key_of(port, seq)] = int'(aud_rx[0][29:24]);
     dut_accept[key_of(port, seq)] = aud_rx.size() > 1 ? aud_rx[1][63] : 1'b0;
   endfunction
@@ -403,6 +408,7 @@ module lpw_tb_top #(
     int found;
     longint out_latency;
     bit free;
+    bit drop_ahead;
     found = -1;
     for (int p = 0; p < 8 && found < 0; p++) begin
       if (egress_q[lane][p].size() != 0 && beats_match(egress_q[lane][p][0], sess[lane].rx_beats))
@@ -463,11 +469,23 @@ module lpw_tb_top #(
             ));
     end
 
+    // A drop entry ahead in the queue is discarded before the queue requests, and a cut message
+    // holds its lane until its late abort, so neither case is held to G + 3.
+    drop_ahead = 0;
+    foreach (drop_grants[e.port][lane][i])
+      if (drop_grants[e.port][lane][i] < e.grant_cycle &&
+          drop_grants[e.port][lane][i] > queue_prev_grant[e.port][lane])
+        drop_ahead = 1;
+    while (drop_grants[e.port][lane].size() != 0 && drop_grants[e.port][lane][0] < e.grant_cycle)
+      void'(drop_grants[e.port][lane].pop_front());
+    queue_prev_grant[e.port][lane] = e.grant_cycle;
+
     // first beat latency, strict when the lane and the port's queue for it hold nothing earlier
     out_latency = sess[lane].rx_first_valid - e.first_in;
     first_beat_hist[int'(out_latency)]++;
     free = e.waited == 0 && e.header_cycle == e.first_in + 3 && lane_prev_end[lane] <= e.grant_cycle &&
-        port_prev_body[e.port][lane] <= e.grant_cycle;
+        port_prev_body[e.port][lane] <= e.grant_cycle && !drop_ahead && !lane_prev_cut[lane];
+    lane_prev_cut[lane] = e.cut;
     if (free) begin
       first_beat_free_hist[int'(out_latency)]++;
       if (sess[lane].rx_first_valid != e.grant_cycle + 3 || out_latency > 8) begin
