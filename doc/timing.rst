@@ -34,8 +34,9 @@ Flow setup
 - The order table is placed with ``GPL_TIMING_DRIVEN=0 GPL_ROUTABILITY_DRIVEN=0``.
   Global placement then runs without its own timing and congestion passes,
   which did not finish on a unit of this size before. The resizer's design
-  repair and timing repair still run after global placement, so the figures are
-  of a repaired design, but the cells were not placed with timing weights.
+  repair still runs after global placement, so the figures are of a design
+  with repaired fanout and slew, but the cells were not placed with timing
+  weights.
 
 Clock tree synthesis, routing and parasitic extraction (``make pnr``) were not
 run, and neither was the gate-level reset test.
@@ -202,9 +203,11 @@ Full-size synthesis
 -------------------
 
 ``make synth SYN_DESIGN=lpw_top SYN_CORES=2`` was started on the final RTL
-and did not finish. After 1 hour and 43 minutes in Yosys, the technology mapping
-of the walker module ended with ABC killed (exit status 9), so there is no
-netlist or timing report of the final RTL at full size.
+and did not finish. After 1 hour and 43 minutes in Yosys, during the technology
+mapping of the walker module, the run was killed from outside (ABC exit status
+9), not stopped by the flow. A second run was started and had not finished
+when these notes were written, so there is no netlist or timing report of the
+final RTL at full size.
 
 The two units that were still to be placed at full size did not get there
 either:
