@@ -185,8 +185,10 @@ task automatic first_beat_probe(string name);
   for (int s = 0; s < 8; s++) sess[s].ready_pct = 100;
   drain();
 
-  // Every late abort is taken once drained, so no lane is still held by a cut.
+  // Every late abort is taken and every drop entry discarded once drained, so
+  // no lane is still held by a cut and no queue by a drop entry.
   foreach (lane_prev_cut[lane]) lane_prev_cut[lane] = 0;
+  foreach (drop_grants[port, lane]) drop_grants[port][lane].delete();
   for (int p = 0; p < 8; p++) begin
     seq[p] = send_new(p, (p + 3) % 8, p % 2, 0, dir_token++, 100, 5, 10);
     repeat (30) @(negedge clk);
