@@ -619,8 +619,8 @@ Each (port, session) queue streams its messages in grant order, one at a time. T
 independent, so a message that waits for a busy lane holds back only the later messages of its own queue. Queue
 (*p*, *s*) requests lane *s* when its oldest granted message that has not started is forwarded, its beat 0 is in
 the queue, and no earlier message of the queue is being discarded. A message that is not forwarded is discarded
-once it reaches the head of its queue. A lane that is idle, or releases a final beat as stated below, picks one
-request by round robin over nine requesters, the queues of ports 0 to 7 and its own walker cancel queue as number 8. Each lane has a pointer, 0
+once it reaches the head of its queue, at the rate given below. A lane that is idle, or releases a final beat as
+stated below, picks one request by round robin over nine requesters, the queues of ports 0 to 7 and its own walker cancel queue as number 8. Each lane has a pointer, 0
 after reset, and the pick is the first requester in the order pointer, pointer + 1, ... (mod 9). The pointer
 then becomes the pick plus 1 (mod 9) for a port and 0 for the cancel queue. While a kill is active, a cancel
 request wins over every port.
@@ -639,6 +639,14 @@ Each port keeps its granted messages in grant order, each with its session or, f
 forwarded, as a drop entry. Verdicts come in that order. The verdict of a forwarded message goes to the
 (port, session) queue of the message. The lane takes it at once when it holds the message, and otherwise the queue
 keeps it until the message starts. A drop entry takes its verdict without a lane.
+
+A drop entry granted in *G*\ :sub:`d` reaches the head of its queue in *D*, the first cycle from *G*\ :sub:`d` + 1
+in which no earlier message of the queue is streaming or being discarded. A message streams from its start
+until its final beat has left the queue. The *k* beats of the drop entry are discarded one per cycle from *D* +
+1, each once it is in the queue, and the queue can request again from the cycle after its last beat is
+discarded. When every beat is already in the queue, the next message of the queue starts in *D* + *k* + 1 at
+the earliest and its beat 0 is valid in *D* + *k* + 3. The rest of a cut message holds its queue in the same way
+until its ``tlast`` has been discarded.
 
 Per-port order
 ~~~~~~~~~~~~~~
@@ -1147,15 +1155,16 @@ The lane cuts the message in three cases.
 
 A cut message keeps its lane until its verdict is known. If the verdict is a reject, the strategy gets the
 ordinary reject, nothing else happens, and the lane is free from max(*C*, *V*) + 2, where *C* is the cycle in
-which the cut beat was loaded. If the verdict is accept, the exchange
-has seen an aborted message, so the gate raises a late abort from max(*C*, *V*) + 1.
+which the cut beat was loaded, and it can start its next message in that cycle. If the verdict is accept, the
+exchange has seen an aborted message, so the gate raises a late abort from max(*C*, *V*) + 1.
 
 Late aborts are taken at most one per cycle, by round robin over the lanes with a pointer that is 0 after reset
 and becomes the taken lane plus 1 (mod 8). A late abort is taken in cycle *A* only when, at the start of *A*, the
 release queue (4 requests) has room and the port's late-abort queue (44 entries) has room. In *A* the cut
 message's descriptor is pushed into both. The lane is idle again from *A* + 1, whatever the strategy's reject
-stream does. The release queue is shared by all ports and offers its oldest request to the execution path, valid
-from *A* + 1 when the queue was empty.
+stream does, so the next message on the lane can start in *A* + 1 and show beat 0 in *A* + 3. The release queue
+is shared by all ports and offers its oldest request to the execution path, valid from *A* + 1 when the queue
+was empty.
 
 The port's late-abort queue pushes its oldest LATE_ABORT reject into the reject FIFO in the first cycle from *A* +
 1 in which the port gets no verdict and ``rej_level`` + ``inflight`` + 1 ≤ 8 (the entry kept by the reject

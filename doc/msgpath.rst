@@ -188,6 +188,9 @@ A lane is idle, streaming, waiting for the verdict of a held final beat, resolvi
 cancel. An idle lane chooses in each cycle among the queues of its session, one per port, whose start-queue
 head is a forwarded message, which is not discarding, and whose payload head is valid, plus its own cancel
 queue. The queues of one port are independent, so a port can stream on several lanes at once.
+A drop entry at the head of a start queue is popped in the first cycle in which its port is not streaming on the
+lane and the queue is not discarding. The queue then discards one payload beat per cycle, as beats are present,
+up to the drop's ``tlast``, and may request again from the cycle after that beat.
 The choice is round robin over nine requesters (ports 0 to 7, then the cancel queue), and the pointer moves to
 the chosen requester plus 1. While ``kill_active_i`` is high and the cancel queue may send, the cancel queue
 wins.

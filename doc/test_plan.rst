@@ -110,10 +110,15 @@ For every message it records *V* - *H* and fails when it differs from 12 + 2\ *n
 in slots, so a message whose slot is free must show exactly 12. It also records the first beat in to first beat
 out latency of every forwarded message. A message counts as uncontended when *n* = 0, its four header beats
 arrived back to back, its lane was idle at *G*, and the previous message of its (port, session) queue had left the queue. Such
-a message must show its beat 0 on the session port in *G* + 3, at most 8 cycles after its first beat. A message
-right behind a cut message on its lane, which holds the lane until its late abort, or behind a FRAMING or BAD_TYPE
-drop entry of its own queue, which is discarded before the queue requests, does not count as uncontended. Both
-distributions are printed at the end of every test.
+a message must show its beat 0 on the session port in *G* + 3, at most 8 cycles after its first beat. Right
+behind a cut message on its lane, beat 0 is due in *A* + 3 after a late abort taken in *A* (the cycle comes from
+the model's late-abort arbiter), or in max(*C*, *V*) + 4 after a rejected cut, where *C* is one cycle before the
+cut beat was first valid. Behind FRAMING or BAD_TYPE drop entries of its own queue, beat 0 is due in *D* + *k* +
+3 for the last of them, with *D* and *k* taken from the drop rule of the specification. That rule needs the
+previous message of the queue to have ended on its lane by the drop's grant, the previous message not to be cut,
+and every drop entry to end on its ``tlast`` by beat 3. A message behind any other drop entry is not checked.
+The later of these cycles and *G* + 3 is required exactly. Both distributions are printed at the end of every
+test.
 
 The throughput test offers a header on every port in every cycle and a report stream from every session. Between
 2,000 cycles after the start and the last 2,000 messages it requires a header and a report in every slot, which

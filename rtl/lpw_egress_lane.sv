@@ -69,7 +69,6 @@ module lpw_egress_lane #(
   logic        [                    TokenW-1:0] token_q;
   logic                                         verdict_known_q;
   logic                                         accept_q;
-  logic                                         late_done_q;
   logic        [                          31:0] stall_q;
   logic        [                  RequestW-1:0] rr_q;
   logic                                         out_valid_q;
@@ -217,7 +216,6 @@ module lpw_egress_lane #(
       token_q         <= '0;
       verdict_known_q <= 1'b0;
       accept_q        <= 1'b0;
-      late_done_q     <= 1'b0;
       stall_q         <= '0;
       rr_q            <= '0;
       out_valid_q     <= 1'b0;
@@ -285,11 +283,9 @@ module lpw_egress_lane #(
           end
         end
 
+        // The lane is idle from the cycle after its late abort is taken
         LaneCut: begin
-          if (late_ack_i) begin
-            late_done_q <= 1'b1;
-          end
-          if (verdict_known_q && (!accept_q || late_done_q)) begin
+          if (verdict_known_q && (!accept_q || late_ack_i)) begin
             state_q <= LaneIdle;
           end
         end
@@ -322,7 +318,6 @@ module lpw_egress_lane #(
           src_q           <= pick[PortW-1:0];
           final_beat_q    <= '1;
           verdict_known_q <= 1'b0;
-          late_done_q     <= 1'b0;
           stall_q         <= '0;
         end
       end
@@ -334,7 +329,7 @@ module lpw_egress_lane #(
   assign streaming_o = (state_q == LaneStream);
   assign wait_verdict_o = !verdict_known_q &&
       ((state_q == LaneStream) || (state_q == LaneFinal) || (state_q == LaneCut));
-  assign late_req_o = (state_q == LaneCut) && verdict_known_q && accept_q && !late_done_q;
+  assign late_req_o = (state_q == LaneCut) && verdict_known_q && accept_q;
   assign late_kind_o = kind_q;
   assign late_type_o = type_q;
   assign late_session_o = session_q;

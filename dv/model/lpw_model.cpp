@@ -100,6 +100,7 @@ void Model::reset() {
   inflight_.clear();
   cuts_.clear();
   rr_abort_ = 0;
+  abort_cycles_.clear();
   releases_.clear();
   releases_at_start_ = 0;
   release_blocked_ = false;
@@ -204,6 +205,7 @@ void Model::strat_beat(i64 cycle, int port, u64 data, bool last) {
         // A bad type has no length of its own, so running past beat 3 is no framing fault.
         if (!last) {
           if (msg->kind() == kKindCancel) msg->framing = kFraming;
+          msg->tail_discarded = true;
           discard_[port] = true;
         }
       } else if (last) {
@@ -1114,6 +1116,7 @@ void Model::push_verdict(StratMsg &msg) {
   info.verdict_cycle = msg.verdict_cycle;
   info.waited = msg.waited;
   info.token = msg.token();
+  if (!msg.forwarded && !msg.tail_discarded) info.drop_beats = int(msg.beats.size());
   verdicts.push_back(info);
   msg.verdict_given = true;
 }

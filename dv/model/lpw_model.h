@@ -258,6 +258,7 @@ struct StratMsg {
   bool late_fault = false;    // tail ended early or ran long
   int cut_beats = 0;          // beats forwarded before the cut
   bool stalled = false;       // tail stalled, cut by the lane timeout
+  bool tail_discarded = false;  // no tlast on beat 3 of a four-beat type, the rest is discarded
   // arbitration
   bool granted = false;
   i64 grant_cycle = -1;
@@ -350,6 +351,7 @@ struct VerdictInfo {
   i64 verdict_cycle = 0;
   int waited = 0;
   u32 token = 0;
+  int drop_beats = 0;  // beats of a message that is not forwarded, 0 when its tail ran on
 };
 
 class Model {
@@ -393,6 +395,7 @@ class Model {
   const Record &record(int ptr) const { return records_[ptr]; }
   u64 reject_count(int reason) const { return reject_counts_[reason]; }
   int abort_level(int port) const { return int(aborts_[port].size()); }
+  i64 take_abort_cycle(int port, u64 seq);
   u64 event_count(int event) const { return event_counts_[event]; }
   bool idle() const;
   int find_position(int account, u32 instrument) const;
@@ -544,6 +547,7 @@ class Model {
   std::deque<std::shared_ptr<StratMsg>> forward_[kPorts];  // forwarded, not yet expected on a lane
   std::vector<std::shared_ptr<StratMsg>> cuts_;  // cut on a lane, late abort not yet issued
   int rr_abort_ = 0;
+  std::map<std::pair<int, u64>, i64> abort_cycles_;  // cycle A of each late abort not yet asked for
 
   // reports
   std::vector<u64> rpt_rx_[kPorts];

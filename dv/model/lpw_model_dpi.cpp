@@ -123,7 +123,7 @@ long long lpw_model_egress_beat(int index) {
 int lpw_model_verdict_pop(int *port, long long *seq, int *kind, int *reason, int *accept,
                           long long *header_cycle, long long *first_cycle,
                           long long *grant_cycle, long long *verdict_cycle, int *waited,
-                          int *token) {
+                          int *token, int *drop_beats) {
   if (model->verdicts.empty()) return 0;
   const lpw::VerdictInfo &v = model->verdicts.front();
   *port = v.port;
@@ -137,6 +137,7 @@ int lpw_model_verdict_pop(int *port, long long *seq, int *kind, int *reason, int
   *verdict_cycle = v.verdict_cycle;
   *waited = v.waited;
   *token = int(v.token);
+  *drop_beats = v.drop_beats;
   model->verdicts.pop_front();
   return 1;
 }
@@ -150,6 +151,9 @@ int lpw_model_idle() { return model->idle() ? 1 : 0; }
 int lpw_model_mode(int account) { return model->mode(account); }
 long long lpw_model_reject_count(int reason) { return (long long)model->reject_count(reason); }
 int lpw_model_abort_level(int port) { return model->abort_level(port); }
+long long lpw_model_abort_cycle(int port, long long seq) {
+  return model->take_abort_cycle(port, lpw::u64(seq));
+}
 long long lpw_model_event_count(int event) { return (long long)model->event_count(event); }
 long long lpw_model_stat(int which) {
   switch (which) {

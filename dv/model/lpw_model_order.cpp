@@ -24,6 +24,7 @@ void Model::late_abort(i64 cycle) {
       if (aborts_[port].size() >= size_t(sizes_.abort_depth)) continue;
       release_push(cycle, msg);
       msg.released = true;
+      abort_cycles_[{msg.port, msg.seq}] = cycle;
 
       OutMsg out;
       out.beats.push_back(u64(0x04) | (u64(msg.session() & 0xFF) << 8) |
@@ -39,6 +40,14 @@ void Model::late_abort(i64 cycle) {
       return;
     }
   }
+}
+
+i64 Model::take_abort_cycle(int port, u64 seq) {
+  auto it = abort_cycles_.find({port, seq});
+  if (it == abort_cycles_.end()) return -1;
+  i64 cycle = it->second;
+  abort_cycles_.erase(it);
+  return cycle;
 }
 
 void Model::release_push(i64 cycle, const StratMsg &msg) {

@@ -185,8 +185,15 @@ task automatic first_beat_probe(string name);
   for (int s = 0; s < 8; s++) sess[s].ready_pct = 100;
   drain();
 
-  // Every late abort is taken once drained, so no lane is still held by a cut.
+  // Once drained every late abort is taken and every drop entry discarded, so nothing holds a lane
+  // or a queue.
   foreach (lane_prev_cut[lane]) lane_prev_cut[lane] = 0;
+  for (int p = 0; p < 8; p++) begin
+    for (int s = 0; s < 8; s++) begin
+      drop_grants[p][s].delete();
+      drop_beats[p][s].delete();
+    end
+  end
   for (int p = 0; p < 8; p++) begin
     seq[p] = send_new(p, (p + 3) % 8, p % 2, 0, dir_token++, 100, 5, 10);
     repeat (30) @(negedge clk);

@@ -88,7 +88,8 @@ package lpw_tb_pkg;
     output longint grant_cycle,
     output longint verdict_cycle,
     output int waited,
-    output int token
+    output int token,
+    output int drop_beats
   );
   import "DPI-C" function longint lpw_model_credit(int account);
   import "DPI-C" function longint lpw_model_firm();
@@ -98,6 +99,7 @@ package lpw_tb_pkg;
   import "DPI-C" function int lpw_model_mode(int account);
   import "DPI-C" function longint lpw_model_reject_count(int reason);
   import "DPI-C" function int lpw_model_abort_level(int port);
+  import "DPI-C" function longint lpw_model_abort_cycle(int port, longint seq);
   import "DPI-C" function longint lpw_model_event_count(int event_code);
   import "DPI-C" function longint lpw_model_stat(int which);
   import "DPI-C" function int lpw_model_position(

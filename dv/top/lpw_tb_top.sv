@@ -191,6 +191,8 @@ module lpw_tb_top #(
   int latency_hist[int];
   int first_beat_hist[int];
   int first_beat_free_hist[int];
+  int first_beat_behind_cut = 0;  // free-lane checks held past G + 3 by a cut
+  int first_beat_behind_drop = 0;  // free-lane checks held past G + 3 by drop entries
   int dut_reason[longint];  // by port and sequence number
   bit dut_accept[longint];
   longint egress_first_seen[longint];  // first beat valid on the lane, by port and sequence number
@@ -222,7 +224,13 @@ module lpw_tb_top #(
   longint port_prev_body[8][8];  // by port and session, since each (port, session) queue streams alone
   longint queue_prev_grant[8][8];  // grant of the last forwarded message of each queue
   longint drop_grants[8][8][$];  // grants of FRAMING and BAD_TYPE drop entries by port and session
+  int drop_beats[8][8][$];  // beats of each drop entry, 0 when its tail ran on past the header
+  longint queue_prev_done[8][8];  // cycle the queue's last forwarded message ended on its lane
+  bit queue_prev_cut[8][8];
   bit lane_prev_cut[8];  // the lane's last message was cut, so the lane was held until its late abort
+  longint lane_cut_free[8];  // first cycle the lane could start again after that cut, -1 if not yet known
+  int lane_cut_port[8];
+  longint lane_cut_seq[8];
 
   int max_waited[8];
   int max_staged_wait[8];
@@ -277,7 +285,7 @@ module lpw_tb_top #(
   function automatic void check_audit();
     longint beat0, beat1, valid_cycle, seq, header_cycle, first_cycle, grant_cycle;
     longint verdict_cycle, verdict_dut, staged;
-    int beats, port, kind, reason, accept, waited, token, latency;
+    int beats, port, kind, reason, accept, waited, token, latency, dropped_beats;
     if (!lpw_model_aud_pop(beat0, beat1, beats, valid_cycle)) begin
       error($sformatf("audit: no record expected, seen %h", aud_rx[0]));
       return;
@@ -326,7 +334,8 @@ module lpw_tb_top #(
         grant_cycle,
         verdict_cycle,
         waited,
-        token
+        token,
+        dropped_beats
     ));
     verdicts_seen++;
     if (waited > max_waited[port]) max_waited[port] = waited;
@@ -350,8 +359,10 @@ module lpw_tb_top #(
             12 + 2 * waited
             ));
     end
-    if (reason == RSN_FRAMING || reason == RSN_BAD_TYPE)
+    if (reason == RSN_FRAMING || reason == RSN_BAD_TYPE) begin
       drop_grants[port][int'(beat0[23:21])].push_back(grant_cycle);
+      drop_beats[port][int'(beat0[23:21])].push_back(dropped_beats);
+    end
     dut_reason[key_of(port, seq)] = int'(aud_rx[0][29:24]);
     dut_accept[key_of(port, seq)] = aud_rx.size() > 1 ? aud_rx[1][63] : 1'b0;
   endfunction
@@ -409,6 +420,9 @@ module lpw_tb_top #(
     longint out_latency;
     bit free;
     bit drop_ahead;
+    bit lane_prev_cut_before;
+    longint queue_free;
+    longint expected_first;
     found = -1;
     for (int p = 0; p < 8 && found < 0; p++) begin
       if (egress_q[lane][p].size() != 0 && beats_match(egress_q[lane][p][0], sess[lane].rx_beats))
@@ -469,33 +483,82 @@ module lpw_tb_top #(
             ));
     end
 
-    // A drop entry ahead in the queue is discarded before the queue requests, and a cut message
-    // holds its lane until its late abort, so neither case is held to G + 3.
+    // Drop entries ahead in the queue are discarded in turn. One granted in Gd reaches the head in
+    // Gd + 1 or once the entry ahead is gone, its k beats go one per cycle, and the queue requests
+    // again k + 1 cycles after the head. The start is not known from the ports when the previous
+    // message was cut or still streaming in Gd, or when a tail ran on, so drop_ahead skips it.
     drop_ahead = 0;
-    foreach (drop_grants[e.port][lane][i])
-      if (drop_grants[e.port][lane][i] < e.grant_cycle &&
-          drop_grants[e.port][lane][i] > queue_prev_grant[e.port][lane])
-        drop_ahead = 1;
-    while (drop_grants[e.port][lane].size() != 0 && drop_grants[e.port][lane][0] < e.grant_cycle)
-      void'(drop_grants[e.port][lane].pop_front());
+    queue_free = -1;
+    while (drop_grants[e.port][lane].size() != 0 && drop_grants[e.port][lane][0] < e.grant_cycle) begin
+      longint drop_grant, drop_head;
+      int beats;
+      drop_grant = drop_grants[e.port][lane].pop_front();
+      beats = drop_beats[e.port][lane].pop_front();
+      if (drop_grant > queue_prev_grant[e.port][lane]) begin
+        if (beats == 0 || queue_prev_cut[e.port][lane] || queue_prev_done[e.port][lane] > drop_grant) begin
+          drop_ahead = 1;
+        end else begin
+          drop_head = drop_grant + 1;
+          if (queue_free > drop_head) drop_head = queue_free;
+          queue_free = drop_head + beats + 1;
+        end
+      end
+    end
     queue_prev_grant[e.port][lane] = e.grant_cycle;
+    queue_prev_done[e.port][lane] = cycle;
+    queue_prev_cut[e.port][lane] = e.cut;
 
     // first beat latency, strict when the lane and the port's queue for it hold nothing earlier
     out_latency = sess[lane].rx_first_valid - e.first_in;
     first_beat_hist[int'(out_latency)]++;
+    // Behind a cut the lane starts again from A + 1 after a late abort in A, or from max(C, V) + 2
+    // after a reject, so beat 0 is due two cycles after that or in G + 3, whichever is later.
+    expected_first = e.grant_cycle + 3;
+    if (lane_prev_cut[lane]) begin
+      if (lane_cut_free[lane] < 0) begin
+        longint abort_cycle;
+        abort_cycle = lpw_model_abort_cycle(lane_cut_port[lane], lane_cut_seq[lane]);
+        if (abort_cycle < 0)
+          error($sformatf(
+                "session %0d: port %0d message %0d follows a cut message with no late abort in the model",
+                lane,
+                e.port,
+                e.seq
+                ));
+        lane_cut_free[lane] = abort_cycle + 1;
+      end
+      if (lane_cut_free[lane] + 2 > expected_first) expected_first = lane_cut_free[lane] + 2;
+    end
+    if (queue_free + 2 > expected_first) expected_first = queue_free + 2;
     free = e.waited == 0 && e.header_cycle == e.first_in + 3 && lane_prev_end[lane] <= e.grant_cycle &&
-        port_prev_body[e.port][lane] <= e.grant_cycle && !drop_ahead && !lane_prev_cut[lane];
+        port_prev_body[e.port][lane] <= e.grant_cycle && !drop_ahead;
+    lane_prev_cut_before = lane_prev_cut[lane];
     lane_prev_cut[lane] = e.cut;
+    if (e.cut) begin
+      lane_cut_port[lane] = e.port;
+      lane_cut_seq[lane]  = e.seq;
+      lane_cut_free[lane] = -1;
+      if (!e.accepted) begin
+        lane_cut_free[lane] = e.verdict_cycle;
+        if (sess[lane].rx_last_valid - 1 > lane_cut_free[lane])
+          lane_cut_free[lane] = sess[lane].rx_last_valid - 1;
+        lane_cut_free[lane] += 2;
+      end
+    end
     if (free) begin
       first_beat_free_hist[int'(out_latency)]++;
-      if (sess[lane].rx_first_valid != e.grant_cycle + 3 || out_latency > 8) begin
+      if (lane_prev_cut_before && expected_first > e.grant_cycle + 3) first_beat_behind_cut++;
+      if (queue_free + 2 > e.grant_cycle + 3) first_beat_behind_drop++;
+      if (sess[lane].rx_first_valid != expected_first ||
+          (expected_first == e.grant_cycle + 3 && out_latency > 8)) begin
         error($sformatf(
-              "session %0d, port %0d message %0d: first beat out %0d cycles after first in (G+%0d), expected G+3",
+              "session %0d, port %0d message %0d: first beat out %0d cycles after first in (G+%0d), expected G+%0d",
               lane,
               e.port,
               e.seq,
               out_latency,
-              sess[lane].rx_first_valid - e.grant_cycle
+              sess[lane].rx_first_valid - e.grant_cycle,
+              expected_first - e.grant_cycle
               ));
       end
     end
@@ -1205,6 +1268,8 @@ module lpw_tb_top #(
     print_hist("verdict latency (cycles after last header beat)", latency_hist);
     print_hist("first beat in to first beat out, all", first_beat_hist);
     print_hist("first beat in to first beat out, free lane", first_beat_free_hist);
+    $display("free-lane first beats held by a cut %0d, by drop entries %0d", first_beat_behind_cut,
+             first_beat_behind_drop);
     $display("messages that left after a later message of their port on another session: %0d",
              cross_session_overtakes);
     $display("verdicts %0d, forwarded %0d, rejects %0d, reports %0d, order slots %0d busy %0d",
@@ -1229,7 +1294,14 @@ module lpw_tb_top #(
       for (int q = 0; q < 8; q++) egress_q[p][q].delete();
       lane_prev_end[p] = 0;
       prev_grant[p] = -1;
-      for (int q = 0; q < 8; q++) port_prev_body[p][q] = 0;
+      for (int q = 0; q < 8; q++) begin
+        port_prev_body[p][q] = 0;
+        queue_prev_done[p][q] = 0;
+        queue_prev_cut[p][q] = 0;
+        drop_grants[p][q].delete();
+        drop_beats[p][q].delete();
+      end
+      lane_prev_cut[p] = 0;
       port_last_left[p] = 0;
     end
     aud_rx.delete();
