@@ -597,6 +597,49 @@ task automatic test_egress_first_beat_after_full();
   check_state(4);
 endtask
 
+// FIRST BEAT BEHIND A DROP ENTRY
+// Each port sends a drop entry and right behind it an order to the same session, on idle lanes. The
+// drop entries end on beat 0 to 3 or carry a bad type, so with both headers back to back the order is
+// granted four cycles after the drop and its beat 0 is due in G + 3 behind one to three beats and in
+// G + 4 behind four. The first-beat check holds each order to its cycle.
+task automatic test_egress_first_beat_drop();
+  lpw_tb_msg_t drop;
+  longint order_seq[8];
+  int free_before, held_before;
+  directed_setup(4);
+  for (int s = 0; s < 8; s++) sess[s].ready_pct = 100;
+  drain();
+  foreach (lane_prev_cut[lane]) lane_prev_cut[lane] = 0;
+  free_before = free_lane_count();
+  held_before = first_beat_behind_drop;
+  for (int p = 0; p < 8; p++) begin
+    if (p < 4) begin
+      drop = make_order(MSG_NEW, 8'((p + 5) % 8), 0, 0, dir_token++, 100, 5, 10, client_of(p));
+      drop.last_at = p;
+    end else begin
+      drop = make_order(8'h09, 8'((p + 5) % 8), 0, 0, dir_token++, 100, 5, 10, client_of(p));
+      drop.last_at = 3;
+    end
+    void'(send_msg(p, drop));
+    order_seq[p] = send_new(p, (p + 5) % 8, p % 2, 0, dir_token++, 100, 5, 10);
+    repeat (40) @(negedge clk);
+  end
+  drain();
+  for (int p = 0; p < 8; p++) begin
+    expect_reason(p, order_seq[p], RSN_ACCEPT, 1);
+    if (!left_lane(p, order_seq[p])) error($sformatf("first beat drop: port %0d order never left", p));
+  end
+  if (free_lane_count() - free_before != 8)
+    error($sformatf("first beat drop: %0d of 8 orders were checked behind their drop entry",
+                    free_lane_count() - free_before));
+  if (first_beat_behind_drop - held_before != 5)
+    error($sformatf("first beat drop: %0d orders held past G + 3, expected 5 behind four-beat drops",
+                    first_beat_behind_drop - held_before));
+  check_state(4);
+  close_all();
+  check_state(4);
+endtask
+
 // LATE-ABORT QUEUE ABOVE ITS GATE
 // Port 2 fills its reject FIFO with six rejects while its reject stream is stopped, then ten of its
 // accepted orders are cut on sessions 1 to 7. Their late aborts leave more than four entries in the
@@ -826,6 +869,7 @@ task automatic run_egress_test(string name, output bit found);
     "egress_kill_busy": test_egress_kill_busy();
     "egress_reset_full": test_egress_reset_full();
     "egress_first_beat_after_full": test_egress_first_beat_after_full();
+    "egress_first_beat_drop": test_egress_first_beat_drop();
     "egress_abort_gate": test_egress_abort_gate();
     "egress_buffer_limits": test_egress_buffer_limits();
     "egress_lane_round_robin": test_egress_lane_round_robin();

@@ -193,6 +193,7 @@ module lpw_tb_top #(
   int first_beat_free_hist[int];
   int first_beat_behind_cut = 0;  // free-lane checks held past G + 3 by a cut
   int first_beat_behind_drop = 0;  // free-lane checks held past G + 3 by drop entries
+  int first_beat_drop_unknown = 0;  // messages left out behind a drop entry whose discard is not known
   int dut_reason[longint];  // by port and sequence number
   bit dut_accept[longint];
   longint egress_first_seen[longint];  // first beat valid on the lane, by port and sequence number
@@ -532,6 +533,7 @@ module lpw_tb_top #(
     if (queue_free + 2 > expected_first) expected_first = queue_free + 2;
     free = e.waited == 0 && e.header_cycle == e.first_in + 3 && lane_prev_end[lane] <= e.grant_cycle &&
         port_prev_body[e.port][lane] <= e.grant_cycle && !drop_ahead;
+    if (drop_ahead) first_beat_drop_unknown++;
     lane_prev_cut_before = lane_prev_cut[lane];
     lane_prev_cut[lane] = e.cut;
     if (e.cut) begin
@@ -1268,8 +1270,8 @@ module lpw_tb_top #(
     print_hist("verdict latency (cycles after last header beat)", latency_hist);
     print_hist("first beat in to first beat out, all", first_beat_hist);
     print_hist("first beat in to first beat out, free lane", first_beat_free_hist);
-    $display("free-lane first beats held by a cut %0d, by drop entries %0d", first_beat_behind_cut,
-             first_beat_behind_drop);
+    $display("free-lane first beats held by a cut %0d, by drop entries %0d, left out behind drop entries %0d",
+             first_beat_behind_cut, first_beat_behind_drop, first_beat_drop_unknown);
     $display("messages that left after a later message of their port on another session: %0d",
              cross_session_overtakes);
     $display("verdicts %0d, forwarded %0d, rejects %0d, reports %0d, order slots %0d busy %0d",
