@@ -391,6 +391,12 @@ Tests
      - Every buffer filled against held sessions, then drained with the sessions ready 40% of the time. One
        order per port on an idle lane must show its first beat within 8 cycles.
      - first beat latency after full buffers
+   * - top_tb_egress_first_beat_drop
+     - On idle lanes each port sends a message that is not forwarded and right behind it an order to the same
+       session, both headers back to back. The drop entries are new orders ending on beat 0 to 3 and four
+       messages of a bad type ending on beat 3. Each order must show beat 0 in *D* + *k* + 3 or *G* + 3,
+       whichever is later, which is *G* + 4 behind each of the five four-beat drop entries.
+     - first beat behind a drop entry
    * - top_tb_egress_abort_gate
      - Port 2 stops its reject stream, fills its reject FIFO with six rejects and has ten accepted orders cut
        on sessions 1 to 7, which leaves more than four entries in its late-abort queue. Its next message must

@@ -640,6 +640,39 @@ task automatic test_egress_first_beat_drop();
   check_state(4);
 endtask
 
+// FIRST BEAT BEHIND A CUT
+// Port 0 sends an order whose tail ends on beat 4, accepted in even rounds and rejected in odd ones,
+// and port 1 sends an order to the same session 2 to 12 cycles later. The second order finds the lane
+// still held by the cut, so its beat 0 is due in A + 3 after the late abort or in max(C, V) + 4
+// after the reject. The first-beat check holds it to that cycle.
+task automatic test_egress_first_beat_cut();
+  longint cut_seq, order_seq;
+  int held_before[2];
+  int held[2];
+  directed_setup(4);
+  for (int s = 0; s < 8; s++) sess[s].ready_pct = 100;
+  drain();
+  held = '{0, 0};
+  for (int round = 0; round < 22; round++) begin
+    held_before[round % 2] = first_beat_behind_cut;
+    cut_seq = send_msg(0, tail_cut(0, 3, dir_token++, 4, round % 2 == 0 ? 5 : 0));
+    repeat (2 + round / 2) @(negedge clk);
+    order_seq = send_new(1, 3, round % 2, 0, dir_token++, 100, 5, 10);
+    drain();
+    expect_reason(0, cut_seq, round % 2 == 0 ? RSN_ACCEPT : RSN_QTY_ZERO, round % 2 == 0);
+    expect_reason(1, order_seq, RSN_ACCEPT, 1);
+    held[round % 2] += first_beat_behind_cut - held_before[round % 2];
+  end
+  expect_late_aborts(11, "first beat cut");
+  if (held[0] == 0) error("first beat cut: no order was held behind a late abort");
+  if (held[1] == 0) error("first beat cut: no order was held behind a rejected cut");
+  $display("first beat cut: %0d orders held behind a late abort, %0d behind a rejected cut", held[0],
+           held[1]);
+  check_state(4);
+  close_all();
+  check_state(4);
+endtask
+
 // LATE-ABORT QUEUE ABOVE ITS GATE
 // Port 2 fills its reject FIFO with six rejects while its reject stream is stopped, then ten of its
 // accepted orders are cut on sessions 1 to 7. Their late aborts leave more than four entries in the
@@ -870,6 +903,7 @@ task automatic run_egress_test(string name, output bit found);
     "egress_reset_full": test_egress_reset_full();
     "egress_first_beat_after_full": test_egress_first_beat_after_full();
     "egress_first_beat_drop": test_egress_first_beat_drop();
+    "egress_first_beat_cut": test_egress_first_beat_cut();
     "egress_abort_gate": test_egress_abort_gate();
     "egress_buffer_limits": test_egress_buffer_limits();
     "egress_lane_round_robin": test_egress_lane_round_robin();

@@ -533,7 +533,9 @@ module lpw_tb_top #(
     if (queue_free + 2 > expected_first) expected_first = queue_free + 2;
     free = e.waited == 0 && e.header_cycle == e.first_in + 3 && lane_prev_end[lane] <= e.grant_cycle &&
         port_prev_body[e.port][lane] <= e.grant_cycle && !drop_ahead;
-    if (drop_ahead) first_beat_drop_unknown++;
+    if (drop_ahead && e.waited == 0 && e.header_cycle == e.first_in + 3 &&
+        lane_prev_end[lane] <= e.grant_cycle && port_prev_body[e.port][lane] <= e.grant_cycle)
+      first_beat_drop_unknown++;
     lane_prev_cut_before = lane_prev_cut[lane];
     lane_prev_cut[lane] = e.cut;
     if (e.cut) begin

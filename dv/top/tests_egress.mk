@@ -12,5 +12,6 @@ TOP_TESTS += \
   top_tb_egress_reset_full:small:+test=egress_reset_full \
   top_tb_egress_first_beat_after_full:small:+test=egress_first_beat_after_full \
   top_tb_egress_first_beat_drop:small:+test=egress_first_beat_drop \
+  top_tb_egress_first_beat_cut:small:+test=egress_first_beat_cut \
   top_tb_egress_abort_gate:small:+test=egress_abort_gate \
   top_tb_egress_buffer_limits:small:+test=egress_buffer_limits
