@@ -185,10 +185,15 @@ task automatic first_beat_probe(string name);
   for (int s = 0; s < 8; s++) sess[s].ready_pct = 100;
   drain();
 
-  // Every late abort is taken and every drop entry discarded once drained, so
-  // no lane is still held by a cut and no queue by a drop entry.
+  // Once drained every late abort is taken and every drop entry discarded, so nothing holds a lane
+  // or a queue.
   foreach (lane_prev_cut[lane]) lane_prev_cut[lane] = 0;
-  foreach (drop_grants[port, lane]) drop_grants[port][lane].delete();
+  for (int p = 0; p < 8; p++) begin
+    for (int s = 0; s < 8; s++) begin
+      drop_grants[p][s].delete();
+      drop_beats[p][s].delete();
+    end
+  end
   for (int p = 0; p < 8; p++) begin
     seq[p] = send_new(p, (p + 3) % 8, p % 2, 0, dir_token++, 100, 5, 10);
     repeat (30) @(negedge clk);
@@ -592,6 +597,82 @@ task automatic test_egress_first_beat_after_full();
   check_state(4);
 endtask
 
+// FIRST BEAT BEHIND A DROP ENTRY
+// Each port sends a drop entry and right behind it an order to the same session, on idle lanes. The
+// drop entries end on beat 0 to 3 or carry a bad type, so with both headers back to back the order is
+// granted four cycles after the drop and its beat 0 is due in G + 3 behind one to three beats and in
+// G + 4 behind four. The first-beat check holds each order to its cycle.
+task automatic test_egress_first_beat_drop();
+  lpw_tb_msg_t drop;
+  longint order_seq[8];
+  int free_before, held_before;
+  directed_setup(4);
+  for (int s = 0; s < 8; s++) sess[s].ready_pct = 100;
+  drain();
+  foreach (lane_prev_cut[lane]) lane_prev_cut[lane] = 0;
+  free_before = free_lane_count();
+  held_before = first_beat_behind_drop;
+  for (int p = 0; p < 8; p++) begin
+    if (p < 4) begin
+      drop = make_order(MSG_NEW, 8'((p + 5) % 8), 0, 0, dir_token++, 100, 5, 10, client_of(p));
+      drop.last_at = p;
+    end else begin
+      drop = make_order(8'h09, 8'((p + 5) % 8), 0, 0, dir_token++, 100, 5, 10, client_of(p));
+      drop.last_at = 3;
+    end
+    void'(send_msg(p, drop));
+    order_seq[p] = send_new(p, (p + 5) % 8, p % 2, 0, dir_token++, 100, 5, 10);
+    repeat (40) @(negedge clk);
+  end
+  drain();
+  for (int p = 0; p < 8; p++) begin
+    expect_reason(p, order_seq[p], RSN_ACCEPT, 1);
+    if (!left_lane(p, order_seq[p])) error($sformatf("first beat drop: port %0d order never left", p));
+  end
+  if (free_lane_count() - free_before != 8)
+    error($sformatf("first beat drop: %0d of 8 orders were checked behind their drop entry",
+                    free_lane_count() - free_before));
+  if (first_beat_behind_drop - held_before != 5)
+    error($sformatf("first beat drop: %0d orders held past G + 3, expected 5 behind four-beat drops",
+                    first_beat_behind_drop - held_before));
+  check_state(4);
+  close_all();
+  check_state(4);
+endtask
+
+// FIRST BEAT BEHIND A CUT
+// Port 0 sends an order whose tail ends on beat 4, accepted in even rounds and rejected in odd ones,
+// and port 1 sends an order to the same session 2 to 12 cycles later. The second order finds the lane
+// still held by the cut, so its beat 0 is due in A + 3 after the late abort or in max(C, V) + 4
+// after the reject. The first-beat check holds it to that cycle.
+task automatic test_egress_first_beat_cut();
+  longint cut_seq, order_seq;
+  int held_before[2];
+  int held[2];
+  directed_setup(4);
+  for (int s = 0; s < 8; s++) sess[s].ready_pct = 100;
+  drain();
+  held = '{0, 0};
+  for (int round = 0; round < 22; round++) begin
+    held_before[round % 2] = first_beat_behind_cut;
+    cut_seq = send_msg(0, tail_cut(0, 3, dir_token++, 4, round % 2 == 0 ? 5 : 0));
+    repeat (2 + round / 2) @(negedge clk);
+    order_seq = send_new(1, 3, round % 2, 0, dir_token++, 100, 5, 10);
+    drain();
+    expect_reason(0, cut_seq, round % 2 == 0 ? RSN_ACCEPT : RSN_QTY_ZERO, round % 2 == 0);
+    expect_reason(1, order_seq, RSN_ACCEPT, 1);
+    held[round % 2] += first_beat_behind_cut - held_before[round % 2];
+  end
+  expect_late_aborts(11, "first beat cut");
+  if (held[0] == 0) error("first beat cut: no order was held behind a late abort");
+  if (held[1] == 0) error("first beat cut: no order was held behind a rejected cut");
+  $display("first beat cut: %0d orders held behind a late abort, %0d behind a rejected cut", held[0],
+           held[1]);
+  check_state(4);
+  close_all();
+  check_state(4);
+endtask
+
 // LATE-ABORT QUEUE ABOVE ITS GATE
 // Port 2 fills its reject FIFO with six rejects while its reject stream is stopped, then ten of its
 // accepted orders are cut on sessions 1 to 7. Their late aborts leave more than four entries in the
@@ -821,6 +902,8 @@ task automatic run_egress_test(string name, output bit found);
     "egress_kill_busy": test_egress_kill_busy();
     "egress_reset_full": test_egress_reset_full();
     "egress_first_beat_after_full": test_egress_first_beat_after_full();
+    "egress_first_beat_drop": test_egress_first_beat_drop();
+    "egress_first_beat_cut": test_egress_first_beat_cut();
     "egress_abort_gate": test_egress_abort_gate();
     "egress_buffer_limits": test_egress_buffer_limits();
     "egress_lane_round_robin": test_egress_lane_round_robin();
