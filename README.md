@@ -51,7 +51,7 @@ Outside CI, `make model` runs the Murphi models in `dv/murphi` through rumur, `m
 | `make soak` | top-level testbench, small build | 60,000 random messages, `top_tb_throughput` on seeds 2 to 9 (`make soak-order`), 40,000 random messages on seeds 21 and 22 (`make soak-ring`) |
 | `make soak` | top-level testbench, full-size build | smoke test, 40,000 random messages, the five walker sweeps (`make soak-walker`) |
 
-Every stated target is measured in CI. The verdict cycle is checked on every message of every `top_tb_*` test, and the first beat out on every message that finds its lane idle and has no cut message or drop entry ahead of it, the throughput by `top_tb_throughput`, and the kill sweep bound by the unit sweeps at full size and the top-level sweeps on the small build. `make soak` repeats them on more seeds and on the full-size build.
+Every stated target is measured in CI. The verdict cycle is checked on every message of every `top_tb_*` test, and the first beat out on every message that finds its lane free, to the exact cycle after a cut message or a drop entry ahead of it (a few messages behind drop entries are left out, see the known issues), the throughput by `top_tb_throughput`, and the kill sweep bound by the unit sweeps at full size and the top-level sweeps on the small build. `make soak` repeats them on more seeds and on the full-size build.
 
 ### CI time
 
