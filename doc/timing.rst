@@ -205,9 +205,10 @@ Full-size synthesis
 ``make synth SYN_DESIGN=lpw_top SYN_CORES=2`` was started on the final RTL
 and did not finish. After 1 hour and 43 minutes in Yosys, during the technology
 mapping of the walker module, the run was killed from outside (ABC exit status
-9), not stopped by the flow. A second run was started and had not finished
-when these notes were written, so there is no netlist or timing report of the
-final RTL at full size.
+9), not stopped by the flow. A second run reached the technology mapping of
+the exposure store's RAMs after 1 hour and 7 minutes and was stopped there,
+because it could not finish in the time left. There is no netlist or timing
+report of the final RTL at full size.
 
 The two units that were still to be placed at full size did not get there
 either:

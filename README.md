@@ -79,7 +79,7 @@ Each figure names the target that measured it.
 
 - Throughput is missed. With sessions always ready the lanes keep up on average, but the test's cancels and replaces follow live orders, and orders waiting for a busy lane stay live longer, so traffic gathers on one session and its queue fills the port buffers. That session carries 24 to 29 percent of all beats, close to one beat a cycle at the full header rate. Its lane shows a valid beat in 81 to 89 percent of the cycles and loses at most 5 percent to final-beat holds and 1 percent each to waits for beats and to bubbles, so the lane is not the limit (`top_tb_throughput` prints these counts). Queues of 16 beats per (port, session), a shared 128-beat buffer per port, lanes that start the next message as they release the final beat, a lane that lets the same queue follow itself, a lane choice that prefers messages whose verdict is known, and a 192-beat spill FIFO in RAM ahead of each buffer were tried. The spill FIFO made it worse (95.5 on the CI seed and 89.7 on seed 2, against 98.9 and 92.2 for the same lanes without it), because beats for idle sessions wait behind the busy session's beats in it, and the verdict-first choice moved single seeds both ways without a trend. The best build, the shared 128-beat buffer, reached 98.5 headers per 100 order slots on the CI seed and 93.7 to 100 on seeds 2 to 9, but at 8,320 bits of flops per port read by eight lanes it exceeds the flow's 4,096-bit memory limit. The committed 60-beat buffer gives 91.2 on the CI seed and 91.3 to 99.1 on seeds 2 to 9 (`top_tb_throughput`, listed in `dv/known_issues.txt`).
 - The egress payload buffer is a flop array with eight read ports per strategy port. It does not sit behind a RAM wrapper, since no macro has eight read ports. Synthesized alone (`make place SYN_DESIGN=lpw_egress`), the egress came to 616,504 cells, nearly all of them the eight buffers and their read multiplexers, and its placement did not get past floorplan.
-- Timing: 600 MHz is not shown for the whole block. The order table, placed at 8,192 records, fails by up to 2,473 ps on internal paths, worst from the index hit select into the record RAM read address, which a register would move the record read a cycle later than the 12-cycle verdict allows; no RTL change was tried. `lpw_walker` and `lpw_exec_path` meet setup on every internal path. The full-size synthesis of the final RTL did not finish (ABC was killed in the walker module), the core failed in macro placement, and the final egress (616,504 cells of flops) stopped in floorplan. Cross-unit paths are timed only through the 500 ps port delays of units placed alone. Routing (`make pnr`) and the gate-level reset test were not run. See `doc/timing.rst`.
+- Timing: 600 MHz is not shown for the whole block. The order table, placed at 8,192 records, fails by up to 2,473 ps on internal paths, worst from the index hit select into the record RAM read address, which a register would move the record read a cycle later than the 12-cycle verdict allows; no RTL change was tried. `lpw_walker` and `lpw_exec_path` meet setup on every internal path. The full-size synthesis of the final RTL did not finish (the first run was killed from outside after 1 hour 43 minutes in Yosys, the second was stopped after 1 hour 7 minutes for lack of time), the core failed in macro placement, and the final egress (616,504 cells of flops) stopped in floorplan. Cross-unit paths are timed only through the 500 ps port delays of units placed alone. Routing (`make pnr`) and the gate-level reset test were not run. See `doc/timing.rst`.
 - CI meets ten minutes only while other jobs leave it most of the machine. It needs about 2,700 CPU seconds, so at a load average of about 23 it took 20 minutes.
 - Mutants: 45 rows are drawn (`dv/mutants/mutants.tsv`, deliberate test bugs applied to a copy) and every unit's rows run in CI. M014 (mode register address) and M023 (position write enable) survive and are waived in `dv/mutants/waivers.txt` as equivalent, by the arithmetic and reachability arguments given there. Neither was proved with eqy.
 - Kill walker: the top-level model learns of a walker cancel only when it reaches the session port, so an order that closes between the walker's set and that point is not modelled, and the random walker tests send no strategy cancel or replace of a killed order.
