@@ -57,7 +57,7 @@ Every stated target is measured in CI. The verdict cycle is checked on every mes
 
 Verilator only writes the C++, and the Makefile compiles it with a recursive make, so the compile jobs of every build come from the one pool of `JOBS`. The tests of one configuration share its build. The top-level build and its tests, the longest path, run in a make of their own beside the rest, with `top_tb_throughput` first. The C++ is compiled at `-O1`, and generated files over 4 MB at `-O0` (`dv/vl_build.mk`). The one such file holds the top-level testbench's initial block with every test task, on which gcc spent 774 CPU seconds at `-Os` and under 70 at `-O0`. A mutant row waits for its test to pass on the unmutated tree and then builds its copy through ccache, so only the files its fault touches are compiled again.
 
-A clean `.ci/run` in a fresh clone on this machine (8 cores) passed in 9 minutes 40 seconds and used 2,666 CPU seconds. Other jobs were running, and the load average stayed between 9 and 12. The top-level build was ready after 5 minutes 7 seconds and `top_tb_throughput` had finished after 6 minutes, and the rest of the run was mutant copies. At a load average of about 23 the same `make ci` took 19 minutes 55 seconds. Before these changes `.ci/run` took 30 minutes, and the top-level build alone took 24 minutes and 992 CPU seconds.
+A clean `.ci/run` in a fresh clone with an empty HOME, on this machine (8 cores) with no other job running, passed in 9 minutes 6 seconds and used 3,106 CPU seconds (155 tests passed, one known issue, 43 mutants killed and 2 waived). With other jobs keeping the load average between 8 and 12 it took 9 minutes 40 seconds on an earlier tree and 10 minutes 3 seconds on this one. The top-level build is ready after about 5 minutes and `top_tb_throughput` finishes about a minute later, and the rest of the run is mutant copies. At a load average of about 23 the same `make ci` took 19 minutes 55 seconds. Before these changes `.ci/run` took 30 minutes, and the top-level build alone took 24 minutes and 992 CPU seconds.
 
 ## Measured results
 
@@ -73,14 +73,14 @@ Each figure names the target that measured it.
 | Control-port readback under full load | completes within a bound | the arbiter leaves the fifth order slot empty after four granted slots, and busy reads 0 by 30 cycles after the command in 40 readbacks under full load | `make test` (`top_tb_readback_bound`) |
 | Setup at 600 MHz, slow corner | no negative slack | not shown for the whole block: `lpw_order_table` placed at 8,192 records and 2 x 256 index buckets (560 macros) fails on internal paths by up to 2,473 ps after global placement and design repair (the index hit select into the record read address); detailed placement failed on 643 tie cells among the macros, so timing repair was not reached; `lpw_walker` (full size) and `lpw_exec_path` meet setup on every internal path (+62.9 ps, +268.3 ps) and fail only on port paths under the 500 ps input delay (-4.4 ps, -89.1 ps); the core and the final egress did not finish placement and the final RTL has no full-size timing report | `make place`, `make synth`, see `doc/timing.rst` |
 | Model checking | no error | order life 2,805,531 states, serializer 3,648,877 states, both without error (models of the earlier RTL) | `make model` |
-| CI time | ten minutes | 9 minutes 40 seconds with every unit's mutants, at a load average of 9 to 12 from other jobs; 19 minutes 55 seconds at about 23 | `.ci/run` |
+| CI time | ten minutes | 9 minutes 6 seconds with every unit's mutants on an otherwise idle machine; 10 minutes 3 seconds at a load average of 8 to 12 from other jobs, 19 minutes 55 seconds at about 23 | `.ci/run` |
 
 ## Known issues
 
 - Throughput is missed. With sessions always ready the lanes keep up on average, but the test's cancels and replaces follow live orders, and orders waiting for a busy lane stay live longer, so traffic gathers on one session and its queue fills the port buffers. That session carries 24 to 29 percent of all beats, close to one beat a cycle at the full header rate. Its lane shows a valid beat in 81 to 89 percent of the cycles and loses at most 5 percent to final-beat holds and 1 percent each to waits for beats and to bubbles, so the lane is not the limit (`top_tb_throughput` prints these counts). Queues of 16 beats per (port, session), a shared 128-beat buffer per port, lanes that start the next message as they release the final beat, a lane that lets the same queue follow itself, a lane choice that prefers messages whose verdict is known, and a 192-beat spill FIFO in RAM ahead of each buffer were tried. The spill FIFO made it worse (95.5 on the CI seed and 89.7 on seed 2, against 98.9 and 92.2 for the same lanes without it), because beats for idle sessions wait behind the busy session's beats in it, and the verdict-first choice moved single seeds both ways without a trend. The best build, the shared 128-beat buffer, reached 98.5 headers per 100 order slots on the CI seed and 93.7 to 100 on seeds 2 to 9, but at 8,320 bits of flops per port read by eight lanes it exceeds the flow's 4,096-bit memory limit. The committed 60-beat buffer gives 91.2 on the CI seed and 91.3 to 99.1 on seeds 2 to 9 (`top_tb_throughput`, listed in `dv/known_issues.txt`).
 - The egress payload buffer is a flop array with eight read ports per strategy port. It does not sit behind a RAM wrapper, since no macro has eight read ports. Synthesized alone (`make place SYN_DESIGN=lpw_egress`), the egress came to 616,504 cells, nearly all of them the eight buffers and their read multiplexers, and its placement did not get past floorplan.
 - Timing: 600 MHz is not shown for the whole block. The order table, placed at 8,192 records, fails by up to 2,473 ps on internal paths, worst from the index hit select into the record RAM read address, which a register would move the record read a cycle later than the 12-cycle verdict allows; no RTL change was tried. `lpw_walker` and `lpw_exec_path` meet setup on every internal path. The full-size synthesis of the final RTL did not finish (the first run was killed from outside after 1 hour 43 minutes in Yosys, the second was stopped after 1 hour 7 minutes for lack of time), the core failed in macro placement, and the final egress (616,504 cells of flops) stopped in floorplan. Cross-unit paths are timed only through the 500 ps port delays of units placed alone. Routing (`make pnr`) and the gate-level reset test were not run. See `doc/timing.rst`.
-- CI meets ten minutes only while other jobs leave it most of the machine. It needs about 2,700 CPU seconds, so at a load average of about 23 it took 20 minutes.
+- CI meets ten minutes only while other jobs leave it most of the machine. It needs about 3,100 CPU seconds, so at a load average of 8 to 12 from other jobs it took 10 minutes 3 seconds, and at about 23 it took 20 minutes.
 - Mutants: 45 rows are drawn (`dv/mutants/mutants.tsv`, deliberate test bugs applied to a copy) and every unit's rows run in CI. M014 (mode register address) and M023 (position write enable) survive and are waived in `dv/mutants/waivers.txt` as equivalent, by the arithmetic and reachability arguments given there. Neither was proved with eqy.
 - Kill walker: the top-level model learns of a walker cancel only when it reaches the session port, so an order that closes between the walker's set and that point is not modelled, and the random walker tests send no strategy cancel or replace of a killed order.
 - The top-level first-beat check holds every uncontended message to its exact beat 0 cycle: G + 3 on an idle lane, A + 3 behind a cut message whose late abort was taken in A, max(C, V) + 4 behind a rejected cut, and D + k + 3 behind FRAMING or BAD_TYPE drop entries of its own queue. Seeds 31, 34 and 44 of `top_tb_egress_full_random` and `top_tb_egress_kill_random` pass it. Messages behind a drop entry whose tail ran past its header, or whose queue's previous message was cut or still streaming at the drop's grant, are not checked, because their start is not known from the ports. The random egress tests leave out 1 to 5 such messages per run and print the count. `top_tb_egress_first_beat_cut` and `top_tb_egress_first_beat_drop` hold orders behind cuts and drop entries to those cycles.
