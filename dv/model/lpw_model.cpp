@@ -1288,6 +1288,21 @@ int Model::live_token(int port, u32 pick, u32 *token, int *session, int *side, u
   return 1;
 }
 
+// A live order of the port on one session, searched from a random start
+int Model::live_token_on(int port, int session, u32 pick, u32 *token, int *side, u32 *instrument,
+                         u32 *qty, u32 *filled, int *pending) const {
+  const auto &list = port_live_[port];
+  if (list.empty()) return 0;
+  for (size_t n = 0; n < list.size(); n++) {
+    const Record &r = records_[list[(pick + n) % list.size()]];
+    if (r.session != session) continue;
+    int found_session;
+    return live_token(port, u32((pick + n) % list.size()), token, &found_session, side, instrument,
+                      qty, filled, pending);
+  }
+  return 0;
+}
+
 std::string Model::check_invariants() const {
   std::vector<i128> credit(sizes_.accounts, 0);
   std::vector<i128> open_buy(positions_.size(), 0);

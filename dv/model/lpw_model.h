@@ -401,6 +401,8 @@ class Model {
   int find_position(int account, u32 instrument) const;
   int live_token(int port, u32 pick, u32 *token, int *session, int *side, u32 *instrument,
                  u32 *qty, u32 *filled, int *pending) const;
+  int live_token_on(int port, int session, u32 pick, u32 *token, int *side, u32 *instrument,
+                    u32 *qty, u32 *filled, int *pending) const;
   std::string check_invariants() const;
   int mode(int account) const { return mode_[account]; }
 

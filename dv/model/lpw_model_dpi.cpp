@@ -190,6 +190,17 @@ int lpw_model_live_token(int port, int pick, int *token, int *session, int *side
   return found;
 }
 
+int lpw_model_live_token_on(int port, int session, int pick, int *token, int *side,
+                            int *instrument, int *qty, int *filled, int *pending) {
+  u32 t, i, q, f;
+  int found = model->live_token_on(port, session, u32(pick), &t, side, &i, &q, &f, pending);
+  *token = int(t);
+  *instrument = int(i);
+  *qty = int(q);
+  *filled = int(f);
+  return found;
+}
+
 // SECOND RING
 void lpw_model_ref_beat(long long cycle, long long data, int last) {
   model->ref_beat(cycle, u64(data), last != 0);

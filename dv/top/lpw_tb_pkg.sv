@@ -114,6 +114,17 @@ package lpw_tb_pkg;
     int account,
     int instrument
   );
+  import "DPI-C" function int lpw_model_live_token_on(
+    int port,
+    int session,
+    int pick,
+    output int token,
+    output int side,
+    output int instrument,
+    output int qty,
+    output int filled,
+    output int pending
+  );
   import "DPI-C" function int lpw_model_live_token(
     int port,
     int pick,

@@ -46,9 +46,10 @@ task automatic run_random(longint messages, int chunk, bit errors_on, bit pressu
   end
 endtask
 
-task automatic run_throughput(longint messages);
+task automatic run_throughput(longint messages, bit uniform_sessions);
   longint first_slot, first_grant, first_reports, slots, grants, reports, busy, busy0;
   longint first_cycle, window, stall0, stall, lane0, lane;
+  session_first = uniform_sessions;
   pct_new = 50;
   pct_cancel = 25;
   pct_error = 0;
@@ -197,7 +198,13 @@ task automatic run_test(string name);
       longint messages;
       if (!$value$plusargs("messages=%d", messages)) messages = 100000;
       setup_default(6);
-      run_throughput(messages);
+      run_throughput(messages, 1);
+    end
+    "throughput_live_pick": begin
+      longint messages;
+      if (!$value$plusargs("messages=%d", messages)) messages = 100000;
+      setup_default(6);
+      run_throughput(messages, 0);
     end
     "reset": begin
       setup_default(4);

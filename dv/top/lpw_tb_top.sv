@@ -573,6 +573,23 @@ module lpw_tb_top #(
   endfunction
 
   // GENERATOR
+  // With session_first set, a cancel or replace draws its session before its order,
+  // so the session mix does not follow the orders that wait longest at the session ports.
+  bit session_first = 0;
+
+  function automatic bit pick_live(int port, output int token, output int session, output int side,
+                                   output int instrument, output int qty, output int filled,
+                                   output int pending);
+    if (!session_first)
+      return lpw_model_live_token(
+          port, $urandom(), token, session, side, instrument, qty, filled, pending
+      );
+    session = $urandom_range(sessions_used - 1);
+    return lpw_model_live_token_on(
+        port, session, $urandom(), token, side, instrument, qty, filled, pending
+    );
+  endfunction
+
   function automatic void gen_message(int port);
     int pick;
     int token, session, side, instrument, qty, filled, pending;
@@ -582,12 +599,12 @@ module lpw_tb_top #(
     int lot;
     client = {8'hA5, 8'(port), 16'h0, 32'(strat[port].started + strat[port].queue.size())};
     pick   = $urandom_range(99);
-    if (pick >= pct_new && pick < pct_new + pct_cancel && lpw_model_live_token(
-            port, $urandom(), token, session, side, instrument, qty, filled, pending
+    if (pick >= pct_new && pick < pct_new + pct_cancel && pick_live(
+            port, token, session, side, instrument, qty, filled, pending
         ) && !walker_avoid(session, token)) begin
       msg = make_order(MSG_CANCEL, 8'(session), 0, 0, token, 0, 0, 0, client);
-    end else if (pick >= pct_new + pct_cancel && pick < 100 - pct_error && lpw_model_live_token(
-            port, $urandom(), token, session, side, instrument, qty, filled, pending
+    end else if (pick >= pct_new + pct_cancel && pick < 100 - pct_error && pick_live(
+            port, token, session, side, instrument, qty, filled, pending
         ) && !walker_avoid(session, token)) begin
       lot = software.inst_lot.exists(instrument) ? software.inst_lot[instrument] : 1;
       qty = lot * ((filled / lot) + 1 + $urandom_range(20));

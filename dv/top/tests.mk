@@ -24,6 +24,7 @@ TOP_TESTS := \
   top_tb_random_s2:small:+test=random,+seed=2 \
   top_tb_random_clean:small:+test=random_clean \
   top_tb_throughput:small:+test=throughput \
+  top_tb_throughput_live_pick:small:+test=throughput_live_pick \
   top_tb_reset:small:+test=reset \
   top_tb_reasons:small:+test=reasons \
   top_tb_notional:small:+test=notional \
