@@ -409,6 +409,39 @@ Tests
        session 4 runs port 0's queue for it drains and frees room. Then 40 one-beat framing faults behind an
        order on held session 3: exactly 33 first beats are taken, the buffer's 32 messages and one more.
      - buffer size in beats and messages, a full buffer stops only its own port
+   * - top_tb_egress_reset_mid_message
+     - Reset falls between clock edges while a session port is mid message, in three rounds: lane 3 waits
+       for a tail stalled after beat 5, session 5 stops taking beats after beat 2, and lane 2 holds its
+       final beat for the verdict while a reject and an audit record wait on stopped streams. Port 7 is
+       mid header each time. Every valid and ready must be low before the next clock edge, no session
+       port may show a beat before cycle 7 (the first grant is in cycle 4), every port is accessed in
+       cycle 0, nothing of the cut messages shows again, and one order per port then leaves in *G* + 3
+       with its final beat at *V* + 1.
+     - reset with a message part-way out, first access after reset
+   * - top_tb_egress_cut_free
+     - Port 0 sends an order to session 4 that ends on beat 4, accepted or rejected, with a gap of 0, 8, 16
+       or 24 cycles before that beat, so the cut comes before or after the verdict. A second order to
+       session 4 follows 0 to 10 cycles later from port 1 or from port 0. Its beat 0 must be valid in
+       max(*C*, *V*) + 4 behind a rejected cut and in *A* + 3 behind an accepted one (*A* from the model),
+       or in *G* + 3 if it was granted after the lane was free. Each of the three bounds must hold some
+       follower.
+     - lane release after a cut, to the cycle
+   * - top_tb_egress_walker_pick
+     - Session 6 is held with port 0's order A on its lane and six other live orders, and a session kill
+       queues a walker cancel for each of the seven. Ports 1 to 7 and then port 0 send to session 6. With the kill active the lane
+       must send A, the seven cancels, port 0 and ports 1 to 7, because a cancel pick sets the pointer to 0.
+       With the kill cleared before the session runs it must send A, ports 1 to 7, one cancel (requester 8),
+       port 0 and the other six cancels.
+     - lane pick between ports and the walker cancel queue, cancel priority during a kill
+   * - top_tb_egress_abort_depth
+     - A first pass finds how many orders cut at beat 4 port 2 holds with every session held. The second
+       sends one fewer with port 2's reject stream stopped, then seven rejects (cancels for session 9) that
+       fill its reject FIFO, and ports 0 and 1 queue one order on every session. Once the sessions run, the
+       model's late-abort queue must reach every cut but one, no beat may pass a beat 0 held by the gate,
+       and every message behind a cut must show beat 0 in *A* + 3. The queue's specified depth of 44 is out
+       of reach, because an entry needs an accepted order that the port held before its reject FIFO
+       filled, so the test drives the deepest level the buffer allows and prints it.
+     - late-abort queue at its deepest, lanes free at the late abort, V5
    * - top_tb_account_new_ahead
      - Session 2 names a different account on ports 0, 1 and 2 (enforce with a tight credit limit, monitor,
        killed). Ports 0 and 1 send new orders for one key in consecutive slots, the first rejected and the

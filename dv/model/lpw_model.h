@@ -395,6 +395,8 @@ class Model {
   const Record &record(int ptr) const { return records_[ptr]; }
   u64 reject_count(int reason) const { return reject_counts_[reason]; }
   int abort_level(int port) const { return int(aborts_[port].size()); }
+  // Cycle A of a cut message's late abort, kCutRejected when its verdict was reject, -1 while open
+  static constexpr i64 kCutRejected = -2;
   i64 take_abort_cycle(int port, u64 seq);
   u64 event_count(int event) const { return event_counts_[event]; }
   bool idle() const;
@@ -549,7 +551,7 @@ class Model {
   std::deque<std::shared_ptr<StratMsg>> forward_[kPorts];  // forwarded, not yet expected on a lane
   std::vector<std::shared_ptr<StratMsg>> cuts_;  // cut on a lane, late abort not yet issued
   int rr_abort_ = 0;
-  std::map<std::pair<int, u64>, i64> abort_cycles_;  // cycle A of each late abort not yet asked for
+  std::map<std::pair<int, u64>, i64> abort_cycles_;  // outcome of each cut not yet asked for
 
   // reports
   std::vector<u64> rpt_rx_[kPorts];

@@ -8,6 +8,8 @@ namespace lpw {
 // Take at most one late abort in the cycle, for a cut message whose verdict was accept. The lane is
 // free at once, so only the shared release queue and the port's late-abort queue can make it wait.
 void Model::late_abort(i64 cycle) {
+  for (const auto &m : cuts_)
+    if (m->verdict_given && !m->accept) abort_cycles_[{m->port, m->seq}] = kCutRejected;
   cuts_.erase(std::remove_if(cuts_.begin(), cuts_.end(),
                              [](const std::shared_ptr<StratMsg> &m) {
                                return m->verdict_given && !m->accept;

@@ -892,6 +892,366 @@ task automatic test_egress_lane_round_robin();
   check_state(4);
 endtask
 
+// LANE HISTORY CHECKS
+// Each message that follows a cut on its lane starts once the cut frees the lane: from A + 1 after a
+// late abort taken in A, and from max(C, V) + 2 after a rejected cut whose beat was loaded in C.
+// Its beat 0 is then valid two cycles later, or in G + 3 if it was granted after that.
+function automatic void check_after_cuts(int lane, string name, inout int held_reject_early,
+                                         inout int held_reject_late, inout int held_accept);
+  for (int i = 1; i < lane_log[lane].size(); i++) begin
+    lane_entry_t prev, next;
+    longint free_at, cut_beat, expected, abort_cycle;
+    bit accepted;
+    prev = lane_log[lane][i-1];
+    next = lane_log[lane][i];
+    if (!prev.cut || prev.walker || next.walker) continue;
+    // A cut can reach the lane before its verdict, so the model's outcome decides which rule holds.
+    cut_beat = prev.last_valid - 1;
+    abort_cycle = abort_cycle_of(prev.port, prev.seq);
+    accepted = abort_cycle != CutRejected;
+    if (abort_cycle == CutRejected) begin
+      free_at = (cut_beat > prev.verdict_cycle ? cut_beat : prev.verdict_cycle) + 2;
+    end else if (abort_cycle < 0) begin
+      error($sformatf("%s: port %0d message %0d was cut with no outcome in the model", name, prev.port,
+                      prev.seq));
+      continue;
+    end else begin
+      free_at = abort_cycle + 1;
+    end
+    expected = next.grant_cycle + 3;
+    if (free_at + 2 > expected) begin
+      expected = free_at + 2;
+      if (accepted) held_accept++;
+      else if (cut_beat > prev.verdict_cycle) held_reject_late++;
+      else held_reject_early++;
+    end
+    if (next.first_valid != expected)
+      error($sformatf(
+            "%s: session %0d, port %0d message %0d behind the %s cut of port %0d message %0d (C %0d, V %0d, lane free from %0d): beat 0 valid in %0d, expected %0d",
+            name, lane, next.port, next.seq, accepted ? "accepted" : "rejected", prev.port,
+            prev.seq, cut_beat, prev.verdict_cycle, free_at, next.first_valid, expected));
+  end
+endfunction
+
+// RESET WITH A MESSAGE PART-WAY OUT
+// Reset lands while a session port is mid message: lane 3 waits for a tail stalled after beat 5,
+// session 5 stops taking beats after beat 2, or lane 2 holds its final beat for the verdict while a
+// reject and an audit record wait on stopped streams. Port 7 is mid header each time. Every valid
+// and ready must fall with rst_ni, no session port may show a beat before G + 3 of the first grant
+// after cycle 0, nothing of the cut messages may show again, and the first orders leave on time.
+task automatic test_egress_reset_mid_message();
+  lpw_tb_msg_t msg;
+  bit part_way;
+  int waited;
+  directed_setup(4);
+  for (int round = 0; round < 3; round++) begin
+    reg_write(RegStallLimit, 0);
+    for (int s = 0; s < 8; s++) hold_session(s, 0);
+    msg = make_order(MSG_NEW, 1, 0, 0, dir_token++, 100, 5, 10, client_of(7));
+    msg.stall = 1;
+    msg.stall_at = round;
+    void'(send_msg(7, msg));
+
+    case (round)
+      0: begin
+        msg = make_order(MSG_NEW, 3, 0, 0, dir_token++, 100, 5, 10, client_of(0));
+        msg.stall = 1;
+        msg.stall_at = 5;
+        void'(send_msg(0, msg));
+        waited = 0;
+        while (!(sess[3].rx_open && sess[3].rx_beats.size() == 6) && waited < 400) begin
+          @(negedge clk);
+          waited++;
+        end
+        repeat (20) @(negedge clk);
+        part_way = sess[3].rx_open && sess[3].rx_beats.size() == 6 && !sess_tvalid[3];
+      end
+      1: begin
+        void'(send_new(1, 5, 0, 0, dir_token++, 100, 5, 10));
+        waited = 0;
+        while (!(sess[5].rx_open && sess[5].rx_beats.size() >= 3) && waited < 400) begin
+          @(negedge clk);
+          waited++;
+        end
+        hold_session(5, 1);
+        repeat (6) @(negedge clk);
+        part_way = sess[5].rx_open && sess[5].rx_beats.size() < 8 && sess_tvalid[5] && !sess_tready[5];
+      end
+      default: begin
+        aud_ready_pct = 0;
+        rej_ready_pct[4] = 0;
+        void'(send_new(4, 6, 0, 0, dir_token++, 100, 0, 10));
+        waited = 0;
+        while (!rej_tvalid[4] && waited < 400) begin
+          @(negedge clk);
+          waited++;
+        end
+        void'(send_new(2, 2, 0, 0, dir_token++, 100, 5, 10));
+        waited = 0;
+        while (!(sess[2].rx_open && sess[2].rx_beats.size() == 7) && waited < 400) begin
+          @(negedge clk);
+          waited++;
+        end
+        part_way = sess[2].rx_open && sess[2].rx_beats.size() == 7 && rej_tvalid[4] && aud_tvalid;
+      end
+    endcase
+    if (!part_way)
+      error($sformatf("reset mid message %0d: the session port was not mid message when the reset came",
+                      round));
+    if (!strat[7].stalled()) error($sformatf("reset mid message %0d: port 7 is not mid header", round));
+
+    // assert between clock edges and look before the next edge
+    @(posedge clk);
+    #0.3;
+    rst_ni = 1'b0;
+    #0.2;
+    if (sess_tvalid != 0 || rej_tvalid != 0 || aud_tvalid || strat_tready != 0 || rpt_tready != 0 ||
+        ref_tready || axil_awready || axil_wready || axil_arready || axil_bvalid || axil_rvalid)
+      error($sformatf(
+            "reset mid message %0d: outputs still high after rst_ni fell (session valid %b, reject valid %b, audit valid %0d, strategy ready %b, report ready %b)",
+            round, sess_tvalid, rej_tvalid, aud_tvalid, strat_tready, rpt_tready));
+    aud_ready_pct = 100;
+    for (int p = 0; p < 8; p++) rej_ready_pct[p] = 100;
+    for (int s = 0; s < 8; s++) hold_session(s, 0);
+    apply_reset_keep_offer();
+    for (int s = 0; s < 8; s++) hold_session(s, 0);
+    while (!lpw_model_started()) @(negedge clk);
+    if (!first_access_done) error($sformatf("reset mid message %0d: first access not checked", round));
+
+    // Beat 0 of cycle 0 completes its header in cycle 3, so the first grant is in cycle 4 and no
+    // session port may show a beat before cycle 7.
+    while (cycle < start_cycle + 7) begin
+      if (sess_tvalid != 0)
+        error($sformatf("reset mid message %0d: session valid %b in cycle %0d after reset", round,
+                        sess_tvalid, cycle - start_cycle));
+      @(negedge clk);
+    end
+    egress_first_seen.delete();
+    egress_done_seen.delete();
+    egress_latency_seen.delete();
+    repeat (20) @(negedge clk);
+    directed_setup(4);
+    first_beat_probe($sformatf("reset mid message %0d", round));
+    close_all();
+    check_state(4);
+  end
+endtask
+
+// LANE FREE AFTER A CUT
+// Port 0 sends an order to session 4 whose tail ends on beat 4, accepted or rejected, with a gap of
+// 0 to 24 cycles before that beat, so the cut comes before or after the verdict. A second order to
+// session 4 follows 0 to 10 cycles later from port 1 or from port 0 itself, so it waits for the lane
+// or finds it free. Its beat 0 is held to the exact cycle the cut frees the lane.
+task automatic test_egress_cut_free();
+  int tail_gaps[4] = '{0, 8, 16, 24};
+  int held_reject_early, held_reject_late, held_accept;
+  longint cut_seq, next_seq;
+  lpw_tb_msg_t msg;
+  directed_setup(4);
+  for (int s = 0; s < 8; s++) sess[s].ready_pct = 100;
+  drain();
+  lane_log_on = 1;
+  held_reject_early = 0;
+  held_reject_late = 0;
+  held_accept = 0;
+  foreach (tail_gaps[g]) begin
+    for (int delay = 0; delay <= 10; delay += 2) begin
+      for (int variant = 0; variant < 4; variant++) begin
+        bit accept;
+        int next_port;
+        accept = variant % 2 == 1;
+        next_port = variant < 2 ? 1 : 0;
+        lane_log[4].delete();
+        msg = tail_cut(0, 4, dir_token++, 4, accept ? 5 : 0);
+        msg.gaps[4] = tail_gaps[g];
+        cut_seq = send_msg(0, msg);
+        repeat (delay) @(negedge clk);
+        next_seq = send_new(next_port, 4, 0, 0, dir_token++, 100, 5, 10);
+        drain();
+        expect_reason(0, cut_seq, accept ? RSN_ACCEPT : RSN_QTY_ZERO, accept);
+        expect_reason(next_port, next_seq, RSN_ACCEPT, 1);
+        if (lane_log[4].size() != 2)
+          error($sformatf("cut free: %0d messages on session 4, expected the cut and its follower",
+                          lane_log[4].size()));
+        check_after_cuts(4, "cut free", held_reject_early, held_reject_late, held_accept);
+      end
+    end
+  end
+  lane_log_on = 0;
+  $display("cut free: followers held by a rejected cut %0d (cut before V) and %0d (cut after V), by a late abort %0d",
+           held_reject_early, held_reject_late, held_accept);
+  if (held_reject_early == 0 || held_reject_late == 0 || held_accept == 0)
+    error("cut free: some kind of cut never held its follower");
+  check_state(4);
+  close_all();
+  check_state(4);
+endtask
+
+// WALKER CANCELS AT LANE PICKS
+// Session 6 holds six live orders and is held. Port 0 takes lane 6 with A, and a session kill queues
+// a walker cancel for A and the six. Then ports 1 to 7 and port 0 (B) send to session 6 and the
+// session runs. While the kill is active the cancel queue wins every pick and each cancel pick sets
+// the pointer to 0, so B leaves ahead of ports 1 to 7. In the second part the kill is cleared before
+// the session runs, so the cancel queue is requester 8 in turn: ports 1 to 7, one cancel, B, then
+// the other cancels.
+task automatic test_egress_walker_pick();
+  longint at, head_seq;
+  string expected[$];
+  string seen[$];
+  directed_setup(4);
+  for (int part = 0; part < 2; part++) begin
+    for (int i = 0; i < 6; i++) void'(send_new(i, 6, 0, 0, dir_token++, 100, 1, 10));
+    drain();
+    hold_session(6, 1);
+    repeat (4) @(negedge clk);
+    head_seq = send_new(0, 6, 1, 0, dir_token++, 100, 1, 10);
+    repeat (60) @(negedge clk);
+    if (!sess_tvalid[6]) error($sformatf("walker pick %0d: port 0 did not take lane 6", part));
+    walker_kill(1, 6, at);
+    repeat (300) @(negedge clk);
+    if (part == 1) reg_write(RegKillSession, 0);
+    for (int p = 1; p < 8; p++) void'(send_new(p, 6, 0, 0, dir_token++, 100, 1, 10));
+    void'(send_new(0, 6, 0, 0, dir_token++, 100, 1, 10));
+    repeat (100) @(negedge clk);
+    lane_log[6].delete();
+    lane_log_on = 1;
+    hold_session(6, 0);
+    walker_wait(20000);
+    drain(40000);
+    lane_log_on = 0;
+
+    expected.delete();
+    expected.push_back("port 0");
+    if (part == 0) begin
+      repeat (7) expected.push_back("walker");
+      for (int p = 0; p < 8; p++) expected.push_back($sformatf("port %0d", p));
+    end else begin
+      for (int p = 1; p < 8; p++) expected.push_back($sformatf("port %0d", p));
+      expected.push_back("walker");
+      expected.push_back("port 0");
+      repeat (6) expected.push_back("walker");
+    end
+    seen.delete();
+    foreach (lane_log[6][i])
+      seen.push_back(lane_log[6][i].walker ? "walker" : $sformatf("port %0d", lane_log[6][i].port));
+    if (seen != expected) begin
+      string text;
+      text = "";
+      foreach (seen[i]) text = {text, " ", seen[i], ","};
+      error($sformatf("walker pick %0d: lane 6 order%s", part, text));
+      text = "";
+      foreach (expected[i]) text = {text, " ", expected[i], ","};
+      $display("  expected%s", text);
+    end
+    if (lane_log[6].size() != 0 && lane_log[6][0].seq != head_seq)
+      error($sformatf("walker pick %0d: port 0 message %0d left first, expected %0d", part,
+                      lane_log[6][0].seq, head_seq));
+    walker_finish();
+    walker_unkill();
+    close_all();
+    check_state(4);
+  end
+endtask
+
+// LATE-ABORT QUEUE AT ITS DEEPEST
+// The queue fills only while the reject FIFO has no room, and beat 0 stops once it holds five
+// entries, so it is deepest when every message the port holds on held sessions is an accepted order
+// cut at beat 4, seven rejects behind them fill the reject FIFO, and the sessions then run at once.
+// A first pass finds how many such orders port 2 holds with every session held. The second sends
+// one fewer, so the rejects (cancels for session 9, which go into no queue) get through, and the
+// queue must then hold every cut but the one that takes the reject FIFO's last entry. Ports 0 and 1
+// wait on every lane behind the cuts and must start two cycles after each late abort.
+task automatic test_egress_abort_depth();
+  longint first_started, next_seq;
+  longint cut_seqs[$];
+  longint rejected[7];
+  longint others[$];
+  int fit, cuts, first_cuts, deepest, stalled_for, session, sent;
+  int held_reject_early, held_reject_late, held_accept;
+  directed_setup(4);
+  egress_monitor_start();
+
+  // orders port 2 holds with every session held
+  for (int s = 0; s < 8; s++) hold_session(s, 1);
+  repeat (4) @(negedge clk);
+  first_started = strat[2].started;
+  session = 0;
+  sent = 0;
+  stalled_for = 0;
+  while (stalled_for < 100 && sent < 200) begin
+    if (strat[2].queue.size() == 0) begin
+      void'(send_msg(2, tail_cut(2, session, dir_token++, 4, 5)));
+      session = (session + 1) % 8;
+      sent++;
+    end
+    @(negedge clk);
+    stalled_for = strat_tvalid[2] && !strat_tready[2] ? stalled_for + 1 : 0;
+  end
+  fit = int'(strat[2].started - first_started) - (strat[2].active ? 1 : 0);
+  first_cuts = sent;
+  $display("abort depth: port 2 holds %0d orders cut at beat 4 with every session held", fit);
+  if (stalled_for < 100) error("abort depth: port 2 never stalled");
+  for (int s = 0; s < 8; s++) hold_session(s, 0);
+  drain();
+  check_state(4);
+
+  // the deepest queue
+  for (int s = 0; s < 8; s++) hold_session(s, 1);
+  rej_ready_pct[2] = 0;
+  repeat (4) @(negedge clk);
+  cuts = fit - 1;
+  for (int i = 0; i < cuts; i++) cut_seqs.push_back(send_msg(2, tail_cut(2, i % 8, dir_token++, 4, 5)));
+  foreach (rejected[i]) rejected[i] = send_cancel(2, 9, dir_token++);
+  next_seq = send_new(2, 0, 0, 0, dir_token++, 100, 5, 10);
+  for (int waited = 0; waited < 2000 && !dut_reason.exists(key_of(2, rejected[6])); waited++)
+    @(negedge clk);
+  foreach (rejected[i])
+    if (!dut_reason.exists(key_of(2, rejected[i])))
+      error($sformatf("abort depth: reject %0d of port 2 has no verdict with the sessions held", i));
+  for (int p = 0; p < 2; p++)
+    for (int s = 0; s < 8; s++) others.push_back(send_new(p, s, p, 0, dir_token++, 100, 5, 10));
+  repeat (100) @(negedge clk);
+
+  for (int l = 0; l < 8; l++) lane_log[l].delete();
+  lane_log_on = 1;
+  deepest = 0;
+  for (int s = 0; s < 8; s++) hold_session(s, 0);
+  repeat (1000) begin
+    @(negedge clk);
+    if (lpw_model_abort_level(2) > deepest) deepest = lpw_model_abort_level(2);
+  end
+  lane_log_on = 0;
+  $display("abort depth: %0d cuts, deepest late-abort queue %0d (specified depth 44)", cuts, deepest);
+  if (deepest != cuts - 1)
+    error($sformatf("abort depth: deepest late-abort queue %0d, expected %0d", deepest, cuts - 1));
+  if (deepest <= EgressAbortGate)
+    error($sformatf("abort depth: the queue never passed the beat-0 gate (%0d entries)", deepest));
+  foreach (cut_seqs[i])
+    if (!left_lane(2, cut_seqs[i])) error($sformatf("abort depth: cut message %0d never left", cut_seqs[i]));
+  foreach (others[i])
+    if (!left_lane(i / 8, others[i]))
+      error($sformatf("abort depth: port %0d message %0d waits for port 2's rejects", i / 8, others[i]));
+  if (dut_reason.exists(key_of(2, next_seq)))
+    error("abort depth: port 2's next message was granted with its reject FIFO full");
+  held_reject_early = 0;
+  held_reject_late = 0;
+  held_accept = 0;
+  for (int l = 0; l < 8; l++)
+    check_after_cuts(l, "abort depth", held_reject_early, held_reject_late, held_accept);
+  $display("abort depth: %0d messages started right after a late abort", held_accept);
+  if (held_accept < 8) error($sformatf("abort depth: only %0d messages waited on a late abort", held_accept));
+
+  rej_ready_pct[2] = 100;
+  drain();
+  foreach (cut_seqs[i]) expect_reason(2, cut_seqs[i], RSN_ACCEPT, 1);
+  foreach (rejected[i]) expect_reason(2, rejected[i], RSN_BAD_SESSION, 0);
+  expect_reason(2, next_seq, RSN_ACCEPT, 1);
+  expect_late_aborts(first_cuts + cuts, "abort depth");
+  check_state(4);
+  close_all();
+  check_state(4);
+endtask
+
 task automatic run_egress_test(string name, output bit found);
   found = 1;
   case (name)
@@ -908,6 +1268,10 @@ task automatic run_egress_test(string name, output bit found);
     "egress_buffer_limits": test_egress_buffer_limits();
     "egress_lane_round_robin": test_egress_lane_round_robin();
     "egress_kill_random": test_egress_kill_random();
+    "egress_reset_mid_message": test_egress_reset_mid_message();
+    "egress_cut_free": test_egress_cut_free();
+    "egress_walker_pick": test_egress_walker_pick();
+    "egress_abort_depth": test_egress_abort_depth();
     default: found = 0;
   endcase
 endtask

@@ -230,8 +230,27 @@ module lpw_tb_top #(
   bit queue_prev_cut[8][8];
   bit lane_prev_cut[8];  // the lane's last message was cut, so the lane was held until its late abort
   longint lane_cut_free[8];  // first cycle the lane could start again after that cut, -1 if not yet known
+  longint lane_cut_reject_free[8];  // max(C, V) + 2, the lane's free cycle if that cut was rejected
+  localparam longint CutRejected = -2;
   int lane_cut_port[8];
   longint lane_cut_seq[8];
+  longint cut_abort_seen[longint];  // model's late-abort cycle of each cut message once asked for
+
+  // lane history for the directed egress tests
+  typedef struct {
+    bit walker;
+    int port;
+    longint seq;
+    int unsigned token;
+    longint grant_cycle;
+    longint verdict_cycle;
+    bit cut;
+    longint first_valid;
+    longint last_valid;
+    longint done;
+  } lane_entry_t;
+  bit lane_log_on = 0;
+  lane_entry_t lane_log[8][$];
 
   int max_waited[8];
   int max_staged_wait[8];
@@ -404,6 +423,16 @@ module lpw_tb_top #(
     end
   endfunction
 
+  // The model hands out each cut's outcome once, so it is kept here for every later use: the
+  // late-abort cycle, CutRejected for a cut whose verdict was reject, or -1 while still open.
+  function automatic longint abort_cycle_of(int port, longint seq);
+    longint abort_cycle;
+    if (cut_abort_seen.exists(key_of(port, seq))) return cut_abort_seen[key_of(port, seq)];
+    abort_cycle = lpw_model_abort_cycle(port, seq);
+    if (abort_cycle != -1) cut_abort_seen[key_of(port, seq)] = abort_cycle;
+    return abort_cycle;
+  endfunction
+
   function automatic bit beats_match(lpw_egress_exp e, logic [63:0] seen[$]);
     if (e.stalled) begin
       if (seen.size() == 0 || seen.size() > e.beats.size() + 1) return 0;
@@ -457,6 +486,20 @@ module lpw_tb_top #(
     end
     e = egress_q[lane][found].pop_front();
     messages_forwarded++;
+    if (lane_log_on) begin
+      lane_entry_t entry;
+      entry.walker = 0;
+      entry.port = e.port;
+      entry.seq = e.seq;
+      entry.token = e.beats[0][63:32];
+      entry.grant_cycle = e.grant_cycle;
+      entry.verdict_cycle = e.verdict_cycle;
+      entry.cut = e.cut;
+      entry.first_valid = sess[lane].rx_first_valid;
+      entry.last_valid = sess[lane].rx_last_valid;
+      entry.done = cycle;
+      lane_log[lane].push_back(entry);
+    end
     walker_note_order(lane, e);
     egress_first_seen[key_of(e.port, e.seq)] = sess[lane].rx_first_valid;
     egress_done_seen[key_of(e.port, e.seq)] = cycle;
@@ -518,15 +561,19 @@ module lpw_tb_top #(
     if (lane_prev_cut[lane]) begin
       if (lane_cut_free[lane] < 0) begin
         longint abort_cycle;
-        abort_cycle = lpw_model_abort_cycle(lane_cut_port[lane], lane_cut_seq[lane]);
-        if (abort_cycle < 0)
-          error($sformatf(
-                "session %0d: port %0d message %0d follows a cut message with no late abort in the model",
-                lane,
-                e.port,
-                e.seq
-                ));
-        lane_cut_free[lane] = abort_cycle + 1;
+        abort_cycle = abort_cycle_of(lane_cut_port[lane], lane_cut_seq[lane]);
+        if (abort_cycle == CutRejected) begin
+          lane_cut_free[lane] = lane_cut_reject_free[lane];
+        end else begin
+          if (abort_cycle < 0)
+            error($sformatf(
+                  "session %0d: port %0d message %0d follows a cut message with no late abort in the model",
+                  lane,
+                  e.port,
+                  e.seq
+                  ));
+          lane_cut_free[lane] = abort_cycle + 1;
+        end
       end
       if (lane_cut_free[lane] + 2 > expected_first) expected_first = lane_cut_free[lane] + 2;
     end
@@ -542,12 +589,10 @@ module lpw_tb_top #(
       lane_cut_port[lane] = e.port;
       lane_cut_seq[lane]  = e.seq;
       lane_cut_free[lane] = -1;
-      if (!e.accepted) begin
-        lane_cut_free[lane] = e.verdict_cycle;
-        if (sess[lane].rx_last_valid - 1 > lane_cut_free[lane])
-          lane_cut_free[lane] = sess[lane].rx_last_valid - 1;
-        lane_cut_free[lane] += 2;
-      end
+      lane_cut_reject_free[lane] = e.verdict_cycle;
+      if (sess[lane].rx_last_valid - 1 > lane_cut_reject_free[lane])
+        lane_cut_reject_free[lane] = sess[lane].rx_last_valid - 1;
+      lane_cut_reject_free[lane] += 2;
     end
     if (free) begin
       first_beat_free_hist[int'(out_latency)]++;

@@ -91,6 +91,20 @@ function automatic bit walker_lane_message(int lane);
     cancel_start[lane].push_back(sess[lane].rx_first_valid - 2);
     cancel_kill[lane].push_back(kill_event_cycle);
   end
+  if (lane_log_on) begin
+    lane_entry_t entry;
+    entry.walker = 1;
+    entry.port = -1;
+    entry.seq = -1;
+    entry.token = beats[0][63:32];
+    entry.grant_cycle = -1;
+    entry.verdict_cycle = -1;
+    entry.cut = 0;
+    entry.first_valid = sess[lane].rx_first_valid;
+    entry.last_valid = sess[lane].rx_last_valid;
+    entry.done = cycle;
+    lane_log[lane].push_back(entry);
+  end
   lane_prev_end[lane] = cycle;
   walker_last_beat = cycle;
   walker_total++;

@@ -1,4 +1,4 @@
-# Egress: full buffers, drop entries, cuts, stall timeout, lane picks, kill and reset against busy lanes
+# Egress: full buffers, drop entries, cuts, stall timeout, lane picks, kill and reset against busy lanes, late-abort depth
 TOP_TESTS += \
   top_tb_egress_full_random:small:+test=egress_full_random,+seed=31 \
   top_tb_egress_full_random_s34:small:+test=egress_full_random,+seed=34 \
@@ -14,4 +14,8 @@ TOP_TESTS += \
   top_tb_egress_first_beat_drop:small:+test=egress_first_beat_drop \
   top_tb_egress_first_beat_cut:small:+test=egress_first_beat_cut \
   top_tb_egress_abort_gate:small:+test=egress_abort_gate \
-  top_tb_egress_buffer_limits:small:+test=egress_buffer_limits
+  top_tb_egress_buffer_limits:small:+test=egress_buffer_limits \
+  top_tb_egress_reset_mid_message:small:+test=egress_reset_mid_message \
+  top_tb_egress_cut_free:small:+test=egress_cut_free \
+  top_tb_egress_walker_pick:small:+test=egress_walker_pick \
+  top_tb_egress_abort_depth:small:+test=egress_abort_depth
