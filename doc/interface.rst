@@ -552,21 +552,25 @@ port held back by its own reject stream, and every port while the audit stream i
 model predicts this from the ``tready`` of those streams.
 
 A strategy port takes each beat into an input register and moves it in the next cycle into the payload buffer
-of that port, onto the queue of the session named in the message's beat 0. The buffer holds 60 beats and 32
-messages (``VoqDepth`` and ``VoqMsgs``), shared by one queue per session. A message whose session is 8 or more
-goes into no queue, and its beats are discarded as they move. A strategy port holds ``tready`` low for a beat
-when any of the following holds.
+of that port, onto the queue of the session named in the message's beat 0. The buffer has one queue of 16 beats
+for each session (``VoqDepth``), and it holds at most 32 messages over all its queues (``VoqMsgs``). A message
+whose session is 8 or more goes into no queue, and its beats are discarded as they move. A strategy port holds
+``tready`` low for a beat when any of the following holds.
 
-* The input register holds a beat that cannot move in this cycle. A beat can move when the buffer holds fewer
-  than 60 beats at the start of the cycle. Beat 0 also needs fewer than 32 messages in the buffer and at most 4
-  entries in the port's late-abort queue. A message counts in the buffer from its beat 0 until its last beat
-  leaves toward egress. A beat that leaves the buffer makes room only from the next cycle.
+* The input register holds a beat that cannot move in this cycle. A beat can move when the queue of its
+  message's session holds fewer than 16 beats at the start of the cycle. Beat 0 also needs fewer than 32
+  messages in the buffer and at most 4 entries in the port's late-abort queue. A beat counts in its queue from
+  the cycle after it moves until it leaves toward egress or is discarded. A message counts in the buffer from
+  the cycle after its beat 0 moves until its last beat leaves or is discarded. A beat that leaves a queue makes
+  room only from the next cycle, so a full queue takes no beat in a cycle in which it also gives one.
 * The beat is one of the first four beats of a message and a complete header is already waiting behind the
   staging register.
 
 A queue drains when its lane streams the queue's messages, or when a message that is not forwarded, or the rest
-of a cut message, is discarded. A full buffer stops only its own port, and the queues of the port keep
-streaming.
+of a cut message, is discarded. The fill of the other queues of the port does not matter. A full queue stops
+its own port only while a beat for that queue waits in the input register, and the port's later beats wait
+behind that beat whatever their session, because a port moves its beats in arrival order. The other queues of
+the port keep streaming what they hold, and no other port is stopped.
 
 Verdict cycle
 ~~~~~~~~~~~~~
