@@ -1,12 +1,12 @@
-// Payload buffer of one strategy port, shared by one linked queue per destination session.
+// Payload buffer of one strategy port, a static beat queue per destination session.
 `include "lpw_assert.svh"
 
 module lpw_egress_voq #(
     parameter  int unsigned VoqDepth = lpw_pkg::VoqDepth,
     parameter  int unsigned VoqMsgs  = lpw_pkg::VoqMsgs,
-    localparam int unsigned SlotW    = $clog2(VoqDepth),
     localparam int unsigned LevelW   = $clog2(VoqDepth + 1),
-    localparam int unsigned MsgW     = $clog2(VoqMsgs + 1)
+    localparam int unsigned MsgW     = $clog2(VoqMsgs + 1),
+    localparam int unsigned TotalW   = $clog2(lpw_pkg::NumSessions * VoqDepth + 1)
 ) (
     input  logic                                                clk_i,
     input  logic                                                rst_ni,
@@ -38,77 +38,36 @@ module lpw_egress_voq #(
 
   import lpw_pkg::*;
 
-  // SHARED STORE
-  // Beats and links are written before they are read, so they have no reset.
-  logic [        BeatW:0]             beat_q     [VoqDepth];
-  logic [      SlotW-1:0]             link_q     [VoqDepth];
-  logic [   VoqDepth-1:0]             used_q;
-  logic [     LevelW-1:0]             total_q;
-  logic [       MsgW-1:0]             msgs_q;
-  logic                               free_found;
-  logic [      SlotW-1:0]             free_slot;
-  logic                               push;
+  logic [NumSessions-1:0]             queue_ready;
   logic [NumSessions-1:0]             take;
   logic [NumSessions-1:0]             msg_out;
-  logic [NumSessions-1:0][ SlotW-1:0] head_q;
-  logic [NumSessions-1:0][ SlotW-1:0] tail_q;
-  logic [NumSessions-1:0][LevelW-1:0] count_q;
-
-  // Lowest free slot, from registered state only
-  always_comb begin
-    free_found = 1'b0;
-    free_slot  = '0;
-    for (int i = VoqDepth - 1; i >= 0; i--) begin
-      if (!used_q[i]) begin
-        free_found = 1'b1;
-        free_slot  = SlotW'(i);
-      end
-    end
-  end
+  logic [NumSessions-1:0][LevelW-1:0] count_q;  // queue levels, registered in each FIFO
+  logic [       MsgW-1:0]             msgs_q;
+  logic                               push;
 
   // INPUT
-  // Room is judged on registered levels, so a beat that leaves a queue makes
-  // room only from the next cycle and in_ready_o stays off the lane paths.
-  assign in_ready_o = !in_queued_i || ((32'(total_q) < VoqDepth) &&
+  // Room is judged on the registered level of the beat's own queue, so a beat
+  // that leaves a queue makes room only from the next cycle and in_ready_o
+  // stays off the lane paths.
+  assign in_ready_o = !in_queued_i || (queue_ready[in_session_i] &&
       (!in_first_i || ((32'(msgs_q) < VoqMsgs) && late_ok_i)));
   assign push = in_valid_i && in_ready_o && in_queued_i;
 
-  always_ff @(posedge clk_i) begin
-    if (push) begin
-      beat_q[free_slot] <= {in_last_i, in_data_i};
-      if (count_q[in_session_i] != '0) begin
-        link_q[tail_q[in_session_i]] <= free_slot;
-      end
-    end
-  end
-
-  // OCCUPANCY
-  logic [VoqDepth-1:0] freed;
-  logic [  LevelW-1:0] taken;
-  logic [    MsgW-1:0] msgs_out;
+  // MESSAGE COUNT
+  logic [MsgW-1:0] msgs_out;
 
   always_comb begin
-    freed = '0;
-    taken = '0;
     msgs_out = '0;
     for (int s = 0; s < NumSessions; s++) begin
-      if (take[s]) begin
-        freed[head_q[s]] = 1'b1;
-        taken = taken + 1'b1;
-      end
       msgs_out = msgs_out + MsgW'(msg_out[s]);
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      used_q  <= '0;
-      total_q <= '0;
-      msgs_q  <= '0;
+      msgs_q <= '0;
     end else begin
-      used_q  <= (used_q & ~freed) | (VoqDepth'(push) << free_slot);
-      total_q <= total_q + LevelW'(push) - taken;
-      msgs_q  <= msgs_q + MsgW'(push && in_first_i) - msgs_out;
+      msgs_q <= msgs_q + MsgW'(push && in_first_i) - msgs_out;
     end
   end
 
@@ -124,29 +83,25 @@ module lpw_egress_voq #(
     logic            discard_q;
 
     assign push_here = push && (in_session_i == SessionW'(s));
-    assign head_valid_o[s] = (count_q[s] != '0);
     assign next_valid_o[s] = (count_q[s] > LevelW'(1));
-    assign {head_last_o[s], head_data_o[s]} = beat_q[head_q[s]];
     assign take[s] = pop_i[s] || (discard_q && head_valid_o[s]);
     assign msg_out[s] = take[s] && head_valid_o[s] && head_last_o[s];
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        head_q[s]  <= '0;
-        tail_q[s]  <= '0;
-        count_q[s] <= '0;
-      end else begin
-        if (push_here) begin
-          tail_q[s] <= free_slot;
-        end
-        if (push_here && ((count_q[s] == '0) || ((count_q[s] == LevelW'(1)) && take[s]))) begin
-          head_q[s] <= free_slot;
-        end else if (take[s]) begin
-          head_q[s] <= link_q[head_q[s]];
-        end
-        count_q[s] <= count_q[s] + LevelW'(push_here) - LevelW'(take[s]);
-      end
-    end
+    // beats and their tlast
+    lpw_fifo #(
+        .Width(BeatW + 1),
+        .Depth(VoqDepth)
+    ) u_beat_queue (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .in_valid_i (push_here),
+        .in_ready_o (queue_ready[s]),
+        .in_data_i  ({in_last_i, in_data_i}),
+        .out_valid_o(head_valid_o[s]),
+        .out_ready_i(take[s]),
+        .out_data_o ({head_last_o[s], head_data_o[s]}),
+        .level_o    (count_q[s])
+    );
 
     // granted messages not yet started or dropped
     lpw_fifo #(
@@ -182,24 +137,42 @@ module lpw_egress_voq #(
       end
     end
 
-    `LPW_ASSERT(CountBound_A, 32'(count_q[s]) <= VoqDepth)
+    `LPW_ASSERT(QueueNoOverflow_A, !push_here || queue_ready[s])
     `LPW_ASSERT(StartQueueNoOverflow_A,
                 !(grant_i && grant_queued_i && (grant_session_i == SessionW'(s))) || start_in_ready)
     `LPW_ASSERT(StartedIsGranted_A, !start_i[s] || (start_valid && start_forward))
     `LPW_ASSERT(PopFromHead_A, !pop_i[s] || (head_valid_o[s] && !discard_q))
     `LPW_ASSERT(NoDiscardWhileStreaming_A, !(discard_q && streaming_i[s] && !discard_i[s]))
     `LPW_ASSERT(StartLevelBound_A, 32'(start_level) <= VoqMsgs)
-    `LPW_ASSERT(HeadIsUsed_A, !head_valid_o[s] || used_q[head_q[s]])
+    `LPW_COVER(QueueFull_C, 32'(count_q[s]) == VoqDepth)
+    `LPW_COVER(FullQueueStopsPort_C,
+               in_valid_i && in_queued_i && (in_session_i == SessionW'(s)) && !queue_ready[s])
   end
 
   // ASSERTIONS
-  `LPW_ASSERT(PushHasSlot_A, !push || free_found)
-  `LPW_ASSERT(TotalBound_A, 32'(total_q) <= VoqDepth)
+  // Beats held by the port, checked against the queue levels
+  logic [TotalW-1:0] total_q;
+  logic [TotalW-1:0] total_sum;
+
+  always_comb begin
+    total_sum = '0;
+    for (int s = 0; s < NumSessions; s++) begin
+      total_sum = total_sum + TotalW'(count_q[s]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      total_q <= '0;
+    end else begin
+      total_q <= total_q + TotalW'(push) - TotalW'($countones(take & head_valid_o));
+    end
+  end
+
+  `LPW_ASSERT(TotalIsSum_A, total_q == total_sum)
   `LPW_ASSERT(MsgBound_A, 32'(msgs_q) <= VoqMsgs)
-  `LPW_ASSERT(TotalIsUsed_A, 32'(total_q) == $countones(used_q))
   `LPW_ASSERT_KNOWN(InValidKnown_A, in_valid_i)
   `LPW_ASSERT_KNOWN(GrantKnown_A, grant_i)
-  `LPW_COVER(BufferFull_C, 32'(total_q) == VoqDepth)
   `LPW_COVER(MsgLimit_C, 32'(msgs_q) == VoqMsgs)
 
 endmodule

@@ -6,7 +6,7 @@ module tb_lpw_msgpath;
   import lpw_pkg::*;
   import msgpath_tb_pkg::*;
 
-  parameter int unsigned VoqDepth = 128;
+  parameter int unsigned VoqDepth = lpw_pkg::VoqDepth;
   parameter int unsigned VoqMsgs = 32;
   parameter int unsigned RejFifoDepth = 8;
   parameter int unsigned CancelQueueDepth = 16;

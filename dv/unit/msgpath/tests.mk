@@ -20,7 +20,7 @@ endef
 $(eval $(call msgpath_build,ingress,tb_lpw_ingress,))
 $(eval $(call msgpath_build,ingress_small,tb_lpw_ingress,-GPayReadyPercent=15))
 $(eval $(call msgpath_build,egress,tb_lpw_msgpath,))
-$(eval $(call msgpath_build,egress_small,tb_lpw_msgpath,-GVoqDepth=16 -GVoqMsgs=4 -GRejFifoDepth=4 -GCancelQueueDepth=2))
+$(eval $(call msgpath_build,egress_small,tb_lpw_msgpath,-GVoqDepth=4 -GVoqMsgs=4 -GRejFifoDepth=4 -GCancelQueueDepth=2))
 
 # arbiter and strategy ports
 $(eval $(call msgpath_test,arb_random,ingress,tb_lpw_ingress,random,1))
