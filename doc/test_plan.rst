@@ -346,12 +346,12 @@ Tests
      - V5, R1
    * - top_tb_egress_full_random, top_tb_egress_full_random_s34
      - 6,000 random messages on two seeds with sessions ready about a third of the time and reject streams
-       stopped in runs of 50 to 300 cycles, so every port's buffer is full at once (every port stalled in 12
-       of 16 cycles must occur). One message in ten carries a header fault (``tlast`` on beat 0 to 3, a
+       stopped in runs of 50 to 300 cycles, so queues fill and every port is stopped at once (every port
+       stalled in 12 of 16 cycles must occur). One message in ten carries a header fault (``tlast`` on beat 0 to 3, a
        message past beat 3) or a tail fault (``tlast`` on beat 4 to 6, no ``tlast`` on beat 7).
        ``STALL_LIMIT`` is 0. Then one order per port on an idle lane must show its first beat within 8 cycles
        and its final beat at *V* + 1.
-     - full buffers, drop entries and cuts under backpressure, first beat after full buffers
+     - full queues, drop entries and cuts under backpressure, first beat after full queues
    * - top_tb_egress_drop_between
      - On held session 2, port 0 queues an accepted order, a message that is not forwarded (each of FRAMING,
        BAD_TYPE, BAD_SESSION, a new order ending at beat 3 and a cancel running past beat 3), a rejected
@@ -360,10 +360,11 @@ Tests
        keeps the port's order.
      - drop entries in a session queue, R7
    * - top_tb_egress_cut_at_head
-     - On held session 1, port 0 queues an order, three accepted messages that its lane cuts (``tlast`` on
-       beat 5, no ``tlast`` on beat 7, a replace ending at beat 6) and a rejected one ending at beat 4, then
-       sends to every other session. Those leave within 8 cycles of their first beat while session 1 is
-       held. Each cut leaves in queue order, and exactly three LATE_ABORT rejects follow per round.
+     - On held session 1, port 0 queues an order and an accepted message that its lane cuts (``tlast`` on
+       beat 5), sends to every other session, and then queues two more accepted cuts (no ``tlast`` on beat
+       7, a replace ending at beat 6) and a rejected one ending at beat 4, which fill the queue and stop the
+       port. The messages to the other sessions leave within 8 cycles of their first beat while session 1
+       is held. Each cut leaves in queue order, and exactly three LATE_ABORT rejects follow per round.
      - cut at a queue head beside the port's other queues, R1
    * - top_tb_egress_stall_lane
      - With ``STALL_LIMIT`` = 40, port 0 stalls the tail of an order on session 1 while its orders on
@@ -386,15 +387,17 @@ Tests
        Every walker cancel follows its order and every message granted before the kill on its lane.
      - kill barrier against busy lanes and full queues
    * - top_tb_egress_reset_full
-     - Every session is held until every port has stopped with at least 61 beats taken, then the block is
-       reset with every port offering an access from cycle 0. Nothing from before the reset leaves, one
+     - Every session is held while each port sends 20 orders over the eight sessions, until every port has
+       stopped with at least 129 beats taken (eight queues of 16 beats and the input register). Then the
+       block is reset with every port offering an access from cycle 0. Nothing from before the reset leaves, one
        order per port shows its first beat within 8 cycles and its final beat at *V* + 1, and random traffic
        follows.
      - reset with every queue full, first access after reset
    * - top_tb_egress_first_beat_after_full
-     - Every buffer filled against held sessions, then drained with the sessions ready 40% of the time. One
+     - Every port stopped by full queues against held sessions, then drained with the sessions ready 40% of
+       the time. One
        order per port on an idle lane must show its first beat within 8 cycles.
-     - first beat latency after full buffers
+     - first beat latency after full queues
    * - top_tb_egress_first_beat_drop
      - On idle lanes each port sends a message that is not forwarded and right behind it an order to the same
        session, both headers back to back. The drop entries are new orders ending on beat 0 to 3 and four
@@ -408,11 +411,13 @@ Tests
        that runs it that no beat is taken behind a beat 0 that could not move.
      - late-abort queue gate on beat 0, V5
    * - top_tb_egress_buffer_limits
-     - Port 0 fills its buffer towards held sessions 3 and 4. It must take at least 61 beats (buffer and
-       input register) and at most 77 (one message more in each lane), the other ports go on, and once
-       session 4 runs port 0's queue for it drains and frees room. Then 40 one-beat framing faults behind an
-       order on held session 3: exactly 33 first beats are taken, the buffer's 32 messages and one more.
-     - buffer size in beats and messages, a full buffer stops only its own port
+     - Port 0 sends one order to held session 4 and then orders to held session 3 until that queue is full.
+       It must take at least 25 beats (the order, the queue's 16 and the input register) and at most 33 (one
+       message more in lane 3), and the other ports go on. Once session 4 runs, port 0's order for it leaves
+       and the port takes no further beat, because its waiting beat is for the full queue. Then 40 one-beat
+       framing faults behind orders on held sessions 1 to 4: exactly 33 first beats are taken, the buffer's
+       32 messages and one more.
+     - queue size in beats, buffer size in messages, a full queue stops only its own port
    * - top_tb_egress_reset_mid_message
      - Reset falls between clock edges while a session port is mid message, in three rounds: lane 3 waits
        for a tail stalled after beat 5, session 5 stops taking beats after beat 2, and lane 2 holds its
@@ -438,13 +443,14 @@ Tests
        port 0 and the other six cancels.
      - lane pick between ports and the walker cancel queue, cancel priority during a kill
    * - top_tb_egress_abort_depth
-     - A first pass finds how many orders cut at beat 4 port 2 holds with every session held. The second
-       sends one fewer with port 2's reject stream stopped, then seven rejects (cancels for session 9) that
-       fill its reject FIFO, and ports 0 and 1 queue one order on every session. Once the sessions run, the
-       model's late-abort queue must reach every cut but one, no beat may pass a beat 0 held by the gate,
-       and every message behind a cut must show beat 0 in *A* + 3. The queue's specified depth of 44 is out
-       of reach, because an entry needs an accepted order that the port held before its reject FIFO
-       filled, so the test drives the deepest level the buffer allows and prints it.
+     - A first pass finds how many orders cut at beat 4 port 2 holds with every session held (24, three in
+       each queue of 16 beats). The second sends as many with port 2's reject stream stopped, then seven
+       rejects (cancels for session 9) that fill its reject FIFO, and ports 0 and 1 queue one order on every
+       session. Once the sessions run, the model's late-abort queue must reach every cut but one (23), no
+       beat may pass a beat 0 held by the gate, and every message behind a cut must show beat 0 in *A* + 3.
+       The specified depth of 44 is out of reach. An entry needs an accepted order that was granted before
+       the reject FIFO filled and whose late abort came after, and such orders wait in the port's queues,
+       so the buffer bounds the depth.
      - late-abort queue at its deepest, lanes free at the late abort, V5
    * - top_tb_account_new_ahead
      - Session 2 names a different account on ports 0, 1 and 2 (enforce with a tight credit limit, monitor,

@@ -1,8 +1,8 @@
 // EGRESS TESTS
 
 // SPECIFIED SIZES
-localparam int EgressBufferBeats = 60;  // VoqDepth
-localparam int EgressBufferMsgs = 32;  // VoqMsgs
+localparam int EgressQueueBeats = 16;  // VoqDepth, one queue per (port, session)
+localparam int EgressBufferMsgs = 32;  // VoqMsgs, over all queues of a port
 localparam int EgressAbortGate = 4;  // late-abort entries that still let beat 0 move
 localparam int EgressLaneBeats = 8;  // one message, the most a lane holds before its final beat
 
@@ -252,9 +252,9 @@ task automatic expect_late_aborts(longint count, string name);
                     lpw_model_reject_count(RSN_LATE_ABORT), count));
 endtask
 
-// EVERY BUFFER FULL UNDER RANDOM BACKPRESSURE
-// Sessions are ready a third of the time and reject streams stop in runs, so every port's buffer
-// fills. One message in ten carries a header or tail fault.
+// EVERY PORT STOPPED UNDER RANDOM BACKPRESSURE
+// Sessions are ready a third of the time and reject streams stop in runs, so queues fill and every
+// port is stopped at once. One message in ten carries a header or tail fault.
 task automatic test_egress_full_random();
   longint messages;
   setup_default(6);
@@ -276,7 +276,7 @@ task automatic test_egress_full_random();
     egress_random(1000, 1000);
   end
   $display("full random: %0d cycles with every port stalled in 12 of the last 16", egress_all_full);
-  if (egress_all_full == 0) error("full random: the buffers were never full at once");
+  if (egress_all_full == 0) error("full random: the ports were never stopped at once");
   if (lpw_model_reject_count(RSN_LATE_ABORT) == 0) error("full random: no tail was cut");
   if (lpw_model_reject_count(RSN_FRAMING) == 0) error("full random: no framing fault");
   first_beat_probe("full random");
@@ -364,10 +364,11 @@ task automatic test_egress_drop_between();
 endtask
 
 // CUTS AT A QUEUE HEAD WHILE THE PORT GOES ON
-// Port 0 queues on held session 1 an order, three accepted messages whose tail is cut (tlast on
-// beat 5, no tlast on beat 7, a replace ending at beat 6) and a rejected one ending at beat 4,
-// then sends to every other session. Those leave while session 1 is held, and once it runs every
-// cut leaves aborted in queue order.
+// Port 0 queues on held session 1 an order and an accepted message whose tail ends on beat 5, sends
+// to every other session, and then queues two more accepted cuts (no tlast on beat 7, a replace
+// ending at beat 6) and a rejected one ending at beat 4. The messages to the other sessions leave
+// while session 1 is held, the later ones fill the queue for session 1 and stop the port, and once
+// session 1 runs every cut leaves aborted in queue order.
 task automatic test_egress_cut_at_head();
   longint seqs[$];
   longint others[$];
@@ -385,13 +386,13 @@ task automatic test_egress_cut_at_head();
     others.delete();
     seqs.push_back(send_new(0, 1, 0, 0, dir_token++, 100, 5, 10));
     seqs.push_back(send_msg(0, tail_cut(0, 1, dir_token++, 5, 5)));
+    for (int s = 2; s < 8; s++) others.push_back(send_new(0, s, s % 2, 0, dir_token++, 100, 5, 10));
     seqs.push_back(send_msg(0, tail_cut(0, 1, dir_token++, 9, 5)));
     rejected = send_msg(0, tail_cut(0, 1, dir_token++, 4, 0));
     seqs.push_back(rejected);
     msg = make_order(MSG_REPLACE, 1, 0, 0, replaced, 100, 7 + round, 10, client_of(0));
     msg.last_at = 6;
     seqs.push_back(send_msg(0, msg));
-    for (int s = 2; s < 8; s++) others.push_back(send_new(0, s, s % 2, 0, dir_token++, 100, 5, 10));
     seqs.push_back(send_new(0, 1, 1, 0, dir_token++, 100, 5, 10));
     repeat (200) @(negedge clk);
     foreach (others[i]) begin
@@ -489,7 +490,7 @@ endtask
 
 // KILL INTO BUSY LANES
 // Every session holds live orders. Sessions 0 to 3 accept a fifth of the time, so lanes are mid
-// message, and sessions 4 to 7 are held, so their queues and every port's buffer are full, when
+// message, and sessions 4 to 7 are held, so their queues are full and every port is stopped, when
 // the global kill lands. Then a session kill of a held lane with a full queue.
 task automatic test_egress_kill_busy();
   longint at;
@@ -541,22 +542,23 @@ task automatic test_egress_kill_busy();
 endtask
 
 // RESET WITH EVERY QUEUE FULL
-// Every session is held until each port's buffer is full, then the block is reset with every port
-// offering an access from the first cycle. Nothing from before the reset may leave.
+// Every session is held while each port sends 20 orders over the eight sessions, so the third order
+// for its first session finds that queue full and the port stops. Then the block is reset with every
+// port offering an access from the first cycle. Nothing from before the reset may leave.
 task automatic test_egress_reset_full();
   setup_default(4);
   egress_monitor_start();
   for (int s = 0; s < 8; s++) hold_session(s, 1);
   for (int p = 0; p < 8; p++) egress_beats[p] = 0;
   for (int p = 0; p < 8; p++)
-    for (int i = 0; i < 12; i++) void'(send_new(p, (p + i) % 8, 0, 0, dir_token++, 100, 5, 10));
-  repeat (300) @(negedge clk);
+    for (int i = 0; i < 20; i++) void'(send_new(p, (p + i) % 8, 0, 0, dir_token++, 100, 5, 10));
+  repeat (400) @(negedge clk);
   for (int p = 0; p < 8; p++) begin
     if (!(strat_tvalid[p] && !strat_tready[p]))
       error($sformatf("reset full: port %0d still takes beats with every session held", p));
-    if (egress_beats[p] < EgressBufferBeats + 1)
-      error($sformatf("reset full: port %0d stopped after %0d beats, the buffer holds %0d", p,
-                      egress_beats[p], EgressBufferBeats));
+    if (egress_beats[p] < 8 * EgressQueueBeats + 1)
+      error($sformatf("reset full: port %0d stopped after %0d beats, its eight queues hold %0d", p,
+                      egress_beats[p], 8 * EgressQueueBeats));
   end
   for (int s = 0; s < 8; s++) sess[s].ready_pct = 100;
   @(posedge clk);
@@ -723,16 +725,18 @@ task automatic test_egress_abort_gate();
   check_state(4);
 endtask
 
-// ONE PORT'S BUFFER FULL
-// Port 0 queues three orders on held session 4 and then fills its buffer towards held session 3.
-// The port must take at least the buffer and its input register, and no more than that plus one
-// message in each lane. The other ports go on, and once session 4 runs port 0's queue for it drains
-// and frees room. Then 1-beat framing faults behind an order on held session 3 fill the message
-// count, so exactly the buffer's messages and one more beat 0 are taken.
+// ONE QUEUE FULL
+// Port 0 queues an order on held session 4 and then orders for held session 3 until that queue is
+// full. It must take the order, the queue's beats and one beat in its input register, plus at most
+// what lane 3 holds, while the other ports go on. Once session 4 runs, port 0's queue for it drains
+// and the port stays stopped, since its waiting beat is for the full queue. Then 1-beat framing
+// faults behind orders on held sessions 1 to 4 reach the message count, so exactly the buffer's
+// messages and one more beat 0 are taken.
 task automatic test_egress_buffer_limits();
-  longint to4[3];
+  longint to4;
+  longint held[4];
   longint others[$];
-  longint first, taken, start_beats, start_msgs, held_seq;
+  longint first, taken, start_beats, start_msgs;
   lpw_tb_msg_t msg;
   directed_setup(4);
   egress_monitor_start();
@@ -740,7 +744,7 @@ task automatic test_egress_buffer_limits();
   hold_session(4, 1);
   repeat (4) @(negedge clk);
   start_beats = egress_beats[0];
-  foreach (to4[i]) to4[i] = send_new(0, 4, 0, 0, dir_token++, 100, 5, 10);
+  to4 = send_new(0, 4, 0, 0, dir_token++, 100, 5, 10);
   for (int i = 0; i < 14; i++) void'(send_new(0, 3, i % 2, 0, dir_token++, 100, 5, 10));
   for (int p = 1; p < 8; p++)
     for (int s = 0; s < 8; s++)
@@ -749,9 +753,9 @@ task automatic test_egress_buffer_limits();
   taken = egress_beats[0] - start_beats;
   $display("buffer limits: port 0 took %0d beats with sessions 3 and 4 held", taken);
   if (!(strat_tvalid[0] && !strat_tready[0])) error("buffer limits: port 0 is not stalled");
-  if (taken < EgressBufferBeats + 1 || taken > EgressBufferBeats + 1 + 2 * EgressLaneBeats)
+  if (taken < 8 + EgressQueueBeats + 1 || taken > 8 + EgressQueueBeats + 1 + EgressLaneBeats)
     error($sformatf("buffer limits: port 0 took %0d beats, expected %0d to %0d", taken,
-                    EgressBufferBeats + 1, EgressBufferBeats + 1 + 2 * EgressLaneBeats));
+                    8 + EgressQueueBeats + 1, 8 + EgressQueueBeats + 1 + EgressLaneBeats));
   foreach (others[i])
     if (!left_lane(1 + i / 6, others[i]))
       error($sformatf("buffer limits: port %0d message %0d waits while port 0 is full", 1 + i / 6,
@@ -760,33 +764,33 @@ task automatic test_egress_buffer_limits();
   first = egress_beats[0];
   hold_session(4, 0);
   repeat (150) @(negedge clk);
-  foreach (to4[i]) if (!left_lane(0, to4[i])) error("buffer limits: port 0's queue for session 4 waits");
-  if (egress_beats[0] - first < 3 * 8 - EgressLaneBeats)
-    error($sformatf("buffer limits: port 0 took only %0d beats after session 4 drained",
+  if (!left_lane(0, to4)) error("buffer limits: port 0's queue for session 4 waits");
+  if (egress_beats[0] != first)
+    error($sformatf("buffer limits: port 0 took %0d beats while its beat for the full queue waits",
                     egress_beats[0] - first));
   hold_session(3, 0);
   drain();
   check_state(4);
 
   // message count
-  hold_session(3, 1);
+  for (int s = 1; s < 5; s++) hold_session(s, 1);
   repeat (4) @(negedge clk);
   start_msgs = egress_starts[0];
-  held_seq = send_new(0, 3, 0, 0, dir_token++, 100, 5, 10);
+  foreach (held[i]) held[i] = send_new(0, i + 1, 0, 0, dir_token++, 100, 5, 10);
   for (int i = 0; i < EgressBufferMsgs + 8; i++) begin
-    msg = make_order(MSG_NEW, 3, 0, 0, dir_token++, 100, 5, 10, client_of(0));
+    msg = make_order(MSG_NEW, 8'(1 + i % 4), 0, 0, dir_token++, 100, 5, 10, client_of(0));
     msg.last_at = 0;
     void'(send_msg(0, msg));
   end
   repeat (500) @(negedge clk);
   taken = egress_starts[0] - start_msgs;
-  $display("buffer limits: port 0 started %0d messages with session 3 held", taken);
+  $display("buffer limits: port 0 started %0d messages with sessions 1 to 4 held", taken);
   if (taken != EgressBufferMsgs + 1)
     error($sformatf("buffer limits: port 0 took beat 0 of %0d messages, expected %0d", taken,
                     EgressBufferMsgs + 1));
-  hold_session(3, 0);
+  for (int s = 1; s < 5; s++) hold_session(s, 0);
   drain();
-  expect_reason(0, held_seq, RSN_ACCEPT, 1);
+  foreach (held[i]) expect_reason(0, held[i], RSN_ACCEPT, 1);
   if (count_reason(RSN_FRAMING) != EgressBufferMsgs + 8)
     error($sformatf("buffer limits: %0d FRAMING verdicts, expected %0d", count_reason(RSN_FRAMING),
                     EgressBufferMsgs + 8));
@@ -1157,10 +1161,10 @@ endtask
 // The queue fills only while the reject FIFO has no room, and beat 0 stops once it holds five
 // entries, so it is deepest when every message the port holds on held sessions is an accepted order
 // cut at beat 4, seven rejects behind them fill the reject FIFO, and the sessions then run at once.
-// A first pass finds how many such orders port 2 holds with every session held. The second sends
-// one fewer, so the rejects (cancels for session 9, which go into no queue) get through, and the
-// queue must then hold every cut but the one that takes the reject FIFO's last entry. Ports 0 and 1
-// wait on every lane behind the cuts and must start two cycles after each late abort.
+// A first pass finds how many such orders port 2 holds with every session held. The second sends as
+// many, so that the rejects (cancels for session 9, which go into no queue) still get through, and
+// the queue must then hold every cut but the one that takes the reject FIFO's last entry. Ports 0
+// and 1 wait on every lane behind the cuts and must start two cycles after each late abort.
 task automatic test_egress_abort_depth();
   longint first_started, next_seq;
   longint cut_seqs[$];
@@ -1199,7 +1203,9 @@ task automatic test_egress_abort_depth();
   for (int s = 0; s < 8; s++) hold_session(s, 1);
   rej_ready_pct[2] = 0;
   repeat (4) @(negedge clk);
-  cuts = fit - 1;
+  // Messages for session 9 need only a message count below the limit, so the rejects pass a full
+  // queue of held cuts unless the count was what stopped the first pass.
+  cuts = fit < EgressBufferMsgs ? fit : fit - 1;
   for (int i = 0; i < cuts; i++) cut_seqs.push_back(send_msg(2, tail_cut(2, i % 8, dir_token++, 4, 5)));
   foreach (rejected[i]) rejected[i] = send_cancel(2, 9, dir_token++);
   next_seq = send_new(2, 0, 0, 0, dir_token++, 100, 5, 10);
