@@ -113,7 +113,8 @@ arrived back to back, its lane was idle at *G*, and the previous message of its 
 a message must show its beat 0 on the session port in *G* + 3, at most 8 cycles after its first beat. Right
 behind a cut message on its lane, beat 0 is due in *A* + 3 after a late abort taken in *A* (the cycle comes from
 the model's late-abort arbiter), or in max(*C*, *V*) + 4 after a rejected cut, where *C* is one cycle before the
-cut beat was first valid. Behind FRAMING or BAD_TYPE drop entries of its own queue, beat 0 is due in *D* + *k* +
+cut beat was first valid. A cut can reach its lane before its verdict, so the model's outcome of the cut, not
+the verdict known when the cut beat left, decides which rule applies. Behind FRAMING or BAD_TYPE drop entries of its own queue, beat 0 is due in *D* + *k* +
 3 for the last of them, with *D* and *k* taken from the drop rule of the specification. That rule needs the
 previous message of the queue to have ended on its lane by the drop's grant, the previous message not to be cut,
 and every drop entry to end on its ``tlast`` by beat 3. A message behind any other drop entry is not checked.
