@@ -552,13 +552,13 @@ port held back by its own reject stream, and every port while the audit stream i
 model predicts this from the ``tready`` of those streams.
 
 A strategy port takes each beat into an input register and moves it in the next cycle into the payload buffer
-of that port, onto the queue of the session named in the message's beat 0. The buffer has one queue of 16 beats
+of that port, onto the queue of the session named in the message's beat 0. The buffer has one queue of 8 beats
 for each session (``VoqDepth``), and it holds at most 32 messages over all its queues (``VoqMsgs``). A message
 whose session is 8 or more goes into no queue, and its beats are discarded as they move. A strategy port holds
 ``tready`` low for a beat when any of the following holds.
 
 * The input register holds a beat that cannot move in this cycle. A beat can move when the queue of its
-  message's session holds fewer than 16 beats at the start of the cycle. Beat 0 also needs fewer than 32
+  message's session holds fewer than 8 beats at the start of the cycle. Beat 0 also needs fewer than 32
   messages in the buffer and at most 4 entries in the port's late-abort queue. A beat counts in its queue from
   the cycle after it moves until it leaves toward egress or is discarded. A message counts in the buffer from
   the cycle after its beat 0 moves until its last beat leaves or is discarded. A beat that leaves a queue makes
