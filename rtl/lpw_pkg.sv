@@ -16,7 +16,7 @@ package lpw_pkg;
   localparam int unsigned InitCycles = 4096;  // largest swept table depth in words
   localparam int unsigned RejFifoDepth = 8;  // reject messages per port
   localparam int unsigned AuditDepth = 32;  // audit records
-  localparam int unsigned VoqDepth = 16;  // beats per (port, session) payload queue
+  localparam int unsigned VoqDepth = 8;  // beats per (port, session) payload queue
   localparam int unsigned VoqMsgs = 32;  // messages per port payload buffer
   localparam int unsigned LateSlack = 4;  // late aborts a port may hold and still take a message
   localparam int unsigned ReleaseDepth = 4;  // internal releases waiting for a report cycle

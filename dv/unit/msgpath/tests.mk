@@ -21,6 +21,7 @@ $(eval $(call msgpath_build,ingress,tb_lpw_ingress,))
 $(eval $(call msgpath_build,ingress_small,tb_lpw_ingress,-GPayReadyPercent=15))
 $(eval $(call msgpath_build,egress,tb_lpw_msgpath,))
 $(eval $(call msgpath_build,egress_small,tb_lpw_msgpath,-GVoqDepth=4 -GVoqMsgs=4 -GRejFifoDepth=4 -GCancelQueueDepth=2))
+$(eval $(call msgpath_build,egress_deep,tb_lpw_msgpath,-GVoqDepth=16))
 
 # arbiter and strategy ports
 $(eval $(call msgpath_test,arb_random,ingress,tb_lpw_ingress,random,1))
@@ -42,9 +43,10 @@ $(eval $(call msgpath_test,egress_small_random,egress_small,tb_lpw_msgpath,rando
 $(eval $(call msgpath_test,egress_small_rejstall,egress_small,tb_lpw_msgpath,rejstall,9))
 
 # payload queues per (port, session)
+# Drop and stall-other queue more than one message behind a held lane, which takes 16 beats a queue.
 $(eval $(call msgpath_test,voq_hol,egress,tb_lpw_msgpath,hol,10))
-$(eval $(call msgpath_test,voq_drop,egress,tb_lpw_msgpath,drop,11))
+$(eval $(call msgpath_test,voq_drop,egress_deep,tb_lpw_msgpath,drop,11))
 $(eval $(call msgpath_test,voq_head_abort,egress,tb_lpw_msgpath,headabort,12))
-$(eval $(call msgpath_test,voq_stall_other,egress,tb_lpw_msgpath,stallother,13))
+$(eval $(call msgpath_test,voq_stall_other,egress_deep,tb_lpw_msgpath,stallother,13))
 $(eval $(call msgpath_test,voq_late_cuts,egress,tb_lpw_msgpath,latecut,14))
 $(eval $(call msgpath_test,voq_small_backpressure,egress_small,tb_lpw_msgpath,backpressure,15))
