@@ -251,9 +251,11 @@ Tests
        One is accepted and the other gets POSITION_SET_FULL.
      - model checking, two misses into one set, R3
    * - top_tb_hold_bound
-     - Four ports send replaces and cancels of one order for 300 cycles, one grant in every order cycle, while
-       a fill for it arrives. The owner's replaces are at the filled quantity, so they show REPLACE_HELD while
-       the fill waits. The next report on the session finishes within 22 cycles of the fill.
+     - Four ports send replaces and cancels of one order for 300 cycles while a fill for it arrives. Lane 0
+       carries them all, so only the owner's first two replaces are granted eight cycles apart, and the fill
+       comes two cycles after the stream starts to be held between them. The owner's replaces are at the
+       filled quantity, so the second shows REPLACE_HELD. The next report on the session finishes within 22
+       cycles of the fill.
      - model checking, hold bound
    * - top_tb_reject_new_replace_pending
      - An exchange reject of a new order with a replace pending closes it. Its key gives DUP_TOKEN and
@@ -329,13 +331,15 @@ Tests
        ``otab_walker_sets`` covers the order table fault at unit level.
      - lane order after a kill event, order table assertions under a sweep
    * - top_tb_session_held
-     - Port 0 sends two orders to session 3, whose ``tready`` is held low for 400 cycles, and then 21 orders
-       to the other sessions. Each of those leaves while session 3 is held, at most 8 cycles after its first
-       beat. Session 3 then drains its two orders in order.
+     - Port 0 sends an order to session 3, whose ``tready`` is held low for 400 cycles, then 21 orders to the
+       other sessions and a second order to session 3, which waits since the first fills that queue. Each of
+       the 21 leaves while session 3 is held, at most 8 cycles after its first beat. Session 3 then drains its
+       two orders in order.
      - payload queues per session, first beat latency
    * - top_tb_v2_lane_held
      - Port 1 holds lane 3 with a stalled tail (``STALL_LIMIT`` = 0). Port 0 sends A1 to session 3, then a
-       rejected order and B1 to session 5, a rejected order to session 3, a bad session and a cancel of B1.
+       rejected order and B1 to session 5, a bad session, a cancel of B1 and a rejected order to session 3,
+       which waits since A1 fills that queue.
        Session 5 and the reject stream go on while lane 3 is held, and B1 starts before A1. The scoreboard
        still checks order on each session and on the reject stream.
      - V2, per-port order
@@ -354,9 +358,11 @@ Tests
        and its final beat at *V* + 1.
      - full queues, drop entries and cuts under backpressure, first beat after full queues
    * - top_tb_egress_drop_between
-     - On held session 2, port 0 queues an accepted order, a message that is not forwarded (each of FRAMING,
-       BAD_TYPE, BAD_SESSION, a new order ending at beat 3 and a cancel running past beat 3), a rejected
-       order and an accepted order, with an order to session 4 and one from port 1 in between. Then 24 such
+     - On held session 2, port 0 queues an accepted order, sends an order to session 4, and then queues a
+       message that is not forwarded (each of FRAMING, BAD_TYPE, BAD_SESSION, a new order ending at beat 3
+       and a cancel running past beat 3), a rejected order and an accepted order, with one from port 1 in
+       between. The first order fills port 0's queue for session 2, so the order to session 4 goes ahead of
+       the rest. Then 24 such
        groups with session 2 ready a quarter of the time. Every verdict reaches its own message and session 2
        keeps the port's order.
      - drop entries in a session queue, R7
@@ -389,7 +395,7 @@ Tests
      - kill barrier against busy lanes and full queues
    * - top_tb_egress_reset_full
      - Every session is held while each port sends 20 orders over the eight sessions, until every port has
-       stopped with at least 129 beats taken (eight queues of 16 beats and the input register). Then the
+       stopped with at least 65 beats taken (eight queues of 8 beats and the input register). Then the
        block is reset with every port offering an access from cycle 0. Nothing from before the reset leaves, one
        order per port shows its first beat within 8 cycles and its final beat at *V* + 1, and random traffic
        follows.
@@ -406,17 +412,17 @@ Tests
        whichever is later, which is *G* + 4 behind each of the five four-beat drop entries.
      - first beat behind a drop entry
    * - top_tb_egress_abort_gate
-     - Port 2 stops its reject stream, fills its reject FIFO with six rejects and has ten accepted orders cut
-       on sessions 1 to 7, which leaves more than four entries in its late-abort queue. Its next message must
+     - Port 2 stops its reject stream, fills its reject FIFO with six rejects and has seven accepted orders
+       cut on sessions 1 to 7, which leaves five entries in its late-abort queue. Its next message must
        not get past beat 0 while ports 0 and 1 go on over the same sessions. A monitor checks in every test
        that runs it that no beat is taken behind a beat 0 that could not move.
      - late-abort queue gate on beat 0, V5
    * - top_tb_egress_buffer_limits
      - Port 0 sends one order to held session 4 and then orders to held session 3 until that queue is full.
-       It must take at least 25 beats (the order, the queue's 16 and the input register) and at most 33 (one
+       It must take at least 17 beats (the order, the queue's 8 and the input register) and at most 25 (one
        message more in lane 3), and the other ports go on. Once session 4 runs, port 0's order for it leaves
        and the port takes no further beat, because its waiting beat is for the full queue. Then 40 one-beat
-       framing faults behind orders on held sessions 1 to 4: exactly 33 first beats are taken, the buffer's
+       framing faults behind a cancel on each held session: exactly 33 first beats are taken, the buffer's
        32 messages and one more.
      - queue size in beats, buffer size in messages, a full queue stops only its own port
    * - top_tb_egress_reset_mid_message
@@ -437,11 +443,11 @@ Tests
        follower.
      - lane release after a cut, to the cycle
    * - top_tb_egress_walker_pick
-     - Session 6 is held with port 0's order A on its lane and six other live orders, and a session kill
-       queues a walker cancel for each of the seven. Ports 1 to 7 and then port 0 send to session 6. With the kill active the lane
-       must send A, the seven cancels, port 0 and ports 1 to 7, because a cancel pick sets the pointer to 0.
-       With the kill cleared before the session runs it must send A, ports 1 to 7, one cancel (requester 8),
-       port 0 and the other six cancels.
+     - Session 6 is held with six live orders and port 0's cancel A of an unknown token on its lane, and a
+       session kill queues a walker cancel for each of the six. Ports 1 to 7 and then port 0 send to session
+       6. With the kill active the lane must send A, the six walker cancels, port 0 and ports 1 to 7, because
+       a cancel pick sets the pointer to 0. With the kill cleared before the session runs it must send A,
+       ports 1 to 7, one walker cancel (requester 8), port 0 and the other five.
      - lane pick between ports and the walker cancel queue, cancel priority during a kill
    * - top_tb_egress_abort_depth
      - A first pass finds how many orders cut at beat 4 port 2 holds with every session held (24, three in
@@ -457,7 +463,8 @@ Tests
      - Session 2 names a different account on ports 0, 1 and 2 (enforce with a tight credit limit, monitor,
        killed). Ports 0 and 1 send new orders for one key in consecutive slots, the first rejected and the
        second accepted, and port 1 follows with a replace or a cancel one to four slots behind, set by filler
-       messages from the other ports. A replace within two slots gets ACCOUNT_UNSETTLED, a later one is
+       messages from the other ports. Port 1's new order ends on beat 4, so the header of the replace fits
+       behind it in the queue of 8 beats, and its late abort waits for the replace's report hold. A replace within two slots gets ACCOUNT_UNSETTLED, a later one is
        checked against the monitor account, and a cancel is never rejected for its account.
      - account of a cancel or replace, first ordering
    * - top_tb_account_closed_behind

@@ -1116,7 +1116,8 @@ void Model::push_verdict(StratMsg &msg) {
   info.verdict_cycle = msg.verdict_cycle;
   info.waited = msg.waited;
   info.token = msg.token();
-  if (!msg.forwarded && !msg.tail_discarded) info.drop_beats = int(msg.beats.size());
+  if (msg.session() >= kSessions) info.drop_beats = -1;
+  else if (!msg.forwarded && !msg.tail_discarded) info.drop_beats = int(msg.beats.size());
   verdicts.push_back(info);
   msg.verdict_given = true;
 }

@@ -351,7 +351,7 @@ struct VerdictInfo {
   i64 verdict_cycle = 0;
   int waited = 0;
   u32 token = 0;
-  int drop_beats = 0;  // beats of a message that is not forwarded, 0 when its tail ran on
+  int drop_beats = 0;  // beats of a message that is not forwarded, 0 when its tail ran on, -1 in no queue
 };
 
 class Model {

@@ -931,7 +931,9 @@ task automatic test_hold_bound();
       else void'(send_replace(p, 0, 0, 32'h70, 100, 3, 10));
     end
   end
-  repeat (20) @(negedge clk);
+  // All replaces of the key share lane 0, so only the owner's first two are granted eight cycles
+  // apart. The fill comes right away, to be held between them and meet the second.
+  repeat (2) @(negedge clk);
   sent = sess[0].reports_sent;
   report(0, RPT_FILL, 0, 32'h70, 1, 0);
   for (int i = 0; i < 3; i++) report(0, RPT_FILL, 0, 32'h71, 1, 0);

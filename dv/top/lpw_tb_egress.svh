@@ -1,7 +1,7 @@
 // EGRESS TESTS
 
 // SPECIFIED SIZES
-localparam int EgressQueueBeats = 16;  // VoqDepth, one queue per (port, session)
+localparam int EgressQueueBeats = 8;  // VoqDepth, one queue per (port, session)
 localparam int EgressBufferMsgs = 32;  // VoqMsgs, over all queues of a port
 localparam int EgressAbortGate = 4;  // late-abort entries that still let beat 0 move
 localparam int EgressLaneBeats = 8;  // one message, the most a lane holds before its final beat
@@ -284,9 +284,10 @@ task automatic test_egress_full_random();
 endtask
 
 // DROP ENTRIES BETWEEN QUEUED MESSAGES OF ONE SESSION
-// Port 0 queues an accepted order, a message that is not forwarded, a rejected order and another
-// accepted order on held session 2, with an order to session 4 among them. Port 1 adds its own
-// message to session 2. Each verdict must reach its own message.
+// Port 0 queues an accepted order on held session 2, sends an order to session 4, and then queues a
+// message that is not forwarded, a rejected order and another accepted order on session 2. The first
+// order fills the queue, so the port waits for session 2 from the second message on. Port 1 adds its
+// own message to session 2. Each verdict must reach its own message.
 task automatic test_egress_drop_between();
   lpw_tb_msg_t drop;
   longint seqs[$];
@@ -301,6 +302,7 @@ task automatic test_egress_drop_between();
     repeat (4) @(negedge clk);
     seqs.delete();
     seqs.push_back(send_new(0, 2, 0, 0, dir_token++, 100, 5, 10));
+    side_seq[variant] = send_new(0, 4, 1, 0, dir_token++, 100, 5, 10);
     case (variant)
       0: begin
         drop = make_order(MSG_NEW, 2, 0, 0, dir_token++, 100, 5, 10, client_of(0));
@@ -322,7 +324,6 @@ task automatic test_egress_drop_between();
       end
     endcase
     drop_seq[variant] = send_msg(0, drop);
-    side_seq[variant] = send_new(0, 4, 1, 0, dir_token++, 100, 5, 10);
     seqs.push_back(send_new(0, 2, 1, 0, dir_token++, 100, 0, 10));
     other_seq[variant] = send_new(1, 2, 0, 0, dir_token++, 100, 5, 10);
     seqs.push_back(send_new(0, 2, 0, 0, dir_token++, 100, 5, 10));
@@ -364,8 +365,8 @@ task automatic test_egress_drop_between();
 endtask
 
 // CUTS AT A QUEUE HEAD WHILE THE PORT GOES ON
-// Port 0 queues on held session 1 an order and an accepted message whose tail ends on beat 5, sends
-// to every other session, and then queues two more accepted cuts (no tlast on beat 7, a replace
+// Port 0 queues on held session 1 an accepted message whose tail ends on beat 5, sends to every
+// other session, and then queues an order, two more accepted cuts (no tlast on beat 7, a replace
 // ending at beat 6) and a rejected one ending at beat 4. The messages to the other sessions leave
 // while session 1 is held, the later ones fill the queue for session 1 and stop the port, and once
 // session 1 runs every cut leaves aborted in queue order.
@@ -384,9 +385,9 @@ task automatic test_egress_cut_at_head();
     repeat (4) @(negedge clk);
     seqs.delete();
     others.delete();
-    seqs.push_back(send_new(0, 1, 0, 0, dir_token++, 100, 5, 10));
     seqs.push_back(send_msg(0, tail_cut(0, 1, dir_token++, 5, 5)));
     for (int s = 2; s < 8; s++) others.push_back(send_new(0, s, s % 2, 0, dir_token++, 100, 5, 10));
+    seqs.push_back(send_new(0, 1, 0, 0, dir_token++, 100, 5, 10));
     seqs.push_back(send_msg(0, tail_cut(0, 1, dir_token++, 9, 5)));
     rejected = send_msg(0, tail_cut(0, 1, dir_token++, 4, 0));
     seqs.push_back(rejected);
@@ -676,13 +677,13 @@ task automatic test_egress_first_beat_cut();
 endtask
 
 // LATE-ABORT QUEUE ABOVE ITS GATE
-// Port 2 fills its reject FIFO with six rejects while its reject stream is stopped, then ten of its
-// accepted orders are cut on sessions 1 to 7. Their late aborts leave more than four entries in the
-// port's late-abort queue, so the port's next message must not get past beat 0, while ports 0 and 1
+// Port 2 fills its reject FIFO with six rejects while its reject stream is stopped, then seven of its
+// accepted orders are cut on sessions 1 to 7. Their late aborts leave five entries in the port's
+// late-abort queue, so the port's next message must not get past beat 0, while ports 0 and 1
 // go on over the same sessions.
 task automatic test_egress_abort_gate();
-  int cut_sessions[10] = '{1, 2, 3, 4, 5, 6, 7, 1, 2, 3};
-  longint cut[10];
+  int cut_sessions[7] = '{1, 2, 3, 4, 5, 6, 7};
+  longint cut[7];
   longint rejected[6];
   longint others[$];
   longint next_seq, released_at;
@@ -719,7 +720,7 @@ task automatic test_egress_abort_gate();
   foreach (cut[i]) expect_reason(2, cut[i], RSN_ACCEPT, 1);
   foreach (rejected[i]) expect_reason(2, rejected[i], RSN_QTY_ZERO, 0);
   expect_reason(2, next_seq, RSN_UNKNOWN_TOKEN, 0);
-  expect_late_aborts(10, "abort gate");
+  expect_late_aborts(7, "abort gate");
   check_state(4);
   close_all();
   check_state(4);
@@ -730,11 +731,12 @@ endtask
 // full. It must take the order, the queue's beats and one beat in its input register, plus at most
 // what lane 3 holds, while the other ports go on. Once session 4 runs, port 0's queue for it drains
 // and the port stays stopped, since its waiting beat is for the full queue. Then 1-beat framing
-// faults behind orders on held sessions 1 to 4 reach the message count, so exactly the buffer's
-// messages and one more beat 0 are taken.
+// faults behind a cancel on each held session reach the message count, so exactly the buffer's
+// messages and one more beat 0 are taken. A cancel leaves room for the faults in its queue where an
+// order would fill it.
 task automatic test_egress_buffer_limits();
   longint to4;
-  longint held[4];
+  longint held[8];
   longint others[$];
   longint first, taken, start_beats, start_msgs;
   lpw_tb_msg_t msg;
@@ -773,24 +775,24 @@ task automatic test_egress_buffer_limits();
   check_state(4);
 
   // message count
-  for (int s = 1; s < 5; s++) hold_session(s, 1);
+  for (int s = 0; s < 8; s++) hold_session(s, 1);
   repeat (4) @(negedge clk);
   start_msgs = egress_starts[0];
-  foreach (held[i]) held[i] = send_new(0, i + 1, 0, 0, dir_token++, 100, 5, 10);
+  foreach (held[i]) held[i] = send_cancel(0, i, dir_token++);
   for (int i = 0; i < EgressBufferMsgs + 8; i++) begin
-    msg = make_order(MSG_NEW, 8'(1 + i % 4), 0, 0, dir_token++, 100, 5, 10, client_of(0));
+    msg = make_order(MSG_NEW, 8'(i % 8), 0, 0, dir_token++, 100, 5, 10, client_of(0));
     msg.last_at = 0;
     void'(send_msg(0, msg));
   end
   repeat (500) @(negedge clk);
   taken = egress_starts[0] - start_msgs;
-  $display("buffer limits: port 0 started %0d messages with sessions 1 to 4 held", taken);
+  $display("buffer limits: port 0 started %0d messages with every session held", taken);
   if (taken != EgressBufferMsgs + 1)
     error($sformatf("buffer limits: port 0 took beat 0 of %0d messages, expected %0d", taken,
                     EgressBufferMsgs + 1));
-  for (int s = 1; s < 5; s++) hold_session(s, 0);
+  for (int s = 0; s < 8; s++) hold_session(s, 0);
   drain();
-  foreach (held[i]) expect_reason(0, held[i], RSN_ACCEPT, 1);
+  foreach (held[i]) expect_reason(0, held[i], RSN_UNKNOWN_TOKEN, 0);
   if (count_reason(RSN_FRAMING) != EgressBufferMsgs + 8)
     error($sformatf("buffer limits: %0d FRAMING verdicts, expected %0d", count_reason(RSN_FRAMING),
                     EgressBufferMsgs + 8));
@@ -1092,12 +1094,13 @@ task automatic test_egress_cut_free();
 endtask
 
 // WALKER CANCELS AT LANE PICKS
-// Session 6 holds six live orders and is held. Port 0 takes lane 6 with A, and a session kill queues
-// a walker cancel for A and the six. Then ports 1 to 7 and port 0 (B) send to session 6 and the
-// session runs. While the kill is active the cancel queue wins every pick and each cancel pick sets
-// the pointer to 0, so B leaves ahead of ports 1 to 7. In the second part the kill is cleared before
-// the session runs, so the cancel queue is requester 8 in turn: ports 1 to 7, one cancel, B, then
-// the other cancels.
+// Session 6 holds six live orders and is held. Port 0 takes lane 6 with A, a cancel of an unknown
+// token short enough to leave room in its queue for B's header, and a session kill queues a walker
+// cancel for each of the six. Then ports 1 to 7 and port 0 (B) send to session 6 and the session
+// runs. While the kill is active the cancel queue wins every pick and each cancel pick sets the
+// pointer to 0, so B leaves ahead of ports 1 to 7. In the second part the kill is cleared before the
+// session runs, so the cancel queue is requester 8 in turn: ports 1 to 7, one cancel, B, then the
+// other cancels.
 task automatic test_egress_walker_pick();
   longint at, head_seq;
   string expected[$];
@@ -1108,7 +1111,7 @@ task automatic test_egress_walker_pick();
     drain();
     hold_session(6, 1);
     repeat (4) @(negedge clk);
-    head_seq = send_new(0, 6, 1, 0, dir_token++, 100, 1, 10);
+    head_seq = send_cancel(0, 6, dir_token++);
     repeat (60) @(negedge clk);
     if (!sess_tvalid[6]) error($sformatf("walker pick %0d: port 0 did not take lane 6", part));
     walker_kill(1, 6, at);
@@ -1127,13 +1130,13 @@ task automatic test_egress_walker_pick();
     expected.delete();
     expected.push_back("port 0");
     if (part == 0) begin
-      repeat (7) expected.push_back("walker");
+      repeat (6) expected.push_back("walker");
       for (int p = 0; p < 8; p++) expected.push_back($sformatf("port %0d", p));
     end else begin
       for (int p = 1; p < 8; p++) expected.push_back($sformatf("port %0d", p));
       expected.push_back("walker");
       expected.push_back("port 0");
-      repeat (6) expected.push_back("walker");
+      repeat (5) expected.push_back("walker");
     end
     seen.delete();
     foreach (lane_log[6][i])
@@ -1191,7 +1194,8 @@ task automatic test_egress_abort_depth();
     @(negedge clk);
     stalled_for = strat_tvalid[2] && !strat_tready[2] ? stalled_for + 1 : 0;
   end
-  fit = int'(strat[2].started - first_started) - (strat[2].active ? 1 : 0);
+  // The last message taken can still sit in the input register, so it is not counted.
+  fit = int'(strat[2].started - first_started) - (strat[2].active ? 1 : 0) - 1;
   first_cuts = sent;
   $display("abort depth: port 2 holds %0d orders cut at beat 4 with every session held", fit);
   if (stalled_for < 100) error("abort depth: port 2 never stalled");
@@ -1203,9 +1207,9 @@ task automatic test_egress_abort_depth();
   for (int s = 0; s < 8; s++) hold_session(s, 1);
   rej_ready_pct[2] = 0;
   repeat (4) @(negedge clk);
-  // Messages for session 9 need only a message count below the limit, so the rejects pass a full
-  // queue of held cuts unless the count was what stopped the first pass.
-  cuts = fit < EgressBufferMsgs ? fit : fit - 1;
+  // Messages for session 9 need only a message count below the limit, so the rejects pass full
+  // queues of held cuts.
+  cuts = fit < EgressBufferMsgs ? fit : EgressBufferMsgs - 1;
   for (int i = 0; i < cuts; i++) cut_seqs.push_back(send_msg(2, tail_cut(2, i % 8, dir_token++, 4, 5)));
   foreach (rejected[i]) rejected[i] = send_cancel(2, 9, dir_token++);
   next_seq = send_new(2, 0, 0, 0, dir_token++, 100, 5, 10);

@@ -28,6 +28,7 @@ task automatic arbiter_after(int port);
 endtask
 
 // ONE SESSION HELD WHILE THE PORT STREAMS TO THE OTHERS
+// The second order for session 3 goes last, because the first fills that queue.
 task automatic test_session_held();
   longint held[2];
   longint others[$];
@@ -38,7 +39,6 @@ task automatic test_session_held();
   repeat (4) @(negedge clk);
   sent_at = cycle;
   held[0] = send_new(0, 3, 0, 0, dir_token++, 100, 5, 10);
-  held[1] = send_new(0, 3, 1, 0, dir_token++, 100, 5, 10);
   for (int i = 0; i < 21; i++) begin
     int session;
     session = i % 7;
@@ -46,6 +46,7 @@ task automatic test_session_held();
     others_session.push_back(session);
     others.push_back(send_new(0, session, i % 2, 0, dir_token++, 100, 5, 10));
   end
+  held[1] = send_new(0, 3, 1, 0, dir_token++, 100, 5, 10);
   while (cycle - sent_at < 400) @(negedge clk);
 
   foreach (others[i]) begin
@@ -72,8 +73,9 @@ endtask
 
 // LANE 3 HELD: A LATER MESSAGE TO SESSION 5 LEAVES FIRST
 // Port 1 holds lane 3 with a message whose tail stalls, and the stall cut is off. Port 0 then sends A1 to
-// session 3, a rejected message and B1 to session 5, a rejected message to session 3, one with a bad
-// session and a cancel of B1. Session 5 and the reject stream go on, session 3 keeps its order.
+// session 3, a rejected message and B1 to session 5, one with a bad session, a cancel of B1 and a
+// rejected message to session 3, which waits since A1 fills that queue. Session 5 and the reject stream
+// go on, session 3 keeps its order.
 task automatic test_v2_lane_held();
   lpw_tb_msg_t msg;
   longint x, a1, r1, b1, a2, c1, b2;
@@ -91,15 +93,15 @@ task automatic test_v2_lane_held();
   a1 = send_new(0, 3, 0, 0, dir_token++, 100, 5, 10);
   r1 = send_new(0, 5, 0, 0, dir_token++, 100, 0, 10);
   b1 = send_new(0, 5, 0, 0, dir_token++, 100, 5, 10);
-  a2 = send_new(0, 3, 0, 0, dir_token++, 100, 0, 10);
   c1 = send_new(0, 9, 0, 0, dir_token++, 100, 5, 10);
   b2 = send_cancel(0, 5, token_b1);
+  a2 = send_new(0, 3, 0, 0, dir_token++, 100, 0, 10);
   repeat (250) @(negedge clk);
 
   if (!left_lane(0, r1) || !left_lane(0, b1) || !left_lane(0, b2))
     error("lane held: port 0's messages to session 5 wait behind lane 3");
   if (reached_lane(0, a1) || reached_lane(0, a2)) error("lane held: session 3 started while held");
-  if (rejects_seen < 3) error("lane held: port 0's rejects wait behind lane 3");
+  if (rejects_seen < 2) error("lane held: port 0's rejects wait behind lane 3");
 
   strat[1].release_stall = 1;
   drain();
@@ -208,7 +210,10 @@ endtask
 // Ordering 1: two new orders of one key from ports 0 and 1 in consecutive slots, the first rejected on
 // its credit limit and the second accepted in monitor mode, then a replace and a cancel of the key from
 // port 1 zero to three slots later. The arbiter pointer is set so that port 1's new order waits behind
-// the other ports' fillers, which lets its own replace follow it closely.
+// the other ports' fillers, which lets its own replace follow it closely. Port 1's new order ends on
+// beat 4, because a whole order would fill its queue of 8 beats for session 2 until its grant and
+// hold the replace's header back by three slots. The replace's window holds the release of the cut
+// until the replace has read the record.
 task automatic test_account_new_ahead();
   int unsettled_seen, settled_seen;
   account_setup();
@@ -218,13 +223,16 @@ task automatic test_account_new_ahead();
     for (int use_cancel = 0; use_cancel < 2; use_cancel++) begin
       int unsigned token;
       longint n1, n2, r;
+      lpw_tb_msg_t cut_new;
       token = dir_token++;
       arbiter_after(1);
       even_cycle();
       for (int p = 3; p < 8; p++) void'(send_cancel(p, 0, 32'hFFFF_FE00 + p));
       for (int e = 0; e < extra; e++) void'(send_cancel(3 + e, 0, 32'hFFFF_FD00 + e));
       n1 = send_new(0, 2, 0, 0, token, 100, 50, 30);
-      n2 = send_new(1, 2, 0, 0, token, 100, 5, 20);
+      cut_new = make_order(MSG_NEW, 2, 0, 0, token, 100, 5, 20, client_of(1));
+      cut_new.last_at = 4;
+      n2 = send_msg(1, cut_new);
       if (use_cancel) r = send_cancel(1, 2, token);
       else r = send_replace(1, 2, 0, token, 100, 40, 20);
       drain();

@@ -379,7 +379,9 @@ module lpw_tb_top #(
             12 + 2 * waited
             ));
     end
-    if (reason == RSN_FRAMING || reason == RSN_BAD_TYPE) begin
+    // The record keeps three bits of the session, so a drop entry for session 8 or more, which goes
+    // into no queue, is told apart by the model.
+    if ((reason == RSN_FRAMING || reason == RSN_BAD_TYPE) && dropped_beats >= 0) begin
       drop_grants[port][int'(beat0[23:21])].push_back(grant_cycle);
       drop_beats[port][int'(beat0[23:21])].push_back(dropped_beats);
     end
