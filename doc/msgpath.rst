@@ -138,24 +138,61 @@ Egress
 Payload buffers
 ~~~~~~~~~~~~~~~
 
-Each strategy port has a payload buffer, ``lpw_egress_voq``, of ``VoqDepth`` beat slots shared by one linked
-queue per session. A slot holds the beat and its ``tlast``, and a link to the next slot of its queue. Each
-queue keeps a head, a tail and a beat count, and a used bit per slot marks the free slots. A beat that enters
-takes the lowest free slot, found from the registered used bits, and is linked behind the tail of its queue.
-Each queue's head slot drives its lane directly, and a beat that leaves frees its slot at the end of the
-cycle. A beat moves from the input register into the buffer when, at the start of the cycle, the buffer holds
-fewer than ``VoqDepth`` beats, and for beat 0 also fewer than ``VoqMsgs`` messages and at most ``LateSlack``
-entries in the port's late-abort queue. A message counts from beat 0 until its last beat leaves. Room is judged
-on registered levels only, so the ready path back to the strategy port never passes through a lane.
+Each strategy port has a payload buffer, ``lpw_egress_voq``, made of one ``lpw_fifo`` per session with
+``VoqDepth`` entries of a beat and its ``tlast``. Each FIFO is written only by its port's input register and read
+only by its own lane, so every array has one write port and one read port, and the lane's 8:1 multiplexer over
+ports sits behind a ``VoqDepth``:1 read multiplexer per queue. A beat moves from the input register into the
+queue of its message's session when, at the start of the cycle, that queue holds fewer than ``VoqDepth`` beats,
+and for beat 0 also when the port holds fewer than ``VoqMsgs`` messages and at most ``LateSlack`` entries in its
+late-abort queue. A message counts from beat 0 until its last beat leaves. Room is judged on the registered
+levels only (the FIFO's ``in_ready_o`` never depends on its ``out_ready_i``), so the ready path back to the
+strategy port never passes through a lane. Beats for other sessions wait behind a beat for a full queue,
+because the input register passes the port's beats in order.
 
-A static queue per (port, session) was tried first, with 16 beats each (128 per port, the same storage). With
-the sessions of the throughput test, which are not uniform, the queue of the busiest session filled in every
-port and stopped it, and headers reached 89 % of the order slots in ``top_tb_throughput``.
+The buffer was first built this way with 16 beats per queue, then changed to one buffer of 60 beats per port
+shared by linked queues, because the throughput test missed its target. That miss came from the test's traffic,
+whose cancels and replaces followed the live orders of a busy session until that session carried a quarter of
+all beats (``top_tb_throughput_live_pick``, listed in the known issues). With the session of each cancel and
+replace drawn first, static queues meet the target, and each array again has a single reader, so the static
+organisation came back. The depth was chosen by measurement, as the smallest that gives a header and a report
+in every slot of ``top_tb_throughput`` on seeds 1 to 9.
 
-A spill FIFO of 192 beats in RAM between the input register and the buffer was tried later. It lowered the
-header rate of ``top_tb_throughput`` (95.5 of 100 order slots on the CI seed against 98.9 for the same lanes
-without it), because the beats for the other sessions waited behind those of the busiest session, and their
-lanes stood idle with granted messages in 40 % of the cycles.
+.. list-table::
+   :header-rows: 1
+   :widths: 28 24 24 24
+
+   * - Payload storage per port
+     - ``top_tb_throughput``, seeds 1 to 9 (headers and reports per 100 slots)
+     - ``top_tb_throughput_live_pick``, seed 1 (headers and reports per 100 slots)
+     - ``lpw_egress`` cells after synthesis
+   * - 8 queues of 8 beats (520 bits each)
+     - 100 and 100 on every seed
+     - 91.5 and 97.1
+     - 405,920
+   * - 8 queues of 16 beats (1,040 bits each)
+     - 100 and 100 on every seed
+     - 95.9 and 99.2
+     - 583,626
+   * - 60 beats shared by 8 linked queues
+     - 100 and 100 on every seed
+     - 91.2 and 97.0
+     - 616,504, placement stopped in floorplan
+
+Each entry of the second column is nine runs of 100,000 messages (``make test-top_tb_throughput`` and ``make
+soak-order``), with a header waiting in every order slot. We ship 8 beats. Only one message fits in a queue,
+so a port whose next beat goes to a busy lane waits for it sooner than with deeper queues. In
+``top_tb_throughput`` each port's input waits on a full queue in about 15 % of the cycles with 8 beats and in
+under 1 % with 16, and the other ports keep the arbiter busy meanwhile. The live-order traffic shows the cost
+of the shorter queue.
+
+No array in egress reaches the flow's 4,096-bit macro size, so the cells are mostly flops and their
+multiplexers. With 8 beats the eight payload buffers take 200,606 cells, the late-abort queues of 44 entries
+93,120, the reject FIFOs 40,712 and the lanes 39,882.
+
+A spill FIFO of 192 beats in RAM between the input register and the buffer was also tried, with the shared
+buffer. It lowered the header rate of ``top_tb_throughput`` (95.5 of 100 order slots on the CI seed against 98.9
+for the same lanes without it), because the beats for the other sessions waited behind those of the busiest
+session, and their lanes stood idle with granted messages in 40 % of the cycles.
 
 Each queue has a start queue of ``VoqMsgs`` entries, pushed at the grant of every queued message with its
 forward bit. Messages of one (port, session) pair are granted in the order their beats entered the queue, so
@@ -322,8 +359,8 @@ Parameters
      - Default
      - Use
    * - ``VoqDepth``
-     - 60
-     - Beat slots per port payload buffer, flops kept within the flow's 4,096-bit memory limit
+     - 8
+     - Beats per (port, session) queue
    * - ``VoqMsgs``
      - 32
      - Messages per port payload buffer, and the depth of each start and verdict queue
@@ -389,22 +426,24 @@ stop on a cycle watchdog.
    * - ``msgpath_egress_reset``
      - Resets in mid-traffic
    * - ``msgpath_egress_small_*``, ``msgpath_voq_small_backpressure``
-     - ``VoqDepth`` = 16, ``VoqMsgs`` = 4, ``RejFifoDepth`` = 4, ``CancelQueueDepth`` = 2, so the buffer and
-       its message limit fill
+     - ``VoqDepth`` = 4, ``VoqMsgs`` = 4, ``RejFifoDepth`` = 4, ``CancelQueueDepth`` = 2, so the queues, which
+       are shorter than a message, and the message limit fill
    * - ``msgpath_voq_hol``
      - Port 1's message holds lane 3 while port 0 sends to session 3 and then to six other sessions. Port 0's
        message to session 5 leaves before its earlier one to session 3, every later message to another
-       session leaves while lane 3 is held, and further messages to session 3 fill the buffer and hold the
+       session leaves while lane 3 is held, and further messages to session 3 fill its queue and hold the
        port until the lane opens.
    * - ``msgpath_voq_drop``
      - A bad-type message and a short one between cancels queued for a held session. They are dropped from
-       the middle of the queue and the cancels leave in order.
+       the middle of the queue and the cancels leave in order. Built with ``VoqDepth`` = 16, so that three
+       messages fit behind the held lane.
    * - ``msgpath_voq_head_abort``
      - Orders with early and missing ``tlast`` at the head of a queue behind a held session, each cut with a
        release and a LATE_ABORT reject, and the orders behind them leave whole.
    * - ``msgpath_voq_stall_other``
      - A tail that stalls past ``stall_limit_i`` on lane 1 while two queued orders of the same port leave on
-       lanes 2 and 3 and a third waits in its queue and starts during the stall
+       lanes 2 and 3 and a third waits in its queue and starts during the stall. Built with ``VoqDepth`` = 16,
+       so that two orders fit in the queue of lane 2.
    * - ``msgpath_voq_late_cuts``
      - Five accepted orders of port 2 on five held lanes, and port 2's reject stream stopped with six rejects
        in its FIFO. The lanes open, all five are cut at once and freed, other ports' traffic on those sessions
