@@ -44,9 +44,9 @@ run, and neither was the gate-level reset test.
 Placed units
 ------------
 
-The whole block at full size (about 600,000 cells and 3,000 macros before the
-final egress, which alone synthesizes to over 600,000 cells) does not place on
-this machine in the time a run can take, so we place unit by unit. A reduced order table keeps
+The whole block at full size (about 600,000 cells and 3,000 macros without
+egress, which alone synthesizes to 405,920 cells) does not place on this
+machine in the time a run can take, so we place unit by unit. A reduced order table keeps
 every array that is over 4,096 bits at full size over 4,096 bits, so each still
 maps to the same kind of macro, with fewer rows of tiles behind each read
 multiplexer.
@@ -218,17 +218,68 @@ either:
   macros. Macro placement failed after 67 minutes, because the macro placer
   found no legal arrangement for the cluster of the exposure store's state RAM
   (``MPL-0040``).
-- ``make place SYN_DESIGN=lpw_egress SYN_CORES=2`` synthesized the final egress
-  to 616,504 cells and no macros, since each port's payload buffer is a flop
-  array read by eight lanes. The timing repair of the floorplan ended at
-  -18.2 ns on the unbuffered reset of the lane state, and the run then stopped
-  during floorplan.
+- ``make place SYN_DESIGN=lpw_egress SYN_CORES=2`` synthesized the egress of
+  that time, whose payload buffer per port was a flop array of 60 beats read
+  by eight lanes, to 616,504 cells and no macros. The timing repair of the
+  floorplan ended at -18.2 ns on the unbuffered reset of the lane state, and
+  the run then stopped during floorplan.
+
 
 The last complete full-size synthesis ran on the RTL before the kill walker and
 the per-session egress were merged. Its failures in ``u_core`` (-13.3 ns,
 7,147 endpoints) and ``u_order_table`` (-51.2 ns, 158,490 endpoints) were
 unbuffered RAM fanout, and the other units met setup on every path. Hold failed
 only where a flop drives a pin directly (-1.5 ps and -5.0 ps).
+
+Egress
+~~~~~~
+
+The payload buffer is now a FIFO of 8 beats per (port, session), each read by
+one lane (see ``doc/msgpath.rst``). ``make synth SYN_DESIGN=lpw_egress
+SYN_CORES=2`` gives 405,920 cells and no macros, against 616,504 for the
+shared buffer and 583,626 for the same queues with 16 beats. The run took 21
+minutes. Every array is under 4,096 bits, so the cells are flops and their
+multiplexers: 200,606 in the eight payload buffers, 93,120 in the late-abort
+queues, 40,712 in the reject FIFOs and 39,882 in the lanes.
+
+The timing report of the unplaced netlist (no wire parasitics) has these
+figures.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Worst (ps)
+     - Internal (ps)
+     - Failing endpoints
+   * - Setup, slow corner
+     - -175.1
+     - +365.2
+     - 501
+   * - Hold, fast corner, internal paths
+     - +42.2
+     - +42.2
+     - 0
+   * - Hold, fast corner, paths at ports
+     - -5.8
+     - -5.8
+     - 394
+
+Every failing setup path starts at a grant input (``grant_session_i``,
+``grant_forward_i``, ``grant_i``) and ends in the kill barrier counters
+(``waiting_q``, ``before_kill_q``), 23 to 27 cells deep under the 500 ps input
+delay. The worst runs from the grant through the barrier's kill-event term into
+the lane's start pick and back into the counter of the started message. In
+``lpw_top`` the grant comes from the header arbiter register in
+``lpw_ingress``, so most of that input delay is not there. None of these paths
+passes through the payload queues. The strategy-port ready (``pay_session_i``
+to ``pay_ready_o``) is 6 cells deep and has +418.3 ps under the input delay.
+The hold failures are paths where a flop drives an output pin directly
+(``late_abort_o``, ``sess_tdata_o``), against the -50 ps minimum output delay.
+
+``make place SYN_DESIGN=lpw_egress SYN_CORES=2`` was started on this netlist
+and had not finished floorplan when these notes were written, so egress still
+has no placed figures.
 
 Misses
 ------
@@ -237,8 +288,9 @@ Misses
   reduced size, fails by 2,473.2 ps from the index hit select into the record
   read address and by up to 1,044.8 ps on four other internal paths (after
   global placement and design repair, before timing repair). No RTL change to
-  these paths was tried yet. The core and the final egress have no placed
-  figures, and the full-size netlist of the final RTL has no timing report.
+  these paths was tried yet. The core and the egress have no placed figures
+  (the egress meets setup on its internal paths before placement), and the
+  full-size netlist of the final RTL has no timing report.
 - Cross-unit paths are timed only by the input and output delays of each unit
   run alone. The walker view read, from the order table's macros into the
   walker's check, is the one whose real delay is close to the 500 ps assumed.
