@@ -450,14 +450,16 @@ Tests
        ports 1 to 7, one walker cancel (requester 8), port 0 and the other five.
      - lane pick between ports and the walker cancel queue, cancel priority during a kill
    * - top_tb_egress_abort_depth
-     - A first pass finds how many orders cut at beat 4 port 2 holds with every session held (24, three in
-       each queue of 16 beats). The second sends as many with port 2's reject stream stopped, then seven
-       rejects (cancels for session 9) that fill its reject FIFO, and ports 0 and 1 queue one order on every
-       session. Once the sessions run, the model's late-abort queue must reach every cut but one (23), no
-       beat may pass a beat 0 held by the gate, and every message behind a cut must show beat 0 in *A* + 3.
-       The specified depth of 44 is out of reach. An entry needs an accepted order that was granted before
-       the reject FIFO filled and whose late abort came after, and such orders wait in the port's queues,
-       so the buffer bounds the depth.
+     - A first pass finds how many orders cut at beat 4 port 2 holds with every session held, not counting
+       the last one taken, which may still sit in the input register (8, one in each queue of 8 beats). The
+       second sends as many with port 2's reject stream stopped, then seven rejects (cancels for session 9)
+       that fill its reject FIFO, and ports 0 and 1 queue one order on every session. Once the sessions run,
+       the model's late-abort queue must reach every cut but one (7), no beat may pass a beat 0 held by the
+       gate, and every message behind a cut must show beat 0 in *A* + 3. The specified depth of 44 is out of
+       reach. An entry needs an accepted order whose late abort comes once the reject FIFO is full or
+       reserved, and such orders are held in the port's queues, so the buffer bounds the depth. Cuts on
+       running sessions whose late aborts fall after the rejects' grants might add a few entries, which
+       this test does not try.
      - late-abort queue at its deepest, lanes free at the late abort, V5
    * - top_tb_account_new_ahead
      - Session 2 names a different account on ports 0, 1 and 2 (enforce with a tight credit limit, monitor,
