@@ -349,8 +349,9 @@ Tests
        Ports 0 and 1 then send to the same sessions and must get through while port 2 reads nothing. Every
        release closes its order before the stream runs, and the five LATE_ABORT rejects arrive after it does.
      - V5, R1
-   * - top_tb_egress_full_random, top_tb_egress_full_random_s34
-     - 6,000 random messages on two seeds with sessions ready about a third of the time and reject streams
+   * - top_tb_egress_full_random, top_tb_egress_full_random_s34, top_tb_egress_full_random_s44,
+       top_tb_egress_full_random_s45
+     - 6,000 random messages on four seeds with sessions ready about a third of the time and reject streams
        stopped in runs of 50 to 300 cycles, so queues fill and every port is stopped at once (every port
        stalled in 12 of 16 cycles must occur). One message in ten carries a header fault (``tlast`` on beat 0 to 3, a
        message past beat 3) or a tail fault (``tlast`` on beat 4 to 6, no ``tlast`` on beat 7).
@@ -461,6 +462,13 @@ Tests
        running sessions whose late aborts fall after the rejects' grants might add a few entries, which
        this test does not try.
      - late-abort queue at its deepest, lanes free at the late abort, V5
+   * - top_tb_egress_drop_consecutive
+     - Port 3 sends a drop entry of one to four beats (FRAMING with ``tlast`` on beat 0 to 2, or a bad type
+       ending on beat 3) and right behind it an order to the same idle session, while a filler header from
+       port 0 starts zero to seven cycles ahead of the drop. In some rounds the drop waits a slot and the
+       order is granted in the next one. Every order must show beat 0 in *D* + *k* + 3 or *G* + 3, whichever
+       is later, and at least one must be granted in the slot right after its drop entry.
+     - drop entry and the next message of its queue in consecutive slots
    * - top_tb_account_new_ahead
      - Session 2 names a different account on ports 0, 1 and 2 (enforce with a tight credit limit, monitor,
        killed). Ports 0 and 1 send new orders for one key in consecutive slots, the first rejected and the

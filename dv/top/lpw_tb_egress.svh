@@ -1262,6 +1262,54 @@ task automatic test_egress_abort_depth();
   check_state(4);
 endtask
 
+// DROP ENTRY AND ITS ORDER IN CONSECUTIVE SLOTS
+// Port 3 sends a drop entry of one to four beats (FRAMING with tlast on beat 0 to 2, or a bad type
+// ending on beat 3) and right behind it an order to the same idle session. A filler header from
+// port 0, which the arbiter takes first, starts zero to seven cycles ahead of the drop, so in some
+// rounds the drop waits a slot and the order is granted in the next one without waiting itself. The
+// first-beat check holds each order to D + k + 3 or G + 3, whichever is later.
+task automatic test_egress_drop_consecutive();
+  lpw_tb_msg_t drop;
+  longint drop_seq, order_seq;
+  int checked_before, consecutive;
+  directed_setup(4);
+  for (int s = 0; s < 8; s++) sess[s].ready_pct = 100;
+  drain();
+  foreach (lane_prev_cut[lane]) lane_prev_cut[lane] = 0;
+  checked_before = free_lane_count();
+  consecutive = 0;
+  for (int beats = 1; beats <= 4; beats++) begin
+    for (int lead = 0; lead < 8; lead++) begin
+      arbiter_after(7);
+      even_cycle();
+      void'(send_cancel(0, 1, 32'hFFFF_FC00));
+      repeat (lead) @(negedge clk);
+      if (beats < 4) begin
+        drop = make_order(MSG_NEW, 5, 0, 0, dir_token++, 100, 5, 10, client_of(3));
+        drop.last_at = beats - 1;
+      end else begin
+        drop = make_order(8'h09, 5, 0, 0, dir_token++, 100, 5, 10, client_of(3));
+        drop.last_at = 3;
+      end
+      drop_seq = send_msg(3, drop);
+      order_seq = send_new(3, 5, 0, 0, dir_token++, 100, 5, 10);
+      drain();
+      expect_reason(3, drop_seq, beats < 4 ? RSN_FRAMING : RSN_BAD_TYPE, 0);
+      expect_reason(3, order_seq, RSN_ACCEPT, 1);
+      if (grant_seen.exists(key_of(3, order_seq)) && grant_seen.exists(key_of(3, drop_seq)) &&
+          grant_seen[key_of(3, order_seq)] == grant_seen[key_of(3, drop_seq)] + 2)
+        consecutive++;
+    end
+  end
+  $display("drop consecutive: %0d of 32 orders granted in the slot after their drop entry, %0d checked",
+           consecutive, free_lane_count() - checked_before);
+  if (consecutive == 0) error("drop consecutive: no order was granted right after its drop entry");
+  if (free_lane_count() - checked_before == 0) error("drop consecutive: no order was checked");
+  check_state(4);
+  close_all();
+  check_state(4);
+endtask
+
 task automatic run_egress_test(string name, output bit found);
   found = 1;
   case (name)
@@ -1282,6 +1330,7 @@ task automatic run_egress_test(string name, output bit found);
     "egress_cut_free": test_egress_cut_free();
     "egress_walker_pick": test_egress_walker_pick();
     "egress_abort_depth": test_egress_abort_depth();
+    "egress_drop_consecutive": test_egress_drop_consecutive();
     default: found = 0;
   endcase
 endtask

@@ -196,6 +196,7 @@ module lpw_tb_top #(
   int first_beat_drop_unknown = 0;  // messages left out behind a drop entry whose discard is not known
   int dut_reason[longint];  // by port and sequence number
   bit dut_accept[longint];
+  longint grant_seen[longint];  // the model's grant cycle, by port and sequence number
   longint egress_first_seen[longint];  // first beat valid on the lane, by port and sequence number
   longint egress_done_seen[longint];   // last beat taken by the session
   longint egress_latency_seen[longint];  // first beat in to first beat out
@@ -387,6 +388,7 @@ module lpw_tb_top #(
     end
     dut_reason[key_of(port, seq)] = int'(aud_rx[0][29:24]);
     dut_accept[key_of(port, seq)] = aud_rx.size() > 1 ? aud_rx[1][63] : 1'b0;
+    grant_seen[key_of(port, seq)] = grant_cycle;
   endfunction
 
   function automatic void pull_egress();

@@ -2,6 +2,8 @@
 TOP_TESTS += \
   top_tb_egress_full_random:small:+test=egress_full_random,+seed=31 \
   top_tb_egress_full_random_s34:small:+test=egress_full_random,+seed=34 \
+  top_tb_egress_full_random_s44:small:+test=egress_full_random,+seed=44 \
+  top_tb_egress_full_random_s45:small:+test=egress_full_random,+seed=45 \
   top_tb_egress_drop_between:small:+test=egress_drop_between \
   top_tb_egress_cut_at_head:small:+test=egress_cut_at_head \
   top_tb_egress_stall_lane:small:+test=egress_stall_lane \
@@ -18,4 +20,5 @@ TOP_TESTS += \
   top_tb_egress_reset_mid_message:small:+test=egress_reset_mid_message \
   top_tb_egress_cut_free:small:+test=egress_cut_free \
   top_tb_egress_walker_pick:small:+test=egress_walker_pick \
-  top_tb_egress_abort_depth:small:+test=egress_abort_depth
+  top_tb_egress_abort_depth:small:+test=egress_abort_depth \
+  top_tb_egress_drop_consecutive:small:+test=egress_drop_consecutive
