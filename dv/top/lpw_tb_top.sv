@@ -535,7 +535,9 @@ module lpw_tb_top #(
     // Gd + 1 or once the entry ahead is gone, its k beats go one per cycle, and the queue requests
     // again k + 1 cycles after the head. The start is not known from the ports when the previous
     // message was cut or still streaming in Gd, or when a tail ran on, so drop_ahead skips it.
-    drop_ahead = 0;
+    // Drop entries are learned from the audit stream, which can lag behind a message that follows
+    // its drop entry closely, so the start is not known until the port's previous verdict is seen.
+    drop_ahead = e.seq != 0 && !dut_reason.exists(key_of(e.port, e.seq - 1));
     queue_free = -1;
     while (drop_grants[e.port][lane].size() != 0 && drop_grants[e.port][lane][0] < e.grant_cycle) begin
       longint drop_grant, drop_head;
@@ -605,13 +607,17 @@ module lpw_tb_top #(
       if (sess[lane].rx_first_valid != expected_first ||
           (expected_first == e.grant_cycle + 3 && out_latency > 8)) begin
         error($sformatf(
-              "session %0d, port %0d message %0d: first beat out %0d cycles after first in (G+%0d), expected G+%0d",
+              "session %0d, port %0d message %0d: first beat out %0d cycles after first in (G+%0d), expected G+%0d (G %0d, lane's last message ended %0d%s, queue free from %0d)",
               lane,
               e.port,
               e.seq,
               out_latency,
               sess[lane].rx_first_valid - e.grant_cycle,
-              expected_first - e.grant_cycle
+              expected_first - e.grant_cycle,
+              e.grant_cycle,
+              lane_prev_end[lane],
+              lane_prev_cut_before ? $sformatf(" cut, free from %0d", lane_cut_free[lane]) : "",
+              queue_free
               ));
       end
     end
