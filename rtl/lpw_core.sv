@@ -28,6 +28,7 @@ module lpw_core #(
   output lpw_pkg::otab_commit_t                          ord_commit_o,
   input  logic                                           rpt_effect_valid_i,
   input  lpw_pkg::rpt_effect_t                           rpt_effect_i,
+  input  lpw_pkg::rpt_amount_t                           rpt_amount_i,
   // audit
   input  logic                                           fail_closed_i,
   // control
@@ -350,6 +351,7 @@ module lpw_core #(
     .ord_credit_used_o  (res_credit_used),
     .rpt_effect_valid_i (rpt_effect_valid_i),
     .rpt_effect_i       (rpt_effect_i),
+    .rpt_amount_i       (rpt_amount_i),
     .tbl_req_valid_i    (tbl_req_valid_i),
     .tbl_req_i          (tbl_req_i),
     .tbl_rsp_valid_o    (store_rsp_valid),

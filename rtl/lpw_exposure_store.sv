@@ -60,9 +60,10 @@ module lpw_exposure_store #(
   output logic                   [ lpw_pkg::PosSetW-1:0] ord_pos_set_o,
   output logic                   [ lpw_pkg::PosWayW-1:0] ord_pos_way_o,
   output logic                   [   lpw_pkg::WordW-2:0] ord_credit_used_o,
-  // report (R+6)
+  // report record (R+6) and its exposure change (R+7)
   input  logic                                           rpt_effect_valid_i,
   input  lpw_pkg::rpt_effect_t                           rpt_effect_i,
+  input  lpw_pkg::rpt_amount_t                           rpt_amount_i,
   // table access
   input  logic                                           tbl_req_valid_i,
   input  lpw_pkg::tbl_req_t                              tbl_req_i,
@@ -249,10 +250,6 @@ module lpw_exposure_store #(
       rd_id.acct       = 1'b1;
       rd_id.account    = rpt_effect_i.account[AcctAW-1:0];
       rd_id.side       = rpt_effect_i.side;
-      rd_id.ends       = rpt_effect_i.ends;
-      rd_id.own_dec    = rpt_effect_i.own_dec;
-      rd_id.other_dec  = rpt_effect_i.other_dec;
-      rd_id.credit_dec = rpt_effect_i.credit_dec;
     end else if (rb_issue) begin
       rd_id.valid    = 1'b1;
       rd_id.cls      = CLS_READ;
@@ -300,11 +297,18 @@ module lpw_exposure_store #(
   logic                                           x_same_acct;
   s2_t                                            s2_d;
 
+  // The amounts of a report arrive in its cycle 1, as the deltas of an order do
   always_comb begin
     s1 = s1_q;
     if (s1_q.cls == CLS_ORDER && !ord_acct_i) begin
       s1.pos  = 1'b0;
       s1.acct = 1'b0;
+    end
+    if (s1_q.cls == CLS_REPORT) begin
+      s1.ends       = rpt_amount_i.ends;
+      s1.own_dec    = rpt_amount_i.own_dec;
+      s1.other_dec  = rpt_amount_i.other_dec;
+      s1.credit_dec = rpt_amount_i.credit_dec;
     end
   end
 
@@ -676,7 +680,7 @@ module lpw_exposure_store #(
   // builds use the low bits of each index only.
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_bits;
-  assign unused_bits = ^{rpt_effect_i, rb_req, w3_q, chk1_hi, chk0_hi, ord_rd_set_i,
+  assign unused_bits = ^{rpt_effect_i, rpt_amount_i.overfill, rb_req, w3_q, chk1_hi, chk0_hi, ord_rd_set_i,
                         ord_rd_account_i, rate_valid_i};
   /* verilator lint_on UNUSEDSIGNAL */
 

@@ -95,7 +95,7 @@ module lpw_order_check #(
     logic inst_found;
     logic restricted;
     logic [PosSetW-1:0] pos_set;
-    logic [PosSetW-1:0] rec_set;  // position of the record, from G+4
+    logic [PosSetW-1:0] rec_set;  // position of the record, from G+5
     logic [PosWayW-1:0] rec_way;
     logic qty_max_fail;
     logic side_perm_fail;
@@ -178,8 +178,6 @@ module lpw_order_check #(
   always_comb begin
     p4_d = p4_q;
     if (!p4_q.is_new) p4_d.account = ord_account_i;
-    p4_d.rec_set = ord_pos_set_i;
-    p4_d.rec_way = ord_pos_way_i;
     p4_d.acct_known = p4_q.is_new ? p4_q.cfg_ok :
                       (p4_q.is_replace || p4_q.is_cancel) && !p4_q.unsettled && ord_hit_i &&
                       32'(ord_account_i) < NumAccounts;
@@ -198,6 +196,8 @@ module lpw_order_check #(
   always_comb begin
     p5_d                = p5_q;
     p5_d.pos_set        = pos_set_i;
+    p5_d.rec_set        = ord_pos_set_i;
+    p5_d.rec_way        = ord_pos_way_i;
     p5_d.qty_max_fail   = p5_q.op.hdr.quantity > lim_i.max_qty;
     p5_d.side_perm_fail = p5_q.side ? !lim_i.sell_allow : !lim_i.buy_allow;
     p5_d.type_perm_fail = !lim_i.type_allow[p5_q.op.hdr.order_type[2:0]];
@@ -296,9 +296,9 @@ module lpw_order_check #(
   end
 
   // The state read is addressed from registers only. The position and account
-  // of a record are fixed when it is written, and the G+4 copy is final unless
-  // the account is unsettled. Whether the key is still live at G+6 masks the op
-  // in serializer cycle 1 through ser_acct_o.
+  // of a record are fixed when it is written, and the copies taken at G+4 and
+  // G+5 are final unless the account is unsettled. Whether the key is still
+  // live at G+6 masks the op in serializer cycle 1 through ser_acct_o.
   assign ser_rd_valid_o   = p6_q.valid;
   assign ser_rd_new_o     = p6_q.is_new;
   assign ser_rd_pos_o     = p6_q.acct_known && (p6_q.is_new || p6_q.is_replace);

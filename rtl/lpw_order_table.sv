@@ -2,50 +2,51 @@
 `include "lpw_assert.svh"
 
 module lpw_order_table #(
-  parameter int unsigned IdxBuckets = lpw_pkg::IdxBuckets,
-  parameter int unsigned NumRecords = lpw_pkg::NumRecords
+    parameter int unsigned IdxBuckets = lpw_pkg::IdxBuckets,
+    parameter int unsigned NumRecords = lpw_pkg::NumRecords
 ) (
-  input  logic                                           clk_i,
-  input  logic                                           rst_ni,
-  input  logic                                           init_i,
-  input  logic                  [                  11:0] init_addr_i,
-  input  logic                                           phase_i,
-  // order op (G+1) and report or release op (R+1)
-  input  logic                                           op_valid_i,
-  input  lpw_pkg::op_t                                   op_i,
-  input  logic                                           replace_held_i,
-  input  logic                                           rpt_valid_i,
-  input  lpw_pkg::op_t                                   rpt_i,
-  // order results to the core
-  output logic                                           ord_hit_o,
-  output logic                  [ lpw_pkg::AccountW-1:0] ord_account_o,
-  output logic                  [  lpw_pkg::PosSetW-1:0] ord_pos_set_o,
-  output logic                  [  lpw_pkg::PosWayW-1:0] ord_pos_way_o,
-  output lpw_pkg::otab_view_t                            ord_view_o,
-  output lpw_pkg::reason_e                               ord_struct_reason_o,
-  input  logic                                           ord_commit_valid_i,
-  input  lpw_pkg::otab_commit_t                          ord_commit_i,
-  // report effect to the core
-  output logic                                           rpt_effect_valid_o,
-  output lpw_pkg::rpt_effect_t                           rpt_effect_o,
-  // table access and status
-  input  logic                                           tbl_req_valid_i,
-  input  lpw_pkg::tbl_req_t                              tbl_req_i,
-  output logic                                           tbl_rsp_valid_o,
-  output lpw_pkg::tbl_rsp_t                              tbl_rsp_o,
-  output logic                  [    lpw_pkg::RecPtrW:0] live_count_o,
-  output logic                  [    lpw_pkg::RecPtrW:0] free_count_o,
-  output logic                  [lpw_pkg::NumEvents-1:0] events_o,
-  // walker view read, cancel pending set and the record writes it forwards
-  input  logic                                           walker_re_i,
-  input  logic                  [  lpw_pkg::RecPtrW-1:0] walker_raddr_i,
-  output lpw_pkg::walker_entry_t                         walker_entry_o,
-  output logic                  [                   7:0] walker_word_o,
-  output logic                                           walker_hold_o,
-  input  lpw_pkg::walker_set_t                           walker_set_i,
-  output lpw_pkg::walker_write_t                         walker_write_o,
-  output logic                  [                   1:0] walker_key_valid_o,
-  output logic [1:0][lpw_pkg::SessionW+lpw_pkg::TokenW-1:0] walker_key_o
+    input logic clk_i,
+    input logic rst_ni,
+    input logic init_i,
+    input logic [11:0] init_addr_i,
+    input logic phase_i,
+    // order op (G+1) and report or release op (R+1)
+    input logic op_valid_i,
+    input lpw_pkg::op_t op_i,
+    input logic replace_held_i,
+    input logic rpt_valid_i,
+    input lpw_pkg::op_t rpt_i,
+    // order results to the core
+    output logic ord_hit_o,
+    output logic [lpw_pkg::AccountW-1:0] ord_account_o,
+    output logic [lpw_pkg::PosSetW-1:0] ord_pos_set_o,
+    output logic [lpw_pkg::PosWayW-1:0] ord_pos_way_o,
+    output lpw_pkg::otab_view_t ord_view_o,
+    output lpw_pkg::reason_e ord_struct_reason_o,
+    input logic ord_commit_valid_i,
+    input lpw_pkg::otab_commit_t ord_commit_i,
+    // report record (R+6) and exposure change (R+7) to the core
+    output logic rpt_effect_valid_o,
+    output lpw_pkg::rpt_effect_t rpt_effect_o,
+    output lpw_pkg::rpt_amount_t rpt_amount_o,
+    // table access and status
+    input logic tbl_req_valid_i,
+    input lpw_pkg::tbl_req_t tbl_req_i,
+    output logic tbl_rsp_valid_o,
+    output lpw_pkg::tbl_rsp_t tbl_rsp_o,
+    output logic [lpw_pkg::RecPtrW:0] live_count_o,
+    output logic [lpw_pkg::RecPtrW:0] free_count_o,
+    output logic [lpw_pkg::NumEvents-1:0] events_o,
+    // walker view read, cancel pending set and the record writes it forwards
+    input logic walker_re_i,
+    input logic [lpw_pkg::RecPtrW-1:0] walker_raddr_i,
+    output lpw_pkg::walker_entry_t walker_entry_o,
+    output logic [7:0] walker_word_o,
+    output logic walker_hold_o,
+    input lpw_pkg::walker_set_t walker_set_i,
+    output lpw_pkg::walker_write_t walker_write_o,
+    output logic [1:0] walker_key_valid_o,
+    output logic [1:0][lpw_pkg::SessionW+lpw_pkg::TokenW-1:0] walker_key_o
 );
 
   import lpw_pkg::*;
@@ -260,7 +261,10 @@ module lpw_order_table #(
   logic order_in;
   logic report_in;
   info_t info_in;
-  logic [31:0] hash_in;
+  logic [31:0] hash_order;
+  logic [31:0] hash_report;
+  logic [IdxBucketW-1:0] bucket0_in;
+  logic [IdxBucketW-1:0] bucket1_in;
   op_t op_in;
 
   assign order_in = op_valid_i && (op_i.op_class == OP_ORDER);
@@ -280,6 +284,8 @@ module lpw_order_table #(
     info_in.instrument = op_in.hdr.instrument;
     info_in.qty        = op_in.hdr.quantity;
     info_in.held       = replace_held_i && (op_in.kind == KIND_REPLACE) && !report_in;
+    info_in.bucket0    = bucket0_in;
+    info_in.bucket1    = bucket1_in;
     if (order_in) begin
       info_in.valid = (op_in.framing_reason == RSN_ACCEPT) && (op_in.kind != KIND_INVALID);
     end else if (report_in) begin
@@ -309,9 +315,20 @@ module lpw_order_table #(
         endcase
       end
     end
-    hash_in = token_hash(info_in.token, info_in.session);
-    info_in.bucket0 = hash_in[11:0] & 12'(IdxBuckets - 1);
-    info_in.bucket1 = hash_in[27:16] & 12'(IdxBuckets - 1);
+  end
+
+  // Each input is hashed on its own and only the buckets are selected, so the
+  // valid of a report selects 24 bits rather than the whole op.
+  always_comb begin
+    hash_order  = token_hash(op_i.hdr.token, op_i.hdr.session[SessionW-1:0]);
+    hash_report = token_hash(rpt_i.hdr.token, rpt_i.hdr.session[SessionW-1:0]);
+    if (rpt_valid_i) begin
+      bucket0_in = hash_report[11:0] & 12'(IdxBuckets - 1);
+      bucket1_in = hash_report[27:16] & 12'(IdxBuckets - 1);
+    end else begin
+      bucket0_in = hash_order[11:0] & 12'(IdxBuckets - 1);
+      bucket1_in = hash_order[27:16] & 12'(IdxBuckets - 1);
+    end
   end
 
   // PIPELINE REGISTERS
@@ -320,16 +337,17 @@ module lpw_order_table #(
   info_t info_q[2:LastStage];
   view_t view_q[2:LastStage];
   logic [1:0][Slots-1:0] occ_q[3:LastStage];
-  mod_t mod_q[6:LastStage];
+  mod_t mod_q[7:LastStage];
   mod_t mod_seen;  // stage 6 free guess after the walker reads and sets
   logic captured_q[2:3];  // view came from a write, not the RAMs
-  logic from_ram_q[3:4];  // the record comes from the RAM at stage 4
+  logic from_ram_q[4:5];  // the record comes from the RAM at stage 5
   calc_t calc_q;
   reason_e reason_q;  // stage 9
   idx_loc_t insert_loc_q;  // stage 9
   write_t write_q;  // stage 10
   rpt_effect_t effect_q;
   logic effect_valid_q;
+  rpt_amount_t amount_q;
   write_t write_prev_q;
 
   write_t wr;  // the write landing in this cycle
@@ -347,14 +365,16 @@ module lpw_order_table #(
   end
 
   // STAGE 1 INDEX READ
-  logic                                idx_re;
-  logic  [1:0][Slots-1:0]              idx_valid;
-  logic  [1:0][Slots-1:0]              idx_match;
-  logic  [1:0][Slots-1:0][RecPtrW-1:0] idx_ptr;
-  view_t                               view_in;
-  logic                                captured_in;
+  // Every op reads the index, so the read enable is the plain op valid.
+  logic                                 idx_re;
+  logic  [1:0][Slots-1:0]               idx_valid;
+  logic  [1:0][Slots-1:0]               idx_match;
+  logic  [1:0][Slots-1:0][ RecPtrW-1:0] idx_ptr;
+  logic  [1:0][Slots-1:0][AccountW-1:0] idx_account;
+  view_t                                view_in;
+  logic                                 captured_in;
 
-  assign idx_re = info_in.valid;
+  assign idx_re = op_valid_i || rpt_valid_i;
 
   always_comb begin
     view_in     = '0;
@@ -363,67 +383,82 @@ module lpw_order_table #(
   end
 
   lpw_token_index #(
-    .IdxBuckets(IdxBuckets)
+      .IdxBuckets(IdxBuckets)
   ) u_index (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .init_i     (init_i),
-    .init_addr_i(init_addr_i),
-    .re_i       (idx_re),
-    .bucket0_i  (info_in.bucket0[BucketW-1:0]),
-    .bucket1_i  (info_in.bucket1[BucketW-1:0]),
-    .valid_o    (idx_valid),
-    .match_o    (idx_match),
-    .ptr_o      (idx_ptr),
-    .key_q_i    (info_key(info_q[2])),
-    .we_i       (wr.valid && wr.idx_we),
-    .wtable_i   (wr.loc.sub),
-    .wbucket_i  (wr.loc.bucket[BucketW-1:0]),
-    .wslot_i    (wr.loc.slot),
-    .wvalid_i   (wr.idx_valid),
-    .wkey_i     (rec_key(wr.rec)),
-    .wptr_i     (wr.ptr)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .init_i     (init_i),
+      .init_addr_i(init_addr_i),
+      .re_i       (idx_re),
+      .bucket0_i  (info_in.bucket0[BucketW-1:0]),
+      .bucket1_i  (info_in.bucket1[BucketW-1:0]),
+      .valid_o    (idx_valid),
+      .match_o    (idx_match),
+      .ptr_o      (idx_ptr),
+      .account_o  (idx_account),
+      .key_q_i    (info_key(info_q[2])),
+      .we_i       (wr.valid && wr.idx_we),
+      .wtable_i   (wr.loc.sub),
+      .wbucket_i  (wr.loc.bucket[BucketW-1:0]),
+      .wslot_i    (wr.loc.slot),
+      .wvalid_i   (wr.idx_valid),
+      .wkey_i     (rec_key(wr.rec)),
+      .wptr_i     (wr.ptr),
+      .waccount_i (wr.rec.account)
   );
 
-  // STAGE 2 HIT SELECT
-  view_t                  view2_next;
-  logic                   captured2_next;
-  logic                   from_ram_next;
-  logic  [1:0][Slots-1:0] occ2_next;
-  logic                   index_hit;
-  view_t                  index_view;
+  // STAGE 2 KEY COMPARE
+  // The slot compares are registered here and the hit is selected in stage 3,
+  // because compare, select and the fanout of the pointer to every record
+  // macro do not fit one cycle. Only views captured from a write are carried.
+  logic  [1:0][Slots-1:0]               match_q;
+  logic  [1:0][Slots-1:0][ RecPtrW-1:0] slot_ptr_q;
+  logic  [1:0][Slots-1:0][AccountW-1:0] slot_account_q;
+  view_t                                view2_next;
+  logic                                 captured2_next;
+  logic  [1:0][Slots-1:0]               occ2_next;
 
   always_comb begin
-    index_hit  = 1'b0;
-    index_view = '0;
-    for (int t = 0; t < 2; t++) begin
-      for (int s = 0; s < Slots; s++) begin
-        if (idx_match[t][s]) begin
-          index_hit             = 1'b1;
-          index_view.hit        = 1'b1;
-          index_view.ptr        = idx_ptr[t][s];
-          index_view.loc.sub    = 1'(t);
-          index_view.loc.bucket = (t == 0) ? info_q[2].bucket0 : info_q[2].bucket1;
-          index_view.loc.slot   = IdxSlotW'(s);
-        end
-      end
-    end
-
-    view2_next     = captured_q[2] ? view_q[2] : index_view;
-    captured2_next = captured_q[2];
-    if (wr.valid && (rec_key(wr.rec) == info_key(info_q[2]))) begin
-      view2_next     = forward_all(view2_next, wr, walker_set_i, info_key(info_q[2]));
-      captured2_next = 1'b1;
-    end
-    view2_next = apply_set(view2_next, walker_set_i);
-    from_ram_next = info_q[2].valid && !captured2_next && index_hit &&
-                    (info_q[2].report || (info_q[2].kind != KIND_NEW));
-
+    view2_next = forward_all(view_q[2], wr, walker_set_i, info_key(info_q[2]));
+    captured2_next = captured_q[2] || (wr.valid && (rec_key(wr.rec) == info_key(info_q[2])));
     occ2_next =
         occupancy_update(occupancy_update(idx_valid, write_prev_q, info_q[2]), wr, info_q[2]);
   end
 
-  // FREE GUESS AND WALKER SETS
+  // STAGE 3 HIT SELECT AND RECORD READ
+  logic  index_hit;
+  view_t index_view;
+  view_t view3;
+  view_t view3_next;
+  logic  rec_re;
+  logic  from_ram4_next;
+
+  always_comb begin
+    index_hit  = |match_q;
+    index_view = '0;
+    for (int t = 0; t < 2; t++) begin
+      for (int s = 0; s < Slots; s++) begin
+        if (match_q[t][s]) begin
+          index_view.hit         = 1'b1;
+          index_view.ptr         = slot_ptr_q[t][s];
+          index_view.rec.account = slot_account_q[t][s];
+          index_view.loc.sub     = 1'(t);
+          index_view.loc.bucket  = (t == 0) ? info_q[3].bucket0 : info_q[3].bucket1;
+          index_view.loc.slot    = IdxSlotW'(s);
+        end
+      end
+    end
+    view3 = captured_q[3] ? view_q[3] : index_view;
+    view3_next = forward_all(view3, wr, walker_set_i, info_key(info_q[3]));
+
+    // A captured view already holds the newest record, so only hits that no
+    // write has touched read the RAM.
+    rec_re = info_q[3].valid && !captured_q[3] && index_hit &&
+             (info_q[3].report || (info_q[3].kind != KIND_NEW));
+    from_ram4_next = rec_re && !(wr.valid && (rec_key(wr.rec) == info_key(info_q[3])));
+  end
+
+  // STAGE 6 FREE GUESS AND WALKER SETS
   // The walker leaves alone only the keys in stages 8 and 9, so its set can
   // land on the record of a report in stages 6 to 8, after the report guessed
   // a free without it. A set lands two cycles after its walker-view read, so in
@@ -431,6 +466,7 @@ module lpw_order_table #(
   // read. The guess is dropped there when one of them names the record.
   logic               walker_read_q;
   logic [RecPtrW-1:0] walker_raddr_q;
+  mod_t               mod_next;
 
   always_comb begin
     logic [RecPtrW-1:0] ptr;
@@ -439,39 +475,39 @@ module lpw_order_table #(
     named = (walker_set_i.valid && (walker_set_i.ptr == ptr)) ||
             (walker_read_q && (walker_raddr_q == ptr)) ||
             (walker_re_i && (walker_raddr_i == ptr));
-    mod_seen = mod_q[6];
-    if (named && view_q[6].hit && !mod_q[6].clear_cancel) begin
+    mod_seen = mod_next;
+    if (named && view_q[6].hit && !mod_next.clear_cancel) begin
       mod_seen.free = 1'b0;
     end
   end
 
-  // STAGES 3 AND 4 RECORD DATA
-  // The record read issued in stage 2 returns in stage 4. A write of the key
-  // landing in stage 3 replaces it, as one in stage 2 did.
+  // STAGES 4 AND 5 RECORD DATA
+  // The record read issued in stage 3 returns in stage 5. A write of the key
+  // landing in stage 4 replaces it, as one in stage 3 did.
   order_record_t rec_rdata;
-  view_t         view4;
-  view_t         view_next [3:LastStage-1];
-  logic          from_ram3_next;
+  view_t         view5;
+  view_t         view_next                                       [4:LastStage-1];
+  logic          from_ram5_next;
 
   logic          rec_wbit;
   walker_set_t   set_prev2_q;  // walker set of two cycles before
 
   // The record RAM misses the walker sets that land in the cycle of the read
-  // and in its row stage, so stage 4 applies both.
+  // and in its row stage, so stage 5 applies both.
   always_comb begin
-    view4 = view_q[4];
-    if (from_ram_q[4]) begin
-      view4.rec  = rec_rdata;
-      view4.wbit = rec_wbit;
-      view4      = apply_set(apply_set(view4, set_prev2_q), set_prev_q);
+    view5 = view_q[5];
+    if (from_ram_q[5]) begin
+      view5.rec  = rec_rdata;
+      view5.wbit = rec_wbit;
+      view5      = apply_set(apply_set(view5, set_prev2_q), set_prev_q);
     end
-    for (int s = 3; s < LastStage; s++) begin
+    // A report decides on its stage 5 view, so only later frees count
+    view5.freed = 1'b0;
+    for (int s = 4; s < LastStage; s++) begin
       view_next[s] =
-          forward_all((s == 4) ? view4 : view_q[s], wr, walker_set_i, info_key(info_q[s]));
+          forward_all((s == 5) ? view5 : view_q[s], wr, walker_set_i, info_key(info_q[s]));
     end
-    from_ram3_next = from_ram_q[3] && !(wr.valid && (rec_key(wr.rec) == info_key(info_q[3])));
-    // A report decides on its stage 4 view, so only later frees count
-    view_next[4].freed = 1'b0;
+    from_ram5_next = from_ram_q[4] && !(wr.valid && (rec_key(wr.rec) == info_key(info_q[4])));
   end
 
   // Low halves of the reservation differences for the report decision
@@ -479,20 +515,25 @@ module lpw_order_table #(
   always_comb begin
     logic [32:0] ack;
     logic [32:0] reject;
-    ack = {1'b0, view4.rec.notional_res[31:0]} - {1'b0, view4.rec.new_notional_res[31:0]};
-    reject = {1'b0, view4.rec.new_notional_res[31:0]} - {1'b0, view4.rec.notional_res[31:0]};
+    ack = {1'b0, view5.rec.notional_res[31:0]} - {1'b0, view5.rec.new_notional_res[31:0]};
+    reject = {1'b0, view5.rec.new_notional_res[31:0]} - {1'b0, view5.rec.notional_res[31:0]};
     credit_low_next.ack_low = ack[31:0];
     credit_low_next.ack_borrow = ack[32];
     credit_low_next.reject_low = reject[31:0];
     credit_low_next.reject_borrow = reject[32];
   end
 
-  // STAGE 4 REPORT DECISION, FIRST CYCLE
+  // STAGE 5 REPORT DECISION, FIRST CYCLE
   // Orders granted in the three slots before a report are left out of its
   // decision. A replace among them holds the report upstream, and a new order
-  // there is not yet visible to it.
-  view_t report_base;
-  calc_t calc_next;
+  // there is not yet visible to it. The order write landing now is from the
+  // slot before those three, and it is left out too, so the decision sees the
+  // same ops as when the record came a cycle earlier.
+  view_t       report_base;
+  calc_t       calc_next;
+  logic        cancel_guess;
+  logic        cancel_guess_q;
+  rpt_effect_t effect_next;
 
   always_comb begin
     logic [KeyW-1:0] key;
@@ -501,26 +542,25 @@ module lpw_order_table #(
     logic use_new;
     logic [QtyW:0] diff_max;
 
-    key = info_key(info_q[4]);
-    report_base = forward_all(view4, wr, walker_set_i, key);
-    report_base = apply_mod(report_base, mod_q[8], info_key(info_q[8]) == key);
-    report_base = apply_mod(report_base, mod_seen, info_key(info_q[6]) == key);
+    key = info_key(info_q[5]);
+    report_base = view5;
+    report_base = apply_mod(report_base, mod_q[9], info_key(info_q[9]) == key);
+    report_base = apply_mod(report_base, mod_q[7], info_key(info_q[7]) == key);
 
     diff_old = {1'b0, report_base.rec.qty} - {1'b0, report_base.rec.filled};
     diff_new = {1'b0, report_base.rec.new_qty} - {1'b0, report_base.rec.filled};
     use_new = report_base.rec.replace_pending && (report_base.rec.new_qty > report_base.rec.qty);
     diff_max = use_new ? diff_new : diff_old;
 
-
-    calc_next.live = info_q[4].valid && info_q[4].report && report_base.hit;
+    calc_next.live = info_q[5].valid && info_q[5].report && report_base.hit;
     calc_next.closed = (report_base.rec.state == REC_ENDING);
     calc_next.pending = report_base.rec.replace_pending;
-    calc_next.fill_qty = info_q[4].qty;
+    calc_next.fill_qty = info_q[5].qty;
     calc_next.filled = report_base.rec.filled;
     calc_next.leaves = diff_max[QtyW] ? '0 : diff_max[QtyW-1:0];
     calc_next.leaves_max = diff_max[QtyW] ? report_base.rec.filled :
                            (use_new ? report_base.rec.new_qty : report_base.rec.qty);
-    calc_next.fill_sum = {1'b0, report_base.rec.filled} + {1'b0, info_q[4].qty};
+    calc_next.fill_sum = {1'b0, report_base.rec.filled} + {1'b0, info_q[5].qty};
     calc_next.leaves_new = diff_new[QtyW] ? '0 : diff_new[QtyW-1:0];
     calc_next.leaves_old = diff_old[QtyW] ? '0 : diff_old[QtyW-1:0];
     calc_next.ends_new = diff_new[QtyW] || (diff_new == '0);
@@ -534,15 +574,10 @@ module lpw_order_table #(
     calc_next.side = report_base.rec.side;
   end
 
-  // STAGE 5 REPORT DECISION, SECOND CYCLE
-  // Closing depends on the terms and the filled quantity only. Whether the
-  // record is also freed depends on the cancel pending bit, which cancels still
-  // in flight can set, so the free decided here assumes they are accepted and
-  // serves only the early order views. Stage 8 decides it exactly.
-  mod_t        mod_next;
-  rpt_effect_t effect_next;
-  logic        cancel_guess;
-
+  // Whether the record is freed depends on the cancel pending bit, which
+  // cancels still in flight can set, so the free decided from this guess
+  // assumes they are accepted and serves only the early order views. Stage 8
+  // decides it exactly.
   always_comb begin
     logic [KeyW-1:0] key;
     logic cancel_ahead;  // order granted R-3
@@ -569,19 +604,42 @@ module lpw_order_table #(
     end
   end
 
+  // The state read of the core needs the record and whether the report moves
+  // anything, which is known before its amounts.
+  always_comb begin
+    logic unexpected;
+    case (info_q[5].action)
+      ACT_FILL, ACT_END, ACT_CANCEL_ACK: unexpected = 1'b0;
+      ACT_SETTLE_NEW, ACT_SETTLE_OLD: unexpected = !calc_next.pending;
+      ACT_CLEAR_CANCEL: unexpected = !cancel_guess;
+      default: unexpected = 1'b1;
+    endcase
+    effect_next            = '0;
+    effect_next.live       = 1'b1;
+    effect_next.unexpected = unexpected;
+    effect_next.account    = calc_next.account;
+    effect_next.pos_set    = calc_next.pos_set;
+    effect_next.pos_way    = calc_next.pos_way;
+    effect_next.side       = calc_next.side;
+    if (!calc_next.live || calc_next.closed) begin
+      effect_next = '0;
+    end
+  end
+
+  // STAGE 6 REPORT DECISION, SECOND CYCLE
   // High halves of the reservation differences. A pending replace means no
-  // settle came in between, so the raw terms of stage 4 hold.
-  logic [WordW-2:0] credit_res;
-  logic [WordW-2:0] credit_ack;
-  logic [WordW-2:0] credit_reject;
+  // settle came in between, so the raw terms of stage 5 hold.
+  rpt_amount_t             amount_next;
+  logic        [WordW-2:0] credit_res;
+  logic        [WordW-2:0] credit_ack;
+  logic        [WordW-2:0] credit_reject;
 
   always_comb begin
     logic [WordW-1:0] ack_full;
     logic [WordW-2:0] reject_full;
     logic new_larger;
     ack_full = {
-      {1'b0, calc_q.n_cur[62:32]} - {1'b0, calc_q.n_new[62:32]} -
-          32'(calc_q.credit_low.ack_borrow),
+      {1'b0, calc_q.n_cur[62:32]} - {1'b0, calc_q.n_new[62:32]} - 32'(calc_q.credit_low.ack_borrow),
       calc_q.credit_low.ack_low
     };
     reject_full = {
@@ -605,33 +663,28 @@ module lpw_order_table #(
     mod_next = '0;
     mod_next.live = calc_q.live;
     mod_next.filled = calc_q.filled;
-    effect_next = '0;
-    effect_next.live = calc_q.live;
-    effect_next.account = calc_q.account;
-    effect_next.pos_set = calc_q.pos_set;
-    effect_next.pos_way = calc_q.pos_way;
-    effect_next.side = calc_q.side;
+    amount_next = '0;
 
-    case (info_q[5].action)
+    case (info_q[6].action)
       ACT_FILL: begin
         mod_next.filled = overfill ? calc_q.leaves_max : calc_q.fill_sum[QtyW-1:0];
         mod_next.overfill = overfill;
         mod_next.closes = calc_q.fill_qty >= calc_q.leaves;
-        effect_next.other_dec = fill_eff;
-        effect_next.credit_dec = mod_next.closes ? credit_res : '0;
+        amount_next.other_dec = fill_eff;
+        amount_next.credit_dec = mod_next.closes ? credit_res : '0;
       end
       ACT_END, ACT_CANCEL_ACK: begin
         mod_next.closes = 1'b1;
-        mod_next.clear_cancel = (info_q[5].action == ACT_CANCEL_ACK);
-        effect_next.own_dec = calc_q.leaves;
-        effect_next.credit_dec = credit_res;
+        mod_next.clear_cancel = (info_q[6].action == ACT_CANCEL_ACK);
+        amount_next.own_dec = calc_q.leaves;
+        amount_next.credit_dec = credit_res;
       end
       ACT_SETTLE_NEW: begin
         if (calc_q.pending) begin
           mod_next.settle_new = 1'b1;
           mod_next.closes = calc_q.ends_new;
-          effect_next.own_dec = calc_q.leaves - (calc_q.ends_new ? '0 : calc_q.leaves_new);
-          effect_next.credit_dec = calc_q.ends_new ? credit_res : credit_ack;
+          amount_next.own_dec = calc_q.leaves - (calc_q.ends_new ? '0 : calc_q.leaves_new);
+          amount_next.credit_dec = calc_q.ends_new ? credit_res : credit_ack;
         end else begin
           mod_next.unexpected = 1'b1;
         end
@@ -640,8 +693,8 @@ module lpw_order_table #(
         if (calc_q.pending) begin
           mod_next.settle_old = 1'b1;
           mod_next.closes = calc_q.ends_old;
-          effect_next.own_dec = calc_q.leaves - (calc_q.ends_old ? '0 : calc_q.leaves_old);
-          effect_next.credit_dec = calc_q.ends_old ? credit_res : credit_reject;
+          amount_next.own_dec = calc_q.leaves - (calc_q.ends_old ? '0 : calc_q.leaves_old);
+          amount_next.credit_dec = calc_q.ends_old ? credit_res : credit_reject;
         end else begin
           mod_next.unexpected = 1'b1;
         end
@@ -660,14 +713,12 @@ module lpw_order_table #(
     end
     replace_left = calc_q.pending && !mod_next.settle_new && !mod_next.settle_old;
     mod_next.free = (calc_q.closed || mod_next.closes) && !replace_left &&
-                    !(cancel_guess && !mod_next.clear_cancel);
+                    !(cancel_guess_q && !mod_next.clear_cancel);
 
-    effect_next.unexpected = mod_next.unexpected ||
-                             ((info_q[5].action == ACT_CLEAR_CANCEL) && !cancel_guess);
-    effect_next.ends = mod_next.closes;
-    effect_next.overfill = mod_next.overfill;
+    amount_next.ends = mod_next.closes;
+    amount_next.overfill = mod_next.overfill;
     if (!calc_q.live || calc_q.closed) begin
-      effect_next = '0;
+      amount_next = '0;
     end
     if (!calc_q.live) begin
       mod_next = '0;
@@ -708,7 +759,9 @@ module lpw_order_table #(
 
   // ORDER VIEWS
   // The core gets early views. The order granted two cycles before is still
-  // undecided, so a new order there with the same key is shown as live.
+  // undecided, so a new order there with the same key is shown as live. The
+  // stage 4 view has the account from the index but no record yet, so the
+  // position follows from the record in stage 5.
   view_t view_early;  // stage 4
   view_t view_mid;  // stage 6
 
@@ -718,7 +771,7 @@ module lpw_order_table #(
     key4 = info_key(info_q[4]);
     key6 = info_key(info_q[6]);
 
-    view_early = forward_all(view4, wr, walker_set_i, key4);
+    view_early = forward_all(view_q[4], wr, walker_set_i, key4);
     view_early = apply_mod(view_early, mod_q[9], info_key(info_q[9]) == key4);
     view_early = apply_mod(view_early, mod_q[7], info_key(info_q[7]) == key4);
     for (int s = 8; s >= 6; s -= 2) begin
@@ -751,8 +804,8 @@ module lpw_order_table #(
 
   assign ord_hit_o          = view_early.hit;
   assign ord_account_o      = view_early.rec.account;
-  assign ord_pos_set_o      = view_early.rec.pos_set;
-  assign ord_pos_way_o      = view_early.rec.pos_way;
+  assign ord_pos_set_o      = view_next[5].rec.pos_set;
+  assign ord_pos_way_o      = view_next[5].rec.pos_way;
   assign ord_view_o.hit     = view_mid.hit;
   assign ord_view_o.rec_ptr = view_mid.ptr;
   assign ord_view_o.rec     = view_mid.rec;
@@ -905,13 +958,13 @@ module lpw_order_table #(
       for (int s = 2; s <= LastStage; s++) begin
         info_q[s] <= '0;
       end
-      for (int s = 6; s <= LastStage; s++) begin
+      for (int s = 7; s <= LastStage; s++) begin
         mod_q[s] <= '0;
       end
       captured_q[2]  <= 1'b0;
       captured_q[3]  <= 1'b0;
-      from_ram_q[3]  <= 1'b0;
       from_ram_q[4]  <= 1'b0;
+      from_ram_q[5]  <= 1'b0;
       write_q        <= '0;
       write_prev_q   <= '0;
       set_prev_q     <= '0;
@@ -925,10 +978,9 @@ module lpw_order_table #(
       end
       captured_q[2]  <= captured_in;
       captured_q[3]  <= captured2_next;
-      from_ram_q[3]  <= from_ram_next;
-      from_ram_q[4]  <= from_ram3_next;
+      from_ram_q[4]  <= from_ram4_next;
+      from_ram_q[5]  <= from_ram5_next;
 
-      mod_q[6]       <= mod_next;
       mod_q[7]       <= mod_seen;
       mod_q[8]       <= mod_q[7];
       mod_q[9]       <= mod_exact;
@@ -947,36 +999,45 @@ module lpw_order_table #(
   always_ff @(posedge clk_i) begin
     view_q[2] <= view_in;
     view_q[3] <= view2_next;
+    view_q[4] <= view3_next;
     occ_q[3]  <= occ2_next;
     for (int s = 3; s < LastStage; s++) begin
-      view_q[s+1] <= view_next[s];
-      occ_q[s+1]  <= occupancy_update(occ_q[s], wr, info_q[s]);
+      occ_q[s+1] <= occupancy_update(occ_q[s], wr, info_q[s]);
     end
-    calc_q       <= calc_next;
-    effect_q     <= effect_next;
-    reason_q     <= reason_next;
-    insert_loc_q <= insert_loc_next;
+    for (int s = 4; s < LastStage; s++) begin
+      view_q[s+1] <= view_next[s];
+    end
+    match_q        <= idx_match;
+    slot_ptr_q     <= idx_ptr;
+    slot_account_q <= idx_account;
+    calc_q         <= calc_next;
+    cancel_guess_q <= cancel_guess;
+    effect_q       <= effect_next;
+    amount_q       <= amount_next;
+    reason_q       <= reason_next;
+    insert_loc_q   <= insert_loc_next;
     walker_raddr_q <= walker_raddr_i;
   end
 
   assign rpt_effect_valid_o = effect_valid_q;
   assign rpt_effect_o       = effect_q;
+  assign rpt_amount_o       = amount_q;
 
   // RECORD STORE
   lpw_record_store #(
-    .NumRecords(NumRecords)
+      .NumRecords(NumRecords)
   ) u_records (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_ni),
-    .init_i         (init_i),
-    .init_addr_i    (init_addr_i),
-    .re_i           (from_ram_next),
-    .raddr_i        (index_view.ptr[PtrW-1:0]),
-    .rdata_o        (rec_rdata),
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .init_i         (init_i),
+      .init_addr_i    (init_addr_i),
+      .re_i           (rec_re),
+      .raddr_i        (index_view.ptr[PtrW-1:0]),
+      .rdata_o        (rec_rdata),
       .walker_bit_o   (rec_wbit),
-    .we_i           (wr.valid),
-    .waddr_i        (wr.ptr[PtrW-1:0]),
-    .wdata_i        (wr.rec),
+      .we_i           (wr.valid),
+      .waddr_i        (wr.ptr[PtrW-1:0]),
+      .wdata_i        (wr.rec),
       .walker_bit_i   (wr.wbit),
       .walker_re_i    (walker_re_i),
       .walker_raddr_i (walker_raddr_i[PtrW-1:0]),
@@ -984,26 +1045,26 @@ module lpw_order_table #(
       .walker_word_o  (walker_word_o),
       .walker_hold_o  (walker_hold_o),
       .walker_set_i   (walker_set_i),
-    .tbl_req_valid_i(tbl_req_valid_i),
-    .tbl_req_i      (tbl_req_i),
-    .tbl_rsp_valid_o(tbl_rsp_valid_o),
-    .tbl_rsp_o      (tbl_rsp_o)
+      .tbl_req_valid_i(tbl_req_valid_i),
+      .tbl_req_i      (tbl_req_i),
+      .tbl_rsp_valid_o(tbl_rsp_valid_o),
+      .tbl_rsp_o      (tbl_rsp_o)
   );
 
   // FREE LIST
 
   lpw_free_list #(
-    .NumRecords(NumRecords)
+      .NumRecords(NumRecords)
   ) u_free_list (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .alloc_i     (write_q.valid && write_q.alloc),
-    .alloc_ptr_o (alloc_ptr),
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .alloc_i     (write_q.valid && write_q.alloc),
+      .alloc_ptr_o (alloc_ptr),
       .alloc_tag_o (alloc_tag),
-    .free_i      (write_q.valid && write_q.release_ptr),
-    .free_ptr_i  (write_q.ptr[PtrW-1:0]),
+      .free_i      (write_q.valid && write_q.release_ptr),
+      .free_ptr_i  (write_q.ptr[PtrW-1:0]),
       .free_tag_i  (write_q.wbit),
-    .free_count_o(free_list_count)
+      .free_count_o(free_list_count)
   );
 
   always_comb begin
@@ -1044,7 +1105,8 @@ module lpw_order_table #(
   // The pipeline takes the header fields of an op only
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
-  assign unused_inputs = ^{hash_in[31:28], hash_in[15:12], op_in.hold,
+  assign unused_inputs = ^{hash_order[31:28], hash_order[15:12], hash_report[31:28],
+                           hash_report[15:12], op_in.hold,
                            op_in.bank, op_in.kill_global, op_in.kill_session};
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -1062,8 +1124,8 @@ module lpw_order_table #(
                    reason_q == RSN_ACCEPT)
   `LPW_ASSERT_IMPL(AcceptKindMatches_A, ord_commit_valid_i && ord_commit_i.accept,
                    !info_q[9].valid || (ord_commit_i.kind == info_q[9].kind))
-  `LPW_ASSERT_IMPL(RecordMatchesIndex_A, from_ram_q[4], (rec_rdata.state != REC_FREE) && (rec_key(
-                   rec_rdata) == info_key(info_q[4])))
+  `LPW_ASSERT_IMPL(RecordMatchesIndex_A, from_ram_q[5], (rec_rdata.state != REC_FREE) && (rec_key(
+                   rec_rdata) == info_key(info_q[5])))
   `LPW_ASSERT_IMPL(ReportWriteOnLive_A, info_q[9].valid && info_q[9].report && mod_q[9].live,
                    stage9_hit)
   `LPW_ASSERT_IMPL(RecordAfterInsert_A, write_q.valid && write_q.alloc, write_q.idx_we)

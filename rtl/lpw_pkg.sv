@@ -412,20 +412,24 @@ package lpw_pkg;
     logic [WordW-2:0] notional_res;  // new: N of the order, replace: N of the new terms
   } otab_commit_t;
 
-  // Effect of a report or release on exposure, from the order table in R+6
+  // Record of a report or release, from the order table in R+6, for the state read
   typedef struct packed {
     logic live;  // the record is open
     logic unexpected;  // the record state does not expect this report
-    logic ends;  // the order closes (position live count drops)
-    logic overfill;
     logic [AccountW-1:0] account;
     logic [PosSetW-1:0] pos_set;
     logic [PosWayW-1:0] pos_way;
     logic side;  // 0 buy (own word long), 1 sell (own word short)
+  } rpt_effect_t;
+
+  // Exposure change of the same report, one cycle later in R+7
+  typedef struct packed {
+    logic ends;  // the order closes (position live count drops)
+    logic overfill;
     logic [QtyW-1:0] own_dec;  // subtracted from the own word
     logic [QtyW-1:0] other_dec;  // subtracted from the other word (fills)
     logic [WordW-2:0] credit_dec;  // subtracted from account credit used and the firm total
-  } rpt_effect_t;
+  } rpt_amount_t;
 
   // Indirect table access from the control port
   typedef enum logic [7:0] {

@@ -176,6 +176,7 @@ module lpw_top #(
   otab_commit_t                              ord_commit;
   logic                                      rpt_effect_valid;
   rpt_effect_t                               rpt_effect;
+  rpt_amount_t                               rpt_amount;
   logic                                      tbl_req_valid;
   tbl_req_t                                  tbl_req;
   logic                                      core_tbl_rsp_valid;
@@ -304,6 +305,7 @@ module lpw_top #(
     .ord_commit_i       (ord_commit),
     .rpt_effect_valid_o (rpt_effect_valid),
     .rpt_effect_o       (rpt_effect),
+    .rpt_amount_o       (rpt_amount),
     .tbl_req_valid_i    (tbl_req_valid),
     .tbl_req_i          (tbl_req),
     .tbl_rsp_valid_o    (otab_tbl_rsp_valid),
@@ -348,6 +350,7 @@ module lpw_top #(
     .ord_commit_o       (ord_commit),
     .rpt_effect_valid_i (rpt_effect_valid),
     .rpt_effect_i       (rpt_effect),
+    .rpt_amount_i       (rpt_amount),
     .fail_closed_i      (fail_closed),
     .mode_we_i          (mode_we),
     .mode_addr_i        (mode_addr),

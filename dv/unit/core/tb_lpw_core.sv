@@ -38,6 +38,7 @@ module tb_lpw_core #(
   otab_commit_t                 ord_commit_o;
   logic                         rpt_effect_valid_i;
   rpt_effect_t                  rpt_effect_i;
+  rpt_amount_t                  rpt_amount_i;
   logic                         fail_closed_i;
   logic                         commit_req_i;
   logic                         commit_busy_o;
@@ -81,6 +82,7 @@ module tb_lpw_core #(
     .ord_commit_o       (ord_commit_o),
     .rpt_effect_valid_i (rpt_effect_valid_i),
     .rpt_effect_i       (rpt_effect_i),
+    .rpt_amount_i       (rpt_amount_i),
     .fail_closed_i      (fail_closed_i),
     .commit_req_i       (commit_req_i),
     .commit_busy_o      (commit_busy_o),
@@ -192,6 +194,22 @@ module tb_lpw_core #(
   int unsigned            live_tokens    [          $];
   int unsigned            next_token = 1;
 
+  // Report effect as the model forms it. The order table sends the record part
+  // in R+6 and the amounts in R+7.
+  typedef struct packed {
+    logic live;
+    logic unexpected;
+    logic ends;
+    logic overfill;
+    logic [AccountW-1:0] account;
+    logic [PosSetW-1:0] pos_set;
+    logic [PosWayW-1:0] pos_way;
+    logic side;
+    logic [QtyW-1:0] own_dec;
+    logic [QtyW-1:0] other_dec;
+    logic [WordW-2:0] credit_dec;
+  } model_effect_t;
+
   // INPUT SCHEDULE
   typedef struct packed {
     bit           op_v;
@@ -205,7 +223,7 @@ module tb_lpw_core #(
     bit           view_v;
     otab_view_t   view;
     bit           eff_v;
-    rpt_effect_t  eff;
+    model_effect_t eff;
     bit           st_v;
     reason_e      st;
     bit           fc_v;
@@ -683,7 +701,7 @@ module tb_lpw_core #(
 
   task automatic model_report(input rpt_do_e what, input int unsigned token, input longint qf,
                               input int g);
-    rpt_effect_t e;
+    model_effect_t e;
     mrec_t       r;
     longint      lres;
     longint      nres;
@@ -814,6 +832,8 @@ module tb_lpw_core #(
   // CYCLE STEP
   // Inputs are driven and outputs checked at the falling edge. The model runs
   // here once per order cycle so that its code is elaborated once.
+  sched_t s_prev = '0;  // schedule of the previous cycle, for inputs one cycle later
+
   always @(negedge clk_i) begin : cycle_step
     sched_t s;
     if (!stepping) disable cycle_step;
@@ -920,8 +940,8 @@ module tb_lpw_core #(
     rpt_i.op_class = OP_REPORT;
     ord_hit_i = s.acct_v ? s.hit : 1'($urandom);
     ord_account_i = s.acct_v ? s.acct : AccountW'($urandom);
-    ord_pos_set_i = s.acct_v ? s.pset : PosSetW'($urandom);
-    ord_pos_way_i = s.acct_v ? s.pway : PosWayW'($urandom);
+    ord_pos_set_i = s_prev.acct_v ? s_prev.pset : PosSetW'($urandom);
+    ord_pos_way_i = s_prev.acct_v ? s_prev.pway : PosWayW'($urandom);
     ord_view_i = s.view_v ? s.view :
                  otab_view_t'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom,
                                $urandom, $urandom, $urandom, $urandom, $urandom});
@@ -929,7 +949,22 @@ module tb_lpw_core #(
     if (s.fc_v) fail_closed_i = s.fc;
     else fail_closed_i = 1'($urandom);
     rpt_effect_valid_i = s.eff_v;
-    rpt_effect_i = s.eff;
+    rpt_effect_i = '{
+        live: s.eff.live,
+        unexpected: s.eff.unexpected,
+        account: s.eff.account,
+        pos_set: s.eff.pos_set,
+        pos_way: s.eff.pos_way,
+        side: s.eff.side
+    };
+    rpt_amount_i = '{
+        ends: s_prev.eff.ends,
+        overfill: s_prev.eff.overfill,
+        own_dec: s_prev.eff.own_dec,
+        other_dec: s_prev.eff.other_dec,
+        credit_dec: s_prev.eff.credit_dec
+    };
+    s_prev = s;
     mode_we_i = s.mode_v;
     mode_addr_i = AccountW'(s.mode_acct);
     mode_wdata_i = s.mode_val;
@@ -1662,6 +1697,7 @@ module tb_lpw_core #(
     ord_struct_reason_i = RSN_ACCEPT;
     rpt_effect_valid_i = 1'b0;
     rpt_effect_i = '0;
+    rpt_amount_i = '0;
     fail_closed_i = 1'b0;
     commit_req_i = 1'b0;
     mode_we_i = 1'b0;

@@ -84,6 +84,7 @@ module tb_lpw_order_table #(
   otab_commit_t commit;
   logic effect_valid;
   rpt_effect_t effect;
+  rpt_amount_t amount;
   logic tbl_req_valid;
   tbl_req_t tbl_req;
   logic tbl_rsp_valid;
@@ -141,6 +142,7 @@ module tb_lpw_order_table #(
     .ord_commit_i       (commit),
     .rpt_effect_valid_o (effect_valid),
     .rpt_effect_o       (effect),
+    .rpt_amount_o       (amount),
     .tbl_req_valid_i    (tbl_req_valid),
     .tbl_req_i          (tbl_req),
     .tbl_rsp_valid_o    (tbl_rsp_valid),
@@ -409,6 +411,7 @@ module tb_lpw_order_table #(
   op_t slot_rpt[Ring];
   bit slot_effect_valid[Ring];
   rpt_effect_t slot_effect[Ring];
+  rpt_amount_t slot_amount[Ring];
   otab_view_t slot_view[Ring];
   int fill_slot[key_t];  // last slot in which a fill of the key was applied
 
@@ -748,6 +751,11 @@ module tb_lpw_order_table #(
       if (effect_valid != slot_report[k%Ring]) fail("effect valid does not follow the report");
     end
 
+    // report amounts, R + 7
+    if (t >= 8 && t % 2 == 0) begin
+      slot_amount[((t-8)/2)%Ring] = amount;
+    end
+
     // order decision at G + 8, then the commit, then the report of the same slot
     if (t >= 8 && t % 2 == 0) begin
       k = (t - 8) / 2;
@@ -1036,27 +1044,28 @@ module tb_lpw_order_table #(
 
   task automatic check_effect(int k, model_effect_t e, bit clear_cancel);
     rpt_effect_t d = slot_effect[k%Ring];
+    rpt_amount_t a = slot_amount[k%Ring];
     if (!slot_effect_valid[k%Ring]) begin
       fail($sformatf("slot %0d: no report effect", k));
       return;
     end
-    if (d.live != e.live || d.ends != e.ends || d.overfill != e.overfill ||
-        64'(d.own_dec) != e.own_dec || 64'(d.other_dec) != e.other_dec ||
-        64'(d.credit_dec) != e.credit_dec || (!clear_cancel && d.unexpected != e.unexpected))
+    if (d.live != e.live || a.ends != e.ends || a.overfill != e.overfill ||
+        64'(a.own_dec) != e.own_dec || 64'(a.other_dec) != e.other_dec ||
+        64'(a.credit_dec) != e.credit_dec || (!clear_cancel && d.unexpected != e.unexpected))
       fail($sformatf(
            "slot %0d effect: live %0d/%0d ends %0d/%0d over %0d/%0d own %0d/%0d other %0d/%0d credit %0h/%0h unexp %0d/%0d",
            k,
            d.live,
            e.live,
-           d.ends,
+           a.ends,
            e.ends,
-           d.overfill,
+           a.overfill,
            e.overfill,
-           d.own_dec,
+           a.own_dec,
            e.own_dec,
-           d.other_dec,
+           a.other_dec,
            e.other_dec,
-           d.credit_dec,
+           a.credit_dec,
            e.credit_dec,
            d.unexpected,
            e.unexpected
