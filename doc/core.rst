@@ -70,11 +70,14 @@ Ports
      - in
      - R+1
      - report op (not used, its effect comes from the order table)
-   * - ``ord_account_i``, ``ord_hit_i``, ``ord_pos_set_i``, ``ord_pos_way_i``
+   * - ``ord_account_i``, ``ord_hit_i``
      - in
      - G+4
-     - record account and position of a cancel or replace, and whether the key
-       is live
+     - record account of a cancel or replace, and whether the key is live
+   * - ``ord_pos_set_i``, ``ord_pos_way_i``
+     - in
+     - G+5
+     - record position of a cancel or replace
    * - ``ord_view_i``
      - in
      - G+6
@@ -94,7 +97,11 @@ Ports
    * - ``rpt_effect_valid_i``, ``rpt_effect_i``
      - in
      - R+6
-     - report effect; applied when ``live`` is set and ``unexpected`` is clear
+     - record of a report, applied when ``live`` is set and ``unexpected`` is clear
+   * - ``rpt_amount_i``
+     - in
+     - R+7
+     - exposure change of the same report
    * - ``commit_req_i``, ``commit_busy_o``, ``bank_o``
      - in, out, out
      - W
@@ -153,11 +160,11 @@ Stages
    * - G+6
      - credit delta low half, quantity delta, notional limit compare low half,
        lot product, collar compare low half, state read (position set, account)
-     - R+6: report effect arrives, state read
+     - R+6: report record arrives, state read
    * - G+7
      - serializer cycle 1, credit delta high half, notional, lot and collar
        results, reasons known before the serializer
-     - R+7: serializer cycle 1
+     - R+7: report amounts arrive, serializer cycle 1
    * - G+8
      - serializer cycle 2, ``fail_closed_i`` and ``ord_struct_reason_i``
        sampled, accept
@@ -281,8 +288,8 @@ written, and no forwarding from the order of the slot ahead is needed.
 State read address:
 
 The state read at G+6 is addressed from registers only. The record's position
-set and way come with its account at G+4 (``ord_pos_set_i``, ``ord_pos_way_i``)
-and are final for a cancel or replace whose account is known, because a
+set and way come a cycle after its account, at G+5 (``ord_pos_set_i``,
+``ord_pos_way_i``), and are final for a cancel or replace whose account is known, because a
 record's position and account are written once, at its creation, and a
 creation in the last two slots makes the account unsettled. Whether the key
 is still live at G+6 only masks the op in serializer cycle 1 (``ser_acct_o``),

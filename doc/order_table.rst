@@ -23,7 +23,11 @@ Structure
    * - Module
      - Contents
    * - ``lpw_order_table``
-     - op decode, stage registers, forwarding, order and report decisions
+     - op decode, stage registers, index hit select, forwarding, early order views
+   * - ``lpw_otab_report``
+     - report decision in stages 5 and 6, free guess, exact free in stage 8
+   * - ``lpw_otab_decide``
+     - order decision in stage 8, write formation in stage 9, the stage 10 write
    * - ``lpw_token_index``
      - two sub-tables of ``IdxBuckets`` buckets, one 1R1W RAM per slot (16 RAMs)
    * - ``lpw_record_store``
@@ -33,17 +37,27 @@ Structure
    * - ``lpw_exec_path``
      - input registers, staging, framing checks, report hold, arbiter
 
+The types and the forwarding functions that the three modules share are in the
+package ``lpw_otab_pkg``.
+
 The record RAM is read with two cycles of latency (``ReadStage`` of
 ``lpw_ram_1r1w``). At full size it is tiled from 256 rows of
 ``fakeregfile_128x64`` macros, and the row multiplexer after the macro access
-takes most of a cycle, so it ends in a register. The cycle is found inside the
-budget: the index is read in stage 1, one cycle ahead of the architecture's
-plan, so the record still arrives in stage 4, where the core first needs its
-account.
+takes most of a cycle, so it ends in a register. The index is read in stage 1.
+Its slot compares are registered in stage 2, and the hit pointer is selected
+from those registers in stage 3 and drives the record read, so the record
+arrives in stage 5. Compare, select and the buffer tree to every record macro
+together took about twice the clock period when they shared one cycle.
 
-An index slot holds a valid bit, the key and the record pointer. Because each
-slot has its own RAM, an insert or delete writes one slot without reading the
-bucket. The walker view has one entry per record (live, order bit, session,
+The core needs the account of a cancel or replace in stage 4, before the
+record arrives. An index slot therefore holds a valid bit, the key, the record
+pointer and the record's account, which is written once, when the order is
+inserted. The position set and way follow from the record in stage 5. A report
+decides in stages 5 and 6. The core reads the state of its account and
+position in R+6 and takes the amounts in R+7, in serializer cycle 1, so the
+record part of the effect leaves in R+6 and the amounts a cycle later. Because
+each slot has its own RAM, an insert or delete writes one slot without reading
+the bucket. The walker view has one entry per record (live, order bit, session,
 account, token) in eight banks of ``NumRecords / 8`` words, so the init sweep
 clears it in 4,096 cycles at full size. The record RAM is not swept. It is only
 read through an index hit, and a record whose walker entry is not live reads back
@@ -66,7 +80,7 @@ A record read returns the XOR as ``cancel_pending`` and the walker bit beside it
 and every view in the pipeline carries both. A walker set is forwarded like a
 record write that lands after the record write of the same cycle. It sets
 ``cancel_pending`` and takes the new walker bit in every view whose pointer it
-names, and stage 4 applies the sets of the read cycle and of the row stage, which
+names, and stage 5 applies the sets of the read cycle and of the row stage, which
 the RAM misses. A
 freed pointer keeps its walker bit in the free list, and the next order that
 takes it stores that bit as its order bit, so a new order starts with no cancel
@@ -106,10 +120,14 @@ Ports
      - in
      - R+1
      - report or release op
-   * - ``ord_hit_o``, ``ord_account_o``, ``ord_pos_set_o``, ``ord_pos_way_o``
+   * - ``ord_hit_o``, ``ord_account_o``
      - out
      - G+4
-     - early hit, record account and record position
+     - early hit and record account
+   * - ``ord_pos_set_o``, ``ord_pos_way_o``
+     - out
+     - G+5
+     - record position
    * - ``ord_view_o``
      - out
      - G+6
@@ -125,7 +143,11 @@ Ports
    * - ``rpt_effect_valid_o``, ``rpt_effect_o``
      - out
      - R+6
-     - exposure effect of the report
+     - record of the report (live, unexpected, account, position, side)
+   * - ``rpt_amount_o``
+     - out
+     - R+7
+     - exposure change of the same report (ends, over-fill, decrements)
    * - ``tbl_req_valid_i``, ``tbl_req_i``, ``tbl_rsp_valid_o``, ``tbl_rsp_o``
      - both
      -
@@ -179,18 +201,22 @@ Stage numbers count from the grant (G for an order, R for a report).
    * - 1
      - decode, token hash, index read of both buckets
    * - 2
-     - key compare, hit select, record read at the hit pointer
+     - key compare of the 16 slots, registered
    * - 3
-     - record RAM row multiplexer (registered in the RAM wrapper), write of
-       the key forwarded
+     - hit select, record read at the hit pointer
    * - 4
-     - record data. Order: ``ord_hit_o``. Report: leaves, fill sum, settle
-       terms, low halves of the two reservation differences
+     - record RAM row multiplexer (registered in the RAM wrapper). Order:
+       ``ord_hit_o``, ``ord_account_o``
    * - 5
-     - report: high halves of the reservation differences, over-fill, new
-       filled quantity, close, decrements
+     - record data. Order: ``ord_pos_set_o``. Report: leaves, fill sum, settle
+       terms, low halves of the two reservation differences, whether it is
+       live and expected
    * - 6
-     - order: ``ord_view_o``. Report: ``rpt_effect_o``
+     - order: ``ord_view_o``. Report: ``rpt_effect_o``, high halves of the
+       reservation differences, over-fill, new filled quantity, close,
+       decrements, free guess
+   * - 7
+     - report: ``rpt_amount_o``
    * - 8
      - order: structural reason, insert bucket and slot. Report: free, with the
        verdict of the order of its own slot
@@ -209,7 +235,11 @@ older but have not written yet:
 * the write of stage 10 in the same cycle,
 * the decided effect of every older report still in the pipeline.
 
-A report also notes any free of its key that is forwarded after its stage 4, so
+The report decision in stage 5 leaves out the write of the same cycle. It is
+the write of the order granted at R-5, which the visibility rules below keep
+out of the decision, as they keep out the orders of R-3 and R-1.
+
+A report also notes any free of its key that is forwarded after its stage 5, so
 that at stage 8 it does not take a new order of the same key for the record it
 decided on.
 
@@ -246,10 +276,10 @@ granted at G-2:
   the report in fact frees it. ``ord_struct_reason_o`` is exact.
 * A walker set can land on the record of a closing report in its stages 6 to 8,
   because the walker leaves alone only the keys in stages 8 and 9. The report
-  guessed its free in stage 5 without that set. A set lands two cycles after its
-  walker-view read, so in stage 6 the report drops the guess when the set
-  landing then, or the walker-view read of that cycle or the cycle before, names
-  the record's pointer. The report two slots behind and the early outputs then
+  guesses its free in stage 6 from the cancel pending bit it saw in stage 5. A
+  set lands two cycles after its walker-view read, so in stage 6 the report
+  drops the guess when the set landing then, or the walker-view read of that
+  cycle or the cycle before, names the record's pointer. The report two slots behind and the early outputs then
   see the record closed, and the free decided at R+8 settles it.
 
 Order checks
@@ -336,15 +366,15 @@ A cancel ack closes the order whether or not a cancel is pending, and it is the
 answer to a pending cancel. An unsolicited cancel leaves a pending cancel waiting
 for its own answer.
 
-Closing sets ``ends`` in ``rpt_effect_o``, which takes one from the live count of
+Closing sets ``ends`` in ``rpt_amount_o``, which takes one from the live count of
 the position. It also sets both terms of the record to (F, 0), and the state to
 ``REC_ENDING``, which serves as the closed state. Whether an order closes never
-depends on the cancel pending bit, so the effect at R+6 needs no verdict of a
-cancel in flight.
+depends on the cancel pending bit, so the effect at R+6 and the amounts at R+7
+need no verdict of a cancel in flight.
 
 A report to a closed record is a late answer. It clears the pending bit it
-answers, but moves no exposure, and ``rpt_effect_o`` is all zero with
-``live = 0``. A fill to a closed record finds no leaves and counts as an
+answers, but moves no exposure, and ``rpt_effect_o`` and ``rpt_amount_o`` are
+all zero with ``live = 0``. A fill to a closed record finds no leaves and counts as an
 over-fill.
 
 A record is freed by the report after which it is closed with no replace and no
@@ -436,8 +466,9 @@ Readback and events
 A ``TBL_RECORD`` read of pointer *i* returns ``order_record_t`` in data bits
 322:0 and the walker entry from bit 352 (data word 11). A write or an index at
 or above ``NumRecords`` returns an error. The record read uses a cycle in which
-no op reads the record RAM and answers two cycles later. The walker view is read
-in the cycle after the record read, in which the walker holds off.
+no op reads the record RAM. The walker view is read in the cycle after the
+record read, in which the walker holds off, and the response is registered, so
+it comes three cycles after the record read.
 
 .. list-table::
    :header-rows: 1

@@ -1,5 +1,6 @@
 +incdir+rtl
 rtl/lpw_pkg.sv
+rtl/lpw_otab_pkg.sv
 rtl/lpw_ram_1p.sv
 rtl/lpw_ram_1r1w.sv
 rtl/lpw_fifo.sv
@@ -27,6 +28,8 @@ rtl/lpw_lot_check.sv
 rtl/lpw_notional.sv
 rtl/lpw_order_check.sv
 rtl/lpw_order_table.sv
+rtl/lpw_otab_decide.sv
+rtl/lpw_otab_report.sv
 rtl/lpw_rate_limiter.sv
 rtl/lpw_record_store.sv
 rtl/lpw_token_index.sv

@@ -235,19 +235,43 @@ module lpw_record_store #(
   walker_entry_t readback_entry;
   assign readback_entry = view_rdata[view_sel_q];
 
+  // The response is registered, because the walker view's row multiplexer
+  // leaves too little of the cycle for the control block behind the port.
+  logic     rsp_valid_next;
+  tbl_rsp_t rsp_next;
+  logic     rsp_valid_q;
+  tbl_rsp_t rsp_q;
+
   always_comb begin
-    tbl_rsp_valid_o = readback_data_q || readback_error_q;
-    tbl_rsp_o       = '0;
-    tbl_rsp_o.error = readback_error_q;
+    rsp_valid_next = readback_data_q || readback_error_q;
+    rsp_next       = '0;
+    rsp_next.error = readback_error_q;
     // The record RAM is not swept, so a pointer whose walker entry is not live reads as zero
     if (readback_data_q && readback_entry.live) begin
-      tbl_rsp_o.rdata[RecordW-1:0]                  = rdata_o;
-      tbl_rsp_o.rdata[EntryBit+:AccountW]           = readback_entry.account;
-      tbl_rsp_o.rdata[EntryBit+AccountW+:SessionW]  = readback_entry.session;
-      tbl_rsp_o.rdata[EntryBit+AccountW+SessionW]   = rdata_o.cancel_pending;
-      tbl_rsp_o.rdata[EntryBit+AccountW+SessionW+1] = 1'b1;
+      rsp_next.rdata[RecordW-1:0]                  = rdata_o;
+      rsp_next.rdata[EntryBit+:AccountW]           = readback_entry.account;
+      rsp_next.rdata[EntryBit+AccountW+:SessionW]  = readback_entry.session;
+      rsp_next.rdata[EntryBit+AccountW+SessionW]   = rdata_o.cancel_pending;
+      rsp_next.rdata[EntryBit+AccountW+SessionW+1] = 1'b1;
     end
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_valid_q <= 1'b0;
+    end else begin
+      rsp_valid_q <= rsp_valid_next;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rsp_valid_next) begin
+      rsp_q <= rsp_next;
+    end
+  end
+
+  assign tbl_rsp_valid_o = rsp_valid_q;
+  assign tbl_rsp_o       = rsp_q;
 
   // UNUSED INPUTS
   /* verilator lint_off UNUSEDSIGNAL */

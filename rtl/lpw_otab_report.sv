@@ -1,0 +1,340 @@
+// Report decision of the order table: effect, amounts and the free of the record.
+`include "lpw_assert.svh"
+
+module lpw_otab_report (
+    input logic clk_i,
+    input logic rst_ni,
+    input lpw_otab_pkg::info_t [lpw_otab_pkg::LastStage:2] info_i,
+    input lpw_otab_pkg::view_t view5_i,  // record of stage 5 as read
+    input lpw_otab_pkg::view_t view5_next_i,  // the same with this cycle's write
+    input lpw_otab_pkg::view_t view6_i,
+    input lpw_otab_pkg::view_t view8_next_i,
+    input logic walker_re_i,
+    input logic [lpw_pkg::RecPtrW-1:0] walker_raddr_i,
+    input lpw_pkg::walker_set_t walker_set_i,
+    input logic ord_commit_valid_i,
+    input lpw_pkg::otab_commit_t ord_commit_i,
+    output lpw_otab_pkg::mod_t [lpw_otab_pkg::LastStage:7] mod_o,
+    output logic rpt_effect_valid_o,
+    output lpw_pkg::rpt_effect_t rpt_effect_o,
+    output lpw_pkg::rpt_amount_t rpt_amount_o
+);
+
+  import lpw_pkg::*;
+  import lpw_otab_pkg::*;
+
+  mod_t        [LastStage:7] mod_q;
+  mod_t                      mod_next;  // stage 6 decision
+  mod_t                      mod_seen;  // stage 6 free guess after the walker reads and sets
+  calc_t                     calc_q;
+  rpt_effect_t               effect_q;
+  logic                      effect_valid_q;
+  rpt_amount_t               amount_q;
+
+  // Low halves of the reservation differences for the report decision
+  credit_low_t               credit_low_next;
+  always_comb begin
+    logic [32:0] ack;
+    logic [32:0] reject;
+    ack = {1'b0, view5_i.rec.notional_res[31:0]} - {1'b0, view5_i.rec.new_notional_res[31:0]};
+    reject = {1'b0, view5_i.rec.new_notional_res[31:0]} - {1'b0, view5_i.rec.notional_res[31:0]};
+    credit_low_next.ack_low = ack[31:0];
+    credit_low_next.ack_borrow = ack[32];
+    credit_low_next.reject_low = reject[31:0];
+    credit_low_next.reject_borrow = reject[32];
+  end
+
+  // STAGE 5 REPORT DECISION, FIRST CYCLE
+  // Orders granted in the three slots before a report are left out of its
+  // decision. A replace among them holds the report upstream, and a new order
+  // there is not yet visible to it. The order write landing now is from the
+  // slot before those three, and it is left out too, so the decision sees the
+  // same ops as when the record came a cycle earlier.
+  view_t       report_base;
+  calc_t       calc_next;
+  logic        cancel_guess;
+  logic        cancel_guess_q;
+  rpt_effect_t effect_next;
+
+  always_comb begin
+    logic [KeyW-1:0] key;
+    logic [QtyW:0] diff_old;
+    logic [QtyW:0] diff_new;
+    logic use_new;
+    logic [QtyW:0] diff_max;
+
+    key = info_key(info_i[5]);
+    report_base = view5_i;
+    report_base = apply_mod(report_base, mod_q[9], info_key(info_i[9]) == key);
+    report_base = apply_mod(report_base, mod_q[7], info_key(info_i[7]) == key);
+
+    diff_old = {1'b0, report_base.rec.qty} - {1'b0, report_base.rec.filled};
+    diff_new = {1'b0, report_base.rec.new_qty} - {1'b0, report_base.rec.filled};
+    use_new = report_base.rec.replace_pending && (report_base.rec.new_qty > report_base.rec.qty);
+    diff_max = use_new ? diff_new : diff_old;
+
+    calc_next.live = info_i[5].valid && info_i[5].report && report_base.hit;
+    calc_next.closed = (report_base.rec.state == REC_ENDING);
+    calc_next.pending = report_base.rec.replace_pending;
+    calc_next.fill_qty = info_i[5].qty;
+    calc_next.filled = report_base.rec.filled;
+    calc_next.leaves = diff_max[QtyW] ? '0 : diff_max[QtyW-1:0];
+    calc_next.leaves_max = diff_max[QtyW] ? report_base.rec.filled :
+                           (use_new ? report_base.rec.new_qty : report_base.rec.qty);
+    calc_next.fill_sum = {1'b0, report_base.rec.filled} + {1'b0, info_i[5].qty};
+    calc_next.leaves_new = diff_new[QtyW] ? '0 : diff_new[QtyW-1:0];
+    calc_next.leaves_old = diff_old[QtyW] ? '0 : diff_old[QtyW-1:0];
+    calc_next.ends_new = diff_new[QtyW] || (diff_new == '0);
+    calc_next.ends_old = diff_old[QtyW] || (diff_old == '0);
+    calc_next.n_cur = report_base.rec.notional_res;
+    calc_next.n_new = report_base.rec.new_notional_res;
+    calc_next.credit_low = credit_low_next;
+  end
+
+  // Whether the record is freed depends on the cancel pending bit, which
+  // cancels still in flight can set, so the free decided from this guess
+  // assumes they are accepted and serves only the early order views. Stage 8
+  // decides it exactly.
+  always_comb begin
+    logic [KeyW-1:0] key;
+    logic cancel_ahead;  // order granted R-3
+    logic cancel_next;  // order granted R-1
+
+    key = info_key(info_i[5]);
+    cancel_ahead = info_i[8].valid && !info_i[8].report && (info_i[8].kind == KIND_CANCEL) &&
+                   (info_key(info_i[8]) == key);
+    cancel_next = info_i[6].valid && !info_i[6].report && (info_i[6].kind == KIND_CANCEL) &&
+                  (info_key(info_i[6]) == key);
+
+    cancel_guess = view5_next_i.rec.cancel_pending;
+    if (mod_q[9].live && mod_q[9].clear_cancel && (info_key(info_i[9]) == key)) begin
+      cancel_guess = 1'b0;
+    end
+    if (cancel_ahead) begin
+      cancel_guess = 1'b1;
+    end
+    if (mod_q[7].live && mod_q[7].clear_cancel && (info_key(info_i[7]) == key)) begin
+      cancel_guess = 1'b0;
+    end
+    if (cancel_next) begin
+      cancel_guess = 1'b1;
+    end
+  end
+
+  // The state read of the core needs the record and whether the report moves
+  // anything, which is known before its amounts.
+  always_comb begin
+    logic unexpected;
+    case (info_i[5].action)
+      ACT_FILL, ACT_END, ACT_CANCEL_ACK: unexpected = 1'b0;
+      ACT_SETTLE_NEW, ACT_SETTLE_OLD: unexpected = !calc_next.pending;
+      ACT_CLEAR_CANCEL: unexpected = !cancel_guess;
+      default: unexpected = 1'b1;
+    endcase
+    effect_next            = '0;
+    effect_next.live       = 1'b1;
+    effect_next.unexpected = unexpected;
+    effect_next.account    = report_base.rec.account;
+    effect_next.pos_set    = report_base.rec.pos_set;
+    effect_next.pos_way    = report_base.rec.pos_way;
+    effect_next.side       = report_base.rec.side;
+    if (!calc_next.live || calc_next.closed) begin
+      effect_next = '0;
+    end
+  end
+
+  // STAGE 6 REPORT DECISION, SECOND CYCLE
+  // High halves of the reservation differences. A pending replace means no
+  // settle came in between, so the raw terms of stage 5 hold.
+  rpt_amount_t             amount_next;
+  logic        [WordW-2:0] credit_res;
+  logic        [WordW-2:0] credit_ack;
+  logic        [WordW-2:0] credit_reject;
+
+  always_comb begin
+    logic [WordW-1:0] ack_full;
+    logic [WordW-2:0] reject_full;
+    logic new_larger;
+    ack_full = {
+      {1'b0, calc_q.n_cur[62:32]} - {1'b0, calc_q.n_new[62:32]} - 32'(calc_q.credit_low.ack_borrow),
+      calc_q.credit_low.ack_low
+    };
+    reject_full = {
+      calc_q.n_new[62:32] - calc_q.n_cur[62:32] - 31'(calc_q.credit_low.reject_borrow),
+      calc_q.credit_low.reject_low
+    };
+    new_larger = ack_full[WordW-1];
+    credit_res = (calc_q.pending && new_larger) ? calc_q.n_new : calc_q.n_cur;
+    credit_ack = new_larger ? '0 : ack_full[WordW-2:0];
+    credit_reject = new_larger ? reject_full : '0;
+  end
+
+  always_comb begin
+    logic overfill;
+    logic [QtyW-1:0] fill_eff;
+    logic replace_left;
+
+    overfill = calc_q.fill_qty > calc_q.leaves;
+    fill_eff = overfill ? calc_q.leaves : calc_q.fill_qty;
+
+    mod_next = '0;
+    mod_next.live = calc_q.live;
+    mod_next.filled = calc_q.filled;
+    amount_next = '0;
+
+    case (info_i[6].action)
+      ACT_FILL: begin
+        mod_next.filled = overfill ? calc_q.leaves_max : calc_q.fill_sum[QtyW-1:0];
+        mod_next.overfill = overfill;
+        mod_next.closes = calc_q.fill_qty >= calc_q.leaves;
+        amount_next.other_dec = fill_eff;
+        amount_next.credit_dec = mod_next.closes ? credit_res : '0;
+      end
+      ACT_END, ACT_CANCEL_ACK: begin
+        mod_next.closes = 1'b1;
+        mod_next.clear_cancel = (info_i[6].action == ACT_CANCEL_ACK);
+        amount_next.own_dec = calc_q.leaves;
+        amount_next.credit_dec = credit_res;
+      end
+      ACT_SETTLE_NEW: begin
+        if (calc_q.pending) begin
+          mod_next.settle_new = 1'b1;
+          mod_next.closes = calc_q.ends_new;
+          amount_next.own_dec = calc_q.leaves - (calc_q.ends_new ? '0 : calc_q.leaves_new);
+          amount_next.credit_dec = calc_q.ends_new ? credit_res : credit_ack;
+        end else begin
+          mod_next.unexpected = 1'b1;
+        end
+      end
+      ACT_SETTLE_OLD: begin
+        if (calc_q.pending) begin
+          mod_next.settle_old = 1'b1;
+          mod_next.closes = calc_q.ends_old;
+          amount_next.own_dec = calc_q.leaves - (calc_q.ends_old ? '0 : calc_q.leaves_old);
+          amount_next.credit_dec = calc_q.ends_old ? credit_res : credit_reject;
+        end else begin
+          mod_next.unexpected = 1'b1;
+        end
+      end
+      ACT_CLEAR_CANCEL: begin
+        mod_next.clear_cancel = 1'b1;
+      end
+      default: begin
+        mod_next.unexpected = 1'b1;
+      end
+    endcase
+
+    // A closed order stays closed and its answers move nothing
+    if (calc_q.closed) begin
+      mod_next.closes = 1'b0;
+    end
+    replace_left = calc_q.pending && !mod_next.settle_new && !mod_next.settle_old;
+    mod_next.free = (calc_q.closed || mod_next.closes) && !replace_left &&
+                    !(cancel_guess_q && !mod_next.clear_cancel);
+
+    amount_next.ends = mod_next.closes;
+    amount_next.overfill = mod_next.overfill;
+    if (!calc_q.live || calc_q.closed) begin
+      amount_next = '0;
+    end
+    if (!calc_q.live) begin
+      mod_next = '0;
+    end
+  end
+
+  // STAGE 8 REPORT FREE
+  // The order of the report's own slot has its verdict now, so the cancel
+  // pending bit is exact. The free reaches the order of the next slot at its
+  // stage 8 through mod_q[9].
+  mod_t mod_exact;
+
+  always_comb begin
+    logic present;
+    logic cancel_in;
+    logic cancel_before;
+    logic replace_after;
+    logic closed_after;
+
+    // view8_next_i is the stage 8 view with the write of this cycle landed
+    present = info_i[8].valid && info_i[8].report && mod_q[8].live && view8_next_i.hit &&
+              !view8_next_i.freed;
+    cancel_in = info_i[9].valid && !info_i[9].report && (info_i[9].kind == KIND_CANCEL) &&
+                (info_key(info_i[9]) == info_key(info_i[8])) && ord_commit_valid_i &&
+        ord_commit_i.accept;
+    cancel_before = view8_next_i.rec.cancel_pending || cancel_in;
+    replace_after = view8_next_i.rec.replace_pending && !mod_q[8].settle_new &&
+                    !mod_q[8].settle_old;
+    closed_after = (view8_next_i.rec.state == REC_ENDING) || mod_q[8].closes;
+
+    mod_exact = mod_q[8];
+    mod_exact.free = closed_after && !replace_after && !(cancel_before && !mod_q[8].clear_cancel);
+    mod_exact.unexpected_cancel = (info_i[8].action == ACT_CLEAR_CANCEL) && !cancel_before;
+    if (!present) begin
+      mod_exact = '0;
+    end
+  end
+
+  // STAGE 6 FREE GUESS AND WALKER SETS
+  // The walker leaves alone only the keys in stages 8 and 9, so its set can
+  // land on the record of a report in stages 6 to 8, after the report guessed
+  // a free without it. A set lands two cycles after its walker-view read, so in
+  // stage 6 every set that can still reach the record is landing or has been
+  // read. The guess is dropped there when one of them names the record.
+  logic               walker_read_q;
+  logic [RecPtrW-1:0] walker_raddr_q;
+
+  always_comb begin
+    logic [RecPtrW-1:0] ptr;
+    logic named;
+    ptr = view6_i.ptr;
+    named = (walker_set_i.valid && (walker_set_i.ptr == ptr)) ||
+            (walker_read_q && (walker_raddr_q == ptr)) ||
+            (walker_re_i && (walker_raddr_i == ptr));
+    mod_seen = mod_next;
+    if (named && view6_i.hit && !mod_next.clear_cancel) begin
+      mod_seen.free = 1'b0;
+    end
+  end
+
+  // REGISTERS
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mod_q          <= '0;
+      walker_read_q  <= 1'b0;
+      effect_valid_q <= 1'b0;
+    end else begin
+      mod_q[7]       <= mod_seen;
+      mod_q[8]       <= mod_q[7];
+      mod_q[9]       <= mod_exact;
+      mod_q[10]      <= mod_q[9];
+      walker_read_q  <= walker_re_i;
+      effect_valid_q <= info_i[5].valid && info_i[5].report;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    calc_q         <= calc_next;
+    cancel_guess_q <= cancel_guess;
+    effect_q       <= effect_next;
+    amount_q       <= amount_next;
+    walker_raddr_q <= walker_raddr_i;
+  end
+
+  assign mod_o              = mod_q;
+  assign rpt_effect_valid_o = effect_valid_q;
+  assign rpt_effect_o       = effect_q;
+  assign rpt_amount_o       = amount_q;
+
+  // UNUSED INPUTS
+  // The decision reads a few fields of each stage
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_inputs;
+  assign unused_inputs = ^{info_i, view5_next_i, view6_i, view8_next_i, walker_set_i.word,
+                           ord_commit_i};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ASSERTIONS
+  `LPW_ASSERT_IMPL(GuessedFreeIsFree_A, mod_q[8].free && mod_exact.live, mod_exact.free)
+  `LPW_ASSERT_KNOWN(EffectValidKnown_A, effect_valid_q)
+
+endmodule
