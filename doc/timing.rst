@@ -121,12 +121,53 @@ The worst are these.
 - The free list write and read enables, -96.7 ps, from the stage 10 write
   through the row decode of 64 macros.
 
-The record read address is the one the order budget cannot absorb. The hit
-select is in H+4 so that the record is read in H+5 and registered in H+6, and
-the record's row multiplexer already has a register of its own. A register on
-the pointer moves the record read to H+6 and the record fields to H+7, which the
-verdict at H+12 does not leave room for unless a later stage is removed. No
-change has been made to the order table RTL for these paths yet.
+The figures above are of the RTL before the changes below. Stage numbers count
+from the grant of the op (G for an order, R for a report).
+
+Index hit into the record read address. We made two attempts, both built and
+tested.
+
+- The slot compares are registered in stage 2, and the hit pointer is selected
+  from those registers in stage 3, where it drives the record read. The record
+  then arrives in stage 5 instead of stage 4. The core needs the account of a
+  cancel or replace in G+4 for its limit read, so the index slot now holds the
+  record's account beside the pointer (60 bits, still one column of 64-bit
+  tiles). The position set and way go to the core from the record in G+5, one
+  cycle before its state read needs them. A report decides in stages 5 and 6,
+  so its record part (live, account, position, side) leaves in R+6 for the
+  state read and its amounts in R+7, where serializer cycle 1 takes them as it
+  takes the deltas of an order. The verdict stays at G+10. The logic in front
+  of the record macros is now the 16-way select from registers.
+- The pointer still fans out to every record macro. The record RAM therefore
+  takes one read address and enable per group of 1,024 records (8 groups at
+  8,192 records, 16 at full size, so 48 or 96 macros each). Stage 2 registers
+  the slot compares once per group, each masked by the group of the slot's
+  pointer, and stage 3 selects each group's address from its own registers.
+  Identical register copies would not do, because Yosys merges them (a keep
+  attribute through ``read_slang`` did not stop it in a small test), while the
+  masked compares differ.
+
+Index slot read into the stage view. The stage view no longer depends on the
+index data in stage 2. Only a view captured from a write is carried there, and
+the index view is formed from the registers in stage 3.
+
+Stage 10 write into the early outputs. ``ord_pos_set_o`` and ``ord_pos_way_o``
+now leave in G+5 from the record of stage 5. ``ord_account_o`` (G+4) and
+``ord_struct_reason_o`` (G+8) are unchanged and still carry the forwarding of
+the write landing in the same cycle, because the core uses them in that cycle
+(the account addresses the limit read, the reason enters serializer cycle 2). A
+register on them would need the write a cycle earlier, when its data still
+comes from the core's commit of the op ahead.
+
+Walker view into the control readback. The ``TBL_RECORD`` response is
+registered in the record store, so it leaves one cycle later. A record
+readback also starts one cycle later, because the record RAM is read in stage
+3. Both fit the readback bound of the specification.
+
+Report valid into the index read enables. The index is now read whenever an
+order or report op is valid, and the report valid selects only the 24 bucket
+bits, since each input is hashed on its own. The path from the port is then an
+OR and the buffer tree to the index macros.
 
 Walker
 ~~~~~~

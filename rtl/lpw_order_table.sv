@@ -54,6 +54,10 @@ module lpw_order_table #(
 
   localparam int unsigned PtrW = $clog2(NumRecords);
   localparam int unsigned BucketW = $clog2(IdxBuckets);
+  // One record read port copy per 1,024 records, at most 16
+  localparam int unsigned ReadGroups = (NumRecords >= 16384) ? 16 :
+                                       (NumRecords >= 2048) ? NumRecords / 1024 : 1;
+  localparam int unsigned GroupW = $clog2(ReadGroups);
 
   // DECODE
   logic order_in;
@@ -202,12 +206,28 @@ module lpw_order_table #(
   // The slot compares are registered here and the hit is selected in stage 3,
   // because compare, select and the fanout of the pointer to every record
   // macro do not fit one cycle. Only views captured from a write are carried.
-  logic  [1:0][Slots-1:0]               match_q;
-  logic  [1:0][Slots-1:0][ RecPtrW-1:0] slot_ptr_q;
-  logic  [1:0][Slots-1:0][AccountW-1:0] slot_account_q;
-  view_t                                view2_next;
-  logic                                 captured2_next;
-  logic  [1:0][Slots-1:0]               occ2_next;
+  // Each read group of the record RAM gets its own compares, masked by the
+  // group of the slot's pointer, so its address is selected from registers of
+  // its own and drives only its own macros.
+  logic  [           1:0][Slots-1:0]               match_q;
+  logic  [ReadGroups-1:0][      1:0][   Slots-1:0] group_match_q;
+  logic  [ReadGroups-1:0][      1:0][   Slots-1:0] group_match;
+  logic  [           1:0][Slots-1:0][ RecPtrW-1:0] slot_ptr_q;
+  logic  [           1:0][Slots-1:0][AccountW-1:0] slot_account_q;
+  view_t                                           view2_next;
+  logic                                            captured2_next;
+  logic  [           1:0][Slots-1:0]               occ2_next;
+
+  always_comb begin
+    for (int g = 0; g < ReadGroups; g++) begin
+      for (int t = 0; t < 2; t++) begin
+        for (int s = 0; s < Slots; s++) begin
+          group_match[g][t][s] = idx_match[t][s] &&
+                                 ((32'(idx_ptr[t][s][PtrW-1:0]) >> (PtrW - GroupW)) == g);
+        end
+      end
+    end
+  end
 
   always_comb begin
     view2_next = forward_all(view_q[2], wr, walker_set_i, info_key(info_q[2]));
@@ -217,12 +237,15 @@ module lpw_order_table #(
   end
 
   // STAGE 3 HIT SELECT AND RECORD READ
-  logic  index_hit;
+  logic index_hit;
   view_t index_view;
   view_t view3;
   view_t view3_next;
-  logic  rec_re;
-  logic  from_ram4_next;
+  logic rec_wanted;  // the op needs the record, if its key is in the index
+  logic rec_re;
+  logic from_ram4_next;
+  logic [ReadGroups-1:0] group_re;
+  logic [ReadGroups-1:0][PtrW-1:0] group_raddr;
 
   always_comb begin
     index_hit  = |match_q;
@@ -244,9 +267,24 @@ module lpw_order_table #(
 
     // A captured view already holds the newest record, so only hits that no
     // write has touched read the RAM.
-    rec_re = info_q[3].valid && !captured_q[3] && index_hit &&
-             (info_q[3].report || (info_q[3].kind != KIND_NEW));
+    rec_wanted = info_q[3].valid && !captured_q[3] &&
+                 (info_q[3].report || (info_q[3].kind != KIND_NEW));
+    rec_re = rec_wanted && index_hit;
     from_ram4_next = rec_re && !(wr.valid && (rec_key(wr.rec) == info_key(info_q[3])));
+  end
+
+  always_comb begin
+    for (int g = 0; g < ReadGroups; g++) begin
+      group_re[g]    = rec_wanted && (|group_match_q[g]);
+      group_raddr[g] = '0;
+      for (int t = 0; t < 2; t++) begin
+        for (int s = 0; s < Slots; s++) begin
+          if (group_match_q[g][t][s]) begin
+            group_raddr[g] = group_raddr[g] | slot_ptr_q[t][s][PtrW-1:0];
+          end
+        end
+      end
+    end
   end
 
   // STAGES 4 AND 5 RECORD DATA
@@ -373,6 +411,7 @@ module lpw_order_table #(
       view_q[s+1] <= view_next[s];
     end
     match_q        <= idx_match;
+    group_match_q  <= group_match;
     slot_ptr_q     <= idx_ptr;
     slot_account_q <= idx_account;
   end
@@ -422,14 +461,15 @@ module lpw_order_table #(
 
   // RECORD STORE
   lpw_record_store #(
-      .NumRecords(NumRecords)
+      .NumRecords(NumRecords),
+      .ReadGroups(ReadGroups)
   ) u_records (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .init_i         (init_i),
       .init_addr_i    (init_addr_i),
-      .re_i           (rec_re),
-      .raddr_i        (index_view.ptr[PtrW-1:0]),
+      .re_i           (group_re),
+      .raddr_i        (group_raddr),
       .rdata_o        (rec_rdata),
       .walker_bit_o   (rec_wbit),
       .we_i           (wr.valid),
@@ -515,6 +555,7 @@ module lpw_order_table #(
   `LPW_ASSERT_IMPL(ReportInEvenCycle_A, report_in, !phase_i)
   `LPW_ASSERT_IMPL(OrderWriteEven_A, write_q.valid && !info_q[LastStage].report, !phase_i)
   `LPW_ASSERT_IMPL(ReportWriteOdd_A, write_q.valid && info_q[LastStage].report, phase_i)
+  `LPW_ASSERT(GroupReadIsHitRead_A, (|group_re) == rec_re)
   `LPW_ASSERT_IMPL(RecordMatchesIndex_A, from_ram_q[5], (rec_rdata.state != REC_FREE) && (rec_key(
                    rec_rdata) == info_key(info_q[5])))
   `LPW_ASSERT_IMPL(FreeByReport_A, write_q.valid && write_q.release_ptr,

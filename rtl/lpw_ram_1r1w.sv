@@ -2,19 +2,20 @@
 `include "lpw_assert.svh"
 
 module lpw_ram_1r1w #(
-  parameter  int unsigned Depth     = 64,
-  parameter  int unsigned Width     = 32,
-  parameter  bit          ReadStage = 1'b0,  // read data one cycle later, from a register
-  localparam int unsigned AddrW     = (Depth > 1) ? $clog2(Depth) : 1
+    parameter int unsigned Depth = 64,
+    parameter int unsigned Width = 32,
+    parameter bit ReadStage = 1'b0,  // read data one cycle later, from a register
+    parameter int unsigned ReadGroups = 1,  // address groups, each with its own read port copy
+    localparam int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1
 ) (
-  input  logic             clk_i,
-  input  logic             rst_ni,
-  input  logic             re_i,
-  input  logic [AddrW-1:0] raddr_i,
-  output logic [Width-1:0] rdata_o,
-  input  logic             we_i,
-  input  logic [AddrW-1:0] waddr_i,
-  input  logic [Width-1:0] wdata_i
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    input  logic [ReadGroups-1:0]            re_i,
+    input  logic [ReadGroups-1:0][AddrW-1:0] raddr_i,
+    output logic [     Width-1:0]            rdata_o,
+    input  logic                             we_i,
+    input  logic [     AddrW-1:0]            waddr_i,
+    input  logic [     Width-1:0]            wdata_i
 );
 
   // MACRO SHAPES
@@ -30,6 +31,22 @@ module lpw_ram_1r1w #(
   // The read data of the array, one cycle after the read
   logic [Width-1:0] rdata_array;
 
+  // READ GROUPS
+  // A read of an address whose top bits are g comes on re_i[g] and
+  // raddr_i[g]. Each copy drives only the tiles of its own group, so a deep
+  // RAM can take its read address from registers placed near each group.
+  localparam int unsigned GroupW = $clog2(ReadGroups);
+  logic             re_any;
+  logic [AddrW-1:0] raddr_any;
+
+  always_comb begin
+    re_any    = |re_i;
+    raddr_any = '0;
+    for (int g = 0; g < ReadGroups; g++) begin
+      if (re_i[g]) raddr_any = raddr_any | raddr_i[g];
+    end
+  end
+
   // READ STAGE
   // Over many rows of tiles the row multiplexer takes most of a cycle after
   // the macro access, so it can end in a register of its own.
@@ -41,7 +58,7 @@ module lpw_ram_1r1w #(
       if (!rst_ni) begin
         re_q <= 1'b0;
       end else begin
-        re_q <= re_i;
+        re_q <= re_any;
       end
     end
 
@@ -66,8 +83,8 @@ module lpw_ram_1r1w #(
       if (we_i) begin
         mem_q[waddr_i] <= wdata_i;
       end
-      if (re_i) begin
-        rdata_q <= mem_q[raddr_i];
+      if (re_any) begin
+        rdata_q <= mem_q[raddr_any];
       end
     end
 
@@ -83,9 +100,9 @@ module lpw_ram_1r1w #(
     localparam int unsigned RowW = (Rows > 1) ? $clog2(Rows) : 1;
     localparam int unsigned WideAddrW = ((AddrW > TileAddrW) ? AddrW : TileAddrW) + 1;
 
+    localparam int unsigned RowsPerGroup = (Rows + ReadGroups - 1) / ReadGroups;
     logic [     WideAddrW-1:0] raddr_wide;
     logic [     WideAddrW-1:0] waddr_wide;
-    logic [     TileAddrW-1:0] tile_raddr;
     logic [     TileAddrW-1:0] tile_waddr;
     logic [          RowW-1:0] rrow;
     logic [          RowW-1:0] wrow;
@@ -93,9 +110,8 @@ module lpw_ram_1r1w #(
     logic [Cols*TileWidth-1:0] wdata_wide;
     logic [Cols*TileWidth-1:0] rdata_row  [Rows];
 
-    assign raddr_wide = WideAddrW'(raddr_i);
+    assign raddr_wide = WideAddrW'(raddr_any);
     assign waddr_wide = WideAddrW'(waddr_i);
-    assign tile_raddr = raddr_wide[TileAddrW-1:0];
     assign tile_waddr = waddr_wide[TileAddrW-1:0];
     assign rrow = RowW'(raddr_wide >> TileAddrW);
     assign wrow = RowW'(waddr_wide >> TileAddrW);
@@ -106,18 +122,25 @@ module lpw_ram_1r1w #(
     end
 
     always_ff @(posedge clk_i) begin
-      if (re_i) begin
+      if (re_any) begin
         rrow_q <= rrow;
       end
     end
 
     assign rdata_array = rdata_row[rrow_q][Width-1:0];
 
+    `LPW_ASSERT_STATIC(GroupsWithinRows_A, ReadGroups <= Rows)
+
     // TILES
     for (genvar r = 0; r < Rows; r++) begin : g_row
+      localparam int unsigned Group = r / RowsPerGroup;
+      logic [WideAddrW-1:0] group_raddr;
+      logic [TileAddrW-1:0] tile_raddr;
       logic tile_re;
       logic tile_we;
-      assign tile_re = re_i && (rrow == RowW'(r));
+      assign group_raddr = WideAddrW'(raddr_i[Group]);
+      assign tile_raddr = group_raddr[TileAddrW-1:0];
+      assign tile_re = re_i[Group] && (RowW'(group_raddr >> TileAddrW) == RowW'(r));
       assign tile_we = we_i && (wrow == RowW'(r));
 
       for (genvar c = 0; c < Cols; c++) begin : g_col
@@ -129,41 +152,41 @@ module lpw_ram_1r1w #(
         case (Shape)
           0: begin : g_32x46
             fakeregfile_32x46 u_macro (
-              .rclk     (clk_i),
-              .wclk     (clk_i),
-              .ren_in   (tile_re),
-              .raddr_in (tile_raddr),
-              .rdata_out(tile_rdata),
-              .wen_in   (tile_we),
-              .waddr_in (tile_waddr),
-              .wdata_in (tile_wdata),
-              .wmask_in ('1)
+                .rclk     (clk_i),
+                .wclk     (clk_i),
+                .ren_in   (tile_re),
+                .raddr_in (tile_raddr),
+                .rdata_out(tile_rdata),
+                .wen_in   (tile_we),
+                .waddr_in (tile_waddr),
+                .wdata_in (tile_wdata),
+                .wmask_in ('1)
             );
           end
           1: begin : g_64x64
             fakeregfile_64x64 u_macro (
-              .rclk     (clk_i),
-              .wclk     (clk_i),
-              .ren_in   (tile_re),
-              .raddr_in (tile_raddr),
-              .rdata_out(tile_rdata),
-              .wen_in   (tile_we),
-              .waddr_in (tile_waddr),
-              .wdata_in (tile_wdata),
-              .wmask_in ('1)
+                .rclk     (clk_i),
+                .wclk     (clk_i),
+                .ren_in   (tile_re),
+                .raddr_in (tile_raddr),
+                .rdata_out(tile_rdata),
+                .wen_in   (tile_we),
+                .waddr_in (tile_waddr),
+                .wdata_in (tile_wdata),
+                .wmask_in ('1)
             );
           end
           2: begin : g_128x64
             fakeregfile_128x64 u_macro (
-              .rclk     (clk_i),
-              .wclk     (clk_i),
-              .ren_in   (tile_re),
-              .raddr_in (tile_raddr),
-              .rdata_out(tile_rdata),
-              .wen_in   (tile_we),
-              .waddr_in (tile_waddr),
-              .wdata_in (tile_wdata),
-              .wmask_in ('1)
+                .rclk     (clk_i),
+                .wclk     (clk_i),
+                .ren_in   (tile_re),
+                .raddr_in (tile_raddr),
+                .rdata_out(tile_rdata),
+                .wen_in   (tile_we),
+                .waddr_in (tile_waddr),
+                .wdata_in (tile_wdata),
+                .wmask_in ('1)
             );
           end
         endcase
@@ -176,10 +199,17 @@ module lpw_ram_1r1w #(
   `LPW_ASSERT_STATIC(ShapeInRange_A, Shape < NumShapes)
   `LPW_ASSERT_STATIC(DepthPositive_A, Depth > 0)
   `LPW_ASSERT_STATIC(WidthPositive_A, Width > 0)
+  `LPW_ASSERT_STATIC(GroupsPowerOfTwo_A, ReadGroups == (1 << GroupW))
+  `LPW_ASSERT_STATIC(GroupsWithinDepth_A, (ReadGroups == 1) || (GroupW < AddrW))
   `LPW_ASSERT_KNOWN(EnableKnown_A, {re_i, we_i})
-  `LPW_ASSERT_KNOWN(RaddrKnown_A, (re_i ? raddr_i : '0))
+  `LPW_ASSERT_KNOWN(RaddrKnown_A, (re_any ? raddr_any : '0))
   `LPW_ASSERT_KNOWN(WaddrKnown_A, (we_i ? waddr_i : '0))
-  `LPW_ASSERT_IMPL(RaddrInRange_A, re_i, 32'(raddr_i) < Depth)
+  `LPW_ASSERT(OneGroupReads_A, $onehot0(re_i))
+  `LPW_ASSERT_IMPL(RaddrInRange_A, re_any, 32'(raddr_any) < Depth)
   `LPW_ASSERT_IMPL(WaddrInRange_A, we_i, 32'(waddr_i) < Depth)
+
+  for (genvar g = 0; g < ReadGroups; g++) begin : g_group_check
+    `LPW_ASSERT_IMPL(ReadInOwnGroup_A, re_i[g], (32'(raddr_i[g]) >> (AddrW - GroupW)) == g)
+  end
 
 endmodule

@@ -3,35 +3,36 @@
 
 module lpw_record_store #(
     parameter int unsigned NumRecords = lpw_pkg::NumRecords,
+    parameter int unsigned ReadGroups = 1,  // record RAM read port copies, by pointer range
     localparam int unsigned PtrW = $clog2(NumRecords)
 ) (
-    input  logic                              clk_i,
-    input  logic                              rst_ni,
-    input  logic                              init_i,
-    input  logic                   [    11:0] init_addr_i,
-    // pipeline read, data two cycles later
-    input  logic                              re_i,
-    input  logic                   [PtrW-1:0] raddr_i,
-    output lpw_pkg::order_record_t            rdata_o,
-    output logic                              walker_bit_o,
+    input  logic                                              clk_i,
+    input  logic                                              rst_ni,
+    input  logic                                              init_i,
+    input  logic                   [          11:0]           init_addr_i,
+    // pipeline read, data two cycles later, on the copy of the pointer's group
+    input  logic                   [ReadGroups-1:0]           re_i,
+    input  logic                   [ReadGroups-1:0][PtrW-1:0] raddr_i,
+    output lpw_pkg::order_record_t                            rdata_o,
+    output logic                                              walker_bit_o,
     // record write with the walker bit its cancel pending was formed with
-    input  logic                              we_i,
-    input  logic                   [PtrW-1:0] waddr_i,
-    input  lpw_pkg::order_record_t            wdata_i,
-    input  logic                              walker_bit_i,
+    input  logic                                              we_i,
+    input  logic                   [      PtrW-1:0]           waddr_i,
+    input  lpw_pkg::order_record_t                            wdata_i,
+    input  logic                                              walker_bit_i,
     // walker read, data one cycle later
-    input  logic                              walker_re_i,
-    input  logic                   [PtrW-1:0] walker_raddr_i,
-    output lpw_pkg::walker_entry_t            walker_entry_o,
-    output logic                   [     7:0] walker_word_o,
-    output logic                              walker_hold_o,
+    input  logic                                              walker_re_i,
+    input  logic                   [      PtrW-1:0]           walker_raddr_i,
+    output lpw_pkg::walker_entry_t                            walker_entry_o,
+    output logic                   [           7:0]           walker_word_o,
+    output logic                                              walker_hold_o,
     // cancel pending set by the walker
-    input  lpw_pkg::walker_set_t              walker_set_i,
+    input  lpw_pkg::walker_set_t                              walker_set_i,
     // TBL_RECORD readback
-    input  logic                              tbl_req_valid_i,
-    input  lpw_pkg::tbl_req_t                 tbl_req_i,
-    output logic                              tbl_rsp_valid_o,
-    output lpw_pkg::tbl_rsp_t                 tbl_rsp_o
+    input  logic                                              tbl_req_valid_i,
+    input  lpw_pkg::tbl_req_t                                 tbl_req_i,
+    output logic                                              tbl_rsp_valid_o,
+    output lpw_pkg::tbl_rsp_t                                 tbl_rsp_o
 );
 
   import lpw_pkg::*;
@@ -69,7 +70,29 @@ module lpw_record_store #(
   // Readback takes the read port in a cycle the pipeline leaves free. The
   // record RAM has its row multiplexer registered, so every read returns two
   // cycles after it is issued.
-  assign readback_issue = readback_pending_q && !re_i;
+  localparam int unsigned GroupW = $clog2(ReadGroups);
+
+  logic                            re_any;
+  logic [      PtrW-1:0]           raddr_any;
+  logic [ReadGroups-1:0]           ram_re;
+  logic [ReadGroups-1:0][PtrW-1:0] ram_raddr;
+
+  always_comb begin
+    re_any    = |re_i;
+    raddr_any = '0;
+    for (int g = 0; g < ReadGroups; g++) begin
+      if (re_i[g]) raddr_any = raddr_any | raddr_i[g];
+    end
+  end
+
+  assign readback_issue = readback_pending_q && !re_any;
+
+  always_comb begin
+    for (int g = 0; g < ReadGroups; g++) begin
+      ram_re[g] = re_i[g] || (readback_issue && ((32'(readback_ptr_q) >> (PtrW - GroupW)) == g));
+      ram_raddr[g] = re_i[g] ? raddr_i[g] : readback_ptr_q;
+    end
+  end
 
   always_comb begin
     rec_wdata = wdata_i;
@@ -77,14 +100,15 @@ module lpw_record_store #(
   end
 
   lpw_ram_1r1w #(
-      .Depth    (NumRecords),
-      .Width    (RecordW),
-      .ReadStage(1'b1)
+      .Depth     (NumRecords),
+      .Width     (RecordW),
+      .ReadStage (1'b1),
+      .ReadGroups(ReadGroups)
   ) u_records (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .re_i   (re_i || readback_issue),
-      .raddr_i(re_i ? raddr_i : readback_ptr_q),
+      .re_i   (ram_re),
+      .raddr_i(ram_raddr),
       .rdata_o(rec_rdata),
       .we_i   (we_i),
       .waddr_i(waddr_i),
@@ -116,8 +140,8 @@ module lpw_record_store #(
   ) u_bits_order (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .re_i   (re_i || readback_issue),
-      .raddr_i(BankAddrW'((re_i ? raddr_i : readback_ptr_q) >> 3)),
+      .re_i   (re_any || readback_issue),
+      .raddr_i(BankAddrW'((re_any ? raddr_any : readback_ptr_q) >> 3)),
       .rdata_o(bits_order_rdata),
       .we_i   (bits_we),
       .waddr_i(bits_waddr),
@@ -194,8 +218,8 @@ module lpw_record_store #(
   assign walker_entry_o = view_rdata[walker_sel_q];
 
   always_ff @(posedge clk_i) begin
-    if (re_i || readback_issue) begin
-      read_sel_q[0] <= 3'(re_i ? raddr_i : readback_ptr_q);
+    if (re_any || readback_issue) begin
+      read_sel_q[0] <= 3'(re_any ? raddr_any : readback_ptr_q);
     end
     read_sel_q[1] <= read_sel_q[0];
     if (view_re) begin
@@ -284,7 +308,7 @@ module lpw_record_store #(
   `LPW_ASSERT_STATIC(RecordsPowerOfTwo_A, NumRecords == (1 << PtrW))
   `LPW_ASSERT_STATIC(WalkerSweepFits_A, (BankDepth <= 4096) && (BankDepth >= 1))
   `LPW_ASSERT_IMPL(NoWriteDuringSweep_A, init_i, !we_i && !walker_set_i.valid)
-  `LPW_ASSERT_IMPL(ReadbackNotDuringRead_A, readback_issue, !re_i)
+  `LPW_ASSERT_IMPL(ReadbackNotDuringRead_A, readback_issue, !re_any)
   `LPW_ASSERT_IMPL(WalkerYieldsToReadback_A, readback_view_q, !walker_re_i)
   `LPW_ASSERT_KNOWN(ControlKnown_A, {re_i, we_i, walker_re_i, walker_set_i.valid})
 

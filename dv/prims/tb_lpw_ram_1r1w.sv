@@ -3,6 +3,7 @@ module tb_lpw_ram_1r1w #(
   parameter int unsigned Depth = 64,
   parameter int unsigned Width = 32,
   parameter bit ReadStage = 1'b0,
+  parameter int unsigned ReadGroups = 1,
   parameter int Cycles = 20000
 );
 
@@ -18,15 +19,28 @@ module tb_lpw_ram_1r1w #(
   logic [AddrW-1:0] waddr = '0;
   logic [Width-1:0] wdata = '0;
 
+  // Each read goes to the copy of its address group
+  localparam int unsigned GroupW = $clog2(ReadGroups);
+  logic [ReadGroups-1:0]            group_re;
+  logic [ReadGroups-1:0][AddrW-1:0] group_raddr;
+
+  always_comb begin
+    for (int g = 0; g < ReadGroups; g++) begin
+      group_re[g]    = re && ((32'(raddr) >> (AddrW - GroupW)) == g);
+      group_raddr[g] = group_re[g] ? raddr : '0;
+    end
+  end
+
   lpw_ram_1r1w #(
-    .Depth    (Depth),
-    .Width    (Width),
-    .ReadStage(ReadStage)
+    .Depth     (Depth),
+    .Width     (Width),
+    .ReadStage (ReadStage),
+    .ReadGroups(ReadGroups)
   ) dut (
     .clk_i  (clk),
     .rst_ni (rst_ni),
-    .re_i   (re),
-    .raddr_i(raddr),
+    .re_i   (group_re),
+    .raddr_i(group_raddr),
     .rdata_o(rdata),
     .we_i   (we),
     .waddr_i(waddr),
