@@ -44,3 +44,19 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.55
 export MACRO_PLACE_HALO = 2 2
+
+# UNIT SETTINGS
+# The hierarchical macro placer found no legal arrangement for the exposure
+# store's state RAM in the core, and in the order table it packed the record
+# macros with nothing but halos between them, where the tie cells of the macro
+# pins found no legal site in detailed placement. Both units place their
+# macros in shelves with a row channel beside every macro instead.
+ifneq ($(filter lpw_core lpw_order_table,$(DESIGN_NAME)),)
+export MACRO_PLACEMENT_TCL = $(LPW_ROOT)/syn/macro_place.tcl
+endif
+
+# The order table is nearly all macros, so its core is made larger to leave a
+# band of rows between the shelves for the read multiplexers.
+ifeq ($(DESIGN_NAME),lpw_order_table)
+export CORE_UTILIZATION = 30
+endif
