@@ -4,12 +4,18 @@ source $::env(SCRIPTS_DIR)/load.tcl
 # The same report runs on the synthesized netlist and on the placed and
 # repaired design. Placed wires are estimated from the placement.
 set stage [expr {[info exists ::env(LPW_STAGE)] ? $::env(LPW_STAGE) : "synth"}]
+
+# LPW_PLACE_DB names an earlier placement result for a run that did not reach
+# timing repair.
 if {$stage eq "place"} {
-  load_design 3_6_place_repair_timing.odb 3_place.sdc
+  set place_db [expr {[info exists ::env(LPW_PLACE_DB)] ? $::env(LPW_PLACE_DB) : "3_6_place_repair_timing.odb"}]
+  set place_sdc [expr {[file exists $::env(RESULTS_DIR)/3_place.sdc] ? "3_place.sdc" : "2_floorplan.sdc"}]
+  load_design $place_db $place_sdc
   estimate_parasitics -placement
   set parasitics "estimated from placement, ideal clock"
   set report_name lpw_place_timing
 } else {
+  set place_db 1_synth.odb
   load_design 1_synth.odb 1_synth.sdc
   set parasitics "none (unplaced netlist, pin loads only)"
   set report_name lpw_timing
@@ -212,6 +218,7 @@ proc report_paths {title delay corner} {
 emit "== SUMMARY"
 emit "design $::env(DESIGN_NAME)"
 emit "clock core_clock [get_property [get_clocks core_clock] period] ps"
+emit "database $place_db"
 emit "parasitics $parasitics"
 emit ""
 emit "== AREA"
