@@ -200,14 +200,18 @@ proc report_paths {title delay corner} {
     set worst_slack [sta::time_sta_ui [[lindex $worst 0] slack]]
     set worst_details [path_details $worst]
     set inner [find_timing_paths -path_delay $delay -corner $corner -from $::internal_starts \
-      -to $::endpoints($unit) -group_path_count 1 -endpoint_path_count 1 -sort_by_slack]
+      -to $::endpoints($unit) -group_path_count $::search_count -endpoint_path_count 1 -sort_by_slack]
     set inner_slack [expr {[llength $inner] ? [format %.1f [sta::time_sta_ui [[lindex $inner 0] slack]]] : "none"}]
+    set inner_details [path_details $inner]
     emit [format "%-12s %9.1f %9.1f %11s %6d  %d" $unit \
       $worst_slack [sta::time_sta_ui $tns] $inner_slack \
       $failing [llength $::endpoints($unit)]]
     lappend details "" "-- $title $unit"
     lappend details [format "%9s %9s %5s  %s -> %s" "slack_ps" "arr_ps" depth startpoint endpoint]
     set details [concat $details $worst_details]
+    lappend details "" "-- $title $unit internal"
+    lappend details [format "%9s %9s %5s  %s -> %s" "slack_ps" "arr_ps" depth startpoint endpoint]
+    set details [concat $details $inner_details]
   }
   foreach line $details {
     emit $line
