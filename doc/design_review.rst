@@ -81,7 +81,9 @@ or run that covers it. A test that does not exist yet is marked as planned.
      - On the replace path the hit select and a multiply on a RAM output push the verdict to H+13 or H+14.
      - serious
      - The hit select drives the record address in H+4, partial products start from registered record fields
-       in H+6, the record keeps per-term reservations, and the serializer picks the delta by sign.
+       in H+6, the record keeps per-term reservations, and the serializer picks the delta by sign. For
+       timing, the hit select later moved to H+5 from registered slot compares, with the account kept in the
+       index slot for H+6, and this change has not been reviewed.
      - V - H = 12 + 2n checked on every message of every top-level test, planned: synthesis timing of the
        replace path
    * - R10

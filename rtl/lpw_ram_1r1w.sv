@@ -204,7 +204,7 @@ module lpw_ram_1r1w #(
   `LPW_ASSERT_KNOWN(EnableKnown_A, {re_i, we_i})
   `LPW_ASSERT_KNOWN(RaddrKnown_A, (re_any ? raddr_any : '0))
   `LPW_ASSERT_KNOWN(WaddrKnown_A, (we_i ? waddr_i : '0))
-  `LPW_ASSERT(OneGroupReads_A, $onehot0(re_i))
+  `LPW_ASSERT(OneGroupReads_A, (re_i & (re_i - 1'b1)) == '0)
   `LPW_ASSERT_IMPL(RaddrInRange_A, re_any, 32'(raddr_any) < Depth)
   `LPW_ASSERT_IMPL(WaddrInRange_A, we_i, 32'(waddr_i) < Depth)
 
