@@ -47,21 +47,27 @@ takes most of a cycle, so it ends in a register. The index is read in stage 1.
 Its slot compares are registered in stage 2, and the hit pointer is selected
 from those registers in stage 3 and drives the record read, so the record
 arrives in stage 5. Compare, select and the buffer tree to every record macro
-together took about twice the clock period when they shared one cycle.
+took about twice the clock period when they shared one cycle. The record RAM
+also takes one read address and enable per group of 1,024 records (at most 16
+groups). Stage 2 registers the slot compares once per group, masked by the
+group of the slot's pointer, so each group's address is selected from its own
+registers and drives only the macros of that group.
 
 The core needs the account of a cancel or replace in stage 4, before the
 record arrives. An index slot therefore holds a valid bit, the key, the record
 pointer and the record's account, which is written once, when the order is
-inserted. The position set and way follow from the record in stage 5. A report
-decides in stages 5 and 6. The core reads the state of its account and
-position in R+6 and takes the amounts in R+7, in serializer cycle 1, so the
-record part of the effect leaves in R+6 and the amounts a cycle later. Because
-each slot has its own RAM, an insert or delete writes one slot without reading
-the bucket. The walker view has one entry per record (live, order bit, session,
-account, token) in eight banks of ``NumRecords / 8`` words, so the init sweep
-clears it in 4,096 cycles at full size. The record RAM is not swept. It is only
-read through an index hit, and a record whose walker entry is not live reads back
-as zero.
+inserted. Because each slot has its own RAM, an insert or delete writes one
+slot without reading the bucket. The position set and way follow from the
+record in stage 5. A report decides in stages 5 and 6. The core reads the state
+of its account and position in R+6 and takes the amounts in R+7, in serializer
+cycle 1, so the record part of the effect leaves in R+6 and the amounts a cycle
+later.
+
+The walker view has one entry per record (live, order bit, session, account,
+token) in eight banks of ``NumRecords / 8`` words, so the init sweep clears it
+in 4,096 cycles at full size. The record RAM is not swept. It is only read
+through an index hit, and a record whose walker entry is not live reads back as
+zero.
 
 Walker view and cancel pending
 ------------------------------
