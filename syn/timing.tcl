@@ -39,8 +39,11 @@ proc emit {line} {
 }
 
 # UNITS
-# A unit is the first level of the instance path below the top.
+# A unit is the first level of the instance path below the top. Database
+# names escape the brackets of generate blocks and timing names do not, so the
+# escapes are dropped to key both alike.
 proc unit_of {name} {
+  set name [string map {\\ {}} $name]
   set slash [string first / $name]
   if {$slash < 0} {
     return top
