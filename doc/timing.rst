@@ -61,13 +61,21 @@ multiplexer.
      - Internal (ps)
      - Failing endpoints
      - Worst hold (ps)
-   * - ``lpw_order_table`` (256 buckets per sub-table, 8,192 records)
+   * - ``lpw_order_table`` (256 buckets per sub-table, 8,192 records, earlier
+       RTL and floorplan)
      - 176,371
      - 560
      - -2,473.2
      - -2,473.2
      - 8,862
      - 11.7
+   * - ``lpw_order_table`` (the same sizes, final RTL, macro shelves)
+     - 347,972
+     - 560
+     - -4,412.9
+     - -4,353.8
+     - 11,519
+     - 30.9
    * - ``lpw_walker`` (full size)
      - 32,777
      - 32
@@ -98,6 +106,15 @@ free list, 32 for the token index (16 slot RAMs of 2 tiles) and 16 for the two
 walker bit RAMs. After floorplan the unit has about 124,000 cells, of which
 about 47,000 are tie cells for the macros' write masks and unused data bits.
 ``lpw_exec_path`` was placed on an earlier RTL and not again.
+
+The second order table row is the final RTL with the same command, after the
+flow's macro placement changed to shelves with a row channel beside every
+macro and a core at 30% utilization (about 750 um wide). Detailed placement
+then passed. Timing repair had not finished when these notes were written, so
+this row is again ``syn/timing.tcl`` on ``3_4_place_resized.odb``, with
+``LPW_PLACE_DB=3_4_place_resized.odb``. The two rows are of the same flow step
+but of different floorplans, so a path's figure in one is not a measure of
+the RTL change alone.
 
 Order table
 ~~~~~~~~~~~
@@ -168,6 +185,47 @@ Report valid into the index read enables. The index is now read whenever an
 order or report op is valid, and the report valid selects only the 24 bucket
 bits, since each input is hashed on its own. The path from the port is then an
 OR and the buffer tree to the index macros.
+
+The final RTL, placed with the macro shelves (second row of the table), gives
+these figures for the same paths.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Before (ps)
+     - Final RTL (ps)
+   * - Index hit into the record read address (worst path into a record
+       macro's read address, from the stage 3 read enable through the readback
+       address select)
+     - -2,473.2
+     - -1,354.1
+   * - Index data into the stage view, now the stage 3 view from the
+       registered compares
+     - -870.1
+     - -279.5
+   * - Index data and the stage 2 key into the registered compares
+     - (part of the first path)
+     - -1,371.8
+   * - Stage 10 write into ``ord_struct_reason_o``, ``ord_pos_set_o``,
+       ``ord_account_o`` (500 ps output delay)
+     - -1,044.8
+     - -1,672.5, -396.9, -356.7
+   * - Walker view row select into the readback, now into its register
+     - -981.7 (output port)
+     - -4,353.8
+   * - Report op into the index read enables and address (500 ps input delay)
+     - -1,334.7
+     - -927.6 (enable), -1,172.3 (address)
+
+The worst paths of the final RTL are now the read data of macros across the
+wider die: the walker view row and bank select into the readback register and
+into ``walker_entry_o`` (-4,353.8 ps and -4,412.9 ps), the free list RAM into
+its head register (-3,438.8 ps) and the record RAM into its row register
+(-2,521.7 ps). The stage 10 write register fans out to every stage's
+forwarding compare and reaches -1,808.6 ps at the walker view write address.
+The placement was not timing driven, so cells of these paths are not placed
+near their macros.
 
 Walker
 ~~~~~~
@@ -275,12 +333,15 @@ Misses
 ------
 
 - 600 MHz is not shown for the whole block. The order table, placed at a
-  reduced size, fails by 2,473.2 ps from the index hit select into the record
-  read address and by up to 1,044.8 ps on four other internal paths (after
-  global placement and design repair, before timing repair). No RTL change to
-  these paths was tried yet. The core and the final egress have no placed
-  figures, and the full-size netlist of the final RTL has no timing report.
+  reduced size with the final RTL, fails by up to 4,412.9 ps after global
+  placement and design repair, before timing repair. After two attempts the
+  index hit into the record read address is at -1,354.1 ps (from -2,473.2 ps in
+  the earlier floorplan). The worst paths are now macro read data across the
+  die (walker view, free list and record RAM row selects) and the fanout of
+  the stage 10 write. The core and the final egress have no placed figures,
+  and the full-size netlist of the final RTL has no timing report.
 - Cross-unit paths are timed only by the input and output delays of each unit
   run alone. The walker view read, from the order table's macros into the
-  walker's check, is the one whose real delay is close to the 500 ps assumed.
+  walker's check, arrives at ``walker_entry_o`` 5,579 ps after the clock in the
+  shelf floorplan, far beyond the 500 ps assumed.
 - Hold is checked before clock tree synthesis only.
