@@ -31,9 +31,19 @@ Flow setup
 - Setup is reported at the slow corner (WC, 0.63 V, 100 C) and hold at the fast
   corner (BC, 0.77 V, 25 C). Recovery and removal checks are cut on the netlist,
   whose reset tree is not buffered, and kept on the placed design.
-- The order table is placed with ``GPL_TIMING_DRIVEN=0 GPL_ROUTABILITY_DRIVEN=0``.
-  Global placement then runs without its own timing and congestion passes,
-  which did not finish on a unit of this size before. The resizer's design
+- The core and the order table place their macros with ``syn/macro_place.tcl``
+  (``MACRO_PLACEMENT_TCL``), which leaves nothing for the hierarchical macro
+  placer. The script sets the tiles of each RAM side by side in shelves across
+  the core, tallest RAMs first, and fills the shelves from the bottom and the
+  top edge in turn, so the logic is placed in the band between them. Beside
+  the 2 um halo of every macro there is a channel with 4 um of rows, where the
+  tie cells and buffers of the macro pins are placed. The order table gets a
+  core at 30% utilization (40% for every other unit), which widens that band.
+- The core and the order table at 8,192 records are placed with
+  ``GPL_TIMING_DRIVEN=0 GPL_ROUTABILITY_DRIVEN=0``. Global placement then runs
+  without its own timing and congestion passes, which did not finish on the
+  order table before. The core got the same settings from the start because
+  its run had to fit in the time left. The resizer's design
   repair still runs after global placement, so the figures are of a design
   with repaired fanout and slew, but the cells were not placed with timing
   weights.
@@ -46,10 +56,10 @@ Placed units
 
 The whole block at full size (about 600,000 cells and 3,000 macros before the
 final egress, which alone synthesizes to over 600,000 cells) does not place on
-this machine in the time a run can take, so we place unit by unit. A reduced order table keeps
-every array that is over 4,096 bits at full size over 4,096 bits, so each still
-maps to the same kind of macro, with fewer rows of tiles behind each read
-multiplexer.
+this machine in the time a run can take, so we place unit by unit. A reduced
+order table keeps every array that is over 4,096 bits at full size over 4,096
+bits, so each still maps to the same kind of macro, with fewer rows of tiles
+behind each read multiplexer.
 
 .. list-table::
    :header-rows: 1
@@ -61,13 +71,34 @@ multiplexer.
      - Internal (ps)
      - Failing endpoints
      - Worst hold (ps)
-   * - ``lpw_order_table`` (256 buckets per sub-table, 8,192 records)
-     - 176,371
-     - 560
-     - -2,473.2
-     - -2,473.2
-     - 8,862
-     - 11.7
+   * - ``lpw_ingress`` (full size)
+     - 18,793
+     - 0
+     - -38.6
+     - 255.6
+     - 3
+     - 7.1
+   * - ``lpw_ctrl`` (full size)
+     - 22,319
+     - 0
+     - 221.9
+     - 440.1
+     - 0
+     - 9.5
+   * - ``lpw_audit`` (full size)
+     - 3,865
+     - 4
+     - 227.3
+     - 362.1
+     - 0
+     - 13.0
+   * - ``lpw_exec_path`` (full size)
+     - 13,826
+     - 0
+     - -89.1
+     - 268.3
+     - 173
+     - 7.0
    * - ``lpw_walker`` (full size)
      - 32,777
      - 32
@@ -75,29 +106,93 @@ multiplexer.
      - 62.9
      - 34
      - 6.3
-   * - ``lpw_exec_path`` (full size, earlier RTL)
-     - 13,826
-     - 0
-     - -89.1
-     - 268.3
-     - 173
-     - 7.0
+   * - ``lpw_order_table`` (128 buckets per sub-table, 1,024 records)
+     - 86,817
+     - 80
+     - -576.6
+     - -507.2
+     - 934
+     - 8.8
+   * - ``lpw_order_table`` (256 buckets per sub-table, 8,192 records)
+     - 176,371
+     - 560
+     - -2,473.2
+     - -2,473.2
+     - 8,862
+     - 11.7
 
-Every figure comes from ``make place`` with ``SYN_CORES=2``. The order table
-did not get through detailed placement and timing repair in the time
-available, so its row gives ``syn/timing.tcl`` run on the design after global
-placement and the resizer's design repair (``3_4_place_resized.odb``).
-Detailed placement failed after 27 minutes, because 643 cells, tie cells of the
-record macros' pins, found no legal site among the macros (``DPL-0036``), so
-timing repair was not reached. Timing repair would remove part of the failures, not the worst
-paths below. The order table
-ran with ``SYN_DESIGN=lpw_order_table SYN_PARAMS="IdxBuckets 256 NumRecords
-8192"``. Its macros are all ``fakeregfile_128x64``: 384 for the record RAM
+Every figure comes from ``make place SYN_DESIGN=<unit>`` with ``SYN_CORES=2``
+(3 for the core), and ``syn/timing.tcl`` gives each column: the worst setup
+slack at the slow corner over every endpoint, the worst of the paths launched
+inside the unit, the count of endpoints with negative setup slack and the worst
+hold slack at the fast corner. Cells are counted after placement and include
+tie cells, buffers and tap cells. The ingress, control, audit and execution
+path rows are of the current RTL after timing repair. The execution path RTL
+has not changed since its first placement, and the new run gave the same
+figures. The walker row is of an earlier walker RTL (see below).
+The core has no row yet (see below).
+
+The two order table rows did not reach timing repair. The small build ran with
+``SYN_PARAMS="IdxBuckets 128 NumRecords 1024"`` and the default global
+placement, and was stopped after detailed placement, which it passed. Its row
+gives ``syn/timing.tcl`` run on ``3_5_place_dp.odb`` (``LPW_PLACE_DB``). The
+larger build ran with ``SYN_PARAMS="IdxBuckets 256 NumRecords 8192"`` before
+the macro shelves existed, and its row gives the report after global placement
+and the resizer's design repair (``3_4_place_resized.odb``). Its detailed
+placement failed after 27 minutes, because 643 cells, tie cells of the record
+macros' pins, found no legal site among the macros (``DPL-0036``). The macros
+of the 8,192-record build are all ``fakeregfile_128x64``: 384 for the record RAM
 (64 rows of 6 tiles), 64 for the walker view (8 banks of 8 tiles), 64 for the
 free list, 32 for the token index (16 slot RAMs of 2 tiles) and 16 for the two
-walker bit RAMs. After floorplan the unit has about 124,000 cells, of which
+walker bit RAMs. After floorplan that build has about 124,000 cells, of which
 about 47,000 are tie cells for the macros' write masks and unused data bits.
-``lpw_exec_path`` was placed on an earlier RTL and not again.
+
+Ingress, control and audit
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These three units meet setup on every path launched inside them, and hold
+everywhere.
+
+- ``lpw_ingress``: the worst internal path, +255.6 ps and 18 cells, runs from
+  the staged flag of a port (``staged_o``) through the header arbiter's
+  candidate mask and round-robin select to the grant outputs
+  (``grant_forward_o``, ``grant_queued_o``, ``grant_session_o``). The same
+  select into the header register (``op_o``) is the worst path between
+  registers, +355.8 ps and 20 cells, and inside the port blocks it is the
+  grant into a port's header staging (``staged_hdr_o``, +367.1 ps, 21 cells). The three failing endpoints are
+  the grant outputs again, from the reject credit input (``rej_credit_ok_i``),
+  16 cells and -38.6 ps under the 500 ps input and output delays.
+- ``lpw_ctrl``: the worst internal path, +440.1 ps and 14 cells, runs from the
+  read address register (``rd_addr_q``) through the readback multiplexer into
+  the AXI4-Lite read data register. The worst path overall is the verdict
+  input into the reject counters, +221.9 ps under the input delay.
+- ``lpw_audit``: the worst internal path, +362.1 ps and 11 cells, runs from the
+  head pointer of the FIFO's output staging (``stage_head_q``) to the audit
+  stream data (``aud_tdata_o``). Between registers the worst is the same
+  pointer into the staging registers, +530.6 ps. The worst path overall is the
+  high-water input into ``fail_closed_o``, +227.3 ps, 11 cells from port to
+  port.
+
+The ingress grant path is a loop through two units in ``lpw_top``. The egress
+compares each port's reject FIFO level and reserved entries against its depth
+(``rej_credit_ok_o``, an add and a compare after its registers), the ingress
+arbiter masks its candidates with the result, and the grant returns to the
+egress (``grant_forward_i``, ``grant_queued_i``). Placed alone, the ingress
+sees 500 ps at each end for the egress logic, so whether the loop meets at the
+top level depends on the egress side, which has not been placed.
+
+Execution path
+~~~~~~~~~~~~~~
+
+The worst internal path, +268.3 ps and 23 cells, runs from the keys of recent
+replaces (``hold_q``) through the token compares that hold a report back and
+the session arbiter into the report register (``rpt_o``). Every failing
+endpoint starts at the header input (``op_i``), whose replace key enters the
+same compares, worst -89.1 ps and 24 cells into ``rpt_o``. The one failing
+output is
+``release_ready_o`` from ``op_i``, -61.9 ps and 14 cells. ``op_i`` is driven by
+the header register of the ingress, so in place about 450 ps of the 500 ps
+input delay is not there.
 
 Order table
 ~~~~~~~~~~~
@@ -121,12 +216,76 @@ The worst are these.
 - The free list write and read enables, -96.7 ps, from the stage 10 write
   through the row decode of 64 macros.
 
+The small build (1,024 records, 80 macros) shows the same paths at a smaller
+scale after detailed placement, without timing repair. The worst internal
+path is the index hit (``info_q``) into the read address of the record macros,
+-507.2 ps and 32 cells. Next come the same hit into the order bit RAM
+(-469.2 ps, 35 cells) and into the stage view (``view_q``, -342.7 ps, 36
+cells), and the stage 10 write register into ``ord_struct_reason_o``
+(-270.8 ps, 24 cells, with the 500 ps output delay).
+
 The record read address is the one the order budget cannot absorb. The hit
 select is in H+4 so that the record is read in H+5 and registered in H+6, and
 the record's row multiplexer already has a register of its own. A register on
 the pointer moves the record read to H+6 and the record fields to H+7, which the
 verdict at H+12 does not leave room for unless a later stage is removed. No
 change has been made to the order table RTL for these paths yet.
+
+Detailed placement among the macros
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The hierarchical macro placer packs the order table's macros with nothing but
+their 2 um halos between them. The tap cell step starts rows 2 um from every
+macro (``MACRO_ROWS_HALO_X``, ``MACRO_ROWS_HALO_Y``), so the 4 um gaps hold no
+rows at all. Global placement still pulls each tie cell to its macro pin, and
+detailed placement has to carry it out of the macro array to the nearest free
+row. With 560 macros, 643 tie cells found none (``DPL-0036``).
+
+The macro shelves fix this. Every macro has 4 um of rows beside its halo, so
+the tie cells and pin buffers are placed next to their pins. We ran the
+1,024-record build both ways, with the default global placement, and stopped
+each after detailed placement.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Macro placement
+     - Detailed placement
+     - Largest move (um)
+     - Average move (um)
+   * - hierarchical macro placer, core at 40%
+     - passed
+     - 141.1
+     - 1.7
+   * - shelves, core at 30%
+     - passed
+     - 12.7
+     - 0.3
+
+At this size the old arrangement still found a site for every cell, but only
+by moving cells up to 141 um, which at 560 macros was no longer enough. The
+shelves keep every move short, and so should hold at the larger sizes, which
+have not been placed with them yet.
+
+The hierarchical macro placer is still used for the other units, whose macros
+are few.
+
+Core
+~~~~
+
+``make place SYN_DESIGN=lpw_core SYN_CORES=3 GPL_TIMING_DRIVEN=0
+GPL_ROUTABILITY_DRIVEN=0`` synthesized the core to 185,470 cells and 456
+macros (392 ``fakeregfile_128x64`` for the exposure store, 56
+``fakeram7_2048x39`` for the instrument and reference price tables, 8
+``fakeram7_256x256`` for the two limit banks). The floorplan has a die of
+932.6 um at 40% utilization, and adds 40,662 tie cells and 176,181 tap and
+end cells. The macro shelves placed all 456 macros in 9 shelves within 31
+seconds. The hierarchical macro placer had failed on the same netlist after
+67 minutes, because it found no legal arrangement for a cluster of the
+exposure store's state RAM (``MPL-0040``).
+
+Global placement without the I/O pins took 31 minutes, and the full global
+placement was still running when this was written.
 
 Walker
 ~~~~~~
@@ -188,6 +347,12 @@ sees depends on that driver.
        the address pins of the view macros)
      - real, with a multiplexer, a buffer tree and the 50 ps macro setup in
        place of the 500 ps output delay, so it meets by about 250 ps
+   * - ``lpw_ingress`` ``rej_credit_ok_i`` to ``grant_forward_o``,
+       ``grant_queued_o`` and ``grant_session_o``
+     - -38.6
+     - the egress reject credit (an add and a compare after its registers) at
+       the input, and the egress grant logic at the outputs
+     - real at both ends, and not timed through both units
    * - ``lpw_exec_path`` ``op_i`` to ``rpt_o`` and ``events_o``
      - -89.1
      - header arbiter register in ``lpw_ingress``
