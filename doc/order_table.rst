@@ -47,7 +47,7 @@ takes most of a cycle, so it ends in a register. The index is read in stage 1.
 Its slot compares are registered in stage 2, and the hit pointer is selected
 from those registers in stage 3 and drives the record read, so the record
 arrives in stage 5. Compare, select and the buffer tree to every record macro
-took about twice the clock period when they shared one cycle. The record RAM
+took about two and a half clock periods when they shared one cycle. The record RAM
 also takes one read address and enable per group of 1,024 records (at most 16
 groups). Stage 2 registers the slot compares once per group, masked by the
 group of the slot's pointer, so each group's address is selected from its own
