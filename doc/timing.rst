@@ -207,7 +207,10 @@ the flow's macro placement changed to shelves with a row channel beside every
 macro and a core at 30% utilization (about 750 um wide). Detailed placement
 then passed. Timing repair had not finished when these notes were written, so
 this row is again ``syn/timing.tcl`` on ``3_4_place_resized.odb``, with
-``LPW_PLACE_DB=3_4_place_resized.odb``. The two 8,192-record rows are of the
+``LPW_PLACE_DB=3_4_place_resized.odb``. The same report on the detailed
+placement (``3_5_place_dp.odb``) differs by less than 25 ps on every figure
+quoted here (worst -4,425.7 ps, internal -4,343.2 ps, 11,548 failing endpoints),
+and timing repair started from there. The two 8,192-record rows are of the
 same flow step but of different floorplans, so a path's figure in one is not a measure of
 the RTL change alone.
 
