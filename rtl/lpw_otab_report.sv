@@ -1,4 +1,4 @@
-// Report decision of the order table: effect, amounts and the free of the record.
+// Report decision of the order table, with its effect, amounts and record free.
 `include "lpw_assert.svh"
 
 module lpw_otab_report (
