@@ -31,9 +31,19 @@ Flow setup
 - Setup is reported at the slow corner (WC, 0.63 V, 100 C) and hold at the fast
   corner (BC, 0.77 V, 25 C). Recovery and removal checks are cut on the netlist,
   whose reset tree is not buffered, and kept on the placed design.
-- The order table is placed with ``GPL_TIMING_DRIVEN=0 GPL_ROUTABILITY_DRIVEN=0``.
-  Global placement then runs without its own timing and congestion passes,
-  which did not finish on a unit of this size before. The resizer's design
+- The core and the order table place their macros with ``syn/macro_place.tcl``
+  (``MACRO_PLACEMENT_TCL``), which leaves nothing for the hierarchical macro
+  placer. The script sets the tiles of each RAM side by side in shelves across
+  the core, tallest RAMs first, and fills the shelves from the bottom and the
+  top edge in turn, so the logic is placed in the band between them. Beside
+  the 2 um halo of every macro there is a channel with 4 um of rows, where the
+  tie cells and buffers of the macro pins are placed. The order table gets a
+  core at 30% utilization (40% for every other unit), which widens that band.
+- The core and the order table at 8,192 records are placed with
+  ``GPL_TIMING_DRIVEN=0 GPL_ROUTABILITY_DRIVEN=0``. Global placement then runs
+  without its own timing and congestion passes, which did not finish on the
+  order table before. The core got the same settings from the start because
+  its run had to fit in the time left. The resizer's design
   repair still runs after global placement, so the figures are of a design
   with repaired fanout and slew, but the cells were not placed with timing
   weights.
@@ -61,13 +71,34 @@ multiplexer.
      - Internal (ps)
      - Failing endpoints
      - Worst hold (ps)
-   * - ``lpw_order_table`` (256 buckets per sub-table, 8,192 records)
-     - 176,371
-     - 560
-     - -2,473.2
-     - -2,473.2
-     - 8,862
-     - 11.7
+   * - ``lpw_ingress`` (full size)
+     - 18,793
+     - 0
+     - -38.6
+     - 255.6
+     - 3
+     - 7.1
+   * - ``lpw_ctrl`` (full size)
+     - 22,319
+     - 0
+     - 221.9
+     - 440.1
+     - 0
+     - 9.5
+   * - ``lpw_audit`` (full size)
+     - 3,865
+     - 4
+     - 227.3
+     - 362.1
+     - 0
+     - 13.0
+   * - ``lpw_exec_path`` (full size)
+     - 13,826
+     - 0
+     - -89.1
+     - 268.3
+     - 173
+     - 7.0
    * - ``lpw_walker`` (full size)
      - 32,777
      - 32
@@ -75,29 +106,113 @@ multiplexer.
      - 62.9
      - 34
      - 6.3
-   * - ``lpw_exec_path`` (full size, earlier RTL)
-     - 13,826
-     - 0
-     - -89.1
-     - 268.3
-     - 173
-     - 7.0
+   * - ``lpw_order_table`` (128 buckets per sub-table, 1,024 records)
+     - 86,817
+     - 80
+     - -576.6
+     - -507.2
+     - 934
+     - 8.8
+   * - ``lpw_order_table`` (256 buckets per sub-table, 8,192 records, earlier
+       RTL and floorplan)
+     - 176,371
+     - 560
+     - -2,473.2
+     - -2,473.2
+     - 8,862
+     - 11.7
+   * - ``lpw_order_table`` (the same sizes, final RTL, macro shelves)
+     - 347,972
+     - 560
+     - -4,412.9
+     - -4,353.8
+     - 11,519
+     - 30.9
 
-Every figure comes from ``make place`` with ``SYN_CORES=2``. The order table
-did not get through detailed placement and timing repair in the time
-available, so its row gives ``syn/timing.tcl`` run on the design after global
-placement and the resizer's design repair (``3_4_place_resized.odb``).
-Detailed placement failed after 27 minutes, because 643 cells, tie cells of the
-record macros' pins, found no legal site among the macros (``DPL-0036``), so
-timing repair was not reached. Timing repair would remove part of the failures, not the worst
-paths below. The order table
-ran with ``SYN_DESIGN=lpw_order_table SYN_PARAMS="IdxBuckets 256 NumRecords
-8192"``. Its macros are all ``fakeregfile_128x64``: 384 for the record RAM
+Every figure comes from ``make place SYN_DESIGN=<unit>`` with ``SYN_CORES=2``
+(3 for the core), and ``syn/timing.tcl`` gives each column: the worst setup
+slack at the slow corner over every endpoint, the worst of the paths launched
+inside the unit, the count of endpoints with negative setup slack and the worst
+hold slack at the fast corner. Cells are counted after placement and include
+tie cells, buffers and tap cells. The ingress, control, audit and execution
+path rows are of the current RTL after timing repair. The execution path RTL
+has not changed since its first placement, and the new run gave the same
+figures. The walker row is of an earlier walker RTL (see below).
+The core has no row yet (see below).
+
+The first two order table rows did not reach timing repair. The small build ran with
+``SYN_PARAMS="IdxBuckets 128 NumRecords 1024"`` and the default global
+placement, and was stopped after detailed placement, which it passed. Its row
+gives ``syn/timing.tcl`` run on ``3_5_place_dp.odb`` (``LPW_PLACE_DB``). The
+larger build ran with ``SYN_PARAMS="IdxBuckets 256 NumRecords 8192"`` before
+the macro shelves existed, and its row gives the report after global placement
+and the resizer's design repair (``3_4_place_resized.odb``). Its detailed
+placement failed after 27 minutes, because 643 cells, tie cells of the record
+macros' pins, found no legal site among the macros (``DPL-0036``). The macros
+of the 8,192-record build are all ``fakeregfile_128x64``: 384 for the record RAM
 (64 rows of 6 tiles), 64 for the walker view (8 banks of 8 tiles), 64 for the
 free list, 32 for the token index (16 slot RAMs of 2 tiles) and 16 for the two
-walker bit RAMs. After floorplan the unit has about 124,000 cells, of which
+walker bit RAMs. After floorplan that build has about 124,000 cells, of which
 about 47,000 are tie cells for the macros' write masks and unused data bits.
-``lpw_exec_path`` was placed on an earlier RTL and not again.
+
+Ingress, control and audit
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These three units meet setup on every path launched inside them, and hold
+everywhere.
+
+- ``lpw_ingress``: the worst internal path, +255.6 ps and 18 cells, runs from
+  the staged flag of a port (``staged_o``) through the header arbiter's
+  candidate mask and round-robin select to the grant outputs
+  (``grant_forward_o``, ``grant_queued_o``, ``grant_session_o``). The same
+  select into the header register (``op_o``) is the worst path between
+  registers, +355.8 ps and 20 cells, and inside the port blocks it is the
+  grant into a port's header staging (``staged_hdr_o``, +367.1 ps, 21 cells). The three failing endpoints are
+  the grant outputs again, from the reject credit input (``rej_credit_ok_i``),
+  16 cells and -38.6 ps under the 500 ps input and output delays.
+- ``lpw_ctrl``: the worst internal path, +440.1 ps and 14 cells, runs from the
+  read address register (``rd_addr_q``) through the readback multiplexer into
+  the AXI4-Lite read data register. The worst path overall is the verdict
+  input into the reject counters, +221.9 ps under the input delay.
+- ``lpw_audit``: the worst internal path, +362.1 ps and 11 cells, runs from the
+  head pointer of the FIFO's output staging (``stage_head_q``) to the audit
+  stream data (``aud_tdata_o``). Between registers the worst is the same
+  pointer into the staging registers, +530.6 ps. The worst path overall is the
+  high-water input into ``fail_closed_o``, +227.3 ps, 11 cells from port to
+  port.
+
+The ingress grant path is a loop through two units in ``lpw_top``. The egress
+compares each port's reject FIFO level and reserved entries against its depth
+(``rej_credit_ok_o``, an add and a compare after its registers), the ingress
+arbiter masks its candidates with the result, and the grant returns to the
+egress (``grant_forward_i``, ``grant_queued_i``). Placed alone, the ingress
+sees 500 ps at each end for the egress logic, so whether the loop meets at the
+top level depends on the egress side, which has not been placed.
+
+Execution path
+~~~~~~~~~~~~~~
+
+The worst internal path, +268.3 ps and 23 cells, runs from the keys of recent
+replaces (``hold_q``) through the token compares that hold a report back and
+the session arbiter into the report register (``rpt_o``). Every failing
+endpoint starts at the header input (``op_i``), whose replace key enters the
+same compares, worst -89.1 ps and 24 cells into ``rpt_o``. The one failing
+output is
+``release_ready_o`` from ``op_i``, -61.9 ps and 14 cells. ``op_i`` is driven by
+the header register of the ingress, so in place about 450 ps of the 500 ps
+input delay is not there.
+
+The last order table row is the final RTL with the 8,192-record command, after
+the flow's macro placement changed to shelves with a row channel beside every
+macro and a core at 30% utilization (about 750 um wide). Detailed placement
+then passed. Timing repair had not finished when these notes were written, so
+this row is again ``syn/timing.tcl`` on ``3_4_place_resized.odb``, with
+``LPW_PLACE_DB=3_4_place_resized.odb``. The same report on the detailed
+placement (``3_5_place_dp.odb``) differs by less than 25 ps on every figure
+quoted here (worst -4,425.7 ps, internal -4,343.2 ps, 11,548 failing endpoints),
+and timing repair started from there. The two 8,192-record rows are of the
+same flow step but of different floorplans, so a path's figure in one is not a measure of
+the RTL change alone.
 
 Order table
 ~~~~~~~~~~~
@@ -121,12 +236,158 @@ The worst are these.
 - The free list write and read enables, -96.7 ps, from the stage 10 write
   through the row decode of 64 macros.
 
-The record read address is the one the order budget cannot absorb. The hit
-select is in H+4 so that the record is read in H+5 and registered in H+6, and
-the record's row multiplexer already has a register of its own. A register on
-the pointer moves the record read to H+6 and the record fields to H+7, which the
-verdict at H+12 does not leave room for unless a later stage is removed. No
-change has been made to the order table RTL for these paths yet.
+The small build (1,024 records, 80 macros) shows the same paths at a smaller
+scale after detailed placement, without timing repair. The worst internal
+path is the index hit (``info_q``) into the read address of the record macros,
+-507.2 ps and 32 cells. Next come the same hit into the order bit RAM
+(-469.2 ps, 35 cells) and into the stage view (``view_q``, -342.7 ps, 36
+cells), and the stage 10 write register into ``ord_struct_reason_o``
+(-270.8 ps, 24 cells, with the 500 ps output delay).
+
+The figures above are of the RTL before the changes below. Stage numbers count
+from the grant of the op (G for an order, R for a report).
+
+Index hit into the record read address. We made two attempts, both built and
+tested.
+
+- The slot compares are registered in stage 2, and the hit pointer is selected
+  from those registers in stage 3, where it drives the record read. The record
+  then arrives in stage 5 instead of stage 4. The core needs the account of a
+  cancel or replace in G+4 for its limit read, so the index slot now holds the
+  record's account beside the pointer (60 bits, still one column of 64-bit
+  tiles). The position set and way go to the core from the record in G+5, one
+  cycle before its state read needs them. A report decides in stages 5 and 6,
+  so its record part (live, account, position, side) leaves in R+6 for the
+  state read and its amounts in R+7, where serializer cycle 1 takes them as it
+  takes the deltas of an order. The verdict stays at G+10. The logic in front
+  of the record macros is now the 16-way select from registers.
+- The pointer still fans out to every record macro. The record RAM therefore
+  takes one read address and enable per group of 1,024 records (8 groups at
+  8,192 records, 16 at full size, so 48 or 96 macros each). Stage 2 registers
+  the slot compares once per group, each masked by the group of the slot's
+  pointer, and stage 3 selects each group's address from its own registers.
+  Identical register copies would not do, because Yosys merges them (a keep
+  attribute through ``read_slang`` did not stop it in a small test), while the
+  masked compares differ.
+
+Index slot read into the stage view. The stage view no longer depends on the
+index data in stage 2. Only a view captured from a write is carried there, and
+the index view is formed from the registers in stage 3.
+
+Stage 10 write into the early outputs. ``ord_pos_set_o`` and ``ord_pos_way_o``
+now leave in G+5 from the record of stage 5. ``ord_account_o`` (G+4) and
+``ord_struct_reason_o`` (G+8) are unchanged and still carry the forwarding of
+the write landing in the same cycle, because the core uses them in that cycle
+(the account addresses the limit read, the reason enters serializer cycle 2). A
+register on them would need the write a cycle earlier, when its data still
+comes from the core's commit of the op ahead.
+
+Walker view into the control readback. The ``TBL_RECORD`` response is
+registered in the record store, so it leaves one cycle later. A record
+readback also starts one cycle later, because the record RAM is read in stage
+3. Both fit the readback bound of the specification.
+
+Report valid into the index read enables. The index is now read whenever an
+order or report op is valid, and the report valid selects only the 24 bucket
+bits, since each input is hashed on its own. The path from the port is then an
+OR and the buffer tree to the index macros.
+
+The final RTL, placed with the macro shelves (last row of the table), gives
+these figures for the same paths.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Before (ps)
+     - Final RTL (ps)
+   * - Index hit into the record read address (worst path into a record
+       macro's read address, from the stage 3 read enable through the readback
+       address select)
+     - -2,473.2
+     - -1,354.1
+   * - Index data into the stage view, now the stage 3 view from the
+       registered compares
+     - -870.1
+     - -279.5
+   * - Index data and the stage 2 key into the registered compares
+     - (part of the first path)
+     - -1,371.8
+   * - Stage 10 write into ``ord_struct_reason_o``, ``ord_pos_set_o``,
+       ``ord_account_o`` (500 ps output delay)
+     - -1,044.8
+     - -1,672.5, -396.9, -356.7
+   * - Walker view row select into the readback, now into its register
+     - -981.7 (output port)
+     - -4,353.8
+   * - Report op into the index read enables and address (500 ps input delay)
+     - -1,334.7
+     - -927.6 (enable), -1,172.3 (address)
+
+The worst paths of the final RTL are now the read data of macros across the
+wider die: the walker view row and bank select into the readback register and
+into ``walker_entry_o`` (-4,353.8 ps and -4,412.9 ps), the free list RAM into
+its head register (-3,438.8 ps) and the record RAM into its row register
+(-2,521.7 ps). The stage 10 write register fans out to every stage's
+forwarding compare and reaches -1,808.6 ps at the walker view write address.
+The placement was not timing driven, so cells of these paths are not placed
+near their macros.
+
+Detailed placement among the macros
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The hierarchical macro placer packs the order table's macros with nothing but
+their 2 um halos between them. The tap cell step starts rows 2 um from every
+macro (``MACRO_ROWS_HALO_X``, ``MACRO_ROWS_HALO_Y``), so the 4 um gaps hold no
+rows at all. Global placement still pulls each tie cell to its macro pin, and
+detailed placement has to carry it out of the macro array to the nearest free
+row. With 560 macros, 643 tie cells found none (``DPL-0036``).
+
+The macro shelves fix this. Every macro has 4 um of rows beside its halo, so
+the tie cells and pin buffers are placed next to their pins. We ran the
+1,024-record build both ways, with the default global placement, and stopped
+each after detailed placement.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Macro placement
+     - Detailed placement
+     - Largest move (um)
+     - Average move (um)
+   * - hierarchical macro placer, core at 40%
+     - passed
+     - 141.1
+     - 1.7
+   * - shelves, core at 30%
+     - passed
+     - 12.7
+     - 0.3
+
+At this size the old arrangement still found a site for every cell, but only
+by moving cells up to 141 um, which at 560 macros was no longer enough. The
+shelves keep every move short, and so should hold at the larger sizes. The
+8,192-record build of the final RTL passed detailed placement with them.
+
+The hierarchical macro placer is still used for the other units, whose macros
+are few.
+
+Core
+~~~~
+
+``make place SYN_DESIGN=lpw_core SYN_CORES=3 GPL_TIMING_DRIVEN=0
+GPL_ROUTABILITY_DRIVEN=0`` synthesized the core to 185,470 cells and 456
+macros (392 ``fakeregfile_128x64`` for the exposure store, 56
+``fakeram7_2048x39`` for the instrument and reference price tables, 8
+``fakeram7_256x256`` for the two limit banks). The floorplan has a die of
+932.6 um at 40% utilization, and adds 40,662 tie cells and 176,181 tap and
+end cells. The macro shelves placed all 456 macros in 9 shelves within 31
+seconds. The hierarchical macro placer had failed on the same netlist after
+67 minutes, because it found no legal arrangement for a cluster of the
+exposure store's state RAM (``MPL-0040``).
+
+Global placement without the I/O pins took 31 minutes, and the full global
+placement was still running when this was written.
 
 Walker
 ~~~~~~
@@ -188,6 +449,12 @@ sees depends on that driver.
        the address pins of the view macros)
      - real, with a multiplexer, a buffer tree and the 50 ps macro setup in
        place of the 500 ps output delay, so it meets by about 250 ps
+   * - ``lpw_ingress`` ``rej_credit_ok_i`` to ``grant_forward_o``,
+       ``grant_queued_o`` and ``grant_session_o``
+     - -38.6
+     - the egress reject credit (an add and a compare after its registers) at
+       the input, and the egress grant logic at the outputs
+     - real at both ends, and not timed through both units
    * - ``lpw_exec_path`` ``op_i`` to ``rpt_o`` and ``events_o``
      - -89.1
      - header arbiter register in ``lpw_ingress``
@@ -285,13 +552,16 @@ Misses
 ------
 
 - 600 MHz is not shown for the whole block. The order table, placed at a
-  reduced size, fails by 2,473.2 ps from the index hit select into the record
-  read address and by up to 1,044.8 ps on four other internal paths (after
-  global placement and design repair, before timing repair). No RTL change to
-  these paths was tried yet. The core and the egress have no placed figures
-  (the egress meets setup on its internal paths before placement), and the
-  full-size netlist of the final RTL has no timing report.
+  reduced size with the final RTL, fails by up to 4,412.9 ps after global
+  placement and design repair, before timing repair. After two attempts the
+  index hit into the record read address is at -1,354.1 ps (from -2,473.2 ps in
+  the earlier floorplan). The worst paths are now macro read data across the
+  die (walker view, free list and record RAM row selects) and the fanout of
+  the stage 10 write. The core and the egress have no placed figures (the egress meets
+  setup on its internal paths before placement), and the full-size netlist of
+  the final RTL has no timing report.
 - Cross-unit paths are timed only by the input and output delays of each unit
   run alone. The walker view read, from the order table's macros into the
-  walker's check, is the one whose real delay is close to the 500 ps assumed.
+  walker's check, arrives at ``walker_entry_o`` 5,579 ps after the clock in the
+  shelf floorplan, far beyond the 500 ps assumed.
 - Hold is checked before clock tree synthesis only.
