@@ -106,6 +106,13 @@ behind each read multiplexer.
      - 62.9
      - 34
      - 6.3
+   * - ``lpw_core`` (full size)
+     - 525,072
+     - 456
+     - -4,609.9
+     - -4,609.9
+     - 56,317
+     - 20.6
    * - ``lpw_order_table`` (128 buckets per sub-table, 1,024 records)
      - 86,817
      - 80
@@ -129,8 +136,9 @@ hold slack at the fast corner. Cells are counted after placement and include
 tie cells, buffers and tap cells. The ingress, control, audit and execution
 path rows are of the current RTL after timing repair. The execution path RTL
 has not changed since its first placement, and the new run gave the same
-figures. The walker row is of an earlier walker RTL (see below).
-The core has no row yet (see below).
+figures. The walker row is of an earlier walker RTL (see below). The core row
+is of the current RTL before timing repair (see below), and its cells include
+176,181 tap and end cells and 92,035 buffers of the design repair.
 
 The two order table rows did not reach timing repair. The small build ran with
 ``SYN_PARAMS="IdxBuckets 128 NumRecords 1024"`` and the default global
@@ -284,8 +292,40 @@ seconds. The hierarchical macro placer had failed on the same netlist after
 67 minutes, because it found no legal arrangement for a cluster of the
 exposure store's state RAM (``MPL-0040``).
 
-Global placement without the I/O pins took 31 minutes, and the full global
-placement was still running when this was written.
+Global placement took 31 minutes without the I/O pins and 32 minutes in full.
+The resizer's design repair inserted 92,035 buffers in 15,215 nets and resized
+9,913 cells. Detailed placement then legalized all 314,633 movable cells, at
+most 26.6 um and on average 1.0 um from their global placement, and the run
+was stopped in its improvement pass for lack of time, so the core row gives ``syn/timing.tcl`` on
+``3_4_place_resized.odb`` (``LPW_PLACE_DB``), after design repair and before
+detailed placement and timing repair. Timing repair was not run on the core.
+
+The core fails setup by up to 4.6 ns on paths launched inside it. Most failing
+paths start at a macro output. The shelves stand at the bottom and top of a
+932 um die, and the read data crosses up to half the die to the logic in the
+band between them, on wires that only the design repair has buffered. The
+worst are these.
+
+- Limit RAM read data (bank 1, ``fakeram7_256x256``) into the rate limiter's
+  stage 6 (``p6_d``), -4,609.9 ps, 23 cells, and into the order checks' stage
+  6, -4,400.9 ps, 21 cells. The read data arrives about 3.4 ns after the clock.
+- Tag RAM read data of the exposure store into its stage 2 register
+  (``s2_q``), -4,486.3 ps, 43 cells, through the tag compare and way select of
+  the four-way position table.
+- Limit RAM bank 1 read data into the write data of bank 0, the copy made at a
+  commit, -3,837.7 ps, 7 cells, nearly all of it wire.
+- The exposure store's write-back register (``w1_q``) into the event outputs
+  (-2,354.0 ps, 27 cells), the table response (-2,253.2 ps, 34 cells) and the
+  rate limiter's session state (-1,051.7 ps, 32 cells).
+- Instrument RAM read data into the lookup result (``inst_o``), -1,914.5 ps,
+  14 cells.
+- Order checks stage 4 into stage 5 (``p4_d`` to ``p5_d``), -293.8 ps, 22
+  cells, the worst path between two registers with no macro on it.
+
+These figures come before timing repair and with the macros at the die edges,
+so the wire share of each path is larger than it needs to be. The 43-cell tag
+compare and the 32 to 34 cells behind ``w1_q`` are deep enough to be judged
+in the RTL as well.
 
 Walker
 ~~~~~~
@@ -375,19 +415,13 @@ the exposure store's RAMs after 1 hour and 7 minutes and was stopped there,
 because it could not finish in the time left. There is no netlist or timing
 report of the final RTL at full size.
 
-The two units that were still to be placed at full size did not get there
-either:
-
-- ``make place SYN_DESIGN=lpw_core SYN_CORES=3 GPL_TIMING_DRIVEN=0
-  GPL_ROUTABILITY_DRIVEN=0`` synthesized the core to 185,470 cells and 456
-  macros. Macro placement failed after 67 minutes, because the macro placer
-  found no legal arrangement for the cluster of the exposure store's state RAM
-  (``MPL-0040``).
-- ``make place SYN_DESIGN=lpw_egress SYN_CORES=2`` synthesized the final egress
-  to 616,504 cells and no macros, since each port's payload buffer is a flop
-  array read by eight lanes. The timing repair of the floorplan ended at
-  -18.2 ns on the unbuffered reset of the lane state, and the run then stopped
-  during floorplan.
+The final egress has not been placed at full size.
+``make place SYN_DESIGN=lpw_egress SYN_CORES=2`` synthesized it to 616,504
+cells and no macros, since each port's payload buffer is a flop array read by
+eight lanes. The timing repair of the floorplan ended at -18.2 ns on the
+unbuffered reset of the lane state, and the run then stopped during
+floorplan. The payload buffer is being rebuilt, so the egress was not placed
+again.
 
 The last complete full-size synthesis ran on the RTL before the kill walker and
 the per-session egress were merged. Its failures in ``u_core`` (-13.3 ns,
@@ -402,8 +436,16 @@ Misses
   reduced size, fails by 2,473.2 ps from the index hit select into the record
   read address and by up to 1,044.8 ps on four other internal paths (after
   global placement and design repair, before timing repair). No RTL change to
-  these paths was tried yet. The core and the final egress have no placed
-  figures, and the full-size netlist of the final RTL has no timing report.
+  these paths was tried yet. The core, at full size, fails by up to 4.6 ns
+  after design repair and before timing repair, mostly on macro read data
+  across the die. The final egress has no placed figures,
+  and the full-size netlist of the final RTL has no timing report.
+- The order table at 8,192 records and at full size has not been placed with
+  the macro shelves, so detailed placement is shown to pass only at 1,024
+  records.
+- The ingress grant outputs fail by 38.6 ps under the port delays on a loop
+  that runs from the egress through the ingress arbiter and back, which has
+  not been timed through both units.
 - Cross-unit paths are timed only by the input and output delays of each unit
   run alone. The walker view read, from the order table's macros into the
   walker's check, is the one whose real delay is close to the 500 ps assumed.

@@ -71,7 +71,7 @@ Each figure names the target that measured it.
 | Full table cancelled after a kill (32,768 orders, eight sessions, every cancel acked as it arrives) | within 36,000 cycles | top level, full-size build: 32,795 cycles interleaved, 33,205 in blocks of 4,096, 32,867 in runs of 512, and 20,697 for a session kill and 32,787 for an account kill (4,096 orders each); walker unit at full size with a lane model of one 4-beat cancel every 5 cycles: 32,794, 33,207 and 32,867. `make test` runs the same five sweeps on the small build (1,024 records) against the scaled limit | `make soak-walker` (top level), `make test-walker_sweep_interleaved`, `make test-walker_sweep_blocks`, `make test-walker_sweep_runs` (unit) |
 | Feed updates with full order and report traffic | one update every two cycles beside them, no loss | at least one update taken every two cycles over 6,000 cycles at full order and report rate | `make test` (`top_tb_feed_full_rate`) |
 | Control-port readback under full load | completes within a bound | the arbiter leaves the fifth order slot empty after four granted slots, and busy reads 0 by 30 cycles after the command in 40 readbacks under full load | `make test` (`top_tb_readback_bound`) |
-| Setup at 600 MHz, slow corner | no negative slack | not shown for the whole block: `lpw_order_table` placed at 8,192 records and 2 x 256 index buckets (560 macros) fails on internal paths by up to 2,473 ps after global placement and design repair (the index hit select into the record read address); detailed placement failed on 643 tie cells among the macros, so timing repair was not reached; `lpw_walker` (full size) and `lpw_exec_path` meet setup on every internal path (+62.9 ps, +268.3 ps) and fail only on port paths under the 500 ps input delay (-4.4 ps, -89.1 ps); the core and the final egress did not finish placement and the final RTL has no full-size timing report | `make place`, `make synth`, see `doc/timing.rst` |
+| Setup at 600 MHz, slow corner | no negative slack | not shown for the whole block: `lpw_ingress`, `lpw_ctrl`, `lpw_audit`, `lpw_exec_path` and `lpw_walker`, each placed alone at full size, meet setup on every internal path (worst +255.6, +440.1, +362.1, +268.3 and +62.9 ps) and fail only on port paths under the 500 ps port delays (-38.6, -89.1 and -4.4 ps in ingress, execution path and walker); `lpw_order_table` fails on internal paths by up to 2,473 ps at 8,192 records (after design repair) and 507 ps at 1,024 records (after detailed placement), worst from the index hit select into the record read address; `lpw_core` at full size (456 macros, placed in shelves) fails by up to 4.6 ns after design repair and before timing repair, mostly on macro read data crossing the die; the final egress was not placed and the final RTL has no full-size timing report | `make place`, `make synth`, see `doc/timing.rst` |
 | Model checking | no error | order life 2,805,531 states, serializer 3,648,877 states, both without error (models of the earlier RTL) | `make model` |
 | CI time | ten minutes | 9 minutes 6 seconds with every unit's mutants on an otherwise idle machine; 10 minutes 3 seconds at a load average of 8 to 12 from other jobs, 19 minutes 55 seconds at about 23 | `.ci/run` |
 
@@ -79,7 +79,7 @@ Each figure names the target that measured it.
 
 - `top_tb_throughput_live_pick` fails, and is kept in `dv/known_issues.txt`. It runs the throughput test with each cancel and replace drawn from all live orders of its port. An order that waits at a busy session port stays live longer and so draws more cancels and replaces, which go to the same session. On the CI seed session 4 got 11,355 replaces and 11,102 cancels against 142 and 117 for session 0. Its lane showed a valid beat in 86 percent of cycles, held a final beat in 3 percent and was idle in 7 percent, and its queue filled every port's buffer, so headers reached 91.2 of 100 order slots and reports 97.0. At the full header rate that session alone would need about 0.94 beats a cycle against a line rate of one. `top_tb_throughput` draws the session first and meets the target on seeds 1 to 9 (see the results above).
 - The egress payload buffer is a flop array with eight read ports per strategy port. It does not sit behind a RAM wrapper, since no macro has eight read ports. Synthesized alone (`make place SYN_DESIGN=lpw_egress`), the egress came to 616,504 cells, nearly all of them the eight buffers and their read multiplexers, and its placement did not get past floorplan.
-- Timing: 600 MHz is not shown for the whole block. The order table, placed at 8,192 records, fails by up to 2,473 ps on internal paths, worst from the index hit select into the record RAM read address, which a register would move the record read a cycle later than the 12-cycle verdict allows; no RTL change was tried. `lpw_walker` and `lpw_exec_path` meet setup on every internal path. The full-size synthesis of the final RTL did not finish (the first run was killed from outside after 1 hour 43 minutes in Yosys, the second was stopped after 1 hour 7 minutes for lack of time), the core failed in macro placement, and the final egress (616,504 cells of flops) stopped in floorplan. Cross-unit paths are timed only through the 500 ps port delays of units placed alone. Routing (`make pnr`) and the gate-level reset test were not run. See `doc/timing.rst`.
+- Timing: 600 MHz is not shown for the whole block. The order table fails by up to 2,473 ps on internal paths at 8,192 records and 507 ps at 1,024 records, worst from the index hit select into the record RAM read address, which a register would move the record read a cycle later than the 12-cycle verdict allows; no RTL change was tried. Ingress, control, audit, execution path and walker meet setup on every internal path. The core, placed at full size with its macros in shelves, fails by up to 4.6 ns after design repair, mostly on RAM read data crossing the die, and was stopped before timing repair. The full-size synthesis of the final RTL did not finish (the first run was killed from outside after 1 hour 43 minutes in Yosys, the second was stopped after 1 hour 7 minutes for lack of time), and the final egress (616,504 cells of flops) stopped in floorplan. Cross-unit paths are timed only through the 500 ps port delays of units placed alone, among them the reject credit loop from the egress through the ingress arbiter and back. Routing (`make pnr`) and the gate-level reset test were not run. See `doc/timing.rst`.
 - CI meets ten minutes only while other jobs leave it most of the machine. It needs about 3,100 CPU seconds, so at a load average of 8 to 12 from other jobs it took 10 minutes 3 seconds, and at about 23 it took 20 minutes.
 - Mutants: 45 rows are drawn (`dv/mutants/mutants.tsv`, deliberate test bugs applied to a copy) and every unit's rows run in CI. M014 (mode register address) and M023 (position write enable) survive and are waived in `dv/mutants/waivers.txt` as equivalent, by the arithmetic and reachability arguments given there. Neither was proved with eqy.
 - Kill walker: the top-level model learns of a walker cancel only when it reaches the session port, so an order that closes between the walker's set and that point is not modelled, and the random walker tests send no strategy cancel or replace of a killed order.
