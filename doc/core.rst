@@ -70,6 +70,10 @@ Ports
      - in
      - R+1
      - report op (not used, its effect comes from the order table)
+   * - ``ord_cfg_ok_o``
+     - out
+     - G+4
+     - the session configuration check passed (to the order table)
    * - ``ord_account_i``, ``ord_hit_i``
      - in
      - G+4
@@ -257,6 +261,10 @@ Account and mode:
   ``ord_hit_i`` and ``ord_view_i.hit`` are both set. The limits, mode and state
   of that account are used, so a change of session configuration never moves
   a live order to another account.
+- A cancel or replace with a framing reason has no known account. The order
+  table takes no part for it and reads no record, so the position at G+5 is
+  not the record's, while a write of the key from the order two slots ahead
+  still reaches the view at G+6.
 - Without a known account the account checks (kill account, drain, maximum
   quantity, notional, permissions, overflow, limits) are not made, no code is
   waived and the verdict carries zero credit used.
@@ -284,6 +292,15 @@ guess:
 
 So the serializer never works on a record that a new order ahead has not
 written, and no forwarding from the order of the slot ahead is needed.
+
+The order table shows an undecided new order of the key as live in its early
+views, so it must agree with the core on which new orders count. The core
+therefore gives the table the result of its session configuration check at
+G+4 (``ord_cfg_ok_o``), and the table leaves out a new order that failed it.
+Without this, a new order rejected with SESSION_DISABLED one slot ahead would
+stand in at G+6 for an older record of the key freed by a report after G+4,
+and the account and position taken at G+4 and G+5 would belong to a record
+that is gone.
 
 State read address:
 

@@ -126,6 +126,10 @@ Ports
      - in
      - R+1
      - report or release op
+   * - ``ord_cfg_ok_i``
+     - in
+     - G+4
+     - the order passed the session configuration check of the core
    * - ``ord_hit_o``, ``ord_account_o``
      - out
      - G+4
@@ -275,6 +279,12 @@ granted at G-2:
 * ``ord_view_o`` at G+6 shows a new order of the same key granted at G-2 as live,
   with its header fields and zero account, position and reservation. Its pending
   bits do not include a cancel or replace granted at G-2.
+* A new order that failed the session configuration check (``ord_cfg_ok_i`` low
+  in its G+4) is never shown by the early outputs, because the core rejects it
+  and does not count it for the unsettled account. Shown as live, it would stand
+  in for an older record of the key that a report frees between G+4 and G+6,
+  and a cancel or replace that took that record's account and position at G+4
+  and G+5 would see another record at G+6.
 * Whether the report of G-1 (for ``ord_hit_o``, G-3) frees the record is not
   known before G+8, because it depends on the verdict of a cancel of the key
   granted just ahead of that report. The early outputs take every such cancel
@@ -527,6 +537,10 @@ end, followed by one read past the last pointer, which must be refused.
      - 16, 64
      - one session, two tokens: duplicates in flight, cancel in the next slot,
        replace below filled racing fills, fills back to back
+   * - ``otab_cfg_fail``
+     - 16, 64
+     - as ``otab_races``, with 30 in 100 new orders failing the core's session
+       configuration check. The view of the next slot must not show such an order
    * - ``otab_reset``
      - 16, 64
      - random traffic with a reset in mid-traffic

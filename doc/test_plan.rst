@@ -483,6 +483,16 @@ Tests
        behind the new order. Both outcomes of the replace occur, and a cancel is never rejected for its
        account.
      - account of a cancel or replace, second ordering
+   * - top_tb_account_disabled_behind
+     - As top_tb_account_closed_behind, with port 1's entry for session 2 disabled, so its new order is
+       rejected with SESSION_DISABLED and the replace or cancel behind it is not unsettled. Some replaces
+       and cancels must find the record freed by the cancel ack (UNKNOWN_TOKEN) and some must find it.
+     - account of a cancel or replace behind a new order that fails the session check
+   * - top_tb_framing_behind_cancel
+     - Port 0 cancels its live order, and a replace of the key that ends on beat 3 follows from port 0 or
+       port 1 zero to ten cycles later. The replace is rejected with FRAMING, and at least one must be
+       granted two slots behind the cancel, whose record write reaches the replace's view at G+6.
+     - cancel or replace with a framing reason behind a write of its key
    * - top_tb_account_race
      - 1,500 rounds on three keys of each of sessions 4 and 5 from ports 0 to 3. Most rounds send a new
        order for a key that another port owns and, zero to two cycles later, the owner's replace or cancel.

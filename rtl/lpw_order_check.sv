@@ -21,6 +21,7 @@ module lpw_order_check #(
   input lpw_pkg::refprice_entry_t ref_i,
   input logic [lpw_pkg::PosSetW-1:0] pos_set_i,
   // order table
+  output logic ord_cfg_ok_o,
   input logic [lpw_pkg::AccountW-1:0] ord_account_i,
   input logic [lpw_pkg::PosSetW-1:0] ord_pos_set_i,
   input logic [lpw_pkg::PosWayW-1:0] ord_pos_way_i,
@@ -175,12 +176,15 @@ module lpw_order_check #(
   // G+4 ACCOUNT LIMITS AND MODE
   // A cancel or replace uses the account of its record, so a changed session
   // configuration never moves an order to another account.
+  // The order table takes no part for an op with a framing reason and reads
+  // no record for it, so its position at G+5 is not the record's. Such a
+  // cancel or replace is rejected in any case and is given no account.
   always_comb begin
     p4_d = p4_q;
     if (!p4_q.is_new) p4_d.account = ord_account_i;
     p4_d.acct_known = p4_q.is_new ? p4_q.cfg_ok :
                       (p4_q.is_replace || p4_q.is_cancel) && !p4_q.unsettled && ord_hit_i &&
-                      32'(ord_account_i) < NumAccounts;
+                      p4_q.op.framing_reason == RSN_ACCEPT && 32'(ord_account_i) < NumAccounts;
     if (!p4_d.acct_known) p4_d.account = '0;
     p4_d.mode       = mode_i;
     p4_d.inst_found = inst_found_i;
@@ -188,6 +192,7 @@ module lpw_order_check #(
     p4_d.firm_limit = firm_limit_i[p4_q.op.bank];
   end
 
+  assign ord_cfg_ok_o  = p4_q.cfg_ok;
   assign lim_req_o     = p4_q.valid;
   assign lim_bank_o    = p4_q.op.bank;
   assign lim_account_o = p4_d.account;

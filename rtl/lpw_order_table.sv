@@ -17,6 +17,7 @@ module lpw_order_table #(
     input logic rpt_valid_i,
     input lpw_pkg::op_t rpt_i,
     // order results to the core
+    input logic ord_cfg_ok_i,  // session configuration check of the order in stage 4
     output logic ord_hit_o,
     output logic [lpw_pkg::AccountW-1:0] ord_account_o,
     output logic [lpw_pkg::PosSetW-1:0] ord_pos_set_o,
@@ -142,6 +143,7 @@ module lpw_order_table #(
   mod_t [LastStage:7] mod_q;  // decided effects of the reports, from lpw_otab_report
   logic captured_q[2:3];  // view came from a write, not the RAMs
   logic from_ram_q[4:5];  // the record comes from the RAM at stage 5
+  logic [8:5] cfg_ok_q;  // order passed the session configuration check
   write_t write_q;  // stage 10
   write_t write_prev_q;
 
@@ -321,6 +323,10 @@ module lpw_order_table #(
   // undecided, so a new order there with the same key is shown as live. The
   // stage 4 view has the account from the index but no record yet, so the
   // position follows from the record in stage 5.
+  // A new order that failed the session configuration check is never
+  // accepted and leaves the core's account settled, so it is left out. Shown
+  // as live, it would hide the free of an older record of the key from a
+  // cancel or replace that took that record's account at stage 4.
   view_t view_early;  // stage 4
   view_t view_mid;  // stage 6
 
@@ -334,7 +340,8 @@ module lpw_order_table #(
     view_early = apply_mod(view_early, mod_q[9], info_key(info_q[9]) == key4);
     view_early = apply_mod(view_early, mod_q[7], info_key(info_q[7]) == key4);
     for (int s = 8; s >= 6; s -= 2) begin
-      if (!view_early.hit && info_q[s].valid && (info_q[s].kind == KIND_NEW) && (info_key(
+      if (!view_early.hit && info_q[s].valid && cfg_ok_q[s] && (info_q[s].kind == KIND_NEW) &&
+          (info_key(
               info_q[s]
           ) == key4)) begin
         view_early.hit = 1'b1;
@@ -345,7 +352,7 @@ module lpw_order_table #(
     view_mid = forward_all(view_q[6], wr, walker_set_i, key6);
     view_mid = apply_mod(view_mid, mod_q[9], info_key(info_q[9]) == key6);
     view_mid = apply_mod(view_mid, mod_q[7], info_key(info_q[7]) == key6);
-    if (!view_mid.hit && info_q[8].valid && (info_q[8].kind == KIND_NEW) && (info_key(
+    if (!view_mid.hit && info_q[8].valid && cfg_ok_q[8] && (info_q[8].kind == KIND_NEW) && (info_key(
             info_q[8]
         ) == key6)) begin
       view_mid.hit            = 1'b1;
@@ -379,6 +386,7 @@ module lpw_order_table #(
       captured_q[3] <= 1'b0;
       from_ram_q[4] <= 1'b0;
       from_ram_q[5] <= 1'b0;
+      cfg_ok_q      <= '0;
       write_prev_q  <= '0;
       set_prev_q    <= '0;
       set_prev2_q   <= '0;
@@ -391,6 +399,7 @@ module lpw_order_table #(
       captured_q[3] <= captured2_next;
       from_ram_q[4] <= from_ram4_next;
       from_ram_q[5] <= from_ram5_next;
+      cfg_ok_q      <= {cfg_ok_q[7:5], ord_cfg_ok_i};
 
       write_prev_q  <= wr;
       set_prev_q    <= walker_set_i;

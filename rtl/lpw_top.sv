@@ -166,6 +166,7 @@ module lpw_top #(
   logic                                      rpt_valid;
   op_t                                       rpt;
   logic                                      replace_held;
+  logic                                      ord_cfg_ok;
   logic                                      ord_hit;
   logic         [   AccountW-1:0]            ord_account;
   logic         [    PosSetW-1:0]            ord_pos_set;
@@ -294,6 +295,7 @@ module lpw_top #(
     .op_i               (op),
     .replace_held_i     (replace_held),
     .rpt_valid_i        (rpt_valid),
+    .ord_cfg_ok_i       (ord_cfg_ok),
     .rpt_i              (rpt),
     .ord_hit_o          (ord_hit),
     .ord_account_o      (ord_account),
@@ -340,6 +342,7 @@ module lpw_top #(
     .op_i               (op),
     .rpt_valid_i        (rpt_valid),
     .rpt_i              (rpt),
+    .ord_cfg_ok_o       (ord_cfg_ok),
     .ord_hit_i          (ord_hit),
     .ord_account_i      (ord_account),
     .ord_pos_set_i      (ord_pos_set),

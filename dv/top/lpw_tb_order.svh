@@ -298,6 +298,99 @@ task automatic test_account_closed_behind();
   account_wrapup("closed behind", unsettled_seen, settled_seen);
 endtask
 
+// Ordering 3: as ordering 2, but port 1's entry for session 2 is disabled, so its new order is rejected
+// with SESSION_DISABLED and leaves the account of port 0's replace or cancel settled. The cancel ack
+// frees the record within a few slots of both, and the replace or cancel then finds no record.
+task automatic test_account_disabled_behind();
+  int unknown_seen, checked_seen;
+  account_setup();
+  software.set_session(1, 2, 0, 2);
+  commit();
+  unknown_seen = 0;
+  checked_seen = 0;
+  for (int gap = 0; gap <= 6; gap += 2) begin
+    for (int delay = -6; delay <= 8; delay += 2) begin
+      for (int use_cancel = 0; use_cancel < 2; use_cancel++) begin
+        int unsigned token;
+        longint o, n, r;
+        token = dir_token++;
+        o = send_new(0, 2, 0, 0, token, 100, 5, 20);
+        drain();
+        arbiter_after(0);
+        even_cycle();
+        if (delay < 0) begin
+          report(2, RPT_CANCEL_ACK, 0, token, 0, 0);
+          repeat (-delay) @(negedge clk);
+        end else begin
+          report(2, RPT_CANCEL_ACK, 0, token, 0, delay);
+        end
+        n = send_new(1, 2, 0, 0, token, 100, 5, 20);
+        repeat (gap) @(negedge clk);
+        if (use_cancel) r = send_cancel(0, 2, token);
+        else r = send_replace(0, 2, 0, token, 100, 20, 30);
+        drain();
+        expect_reason(1, n, RSN_SESSION_DISABLED, 0);
+        if (verdict_is(0, r, RSN_ACCOUNT_UNSETTLED))
+          error($sformatf("disabled behind: port 0 message %0d found its account unsettled", r));
+        if (verdict_is(0, r, RSN_UNKNOWN_TOKEN)) unknown_seen++;
+        else checked_seen++;
+        close_all();
+        check_state(4);
+      end
+    end
+  end
+  $display("disabled behind: %0d found no record, %0d found the record of port 0", unknown_seen,
+           checked_seen);
+  if (unknown_seen == 0) error("disabled behind: no replace or cancel found the record freed");
+  if (checked_seen == 0) error("disabled behind: no replace or cancel found the record of port 0");
+  software.set_session(1, 2, 1, 2);
+  commit();
+  set_mode_now(2, MODE_ENFORCE);
+  set_mode_now(3, MODE_ENFORCE);
+  close_all();
+  check_state(4);
+endtask
+
+// Ordering 4: port 0 cancels its live order, and a replace of the key that ends on beat 3 (FRAMING)
+// follows from port 0 or port 1 zero to five slots later. The table takes no part for the replace and
+// reads no record for it, while the cancel's write reaches its view at G + 6 when the cancel was
+// granted two slots ahead.
+task automatic test_framing_behind_cancel();
+  int two_slots;
+  account_setup();
+  two_slots = 0;
+  for (int gap = 0; gap <= 10; gap += 2) begin
+    for (int port = 0; port < 2; port++) begin
+      int unsigned token;
+      longint o, c, r;
+      lpw_tb_msg_t cut;
+      token = dir_token++;
+      o = send_new(0, 2, 0, 0, token, 100, 5, 20);
+      drain();
+      even_cycle();
+      c = send_cancel(0, 2, token);
+      repeat (gap) @(negedge clk);
+      cut = make_order(MSG_REPLACE, 2, 0, 0, token, 100, 4, 20, client_of(port));
+      cut.last_at = 3;
+      r = send_msg(port, cut);
+      drain();
+      expect_reason(0, c, RSN_ACCEPT, 1);
+      expect_reason(port, r, RSN_FRAMING, 0);
+      if (grant_seen.exists(key_of(port, r)) && grant_seen.exists(key_of(0, c)) &&
+          grant_seen[key_of(port, r)] == grant_seen[key_of(0, c)] + 4)
+        two_slots++;
+      close_all();
+      check_state(4);
+    end
+  end
+  $display("framing behind cancel: %0d replaces two slots behind the cancel", two_slots);
+  if (two_slots == 0) error("framing behind cancel: no replace was granted two slots behind the cancel");
+  set_mode_now(2, MODE_ENFORCE);
+  set_mode_now(3, MODE_ENFORCE);
+  close_all();
+  check_state(4);
+endtask
+
 // RANDOM SAME-KEY RACE
 // Ports 0 to 3 send new orders, replaces and cancels for a few keys on sessions 4 and 5 in bursts that
 // land within two slots of each other, and race new orders against the owner's replace or cancel of a
@@ -401,6 +494,8 @@ task automatic run_order_test(string name, output bit found);
     "v5_cuts_stalled": test_v5_cuts_stalled();
     "account_new_ahead": test_account_new_ahead();
     "account_closed_behind": test_account_closed_behind();
+    "account_disabled_behind": test_account_disabled_behind();
+    "framing_behind_cancel": test_framing_behind_cancel();
     "account_race": test_account_race();
     default: found = 0;
   endcase

@@ -4,6 +4,8 @@ TOP_TESTS += \
   top_tb_v5_cuts_stalled:small:+test=v5_cuts_stalled \
   top_tb_account_new_ahead:small:+test=account_new_ahead \
   top_tb_account_closed_behind:small:+test=account_closed_behind \
+  top_tb_account_disabled_behind:small:+test=account_disabled_behind \
+  top_tb_framing_behind_cancel:small:+test=framing_behind_cancel \
   top_tb_account_race:small:+test=account_race,+seed=5
 
 # Throughput on further seeds, each a full run of 100,000 messages

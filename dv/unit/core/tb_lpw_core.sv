@@ -72,6 +72,7 @@ module tb_lpw_core #(
     .op_i               (op_i),
     .rpt_valid_i        (rpt_valid_i),
     .rpt_i              (rpt_i),
+    .ord_cfg_ok_o       (),
     .ord_account_i      (ord_account_i),
     .ord_pos_set_i      (ord_pos_set_i),
     .ord_pos_way_i      (ord_pos_way_i),
@@ -383,7 +384,7 @@ module tb_lpw_core #(
     if (is_new && cfg_ok) begin
       acct_ok = 1'b1;
       acct = int'(cfg.account);
-    end else if ((is_rep || is_cxl) && hit && !unsettled) begin
+    end else if ((is_rep || is_cxl) && hit && !unsettled && o.framing == RSN_ACCEPT) begin
       acct_ok = 1'b1;
       acct = rec.account;
     end

@@ -63,6 +63,7 @@ module tb_lpw_order_table #(
 
   // DUT SIGNALS
   logic op_valid;
+  logic cfg_ok;
   op_t op;
   logic replace_held;
   logic rpt_valid;
@@ -132,6 +133,7 @@ module tb_lpw_order_table #(
     .replace_held_i     (replace_held),
     .rpt_valid_i        (rpt_valid),
     .rpt_i              (rpt),
+    .ord_cfg_ok_i       (cfg_ok),
     .ord_hit_o          (ord_hit),
     .ord_account_o      (ord_account),
     .ord_pos_set_o      (ord_pos_set),
@@ -173,6 +175,7 @@ module tb_lpw_order_table #(
   int unsigned release_rate;  // per mille per cycle
   int unsigned walker_rate;  // percent of even cycles with a walker set decided
   int unsigned accept_rate;  // percent of clean orders the core accepts
+  int unsigned cfg_fail_rate;  // percent of new orders that fail the session check
   int unsigned order_rate;  // percent of slots with an order op
   int unsigned min_report_rate;  // required report grants per hundred report cycles
   int report_grants;
@@ -209,7 +212,7 @@ module tb_lpw_order_table #(
   int dut_events[NumEvents];
   int cover_dup_inflight, cover_cancel_next, cover_below_filled_race, cover_overfill;
   int cover_index_full, cover_records_full, cover_held, cover_hold_wait, cover_unknown;
-  int cover_back_to_back_fill, cover_reuse;
+  int cover_back_to_back_fill, cover_reuse, cover_cfg_fail_behind;
   int cover_late, cover_late_free, cover_closed_dup, cover_fill_then_below;
 
   function automatic bit visible(key_t key);
@@ -573,6 +576,7 @@ module tb_lpw_order_table #(
     if (!$value$plusargs("report_rate=%d", report_rate)) report_rate = 12;
     if (!$value$plusargs("release_rate=%d", release_rate)) release_rate = 5;
     if (!$value$plusargs("accept=%d", accept_rate)) accept_rate = 90;
+    if (!$value$plusargs("cfg_fail=%d", cfg_fail_rate)) cfg_fail_rate = 0;
     if (!$value$plusargs("order_rate=%d", order_rate)) order_rate = 85;
     if (!$value$plusargs("min_report_rate=%d", min_report_rate)) min_report_rate = 0;
     lockstep = $test$plusargs("lockstep");
@@ -699,6 +703,7 @@ module tb_lpw_order_table #(
 
   initial begin
     op_valid = 0;
+    cfg_ok = 0;
     op = '0;
     commit_valid = 0;
     commit = '0;
@@ -772,6 +777,10 @@ module tb_lpw_order_table #(
     // view of the order at G + 6; order k-1 and report k-1 are applied by now
     if (t >= 6 && t % 2 == 0) check_view((t - 6) / 2);
 
+    // session check of the order in stage 4, valid in t + 1
+    cfg_ok <= 1'b0;
+    if (t >= 3 && t % 2 == 1) cfg_ok <= slot_order[((t-3)/2)%Ring] && slot_cfg_ok[((t-3)/2)%Ring];
+
     // next order op, valid in t + 1
     op_valid <= 1'b0;
     if (t % 2 == 0) begin
@@ -784,6 +793,9 @@ module tb_lpw_order_table #(
         if (issue) begin
           slot_order[k%Ring] = 1;
           slot_op[k%Ring] = o;
+          slot_cfg_ok[k%Ring] = 1;
+          if (o.kind == KIND_NEW && cfg_fail_rate > 0 && $urandom_range(99) < cfg_fail_rate)
+            slot_cfg_ok[k%Ring] = 0;
           op <= o;
           op_valid <= 1'b1;
           if (t >= 200 && t < 200 + int'(slots_to_run)) order_ops++;
@@ -1019,6 +1031,8 @@ module tb_lpw_order_table #(
       c.notional_res = 63'(random_notional());
       c.accept = (ord_reason == RSN_ACCEPT) && (o.framing_reason == RSN_ACCEPT) &&
                  (o.kind != KIND_INVALID) && ($urandom_range(99) < accept_rate);
+      // the core rejects a new order that fails the session check
+      if (!slot_cfg_ok[i]) c.accept = 0;
       // the hold test keeps the order free of pending replaces
       if (mode == "hold" && o.kind == KIND_REPLACE) c.accept = 0;
       if (c.accept) model_order(o, c, k);
@@ -1072,7 +1086,8 @@ module tb_lpw_order_table #(
            ));
   endtask
 
-  // The view leaves out the order granted two cycles before, so that case is skipped
+  // The view leaves out the order granted two cycles before, so that case is skipped, unless that
+  // order failed the session check and must not show
   task automatic check_view(int k);
     int   i = k % Ring;
     op_t  o;
@@ -1084,8 +1099,10 @@ module tb_lpw_order_table #(
     key  = {o.hdr.session[2:0], o.hdr.token};
     prev = slot_op[(k-1)%Ring];
     if (slot_order[(k - 1) % Ring] && prev.kind == KIND_NEW &&
-        {prev.hdr.session[2:0], prev.hdr.token} == key)
-      return;
+        {prev.hdr.session[2:0], prev.hdr.token} == key) begin
+      if (slot_cfg_ok[(k-1)%Ring] || prev.framing_reason != RSN_ACCEPT) return;
+      cover_cfg_fail_behind++;
+    end
     // The view takes a cancel of the key that is still undecided as accepted
     // when it judges whether the report of the slot before frees the record
     if (k >= 2 && slot_report[(k-1)%Ring] &&
@@ -1111,6 +1128,7 @@ module tb_lpw_order_table #(
   endtask
 
   bit slot_accept[Ring];
+  bit slot_cfg_ok[Ring];
 
   function automatic bit cancel_refused(int j, key_t key);
     op_t o = slot_op[j%Ring];
@@ -1373,6 +1391,7 @@ module tb_lpw_order_table #(
       if (cover_closed_dup < 3) missing = {missing, " closed_dup"};
       if (cover_reuse < 2) missing = {missing, " reuse"};
     end
+    if (cfg_fail_rate > 0 && cover_cfg_fail_behind == 0) missing = {missing, " cfg_fail_behind"};
     if ($test$plusargs("need_index_full") && cover_index_full == 0)
       missing = {missing, " index_full"};
     if ($test$plusargs("need_records_full") && cover_records_full == 0)
@@ -1391,6 +1410,8 @@ module tb_lpw_order_table #(
     $display("cases: late %0d late_free %0d closed_dup %0d fill_then_below %0d", cover_late,
              cover_late_free, cover_closed_dup, cover_fill_then_below);
     $display("cases: walker sets %0d behind a fill %0d", cover_walker_sets, cover_walker_fill);
+    $display("cases: views behind a new order that failed the session check %0d",
+             cover_cfg_fail_behind);
     $display("rate: %0d report grants and %0d order ops in %0d cycles", report_grants, order_ops,
              slots_to_run);
     $display("events: fill %0d end %0d malformed %0d hold %0d release %0d", dut_events[EVT_FILL],

@@ -23,6 +23,7 @@ $(eval $(call otab_build,full,-GIdxBuckets=4096 -GNumRecords=32768))
 
 $(eval $(call otab_test,otab_random,small,+seed=1 +slots=20000))
 $(eval $(call otab_test,otab_races,small,+seed=2 +slots=20000 +sessions=1 +pool=2 +report_rate=30))
+$(eval $(call otab_test,otab_cfg_fail,small,+seed=13 +slots=20000 +sessions=1 +pool=2 +report_rate=30 +cfg_fail=30))
 $(eval $(call otab_test,otab_reset,small,+seed=3 +slots=12000 +reset_at=9001))
 $(eval $(call otab_test,otab_index_full,narrow_index,+seed=4 +slots=8000 +pool=64 +need_index_full))
 $(eval $(call otab_test,otab_records_full,few_records,+seed=5 +slots=8000 +pool=32 +need_records_full))
