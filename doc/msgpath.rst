@@ -23,8 +23,7 @@ framing fault, and returns rejects to the strategies.
      - Per-port payload buffers, in-flight queues, verdict queues per (port, session), kill barrier,
        late-abort arbiter, release queue, late-abort queues, eight lanes and eight reject streams
    * - ``lpw_egress_voq``
-     - Payload buffer of one port: shared beat store with a linked queue, start queue and discard state per
-       session
+     - Payload buffer of one port: a beat FIFO, a start queue and discard state per session
    * - ``lpw_egress_lane``
      - One session lane: message start, streaming, final-beat hold, cuts and the walker cancel queue
    * - ``lpw_egress_reject``

@@ -509,27 +509,94 @@ sees depends on that driver.
 Full-size synthesis
 -------------------
 
-``make synth SYN_DESIGN=lpw_top SYN_CORES=2`` was started on the final RTL
-and did not finish. After 1 hour and 43 minutes in Yosys, during the technology
-mapping of the walker module, the run was killed from outside (ABC exit status
-9), not stopped by the flow. A second run reached the technology mapping of
-the exposure store's RAMs after 1 hour and 7 minutes and was stopped there,
-because it could not finish in the time left. There is no netlist or timing
-report of the final RTL at full size.
+``make synth SYN_DESIGN=lpw_top SYN_CORES=3`` ran to the end on the tree
+before the payload queues per (port, session) and the order-table pipelining
+were merged, so its egress is the 60-beat shared buffer and its order table
+the one before the changes above. Yosys took 1 hour 18 minutes (2.7 GB), and
+the timing report on the unplaced netlist another 45 minutes (7.3 GB).
 
-The final egress has not been placed at full size.
-``make place SYN_DESIGN=lpw_egress SYN_CORES=2`` synthesized it to 616,504
-cells and no macros, since each port's payload buffer is a flop array read by
-eight lanes. The timing repair of the floorplan ended at -18.2 ns on the
-unbuffered reset of the lane state, and the run then stopped during
-floorplan. The payload buffer is being rebuilt, so the egress was not placed
-again.
+.. list-table::
+   :header-rows: 1
 
-The last complete full-size synthesis ran on the RTL before the kill walker and
-the per-session egress were merged. Its failures in ``u_core`` (-13.3 ns,
-7,147 endpoints) and ``u_order_table`` (-51.2 ns, 158,490 endpoints) were
-unbuffered RAM fanout, and the other units met setup on every path. Hold failed
-only where a flop drives a pin directly (-1.5 ps and -5.0 ps).
+   * - Unit
+     - Cells
+     - Macros
+     - Worst setup (ps)
+     - Internal (ps)
+     - Failing endpoints
+   * - ``u_ingress``
+     - 17,789
+     - 0
+     - 269.1
+     - 269.1
+     - 0
+   * - ``u_exec_path``
+     - 12,927
+     - 0
+     - 282.6
+     - 282.6
+     - 0
+   * - ``u_order_table``
+     - 259,857
+     - 2,624
+     - -83,007.5
+     - -83,007.5
+     - 167,015
+   * - ``u_core``
+     - 185,653
+     - 456
+     - -58,830.4
+     - -58,830.4
+     - 7,055
+   * - ``u_walker``
+     - 25,419
+     - 32
+     - -61,796.8
+     - -61,796.8
+     - 1,608
+   * - ``u_egress`` (60-beat shared buffer)
+     - 612,126
+     - 0
+     - -825.2
+     - -825.2
+     - 2,229
+   * - ``u_audit``
+     - 3,040
+     - 4
+     - 197.8
+     - 484.0
+     - 0
+   * - ``u_ctrl``
+     - 17,736
+     - 0
+     - 284.8
+     - 284.8
+     - 0
+   * - whole block
+     - 1,135,806
+     - 3,116
+     - -83,007.5
+     -
+     - 177,907
+
+The netlist is timed without placement, so the address and enable nets of the
+tiled RAMs drive thousands of macro pins with no buffer, and the tens of
+nanoseconds in the order table, core and walker come from those nets (the
+worst start at the free list's head register and fan out through the record
+and walker view macros). These figures say nothing about the placed design.
+Hold fails only where a flop drives an output port directly (-5.0 ps, 412
+endpoints), which the output delay of -50 ps makes a check of the flop alone.
+
+The egress figure is a real cross-unit path and not a RAM net. The header
+arbiter's grant (from the audit level, the reject credit and the port state)
+reaches the egress in the grant cycle and goes on through the kill barrier's
+waiting and before-kill counters and the start queues, 51 to 54 cells and
+2,456 ps against the 1,666 ps clock before any wire delay. The egress alone
+meets setup on its internal paths, and the ingress alone meets it too, so only
+the whole-block run shows this path. It has not been pipelined. Moving the
+grant decision to the odd cycle ahead of the grant, or taking the egress's
+counters from a registered grant with the barrier comparing one cycle late,
+would each change the cycle rules of doc/interface.rst and were not tried.
 
 Egress
 ~~~~~~
@@ -570,36 +637,42 @@ Every failing setup path starts at a grant input (``grant_session_i``,
 (``waiting_q``, ``before_kill_q``), 23 to 27 cells deep under the 500 ps input
 delay. The worst runs from the grant through the barrier's kill-event term into
 the lane's start pick and back into the counter of the started message. In
-``lpw_top`` the grant comes from the header arbiter register in
-``lpw_ingress``, so most of that input delay is not there. None of these paths
+``lpw_top`` the grant is not a register output. It comes through the header
+arbiter in ``lpw_ingress``, and the full-size run above shows the joined path
+825 ps short. None of these paths
 passes through the payload queues. The strategy-port ready (``pay_session_i``
 to ``pay_ready_o``) is 6 cells deep and has +418.3 ps under the input delay.
 The hold failures are paths where a flop drives an output pin directly
 (``late_abort_o``, ``sess_tdata_o``), against the -50 ps minimum output delay.
 
-``make place SYN_DESIGN=lpw_egress SYN_CORES=2`` was started on this netlist
-and had not finished floorplan when these notes were written, so egress still
-has no placed figures.
+``make place SYN_DESIGN=lpw_egress SYN_CORES=2`` was started on this netlist.
+Floorplan passed after 25 minutes, its timing repair ending at -15.1 ns on the
+unbuffered reset of the lane state, and global placement took 41 minutes with
+-499.8 ps estimated by its last timing-driven pass. The run had not reached
+detailed placement when these notes were written, so the egress has no placed
+figures.
 
 Misses
 ------
 
-- 600 MHz is not shown for the whole block. The order table, placed at a
-  reduced size, fails by 2,473.2 ps from the index hit select into the record
-  read address and by up to 1,044.8 ps on four other internal paths (after
-  global placement and design repair, before timing repair). No RTL change to
-  these paths was tried yet. The core, at full size, fails by up to 4.6 ns
-  after design repair and before timing repair, mostly on macro read data
-  across the die. The final egress has no placed figures,
-  and the full-size netlist of the final RTL has no timing report.
-- The order table at 8,192 records and at full size has not been placed with
-  the macro shelves, so detailed placement is shown to pass only at 1,024
-  records.
-- The ingress grant outputs fail by 38.6 ps under the port delays on a loop
-  that runs from the egress through the ingress arbiter and back, which has
-  not been timed through both units.
-- Cross-unit paths are timed only by the input and output delays of each unit
-  run alone. The walker view read, from the order table's macros into the
-  walker's check, arrives at ``walker_entry_o`` 5,579 ps after the clock in the
-  shelf floorplan, far beyond the 500 ps assumed.
+- 600 MHz is not shown for the whole block.
+- The order table at 8,192 records fails by up to 4,353.8 ps on internal paths
+  after design repair. Its timing repair was started and had not finished when
+  these notes were written. After two attempts the index hit into the record
+  read address is at -1,354.1 ps (from -2,473.2 ps). The worst paths are macro
+  read data across the die (walker view, free list and record RAM row selects)
+  and the fanout of the stage 10 write.
+- The core at full size fails by up to 4,609.9 ps after design repair, mostly on
+  macro read data across the die, and timing repair was not run on it.
+- The header arbiter's grant runs into the egress kill-barrier counters and
+  start queues in the same cycle, 825.2 ps short in the unplaced full-size
+  netlist. No change was tried on this path.
+- The egress has no placed figures, and the full-size netlist is of the tree
+  before the 8-beat payload queues and the order-table stages.
+- Cross-unit paths are otherwise timed only by the input and output delays of
+  each unit run alone. The walker view read, from the order table's macros
+  into the walker's check, arrives at ``walker_entry_o`` 5,579 ps after the
+  clock in the shelf floorplan, far beyond the 500 ps assumed, and the ingress
+  grant outputs fail by 38.6 ps under the port delays on the reject credit loop
+  through the egress.
 - Hold is checked before clock tree synthesis only.
