@@ -295,8 +295,9 @@ exposure store's state RAM (``MPL-0040``).
 Global placement took 31 minutes without the I/O pins and 32 minutes in full.
 The resizer's design repair inserted 92,035 buffers in 15,215 nets and resized
 9,913 cells. Detailed placement then legalized all 314,633 movable cells, at
-most 26.6 um and on average 1.0 um from their global placement, and the run
-was stopped in its improvement pass for lack of time, so the core row gives ``syn/timing.tcl`` on
+most 26.6 um and on average 1.0 um from their global placement, with no
+placement violation. The run was stopped at 2 hours 25 minutes, while detailed
+placement wrote its metrics and before timing repair, so the core row gives ``syn/timing.tcl`` on
 ``3_4_place_resized.odb`` (``LPW_PLACE_DB``), after design repair and before
 detailed placement and timing repair. Timing repair was not run on the core.
 
