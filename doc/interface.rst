@@ -629,14 +629,14 @@ after reset, and the pick is the first requester in the order pointer, pointer +
 then becomes the pick plus 1 (mod 9) for a port and 0 for the cancel queue. While a kill is active, a cancel
 request wins over every port.
 
-A message started in cycle *S* has beat 0 valid on the session port in *S* + 2. The earliest start is *S* = *G*
-+ 1, so when the lane holds no earlier message, beat 0 is valid in *G* + 3. With header beats transferred back to
-back from *F*, this is *F* + 7 or *F* + 8. Later beats follow one per cycle as they arrive and as the session
-accepts them. The final beat is held until the verdict. It is valid on the session port from *V* + 1, or from the
-cycle after it reached the lane if that is later, with ``tuser`` = 1 if the verdict is a reject. A lane starts its
-next message in the cycle in which the final beat of the current one is released, that is, loaded with its
-verdict known or given its verdict in that cycle. The next message's beat 0 is then valid one cycle after the
-final beat at the earliest. In a cycle in which the lane takes the final beat from the queue of port *p*, that
+A message started in cycle *S* has beat 0 valid on the session port in *S* + 2. The earliest start is *S* = *G* +
+1, so when neither the lane nor the queue holds anything earlier, beat 0 is valid in *G* + 3. With header beats
+transferred back to back from *F*, this is *F* + 7 or *F* + 8. Later beats follow one per cycle as they arrive and
+as the session accepts them. The final beat is held until the verdict. It is valid on the session port from *V* +
+1, or from the cycle after it reached the lane if that is later, with ``tuser`` = 1 if the verdict is a reject. A
+lane starts its next message in the cycle in which the final beat of the current one is released, that is, loaded
+with its verdict known or given its verdict in that cycle. The next message's beat 0 is then valid one cycle after
+the final beat at the earliest. In a cycle in which the lane takes the final beat from the queue of port *p*, that
 queue is a requester only when beat 0 of its next message is already in the queue behind that final beat.
 
 Each port keeps its granted messages in grant order, each with its session or, for a message that is not
@@ -649,8 +649,17 @@ in which no earlier message of the queue is streaming or being discarded. A mess
 until its final beat has left the queue. The *k* beats of the drop entry are discarded one per cycle from *D* +
 1, each once it is in the queue, and the queue can request again from the cycle after its last beat is
 discarded. When every beat is already in the queue, the next message of the queue starts in *D* + *k* + 1 at
-the earliest and its beat 0 is valid in *D* + *k* + 3. The rest of a cut message holds its queue in the same way
-until its ``tlast`` has been discarded.
+the earliest and its beat 0 is valid in *D* + *k* + 3.
+
+A cut for a missing ``tlast`` on beat 7, and a stall cut, leave the rest of the message in its queue, and that
+rest holds the queue in the same way. Its *j* beats up to the ``tlast`` are discarded one per cycle from *C* + 1,
+each once it is in the queue, where *C* is the cycle in which the cut beat was loaded. When every one of them is
+already in the queue, the next message of the queue starts in *C* + *j* + 1 at the earliest and its beat 0 is
+valid in *C* + *j* + 3. The lane rules behind a cut (see egress faults) apply as well, and the later cycle
+counts. For example, a lane that streams a message of port 6 behind a stalled session port takes beat 7, which
+has no ``tlast``, in *C* = 100, while beats 8 to 10 and beat 0 of the port's next message to that session are
+already in the queue. The next message may have been granted in 101, but it starts in 104 and shows beat 0 in
+106, not in 104.
 
 Per-port order
 ~~~~~~~~~~~~~~

@@ -228,6 +228,9 @@ queue. The queues of one port are independent, so a port can stream on several l
 A drop entry at the head of a start queue is popped in the first cycle in which its port is not streaming on the
 lane and the queue is not discarding. The queue then discards one payload beat per cycle, as beats are present,
 up to the drop's ``tlast``, and may request again from the cycle after that beat.
+A cut for a missing ``tlast`` on beat 7, or for a stalled tail, sets the queue discarding in the cycle in which
+the cut beat is loaded, so the rest of the message is dropped in the same way from the next cycle, and it can
+hold back the queue's next message beyond the lane's own free cycle.
 The choice is round robin over nine requesters (ports 0 to 7, then the cancel queue), and the pointer moves to
 the chosen requester plus 1. While ``kill_active_i`` is high and the cancel queue may send, the cancel queue
 wins.

@@ -469,6 +469,12 @@ Tests
        order is granted in the next one. Every order must show beat 0 in *D* + *k* + 3 or *G* + 3, whichever
        is later, and at least one must be granted in the slot right after its drop entry.
      - drop entry and the next message of its queue in consecutive slots
+   * - top_tb_egress_drop_then_cut
+     - As the test above, but the order behind each drop entry ends on beat 4, so it is cut and leaves before
+       the audit record of its drop entry. The test holds each order's beat 0 to *D* + *k* + 3 or *G* + 3,
+       whichever is later, with *D* = *G*\ :sub:`d` + 1 and *G*\ :sub:`d` and *G* from the model, and some
+       order must be held past *G* + 3.
+     - drop entry ahead of a cut order
    * - top_tb_account_new_ahead
      - Session 2 names a different account on ports 0, 1 and 2 (enforce with a tight credit limit, monitor,
        killed). Ports 0 and 1 send new orders for one key in consecutive slots, the first rejected and the

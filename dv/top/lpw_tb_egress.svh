@@ -1310,6 +1310,61 @@ task automatic test_egress_drop_consecutive();
   check_state(4);
 endtask
 
+// DROP ENTRY AHEAD OF A CUT ORDER
+// As above, but the order behind the drop entry ends on beat 4, so its cut beat leaves before the
+// audit record of the drop entry is checked. Beat 0 of every order is held here to D + k + 3 or
+// G + 3, whichever is later, with D = Gd + 1 since the queue holds nothing ahead of the drop.
+task automatic test_egress_drop_then_cut();
+  lpw_tb_msg_t drop;
+  longint drop_seq, order_seq;
+  longint drop_grant, order_grant, expected;
+  int held;
+  directed_setup(4);
+  for (int s = 0; s < 8; s++) sess[s].ready_pct = 100;
+  drain();
+  foreach (lane_prev_cut[lane]) lane_prev_cut[lane] = 0;
+  held = 0;
+  for (int beats = 1; beats <= 4; beats++) begin
+    for (int lead = 0; lead < 8; lead++) begin
+      arbiter_after(7);
+      even_cycle();
+      void'(send_cancel(0, 1, 32'hFFFF_FC00));
+      repeat (lead) @(negedge clk);
+      if (beats < 4) begin
+        drop = make_order(MSG_NEW, 5, 0, 0, dir_token++, 100, 5, 10, client_of(3));
+        drop.last_at = beats - 1;
+      end else begin
+        drop = make_order(8'h09, 5, 0, 0, dir_token++, 100, 5, 10, client_of(3));
+        drop.last_at = 3;
+      end
+      drop_seq  = send_msg(3, drop);
+      order_seq = send_msg(3, tail_cut(3, 5, dir_token++, 4, 5));
+      drain();
+      expect_reason(3, drop_seq, beats < 4 ? RSN_FRAMING : RSN_BAD_TYPE, 0);
+      expect_reason(3, order_seq, RSN_ACCEPT, 1);
+      if (!grant_seen.exists(key_of(3, drop_seq)) || !grant_seen.exists(key_of(3, order_seq)) ||
+          !egress_first_seen.exists(key_of(3, order_seq))) begin
+        error($sformatf("drop then cut: drop %0d or order %0d of port 3 not seen", drop_seq, order_seq));
+        continue;
+      end
+      drop_grant = grant_seen[key_of(3, drop_seq)];
+      order_grant = grant_seen[key_of(3, order_seq)];
+      expected = drop_grant + 1 + beats + 3;
+      if (order_grant + 3 > expected) expected = order_grant + 3;
+      if (expected > order_grant + 3) held++;
+      if (egress_first_seen[key_of(3, order_seq)] != expected)
+        error($sformatf("drop then cut: %0d-beat drop in %0d, order granted in %0d shows beat 0 in %0d, expected %0d",
+                        beats, drop_grant, order_grant, egress_first_seen[key_of(3, order_seq)], expected));
+    end
+  end
+  $display("drop then cut: %0d of 32 orders held past G + 3 by their drop entry", held);
+  if (held == 0) error("drop then cut: no order was held by its drop entry");
+  expect_late_aborts(32, "drop then cut");
+  check_state(4);
+  close_all();
+  check_state(4);
+endtask
+
 task automatic run_egress_test(string name, output bit found);
   found = 1;
   case (name)
@@ -1331,6 +1386,7 @@ task automatic run_egress_test(string name, output bit found);
     "egress_walker_pick": test_egress_walker_pick();
     "egress_abort_depth": test_egress_abort_depth();
     "egress_drop_consecutive": test_egress_drop_consecutive();
+    "egress_drop_then_cut": test_egress_drop_then_cut();
     default: found = 0;
   endcase
 endtask

@@ -21,4 +21,5 @@ TOP_TESTS += \
   top_tb_egress_cut_free:small:+test=egress_cut_free \
   top_tb_egress_walker_pick:small:+test=egress_walker_pick \
   top_tb_egress_abort_depth:small:+test=egress_abort_depth \
-  top_tb_egress_drop_consecutive:small:+test=egress_drop_consecutive
+  top_tb_egress_drop_consecutive:small:+test=egress_drop_consecutive \
+  top_tb_egress_drop_then_cut:small:+test=egress_drop_then_cut
