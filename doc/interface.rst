@@ -651,15 +651,15 @@ until its final beat has left the queue. The *k* beats of the drop entry are dis
 discarded. When every beat is already in the queue, the next message of the queue starts in *D* + *k* + 1 at
 the earliest and its beat 0 is valid in *D* + *k* + 3.
 
-A cut for a missing ``tlast`` on beat 7, and a stall cut, leave the rest of the message in its queue, and that
-rest holds the queue in the same way. Its *j* beats up to the ``tlast`` are discarded one per cycle from *C* + 1,
-each once it is in the queue, where *C* is the cycle in which the cut beat was loaded. When every one of them is
-already in the queue, the next message of the queue starts in *C* + *j* + 1 at the earliest and its beat 0 is
-valid in *C* + *j* + 3. The lane rules behind a cut (see egress faults) apply as well, and the later cycle
-counts. For example, a lane that streams a message of port 6 behind a stalled session port takes beat 7, which
-has no ``tlast``, in *C* = 100, while beats 8 to 10 and beat 0 of the port's next message to that session are
-already in the queue. The next message may have been granted in 101, but it starts in 104 and shows beat 0 in
-106, not in 104.
+A cut for a missing ``tlast`` on beat 7, and a stall cut, leave the rest of the message to be discarded from its
+queue, and that rest holds the queue in the same way. Its *j* beats up to the ``tlast`` are discarded one per
+cycle from *C* + 1, each once it is in the queue, where *C* is the cycle in which the cut beat was loaded. When
+every one of them is already in the queue, the next message of the queue starts in *C* + *j* + 1 at the earliest
+and its beat 0 is valid in *C* + *j* + 3. The lane rules behind a cut (see egress faults) apply as well, and the
+later cycle counts. For example, a lane that streams a message of port 6 behind a stalled session port takes
+beat 7, which has no ``tlast``, in *C* = 100, while beats 8 to 10 and beat 0 of the port's next message to that
+session are already in the queue. The next message may have been granted in 101, but it starts in 104 and shows
+beat 0 in 106, not in 104.
 
 Per-port order
 ~~~~~~~~~~~~~~
