@@ -118,8 +118,16 @@ the verdict known when the cut beat left, decides which rule applies. Behind FRA
 3 for the last of them, with *D* and *k* taken from the drop rule of the specification. That rule needs the
 previous message of the queue to have ended on its lane by the drop's grant, the previous message not to be cut,
 and every drop entry to end on its ``tlast`` by beat 3. A message behind any other drop entry is not checked.
-The later of these cycles and *G* + 3 is required exactly. Both distributions are printed at the end of every
-test.
+Drop entries are learned from the audit stream, and a cut order can leave its lane before the record of a drop
+entry ahead of it, so the check of each message's beat 0 waits until the message's own audit record has been
+checked. Records follow grant order, so every drop entry ahead of it is known by then. When the previous message
+of the queue was cut for a missing ``tlast`` on beat 7 or by a stall, beat 0 is due in *C* + *j* + 3 at the
+earliest, where *j* counts the beats after the cut beat up to the ``tlast``. The model discards those beats
+without counting them, so *j* comes from the strategy driver. The rule applies only when the port took the
+``tlast`` beat by *C* - 1, so that all *j* beats are in the queue from *C* + 1, and a message behind a tail that
+arrived later is not checked. The later of these cycles and *G* + 3 is required exactly. Both distributions are
+printed at the end of every test, with the number of uncontended messages left out behind unknown drop entries
+and behind late tails.
 
 The throughput test offers a header on every port in every cycle and a report stream from every session. Between
 2,000 cycles after the start and the last 2,000 messages it requires a header and a report in every slot, which

@@ -192,6 +192,7 @@ task automatic first_beat_probe(string name);
     for (int s = 0; s < 8; s++) begin
       drop_grants[p][s].delete();
       drop_beats[p][s].delete();
+      queue_prev_tail[p][s] = 0;
     end
   end
   for (int p = 0; p < 8; p++) begin

@@ -194,11 +194,12 @@ module lpw_tb_top #(
   int first_beat_behind_cut = 0;  // free-lane checks held past G + 3 by a cut
   int first_beat_behind_drop = 0;  // free-lane checks held past G + 3 by drop entries
   int first_beat_drop_unknown = 0;  // messages left out behind a drop entry whose discard is not known
+  int first_beat_tail_unknown = 0;  // messages left out behind a cut tail that reached its queue late
   int dut_reason[longint];  // by port and sequence number
   bit dut_accept[longint];
   longint grant_seen[longint];  // the model's grant cycle, by port and sequence number
   longint egress_first_seen[longint];  // first beat valid on the lane, by port and sequence number
-  longint egress_done_seen[longint];   // last beat taken by the session
+  longint egress_done_seen[longint];  // last beat taken by the session
   longint egress_latency_seen[longint];  // first beat in to first beat out
   longint port_last_left[8];  // highest sequence number that has left on any lane
   longint cross_session_overtakes = 0;
@@ -229,6 +230,25 @@ module lpw_tb_top #(
   int drop_beats[8][8][$];  // beats of each drop entry, 0 when its tail ran on past the header
   longint queue_prev_done[8][8];  // cycle the queue's last forwarded message ended on its lane
   bit queue_prev_cut[8][8];
+  longint queue_prev_tail[8][8];  // C + j + 1 after a cut tail of j beats, 0 for none
+  localparam longint TailUnknown = -3;
+  longint tail_end_taken[longint];  // cycle the port took the tlast beat, by port and sequence number
+  int tail_last_at[longint];
+  int tail_stall_at[longint];
+
+  // Messages whose first-beat check waits for their own audit record, and the state it needs
+  typedef struct {
+    lpw_egress_exp e;
+    int lane;
+    longint first_valid;
+    longint done;
+    longint lane_free;
+    bit lane_prev_cut;
+    bit base_free;
+    longint lane_prev_end;
+    longint tail_free;
+  } first_beat_t;
+  first_beat_t first_beat_wait[longint];
   bit lane_prev_cut[8];  // the lane's last message was cut, so the lane was held until its late abort
   longint lane_cut_free[8];  // first cycle the lane could start again after that cut, -1 if not yet known
   longint lane_cut_reject_free[8];  // max(C, V) + 2, the lane's free cycle if that cut was rejected
@@ -389,6 +409,10 @@ module lpw_tb_top #(
     dut_reason[key_of(port, seq)] = int'(aud_rx[0][29:24]);
     dut_accept[key_of(port, seq)] = aud_rx.size() > 1 ? aud_rx[1][63] : 1'b0;
     grant_seen[key_of(port, seq)] = grant_cycle;
+    if (first_beat_wait.exists(key_of(port, seq))) begin
+      check_first_beat(first_beat_wait[key_of(port, seq)]);
+      first_beat_wait.delete(key_of(port, seq));
+    end
   endfunction
 
   function automatic void pull_egress();
@@ -448,15 +472,86 @@ module lpw_tb_top #(
     return 1;
   endfunction
 
+  function automatic void check_first_beat(first_beat_t check);
+    lpw_egress_exp e;
+    int lane;
+    bit free;
+    bit drop_ahead;
+    bit tail_unknown;
+    longint queue_free;
+    longint expected_first;
+    longint out_latency;
+    e = check.e;
+    lane = check.lane;
+
+    // Drop entries ahead in the queue are discarded in turn. One granted in Gd reaches the head in
+    // Gd + 1 or once the entry ahead is gone, its k beats go one per cycle, and the queue requests
+    // again k + 1 cycles after the head. The start is not known from the ports when the previous
+    // message was cut or still streaming in Gd, or when a tail ran on, so drop_ahead skips it.
+    drop_ahead = 0;
+    queue_free = -1;
+    while (drop_grants[e.port][lane].size() != 0 && drop_grants[e.port][lane][0] < e.grant_cycle) begin
+      longint drop_grant, drop_head;
+      int beats;
+      drop_grant = drop_grants[e.port][lane].pop_front();
+      beats = drop_beats[e.port][lane].pop_front();
+      if (drop_grant > queue_prev_grant[e.port][lane]) begin
+        if (beats == 0 || queue_prev_cut[e.port][lane] || queue_prev_done[e.port][lane] > drop_grant) begin
+          drop_ahead = 1;
+        end else begin
+          drop_head = drop_grant + 1;
+          if (queue_free > drop_head) drop_head = queue_free;
+          queue_free = drop_head + beats + 1;
+        end
+      end
+    end
+
+    // tail of the queue's previous message
+    tail_unknown = queue_prev_tail[e.port][lane] == TailUnknown;
+    if (queue_prev_tail[e.port][lane] > queue_free) queue_free = queue_prev_tail[e.port][lane];
+    queue_prev_grant[e.port][lane] = e.grant_cycle;
+    queue_prev_done[e.port][lane] = check.done;
+    queue_prev_cut[e.port][lane] = e.cut;
+    queue_prev_tail[e.port][lane] = check.tail_free;
+
+    out_latency = check.first_valid - e.first_in;
+    expected_first = e.grant_cycle + 3;
+    if (check.lane_prev_cut && check.lane_free + 2 > expected_first)
+      expected_first = check.lane_free + 2;
+    if (queue_free + 2 > expected_first) expected_first = queue_free + 2;
+    free = check.base_free && !drop_ahead && !tail_unknown;
+    if (check.base_free && drop_ahead) first_beat_drop_unknown++;
+    else if (check.base_free && tail_unknown) first_beat_tail_unknown++;
+    if (free) begin
+      first_beat_free_hist[int'(out_latency)]++;
+      if (check.lane_prev_cut && expected_first > e.grant_cycle + 3) first_beat_behind_cut++;
+      if (queue_free + 2 > e.grant_cycle + 3) first_beat_behind_drop++;
+      if (check.first_valid != expected_first ||
+          (expected_first == e.grant_cycle + 3 && out_latency > 8)) begin
+        error($sformatf(
+              "session %0d, port %0d message %0d: first beat out %0d cycles after first in (G+%0d), expected G+%0d (G %0d, lane's last message ended %0d%s, queue free from %0d)",
+              lane,
+              e.port,
+              e.seq,
+              out_latency,
+              check.first_valid - e.grant_cycle,
+              expected_first - e.grant_cycle,
+              e.grant_cycle,
+              check.lane_prev_end,
+              check.lane_prev_cut ? $sformatf(
+                  " cut, free from %0d", check.lane_free
+              ) : "",
+              queue_free
+              ));
+      end
+    end
+  endfunction
+
   function automatic void check_egress(int lane);
     lpw_egress_exp e;
     int found;
     longint out_latency;
-    bit free;
-    bit drop_ahead;
-    bit lane_prev_cut_before;
-    longint queue_free;
-    longint expected_first;
+    first_beat_t check;
     found = -1;
     for (int p = 0; p < 8 && found < 0; p++) begin
       if (egress_q[lane][p].size() != 0 && beats_match(egress_q[lane][p][0], sess[lane].rx_beats))
@@ -531,39 +626,13 @@ module lpw_tb_top #(
             ));
     end
 
-    // Drop entries ahead in the queue are discarded in turn. One granted in Gd reaches the head in
-    // Gd + 1 or once the entry ahead is gone, its k beats go one per cycle, and the queue requests
-    // again k + 1 cycles after the head. The start is not known from the ports when the previous
-    // message was cut or still streaming in Gd, or when a tail ran on, so drop_ahead skips it.
-    // Drop entries are learned from the audit stream, which can lag behind a message that follows
-    // its drop entry closely, so the start is not known until the port's previous verdict is seen.
-    drop_ahead = e.seq != 0 && !dut_reason.exists(key_of(e.port, e.seq - 1));
-    queue_free = -1;
-    while (drop_grants[e.port][lane].size() != 0 && drop_grants[e.port][lane][0] < e.grant_cycle) begin
-      longint drop_grant, drop_head;
-      int beats;
-      drop_grant = drop_grants[e.port][lane].pop_front();
-      beats = drop_beats[e.port][lane].pop_front();
-      if (drop_grant > queue_prev_grant[e.port][lane]) begin
-        if (beats == 0 || queue_prev_cut[e.port][lane] || queue_prev_done[e.port][lane] > drop_grant) begin
-          drop_ahead = 1;
-        end else begin
-          drop_head = drop_grant + 1;
-          if (queue_free > drop_head) drop_head = queue_free;
-          queue_free = drop_head + beats + 1;
-        end
-      end
-    end
-    queue_prev_grant[e.port][lane] = e.grant_cycle;
-    queue_prev_done[e.port][lane] = cycle;
-    queue_prev_cut[e.port][lane] = e.cut;
-
     // first beat latency, strict when the lane and the port's queue for it hold nothing earlier
     out_latency = sess[lane].rx_first_valid - e.first_in;
     first_beat_hist[int'(out_latency)]++;
+
     // Behind a cut the lane starts again from A + 1 after a late abort in A, or from max(C, V) + 2
     // after a reject, so beat 0 is due two cycles after that or in G + 3, whichever is later.
-    expected_first = e.grant_cycle + 3;
+    check.lane_free = -1;
     if (lane_prev_cut[lane]) begin
       if (lane_cut_free[lane] < 0) begin
         longint abort_cycle;
@@ -581,45 +650,59 @@ module lpw_tb_top #(
           lane_cut_free[lane] = abort_cycle + 1;
         end
       end
-      if (lane_cut_free[lane] + 2 > expected_first) expected_first = lane_cut_free[lane] + 2;
+      check.lane_free = lane_cut_free[lane];
     end
-    if (queue_free + 2 > expected_first) expected_first = queue_free + 2;
-    free = e.waited == 0 && e.header_cycle == e.first_in + 3 && lane_prev_end[lane] <= e.grant_cycle &&
-        port_prev_body[e.port][lane] <= e.grant_cycle && !drop_ahead;
-    if (drop_ahead && e.waited == 0 && e.header_cycle == e.first_in + 3 &&
-        lane_prev_end[lane] <= e.grant_cycle && port_prev_body[e.port][lane] <= e.grant_cycle)
-      first_beat_drop_unknown++;
-    lane_prev_cut_before = lane_prev_cut[lane];
+    check.e = e;
+    check.lane = lane;
+    check.first_valid = sess[lane].rx_first_valid;
+    check.done = cycle;
+    check.lane_prev_cut = lane_prev_cut[lane];
+    check.lane_prev_end = lane_prev_end[lane];
+    check.base_free = e.waited == 0 && e.header_cycle == e.first_in + 3 &&
+        lane_prev_end[lane] <= e.grant_cycle && port_prev_body[e.port][lane] <= e.grant_cycle;
+
+    // The j beats after a cut are discarded from C + 1, C being the cycle before the cut beat is
+    // valid. A beat taken by the port in t is in the queue from t + 2, so the next message's start
+    // is known only when the tlast beat was taken by C - 1.
+    check.tail_free = 0;
+    if (e.cut && tail_last_at.exists(key_of(e.port, e.seq))) begin
+      int tail_beats;
+      longint cut_cycle;
+      cut_cycle  = sess[lane].rx_last_valid - 1;
+      tail_beats = 0;
+      if (e.stalled)
+        tail_beats = tail_last_at[key_of(e.port, e.seq)] - tail_stall_at[key_of(e.port, e.seq)];
+      else if (tail_last_at[key_of(e.port, e.seq)] > 7)
+        tail_beats = tail_last_at[key_of(e.port, e.seq)] - 7;
+      if (tail_beats > 0) begin
+        if (tail_end_taken.exists(
+                key_of(e.port, e.seq)
+            ) && tail_end_taken[key_of(
+                e.port, e.seq
+            )] + 2 <= cut_cycle + 1)
+          check.tail_free = cut_cycle + tail_beats + 1;
+        else check.tail_free = TailUnknown;
+      end
+    end
+    tail_last_at.delete(key_of(e.port, e.seq));
+    tail_stall_at.delete(key_of(e.port, e.seq));
+    tail_end_taken.delete(key_of(e.port, e.seq));
+
+    // Drop entries are learned from the audit stream, which can lag behind a cut message that
+    // follows its drop entry closely, so the check waits for the message's own record. Records
+    // follow grant order, so every drop entry ahead of it is known by then.
+    if (dut_reason.exists(key_of(e.port, e.seq))) check_first_beat(check);
+    else first_beat_wait[key_of(e.port, e.seq)] = check;
+
     lane_prev_cut[lane] = e.cut;
     if (e.cut) begin
       lane_cut_port[lane] = e.port;
-      lane_cut_seq[lane]  = e.seq;
+      lane_cut_seq[lane] = e.seq;
       lane_cut_free[lane] = -1;
       lane_cut_reject_free[lane] = e.verdict_cycle;
       if (sess[lane].rx_last_valid - 1 > lane_cut_reject_free[lane])
         lane_cut_reject_free[lane] = sess[lane].rx_last_valid - 1;
       lane_cut_reject_free[lane] += 2;
-    end
-    if (free) begin
-      first_beat_free_hist[int'(out_latency)]++;
-      if (lane_prev_cut_before && expected_first > e.grant_cycle + 3) first_beat_behind_cut++;
-      if (queue_free + 2 > e.grant_cycle + 3) first_beat_behind_drop++;
-      if (sess[lane].rx_first_valid != expected_first ||
-          (expected_first == e.grant_cycle + 3 && out_latency > 8)) begin
-        error($sformatf(
-              "session %0d, port %0d message %0d: first beat out %0d cycles after first in (G+%0d), expected G+%0d (G %0d, lane's last message ended %0d%s, queue free from %0d)",
-              lane,
-              e.port,
-              e.seq,
-              out_latency,
-              sess[lane].rx_first_valid - e.grant_cycle,
-              expected_first - e.grant_cycle,
-              e.grant_cycle,
-              lane_prev_end[lane],
-              lane_prev_cut_before ? $sformatf(" cut, free from %0d", lane_cut_free[lane]) : "",
-              queue_free
-              ));
-      end
     end
     lane_prev_end[lane] = cycle;
     port_prev_body[e.port][lane] = sess[lane].rx_body_end;
@@ -656,11 +739,15 @@ module lpw_tb_top #(
     pick   = $urandom_range(99);
     if (pick >= pct_new && pick < pct_new + pct_cancel && pick_live(
             port, token, session, side, instrument, qty, filled, pending
-        ) && !walker_avoid(session, token)) begin
+        ) && !walker_avoid(
+            session, token
+        )) begin
       msg = make_order(MSG_CANCEL, 8'(session), 0, 0, token, 0, 0, 0, client);
     end else if (pick >= pct_new + pct_cancel && pick < 100 - pct_error && pick_live(
             port, token, session, side, instrument, qty, filled, pending
-        ) && !walker_avoid(session, token)) begin
+        ) && !walker_avoid(
+            session, token
+        )) begin
       lot = software.inst_lot.exists(instrument) ? software.inst_lot[instrument] : 1;
       qty = lot * ((filled / lot) + 1 + $urandom_range(20));
       if ($urandom_range(9) == 0) qty = filled;
@@ -874,8 +961,8 @@ module lpw_tb_top #(
       pull_egress();
       walker_pull_races();
       if (ref_tready != lpw_model_ref_ready())
-        error($sformatf("reference price tready %0d, expected %0d", ref_tready,
-                        lpw_model_ref_ready()));
+        error($sformatf(
+              "reference price tready %0d, expected %0d", ref_tready, lpw_model_ref_ready()));
     end
     if (s_fire != 0 || r_fire != 0 || rej_tvalid != 0 || sess_tvalid != 0 || aud_tvalid)
       last_progress = t;
@@ -919,6 +1006,12 @@ module lpw_tb_top #(
       if (gen_on[p] && strat[p].queue.size() == 0 && gen_count < gen_budget &&
           software.inst_ids.size() != 0)
         gen_message(p);
+      if (s_fire[p] && strat[p].active && strat[p].beat == strat[p].current.last_at) begin
+        tail_last_at[key_of(p, strat[p].started-1)] = strat[p].current.last_at;
+        tail_stall_at[key_of(p, strat[p].started-1)] = strat[p].current.stall ?
+            strat[p].current.stall_at : strat[p].current.last_at;
+        tail_end_taken[key_of(p, strat[p].started-1)] = t;
+      end
       strat[p].advance(s_fire[p]);
       if (fill_bg_pct != 0 && $urandom_range(999) < fill_bg_pct) sess[p].background_fill(t);
       sess[p].report_advance(r_fire[p], t);
@@ -995,7 +1088,7 @@ module lpw_tb_top #(
           if (32'(dut.u_egress.g_port[p].u_voq.total_q) >= VoqDepth) begin
             port_full_count[p]++;
             for (int s = 0; s < 8; s++)
-              port_full_queue_beats[p][s] += longint'(dut.u_egress.g_port[p].u_voq.count_q[s]);
+            port_full_queue_beats[p][s] += longint'(dut.u_egress.g_port[p].u_voq.count_q[s]);
           end else if (32'(dut.u_egress.g_port[p].u_voq.msgs_q) >= VoqMsgs) port_msgs_count[p]++;
           else port_late_count[p]++;
         end
@@ -1020,20 +1113,32 @@ module lpw_tb_top #(
   endfunction
 
   function automatic void egress_counts_print(longint window);
-    $display("egress: lane  valid%%  hold%%  (known head)  starve%%  bubble%%  idle%%  beats offered%%");
+    $display(
+        "egress: lane  valid%%  hold%%  (known head)  starve%%  bubble%%  idle%%  beats offered%%");
     for (int l = 0; l < 8; l++)
-      $display("egress: %0d  %0d  %0d  (%0d)  %0d  %0d  %0d  %0d", l,
-               lane_valid_count[l] * 100 / window, lane_hold_count[l] * 100 / window,
-               lane_hold_known_count[l] * 100 / window, lane_starve_count[l] * 100 / window,
-               lane_bubble_count[l] * 100 / window, lane_idle_count[l] * 100 / window,
-               session_beat_count[l] * 100 / window);
-    $display("egress: port  stalled on beats%%  on messages%%  on late slack%%  mean queue beats when full");
+    $display(
+        "egress: %0d  %0d  %0d  (%0d)  %0d  %0d  %0d  %0d",
+        l,
+        lane_valid_count[l] * 100 / window,
+        lane_hold_count[l] * 100 / window,
+        lane_hold_known_count[l] * 100 / window,
+        lane_starve_count[l] * 100 / window,
+        lane_bubble_count[l] * 100 / window,
+        lane_idle_count[l] * 100 / window,
+        session_beat_count[l] * 100 / window
+    );
+    $display(
+        "egress: port  stalled on beats%%  on messages%%  on late slack%%  mean queue beats when full");
     for (int p = 0; p < 8; p++) begin
       string mean;
       mean = "";
       for (int s = 0; s < 8; s++)
-        mean = {mean, $sformatf(" %0d", port_full_count[p] == 0 ? 0 :
-                                port_full_queue_beats[p][s] / port_full_count[p])};
+      mean = {
+        mean,
+        $sformatf(
+            " %0d", port_full_count[p] == 0 ? 0 : port_full_queue_beats[p][s] / port_full_count[p]
+        )
+      };
       $display("egress: %0d  %0d  %0d  %0d %s", p, port_full_count[p] * 100 / window,
                port_msgs_count[p] * 100 / window, port_late_count[p] * 100 / window, mean);
     end
@@ -1118,12 +1223,19 @@ module lpw_tb_top #(
     end
     if (quiet < 40) begin
       error("drain: traffic did not settle");
-      $display("  model idle %0d, strategy valid %b ready %b, session valid %b ready %b, report valid %b ready %b",
-               lpw_model_idle(), strat_tvalid, strat_tready, sess_tvalid, sess_tready, rpt_tvalid,
-               rpt_tready);
+      $display(
+          "  model idle %0d, strategy valid %b ready %b, session valid %b ready %b, report valid %b ready %b",
+          lpw_model_idle(), strat_tvalid, strat_tready, sess_tvalid, sess_tready, rpt_tvalid,
+          rpt_tready);
       for (int p = 0; p < 8; p++)
-        $display("  port %0d: %0d queued, beat %0d; session %0d: %0d reports pending", p,
-                 strat[p].queue.size(), strat[p].beat, p, sess[p].pending.size());
+      $display(
+          "  port %0d: %0d queued, beat %0d; session %0d: %0d reports pending",
+          p,
+          strat[p].queue.size(),
+          strat[p].beat,
+          p,
+          sess[p].pending.size()
+      );
     end
   endtask
 
@@ -1344,8 +1456,10 @@ module lpw_tb_top #(
     print_hist("verdict latency (cycles after last header beat)", latency_hist);
     print_hist("first beat in to first beat out, all", first_beat_hist);
     print_hist("first beat in to first beat out, free lane", first_beat_free_hist);
-    $display("free-lane first beats held by a cut %0d, by drop entries %0d, left out behind drop entries %0d",
-             first_beat_behind_cut, first_beat_behind_drop, first_beat_drop_unknown);
+    $display(
+        "free-lane first beats held by a cut %0d, by drop entries %0d, left out behind drop entries %0d, behind a late cut tail %0d, without an audit record %0d",
+        first_beat_behind_cut, first_beat_behind_drop, first_beat_drop_unknown,
+        first_beat_tail_unknown, first_beat_wait.size());
     $display("messages that left after a later message of their port on another session: %0d",
              cross_session_overtakes);
     $display("verdicts %0d, forwarded %0d, rejects %0d, reports %0d, order slots %0d busy %0d",
@@ -1371,15 +1485,20 @@ module lpw_tb_top #(
       lane_prev_end[p] = 0;
       prev_grant[p] = -1;
       for (int q = 0; q < 8; q++) begin
-        port_prev_body[p][q] = 0;
+        port_prev_body[p][q]  = 0;
         queue_prev_done[p][q] = 0;
-        queue_prev_cut[p][q] = 0;
+        queue_prev_cut[p][q]  = 0;
+        queue_prev_tail[p][q] = 0;
         drop_grants[p][q].delete();
         drop_beats[p][q].delete();
       end
-      lane_prev_cut[p] = 0;
+      lane_prev_cut[p]  = 0;
       port_last_left[p] = 0;
     end
+    first_beat_wait.delete();
+    tail_last_at.delete();
+    tail_stall_at.delete();
+    tail_end_taken.delete();
     aud_rx.delete();
     aud_first = -1;
     axil.flush();
