@@ -118,8 +118,16 @@ the verdict known when the cut beat left, decides which rule applies. Behind FRA
 3 for the last of them, with *D* and *k* taken from the drop rule of the specification. That rule needs the
 previous message of the queue to have ended on its lane by the drop's grant, the previous message not to be cut,
 and every drop entry to end on its ``tlast`` by beat 3. A message behind any other drop entry is not checked.
-The later of these cycles and *G* + 3 is required exactly. Both distributions are printed at the end of every
-test.
+Drop entries are learned from the audit stream, and a cut order can leave its lane before the record of a drop
+entry ahead of it, so the check of each message's beat 0 waits until the message's own audit record has been
+checked. Records follow grant order, so every drop entry ahead of it is known by then. When the previous message
+of the queue was cut for a missing ``tlast`` on beat 7 or by a stall, beat 0 is due in *C* + *j* + 3 at the
+earliest, where *j* counts the beats after the cut beat up to the ``tlast``. The model discards those beats
+without counting them, so *j* comes from the strategy driver. The rule applies only when the port took the
+``tlast`` beat by *C* - 1, so that all *j* beats are in the queue from *C* + 1, and a message behind a tail that
+arrived later is not checked. The later of these cycles and *G* + 3 is required exactly. Both distributions are
+printed at the end of every test, with the number of uncontended messages left out behind unknown drop entries
+and behind late tails.
 
 The throughput test offers a header on every port in every cycle and a report stream from every session. Between
 2,000 cycles after the start and the last 2,000 messages it requires a header and a report in every slot, which
@@ -469,6 +477,12 @@ Tests
        order is granted in the next one. Every order must show beat 0 in *D* + *k* + 3 or *G* + 3, whichever
        is later, and at least one must be granted in the slot right after its drop entry.
      - drop entry and the next message of its queue in consecutive slots
+   * - top_tb_egress_drop_then_cut
+     - As the test above, but the order behind each drop entry ends on beat 4, so it is cut and leaves before
+       the audit record of its drop entry. The test holds each order's beat 0 to *D* + *k* + 3 or *G* + 3,
+       whichever is later, with *D* = *G*\ :sub:`d` + 1 and *G*\ :sub:`d` and *G* from the model, and some
+       order must be held past *G* + 3.
+     - drop entry ahead of a cut order
    * - top_tb_account_new_ahead
      - Session 2 names a different account on ports 0, 1 and 2 (enforce with a tight credit limit, monitor,
        killed). Ports 0 and 1 send new orders for one key in consecutive slots, the first rejected and the
