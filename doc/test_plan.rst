@@ -589,8 +589,8 @@ with 100,000 messages, since eight more runs of it would not fit the CI time. On
 ``make soak-top_soak_throughput_s3``. It also runs 40,000 random messages with the second ring
 on each of two more seeds (``make soak-ring``).
 
-The figures below were measured with the payload buffer of 60 beats and 32 messages per port, holding a linked
-queue per session. Each row is one run of 100,000 messages, and the share is of the order slots (headers) and
+The figures below were measured with payload queues of 8 beats per (port, session), and the former buffer of 60
+beats per port shared by linked queues gave the same. Each row is one run of 100,000 messages, and the share is of the order slots (headers) and
 report slots (reports) in the window. Every seed meets the requirement. The test draws the session of each cancel
 and replace first and then a live order of the port on that session, so each session gets an eighth of the
 traffic whatever the egress delay.
