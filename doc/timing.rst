@@ -135,6 +135,13 @@ multiplexer.
      - -4,353.8
      - 11,519
      - 30.9
+   * - ``lpw_order_table`` (the same, after timing repair)
+     - 347,648
+     - 560
+     - -4,317.6
+     - -4,220.2
+     - 11,669
+     - 7.6
 
 Every figure comes from ``make place SYN_DESIGN=<unit>`` with ``SYN_CORES=2``
 (3 for the core), and ``syn/timing.tcl`` gives each column: the worst setup
@@ -213,9 +220,12 @@ input delay is not there.
 The last order table row is the final RTL with the 8,192-record command, after
 the flow's macro placement changed to shelves with a row channel beside every
 macro and a core at 30% utilization (about 750 um wide). Detailed placement
-then passed. Timing repair had not finished when these notes were written, so
-this row is again ``syn/timing.tcl`` on ``3_4_place_resized.odb``, with
-``LPW_PLACE_DB=3_4_place_resized.odb``. The same report on the detailed
+then passed. Its first row is ``syn/timing.tcl`` on ``3_4_place_resized.odb``, with
+``LPW_PLACE_DB=3_4_place_resized.odb``, taken while timing repair still ran.
+Timing repair then finished after 33 minutes, and the last row is the report
+of ``make place`` itself on ``3_6_place_repair_timing.odb``. It moved the worst
+internal path by 134 ps, because the failures are wire across the die and the
+depth of the paths, which repair cannot buy back. The same report on the detailed
 placement (``3_5_place_dp.odb``) differs by less than 25 ps on every figure
 quoted here (worst -4,425.7 ps, internal -4,343.2 ps, 11,548 failing endpoints),
 and timing repair started from there. The two 8,192-record rows are of the
@@ -339,7 +349,9 @@ its head register (-3,438.8 ps) and the record RAM into its row register
 (-2,521.7 ps). The stage 10 write register fans out to every stage's
 forwarding compare and reaches -1,808.6 ps at the walker view write address.
 The placement was not timing driven, so cells of these paths are not placed
-near their macros.
+near their macros. After timing repair the same paths are at -4,220.2 ps (walker view into the
+readback register), -3,446.3 ps (free list), -2,523.8 ps (record RAM row
+register) and -1,378.8 ps (index hit into a record macro's read address).
 
 Detailed placement among the macros
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -657,10 +669,10 @@ Misses
 ------
 
 - 600 MHz is not shown for the whole block.
-- The order table at 8,192 records fails by up to 4,353.8 ps on internal paths
-  after design repair. Its timing repair was started and had not finished when
-  these notes were written. After two attempts the index hit into the record
-  read address is at -1,354.1 ps (from -2,473.2 ps). The worst paths are macro
+- The order table at 8,192 records fails by up to 4,220.2 ps on internal paths
+  after timing repair. After two attempts the index hit into the record read
+  address is at -1,354.1 ps before timing repair and -1,378.8 ps after it (from
+  -2,473.2 ps). The worst paths are macro
   read data across the die (walker view, free list and record RAM row selects)
   and the fanout of the stage 10 write.
 - The core at full size fails by up to 4,609.9 ps after design repair, mostly on

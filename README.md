@@ -71,7 +71,7 @@ Each figure names the target that measured it.
 | Full table cancelled after a kill (32,768 orders, eight sessions, every cancel acked as it arrives) | within 36,000 cycles | top level, full-size build: 32,795 cycles interleaved, 33,205 in blocks of 4,096, 32,867 in runs of 512, and 20,697 for a session kill and 32,787 for an account kill (4,096 orders each); walker unit at full size with a lane model of one 4-beat cancel every 5 cycles: 32,794, 33,207 and 32,867. `make test` runs the same five sweeps on the small build (1,024 records) against the scaled limit | `make soak-walker` (top level), `make test-walker_sweep_interleaved`, `make test-walker_sweep_blocks`, `make test-walker_sweep_runs` (unit) |
 | Feed updates with full order and report traffic | one update every two cycles beside them, no loss | at least one update taken every two cycles over 6,000 cycles at full order and report rate | `make test` (`top_tb_feed_full_rate`) |
 | Control-port readback under full load | completes within a bound | the arbiter leaves the fifth order slot empty after four granted slots, and busy reads 0 by 30 cycles after the command in 40 readbacks under full load | `make test` (`top_tb_readback_bound`) |
-| Setup at 600 MHz, slow corner | no negative slack | not met. Placed alone at full size, `lpw_ingress`, `lpw_ctrl`, `lpw_audit`, `lpw_exec_path` and `lpw_walker` meet setup on every internal path (worst +255.6, +440.1, +362.1, +268.3 and +62.9 ps). `lpw_core` at full size fails by up to 4,610 ps and `lpw_order_table` at 8,192 records by up to 4,354 ps after design repair and before timing repair, mostly on macro read data crossing the die; the order table's index hit into the record read address is 1,354 ps short after two attempts (2,473 ps before). The full-size synthesis (1,135,806 cells, 3,116 macros, on the tree before the new payload queues and order-table stages) shows a cross-unit path from the header arbiter's grant into the egress kill-barrier counters 825 ps short before placement, which has not been pipelined. The egress was not placed | `make place`, `make synth`, see `doc/timing.rst` |
+| Setup at 600 MHz, slow corner | no negative slack | not met. Placed alone at full size, `lpw_ingress`, `lpw_ctrl`, `lpw_audit`, `lpw_exec_path` and `lpw_walker` meet setup on every internal path (worst +255.6, +440.1, +362.1, +268.3 and +62.9 ps). `lpw_core` at full size fails by up to 4,610 ps after design repair (timing repair not run) and `lpw_order_table` at 8,192 records by up to 4,220 ps after timing repair, mostly on macro read data crossing the die; the order table's index hit into the record read address is 1,354 ps short after two attempts (2,473 ps before). The full-size synthesis (1,135,806 cells, 3,116 macros, on the tree before the new payload queues and order-table stages) shows a cross-unit path from the header arbiter's grant into the egress kill-barrier counters 825 ps short before placement, which has not been pipelined. The egress was not placed | `make place`, `make synth`, see `doc/timing.rst` |
 | Model checking | no error | order life 2,805,531 states, serializer 3,648,877 states, both without error (models of the earlier RTL) | `make model` |
 | CI time | ten minutes | 9 minutes 6 seconds with every unit's mutants on an otherwise idle machine; 10 minutes 3 seconds at a load average of 8 to 12 from other jobs, 19 minutes 55 seconds at about 23 | `.ci/run` |
 
@@ -79,7 +79,7 @@ Each figure names the target that measured it.
 
 - `top_tb_throughput_live_pick` fails, and is kept in `dv/known_issues.txt`. It runs the throughput test with each cancel and replace drawn from all live orders of its port. An order that waits at a busy session port stays live longer and so draws more cancels and replaces, which go to the same session. With the former 60-beat buffer, session 4 got 11,355 replaces and 11,102 cancels on the CI seed against 142 and 117 for session 0, and its lane showed a valid beat in 86 percent of cycles, so at the full header rate that session alone would have needed about 0.94 beats a cycle against a line rate of one. With the 8-beat queues session 5 takes the most traffic, its lane shows a valid beat in 82 percent of cycles, and headers reach 91.5 of 100 order slots and reports 97.1. `top_tb_throughput` draws the session first and meets the target on seeds 1 to 9 (see the results above).
 - The egress payload queues are flops: 64 FIFOs of 8 beats (520 bits each, under the flow's 4,096-bit memory limit), each read by one lane. The egress synthesizes to 405,920 cells (`make synth SYN_DESIGN=lpw_egress`), down from 616,504 with the former 60-beat buffer per port read by eight lanes, of which 200,606 are the payload queues and 93,120 the late-abort queues. Those queues have the specified 44 entries per port, while the deepest level a test reached with 8-beat queues is 7 (`top_tb_egress_abort_depth`); their depth was not cut without a bound argued from the specification. With one message per queue, a port whose next message goes to a busy session waits sooner than with the former shared buffer. Placement of the egress did not finish.
-- Timing: 600 MHz is not shown for the whole block. The order table, placed at 8,192 records, fails by up to 4,354 ps on internal paths before timing repair. After two attempts (slot compares registered in stage 2 with the select in stage 3, then one record read address per group of 1,024 records) the index hit into the record read address misses by 1,354 ps, and the worst paths are now macro read data across a 750 um die and the fanout of the stage 10 write. The core, placed at full size with its macros in shelves, fails by up to 4,610 ps before timing repair, on limit, tag and instrument RAM read data crossing the die and on a 43-cell tag compare in the exposure store. The full-size synthesis ran to the end on the tree before the new payload queues and order-table stages; apart from the unbuffered RAM nets of the unplaced netlist, it shows the header arbiter's grant running combinationally into the egress kill-barrier counters and start queues, 825 ps short before any wire delay, which was not pipelined. Cross-unit paths are otherwise timed only through the 500 ps port delays of units placed alone. Routing (`make pnr`) and the gate-level reset test were not run. See `doc/timing.rst`.
+- Timing: 600 MHz is not shown for the whole block. The order table, placed at 8,192 records, fails by up to 4,220 ps on internal paths after timing repair. After two attempts (slot compares registered in stage 2 with the select in stage 3, then one record read address per group of 1,024 records) the index hit into the record read address misses by 1,354 ps, and the worst paths are now macro read data across a 750 um die and the fanout of the stage 10 write. The core, placed at full size with its macros in shelves, fails by up to 4,610 ps before timing repair, on limit, tag and instrument RAM read data crossing the die and on a 43-cell tag compare in the exposure store. The full-size synthesis ran to the end on the tree before the new payload queues and order-table stages; apart from the unbuffered RAM nets of the unplaced netlist, it shows the header arbiter's grant running combinationally into the egress kill-barrier counters and start queues, 825 ps short before any wire delay, which was not pipelined. Cross-unit paths are otherwise timed only through the 500 ps port delays of units placed alone. Routing (`make pnr`) and the gate-level reset test were not run. See `doc/timing.rst`.
 - CI meets ten minutes only while other jobs leave it most of the machine. It needs about 3,100 CPU seconds, so at a load average of 8 to 12 from other jobs it took 10 minutes 3 seconds, and at about 23 it took 20 minutes.
 - Mutants: 45 rows are drawn (`dv/mutants/mutants.tsv`, deliberate test bugs applied to a copy) and every unit's rows run in CI. M014 (mode register address) and M023 (position write enable) survive and are waived in `dv/mutants/waivers.txt` as equivalent, by the arithmetic and reachability arguments given there. Neither was proved with eqy.
 - Kill walker: the top-level model learns of a walker cancel only when it reaches the session port, so an order that closes between the walker's set and that point is not modelled, and the random walker tests send no strategy cancel or replace of a killed order.
