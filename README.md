@@ -81,7 +81,7 @@ Each figure names the target that measured it.
 - The egress payload queues are flops: 64 FIFOs of 8 beats (520 bits each, under the flow's 4,096-bit memory limit), each read by one lane. The egress synthesizes to 405,920 cells (`make synth SYN_DESIGN=lpw_egress`), down from 616,504 with the former 60-beat buffer per port read by eight lanes, of which 200,606 are the payload queues and 93,120 the late-abort queues. Those queues have the specified 44 entries per port, while the deepest level a test reached with 8-beat queues is 7 (`top_tb_egress_abort_depth`); their depth was not cut without a bound argued from the specification. With one message per queue, a port whose next message goes to a busy session waits sooner than with the former shared buffer. Placement of the egress did not finish.
 - Timing: 600 MHz is not shown for the whole block. The order table, placed at 8,192 records, fails by up to 4,220 ps on internal paths after timing repair. After two attempts (slot compares registered in stage 2 with the select in stage 3, then one record read address per group of 1,024 records) the index hit into the record read address misses by 1,354 ps, and the worst paths are now macro read data across a 750 um die and the fanout of the stage 10 write. The core, placed at full size with its macros in shelves, fails by up to 4,610 ps before timing repair, on limit, tag and instrument RAM read data crossing the die and on a 43-cell tag compare in the exposure store. The full-size synthesis ran to the end on the tree before the new payload queues and order-table stages; apart from the unbuffered RAM nets of the unplaced netlist, it shows the header arbiter's grant running combinationally into the egress kill-barrier counters and start queues, 825 ps short before any wire delay, which was not pipelined. Cross-unit paths are otherwise timed only through the 500 ps port delays of units placed alone. Routing (`make pnr`) and the gate-level reset test were not run. See `doc/timing.rst`.
 - CI meets ten minutes only while other jobs leave it most of the machine. It needs about 3,100 CPU seconds, so at a load average of 8 to 12 from other jobs it took 10 minutes 3 seconds, and at about 23 it took 20 minutes.
-- Mutants: 45 rows are drawn (`dv/mutants/mutants.tsv`, deliberate test bugs applied to a copy) and every unit's rows run in CI. M014 (mode register address) and M023 (position write enable) survive and are waived in `dv/mutants/waivers.txt` as equivalent, by the arithmetic and reachability arguments given there. Neither was proved with eqy.
+- Mutants: 53 rows are drawn (`dv/mutants/mutants.tsv`, deliberate test bugs applied to a copy) and every unit's rows run in CI. M014 (mode register address) and M023 (position write enable) survive and are waived in `dv/mutants/waivers.txt` as equivalent, by the arithmetic and reachability arguments given there. Neither was proved with eqy.
 - Kill walker: the top-level model learns of a walker cancel only when it reaches the session port, so an order that closes between the walker's set and that point is not modelled, and the random walker tests send no strategy cancel or replace of a killed order.
 - The top-level first-beat check holds every uncontended message to its exact beat 0 cycle: G + 3 on an idle lane, A + 3 behind a cut message whose late abort was taken in A, max(C, V) + 4 behind a rejected cut, and D + k + 3 behind FRAMING or BAD_TYPE drop entries of its own queue. Seeds 31, 34 and 44 of `top_tb_egress_full_random` and `top_tb_egress_kill_random` pass it. Messages behind a drop entry whose tail ran past its header, or whose queue's previous message was cut or still streaming at the drop's grant, are not checked, because their start is not known from the ports. The random egress tests leave out 1 to 5 such messages per run and print the count. `top_tb_egress_first_beat_cut` and `top_tb_egress_first_beat_drop` hold orders behind cuts and drop entries to those cycles.
 - A readback's value under load is not predicted by the model, only its bound; values are checked at quiet points.
