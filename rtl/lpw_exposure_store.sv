@@ -349,11 +349,15 @@ module lpw_exposure_store #(
   end
 
   // The op in cycle 2 has not resolved yet. Its candidates are taken both
-  // ways and this op resolves them in its own cycle 2.
+  // ways and this op resolves them in its own cycle 2. A position readback is
+  // never a source here, because its low halves miss a way that the order
+  // ahead of it allocated, and it writes nothing, so the op behind takes the
+  // set from the older ops instead.
   always_comb begin
     x_sel = '1;
     if (w1_q.id.valid) x_sel = w1_q.sel;
-    x_same_set  = s2_q.id.valid && s2_q.id.pos && s2_q.way_ok && s1.pos && s2_q.id.set == s1.set;
+    x_same_set  = s2_q.id.valid && s2_q.id.cls != CLS_READ && s2_q.id.pos && s2_q.way_ok && s1.pos &&
+                  s2_q.id.set == s1.set;
     x_same_way  = x_same_set && way_ok_s1 && s2_q.way == way_s1;
     x_same_acct = s2_q.id.valid && s2_q.id.acct && s1.acct && s2_q.id.account == s1.account;
 
