@@ -146,6 +146,49 @@ model:
 	  else echo "model $$m: FAIL (see $$n.log)"; tail -n 20 $$n.log; fail=1; fi; \
 	done; exit $$fail
 
+# FORMAL
+# Every dv/formal/NAME/NAME.sby is one proof, run from its own directory so that
+# its [files] paths are relative to it. A proof in prove mode is unbounded, and
+# one in bmc mode must state its depth. Anything but PASS fails, a time-out too.
+SBY ?= sby
+FORMAL_TIMEOUT ?= 900
+FORMAL_JOBS ?= 2
+FORMAL_FILES := $(wildcard dv/formal/*/*.sby)
+FORMAL_GOALS := $(if $(FORMAL_FILES),$(addprefix formal-,$(basename $(notdir $(FORMAL_FILES)))),formal-none)
+
+.PHONY: formal $(FORMAL_GOALS)
+
+formal:
+	@rm -f $(BUILD)/formal/*.result
+	@$(MAKE) --no-print-directory -k -j$(FORMAL_JOBS) $(FORMAL_GOALS) || true
+	@pass=0; fail=0; for g in $(FORMAL_GOALS); do r=$(BUILD)/formal/$${g#formal-}.result; \
+	  if [ -s $$r ] && grep -q '^PASS' $$r; then pass=$$((pass + 1)); else fail=$$((fail + 1)); fi; \
+	done; echo "formal: $$pass passed, $$fail failed"; [ $$fail = 0 ]
+
+formal-none:
+	@echo "formal: FAIL no proofs in dv/formal"; exit 1
+
+$(filter-out formal-none,$(FORMAL_GOALS)): formal-%:
+	@mkdir -p $(BUILD)/formal; name=$*; sby=$(filter %/$*.sby,$(FORMAL_FILES)); \
+	dir=$(abspath $(BUILD))/formal/$$name; result=$$dir.result; rm -f $$result; \
+	mode=$$(sed -n 's/^mode \+//p' $$sby); depth=$$(sed -n 's/^depth \+//p' $$sby); \
+	start=$$(date +%s); rc=0; \
+	if ! command -v $(SBY) > /dev/null; then line="FAIL $(SBY) not found"; \
+	elif [ "$$mode" = bmc ] && [ -z "$$depth" ]; then line="FAIL bounded proof without a depth"; \
+	elif [ "$$mode" != prove ] && [ "$$mode" != bmc ]; then line="FAIL mode '$$mode' is not a proof"; \
+	else \
+	  (cd $$(dirname $$sby) && timeout $(FORMAL_TIMEOUT) $(SBY) -f -d $$dir $$(basename $$sby)) \
+	    > $$dir.log 2>&1 || rc=$$?; \
+	  status=$$(cut -d' ' -f1 $$dir/status 2>/dev/null); secs=$$(( $$(date +%s) - start )); \
+	  if [ $$rc = 124 ]; then line="not decided, time-out after $(FORMAL_TIMEOUT) s"; \
+	  elif [ $$rc = 0 ] && [ "$$status" = PASS ] && [ $$mode = prove ]; then line="PASS unbounded ($$secs s)"; \
+	  elif [ $$rc = 0 ] && [ "$$status" = PASS ]; then line="PASS bounded depth $$depth ($$secs s)"; \
+	  elif [ "$$status" = FAIL ]; then \
+	    line="FAIL $$(grep -m1 -o 'failed assertion .*' $$dir.log) (see $$dir.log)"; \
+	  else line="not decided, status $${status:-none} (see $$dir.log)"; fi; \
+	fi; \
+	echo "$$line" > $$result; echo "formal $$name: $$line"; case "$$line" in PASS*) ;; *) exit 1;; esac
+
 # MUTANTS
 # Each enabled row is a target that waits for its test to pass on this tree,
 # then applies the row to a copy under build/mutants and runs the test there.
@@ -168,12 +211,12 @@ mutants:
 	@$(MUTANT_ENV) scripts/mutant_run --summary
 
 # CI
-# Lint, elaboration, the tests and the mutant copies share the job pool, so a
-# copy starts as soon as its test has passed, while the top-level tests still run.
+# Lint, elaboration, the proofs, the tests and the mutant copies share the job pool,
+# so a copy starts as soon as its test has passed, while the top-level tests still run.
 ci:
 	@rm -rf $(RESULTS) $(BUILD)/mutants
 	@status=0; $(MAKE) --no-print-directory -k -j$(JOBS) -Otarget lane-first lane-rest \
-	  LANE_REST="lint elab $(TEST_REST) $(MUTANT_GOALS)" || status=1; \
+	  LANE_REST="lint elab $(FORMAL_GOALS) $(TEST_REST) $(MUTANT_GOALS)" || status=1; \
 	scripts/test_summary $(RESULTS) dv/known_issues.txt $(TESTS) || status=1; \
 	$(MUTANT_ENV) scripts/mutant_run --summary || status=1; exit $$status
 

@@ -1,7 +1,8 @@
 MSGPATH_RTL := rtl/lpw_prims.f rtl/lpw_pkg.sv rtl/lpw_hdr_arbiter.sv rtl/lpw_ingress_port.sv \
   rtl/lpw_ingress.sv rtl/lpw_egress_reject.sv rtl/lpw_egress_lane.sv rtl/lpw_egress_voq.sv \
-  rtl/lpw_egress.sv
-MSGPATH_DEPS := $(RTL_SRCS) dv/unit/msgpath/msgpath_tb_pkg.sv
+  rtl/lpw_egress.sv dv/formal/arbiter/lpw_hdr_arbiter_check.sv dv/formal/egress/lpw_egress_lane_check.sv \
+  dv/unit/msgpath/msgpath_binds.sv
+MSGPATH_DEPS := $(RTL_SRCS) dv/unit/msgpath/msgpath_tb_pkg.sv $(filter dv/%,$(MSGPATH_RTL))
 
 # $(call msgpath_build,variant,testbench,flags)
 define msgpath_build

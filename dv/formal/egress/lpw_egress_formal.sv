@@ -1,0 +1,441 @@
+// Proof harness of one egress lane fed by the payload queues of every port.
+`include "lpw_assert.svh"
+
+module lpw_egress_formal #(
+    parameter logic [lpw_pkg::SessionW-1:0] Session = 3'd5,
+    parameter int unsigned VoqDepth = 3,
+    parameter int unsigned VoqMsgs = 2,
+    parameter int unsigned CancelQueueDepth = 2,
+    parameter logic [lpw_pkg::NumPorts-1:0] ActivePorts = 8'b1000_0011,  // ports that send
+    parameter bit CheckPath = 1'b1  // beat tags checked from port to session port
+) (
+    input logic                              clk_i,
+    input logic                              rst_ni,
+    input logic                              init_i,
+    input logic [                  1:0]      stall_limit_i,
+    // strategy side, one choice per port
+    input logic [lpw_pkg::NumPorts-1:0]      offer_i,
+    input logic [lpw_pkg::NumPorts-1:0]      last_i,
+    input logic [lpw_pkg::NumPorts-1:0]      forward_i,
+    input logic [lpw_pkg::NumPorts-1:0][1:0] type_i,
+    input logic [lpw_pkg::NumPorts-1:0]      late_ok_i,
+    input logic [lpw_pkg::NumPorts-1:0]      grant_i,
+    // verdicts and late aborts
+    input logic                              verdict_valid_i,
+    input logic                              verdict_accept_i,
+    input logic                              late_ack_i,
+    // walker cancels
+    input logic                              barrier_ok_i,
+    input logic                              kill_active_i,
+    input logic                              cancel_valid_i,
+    // session port
+    input logic                              tready_i
+);
+
+  import lpw_pkg::*;
+
+  localparam int unsigned LastIndex = NewBeats;  // a message may run one beat long
+  localparam int unsigned SeqW = 3;
+  localparam int unsigned IndexW = 4;
+
+  // Tag carried in bits [31:16] of every beat, which the lane does not decode
+  typedef struct packed {
+    logic              marker;
+    logic [PortW-1:0]  port;
+    logic [SeqW-1:0]   number;       // among the port's forwarded messages
+    logic [IndexW-1:0] index;
+    logic              last;
+    logic [2:0]        final_index;
+    logic              spare;
+  } tag_t;
+
+  // RESET AT THE START
+  logic first_q = 1'b1;
+
+  always_ff @(posedge clk_i) begin
+    first_q <= 1'b0;
+  end
+
+  always_comb begin
+    if (first_q) begin
+      assume (!rst_ni);
+    end
+  end
+
+  // The stall limit is a register setting, any value from 0 (off) to 3, held
+  // for the whole run
+  logic [1:0] stall_limit_q;
+
+  always_ff @(posedge clk_i) begin
+    stall_limit_q <= stall_limit_i;
+  end
+
+  always_comb begin
+    if (!first_q) begin
+      assume (stall_limit_i == stall_limit_q);
+    end
+  end
+
+  // LANE SIGNALS
+  logic      [NumPorts-1:0]            start_req;
+  logic      [NumPorts-1:0]            next_valid;
+  logic      [NumPorts-1:0]            head_valid;
+  logic      [NumPorts-1:0][BeatW-1:0] head_data;
+  logic      [NumPorts-1:0]            head_last;
+  logic      [NumPorts-1:0]            start;
+  logic      [NumPorts-1:0]            pop;
+  logic      [NumPorts-1:0]            discard;
+  logic      [   PortW-1:0]            src;
+  logic                                streaming;
+  logic                                wait_verdict;
+  logic                                late_req;
+  msg_kind_e                           late_kind;
+  logic      [         7:0]            late_type;
+  logic      [         7:0]            late_session;
+  logic      [  TokenW-1:0]            late_token;
+  logic                                cancel_ready;
+  logic      [  TokenW-1:0]            cancel_token;
+  logic                                tvalid;
+  logic      [   BeatW-1:0]            tdata;
+  logic                                tlast;
+  logic                                tuser;
+
+  // Environment of the lane, as the rest of the egress gives it
+  always_comb begin
+    assume (!verdict_valid_i || wait_verdict);  // verdicts go to a lane that waits for one
+    assume (!late_ack_i || late_req);  // a late abort is taken only when requested
+  end
+
+  // STRATEGY PORTS AND THEIR QUEUES
+  logic [NumPorts-1:0][SeqW-1:0] started_q;  // forwarded messages started, per port
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_port
+    logic [     IndexW-1:0]            index_q;
+    logic [       SeqW-1:0]            message_q;  // every message of the port
+    logic [       SeqW-1:0]            number_q;
+    logic [       SeqW-1:0]            granted_q;
+    logic [       SeqW-1:0]            entered_q;  // messages whose beat 0 is in the queue
+    logic [  (1<<SeqW)-1:0]            forward_q;
+    logic                              forward_cur_q;
+    logic [            2:0]            final_q;
+    logic                              in_valid;
+    logic                              in_ready;
+    logic                              in_first;
+    logic                              in_last;
+    logic [      BeatW-1:0]            in_data;
+    logic [            7:0]            msg_type;
+    logic [            2:0]            final_index;
+    logic                              forward;
+    logic                              grant;
+    tag_t                              tag;
+
+    logic [NumSessions-1:0]            voq_start_req;
+    logic [NumSessions-1:0]            voq_next_valid;
+    logic [NumSessions-1:0]            voq_head_valid;
+    logic [NumSessions-1:0][BeatW-1:0] voq_head_data;
+    logic [NumSessions-1:0]            voq_head_last;
+    logic [NumSessions-1:0]            voq_start;
+    logic [NumSessions-1:0]            voq_streaming;
+    logic [NumSessions-1:0]            voq_pop;
+    logic [NumSessions-1:0]            voq_discard;
+
+    // beat 0 fixes the type and whether the message is forwarded
+    always_comb begin
+      case (type_i[p])
+        2'd1: msg_type = MSG_NEW;
+        2'd2: msg_type = MSG_REPLACE;
+        2'd3: msg_type = MSG_CANCEL;
+        default: msg_type = 8'h00;
+      endcase
+    end
+
+    // a forwarded message passed the type check at ingress
+    always_comb begin
+      assume (!(offer_i[p] && (index_q == '0) && forward_i[p]) || (type_i[p] != 2'd0));
+    end
+
+    assign in_first = (index_q == '0);
+    assign final_index = in_first ? 3'(beats_of(kind_of(msg_type)) - 1) : final_q;
+    assign forward = in_first ? forward_i[p] : forward_cur_q;
+    assign in_valid = offer_i[p] && ActivePorts[p];
+    assign in_last = last_i[p] || (index_q == IndexW'(LastIndex));
+
+    always_comb begin
+      tag             = '0;
+      tag.marker      = 1'b1;
+      tag.port        = PortW'(p);
+      tag.number      = number_q;
+      tag.index       = index_q;
+      tag.last        = in_last;
+      tag.final_index = final_index;
+      in_data         = '0;
+      in_data[31:16]  = tag;
+      if (in_first) begin
+        in_data[7:0]  = msg_type;
+        in_data[15:8] = 8'(Session);
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        index_q       <= '0;
+        message_q     <= '0;
+        number_q      <= '0;
+        entered_q     <= '0;
+        forward_q     <= '0;
+        forward_cur_q <= 1'b0;
+        final_q       <= '0;
+      end else if (in_valid && in_ready) begin
+        if (in_first) begin
+          entered_q            <= entered_q + 1'b1;
+          forward_q[message_q] <= forward_i[p];
+          forward_cur_q        <= forward_i[p];
+          final_q              <= final_index;
+        end
+        if (in_last) begin
+          index_q   <= '0;
+          message_q <= message_q + 1'b1;
+          number_q  <= number_q + SeqW'(forward);
+        end else begin
+          index_q <= index_q + 1'b1;
+        end
+      end
+    end
+
+    // Headers are granted in arrival order, and only once beat 0 is in the queue
+    assign grant = grant_i[p] && ActivePorts[p] && (granted_q != entered_q);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        granted_q    <= '0;
+        started_q[p] <= '0;
+      end else begin
+        if (grant) begin
+          granted_q <= granted_q + 1'b1;
+        end
+        if (start[p]) begin
+          started_q[p] <= started_q[p] + 1'b1;
+        end
+      end
+    end
+
+    for (genvar s = 0; s < NumSessions; s++) begin : g_session
+      if (s == Session) begin : g_lane
+        assign voq_start[s]     = start[p];
+        assign voq_streaming[s] = streaming && (src == PortW'(p));
+        assign voq_pop[s]       = pop[p];
+        assign voq_discard[s]   = discard[p];
+      end else begin : g_idle
+        assign voq_start[s]     = 1'b0;
+        assign voq_streaming[s] = 1'b0;
+        assign voq_pop[s]       = 1'b0;
+        assign voq_discard[s]   = 1'b0;
+      end
+    end
+
+    lpw_egress_voq #(
+        .VoqDepth(VoqDepth),
+        .VoqMsgs (VoqMsgs)
+    ) u_voq (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .in_valid_i     (in_valid),
+        .in_ready_o     (in_ready),
+        .in_data_i      (in_data),
+        .in_last_i      (in_last),
+        .in_first_i     (in_first),
+        .in_queued_i    (1'b1),
+        .in_session_i   (Session),
+        .late_ok_i      (late_ok_i[p]),
+        .grant_i        (grant),
+        .grant_queued_i (1'b1),
+        .grant_forward_i(forward_q[granted_q]),
+        .grant_session_i(Session),
+        .start_req_o    (voq_start_req),
+        .next_valid_o   (voq_next_valid),
+        .start_i        (voq_start),
+        .streaming_i    (voq_streaming),
+        .head_valid_o   (voq_head_valid),
+        .head_data_o    (voq_head_data),
+        .head_last_o    (voq_head_last),
+        .pop_i          (voq_pop),
+        .discard_i      (voq_discard)
+    );
+
+    assign start_req[p]  = voq_start_req[Session];
+    assign next_valid[p] = voq_next_valid[Session];
+    assign head_valid[p] = voq_head_valid[Session];
+    assign head_data[p]  = voq_head_data[Session];
+    assign head_last[p]  = voq_head_last[Session];
+
+    // BEATS TAKEN BY THE LANE
+    // Each beat of the port's started message comes next from its queue
+    tag_t head_tag;
+    logic [IndexW-1:0] taken_q;
+
+    assign head_tag = tag_t'(head_data[p][31:16]);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        taken_q <= '0;
+      end else if (start[p]) begin
+        taken_q <= '0;
+      end else if (pop[p]) begin
+        taken_q <= taken_q + 1'b1;
+      end
+    end
+
+    if (CheckPath) begin : g_check
+      `LPW_ASSERT_IMPL(PopIsNextBeat_A, pop[p],
+                       head_tag.marker && (head_tag.port == PortW'(p)) &&
+                       (head_tag.number == started_q[p] - 1'b1) && (head_tag.index == taken_q))
+    end
+  end
+
+  // DESIGN
+  lpw_egress_lane #(
+      .Session         (Session),
+      .CancelQueueDepth(CancelQueueDepth)
+  ) u_lane (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .init_i          (init_i),
+      .stall_limit_i   (32'(stall_limit_i)),
+      .start_req_i     (start_req),
+      .next_valid_i    (next_valid),
+      .pay_valid_i     (head_valid),
+      .pay_data_i      (head_data),
+      .pay_last_i      (head_last),
+      .start_o         (start),
+      .pop_o           (pop),
+      .discard_o       (discard),
+      .src_o           (src),
+      .streaming_o     (streaming),
+      .wait_verdict_o  (wait_verdict),
+      .verdict_valid_i (verdict_valid_i),
+      .verdict_accept_i(verdict_accept_i),
+      .late_req_o      (late_req),
+      .late_ack_i      (late_ack_i),
+      .late_kind_o     (late_kind),
+      .late_type_o     (late_type),
+      .late_session_o  (late_session),
+      .late_token_o    (late_token),
+      .barrier_ok_i    (barrier_ok_i),
+      .kill_active_i   (kill_active_i),
+      .cancel_valid_i  (cancel_valid_i),
+      .cancel_ready_o  (cancel_ready),
+      .cancel_token_i  (cancel_token),
+      .tvalid_o        (tvalid),
+      .tready_i        (tready_i),
+      .tdata_o         (tdata),
+      .tlast_o         (tlast),
+      .tuser_o         (tuser)
+  );
+
+  // CHECKER
+  lpw_egress_lane_check #(
+      .Session         (Session),
+      .CancelQueueDepth(CancelQueueDepth)
+  ) u_check (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .start_req_i     (start_req),
+      .start_i         (start),
+      .pop_i           (pop),
+      .discard_i       (discard),
+      .pay_data_i      (head_data),
+      .pay_last_i      (head_last),
+      .src_i           (src),
+      .wait_verdict_i  (wait_verdict),
+      .verdict_valid_i (verdict_valid_i),
+      .verdict_accept_i(verdict_accept_i),
+      .late_ack_i      (late_ack_i),
+      .barrier_ok_i    (barrier_ok_i),
+      .cancel_valid_i  (cancel_valid_i),
+      .cancel_ready_i  (cancel_ready),
+      .tvalid_i        (tvalid),
+      .tready_i        (tready_i),
+      .tdata_i         (tdata),
+      .tlast_i         (tlast),
+      .tuser_i         (tuser)
+  );
+
+  // MESSAGES ON THE SESSION PORT
+  // Frames of one port leave in the order of its forwarded messages, and walker
+  // cancels in the order the lane took them.
+  logic [    SeqW-1:0]           cancel_count_q;
+  logic [    SeqW-1:0]           cancel_out_q;
+  logic [NumPorts-1:0][SeqW-1:0] out_sequence_q;
+  logic                          held_q;
+  logic                          out_new;
+  tag_t                          out_tag;
+  logic                          out_cancel;
+  logic                          out_first;
+  logic                          frame_open_q;
+  logic [  IndexW-1:0]           frame_index_q;
+  logic [   PortW-1:0]           frame_port_q;
+  logic                          frame_cancel_q;
+
+  assign cancel_token = {1'b1, (TokenW - 1 - SeqW)'(0), cancel_count_q};
+  assign out_new = tvalid && !held_q;
+  assign out_tag = tag_t'(tdata[31:16]);
+  assign out_first = out_new && !frame_open_q;
+  assign out_cancel = out_first && !out_tag.marker;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cancel_count_q <= '0;
+      cancel_out_q   <= '0;
+      out_sequence_q <= '0;
+      held_q         <= 1'b0;
+      frame_open_q   <= 1'b0;
+      frame_index_q  <= '0;
+      frame_port_q   <= '0;
+      frame_cancel_q <= 1'b0;
+    end else begin
+      held_q <= tvalid && !tready_i;
+      if (cancel_valid_i && cancel_ready) begin
+        cancel_count_q <= cancel_count_q + 1'b1;
+      end
+      if (out_new) begin
+        frame_open_q  <= !tlast;
+        frame_index_q <= out_first ? IndexW'(1) : frame_index_q + 1'b1;
+        if (out_first) begin
+          frame_cancel_q <= !out_tag.marker;
+          frame_port_q   <= out_tag.port;
+          if (out_tag.marker) begin
+            out_sequence_q[out_tag.port] <= out_tag.number + 1'b1;
+          end else begin
+            cancel_out_q <= cancel_out_q + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // A strategy beat carries its tag, and the zero beat of a stall cut only ends a frame
+  logic strategy_beat;
+  logic filler;
+
+  assign strategy_beat = out_new && out_tag.marker;
+  assign filler = out_new && frame_open_q && !frame_cancel_q && (tdata == '0);
+
+  if (CheckPath) begin : g_check
+    `LPW_ASSERT_IMPL(FrameStartsAtBeatZero_A, out_first && out_tag.marker,
+                     (out_tag.index == '0) && (out_tag.number == out_sequence_q[out_tag.port]))
+    `LPW_ASSERT_IMPL(CancelInOrder_A, out_cancel,
+                     tdata[63:32] == {1'b1, (TokenW - 1 - SeqW)'(0), cancel_out_q})
+    `LPW_ASSERT_IMPL(FrameBeatsInOrder_A, out_new && frame_open_q && !frame_cancel_q,
+                     filler || (out_tag.marker && (out_tag.port == frame_port_q) &&
+                     (out_tag.number == out_sequence_q[frame_port_q] - 1'b1) &&
+                     (out_tag.index == frame_index_q)))
+    `LPW_ASSERT_IMPL(FillerEndsFrame_A, filler, tlast && tuser)
+    `LPW_ASSERT_IMPL(FrameEnd_A, strategy_beat,
+                     tlast == (out_tag.last || (out_tag.index == IndexW'(out_tag.final_index))))
+    `LPW_ASSERT_IMPL(CutIsAborted_A,
+                     strategy_beat && tlast &&
+                     !(out_tag.last && (out_tag.index == IndexW'(out_tag.final_index))),
+                     tuser)
+  end
+
+endmodule
