@@ -147,14 +147,28 @@ model:
 	done; exit $$fail
 
 # FORMAL
-# Every dv/formal/NAME/NAME.sby is one proof, run from its own directory so that
-# its [files] paths are relative to it. A proof in prove mode is unbounded, and
-# one in bmc mode must state its depth. Anything but PASS fails, a time-out too.
+# Every dv/formal/NAME/*.sby is one proof, or one per task when it has a [tasks]
+# section. Each runs from its own directory, so its [files] paths are relative to
+# it. A proof in prove mode is unbounded, and one in bmc mode must state its depth.
+# Anything but PASS fails, a time-out too.
 SBY ?= sby
 FORMAL_TIMEOUT ?= 900
 FORMAL_JOBS ?= 2
 FORMAL_FILES := $(wildcard dv/formal/*/*.sby)
-FORMAL_GOALS := $(if $(FORMAL_FILES),$(addprefix formal-,$(basename $(notdir $(FORMAL_FILES)))),formal-none)
+FORMAL_GOALS :=
+
+formal_tasks = $(shell sed -n '/^\[tasks\]/,/^\[/{/^\[/d;s/^\([A-Za-z0-9_]\+\).*/\1/p}' $(1))
+
+# $(call formal_proof,file,name,task) registers the goal formal-name
+define formal_proof
+FORMAL_GOALS += formal-$(2)
+formal-$(2): FORMAL_SBY := $(1)
+formal-$(2): FORMAL_TASK := $(3)
+endef
+$(foreach f,$(FORMAL_FILES),$(if $(call formal_tasks,$(f)),\
+  $(foreach t,$(call formal_tasks,$(f)),$(eval $(call formal_proof,$(f),$(basename $(notdir $(f)))-$(t),$(t)))),\
+  $(eval $(call formal_proof,$(f),$(basename $(notdir $(f))),))))
+FORMAL_GOALS := $(or $(strip $(FORMAL_GOALS)),formal-none)
 
 .PHONY: formal $(FORMAL_GOALS)
 
@@ -168,26 +182,26 @@ formal:
 formal-none:
 	@echo "formal: FAIL no proofs in dv/formal"; exit 1
 
+# The mode and depth are read from the configuration sby writes for the task.
 $(filter-out formal-none,$(FORMAL_GOALS)): formal-%:
-	@mkdir -p $(BUILD)/formal; name=$*; sby=$(filter %/$*.sby,$(FORMAL_FILES)); \
-	dir=$(abspath $(BUILD))/formal/$$name; result=$$dir.result; rm -f $$result; \
-	mode=$$(sed -n 's/^mode \+//p' $$sby); depth=$$(sed -n 's/^depth \+//p' $$sby); \
+	@mkdir -p $(BUILD)/formal; dir=$(abspath $(BUILD))/formal/$*; result=$$dir.result; rm -f $$result; \
 	start=$$(date +%s); rc=0; \
 	if ! command -v $(SBY) > /dev/null; then line="FAIL $(SBY) not found"; \
-	elif [ "$$mode" = bmc ] && [ -z "$$depth" ]; then line="FAIL bounded proof without a depth"; \
-	elif [ "$$mode" != prove ] && [ "$$mode" != bmc ]; then line="FAIL mode '$$mode' is not a proof"; \
 	else \
-	  (cd $$(dirname $$sby) && timeout $(FORMAL_TIMEOUT) $(SBY) -f -d $$dir $$(basename $$sby)) \
+	  (cd $(dir $(FORMAL_SBY)) && timeout $(FORMAL_TIMEOUT) $(SBY) -f -d $$dir $(notdir $(FORMAL_SBY)) $(FORMAL_TASK)) \
 	    > $$dir.log 2>&1 || rc=$$?; \
 	  status=$$(cut -d' ' -f1 $$dir/status 2>/dev/null); secs=$$(( $$(date +%s) - start )); \
+	  mode=$$(sed -n 's/^mode \+//p' $$dir/config.sby 2>/dev/null); \
+	  depth=$$(sed -n 's/^depth \+//p' $$dir/config.sby 2>/dev/null); \
 	  if [ $$rc = 124 ]; then line="not decided, time-out after $(FORMAL_TIMEOUT) s"; \
-	  elif [ $$rc = 0 ] && [ "$$status" = PASS ] && [ $$mode = prove ]; then line="PASS unbounded ($$secs s)"; \
-	  elif [ $$rc = 0 ] && [ "$$status" = PASS ]; then line="PASS bounded depth $$depth ($$secs s)"; \
 	  elif [ "$$status" = FAIL ]; then \
 	    line="FAIL $$(grep -m1 -o 'failed assertion .*' $$dir.log) (see $$dir.log)"; \
-	  else line="not decided, status $${status:-none} (see $$dir.log)"; fi; \
+	  elif [ $$rc != 0 ] || [ "$$status" != PASS ]; then line="not decided, status $${status:-none} (see $$dir.log)"; \
+	  elif [ "$$mode" = prove ]; then line="PASS unbounded ($$secs s)"; \
+	  elif [ "$$mode" = bmc ] && [ -n "$$depth" ]; then line="PASS bounded depth $$depth ($$secs s)"; \
+	  else line="FAIL mode '$$mode' without a stated depth is not a proof"; fi; \
 	fi; \
-	echo "$$line" > $$result; echo "formal $$name: $$line"; case "$$line" in PASS*) ;; *) exit 1;; esac
+	echo "$$line" > $$result; echo "formal $*: $$line"; case "$$line" in PASS*) ;; *) exit 1;; esac
 
 # MUTANTS
 # Each enabled row is a target that waits for its test to pass on this tree,

@@ -436,6 +436,8 @@ module lpw_egress_formal #(
                      strategy_beat && tlast &&
                      !(out_tag.last && (out_tag.index == IndexW'(out_tag.final_index))),
                      tuser)
+    `LPW_COVER(WholeOrderLeaves_C,
+               strategy_beat && tlast && out_tag.last && (out_tag.index == 4'd7))
   end
 
 endmodule
