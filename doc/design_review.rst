@@ -130,8 +130,8 @@ or run that covers it. A test that does not exist yet is marked as planned.
      - moderate
      - The eight-slot bound holds while the port has reject credit and the audit FIFO has space. The model is
        given those streams' ``tready``.
-     - top_tb_reject_stall, msgpath_arb_fair, msgpath_arb_starve, EightSlotBound_A in lpw_hdr_arbiter, planned:
-       formal arbiter bound
+     - top_tb_reject_stall, msgpath_arb_fair, msgpath_arb_starve, EightSlotBound_A in lpw_hdr_arbiter, the
+       arbiter proof (``make formal``)
    * - S1
      - Session 0 is stalled mid-message. An order for session 0 is accepted and waits in its port FIFO, and
        its account is then killed. The walker queues its cancel, the cancel queue wins the lane, and the cancel

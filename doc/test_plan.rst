@@ -710,6 +710,88 @@ The tests print, and the directed tests require, the following:
 * fail closed entered and left,
 * a time-base record at the first verdict after reset.
 
+Formal proofs
+-------------
+
+``make formal`` runs every SymbiYosys file ``dv/formal/NAME/*.sby`` from its own directory, so the paths in its
+``[files]`` section are relative to it. A file is one proof, or one proof per task when it has a ``[tasks]``
+section, and each proof writes its log to ``build/formal/`` under the file's name and its task. The target
+prints one line per proof: ``PASS unbounded``, ``PASS bounded depth N``, ``FAIL`` with the first failed
+assertion, or ``not decided`` for a time-out (``FORMAL_TIMEOUT``, 900 s a proof) or any other status. A proof in
+``prove`` mode is unbounded, one in ``bmc`` mode must state its depth, and anything but a pass fails the target.
+``make ci`` runs the proofs in its job pool. The run times below were taken with two proofs at a time on the
+shared machine at a load average of about 25, where the whole target took about four and a half minutes.
+
+Every property is written once, in a checker module that uses the assertion macros, so the proof reads it as a
+one-expression assertion and Verilator runs it as concurrent SVA. ``dv/unit/msgpath/msgpath_binds.sv`` binds
+both checkers into every ``lpw_hdr_arbiter`` and ``lpw_egress_lane`` of the message path testbenches, so every
+``msgpath_*`` test checks them. The design's own assertions in the proved modules are proved with them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 50 20 16
+
+   * - Proof
+     - Statement
+     - Configuration
+     - Result
+   * - ``arbiter``
+     - A candidate (a port with a staged header, reject credit and audit space) that was passed over in seven
+       counted slots in a row is granted in the next one (``EightSlotBound_A``). A slot left empty for a readback is not counted and does not end the
+       wait. The grant goes to the first candidate from ``rr`` and only in an order cycle, an order cycle with
+       candidates is left empty only as the readback slot after four granted ones, the readback slot is always
+       empty, and at most one order cycle in five is left empty.
+     - ``lpw_hdr_arbiter`` at full size, every input free, reset in the first cycle
+     - unbounded (abc pdr), 4 to 6 s
+   * - ``egress``
+     - Framing at one lane: every beat taken from a queue appears once on the session port, in the order taken
+       and unchanged. A message ends with ``tlast`` on its final beat, on an early ``tlast`` or on the zero beat
+       of a stall cut, and nothing of it follows. ``tuser`` is set on the last beat exactly when the message is
+       cut or rejected, and only on a last beat. The final beat of a whole message waits for its verdict. A
+       walker cancel is four beats of the lane's own format and never enters a message. Once a cut message has
+       a reject verdict, or its late abort is taken, the lane starts a waiting request in the next cycle.
+     - see below, ``CheckPath`` = 0
+     - unbounded (abc pdr), 73 to 138 s
+   * - ``egress_path``
+     - The same, plus tags carried in bits [31:16] of every beat from the strategy port to the session port:
+       each beat a lane takes is the next beat of the message it started, a port's forwarded messages begin on
+       the session port in order with beat 0 and none is skipped or sent twice, every beat of a frame is the
+       next beat of that message, the frame ends where the message's length and type say, and a cut frame has
+       ``tuser`` set. Walker cancels leave in the order the lane took them.
+     - see below, ``CheckPath`` = 1
+     - bounded, depth 14 (abc bmc3), 245 to 260 s
+
+The egress proofs build lane 5 (``lpw_egress_lane``, cancel queue of 2) and the payload buffers of all eight
+ports (``lpw_egress_voq``, ``VoqDepth`` = 3, ``VoqMsgs`` = 2), of which ports 0, 1 and 7 send. The lane's other
+inputs are free within these assumptions:
+
+* Each port sends beats in order. A message has any length up to nine beats, so it may end early or run one
+  beat long, and a forwarded message has a valid type, because ingress drops the others.
+* A port's messages are granted in arrival order, each only once its beat 0 is in the queue, and whether it is
+  forwarded is chosen freely. All go to session 5.
+* A verdict comes only while the lane waits for one, and a late abort is taken only while the lane requests it,
+  because the verdict queues and the late-abort arbiter of the egress give them only then.
+* The stall limit is any of 0 (off) to 3 and holds for the whole run. Session ``tready``, the kill barrier, kill
+  active, walker cancels and the late-abort room are free in every cycle.
+* Reset is asserted in the first cycle and is free after it.
+
+The proofs leave out the verdict routing (the in-flight queue and the verdict queues of each port and session),
+the late-abort and release queues, the reject streams, the kill barrier counters, messages for an invalid
+session, the other seven lanes, and a one-beat message granted before its beat 0 has moved into its queue, which
+ingress allows. Those are covered by the ``msgpath_*`` and top-level tests.
+
+Depth 14 is the shortest run in which a new order or a replace leaves whole. Its beat 0 must reach the queue and
+be granted, the lane starts it in the next cycle and takes one beat a cycle, and the final beat shows in step 13
+at the earliest, once its verdict is known (``WholeOrderLeaves_C``). A second whole message behind it on the lane
+is out of reach, apart from walker cancels and messages cut early, and each further step roughly doubles the run
+time. The unbounded ``egress`` proof covers the lane's framing past that depth, and the ``msgpath_*``
+scoreboards check the order and content of every message on long runs.
+
+Each checker was shown to fail in simulation on a copy of the tree with a planted fault: with the readback slot
+taken after three grants, ``msgpath_arb_readback`` stops on ``EmptyOnlyForReadback_A``, and with ``tuser``
+cleared on the final beat of a rejected message, ``msgpath_egress_random`` stops on ``AbortExactly_A``. The
+arbiter proof fails within ten steps when the pointer is not advanced past the granted port.
+
 Not covered
 -----------
 

@@ -32,13 +32,13 @@ Lapwing-PTR is an inline pre-trade risk gate for eight strategy order streams an
 
 ## Build and test
 
-The tests need Verilator 5, Yosys with `read_slang`, slang, GNU make, a C++ compiler, ccache and Python 3. From the repository root:
+The tests need Verilator 5, Yosys with `read_slang`, slang, SymbiYosys (`sby`), GNU make, a C++ compiler, ccache and Python 3. From the repository root:
 
 ```
 make ci
 ```
 
-This is the command CI runs (`.ci/run`, which installs the Debian packages it finds missing). It runs the checks of `make lint`, `make elab`, `make test` and `make mutants` together in one make of `JOBS` jobs (the number of cores by default), and fails if any of them fails. Each of the four targets also runs alone. `make lint` runs Verilator `-Wall` and slang on each shipped build, `make test` runs every registered testbench and ends with a `test: N passed, N failed` line, `make elab` reads each build into Yosys and checks for latches, loops and undriven or multiply driven nets, and `make mutants` runs the mutant rows of the units listed in `dv/mutants/ci_units` against copies of the tree.
+This is the command CI runs (`.ci/run`, which installs the Debian packages it finds missing). It runs the checks of `make lint`, `make elab`, `make formal`, `make test` and `make mutants` together in one make of `JOBS` jobs (the number of cores by default), and fails if any of them fails. Each of the four targets also runs alone. `make lint` runs Verilator `-Wall` and slang on each shipped build, `make test` runs every registered testbench and ends with a `test: N passed, N failed` line, `make elab` reads each build into Yosys and checks for latches, loops and undriven or multiply driven nets, `make formal` runs the SymbiYosys proofs in `dv/formal` and prints for each whether it passed unbounded or to a stated depth (see the test plan), and `make mutants` runs the mutant rows of the units listed in `dv/mutants/ci_units` against copies of the tree.
 
 Outside CI, `make model` runs the Murphi models in `dv/murphi` through rumur, `make soak` runs the long top-level tests, `make synth` synthesizes and times the design with the OpenROAD flow, and `make place` places one unit and times it (see `doc/timing.rst`).
 
