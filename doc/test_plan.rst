@@ -790,7 +790,9 @@ scoreboards check the order and content of every message on long runs.
 Each checker was shown to fail in simulation on a copy of the tree with a planted fault: with the readback slot
 taken after three grants, ``msgpath_arb_readback`` stops on ``EmptyOnlyForReadback_A``, and with ``tuser``
 cleared on the final beat of a rejected message, ``msgpath_egress_random`` stops on ``AbortExactly_A``. The
-arbiter proof fails within ten steps when the pointer is not advanced past the granted port.
+proofs fail on faults of the same kind: ``arbiter`` within ten steps when the pointer is not advanced past the
+granted port, ``egress`` on ``AbortExactly_A`` with the ``tuser`` fault above, and ``egress_path`` in step 7 on
+``PopIsNextBeat_A`` when a queue stops discarding the rest of a dropped message after its first beat.
 
 Not covered
 -----------
