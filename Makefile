@@ -146,6 +146,63 @@ model:
 	  else echo "model $$m: FAIL (see $$n.log)"; tail -n 20 $$n.log; fail=1; fi; \
 	done; exit $$fail
 
+# FORMAL
+# Every dv/formal/NAME/*.sby is one proof, or one per task when it has a [tasks]
+# section. Each runs from its own directory, so its [files] paths are relative to
+# it. A proof in prove mode is unbounded, and one in bmc mode must state its depth.
+# Anything but PASS fails, a time-out too.
+SBY ?= sby
+FORMAL_TIMEOUT ?= 900
+FORMAL_JOBS ?= 2
+FORMAL_FILES := $(wildcard dv/formal/*/*.sby)
+FORMAL_GOALS :=
+
+formal_tasks = $(shell sed -n '/^\[tasks\]/,/^\[/{/^\[/d;s/^\([A-Za-z0-9_]\+\).*/\1/p}' $(1))
+
+# $(call formal_proof,file,name,task) registers the goal formal-name
+define formal_proof
+FORMAL_GOALS += formal-$(2)
+formal-$(2): FORMAL_SBY := $(1)
+formal-$(2): FORMAL_TASK := $(3)
+endef
+$(foreach f,$(FORMAL_FILES),$(if $(call formal_tasks,$(f)),\
+  $(foreach t,$(call formal_tasks,$(f)),$(eval $(call formal_proof,$(f),$(basename $(notdir $(f)))-$(t),$(t)))),\
+  $(eval $(call formal_proof,$(f),$(basename $(notdir $(f))),))))
+FORMAL_GOALS := $(or $(strip $(FORMAL_GOALS)),formal-none)
+
+.PHONY: formal $(FORMAL_GOALS)
+
+formal:
+	@rm -f $(BUILD)/formal/*.result
+	@$(MAKE) --no-print-directory -k -j$(FORMAL_JOBS) $(FORMAL_GOALS) || true
+	@pass=0; fail=0; for g in $(FORMAL_GOALS); do r=$(BUILD)/formal/$${g#formal-}.result; \
+	  if [ -s $$r ] && grep -q '^PASS' $$r; then pass=$$((pass + 1)); else fail=$$((fail + 1)); fi; \
+	done; echo "formal: $$pass passed, $$fail failed"; [ $$fail = 0 ]
+
+formal-none:
+	@echo "formal: FAIL no proofs in dv/formal"; exit 1
+
+# The mode and depth are read from the configuration sby writes for the task.
+$(filter-out formal-none,$(FORMAL_GOALS)): formal-%:
+	@mkdir -p $(BUILD)/formal; dir=$(abspath $(BUILD))/formal/$*; result=$$dir.result; rm -f $$result; \
+	start=$$(date +%s); rc=0; \
+	if ! command -v $(SBY) > /dev/null; then line="FAIL $(SBY) not found"; \
+	else \
+	  (cd $(dir $(FORMAL_SBY)) && timeout $(FORMAL_TIMEOUT) $(SBY) -f -d $$dir $(notdir $(FORMAL_SBY)) $(FORMAL_TASK)) \
+	    > $$dir.log 2>&1 || rc=$$?; \
+	  status=$$(cut -d' ' -f1 $$dir/status 2>/dev/null); secs=$$(( $$(date +%s) - start )); \
+	  mode=$$(sed -n 's/^mode \+//p' $$dir/config.sby 2>/dev/null); \
+	  depth=$$(sed -n 's/^depth \+//p' $$dir/config.sby 2>/dev/null); \
+	  if [ $$rc = 124 ]; then line="not decided, time-out after $(FORMAL_TIMEOUT) s"; \
+	  elif [ "$$status" = FAIL ]; then \
+	    line="FAIL $$(grep -m1 -o 'failed assertion .*' $$dir.log) (see $$dir.log)"; \
+	  elif [ $$rc != 0 ] || [ "$$status" != PASS ]; then line="not decided, status $${status:-none} (see $$dir.log)"; \
+	  elif [ "$$mode" = prove ]; then line="PASS unbounded ($$secs s)"; \
+	  elif [ "$$mode" = bmc ] && [ -n "$$depth" ]; then line="PASS bounded depth $$depth ($$secs s)"; \
+	  else line="FAIL mode '$$mode' without a stated depth is not a proof"; fi; \
+	fi; \
+	echo "$$line" > $$result; echo "formal $*: $$line"; case "$$line" in PASS*) ;; *) exit 1;; esac
+
 # MUTANTS
 # Each enabled row is a target that waits for its test to pass on this tree,
 # then applies the row to a copy under build/mutants and runs the test there.
@@ -168,12 +225,12 @@ mutants:
 	@$(MUTANT_ENV) scripts/mutant_run --summary
 
 # CI
-# Lint, elaboration, the tests and the mutant copies share the job pool, so a
-# copy starts as soon as its test has passed, while the top-level tests still run.
+# Lint, elaboration, the proofs, the tests and the mutant copies share the job pool,
+# so a copy starts as soon as its test has passed, while the top-level tests still run.
 ci:
 	@rm -rf $(RESULTS) $(BUILD)/mutants
 	@status=0; $(MAKE) --no-print-directory -k -j$(JOBS) -Otarget lane-first lane-rest \
-	  LANE_REST="lint elab $(TEST_REST) $(MUTANT_GOALS)" || status=1; \
+	  LANE_REST="lint elab $(FORMAL_GOALS) $(TEST_REST) $(MUTANT_GOALS)" || status=1; \
 	scripts/test_summary $(RESULTS) dv/known_issues.txt $(TESTS) || status=1; \
 	$(MUTANT_ENV) scripts/mutant_run --summary || status=1; exit $$status
 
