@@ -1,4 +1,4 @@
--- Serializer pipeline with the order table, cycle by cycle
+-- Retimed serializer pipeline with the order table, cycle by cycle
 
 const
   NumTokens : 2;
@@ -11,27 +11,37 @@ const
   OrdersPerBurst : 2;
   ReportsPerBurst : 1;
   Bursts : 2;  -- bursts after reset, each ending with an empty pipeline
-  HoldBound : 6;  -- report cycles a report may wait at the arbiter
+  HoldBound : 12;  -- report cycles from staging to the report's own slot
 
   -- STAGES
-  -- Offsets from the grant cycle. An op leaves after its record write.
-  Depth : 11;
-  SetRead : 2;
-  RecordRead : 3;
-  DeltaRead : 6;
-  OrderDecide : 8;
+  -- Offsets from the op's serialization cycle, G for an order and R for a
+  -- report. A report's lookup starts Lead cycles ahead of R. Slot p of the
+  -- pipe holds the op at stage p - Lead, so a larger p is always older.
+  Lead : 2;
+  LastStage : 10;  -- record, index and set word write
+  Slots : 13;  -- Lead + LastStage + 1
+  RamDist : 13;  -- distance of a view that still holds the RAM word
+  SerFirst : 8;
+  SerSecond : 9;
   ReportEffect : 6;
-  ReportApply : 8;
-  OrderWrite : 10;
-  ReportWrite : 10;
 
   -- RULE VARIANTS
   -- The defaults are the rules the design follows. Each one can be changed
   -- to reproduce the counterexample that motivated it.
-  ViewLimit : 8;  -- last stage at which an op takes forwarded record updates
-  ReportFree : 8;  -- stage at which a report frees a closed record
-  SetDecideAtRead : false;  -- hit and allocation from the tag read at G+2
-  CancelsHold : false;  -- cancels hold reports like replaces
+  HeldIndex : true;  -- index writes kept from the access until usable
+  HeldTag : true;
+  HeldState : true;
+  HeldRecord : true;
+  TravelIndex : true;  -- writes merged into the word after it is usable
+  TravelTag : true;
+  TravelState : true;
+  TravelRecord : true;
+  NewestFirst : true;  -- held writes merged newest first
+  SerializerForward : true;  -- second serializer cycle to the first
+  EffectForward : true;  -- report record update from R+6 to younger ops
+  UnsettledRule : true;  -- replace after a new order of its key two or four cycles ahead
+  ReplayRule : true;  -- report behind a replace granted after its lookup started
+  CancelsReplay : false;  -- cancels hold and replay reports like replaces
   ReplaceHeldRule : true;  -- a replace of a held key is rejected
 
 type
@@ -41,11 +51,14 @@ type
   Qty : 0..QtyMax;
   OrderQty : 1..QtyMax;
   Word : -8..8;
-  Stage : 0..Depth-1;
+  Slot : 0..Slots-1;
+  Dist : 0..RamDist;
   Wait : 0..HoldBound+1;
   Budget : 0..3;
   OpKind : enum { NEW, REPLACE, CANCEL, FILL, CANCEL_ACK, CANCEL_REJECT,
                   REPLACE_ACK, REPLACE_REJECT, UNSOL_CANCEL };
+  View : enum { IX, TAG, ST, RV };
+  Event : enum { WRITE, DECIDE, EFFECT };
 
   -- Index entry and order record of one token. The notional of a term is
   -- its quantity, so the credit reservation is the larger term.
@@ -59,6 +72,17 @@ type
     new_qty : Qty;
     cancel_pending : boolean;
     closed : boolean;
+  end;
+
+  -- Tags, valid bit and state of the one way of the set, with the credit
+  -- used of the owner's account. An invalid way holds zero.
+  SetWord : record
+    valid : boolean;
+    owner : PosId;
+    long_res : Word;
+    short_res : Word;
+    live : Word;
+    credit : Word;
   end;
 
   Tables : record
@@ -75,33 +99,45 @@ type
   Op : record
     kind : OpKind;
     token : TokenId;
-    pos : PosId;
+    pos : PosId;  -- new order from its header, others from the index at the hit select
+    known : boolean;  -- index hit at the hit select
     qty : Qty;
     held : boolean;  -- replace rejected for a held report
+    unsettled : boolean;
     ref_accept : boolean;
-    set_valid : boolean;  -- tag read
-    set_owner : PosId;
-    viewed : boolean;
-    view : Rec;
-    delta_qty : Qty;  -- replace terms read for the delta
+    ix_valid : boolean;  -- index view
+    ix_pos : PosId;
+    ix_dist : Dist;
+    tag : SetWord;  -- tag view of a new order, read at G+1
+    tag_dist : Dist;
+    st : SetWord;  -- state view, read at G+5 or R+5
+    st_dist : Dist;
+    view : Rec;  -- record view
+    rv_dist : Dist;
+    effect_done : boolean;
     decided : boolean;
-    writes : boolean;  -- decided with a record update
+    writes : boolean;
     data : Rec;  -- record write data
-    dec_res : Word;  -- report effect on the serializer state
+    sw_writes : boolean;
+    sw_data : SetWord;
+    ix_writes : boolean;
+    dec_res : Word;
     dec_credit : Word;
     dec_live : Word;
   end;
 
 var
   odd : boolean;
-  pipe : array [Stage] of Op;
+  pipe : array [Slot] of Op;
   rec_ram : array [TokenId] of Rec;
-  set_ram_valid : boolean;
-  set_ram_owner : PosId;
-  ser : Tables;  -- serializer state of the design
-  ref : Tables;  -- every op applied at its grant, in slot order
-  waiting : boolean;
+  ix_ram : array [TokenId] of boolean;  -- index slot valid, its position is the record's
+  set_ram : SetWord;
+  used : array [RecordId] of boolean;  -- free list, serializer state
+  ref : Tables;  -- every op applied in serialization order
+  waiting : boolean;  -- report staged, kept until it passes its own slot
   waiting_op : Op;
+  in_lookup : boolean;  -- staged report granted, lookup started
+  wait_held : boolean;
   wait_cycles : Wait;
   orders_left : Budget;
   reports_left : Budget;
@@ -146,10 +182,25 @@ begin
   return k = NEW | k = REPLACE | k = CANCEL;
 end;
 
+function Stage(p : Slot) : -Lead..LastStage;
+begin
+  return p - Lead;
+end;
+
 procedure ClearRec(var r : Rec);
 begin
   undefine r;
   r.live := false;
+end;
+
+procedure ClearSet(var w : SetWord);
+begin
+  undefine w;
+  w.valid := false;
+  w.long_res := 0;
+  w.short_res := 0;
+  w.live := 0;
+  w.credit := 0;
 end;
 
 -- RECORD STEPS
@@ -213,12 +264,11 @@ begin
   if IsBuy(t) then return tb.long_res[pos]; else return tb.short_res[pos]; endif;
 end;
 
--- Decide an order against a record view and serializer state. The set
--- vector seen by a new order is passed in, so the same step serves the
--- decision at the tag read.
+-- Decide an order against a record view and the state. A replace uses the
+-- position given, which the design takes from its index slot.
 procedure OrderStep(var tb : Tables; var r : Rec; kind : OpKind; t : TokenId;
-                    pos : PosId; qty : Qty; held : boolean;
-                    set_valid : boolean; set_owner : PosId; var accept : boolean);
+                    pos : PosId; qty : Qty; held : boolean; unsettled : boolean;
+                    var accept : boolean);
 var hit : boolean;
 var ptr : RecordId;
 var found : boolean;
@@ -229,8 +279,8 @@ begin
   switch kind
   case NEW:
     if r.live then return; endif;
-    hit := set_valid & set_owner = pos;
-    if set_valid & !hit then return; endif;
+    hit := tb.way_valid & tb.way_owner = pos;
+    if tb.way_valid & !hit then return; endif;
     found := false;
     for i : RecordId do
       if !found & !tb.rec_used[i] then ptr := i; found := true; endif;
@@ -245,10 +295,8 @@ begin
     if OwnRes(tb, t, pos) + qty > PositionLimit then return; endif;
     if tb.credit[pos] + qty > CreditLimit then return; endif;
     accept := true;
-    if !SetDecideAtRead | !hit then
-      tb.way_valid := true;
-      tb.way_owner := pos;
-    endif;
+    tb.way_valid := true;
+    tb.way_owner := pos;
     tb.rec_used[ptr] := true;
     r.live := true;
     r.ptr := ptr;
@@ -262,18 +310,18 @@ begin
     tb.live[pos] := tb.live[pos] + 1;
     tb.credit[pos] := tb.credit[pos] + qty;
   case REPLACE:
-    if !r.live | held then return; endif;
+    if !r.live | held | unsettled then return; endif;
     if r.replace_pending | r.cancel_pending then return; endif;
     if qty <= r.filled then return; endif;
     delta_res := Max(qty - r.qty, 0);
     delta_credit := Max(qty - r.qty, 0);
-    if OwnRes(tb, t, r.pos) + delta_res > PositionLimit then return; endif;
-    if tb.credit[r.pos] + delta_credit > CreditLimit then return; endif;
+    if OwnRes(tb, t, pos) + delta_res > PositionLimit then return; endif;
+    if tb.credit[pos] + delta_credit > CreditLimit then return; endif;
     accept := true;
     r.replace_pending := true;
     r.new_qty := qty;
-    AddRes(tb, t, r.pos, delta_res);
-    tb.credit[r.pos] := tb.credit[r.pos] + delta_credit;
+    AddRes(tb, t, pos, delta_res);
+    tb.credit[pos] := tb.credit[pos] + delta_credit;
   case CANCEL:
     if !r.live | r.cancel_pending then return; endif;
     accept := true;
@@ -294,6 +342,44 @@ begin
   endif;
 end;
 
+function SetOf(tb : Tables) : SetWord;
+var w : SetWord;
+begin
+  ClearSet(w);
+  if tb.way_valid then
+    w.valid := true;
+    w.owner := tb.way_owner;
+    w.long_res := tb.long_res[tb.way_owner];
+    w.short_res := tb.short_res[tb.way_owner];
+    w.live := tb.live[tb.way_owner];
+    w.credit := tb.credit[tb.way_owner];
+  endif;
+  return w;
+end;
+
+-- Serializer tables from a tag word and a state word.
+function TablesOf(tag : SetWord; st : SetWord) : Tables;
+var tb : Tables;
+begin
+  undefine tb;
+  for p : PosId do
+    tb.long_res[p] := 0;
+    tb.short_res[p] := 0;
+    tb.live[p] := 0;
+    tb.credit[p] := 0;
+  endfor;
+  if st.valid then
+    tb.long_res[st.owner] := st.long_res;
+    tb.short_res[st.owner] := st.short_res;
+    tb.live[st.owner] := st.live;
+    tb.credit[st.owner] := st.credit;
+  endif;
+  tb.way_valid := tag.valid;
+  if tag.valid then tb.way_owner := tag.owner; endif;
+  tb.rec_used := used;
+  return tb;
+end;
+
 -- REFERENCE
 
 procedure RefApply(var op : Op);
@@ -302,11 +388,12 @@ var accept : boolean;
 var res_before : Word;
 var credit_before : Word;
 var closed_before : boolean;
+var pos : PosId;
 begin
   r := ref.rec[op.token];
   if IsOrder(op.kind) then
-    OrderStep(ref, r, op.kind, op.token, op.pos, op.qty, op.held,
-              ref.way_valid, ref.way_owner, accept);
+    if op.kind = NEW then pos := op.pos; elsif r.live then pos := r.pos; else pos := 0; endif;
+    OrderStep(ref, r, op.kind, op.token, pos, op.qty, op.held, op.unsettled, accept);
     op.ref_accept := accept;
   elsif r.live then
     res_before := Leaves(r);
@@ -325,183 +412,405 @@ end;
 
 -- DESIGN
 
--- Record RAM read with every decided but unwritten update of an older op.
-function ReadRecord(t : TokenId; me : Stage) : Rec;
-var r : Rec;
+function Busy(p : Slot) : boolean;
 begin
-  r := rec_ram[t];
-  for s : Stage do
-    if Depth - 1 - s > me then
-      if !isundefined(pipe[Depth-1-s].kind) then
-        if pipe[Depth-1-s].token = t & pipe[Depth-1-s].writes then
-          r := pipe[Depth-1-s].data;
-        endif;
-      endif;
-    endif;
-  endfor;
-  return r;
+  return !isundefined(pipe[p].kind);
 end;
 
--- An op at stage me has decided its record update. Younger ops that have
--- read the record take it while they are still in their forwarding window.
--- A younger report that has already decided keeps its own effect and takes
--- only the cancel bit, which is the only thing an older order can change
--- while a report of the same key is in flight.
-procedure Forward(me : Stage);
-var t : TokenId;
+-- Read and merge window of a view: access, usable and last stage at which
+-- the view takes updates. A view that an op does not have gives access 99.
+function Access(o : Op; v : View) : -Lead..99;
 begin
-  t := pipe[me].token;
-  for s : Stage do
-    if s < me & !isundefined(pipe[s].kind) then
-      if pipe[s].token = t then
-        if pipe[s].writes then
-          assert pipe[me].kind = CANCEL "an older order changed a record under a younger report";
-          pipe[s].data.cancel_pending := pipe[me].data.cancel_pending;
-        elsif !pipe[s].decided & pipe[s].viewed & s <= ViewLimit then
-          pipe[s].view := pipe[me].data;
-        endif;
-      endif;
-    endif;
-  endfor;
+  switch v
+  case IX: if IsOrder(o.kind) then return 1; else return -1; endif;
+  case TAG: if o.kind = NEW then return 1; else return 99; endif;
+  case ST: return 5;
+  case RV: if IsOrder(o.kind) then return 5; else return 3; endif;
+  endswitch;
 end;
 
-procedure DecideOrder(s : Stage);
-var r : Rec;
-var accept : boolean;
+function Usable(o : Op; v : View) : -Lead..99;
 begin
-  r := pipe[s].view;
-  if SetDecideAtRead then
-    OrderStep(ser, r, pipe[s].kind, pipe[s].token, pipe[s].pos, pipe[s].qty,
-              pipe[s].held, pipe[s].set_valid, pipe[s].set_owner, accept);
+  switch v
+  case IX: if IsOrder(o.kind) then return 3; else return 1; endif;
+  case TAG: return 4;
+  case ST: return 8;
+  case RV: if IsOrder(o.kind) then return 8; else return 6; endif;
+  endswitch;
+end;
+
+function Final(o : Op; v : View) : -Lead..99;
+begin
+  switch v
+  case IX: if IsOrder(o.kind) then return 4; else return 2; endif;
+  else return SerSecond;
+  endswitch;
+end;
+
+function Held(v : View) : boolean;
+begin
+  switch v
+  case IX: return HeldIndex;
+  case TAG: return HeldTag;
+  case ST: return HeldState;
+  case RV: return HeldRecord;
+  endswitch;
+end;
+
+function Travel(v : View) : boolean;
+begin
+  switch v
+  case IX: return TravelIndex;
+  case TAG: return TravelTag;
+  case ST: return TravelState;
+  case RV: return TravelRecord;
+  endswitch;
+end;
+
+function ViewDist(o : Op; v : View) : Dist;
+begin
+  switch v
+  case IX: return o.ix_dist;
+  case TAG: return o.tag_dist;
+  case ST: return o.st_dist;
+  case RV: return o.rv_dist;
+  endswitch;
+end;
+
+-- Offer the update of the op in slot x to the view v of the younger op in
+-- slot y. Among the updates a view takes, the newest in serialization order
+-- wins, whatever the order in which they arrive.
+procedure Offer(x : Slot; y : Slot; v : View; e : Event);
+var s : -Lead..LastStage;
+var d : Dist;
+var cur : Dist;
+var take : boolean;
+begin
+  if !Busy(y) | y >= x then return; endif;
+  if pipe[y].decided then return; endif;
+  s := Stage(y);
+  if s < Access(pipe[y], v) | s > Final(pipe[y], v) then return; endif;
+  if (v = RV | v = IX) & pipe[x].token != pipe[y].token then return; endif;
+  if v = RV & pipe[y].effect_done & !pipe[y].writes then return; endif;
+  switch e
+  case WRITE:
+    if s < Usable(pipe[y], v) & !Held(v) then return; endif;
+    if s > Usable(pipe[y], v) & !Travel(v) then return; endif;
+  case DECIDE:
+    if s != SerFirst | !SerializerForward then return; endif;
+  case EFFECT:
+    if !EffectForward then return; endif;
+  endswitch;
+  d := x - y;
+  cur := ViewDist(pipe[y], v);
+  if !NewestFirst & e = WRITE & s <= Usable(pipe[y], v) & cur != RamDist then
+    take := d >= cur;
   else
-    OrderStep(ser, r, pipe[s].kind, pipe[s].token, pipe[s].pos, pipe[s].qty,
-              pipe[s].held, ser.way_valid, ser.way_owner, accept);
+    take := d <= cur;
   endif;
-  assert accept = pipe[s].ref_accept "verdict differs from the serialized order of ops";
-  if accept & pipe[s].kind = REPLACE then
-    assert !isundefined(pipe[s].delta_qty) "replace delta was computed before the order was live";
-    assert pipe[s].view.qty = pipe[s].delta_qty "replace delta was computed from stale terms";
-  endif;
-  pipe[s].decided := true;
-  pipe[s].writes := accept;
-  pipe[s].data := r;
-  if accept then Forward(s); else undefine pipe[s].data; endif;
-
-  -- idle fields
-  undefine pipe[s].view;
-  undefine pipe[s].viewed;
-  undefine pipe[s].delta_qty;
-  undefine pipe[s].set_valid;
-  undefine pipe[s].set_owner;
-  undefine pipe[s].ref_accept;
-  undefine pipe[s].pos;
-  undefine pipe[s].qty;
+  if !take then return; endif;
+  switch v
+  case IX:
+    pipe[y].ix_valid := pipe[x].data.live;
+    if pipe[x].data.live then pipe[y].ix_pos := pipe[x].data.pos; else undefine pipe[y].ix_pos; endif;
+    pipe[y].ix_dist := d;
+  case TAG:
+    pipe[y].tag := pipe[x].sw_data;
+    pipe[y].tag_dist := d;
+  case ST:
+    pipe[y].st := pipe[x].sw_data;
+    pipe[y].st_dist := d;
+  case RV:
+    pipe[y].rv_dist := d;
+    if pipe[y].effect_done then
+      -- A report that has formed its effect takes only the cancel bit, the
+      -- one field an older op may change under it, and passes it on.
+      assert pipe[x].data.live = pipe[y].view.live &
+             (pipe[x].data.live ->
+               (pipe[x].data.qty = pipe[y].view.qty &
+                pipe[x].data.filled = pipe[y].view.filled &
+                pipe[x].data.replace_pending = pipe[y].view.replace_pending &
+                pipe[x].data.closed = pipe[y].view.closed))
+        "an older op changed a record under a report that had formed its effect";
+      if pipe[y].data.live then
+        pipe[y].data.cancel_pending := pipe[x].data.cancel_pending;
+        for z : Slot do
+          if z < y & Busy(z) then
+            if IsOrder(pipe[z].kind) then Offer(y, z, RV, EFFECT); endif;
+          endif;
+        endfor;
+      endif;
+    else
+      pipe[y].view := pipe[x].data;
+    endif;
+  endswitch;
 end;
 
-procedure ReportEffectStep(s : Stage);
+procedure OfferYounger(x : Slot; v : View; e : Event);
+begin
+  for y : Slot do
+    if y < x then Offer(x, y, v, e); endif;
+  endfor;
+end;
+
+procedure ReadViews(p : Slot);
+var s : -Lead..LastStage;
+begin
+  s := Stage(p);
+  alias o : pipe[p] do
+    if s = Access(o, IX) then
+      o.ix_valid := ix_ram[o.token];
+      if ix_ram[o.token] then o.ix_pos := rec_ram[o.token].pos; endif;
+      o.ix_dist := RamDist;
+    endif;
+    if s = Access(o, TAG) then
+      o.tag := set_ram;
+      o.tag_dist := RamDist;
+    endif;
+    if s = Access(o, ST) then
+      o.st := set_ram;
+      o.st_dist := RamDist;
+    endif;
+    if s = Access(o, RV) then
+      o.view := rec_ram[o.token];
+      o.rv_dist := RamDist;
+    endif;
+  endalias;
+end;
+
+-- The hit select fixes the pointer, account and position that address the
+-- record, state and limit reads.
+procedure HitSelect(p : Slot);
+begin
+  alias o : pipe[p] do
+    o.known := o.ix_valid;
+    if o.kind != NEW then
+      if o.ix_valid then o.pos := o.ix_pos; else undefine o.pos; endif;
+    endif;
+    undefine o.ix_valid;
+    undefine o.ix_pos;
+    undefine o.ix_dist;
+  endalias;
+end;
+
+procedure DecideOrder(p : Slot);
+var r : Rec;
+var tb : Tables;
+var accept : boolean;
+var known : boolean;
+begin
+  alias o : pipe[p] do
+    r := o.view;
+    if o.kind = NEW then
+      tb := TablesOf(o.tag, o.st);
+    else
+      tb := TablesOf(o.st, o.st);
+    endif;
+    known := o.kind = NEW | o.known;
+    if o.kind = REPLACE & !known then
+      accept := false;
+    else
+      OrderStep(tb, r, o.kind, o.token, o.pos, o.qty, o.held, o.unsettled, accept);
+    endif;
+    assert accept = o.ref_accept "verdict differs from the serialized order of ops";
+    if accept & o.kind = REPLACE then
+      assert o.view.pos = o.pos "replace state read at another position";
+    endif;
+    o.decided := true;
+    o.writes := accept;
+    o.sw_writes := accept;
+    o.ix_writes := accept & o.kind = NEW;
+    if accept then
+      o.data := r;
+      used := tb.rec_used;
+      o.sw_data := SetOf(tb);
+    else
+      undefine o.data;
+    endif;
+
+    -- idle fields
+    undefine o.view;
+    undefine o.rv_dist;
+    undefine o.tag;
+    undefine o.tag_dist;
+    undefine o.st;
+    undefine o.st_dist;
+    undefine o.ref_accept;
+    undefine o.known;
+    undefine o.qty;
+    undefine o.unsettled;
+  endalias;
+  if accept then
+    OfferYounger(p, RV, DECIDE);
+    OfferYounger(p, TAG, DECIDE);
+    OfferYounger(p, ST, DECIDE);
+  endif;
+end;
+
+procedure ReportEffectStep(p : Slot);
 var r : Rec;
 var res_before : Word;
 var credit_before : Word;
 var closed_before : boolean;
 begin
-  r := pipe[s].view;
-  res_before := Leaves(r);
-  credit_before := CreditRes(r);
-  closed_before := r.live & r.closed;
-  ReportStep(r, pipe[s].kind, pipe[s].qty);
-  pipe[s].dec_res := res_before - Leaves(r);
-  pipe[s].dec_credit := credit_before - CreditRes(r);
-  pipe[s].dec_live := 0;
-  if r.live then
-    if r.closed & !closed_before then pipe[s].dec_live := 1; endif;
-  endif;
-  pipe[s].decided := true;
-  pipe[s].writes := pipe[s].view.live;
-  pipe[s].data := r;
-  if pipe[s].writes then
-    pipe[s].pos := pipe[s].view.pos;
-    Forward(s);
-  else
-    undefine pipe[s].data;
-    undefine pipe[s].dec_res;
-    undefine pipe[s].dec_credit;
-    undefine pipe[s].dec_live;
-  endif;
-  undefine pipe[s].view;
-  undefine pipe[s].viewed;
-  undefine pipe[s].qty;
+  alias o : pipe[p] do
+    r := o.view;
+    if r.live then
+      assert o.known & o.pos = r.pos "report state address differs from its record";
+    endif;
+    res_before := Leaves(r);
+    credit_before := CreditRes(r);
+    closed_before := r.live & r.closed;
+    ReportStep(r, o.kind, o.qty);
+    o.effect_done := true;
+    o.writes := o.view.live;
+    o.data := r;
+    undefine o.qty;
+    if o.writes then
+      o.dec_res := res_before - Leaves(r);
+      o.dec_credit := credit_before - CreditRes(r);
+      if r.closed & !closed_before then o.dec_live := 1; else o.dec_live := 0; endif;
+    else
+      undefine o.data;
+      undefine o.view;
+      undefine o.rv_dist;
+      undefine o.known;
+      undefine o.pos;
+    endif;
+  endalias;
+  if pipe[p].writes then OfferYounger(p, RV, EFFECT); endif;
 end;
 
-procedure ReportFreeStep(s : Stage);
+-- Second serializer cycle of a report: exposure, position free and record
+-- free, after the verdict of the order of its own slot.
+procedure ReportApplyStep(p : Slot);
+var tb : Tables;
 begin
-  if pipe[s].writes & Freeable(pipe[s].data) then
-    ser.rec_used[pipe[s].data.ptr] := false;
-    ClearRec(pipe[s].data);
-    Forward(s);
+  alias o : pipe[p] do
+    o.decided := true;
+    o.sw_writes := o.writes;
+    o.ix_writes := false;
+    if o.writes then
+      tb := TablesOf(o.st, o.st);
+      ApplyReport(tb, o.token, o.pos, o.dec_res, o.dec_credit, o.dec_live);
+      o.sw_data := SetOf(tb);
+      if Freeable(o.data) then
+        used[o.data.ptr] := false;
+        ClearRec(o.data);
+        o.ix_writes := true;
+      endif;
+    endif;
+    undefine o.st;
+    undefine o.st_dist;
+    undefine o.view;
+    undefine o.rv_dist;
+    undefine o.dec_res;
+    undefine o.dec_credit;
+    undefine o.dec_live;
+    undefine o.known;
+    undefine o.effect_done;
+  endalias;
+  if pipe[p].writes then
+    OfferYounger(p, RV, DECIDE);
+    OfferYounger(p, ST, DECIDE);
+    OfferYounger(p, TAG, DECIDE);
   endif;
 end;
 
-procedure WriteRecord(s : Stage);
+-- Writes land in stage 10, so orders write in even cycles and reports in
+-- odd cycles.
+procedure WriteStep(p : Slot);
 begin
-  if pipe[s].writes then rec_ram[pipe[s].token] := pipe[s].data; endif;
+  alias o : pipe[p] do
+    if o.writes then rec_ram[o.token] := o.data; endif;
+    if o.ix_writes then ix_ram[o.token] := o.data.live; endif;
+    if o.sw_writes then set_ram := o.sw_data; endif;
+  endalias;
+  if pipe[p].writes then OfferYounger(p, RV, WRITE); endif;
+  if pipe[p].ix_writes then OfferYounger(p, IX, WRITE); endif;
+  if pipe[p].sw_writes then
+    OfferYounger(p, TAG, WRITE);
+    OfferYounger(p, ST, WRITE);
+  endif;
 end;
 
--- One clock edge: ops age by one stage, the granted op enters at stage 0,
--- then every stage does its work, oldest first.
-procedure Clock(grant : boolean; var op : Op);
+-- Orders granted after a report's lookup started but serialized ahead of it.
+function ReplaysReport(t : TokenId) : boolean;
 begin
-  for i : Stage do
-    if Depth - 1 - i > 0 then
-      pipe[Depth-1-i] := pipe[Depth-2-i];
+  for p : Slot do
+    if Busy(p) & Stage(p) > 0 & Stage(p) < Lead then
+      if IsOrder(pipe[p].kind) & pipe[p].token = t & !pipe[p].held &
+         (pipe[p].kind = REPLACE | (CancelsReplay & pipe[p].kind = CANCEL)) then
+        return true;
+      endif;
+    endif;
+  endfor;
+  return false;
+end;
+
+-- One clock edge: ops age by one slot, the granted op enters, then reads,
+-- writes and decisions are made, oldest first within each.
+procedure Clock(order : boolean; report : boolean; var op : Op);
+var reads : 0..2;
+begin
+  for i : Slot do
+    if Slots - 1 - i > 0 then
+      pipe[Slots-1-i] := pipe[Slots-2-i];
     endif;
   endfor;
   undefine pipe[0];
-  if grant then
+  if order then
     RefApply(op);
+    pipe[Lead] := op;
+  endif;
+  if report then
     pipe[0] := op;
   endif;
 
-  for i : Stage do
-    if !isundefined(pipe[Depth-1-i].kind) then
-      alias s : Depth - 1 - i; o : pipe[Depth-1-i] do
-        if IsOrder(o.kind) then
-          if s = SetRead then
-            o.set_valid := set_ram_valid;
-            if set_ram_valid then o.set_owner := set_ram_owner; endif;
-          endif;
-          if s = RecordRead then
-            o.view := ReadRecord(o.token, s);
-            o.viewed := true;
-          endif;
-          if s = DeltaRead & o.kind = REPLACE then
-            if o.view.live then o.delta_qty := o.view.qty; endif;
-          endif;
-          if s = OrderDecide then DecideOrder(s); endif;
-          if s = OrderWrite then
-            if o.writes then
-              WriteRecord(s);
-              if o.kind = NEW then
-                set_ram_valid := ser.way_valid;
-                if ser.way_valid then set_ram_owner := ser.way_owner; else undefine set_ram_owner; endif;
-              endif;
-            endif;
-          endif;
+  -- report reaches its own slot
+  if Busy(Lead) & !IsOrder(pipe[Lead].kind) then
+    if ReplayRule & ReplaysReport(pipe[Lead].token) then
+      undefine pipe[Lead];
+      in_lookup := false;
+      wait_held := true;
+    else
+      RefApply(pipe[Lead]);
+      undefine pipe[Lead].ref_accept;
+      waiting := false;
+      in_lookup := false;
+      wait_held := false;
+      undefine waiting_op;
+      wait_cycles := 0;
+    endif;
+  endif;
+
+  -- reads, one per table and cycle
+  reads := 0;
+  for p : Slot do
+    if Busy(p) then
+      if Stage(p) = Access(pipe[p], RV) then reads := reads + 1; endif;
+      ReadViews(p);
+    endif;
+  endfor;
+  assert reads <= 1 "two record reads in one cycle";
+
+  -- writes
+  for i : Slot do
+    if Busy(Slots-1-i) then
+      if Stage(Slots-1-i) = LastStage then WriteStep(Slots-1-i); endif;
+    endif;
+  endfor;
+
+  -- hit select and serializer, oldest first
+  for i : Slot do
+    if Busy(Slots-1-i) then
+      alias p : Slots - 1 - i do
+        if Stage(p) = Final(pipe[p], IX) then HitSelect(p); endif;
+        if IsOrder(pipe[p].kind) then
+          if Stage(p) = SerSecond then DecideOrder(p); endif;
         else
-          if s = RecordRead then
-            o.view := ReadRecord(o.token, s);
-            o.viewed := true;
-          endif;
-          if s = ReportEffect then ReportEffectStep(s); endif;
-          if s = ReportApply & o.writes then
-            ApplyReport(ser, o.token, o.pos, o.dec_res, o.dec_credit, o.dec_live);
-            undefine o.dec_res;
-            undefine o.dec_credit;
-            undefine o.dec_live;
-            set_ram_valid := ser.way_valid;
-            if ser.way_valid then set_ram_owner := ser.way_owner; else undefine set_ram_owner; endif;
-          endif;
-          if s = ReportFree then ReportFreeStep(s); endif;
-          if s = ReportWrite then WriteRecord(s); endif;
+          if Stage(p) = ReportEffect then ReportEffectStep(p); endif;
+          if Stage(p) = SerSecond then ReportApplyStep(p); endif;
         endif;
       endalias;
     endif;
@@ -512,10 +821,10 @@ end;
 
 function Holds(t : TokenId) : boolean;
 begin
-  for s : Stage do
-    if !isundefined(pipe[s].kind) then
-      if pipe[s].token = t & !pipe[s].held then
-        if pipe[s].kind = REPLACE | (CancelsHold & pipe[s].kind = CANCEL) then
+  for p : Slot do
+    if Busy(p) then
+      if IsOrder(pipe[p].kind) & pipe[p].token = t & !pipe[p].held then
+        if pipe[p].kind = REPLACE | (CancelsReplay & pipe[p].kind = CANCEL) then
           return true;
         endif;
       endif;
@@ -526,9 +835,9 @@ end;
 
 function InFlight(t : TokenId; k : OpKind) : boolean;
 begin
-  for s : Stage do
-    if !isundefined(pipe[s].kind) then
-      if pipe[s].token = t & pipe[s].kind = k then return true; endif;
+  for p : Slot do
+    if Busy(p) then
+      if pipe[p].token = t & pipe[p].kind = k then return true; endif;
     endif;
   endfor;
   return false;
@@ -536,10 +845,22 @@ end;
 
 function PipeEmpty() : boolean;
 begin
-  for s : Stage do
-    if !isundefined(pipe[s].kind) then return false; endif;
+  for p : Slot do
+    if Busy(p) then return false; endif;
   endfor;
   return true;
+end;
+
+-- A replace whose key has a new order granted two or four cycles ahead.
+function Unsettled(t : TokenId) : boolean;
+begin
+  if !UnsettledRule then return false; endif;
+  for p : Slot do
+    if Busy(p) & (Stage(p) = 1 | Stage(p) = 3) then
+      if pipe[p].kind = NEW & pipe[p].token = t then return true; endif;
+    endif;
+  endfor;
+  return false;
 end;
 
 -- RULES
@@ -551,34 +872,52 @@ begin
   for t : TokenId do
     ClearRec(rec_ram[t]);
     ClearRec(ref.rec[t]);
-    ClearRec(ser.rec[t]);
+    ix_ram[t] := false;
   endfor;
   for r : RecordId do
     ref.rec_used[r] := false;
-    ser.rec_used[r] := false;
+    used[r] := false;
   endfor;
   for p : PosId do
     ref.long_res[p] := 0;
     ref.short_res[p] := 0;
     ref.live[p] := 0;
     ref.credit[p] := 0;
-    ser.long_res[p] := 0;
-    ser.short_res[p] := 0;
-    ser.live[p] := 0;
-    ser.credit[p] := 0;
   endfor;
   ref.way_valid := false;
   undefine ref.way_owner;
-  ser.way_valid := false;
-  undefine ser.way_owner;
-  set_ram_valid := false;
-  undefine set_ram_owner;
+  ClearSet(set_ram);
   waiting := false;
   undefine waiting_op;
+  in_lookup := false;
+  wait_held := false;
   wait_cycles := 0;
   orders_left := OrdersPerBurst;
   reports_left := ReportsPerBurst;
   bursts_left := Bursts;
+end;
+
+procedure NewOp(var op : Op; kind : OpKind; t : TokenId);
+begin
+  undefine op;
+  op.kind := kind;
+  op.token := t;
+  op.held := false;
+  op.unsettled := false;
+  op.effect_done := false;
+  op.decided := false;
+  op.writes := false;
+  op.sw_writes := false;
+  op.ix_writes := false;
+end;
+
+-- Order cycle: the order is granted, and the report cycle that follows
+-- grants the staged report if nothing holds it.
+procedure OrderCycle(grant : boolean; var op : Op);
+begin
+  if grant then orders_left := orders_left - 1; endif;
+  Clock(grant, false, op);
+  odd := true;
 end;
 
 ruleset t : TokenId; pos : PosId; qty : OrderQty do
@@ -588,18 +927,10 @@ ruleset t : TokenId; pos : PosId; qty : OrderQty do
   ==>
   var op : Op;
   begin
-    undefine op;
-    op.kind := NEW;
-    op.token := t;
+    NewOp(op, NEW, t);
     op.pos := pos;
     op.qty := qty;
-    op.held := false;
-    op.viewed := false;
-    op.decided := false;
-    op.writes := false;
-    orders_left := orders_left - 1;
-    Clock(true, op);
-    odd := true;
+    OrderCycle(true, op);
   endrule;
 endruleset;
 
@@ -609,17 +940,11 @@ ruleset t : TokenId; qty : OrderQty do
   ==>
   var op : Op;
   begin
-    undefine op;
-    op.kind := REPLACE;
-    op.token := t;
+    NewOp(op, REPLACE, t);
     op.qty := qty;
-    op.held := ReplaceHeldRule & waiting & waiting_op.token = t;
-    op.viewed := false;
-    op.decided := false;
-    op.writes := false;
-    orders_left := orders_left - 1;
-    Clock(true, op);
-    odd := true;
+    op.held := ReplaceHeldRule & waiting & wait_held & waiting_op.token = t;
+    op.unsettled := Unsettled(t);
+    OrderCycle(true, op);
   endrule;
 endruleset;
 
@@ -629,16 +954,8 @@ ruleset t : TokenId do
   ==>
   var op : Op;
   begin
-    undefine op;
-    op.kind := CANCEL;
-    op.token := t;
-    op.held := false;
-    op.viewed := false;
-    op.decided := false;
-    op.writes := false;
-    orders_left := orders_left - 1;
-    Clock(true, op);
-    odd := true;
+    NewOp(op, CANCEL, t);
+    OrderCycle(true, op);
   endrule;
 endruleset;
 
@@ -648,8 +965,7 @@ rule "order cycle without a grant"
 var op : Op;
 begin
   undefine op;
-  Clock(false, op);
-  odd := true;
+  OrderCycle(false, op);
 endrule;
 
 rule "report cycle"
@@ -661,17 +977,18 @@ begin
   undefine op;
   grant := false;
   if waiting then
-    if Holds(waiting_op.token) then
-      wait_cycles := wait_cycles + 1;
-    else
-      op := waiting_op;
-      grant := true;
-      waiting := false;
-      undefine waiting_op;
-      wait_cycles := 0;
+    wait_cycles := wait_cycles + 1;
+    if !in_lookup then
+      if Holds(waiting_op.token) then
+        wait_held := true;
+      else
+        op := waiting_op;
+        grant := true;
+        in_lookup := true;
+      endif;
     endif;
   endif;
-  Clock(grant, op);
+  Clock(false, grant, op);
   odd := false;
 endrule;
 
@@ -692,15 +1009,11 @@ ruleset t : TokenId; kind : OpKind; qty : OrderQty do
       (ref.rec[t].live & ref.rec[t].replace_pending & !InFlight(t, REPLACE)))
   ==>
   begin
-    undefine waiting_op;
-    waiting_op.kind := kind;
-    waiting_op.token := t;
+    NewOp(waiting_op, kind, t);
     if kind = FILL then waiting_op.qty := qty; endif;
-    waiting_op.held := false;
-    waiting_op.viewed := false;
-    waiting_op.decided := false;
-    waiting_op.writes := false;
     waiting := true;
+    in_lookup := false;
+    wait_held := false;
     wait_cycles := 0;
     reports_left := reports_left - 1;
   endrule;
@@ -750,25 +1063,44 @@ begin
   if !a.live then return true; endif;
   if a.pos != b.pos | a.qty != b.qty | a.filled != b.filled |
      a.cancel_pending != b.cancel_pending | a.closed != b.closed |
-     a.replace_pending != b.replace_pending then
+     a.replace_pending != b.replace_pending | a.ptr != b.ptr then
     return false;
   endif;
   if a.replace_pending then return a.new_qty = b.new_qty; endif;
   return true;
 end;
 
-invariant "records match the serialized order when the pipeline is empty"
+function SameSet(a : SetWord; b : SetWord) : boolean;
+begin
+  if a.valid != b.valid then return false; endif;
+  if a.valid & a.owner != b.owner then return false; endif;
+  return a.long_res = b.long_res & a.short_res = b.short_res &
+         a.live = b.live & a.credit = b.credit;
+end;
+
+-- Kept out of the invariant expression, where Rumur cannot pass a record
+-- returned by a function.
+function SetMatchesRef() : boolean;
+var w : SetWord;
+begin
+  w := SetOf(ref);
+  return SameSet(set_ram, w);
+end;
+
+invariant "records and index match the serialized order when the pipeline is empty"
   PipeEmpty() ->
-    forall t : TokenId do SameRec(rec_ram[t], ref.rec[t]) endforall;
+    forall t : TokenId do
+      SameRec(rec_ram[t], ref.rec[t]) & ix_ram[t] = ref.rec[t].live
+    endforall;
 
 invariant "exposure matches the serialized order when the pipeline is empty"
   PipeEmpty() ->
-    (ser.way_valid = ref.way_valid &
-     (ser.way_valid -> ser.way_owner = ref.way_owner) &
+    (SetMatchesRef() &
      forall p : PosId do
-       ser.long_res[p] = ref.long_res[p] & ser.short_res[p] = ref.short_res[p] &
-       ser.live[p] = ref.live[p] & ser.credit[p] = ref.credit[p]
-     endforall);
+       (!ref.way_valid | ref.way_owner != p) ->
+         (ref.long_res[p] = 0 & ref.short_res[p] = 0 & ref.live[p] = 0 & ref.credit[p] = 0)
+     endforall &
+     forall r : RecordId do used[r] = ref.rec_used[r] endforall);
 
 -- The reference keeps the words equal to the sum over its live orders.
 invariant "reference exposure is the sum over live orders"
@@ -781,13 +1113,13 @@ invariant "every open order has its position allocated"
   PipeEmpty() ->
   forall t : TokenId do
     (ref.rec[t].live & !ref.rec[t].closed) ->
-      (ser.way_valid & ser.way_owner = ref.rec[t].pos)
+      (set_ram.valid & set_ram.owner = ref.rec[t].pos)
   endforall;
 
 invariant "no record has two owners"
   PipeEmpty() ->
     ((rec_ram[0].live & rec_ram[1].live) -> rec_ram[0].ptr != rec_ram[1].ptr) &
-    forall t : TokenId do rec_ram[t].live -> ser.rec_used[rec_ram[t].ptr] endforall;
+    forall t : TokenId do rec_ram[t].live -> used[rec_ram[t].ptr] endforall;
 
-invariant "a held report is granted within the bound"
+invariant "a report reaches its own slot within the bound"
   wait_cycles <= HoldBound;
