@@ -273,3 +273,51 @@ or run that covers it. A test that does not exist yet is marked as planned.
      - walker_reuse (a stalled lane, fills freeing swept orders and new orders of other sessions on their
        pointers), walker_random, top_tb_walker_stalled_lane (the same at the top level, and each new order is
        then cancelled by its strategy), top_tb_walker_reports
+
+Model of the retimed pipeline
+-----------------------------
+
+The serializer model was rewritten for the retimed pipeline, with table reads registered beside their macros, the
+report lookup started two cycles ahead of its slot and forwarding over the whole read latency. It confirmed T3
+and T5 of the review of the retimed pipeline and added M7 to M10. None of these is in the RTL yet, which still
+runs the earlier schedule. The cases are written for the retimed RTL and are planned as directed tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 37 9 27 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - M7
+     - A new order is granted in G and a replace of its key in G+6 or G+8. The new order's index insert in G+10
+       lands in the replace's hit select cycle or between its index read and usable data. If the hit select
+       misses it, the replace is rejected as unknown and its account is never read.
+     - serious
+     - The index read keeps the writes from its access until G+3, and the hit select in G+4 also takes the
+       index write of its own cycle. A replace two or four cycles behind the new order stays unsettled.
+     - serializer model, planned: murphi_replace_after_new
+   * - M8
+     - The held writes of T3 are needed on every forwarded table, not only the tags. Two new orders with one
+       token two slots apart are both accepted, and a buy and a sell on one position two slots apart lose the
+       first order's live count and credit used.
+     - serious
+     - The record, index and set state reads keep and merge their writes newest first in the same way as the
+       tag read.
+     - serializer model, planned: murphi_dup_token_slots_apart, murphi_orders_one_position_slots_apart
+   * - M9
+     - A cancel is granted one slot ahead of a full fill. Its pending bit is written in R+7, after the fill has
+       formed its effect in R+6, and the fill frees the record under the pending cancel.
+     - serious
+     - After R+6 the report's record keeps taking the cancel pending bit of later writes until its record free
+       is decided in R+9.
+     - serializer model, murphi_fill_races_cancel (fill in R = G+3)
+   * - M10
+     - T5 as planned replays a report behind a cancel of its key too. A cancel is never rejected for a held
+       report, so a stream of cancels and replaces of one key keeps a fill waiting without bound.
+     - moderate
+     - Only a replace holds or replays a report. A cancel writes only its pending bit, which reaches the report
+       through forwarding up to its record free in R+9.
+     - serializer model, murphi_hold_bound, planned: murphi_hold_replay_bound, murphi_fill_behind_replace

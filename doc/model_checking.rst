@@ -101,69 +101,147 @@ within five minutes and found no error in the part it explored.
 Serializer model
 ----------------
 
-The model (``dv/murphi/serializer.m``) steps the core one clock at a time.
-Orders are granted in even cycles and reports in odd cycles, and every op
-carries its stage. The design side reads and writes tables at the stage
-offsets below and forwards in-flight updates. A reference side applies
-every op at its grant, in slot order. The two are compared at each order
-verdict and whenever the pipeline is empty.
+The model (``dv/murphi/serializer.m``) steps the core one clock at a time
+through the retimed pipeline, in which every table read is registered beside
+its macros before it is used. The RTL does not follow this schedule yet. It
+still runs the earlier one in :doc:`core` and :doc:`order_table`, with the
+index read in stage 1, the record in stage 3 and the state read in G+6. The
+previous version of this model checked that schedule and found M3 to M6 in
+:doc:`design_review`. Its rules keep their meaning here at the new stage
+numbers (see the rules below).
+
+Orders are granted in even cycles. A report is granted at the report arbiter
+two cycles ahead of its own slot, so its lookup starts in R-2 and it is
+serialized in R, one cycle behind the order of its slot. A reference side
+applies every op in serialization order: an order at its grant and a report
+in R. The two sides are compared at each order verdict and whenever the
+pipeline is empty.
 
 .. list-table::
    :header-rows: 1
+   :widths: 14 43 43
 
-   * - Stage
+   * - Cycle
      - Order (from G)
      - Report (from R)
-   * - 2
-     - position tag read
+   * - -2
      -
+     - granted at the report arbiter, lookup starts
+   * - -1
+     -
+     - index accessed
+   * - 1
+     - index accessed, and the set's tag word for a new order
+     - index usable, writes held since R-1 merged
+   * - 2
+     -
+     - hit select: position from the index slot
    * - 3
-     - index and record read, with pending writes
-     - index and record read, with pending writes
+     - index usable, writes held since G+1 merged
+     - record accessed
+   * - 4
+     - hit select: pointer, account and position from the index slot, with
+       the index write of this cycle. Tag word usable, writes held since G+1
+       merged, and it then takes every later write until the verdict
+     -
+   * - 5
+     - record, set state word and account state accessed
+     - set state word and account state accessed
    * - 6
-     - replace terms read for the delta
-     - record effect (fill, settle, close)
+     -
+     - record usable, writes held since R+3 merged; record update and deltas
+       formed and forwarded to younger ops
+   * - 7
+     -
+     - the record takes the cancel pending bit of each later write until R+9
    * - 8
-     - verdict, set hit, allocation, record pointer
-     - exposure applied, position free, record free
+     - serializer first cycle: record and state usable, writes held since
+       G+5 merged
+     - serializer first cycle: state usable, writes held since R+5 merged
+   * - 9
+     - serializer second cycle: takes the write of the report ahead, then
+       verdict, set hit, allocation, record pointer
+     - serializer second cycle: takes the write of the order of its slot,
+       then exposure, position free, record free
    * - 10
-     - record, index and tag write (even cycle)
-     - record write (odd cycle)
+     - record, index and set write (even cycle)
+     - record, index and set write (odd cycle)
+
+Every table the model holds (token index, records, the set word and the free
+list) is written only in stage 10, so orders write in even cycles and reports
+in odd cycles. Reads of the record fall in odd cycles for orders (G+5) and in
+even cycles for reports (R+3), which the model asserts. Index and state reads
+split by phase in the same way.
+
+Each op keeps its own view of every table it reads. A view starts as the RAM
+word at the access. A read in the cycle of a write returns the old word, and
+the write is then one of the held writes. From the access until the word is
+usable the view takes every write to its key (held writes). After that it
+takes every later write as a travelling word, until the op decides. The view
+keeps, of all the updates it is offered, the one of the op nearest ahead of
+it in serialization order, whatever the cycle in which each update arrives,
+so held writes are merged newest first. The key of the index and the record
+is the token, and the key of the set word is the set.
+
+The op in the serializer's second cycle reaches the op behind it as its
+write in stage 10, which that op takes in its own second cycle before it
+decides. This stands for the serializer's forwarding from its write
+register. Besides the writes, the model forwards one update that is not yet
+written: the record update a report forms in R+6, to every younger op that
+has read the record. A report that has formed its effect takes only the
+cancel pending bit from later writes, and passes it on to the ops behind
+it.
 
 What it contains:
 
 - two tokens, two records, two accounts and two positions; both positions
-  fall in one set of one way, so they collide
+  fall in one set of one way, so they collide, and an account's state is
+  held in the set word of its position, because each account has one
+  position
 - new order, replace and cancel; fill, cancel ack, cancel reject, replace
   ack, replace reject and unsolicited cancel
 - the position limit (3) and the account credit limit (3), the set-full,
-  duplicate-token and records-full rejects
-- the report hold with a report waiting at the arbiter, and REPLACE_HELD
+  duplicate-token and records-full rejects, and the rejects for a held
+  report and an unsettled account
+- the report hold at the arbiter and the replay of a report from staging
 - bursts of up to two orders and one report with any gaps between them,
   two bursts after reset, then reset again
 
 A report is presented only when the exchange could send it, as the
 reference stands: fills up to the leaves, answers only after their request
 has left the pipeline, and reports for an idle token. A new order for a
-token with a report waiting is not generated.
+token whose report is staged or in its lookup is not generated.
 
 Properties:
 
 - Every order verdict equals the reference verdict.
-- With the pipeline empty, records, index, set tag and every exposure word
-  equal the reference.
+- With the pipeline empty, records, index, set word and free list equal the
+  reference.
 - The reference words equal the sum over its live orders.
 - With the pipeline empty, every open order has its position allocated to
   its own key, and no record has two owners.
-- An accepted replace used terms that did not change after G+6.
-- A waiting report is granted within six report cycles.
+- An accepted replace read its state at the position of its record.
+- A report reads its state at the position of its record, and no older op
+  changes its record after it has formed its effect, except for the cancel
+  pending bit.
+- At most one record read is issued in a cycle.
+- A staged report passes its own slot within 12 report cycles.
+- Every reachable state has a successor (Rumur deadlock check).
 
 What it leaves out: net position and the free of a position on a non-zero
-net (a position is freed when its last order closes), exposure forwarding
-inside the serializer (its words are loop state, and the exposure
-forwarding proof covers the RAM path), firm total, rate buckets, modes,
-kill, more than one report port, and bursts longer than two orders and one
-report. Token 1 always trades one lot and never replaces.
+net (a position is freed when its last order closes), the firm total, rate
+buckets, modes, kill, the walker's pending bit, more than one report port
+and bursts longer than two orders and one report. With one report in a
+burst, two reports of one key in consecutive slots do not occur, so the
+forwarding of a report's update to the report behind it is in the model
+but not exercised by it. Account state and limits are held with the set word and
+read in G+5 with it, so the model merges them in G+8, a cycle later than
+the account's own single-group read allows. The record is keyed by token,
+so a pointer freed and taken by another key in flight is not modelled.
+Token 1 always trades one lot and never replaces. Stages are fixed, so the
+earlier model's variants that moved the record view limit, the report free
+and the report write (``ViewLimit``, ``ReportFree``, ``ReportWrite``) are
+gone, and the rules they found are kept at fixed stages.
 
 Rules the specification must state
 ----------------------------------
@@ -194,25 +272,51 @@ named in the findings.
   cancel), the walker runs another pass once the current one ends. The
   kill sweep is complete after a pass during which no such bit was cleared.
   The walker skips closed orders.
-- An order's record view takes every update decided by an older op up to
-  G+7, so its verdict at G+8 sees all of them. Forwarding into G+4 only is
-  not enough.
-- Replace terms used in the delta are final at G+6. An older op that
-  changes them later makes the replace fail a structural check instead.
-- A report decides whether to free the record in its second serializer
-  cycle (R+8), after the verdict of the order of its own slot, and the
-  free is forwarded to the order of the next slot (verdict at R+9).
-- Record writes land in slot order: an order writes at G+10 and a report at
-  R+10. Each write carries the updates of every older op decided before it.
-  The only field an older order can change under a younger report of the
-  same key is the cancel pending bit.
-- Hit, allocation and set-full are decided in the serializer from the
-  forwarded tag and valid vector, never from the tag read at G+2.
-- A report for a key is held while a replace for that key, accepted or not,
-  is between its grant and its record write at G+10. Cancels do not hold
-  reports. A replace of a key whose report is held is rejected
-  REPLACE_HELD and does not hold it. A held report is then granted within
-  six report cycles.
+
+The serializer rules below are stated for the retimed pipeline. Where a rule
+of the earlier schedule (M3 to M6) still holds, it is given here at its new
+stage numbers.
+
+- Every table read takes every write to its key from the cycle of its macro
+  access until its data is usable, and merges them in that cycle, newest
+  first in serialization order. A read issued in the cycle of a write
+  returns the old word, so that write is one of the held writes.
+- From the cycle its data is usable until the op decides, the word travels
+  with the op and takes every later write to its key.
+- The index hit select in G+4 takes the index write of its own cycle, which
+  is the insert of a new order of the key three slots ahead.
+- A cancel or replace whose key has a new order granted in G-2 or G-4 has an
+  unsettled account, whatever that order's verdict, and such a replace is
+  rejected ACCOUNT_UNSETTLED. The new order's index write in G+10 comes after
+  the hit select of both.
+- Hit, allocation and set-full are decided in the serializer's second cycle
+  from the tag word read in G+1, as corrected by the held and travelling
+  writes and by the op ahead in the serializer, never from the read alone.
+- An op takes the result of the op ahead of it in the serializer in its own
+  second cycle, from that op's write register. This is how an order sees
+  the report of the slot ahead (including its record free) and a report
+  sees the order of its own slot.
+- A report is granted at the report arbiter in R-2 and reads the index in
+  R-1, its record in R+3 and its set state in R+5, all even cycles. It forms
+  its record update and deltas in R+6 and forwards the update from then to
+  every younger op that has read the record.
+- Once a report has formed its effect, no older op may change its record
+  except for the cancel pending bit, which it takes from later writes until
+  R+9. A report decides the record free in R+9, after the verdict of the
+  order of its own slot.
+- Record, index and set writes land in stage 10, an order in G+10 and a
+  report in R+10, so they are in slot order and split by phase.
+- A report is held at the arbiter in the report cycles G+1 to G+9 of every
+  replace of its key granted in G, except one rejected REPLACE_HELD. A report
+  whose lookup has started when a replace of its key is granted in R-1, the
+  order cycle of its own slot, changes nothing in R and is granted again from
+  staging once the hold of that replace ends, first in R+11. Cancels neither
+  hold nor replay a report, because the report takes their pending bit
+  through forwarding.
+- A replace of a key whose staged report has been held or replayed, whether
+  or not that report's lookup has started again, is rejected REPLACE_HELD and
+  neither holds nor replays it. A staged report is then granted for the last
+  time within seven report cycles.
 
 Findings
 --------
@@ -238,41 +342,62 @@ Findings
        that cancel. The order stays open at the exchange on a killed
        account.
      - ``murphi_kill_cut_cancel.txt``
-   * - serializer, ``ViewLimit = 4``
-     - Two new orders with one token in consecutive slots are both
-       accepted.
-     - ``murphi_dup_token_next_slot.txt``
-   * - serializer, ``ViewLimit = 6``
-     - A fill closes and frees a token at R+8, and a new order for the
-       token in the next order cycle misses the free and is rejected
-       DUP_TOKEN.
-     - ``murphi_reuse_after_free.txt``
-   * - serializer, ``ReportFree = 6``
-     - A full fill in the same slot as a cancel frees the record before the
-       cancel is accepted, and the cancel pending bit lands on a freed
-       record.
+   * - serializer, ``HeldTag = false``
+     - Two new orders for two positions in a set with one free way, four
+       slots apart. The first order's tag write lands in G+2 of the second,
+       before its tag word is usable, and both take the way.
+     - ``murphi_two_misses_slots_apart.txt``
+   * - serializer, ``TravelTag = false``
+     - The same in consecutive slots. The first order's tag write lands in
+       G+8 of the second, after its tag word is usable.
+     - ``murphi_two_misses_one_set.txt``,
+       ``murphi_two_misses_slots_apart.txt``
+   * - serializer, ``HeldRecord = false``
+     - Two new orders with one token two slots apart are both accepted. The
+       first order's record write lands in G+6 of the second.
+     - ``murphi_dup_token_slots_apart.txt``
+   * - serializer, ``TravelRecord = false``
+     - A cancel is granted in R-3, the slot ahead of a full fill. Its
+       pending bit is written in R+7, after the fill formed its effect, and
+       the fill frees the record under the pending cancel.
      - ``murphi_fill_races_cancel.txt``
-   * - serializer, ``ReportFree = 10``
-     - The record free waits for the report's write, and a new order for
-       the token in the next order cycle is rejected DUP_TOKEN.
-     - ``murphi_reuse_after_free.txt``
-   * - serializer, ``ReportWrite = 8``
-     - A fill written at R+8 is overwritten by the cancel of its own slot,
-       written at G+10, and the filled quantity is lost.
-     - ``murphi_fill_races_cancel.txt``
-   * - serializer, ``SetDecideAtRead = true``
-     - Two new orders for two positions in a set with one free way both
-       see it free at the tag read and both are accepted.
-     - ``murphi_two_misses_one_set.txt``
-   * - serializer, ``CancelsHold = true``
-     - A replace and a cancel of one key two cycles apart keep a fill
-       waiting for seven report cycles, and a longer stream holds it
+   * - serializer, ``HeldState = false``
+     - A buy and a sell on one position two slots apart. The first order's
+       set write lands in G+6 of the second, which loses its live count and
+       credit used.
+     - ``murphi_orders_one_position_slots_apart.txt``
+   * - serializer, ``HeldIndex = false``
+     - A replace four slots behind the new order of its key misses the
+       index insert, which lands in its G+2, and is rejected as unknown.
+     - ``murphi_replace_after_new.txt``
+   * - serializer, ``TravelIndex = false``
+     - A replace three slots behind the new order of its key misses the
+       index insert, which lands in its hit select cycle (G+4).
+     - ``murphi_replace_after_new.txt``
+   * - serializer, ``UnsettledRule = false``
+     - A replace in the slot after the new order of its key finds no index
+       entry at its hit select and is rejected, where the serialized order
+       accepts it.
+     - ``murphi_replace_after_new.txt``
+   * - serializer, ``ReplayRule = false``
+     - A fill is granted at the report arbiter in R-2 and a replace of its
+       key in R-1. The fill forms its effect on the old terms in R+6, and the
+       replace then writes new terms under it.
+     - ``murphi_fill_behind_replace.txt``
+   * - serializer, ``NewestFirst = false``
+     - A new order granted in R-1 and a fill in R both write the set word
+       while a new order of R+3 waits for its state read, and the older
+       write wins the merge.
+     - ``murphi_two_writes_one_window.txt``
+   * - serializer, ``CancelsReplay = true``
+     - A replace and a cancel of one key two slots apart keep a fill
+       waiting past seven report cycles, and a longer stream holds it
        longer.
-     - ``murphi_hold_bound.txt``
+     - ``murphi_hold_bound.txt``, ``murphi_hold_replay_bound.txt``
    * - serializer, ``ReplaceHeldRule = false``
      - A second replace granted while the fill waits extends the hold past
-       six report cycles.
-     - ``murphi_hold_bound.txt``
+       seven report cycles.
+     - ``murphi_hold_bound.txt``, ``murphi_hold_replay_bound.txt``
 
 With the default rules the order life model also passes when egress may cut
 walker cancels (``CutWalkerCancels``, 2,816,373 states, 223 s) and when the

@@ -11,7 +11,7 @@ const
   OrdersPerBurst : 2;
   ReportsPerBurst : 1;
   Bursts : 2;  -- bursts after reset, each ending with an empty pipeline
-  HoldBound : 12;  -- report cycles from staging to the report's own slot
+  HoldBound : 7;  -- report cycles from staging to the last grant of a report
 
   -- STAGES
   -- Offsets from the op's serialization cycle, G for an order and R for a
@@ -34,10 +34,9 @@ const
   HeldRecord : true;
   TravelIndex : true;  -- writes merged into the word after it is usable
   TravelTag : true;
-  TravelState : true;
   TravelRecord : true;
   NewestFirst : true;  -- held writes merged newest first
-  SerializerForward : true;  -- second serializer cycle to the first
+  SerializerForward : true;  -- write of the op ahead taken in the second serializer cycle
   EffectForward : true;  -- report record update from R+6 to younger ops
   UnsettledRule : true;  -- replace after a new order of its key two or four cycles ahead
   ReplayRule : true;  -- report behind a replace granted after its lookup started
@@ -58,7 +57,7 @@ type
   OpKind : enum { NEW, REPLACE, CANCEL, FILL, CANCEL_ACK, CANCEL_REJECT,
                   REPLACE_ACK, REPLACE_REJECT, UNSOL_CANCEL };
   View : enum { IX, TAG, ST, RV };
-  Event : enum { WRITE, DECIDE, EFFECT };
+  Event : enum { WRITE, EFFECT };
 
   -- Index entry and order record of one token. The notional of a term is
   -- its quantity, so the credit reservation is the larger term.
@@ -462,7 +461,7 @@ begin
   switch v
   case IX: return TravelIndex;
   case TAG: return TravelTag;
-  case ST: return TravelState;
+  case ST: return true;  -- usable in the first serializer cycle, so nothing travels
   case RV: return TravelRecord;
   endswitch;
 end;
@@ -495,9 +494,8 @@ begin
   switch e
   case WRITE:
     if s < Usable(pipe[y], v) & !Held(v) then return; endif;
-    if s > Usable(pipe[y], v) & !Travel(v) then return; endif;
-  case DECIDE:
-    if s != SerFirst | !SerializerForward then return; endif;
+    if s > Usable(pipe[y], v) & s < SerSecond & !Travel(v) then return; endif;
+    if s = SerSecond & !SerializerForward then return; endif;
   case EFFECT:
     if !EffectForward then return; endif;
   endswitch;
@@ -640,11 +638,6 @@ begin
     undefine o.qty;
     undefine o.unsettled;
   endalias;
-  if accept then
-    OfferYounger(p, RV, DECIDE);
-    OfferYounger(p, TAG, DECIDE);
-    OfferYounger(p, ST, DECIDE);
-  endif;
 end;
 
 procedure ReportEffectStep(p : Slot);
@@ -710,15 +703,12 @@ begin
     undefine o.known;
     undefine o.effect_done;
   endalias;
-  if pipe[p].writes then
-    OfferYounger(p, RV, DECIDE);
-    OfferYounger(p, ST, DECIDE);
-    OfferYounger(p, TAG, DECIDE);
-  endif;
 end;
 
 -- Writes land in stage 10, so orders write in even cycles and reports in
--- odd cycles.
+-- odd cycles. The op behind is then in its second serializer cycle and takes
+-- the write before it decides, which stands for the serializer's own
+-- forwarding from its write register.
 procedure WriteStep(p : Slot);
 begin
   alias o : pipe[p] do
@@ -765,6 +755,29 @@ begin
   endif;
   if report then
     pipe[0] := op;
+  endif;
+
+  -- A view whose update came from an op that has left the pipe takes any
+  -- later update, as one read from the RAM does.
+  if NewestFirst then
+    for p : Slot do
+      if Busy(p) then
+        alias o : pipe[p] do
+          if !isundefined(o.ix_dist) then
+            if p + o.ix_dist >= Slots then o.ix_dist := RamDist; endif;
+          endif;
+          if !isundefined(o.tag_dist) then
+            if p + o.tag_dist >= Slots then o.tag_dist := RamDist; endif;
+          endif;
+          if !isundefined(o.st_dist) then
+            if p + o.st_dist >= Slots then o.st_dist := RamDist; endif;
+          endif;
+          if !isundefined(o.rv_dist) then
+            if p + o.rv_dist >= Slots then o.rv_dist := RamDist; endif;
+          endif;
+        endalias;
+      endif;
+    endfor;
   endif;
 
   -- report reaches its own slot
@@ -819,10 +832,12 @@ end;
 
 -- REPORT HOLD
 
+-- Evaluated before the clock edge, so stage 8 here is the report cycle G+9,
+-- the last one before the replace's record write.
 function Holds(t : TokenId) : boolean;
 begin
   for p : Slot do
-    if Busy(p) then
+    if Busy(p) & Stage(p) <= SerFirst then
       if IsOrder(pipe[p].kind) & pipe[p].token = t & !pipe[p].held then
         if pipe[p].kind = REPLACE | (CancelsReplay & pipe[p].kind = CANCEL) then
           return true;
