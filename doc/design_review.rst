@@ -278,9 +278,10 @@ Model of the retimed pipeline
 -----------------------------
 
 The serializer model was rewritten for the retimed pipeline, with table reads registered beside their macros, the
-report lookup started two cycles ahead of its slot and forwarding over the whole read latency. It confirmed T3
-and T5 of the review of the retimed pipeline and added M7 to M10. None of these is in the RTL yet, which still
-runs the earlier schedule. The cases are written for the retimed RTL and are planned as directed tests.
+report lookup started two cycles ahead of its slot and forwarding over the whole read latency. It confirmed T3 and
+T5 (Architecture review findings, Review of the retimed pipeline) and added M7 to M11. None of these is in the RTL
+yet, which still runs the earlier schedule. The cases are written for the retimed RTL and are planned as directed
+tests.
 
 .. list-table::
    :header-rows: 1
@@ -321,3 +322,11 @@ runs the earlier schedule. The cases are written for the retimed RTL and are pla
      - Only a replace holds or replays a report. A cancel writes only its pending bit, which reaches the report
        through forwarding up to its record free in R+9.
      - serializer model, murphi_hold_bound, planned: murphi_hold_replay_bound, murphi_fill_behind_replace
+   * - M11
+     - A fill of 1 on an order of 2 is serialized in R and a replace to 1 in R+1. The replace's record amounts
+       enter its first serializer cycle in R+9 from the record read in R+6, and the fill's record write lands in
+       R+10, so the replace below the filled quantity is accepted.
+     - serious
+     - A report forms its record update in R+6 and forwards it from then to every younger op that has read the
+       record. In its second serializer cycle an order takes only a record free from the report ahead.
+     - serializer model, planned: murphi_replace_below_filled_after_fill

@@ -37,9 +37,9 @@ Results
      - 81 to 175 s
      - no error
    * - serializer.m
-     - 3,648,877
-     - 4,862,359
-     - 75 to 80 s
+     - 4,283,187
+     - 5,610,213
+     - 218 s
      - no error
 
 Order life model
@@ -159,8 +159,8 @@ pipeline is empty.
        G+5 merged
      - serializer first cycle: state usable, writes held since R+5 merged
    * - 9
-     - serializer second cycle: takes the write of the report ahead, then
-       verdict, set hit, allocation, record pointer
+     - serializer second cycle: takes the set word and any record free of
+       the report ahead, then verdict, set hit, allocation, record pointer
      - serializer second cycle: takes the write of the order of its slot,
        then exposure, position free, record free
    * - 10
@@ -186,6 +186,8 @@ is the token, and the key of the set word is the set.
 The op in the serializer's second cycle reaches the op behind it as its
 write in stage 10, which that op takes in its own second cycle before it
 decides. This stands for the serializer's forwarding from its write
+register. An order takes only the set word and a record free this way,
+because its record amounts enter the first serializer cycle from their
 register. Besides the writes, the model forwards one update that is not yet
 written: the record update a report forms in R+6, to every younger op that
 has read the record. A report that has formed its effect takes only the
@@ -225,16 +227,15 @@ Properties:
   changes its record after it has formed its effect, except for the cancel
   pending bit.
 - At most one record read is issued in a cycle.
-- A staged report passes its own slot within 12 report cycles.
+- A staged report is granted for the last time within seven report cycles
+  of being staged.
 - Every reachable state has a successor (Rumur deadlock check).
 
 What it leaves out: net position and the free of a position on a non-zero
 net (a position is freed when its last order closes), the firm total, rate
-buckets, modes, kill, the walker's pending bit, more than one report port
-and bursts longer than two orders and one report. With one report in a
-burst, two reports of one key in consecutive slots do not occur, so the
-forwarding of a report's update to the report behind it is in the model
-but not exercised by it. Account state and limits are held with the set word and
+buckets, modes, kill, the walker's pending bit, more than one report port,
+internal releases from egress, and bursts longer than two orders and one
+report. Account state and limits are held with the set word and
 read in G+5 with it, so the model merges them in G+8, a cycle later than
 the account's own single-group read allows. The record is keyed by token,
 so a pointer freed and taken by another key in flight is not modelled.
@@ -294,8 +295,10 @@ stage numbers.
   writes and by the op ahead in the serializer, never from the read alone.
 - An op takes the result of the op ahead of it in the serializer in its own
   second cycle, from that op's write register. This is how an order sees
-  the report of the slot ahead (including its record free) and a report
-  sees the order of its own slot.
+  the set word and the record free of the report of the slot ahead, and a
+  report sees the order of its own slot. An order's record amounts are
+  final in G+8, so the record update of that report must reach the order
+  from the report's R+6, not from its write.
 - A report is granted at the report arbiter in R-2 and reads the index in
   R-1, its record in R+3 and its set state in R+5, all even cycles. It forms
   its record update and deltas in R+6 and forwards the update from then to
@@ -317,6 +320,28 @@ stage numbers.
   or not that report's lookup has started again, is rejected REPLACE_HELD and
   neither holds nor replays it. A staged report is then granted for the last
   time within seven report cycles.
+
+Some of these were choices rather than fixes, where the architecture leaves
+the detail open. We made them as follows, and the model passes with them:
+
+- The report lead is two cycles. The report's index read in R-1, record read
+  in R+3 and state read in R+5 fall in even cycles, and its record is usable
+  in R+6, which leaves R+6 and R+7 for its deltas. So exactly one order, the
+  one of its own slot, is granted after its lookup starts and serialized
+  ahead of it.
+- The position tags are several groups at full size, so the tag word is
+  usable in G+4, three cycles after its access.
+- A forwarded update replaces the whole word of its key. Among several, the
+  one of the op nearest ahead in serialization order wins.
+- A replace's hold ends with the report cycle G+9, so a replayed report is
+  granted again in R+11 at the earliest.
+- REPLACE_HELD covers a staged report that has been held or replayed also
+  while its lookup runs again, so a replace granted in the cycle after that
+  lookup starts does not replay it a second time.
+- Cancels neither hold nor replay reports (see M10 in
+  :doc:`design_review`). The replay rule of the architecture (Lapwing-PTR
+  architecture, Order timing) also names cancels, and this is the one place
+  where the model departs from it.
 
 Findings
 --------
@@ -384,6 +409,17 @@ Findings
        key in R-1. The fill forms its effect on the old terms in R+6, and the
        replace then writes new terms under it.
      - ``murphi_fill_behind_replace.txt``
+   * - serializer, ``SerializerForward = false``
+     - A fill frees a token in R+9, and a new order for the token granted in
+       R+1 misses the free in its second serializer cycle and is rejected
+       DUP_TOKEN.
+     - ``murphi_reuse_after_free.txt``
+   * - serializer, ``EffectForward = false``
+     - A fill of 1 on an order of 2 in R, and a replace to 1 in R+1. The
+       replace's record amounts are final in R+9, before the fill's record
+       write, so it is accepted where the serialized order rejects it
+       REPLACE_BELOW_FILLED.
+     - ``murphi_replace_below_filled_after_fill.txt``
    * - serializer, ``NewestFirst = false``
      - A new order granted in R-1 and a fill in R both write the set word
        while a new order of R+3 waits for its state read, and the older
@@ -398,6 +434,10 @@ Findings
      - A second replace granted while the fill waits extends the hold past
        seven report cycles.
      - ``murphi_hold_bound.txt``, ``murphi_hold_replay_bound.txt``
+
+With ``HoldBound = 6`` the serializer model fails on a fill granted in L and
+replayed behind a replace granted in L+1, which is granted for the last time
+in its seventh report cycle, so the bound of seven is exact.
 
 With the default rules the order life model also passes when egress may cut
 walker cancels (``CutWalkerCancels``, 2,816,373 states, 223 s) and when the

@@ -538,6 +538,12 @@ begin
           endif;
         endfor;
       endif;
+    elsif IsOrder(pipe[y].kind) & s = SerSecond & pipe[x].data.live then
+      -- The record amounts enter the first serializer cycle from their
+      -- register, so in its second cycle an order takes only a record free
+      -- from the report ahead. Every other change must have reached it by
+      -- G+8.
+      pipe[y].rv_dist := cur;
     else
       pipe[y].view := pipe[x].data;
     endif;
@@ -926,8 +932,7 @@ begin
   op.ix_writes := false;
 end;
 
--- Order cycle: the order is granted, and the report cycle that follows
--- grants the staged report if nothing holds it.
+-- Order cycle, with or without a grant
 procedure OrderCycle(grant : boolean; var op : Op);
 begin
   if grant then orders_left := orders_left - 1; endif;
