@@ -317,7 +317,8 @@ tests.
      - serializer model, murphi_fill_races_cancel (fill in R = G+3)
    * - M10
      - T5 as planned replays a report behind a cancel of its key too. A cancel is never rejected for a held
-       report, so a stream of cancels and replaces of one key keeps a fill waiting without bound.
+       report, so a replace and a cancel of one key two slots apart keep a fill waiting past seven report
+       cycles, and a longer stream holds it longer.
      - moderate
      - Only a replace holds or replays a report. A cancel writes only its pending bit, which reaches the report
        through forwarding up to its record free in R+9.

@@ -18,7 +18,9 @@ we measured it the same way on the shared 8-core machine with two threads::
 The checker exits non-zero and prints a trace when a property fails. To
 rerun a counterexample, copy the model, change the one constant named in the
 findings below, and run it the same way. Run times vary with the load on the
-machine, and the table gives the range of our runs.
+machine, and the table gives the range of our runs. Our serializer runs were
+made with the machine loaded by other jobs (load average above 20 on 8
+cores).
 
 Results
 -------
