@@ -18,9 +18,9 @@ we measured it the same way on the shared 8-core machine with two threads::
 The checker exits non-zero and prints a trace when a property fails. To
 rerun a counterexample, copy the model, change the one constant named in the
 findings below, and run it the same way. Run times vary with the load on the
-machine, and the table gives the range of our runs. Our serializer runs were
-made with the machine loaded by other jobs (load average above 20 on 8
-cores).
+machine, and the table gives the range of our runs. Our runs of the retimed
+serializer model were made with the machine loaded by other jobs (load
+average between 12 and 25 on 8 cores).
 
 Results
 -------
@@ -36,12 +36,12 @@ Results
    * - order_life.m
      - 2,805,531
      - 11,110,371
-     - 81 to 175 s
+     - 50 to 175 s
      - no error
    * - serializer.m
      - 4,283,187
      - 5,610,213
-     - 218 s
+     - 148 to 218 s
      - no error
 
 Order life model
