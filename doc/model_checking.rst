@@ -441,6 +441,14 @@ With ``HoldBound = 6`` the serializer model fails on a fill granted in L and
 replayed behind a replace granted in L+1, which is granted for the last time
 in its seventh report cycle, so the bound of seven is exact.
 
+The cases found by the earlier version of the serializer model keep their
+expected outcome at the ports under the retimed schedule, with one
+exception. ``murphi_hold_bound.txt`` states the hold bound of the current
+schedule, and ``murphi_hold_replay_bound.txt`` gives it for the retimed
+pipeline. In ``murphi_dup_token_next_slot.txt`` the first order's record
+write lands in G+8 of the second, the cycle in which its record becomes
+usable, so no single rule above breaks it in the retimed model.
+
 With the default rules the order life model also passes when egress may cut
 walker cancels (``CutWalkerCancels``, 2,816,373 states, 223 s) and when the
 exchange may reject a cancel of an open order
