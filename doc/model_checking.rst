@@ -151,7 +151,7 @@ pipeline is empty.
      - set state word and account state accessed
    * - 6
      -
-     - record usable, writes held since R+3 merged; record update and deltas
+     - record usable, writes held since R+3 merged. Record update and deltas
        formed and forwarded to younger ops
    * - 7
      -
@@ -198,12 +198,11 @@ it.
 
 What it contains:
 
-- two tokens, two records, two accounts and two positions; both positions
-  fall in one set of one way, so they collide, and an account's state is
-  held in the set word of its position, because each account has one
-  position
-- new order, replace and cancel; fill, cancel ack, cancel reject, replace
-  ack, replace reject and unsolicited cancel
+- two tokens, two records, two accounts and two positions. Both positions
+  fall in one set of one way, so they collide. An account's state is held
+  in the set word of its position, because each account has one position
+- new order, replace and cancel, and the reports fill, cancel ack, cancel
+  reject, replace ack, replace reject and unsolicited cancel
 - the position limit (3) and the account credit limit (3), the set-full,
   duplicate-token and records-full rejects, and the rejects for a held
   report and an unsettled account
