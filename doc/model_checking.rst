@@ -243,7 +243,10 @@ so a pointer freed and taken by another key in flight is not modelled.
 Token 1 always trades one lot and never replaces. Stages are fixed, so the
 earlier model's variants that moved the record view limit, the report free
 and the report write (``ViewLimit``, ``ReportFree``, ``ReportWrite``) are
-gone, and the rules they found are kept at fixed stages.
+gone, and the rules they found are kept at fixed stages. Its
+``SetDecideAtRead`` and ``CancelsHold`` are now ``TravelTag`` and
+``CancelsReplay``. The instrument slots and reference prices, read in G+1,
+are not modelled.
 
 Rules the specification must state
 ----------------------------------
