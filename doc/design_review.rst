@@ -331,3 +331,112 @@ tests.
      - A report forms its record update in R+6 and forwards it from then to every younger op that has read the
        record. In its second serializer cycle an order takes only a record free from the report ahead.
      - serializer model, planned: murphi_replace_below_filled_after_fill
+
+Review of the retimed schedule
+------------------------------
+
+One reviewer, who had no part in the retimed plan, read the requirements against the serializer sections of the
+model checking notes and the model of the retimed pipeline above, and worked each case below through the retimed
+cycle table. The RTL does not run this schedule yet, so every test named here is still to be written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 37 9 27 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R-T1
+     - Orders now read the instrument slots and reference prices in G+1, an odd cycle, while the feed and the
+       host commands still use these single-port tables in report cycles. At full load, with orders granted in
+       98, 100 and 102, a feed update with H\ :sub:`f` = 98 looks up its slots in X = 99 and writes its price in
+       101, the cycles in which the orders of 98 and 100 read. One of each pair loses the port. Even with the
+       port shared, the order of 100 reads in the cycle of the write and gets the old price, although Control
+       timing gives the new one to every order with G ≥ X+1. The host steps of ``TBL_REFPRICE`` and
+       ``TBL_MOVE_INST`` in X\ :sub:`h`, X\ :sub:`h`\ +2 and X\ :sub:`h`\ +4 meet the order reads in the same way.
+     - serious
+     - The feed lookup and price write and every host step of the instrument tables move to even cycles, which
+       orders now leave free. A write in an even cycle X\ :sub:`w` is then seen by every order with G ≥
+       X\ :sub:`w`, and Serialization, Control timing and Reference price feed must give the new offsets. The
+       order read should stay in G+1. Read in G+2, its data is usable in G+5, and the collar in fraction mode
+       (slot match, partial products, reduction and a 64-bit compare over two stages) ends in G+9, the cycle in
+       which the verdict is formed.
+     - planned: feed_phase_full_load (a feed update every two cycles and ``TBL_REFPRICE`` and
+       ``TBL_MOVE_INST`` commands on the instruments of orders granted in every slot, the price each order used
+       checked against the new offsets), and an assertion in the instrument table wrapper that no feed or host
+       access falls in a cycle with an order read
+   * - R-T2
+     - The serializer model keys the token index view by token, and the rules give no other key. An insert
+       picks its slot from the occupancy of both candidate buckets, which other tokens change. Tokens A and B of
+       one session have the same two candidate buckets, with seven valid slots in sub-table 0 and eight in
+       sub-table 1. New order A is granted in G and inserts into slot 7 of the sub-table 0 bucket in G+10. New
+       order B, granted in G+2, read the buckets in G+3 and does not take A's write, so it picks slot 7 as well
+       and overwrites A's entry in G+12. A keeps its reservation but can no longer be found, so its cancel gets
+       UNKNOWN_TOKEN and its reports change nothing. The serialized outcome is INDEX_FULL for B. The other way
+       round, a report one slot ahead removes an entry from a full bucket in R+10, and the next order is
+       rejected INDEX_FULL, although Token index and records lets order k+1 use a slot freed by report k.
+     - serious
+     - The index view of a new order is keyed by bucket (sub-table and bucket). It holds and carries every
+       insert and removal in its two buckets, newest first, and the slot is chosen in the serializer second
+       cycle, where the index write of the op ahead is taken from its write register together with its record
+       free.
+     - planned: serializer model variant in which two tokens share one bucket of one slot, otab_index_collide
+       (token pairs with equal candidate buckets found from the CRC-32C, new orders one to four slots apart
+       with one free slot, and a removal one slot ahead of a new order to a full bucket)
+   * - R-T3
+     - An accepted replace Y of key K is cut at egress, and its internal release is granted at the report
+       arbiter in 101, so its lookup starts. A replace X1 of K, rejected REPLACE_PENDING because Y is pending, is
+       granted in 102. The release was not blocked in 101, so X1 is not REPLACE_HELD and opens a window, and the
+       release must change nothing in 103 and be granted again after report cycle 111. The plan replays from
+       staging, but a release has no staging register. If the release queue pops it at its grant, it is lost,
+       and Y's new terms stay reserved with replace pending for good. If it stays at the head, it is granted
+       again in 113, and a replace X2 of K granted in 114 again finds no blocked release and replays it. A
+       strategy that repeats this every sixth slot holds the release without bound. The release queue (4
+       requests) fills behind it, no further late abort is taken, and every lane holding a cut message stays
+       held.
+     - serious
+     - A release stays at the head of the release queue until its last grant. The REPLACE_HELD rule for a
+       staged report that has been held or replayed applies to a release in the same way, also while its lookup
+       runs again, so a release is replayed or held at most once.
+     - planned: serializer model variant with one internal release and replaces of its key in every order
+       cycle, top_tb_release_replay (a cut replace, then a replace of its key in the order cycle after each
+       grant of the release)
+   * - R-T4
+     - A report fixes its pointer and position in R+2 from the index word merged in R+1, so it sees only the
+       inserts of new orders granted up to R-9. New order N for token T is granted in 100 and accepted, and a
+       report for T is granted at the report arbiter in 105 and serialized in 107. Its hit select in 109 comes
+       before N's insert in 110, so it is counted as UNKNOWN_TOKEN and N stays live. Serialization in the
+       interface specification exempts only new orders granted in R-1, R-3 and R-5, so the reference model
+       closes N. The serializer model never presents a report for a token whose new order is in flight, so it
+       cannot find this.
+     - moderate
+     - Add R-7 to the exception in Serialization when the retimed schedule is adopted. A genuine report is not
+       affected, because the exchange sees beat 0 of the order in G+3 at the earliest, and a report it sends
+       after that is serialized in G+11 at the earliest.
+     - planned: serializer model variant that presents reports for a token whose new order is in flight,
+       top_tb_report_before_insert (reports for the token of a new order granted 1 to 11 cycles ahead of the
+       report's slot)
+   * - R-T5
+     - A report whose lookup started in R-2 is replayed behind a replace granted in R-1, whose hold ends with
+       report cycle R+8. The rules and the decisions in the model checking notes give its new grant as R+11 at
+       the earliest, which is an order cycle. The model grants it at the arbiter in R+10 and serializes it in
+       R+12, and that is the cycle that makes the bound of seven report cycles exact (grant in L, replace in L+1,
+       last grant in L+12).
+     - minor
+     - State R+10 for the new grant at the arbiter, serialized in R+12, in both places.
+     - planned: murphi_hold_replay_bound, with the cycle of the last grant checked
+   * - R-T6
+     - The rules state that a staged report is granted for the last time within seven report cycles. That
+       holds in the model, which has one report port and no release. At the ports, eight report ports stage a
+       report in the same cycle with the report pointer at 0, and port 7 gets its first grant in the eighth
+       report cycle with no replace anywhere. With a replace of its key in the order cycle after that grant, it
+       is replayed and must then win the arbiter again. A top-level check written from the rule fails on
+       correct RTL.
+     - minor
+     - Give the seven report cycles as the bound of the model with one port. At the ports, a report waits at
+       most one hold window or replay, plus the round-robin wait before each of its grants, in which releases
+       take report cycles ahead of session reports.
+     - planned: top_tb_report_hold_ports (all eight report ports loaded, a replace of one key after each grant
+       of its report, wait measured against the restated bound)
