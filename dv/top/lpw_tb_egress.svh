@@ -1366,6 +1366,291 @@ task automatic test_egress_drop_then_cut();
   check_state(4);
 endtask
 
+// STALL CUT TO THE CYCLE
+// The lane counts every cycle from the one after it took a beat from the queue in which the next
+// beat of its message is not in the queue, and loads the cut beat in the L-th such cycle, or later
+// in the first cycle in which its output register is empty or its beat is taken. A beat that is in
+// the queue in the L-th cycle is taken and no cut is made.
+task automatic stall_cut_expect(int port, longint seq, longint expected, string name);
+  if (!left_lane(port, seq)) begin
+    error($sformatf("%s: port %0d message %0d never left", name, port, seq));
+  end else if (egress_done_seen[key_of(port, seq)] != expected) begin
+    error($sformatf("%s: cut beat taken in %0d, expected %0d (%0d cycles off)", name,
+                    egress_done_seen[key_of(port, seq)], expected,
+                    egress_done_seen[key_of(port, seq)] - expected));
+  end
+endtask
+
+// Sets the session's tready for the next cycle, after the testbench cycle has drawn it.
+task automatic session_ready_next(int session, bit ready);
+  #0.1;
+  sess[session].ready_pct = ready ? 100 : 0;
+  sess[session].ready_run = 0;
+  sess[session].ready = ready;
+endtask
+
+task automatic test_egress_stall_cut();
+  localparam int Limit = 20;
+  lpw_tb_msg_t msg;
+  longint seq, header, grant, load3, arrive4, taken3, sent4, release_at, take4, expected;
+  longint seen_beats;
+  int cut_count, whole_count, late_aborts;
+  int offsets[3] = '{-2, 0, 3};
+  directed_setup(4);
+  reg_write(RegStallLimit, Limit);
+  for (int s = 0; s < 8; s++) sess[s].ready_pct = 100;
+  drain();
+  foreach (lane_prev_cut[lane]) lane_prev_cut[lane] = 0;
+  late_aborts = int'(lpw_model_reject_count(RSN_LATE_ABORT));
+
+  // Lane caught up with its port, session ready. Beat 3 is loaded in T = G + 5 and beat 4 reaches
+  // the queue two cycles after the port takes it, so the message is cut exactly when that is
+  // later than T + L, with the cut beat valid in T + L + 1.
+  cut_count = 0;
+  whole_count = 0;
+  for (int lead = 0; lead < 2; lead++) begin
+    for (int gap = Limit + 1; gap <= Limit + 5; gap++) begin
+      bit accept;
+      bit cut;
+      accept = gap % 2 == 1;
+      even_cycle();
+      repeat (lead) @(negedge clk);
+      msg = make_order(MSG_NEW, 2, 0, 0, dir_token++, 100, accept ? 5 : 0, 10, client_of(0));
+      msg.gaps[4] = gap;
+      header = header_end[0];
+      seq = send_msg(0, msg);
+      while (header_end[0] == header) @(negedge clk);
+      #0.1;
+      header = header_end[0];
+      grant = order_grant_of(header);
+      load3 = grant + 5;
+      arrive4 = header + gap + 3;
+      cut = arrive4 > load3 + Limit;
+      if (cut) lpw_model_mark_stalled(0);
+
+      // port and lane timing of beats 3 and 4
+      seen_beats = 0;
+      taken3 = -1;
+      sent4 = -1;
+      while (cycle < header + gap + 40) begin
+        @(negedge clk);
+        #0.1;
+        if (sent4 < 0 && strat[0].beat == 5 && strat[0].current.beats[0][63:32] == msg.beats[0][63:32])
+          sent4 = cycle;
+        if (sess[2].rx_open && sess[2].rx_beats.size() != seen_beats) begin
+          seen_beats = sess[2].rx_beats.size();
+          if (seen_beats == 4 && taken3 < 0) taken3 = cycle;
+        end
+      end
+      drain();
+      if (taken3 != load3 + 1)
+        error($sformatf("stall cut: beat 3 of port 0 message %0d taken in %0d, expected G + 6 = %0d",
+                        seq, taken3, load3 + 1));
+      if (sent4 != header + gap + 1)
+        error($sformatf("stall cut: beat 4 sent in %0d, the test expects %0d", sent4, header + gap + 1));
+      expect_reason(0, seq, accept ? RSN_ACCEPT : RSN_QTY_ZERO, accept);
+      if (cut) begin
+        cut_count++;
+        stall_cut_expect(0, seq, load3 + Limit + 1, $sformatf("stall cut, gap %0d", gap));
+        if (accept) late_aborts++;
+      end else begin
+        whole_count++;
+      end
+    end
+  end
+  $display("stall cut: %0d tails cut and %0d kept with the lane caught up", cut_count, whole_count);
+  if (cut_count == 0 || whole_count == 0) error("stall cut: the sweep did not reach both sides of the limit");
+  expect_late_aborts(late_aborts, "stall cut, ready session");
+
+  // Last beat held on the session port. Beats 0 to 4 wait behind a held session, which then takes
+  // beats 0 to 3 in R to R + 3 and beat 4 in X, so the lane loads beat 4 in T = R + 3.
+  foreach (offsets[i]) begin
+    bit accept;
+    accept = i != 1;
+    hold_session(3, 1);
+    msg = make_order(MSG_NEW, 3, 1, 0, dir_token++, 100, accept ? 5 : 0, 10, client_of(1));
+    msg.stall = 1;
+    msg.stall_at = 4;
+    seq = send_msg(1, msg);
+    while (!strat[1].stalled()) @(negedge clk);
+    lpw_model_mark_stalled(1);
+    repeat (40) @(negedge clk);
+    if (!sess_tvalid[3]) error("stall cut: lane 3 shows no beat 0 while its session is held");
+    release_at = cycle + 1;
+    session_ready_next(3, 1);
+    while (cycle < release_at + 3) @(negedge clk);
+    session_ready_next(3, 0);
+    take4 = release_at + 3 + Limit + offsets[i];
+    while (cycle < take4 - 1) @(negedge clk);
+    session_ready_next(3, 1);
+    expected = (take4 > release_at + 3 + Limit ? take4 : release_at + 3 + Limit) + 1;
+    repeat (Limit + 20) @(negedge clk);
+    strat[1].release_stall = 1;
+    drain();
+    if (sess[3].rx_body_end != take4 && left_lane(1, seq))
+      error($sformatf("stall cut: beat 4 taken in %0d, the test expects %0d", sess[3].rx_body_end,
+                      take4));
+    expect_reason(1, seq, accept ? RSN_ACCEPT : RSN_QTY_ZERO, accept);
+    stall_cut_expect(1, seq, expected, $sformatf("stall cut, beat 4 taken at T + L %0s%0d",
+                                                 offsets[i] < 0 ? "" : "+ ", offsets[i]));
+    if (accept) late_aborts++;
+  end
+  expect_late_aborts(late_aborts, "stall cut");
+  reg_write(RegStallLimit, 256);
+  check_state(4);
+  close_all();
+  check_state(4);
+endtask
+
+// BEATS HELD BY A LANE
+// A lane holds one beat of its message, in its output register, and pops the next one only when
+// that register is empty or its beat is taken. With the session held, a port therefore takes the
+// queue's 8 beats, beat 0 in the lane and one beat in its input register, whatever the messages.
+task automatic test_egress_lane_hold();
+  longint start_beats, taken;
+  longint seqs[$];
+  int shapes[3] = '{0, 1, 2};
+  directed_setup(4);
+  egress_monitor_start();
+  foreach (shapes[shape]) begin
+    int session, port;
+    session = 1 + 3 * shape;
+    port = shape + 2;
+    hold_session(session, 1);
+    repeat (4) @(negedge clk);
+    start_beats = egress_beats[port];
+    seqs.delete();
+    for (int i = 0; i < 3; i++) begin
+      case (shape)
+        0: seqs.push_back(send_new(port, session, i % 2, 0, dir_token++, 100, 5, 10));
+        1: seqs.push_back(send_cancel(port, session, dir_token++));
+        default: seqs.push_back(send_msg(port, tail_cut(port, session, dir_token++, 4, 5)));
+      endcase
+    end
+    repeat (200) @(negedge clk);
+    taken = egress_beats[port] - start_beats;
+    $display("lane hold: port %0d took %0d beats with session %0d held", port, taken, session);
+    if (!(strat_tvalid[port] && !strat_tready[port]))
+      error($sformatf("lane hold: port %0d is not stalled with session %0d held", port, session));
+    if (taken != EgressQueueBeats + 2)
+      error($sformatf("lane hold: port %0d took %0d beats, expected the queue's %0d, one in lane %0d and one in the input register",
+                      port, taken, EgressQueueBeats, session));
+    if (!sess_tvalid[session]) error($sformatf("lane hold: lane %0d shows no beat 0", session));
+    hold_session(session, 0);
+    drain();
+    expect_session_order(port, seqs, "lane hold");
+    foreach (seqs[i]) if (!left_lane(port, seqs[i])) error($sformatf("lane hold: port %0d message %0d lost", port, seqs[i]));
+  end
+  check_state(4);
+  close_all();
+  check_state(4);
+endtask
+
+// RESET IN THE MIDDLE OF A REJECT OR AN AUDIT RECORD
+// The reject or audit stream takes beat 0 of a record and then holds tready low, so beat 1 waits
+// when the reset comes. A third round adds a session port and a strategy port mid message. Nothing
+// of the broken records may show after the reset, and the first reject and record after it start
+// on time.
+task automatic reject_ready_pulse(int port);
+  #0.1;
+  rej_ready_next[port] = 1;
+endtask
+
+task automatic audit_ready_pulse();
+  #0.1;
+  aud_ready_next = 1;
+endtask
+
+task automatic test_egress_reset_mid_record();
+  lpw_tb_msg_t msg;
+  longint seq, rejected;
+  int waited;
+  bit mid_reject, mid_audit, mid_session;
+  directed_setup(4);
+  for (int round = 0; round < 3; round++) begin
+    mid_reject = round != 1;
+    mid_audit = round != 0;
+    mid_session = round == 2;
+    for (int s = 0; s < 8; s++) hold_session(s, 0);
+    void'(send_new(4, 6, 0, 0, dir_token++, 100, 5, 10));
+    drain();
+
+    if (mid_session) begin
+      msg = make_order(MSG_NEW, 1, 0, 0, dir_token++, 100, 5, 10, client_of(7));
+      msg.stall = 1;
+      msg.stall_at = 1;
+      void'(send_msg(7, msg));
+      void'(send_new(1, 5, 0, 0, dir_token++, 100, 5, 10));
+      waited = 0;
+      while (!(sess[5].rx_open && sess[5].rx_beats.size() >= 3) && waited < 400) begin
+        @(negedge clk);
+        waited++;
+      end
+      hold_session(5, 1);
+    end
+    if (mid_audit) aud_ready_pct = 0;
+    if (mid_reject) rej_ready_pct[4] = 0;
+    rejected = send_new(4, 6, 0, 0, dir_token++, 100, 0, 10);
+    waited = 0;
+    while (!((!mid_reject || rej_tvalid[4]) && (!mid_audit || aud_tvalid)) && waited < 400) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (mid_reject) reject_ready_pulse(4);
+    if (mid_audit) audit_ready_pulse();
+    repeat (6) @(negedge clk);
+    #0.2;
+    if (mid_reject && !(rej_tvalid[4] && rej_rx[4].size() == 1))
+      error($sformatf("reset mid record %0d: reject of port 4 not part-way (valid %0d, %0d beats taken)",
+                      round, rej_tvalid[4], rej_rx[4].size()));
+    if (mid_audit && !(aud_tvalid && aud_rx.size() == 1))
+      error($sformatf("reset mid record %0d: audit record not part-way (valid %0d, %0d beats taken)",
+                      round, aud_tvalid, aud_rx.size()));
+    if (mid_session && !(sess[5].rx_open && sess[5].rx_beats.size() < 8 && sess_tvalid[5]))
+      error($sformatf("reset mid record %0d: session 5 not mid message", round));
+    if (mid_session && !strat[7].stalled()) error($sformatf("reset mid record %0d: port 7 not mid message", round));
+
+    @(posedge clk);
+    #0.3;
+    rst_ni = 1'b0;
+    #0.2;
+    if (sess_tvalid != 0 || rej_tvalid != 0 || aud_tvalid || strat_tready != 0 || rpt_tready != 0 ||
+        ref_tready || axil_awready || axil_wready || axil_arready || axil_bvalid || axil_rvalid)
+      error($sformatf(
+            "reset mid record %0d: outputs still high after rst_ni fell (session valid %b, reject valid %b, audit valid %0d)",
+            round, sess_tvalid, rej_tvalid, aud_tvalid));
+    aud_ready_pct = 100;
+    for (int p = 0; p < 8; p++) rej_ready_pct[p] = 100;
+    for (int s = 0; s < 8; s++) hold_session(s, 0);
+    apply_reset_keep_offer();
+    for (int s = 0; s < 8; s++) hold_session(s, 0);
+    while (!lpw_model_started()) @(negedge clk);
+    if (!first_access_done) error($sformatf("reset mid record %0d: first access not checked", round));
+
+    // The cancels offered in cycle 0 complete their headers in cycle 3, so the first verdict is in
+    // cycle 15 and no reject or audit beat may show before cycle 16.
+    while (cycle <= start_cycle + 15) begin
+      if (rej_tvalid != 0 || aud_tvalid)
+        error($sformatf("reset mid record %0d: reject valid %b, audit valid %0d in cycle %0d after reset",
+                        round, rej_tvalid, aud_tvalid, cycle - start_cycle));
+      @(negedge clk);
+    end
+    repeat (20) @(negedge clk);
+    directed_setup(4);
+
+    // a reject and a record from an empty FIFO, both due in V + 1
+    seq = send_new(4, 6, 0, 0, dir_token++, 100, 0, 10);
+    drain();
+    expect_reason(4, seq, RSN_QTY_ZERO, 0);
+    egress_first_seen.delete();
+    egress_done_seen.delete();
+    egress_latency_seen.delete();
+    first_beat_probe($sformatf("reset mid record %0d", round));
+    close_all();
+    check_state(4);
+  end
+endtask
+
 task automatic run_egress_test(string name, output bit found);
   found = 1;
   case (name)
@@ -1388,6 +1673,9 @@ task automatic run_egress_test(string name, output bit found);
     "egress_abort_depth": test_egress_abort_depth();
     "egress_drop_consecutive": test_egress_drop_consecutive();
     "egress_drop_then_cut": test_egress_drop_then_cut();
+    "egress_stall_cut": test_egress_stall_cut();
+    "egress_lane_hold": test_egress_lane_hold();
+    "egress_reset_mid_record": test_egress_reset_mid_record();
     default: found = 0;
   endcase
 endtask
