@@ -544,6 +544,11 @@ A port *p* is eligible in *G* when it has reject credit and the audit FIFO has s
   beat is transferred. ``inflight_all`` is the number of messages of every port granted before *G* whose *V* ≥
   *G*. The margin of 2 is this message's record plus one time-base record.
 
+Both conditions use the counts at the start of *G* and carry no margin for the cycle in which they are formed.
+Egress registers the reject credit in *G* - 1 from the counts that it will hold at the start of *G*. No grant
+falls in the odd cycle *G* - 1, and every verdict, reject push, late-abort push and reject transfer of that cycle
+is known in it, so the registered credit equals the rule above in every even cycle.
+
 Every message takes a slot and gets a verdict, including a message with a bad type, a bad session or a framing
 fault. A port that stays eligible waits at most seven slots after its header is staged, not counting slots left
 empty for a readback, and at most one slot in five is left empty. Counted from *H*, a port's second header also
@@ -620,46 +625,52 @@ reason are not forwarded, and their beats are discarded. Every other message is 
 then rejected, which leaves with ``tuser`` set.
 
 Each (port, session) queue streams its messages in grant order, one at a time. The queues of one port are
-independent, so a message that waits for a busy lane holds back only the later messages of its own queue. Queue
-(*p*, *s*) requests lane *s* when its oldest granted message that has not started is forwarded, its beat 0 is in
-the queue, and no earlier message of the queue is being discarded. A message that is not forwarded is discarded
-once it reaches the head of its queue, at the rate given below. A lane that is idle, or releases a final beat as
-stated below, picks one request by round robin over nine requesters, the queues of ports 0 to 7 and its own walker cancel queue as number 8. Each lane has a pointer, 0
-after reset, and the pick is the first requester in the order pointer, pointer + 1, ... (mod 9). The pointer
-then becomes the pick plus 1 (mod 9) for a port and 0 for the cancel queue. While a kill is active, a cancel
-request wins over every port.
+independent, so a message that waits for a busy lane holds back only the later messages of its own queue. The
+grant reaches egress through a register, in *G* + 1, and every rule below counts from that registered grant.
+From *G* + 2, queue (*p*, *s*) requests lane *s* when its oldest granted message that has not started is
+forwarded, its beat 0 is in the queue, and no earlier message of the queue is being discarded. A message that is
+not forwarded is discarded once it reaches the head of its queue, at the rate given below. A lane that is idle,
+or releases a final beat as stated below, picks one request by round robin over nine requesters, the queues of
+ports 0 to 7 and its own walker cancel queue as number 8. Each lane has a pointer, 0 after reset, and the pick is
+the first requester in the order pointer, pointer + 1, ... (mod 9). The pointer then becomes the pick plus 1
+(mod 9) for a port and 0 for the cancel queue. In a cycle *c* in which some target was killed in *c* - 2 (see
+the kill walker), a cancel request wins over every port.
 
-A message started in cycle *S* has beat 0 valid on the session port in *S* + 2. The earliest start is *S* = *G* +
-1, so when neither the lane nor the queue holds anything earlier, beat 0 is valid in *G* + 3. With header beats
-transferred back to back from *F*, this is *F* + 7 or *F* + 8. Later beats follow one per cycle as they arrive and
-as the session accepts them. The final beat is held until the verdict. It is valid on the session port from *V* +
-1, or from the cycle after it reached the lane if that is later, with ``tuser`` = 1 if the verdict is a reject. A
-lane starts its next message in the cycle in which the final beat of the current one is released, that is, loaded
-with its verdict known or given its verdict in that cycle. The next message's beat 0 is then valid one cycle after
-the final beat at the earliest. In a cycle in which the lane takes the final beat from the queue of port *p*, that
-queue is a requester only when beat 0 of its next message is already in the queue behind that final beat.
+A lane that is idle at the start of cycle *S* and starts a message in *S* loads beat 0 into its output register
+in *S* when that register is empty or the session port takes its beat in *S*, so beat 0 is valid on the session
+port in *S* + 1. A lane that starts a message in the cycle in which it releases a final beat loads beat 0 in *S*
++ 1 at the earliest, so the next message's beat 0 is valid one cycle after the final beat at the earliest. The
+earliest start is *S* = *G* + 2, so when neither the lane nor the queue holds anything earlier, beat 0 is valid
+in *G* + 3. With header beats transferred back to back from *F*, this is *F* + 7 or *F* + 8. Later beats follow
+one per cycle as they arrive and as the session accepts them. The final beat is held until the verdict. It is
+valid on the session port from *V* + 1, or from the cycle after it reached the lane if that is later, with
+``tuser`` = 1 if the verdict is a reject. A lane starts its next message in the cycle in which the final beat of
+the current one is released, that is, loaded with its verdict known or given its verdict in that cycle. In a
+cycle in which the lane takes the final beat from the queue of port *p*, that queue is a requester only when
+beat 0 of its next message is already in the queue behind that final beat.
 
 Each port keeps its granted messages in grant order, each with its session or, for a message that is not
 forwarded, as a drop entry. Verdicts come in that order. The verdict of a forwarded message goes to the
 (port, session) queue of the message. The lane takes it at once when it holds the message, and otherwise the queue
 keeps it until the message starts. A drop entry takes its verdict without a lane.
 
-A drop entry granted in *G*\ :sub:`d` reaches the head of its queue in *D*, the first cycle from *G*\ :sub:`d` + 1
+A drop entry granted in *G*\ :sub:`d` reaches the head of its queue in *D*, the first cycle from *G*\ :sub:`d` + 2
 in which no earlier message of the queue is streaming or being discarded. A message streams from its start
 until its final beat has left the queue. The *k* beats of the drop entry are discarded one per cycle from *D* +
 1, each once it is in the queue, and the queue can request again from the cycle after its last beat is
-discarded. When every beat is already in the queue, the next message of the queue starts in *D* + *k* + 1 at
-the earliest and its beat 0 is valid in *D* + *k* + 3.
+discarded. When every beat is already in the queue and the lane is idle, the next message of the queue starts in
+*D* + *k* + 1 at the earliest and its beat 0 is valid in *D* + *k* + 2. For a drop entry that finds its queue
+empty, this is *G*\ :sub:`d` + *k* + 4.
 
 A cut for a missing ``tlast`` on beat 7, and a stall cut, leave the rest of the message to be discarded from its
 queue, and that rest holds the queue in the same way. Its *j* beats up to the ``tlast`` are discarded one per
 cycle from *C* + 1, each once it is in the queue, where *C* is the cycle in which the cut beat was loaded. When
-every one of them is already in the queue, the next message of the queue starts in *C* + *j* + 1 at the earliest
-and its beat 0 is valid in *C* + *j* + 3. The lane rules behind a cut (see egress faults) apply as well, and the
-later cycle counts. For example, a lane that streams a message of port 6 behind a stalled session port takes
-beat 7, which has no ``tlast``, in *C* = 100, while beats 8 to 10 and beat 0 of the port's next message to that
-session are already in the queue. The next message may have been granted in 101, but it starts in 104 and shows
-beat 0 in 106, not in 104.
+every one of them is already in the queue and the lane is idle, the next message of the queue starts in *C* +
+*j* + 1 at the earliest and its beat 0 is valid in *C* + *j* + 2. The lane rules behind a cut (see egress faults)
+apply as well, and the later cycle counts. For example, a lane that streams a message of port 6 behind a
+stalled session port takes beat 7, which has no ``tlast``, in *C* = 100, while beats 8 to 10 and beat 0 of the
+port's next message to that session are already in the queue. The next message may have been granted in 100,
+but it starts in 104 and shows beat 0 in 105, not in 103.
 
 Per-port order
 ~~~~~~~~~~~~~~
@@ -1169,24 +1180,40 @@ The lane cuts the message in three cases.
 
 A cut message keeps its lane until its verdict is known. If the verdict is a reject, the strategy gets the
 ordinary reject, nothing else happens, and the lane is free from max(*C*, *V*) + 2, where *C* is the cycle in
-which the cut beat was loaded, and it can start its next message in that cycle. If the verdict is accept, the
+which the cut beat was loaded. It can start its next message in that cycle and, being idle, show beat 0 in
+max(*C*, *V*) + 3. If the verdict is accept, the
 exchange has seen an aborted message, so the gate raises a late abort from max(*C*, *V*) + 1.
 
 Late aborts are taken at most one per cycle, by round robin over the lanes with a pointer that is 0 after reset
 and becomes the taken lane plus 1 (mod 8). A late abort is taken in cycle *A* only when, at the start of *A*, the
-release queue (4 requests) has room and the port's late-abort queue (44 entries) has room. In *A* the cut
+release queue (4 requests) has room and the port's late-abort queue (21 entries) has room. In *A* the cut
 message's descriptor is pushed into both. The lane is idle again from *A* + 1, whatever the strategy's reject
-stream does, so the next message on the lane can start in *A* + 1 and show beat 0 in *A* + 3. The release queue
+stream does, so the next message on the lane can start in *A* + 1 and show beat 0 in *A* + 2. The release queue
 is shared by all ports and offers its oldest request to the execution path, valid from *A* + 1 when the queue
 was empty.
 
 The port's late-abort queue pushes its oldest LATE_ABORT reject into the reject FIFO in the first cycle from *A* +
 1 in which the port gets no verdict and ``rej_level`` + ``inflight`` + 1 ≤ 8 (the entry kept by the reject
 credit rule). The reject carries the session, message type and token bytes of the cut message as received, and
-``time_i`` of the cycle in which it is pushed. The late-abort queue is as deep as the messages that a port can
-have in flight, because beat 0 of a message moves into the buffer only while that queue holds at most 4
-entries. So several lanes can cut messages of one port at once while its reject stream is stalled, and every one
-is free at once.
+``time_i`` of the cycle in which it is pushed.
+
+The late-abort queue holds 21 entries, which is the most that a port can have waiting, so its room never holds
+back a late abort. Several lanes can therefore cut messages of one port at once while its reject stream is
+stalled, and every one is free at once. The bound follows from the admission of beat 0, which moves into the
+buffer only while the queue holds at most 4 entries. Take the last cycle *t* at whose start the queue held at
+most 4. Every late abort taken from *t* on belongs to a message whose beat 0 had moved by the end of *t* and that
+had not been late-aborted, and a port has at most 17 such messages.
+
+* At most 8 have started: each lane holds one message until its final beat or its late abort.
+* At most 8 have not started and are complete in their queues, one a queue. A message that is complete in its
+  queue can be cut only by a ``tlast`` on beat 4, 5 or 6, since a stall needs a missing beat and a message
+  without ``tlast`` on beat 7 does not fit, so it holds at least 5 of the queue's 8 beats.
+* At most one is not complete: the port moves its beats in order, so only its newest message can be partly
+  moved, and when a beat 0 moves in *t* every earlier message is complete.
+
+At most one late abort is taken per cycle, so the queue holds at most 4 + 17 = 21 entries. In general the
+depth is ``LateSlack`` + ``NumSessions`` + min(``VoqMsgs``, ``NumSessions`` × ⌊``VoqDepth`` / 5⌋ + 1), which is
+13 for 4-beat queues of 4 messages and 37 for 16-beat queues.
 
 The release is an op of its own. It takes the first report cycle from *A* + 1 in which the report hold does not
 block it, ahead of session reports, and acts exactly like an exchange reject of the cut message's type.
@@ -1992,10 +2019,20 @@ cursor is busy, an entry is in the check, or a walker queue holds a cancel.
 Lanes
 ^^^^^
 
-* From a kill event in *k*, a lane starts no walker cancel until every message granted in *k* or earlier and
-  routed to that lane has started on the lane. A cancel is queued only after its order's accept, so a cancel
-  never overtakes the order it cancels.
-* While any target is killed, a lane gives its cancel queue priority at message starts (see egress timing).
+The walker forms the kill event and the kill state for the lanes in two registered stages, so a lane sees a kill
+event in *k* from *k* + 2 and a target killed in *c* from *c* + 2. The grant reaches the lanes one cycle after
+it is made (see egress timing).
+
+* Kill barrier. From a kill event in *k*, a lane starts no walker cancel until every message granted before *k*
+  + 2 and routed to that lane has started on the lane. Grants fall in even cycles only, so this is every message
+  granted in *k* or earlier when *k* is even and in *k* + 1 or earlier when *k* is odd. The message granted in
+  *k* + 1 only delays the cancels. A cancel is queued only after its order's accept, so a cancel never overtakes
+  the order it cancels.
+* Priority. In a cycle *c* in which some target was killed in *c* - 2, a lane gives its cancel queue priority at
+  message starts (see egress timing).
+
+For example, a message granted in *G* to lane 3 holds the cancels of lane 3 for a kill event in *G* - 1, *G* or
+*G* + 1, and a kill event in *G* + 1 also holds them for a message granted to lane 3 in *G* + 2.
 
 Outcomes
 ^^^^^^^^
