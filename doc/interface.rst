@@ -642,7 +642,11 @@ port in *S* + 1. A lane that starts a message in the cycle in which it releases 
 + 1 at the earliest, so the next message's beat 0 is valid one cycle after the final beat at the earliest. The
 earliest start is *S* = *G* + 2, so when neither the lane nor the queue holds anything earlier, beat 0 is valid
 in *G* + 3. With header beats transferred back to back from *F*, this is *F* + 7 or *F* + 8. Later beats follow
-one per cycle as they arrive and as the session accepts them. The final beat is held until the verdict. It is
+one per cycle as they arrive and as the session accepts them. The lane holds one beat of its message outside
+the queue, in its output register, and takes the next beat from the queue only in a cycle in which that
+register is empty or the session port takes its beat. While the session holds ``tready`` low, a queue and its
+lane therefore hold at most 9 beats, and the port holds one more for that queue in its input register. The
+final beat is held until the verdict. It is
 valid on the session port from *V* + 1, or from the cycle after it reached the lane if that is later, with
 ``tuser`` = 1 if the verdict is a reject. A lane starts its next message in the cycle in which the final beat of
 the current one is released, that is, loaded with its verdict known or given its verdict in that cycle. In a
@@ -1171,12 +1175,14 @@ The lane cuts the message in three cases.
 * ``tlast`` on beat 4, 5 or 6. That beat leaves at once as the last beat, with ``tuser`` = 1.
 * No ``tlast`` on beat 7. Beat 7 leaves at once as the last beat, with ``tuser`` = 1, and the rest of the
   message is discarded at the port up to its ``tlast``.
-* A stalled tail. The lane counts the consecutive cycles in which it waits for a beat of its message that is not
-  in the port FIFO, and every beat taken clears the count. In the *L*-th such cycle (*L* = ``STALL_LIMIT``), or
-  in the first later cycle in which its output register is free, the lane loads one extra beat of zero data as
-  the last beat with ``tuser`` = 1. It is valid from the next cycle, so with the session ready it is valid *L*
-  cycles after the last beat taken. The rest of the message is discarded at the port up to its ``tlast``. An
-  *L* of 0 turns the stall cut off.
+* A stalled tail. Let *T* be the cycle in which the lane took the last beat of the message from its queue.
+  Every cycle from *T* + 1 in which the next beat is not in the queue counts, whether or not the output
+  register is free. A beat that is in the queue in the *L*-th such cycle (*L* = ``STALL_LIMIT``) or earlier is
+  taken as usual and the count starts again from it. Otherwise the lane loads one extra beat of zero data as
+  the last beat with ``tuser`` = 1 in *T* + *L*, or in the first later cycle in which its output register is
+  empty or the session port takes its beat. The cut beat is valid from the cycle after it is loaded, so with the
+  session ready it is valid *L* cycles after the session took the last beat. The rest of the message is
+  discarded at the port up to its ``tlast``. An *L* of 0 turns the stall cut off.
 
 A cut message keeps its lane until its verdict is known. If the verdict is a reject, the strategy gets the
 ordinary reject, nothing else happens, and the lane is free from max(*C*, *V*) + 2, where *C* is the cycle in
