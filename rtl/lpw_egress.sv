@@ -14,7 +14,7 @@ module lpw_egress #(
     input logic init_i,
     input logic [lpw_pkg::TimeW-1:0] time_i,
     input logic [31:0] stall_limit_i,
-    // grant from ingress, in G
+    // registered grant from ingress, in G+1
     input logic grant_i,
     input logic [lpw_pkg::PortW-1:0] grant_port_i,
     input logic grant_queued_i,
@@ -31,9 +31,9 @@ module lpw_egress #(
     // verdict, in V
     input logic verdict_valid_i,
     input lpw_pkg::verdict_t verdict_i,
-    // reject credit toward the arbiter
+    // reject credit toward the arbiter, registered
     output logic [lpw_pkg::NumPorts-1:0] rej_credit_ok_o,
-    // walker cancels, one queue per lane
+    // kill state and walker cancels, one queue per lane
     input logic kill_active_i,
     input logic kill_event_i,
     input logic [lpw_pkg::NumSessions-1:0] cancel_valid_i,
@@ -60,9 +60,7 @@ module lpw_egress #(
 
   import lpw_pkg::*;
 
-  // A port holds at most this many messages that a lane could still cut
-  localparam int unsigned PortMsgs = VoqMsgs + NumSessions;
-  localparam int unsigned LateDepth = PortMsgs + LateSlack;
+  localparam int unsigned LateDepth = late_depth(VoqDepth, VoqMsgs, LateSlack);
   localparam int unsigned RejLevelW = $clog2(RejFifoDepth + 1);
   localparam int unsigned LateLevelW = $clog2(LateDepth + 1);
   localparam int unsigned WaitingW = $clog2(VoqMsgs + 1);
@@ -73,11 +71,12 @@ module lpw_egress #(
     logic [SessionW-1:0] session;
   } route_t;
 
-  // LATE_ABORT reject fields of a cut message
+  // LATE_ABORT reject of a cut message, which is always a new order or a
+  // replace on a valid session, so the received bytes follow from these
   typedef struct packed {
-    logic [7:0]        msg_type;
-    logic [7:0]        session;
-    logic [TokenW-1:0] token;
+    logic                replace;
+    logic [SessionW-1:0] session;
+    logic [TokenW-1:0]   token;
   } late_reject_t;
 
   // LANE SIGNALS
@@ -97,8 +96,6 @@ module lpw_egress #(
   logic         [NumSessions-1:0]                             late_req;
   logic         [NumSessions-1:0]                             late_ack;
   msg_kind_e    [NumSessions-1:0]                             late_kind;
-  logic         [NumSessions-1:0][            7:0]            late_type;
-  logic         [NumSessions-1:0][            7:0]            late_session;
   logic         [NumSessions-1:0][     TokenW-1:0]            late_token;
 
   // PORT SIGNALS
@@ -121,6 +118,9 @@ module lpw_egress #(
   logic         [   NumPorts-1:0][NumSessions-1:0]            deliver;
   logic         [   NumPorts-1:0][NumSessions-1:0]            offered_accept;
   logic         [   NumPorts-1:0][  RejLevelW-1:0]            rej_level;
+  logic         [   NumPorts-1:0][  RejLevelW-1:0]            rej_level_next;
+  logic         [   NumPorts-1:0]                             credit_d;
+  logic         [   NumPorts-1:0]                             credit_q;
   logic         [   NumPorts-1:0]                             rej_push;
   reject_msg_t  [   NumPorts-1:0]                             rej_msg;
   logic         [   NumPorts-1:0]                             late_room;
@@ -233,10 +233,11 @@ module lpw_egress #(
     // Holds the LATE_ABORT rejects of cut messages, so a cut lane is free at
     // once even while the strategy reads no rejects. Every late abort passes
     // through the queue, because its reject may be pushed only from the cycle
-    // after it was taken.
+    // after it was taken. A grant counts in flight from G+1, while it is still
+    // in the grant register.
     assign late_take[p] = |(late_ack & lane_port_match(PortW'(p)));
     assign late_room[p] = !verdict_here[p] &&
-        ((32'(rej_level[p]) + 32'(inflight[p]) + 1) <= RejFifoDepth);
+        ((32'(rej_level[p]) + 32'(inflight[p]) + 32'(grant_here[p]) + 1) <= RejFifoDepth);
     assign late_push[p] = late_take[p];
     assign late_pop[p] = late_valid[p] && late_room[p];
     assign late_ok[p] = (32'(late_level[p]) <= LateSlack);
@@ -256,8 +257,24 @@ module lpw_egress #(
         .level_o    (late_level[p])
     );
 
+    // REJECT CREDIT
+    // Registered from the counts of the next cycle. Those leave out a grant
+    // made in this cycle, which only odd cycles see, and no grant falls in an
+    // odd cycle, so the credit is exact in every even cycle.
+    assign credit_d[p] = (32'(rej_level_next[p]) + 32'(inflight[p]) + 32'(grant_here[p]) -
+                          32'(verdict_here[p]) + 2) <= RejFifoDepth;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        credit_q[p] <= 1'b0;
+      end else begin
+        credit_q[p] <= credit_d[p];
+      end
+    end
+
+    assign rej_credit_ok_o[p] = credit_q[p];
+
     // REJECT STREAM
-    assign rej_credit_ok_o[p] = (32'(rej_level[p]) + 32'(inflight[p]) + 2) <= RejFifoDepth;
 
     always_comb begin
       rej_push[p] = 1'b0;
@@ -272,9 +289,9 @@ module lpw_egress #(
         rej_msg[p].token    = verdict_i.token;
       end else if (late_pop[p]) begin
         rej_push[p]         = 1'b1;
-        rej_msg[p].session  = late_head[p].session;
+        rej_msg[p].session  = 8'(late_head[p].session);
         rej_msg[p].reason   = RSN_LATE_ABORT;
-        rej_msg[p].msg_type = late_head[p].msg_type;
+        rej_msg[p].msg_type = late_head[p].replace ? MSG_REPLACE : MSG_NEW;
         rej_msg[p].token    = late_head[p].token;
       end
     end
@@ -287,6 +304,7 @@ module lpw_egress #(
         .push_i    (rej_push[p]),
         .push_msg_i(rej_msg[p]),
         .level_o   (rej_level[p]),
+        .level_next_o(rej_level_next[p]),
         .tvalid_o  (rej_tvalid_o[p]),
         .tready_i  (rej_tready_i[p]),
         .tdata_o   (rej_tdata_o[p]),
@@ -300,6 +318,9 @@ module lpw_egress #(
     `LPW_ASSERT(ForwardIsQueued_A, !(grant_here[p] && grant_forward_i) || grant_queued_i)
     `LPW_ASSERT(LateQueueNoOverflow_A, !late_push[p] || late_in_ready[p])
     `LPW_ASSERT(LatePopNotWithVerdict_A, !(late_pop[p] && verdict_here[p]))
+    `LPW_ASSERT(LateLevelBound_A, 32'(late_level[p]) <= LateDepth)
+    `LPW_ASSERT(RejectRoomKept_A,
+                (32'(rej_level[p]) + 32'(inflight[p]) + 32'(grant_here[p])) <= RejFifoDepth)
     `LPW_COVER(LateWaitsForRoom_C, late_valid[p] && !late_room[p])
     `LPW_COVER(TwoLateAborts_C, 32'(late_level[p]) >= 2)
   end
@@ -313,13 +334,14 @@ module lpw_egress #(
   endfunction
 
   // KILL BARRIER
-  // A lane sends cancels only after the messages granted to it up to the kill
-  // have started. Per port and lane we count granted messages not yet started,
-  // copy the count at a kill, and take it down as those messages start. Each
-  // (port, session) queue starts in grant order, so the first starts after the
-  // kill are the ones granted before it.
+  // A lane sends cancels only after the messages granted to it before the
+  // event reached egress have started. Per port and lane we count granted
+  // messages not yet started, copy the count at the event, and take it down as
+  // those messages start. Each (port, session) queue starts in grant order, so
+  // the first starts after the event are the ones granted before it. Grant and
+  // event both come from registers, so a kill in k holds the grants up to k+1.
   // The copy counts from the cycle after the event, so in the event cycle the
-  // live count and the grants of that cycle hold the lane.
+  // live count and the registered grant of that cycle hold the lane.
   logic [   NumPorts-1:0][NumSessions-1:0][WaitingW-1:0] waiting_q;
   logic [   NumPorts-1:0][NumSessions-1:0][WaitingW-1:0] before_kill_q;
   logic [   NumPorts-1:0][NumSessions-1:0]               granted_now;
@@ -405,8 +427,6 @@ module lpw_egress #(
         .late_req_o      (late_req[l]),
         .late_ack_i      (late_ack[l]),
         .late_kind_o     (late_kind[l]),
-        .late_type_o     (late_type[l]),
-        .late_session_o  (late_session[l]),
         .late_token_o    (late_token[l]),
         .barrier_ok_i    (barrier_ok[l]),
         .kill_active_i   (kill_active_i),
@@ -462,8 +482,8 @@ module lpw_egress #(
           token: late_token[late_pick]
       };
   assign late_pick_fields = '{
-          msg_type: late_type[late_pick],
-          session: late_session[late_pick],
+          replace: (late_kind[late_pick] == KIND_REPLACE),
+          session: late_pick,
           token: late_token[late_pick]
       };
 
@@ -508,6 +528,9 @@ module lpw_egress #(
   `LPW_ASSERT_NEXT(ReleaseStable_A, release_valid_o && !release_ready_i,
                    release_valid_o && (release_o == $past(release_o)))
   `LPW_ASSERT(ReleaseLevelBound_A, 32'(release_level) <= ReleaseDepth)
+  `LPW_ASSERT(LateKindCut_A,
+              !late_found || (late_kind[late_pick] inside {KIND_NEW, KIND_REPLACE}))
+  `LPW_ASSERT_NEXT(GrantNotBackToBack_A, grant_i, !grant_i)
   `LPW_ASSERT(NoCancelReadyInInit_A, !(init_i && (cancel_ready_o != '0)))
   `LPW_ASSERT_STATIC(LateSlackFits_A, LateSlack >= 1)
   `LPW_ASSERT_KNOWN(VerdictValidKnown_A, verdict_valid_i)

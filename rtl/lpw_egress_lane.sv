@@ -30,8 +30,6 @@ module lpw_egress_lane #(
     output logic                                                           late_req_o,
     input  logic                                                           late_ack_i,
     output lpw_pkg::msg_kind_e                                             late_kind_o,
-    output logic               [                  7:0]                     late_type_o,
-    output logic               [                  7:0]                     late_session_o,
     output logic               [  lpw_pkg::TokenW-1:0]                     late_token_o,
     // walker cancels
     input  logic                                                           barrier_ok_i,
@@ -64,8 +62,6 @@ module lpw_egress_lane #(
   logic        [                           2:0] beat_q;
   logic        [                           2:0] final_beat_q;
   msg_kind_e                                    kind_q;
-  logic        [                           7:0] type_q;
-  logic        [                           7:0] session_q;
   logic        [                    TokenW-1:0] token_q;
   logic                                         verdict_known_q;
   logic                                         accept_q;
@@ -113,7 +109,8 @@ module lpw_egress_lane #(
   // The next message starts in the cycle the final beat is released, so the
   // session sees no idle cycle between messages. The port whose final beat is
   // popped in that cycle may start again only when its queue already holds the
-  // beat behind that final beat.
+  // beat behind that final beat. An idle lane loads beat 0 in the start cycle,
+  // which keeps beat 0 at G+3 with the grant arriving registered in G+1.
   logic [NumRequests-1:0] requests;
   logic                   finishing;
   logic [   NumPorts-1:0] popping_port;
@@ -148,6 +145,7 @@ module lpw_egress_lane #(
 
   logic start;
   logic start_cancel;
+  logic launch;
 
   assign start = ((state_q == LaneIdle) || finishing) && pick_valid;
   assign start_cancel = start && (pick == CancelRequest);
@@ -175,6 +173,10 @@ module lpw_egress_lane #(
   msg_kind_e             src_kind;
   logic                  unused_src_data;
 
+  logic      [BeatW-1:0] launch_data;
+  logic                  launch_last;
+  msg_kind_e             launch_kind;
+
   assign can_take = !out_valid_q || tready_i;
   assign src_valid = pay_valid_i[src_q];
   assign src_data = pay_data_i[src_q];
@@ -195,12 +197,21 @@ module lpw_egress_lane #(
     popping_port[src_q] = (state_q == LaneStream);
   end
   assign src_kind = kind_of(src_data[7:0]);
-  assign unused_src_data = ^src_data[31:16];
+  assign unused_src_data = ^src_data[31:8];
+
+  // An idle lane loads beat 0 from the picked queue in its start cycle
+  assign launch = (state_q == LaneIdle) && pick_valid && (pick != CancelRequest) && can_take;
+  assign launch_data = pay_data_i[pick[PortW-1:0]];
+  assign launch_last = pay_last_i[pick[PortW-1:0]];
+  assign launch_kind = kind_of(launch_data[7:0]);
 
   always_comb begin
     pop_o = '0;
     discard_o = '0;
     pop_o[src_q] = pop;
+    if (launch) begin
+      pop_o[pick[PortW-1:0]] = 1'b1;
+    end
     discard_o[src_q] = late_cut || stall_cut;
   end
 
@@ -211,8 +222,6 @@ module lpw_egress_lane #(
       beat_q          <= '0;
       final_beat_q    <= '0;
       kind_q          <= KIND_INVALID;
-      type_q          <= '0;
-      session_q       <= '0;
       token_q         <= '0;
       verdict_known_q <= 1'b0;
       accept_q        <= 1'b0;
@@ -240,8 +249,6 @@ module lpw_egress_lane #(
           if (first_pop) begin
             kind_q       <= src_kind;
             final_beat_q <= 3'(beats_of(src_kind) - 1);
-            type_q       <= src_data[7:0];
-            session_q    <= src_data[15:8];
             token_q      <= src_data[63:32];
           end
           if (pop) begin
@@ -320,6 +327,17 @@ module lpw_egress_lane #(
           verdict_known_q <= 1'b0;
           stall_q         <= '0;
         end
+        // A forwarded message has at least four beats, so beat 0 never ends it
+        if (launch) begin
+          beat_q       <= 3'd1;
+          kind_q       <= launch_kind;
+          final_beat_q <= 3'(beats_of(launch_kind) - 1);
+          token_q      <= launch_data[63:32];
+          out_valid_q  <= 1'b1;
+          out_data_q   <= launch_data;
+          out_last_q   <= 1'b0;
+          out_user_q   <= 1'b0;
+        end
       end
     end
   end
@@ -331,8 +349,6 @@ module lpw_egress_lane #(
       ((state_q == LaneStream) || (state_q == LaneFinal) || (state_q == LaneCut));
   assign late_req_o = (state_q == LaneCut) && verdict_known_q && accept_q;
   assign late_kind_o = kind_q;
-  assign late_type_o = type_q;
-  assign late_session_o = session_q;
   assign late_token_o = token_q;
 
   assign tvalid_o = out_valid_q;
@@ -346,6 +362,9 @@ module lpw_egress_lane #(
   `LPW_ASSERT(LateAckOnlyOnRequest_A, !late_ack_i || late_req_o)
   `LPW_ASSERT(UserOnlyOnLast_A, !tvalid_o || !tuser_o || tlast_o)
   `LPW_ASSERT(StartFromValidHead_A, (start_o & ~pay_valid_i) == '0)
+  `LPW_ASSERT(LaunchBeatNotLast_A, !launch || !launch_last)
+  `LPW_ASSERT(LaunchIsStart_A, !launch || (start && !start_cancel))
+  `LPW_ASSERT(LateKindIsOrder_A, !late_req_o || (kind_q inside {KIND_NEW, KIND_REPLACE}))
   `LPW_ASSERT(NoCancelReadyInInit_A, !(init_i && cancel_ready_o))
   `LPW_ASSERT_NEXT(OutStable_A, tvalid_o && !tready_i, tvalid_o && (tdata_o == $past(tdata_o)
                    ) && (tlast_o == $past(tlast_o)) && (tuser_o == $past(tuser_o)))
@@ -353,5 +372,7 @@ module lpw_egress_lane #(
   `LPW_COVER(StallCut_C, stall_cut)
   `LPW_COVER(LateCut_C, late_cut)
   `LPW_COVER(CancelBehindBarrier_C, cancel_head_valid && !barrier_ok_i)
+  `LPW_COVER(Launch_C, launch)
+  `LPW_COVER(StartWithoutLaunch_C, start && !start_cancel && !launch)
 
 endmodule

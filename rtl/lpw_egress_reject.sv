@@ -10,6 +10,7 @@ module lpw_egress_reject #(
     input  logic                                      push_i,
     input  lpw_pkg::reject_msg_t                      push_msg_i,
     output logic                 [        LevelW-1:0] level_o,
+    output logic                 [        LevelW-1:0] level_next_o,
     output logic                                      tvalid_o,
     input  logic                                      tready_i,
     output logic                 [lpw_pkg::BeatW-1:0] tdata_o,
@@ -40,6 +41,7 @@ module lpw_egress_reject #(
   );
 
   assign pop = tvalid_o && tready_i && beat_q;
+  assign level_next_o = level_o + LevelW'(push_i) - LevelW'(pop);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

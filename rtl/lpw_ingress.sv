@@ -19,12 +19,14 @@ module lpw_ingress (
     input  logic                                                           kill_global_i,
     input  logic         [lpw_pkg::NumSessions-1:0]                        kill_session_i,
     input  logic                                                           bank_i,
-    // grant, in G
+    // grant toward audit, in G
     output logic                                                           grant_o,
-    output logic         [      lpw_pkg::PortW-1:0]                        grant_port_o,
-    output logic                                                           grant_queued_o,
-    output logic                                                           grant_forward_o,
-    output logic         [   lpw_pkg::SessionW-1:0]                        grant_session_o,
+    // grant toward egress, in G+1
+    output logic                                                           egress_grant_o,
+    output logic         [      lpw_pkg::PortW-1:0]                        egress_port_o,
+    output logic                                                           egress_queued_o,
+    output logic                                                           egress_forward_o,
+    output logic         [   lpw_pkg::SessionW-1:0]                        egress_session_o,
     // order op, in G+1
     output logic                                                           op_valid_o,
     output lpw_pkg::op_t                                                   op_o,
@@ -44,6 +46,10 @@ module lpw_ingress (
   reason_e    [NumPorts-1:0] staged_reason;
   logic       [NumPorts-1:0] staged_hold;
   logic       [NumPorts-1:0] grant_onehot;
+  logic       [   PortW-1:0] grant_port;
+  logic                      grant_queued;
+  logic                      grant_forward;
+  logic       [SessionW-1:0] grant_session;
 
   // STRATEGY PORTS
   for (genvar p = 0; p < NumPorts; p++) begin : g_port
@@ -82,7 +88,7 @@ module lpw_ingress (
       .audit_ok_i     (audit_ok_i),
       .readback_i     (readback_i),
       .grant_o        (grant_o),
-      .grant_port_o   (grant_port_o),
+      .grant_port_o   (grant_port),
       .grant_onehot_o (grant_onehot)
   );
 
@@ -94,19 +100,19 @@ module lpw_ingress (
   logic       op_valid_q;
   op_t        op_q;
 
-  assign grant_hdr = staged_hdr[grant_port_o];
-  assign grant_reason = staged_reason[grant_port_o];
+  assign grant_hdr = staged_hdr[grant_port];
+  assign grant_reason = staged_reason[grant_port];
   assign session_valid = grant_hdr.session < 8'(NumSessions);
-  assign grant_queued_o = session_valid;
-  assign grant_forward_o = (grant_reason == RSN_ACCEPT);
-  assign grant_session_o = grant_hdr.session[SessionW-1:0];
+  assign grant_queued = session_valid;
+  assign grant_forward = (grant_reason == RSN_ACCEPT);
+  assign grant_session = grant_hdr.session[SessionW-1:0];
 
   always_comb begin
     op_d                = '0;
     op_d.op_class       = OP_ORDER;
-    op_d.port           = grant_port_o;
+    op_d.port           = grant_port;
     op_d.kind           = kind_of(grant_hdr.msg_type);
-    op_d.hold           = staged_hold[grant_port_o];
+    op_d.hold           = staged_hold[grant_port];
     op_d.bank           = bank_i;
     op_d.kill_global    = kill_global_i;
     op_d.kill_session   = session_valid && kill_session_i[grant_hdr.session[SessionW-1:0]];
@@ -132,10 +138,43 @@ module lpw_ingress (
   assign op_valid_o = op_valid_q;
   assign op_o = op_q;
 
+  // EGRESS GRANT REGISTER
+  // Egress takes the grant from its own register, one cycle after the
+  // arbiter, so the grant never runs into the egress counters and lane starts.
+  logic                egress_grant_q;
+  logic [   PortW-1:0] egress_port_q;
+  logic                egress_queued_q;
+  logic                egress_forward_q;
+  logic [SessionW-1:0] egress_session_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      egress_grant_q   <= 1'b0;
+      egress_port_q    <= '0;
+      egress_queued_q  <= 1'b0;
+      egress_forward_q <= 1'b0;
+      egress_session_q <= '0;
+    end else begin
+      egress_grant_q   <= grant_o;
+      egress_port_q    <= grant_port;
+      egress_queued_q  <= grant_queued;
+      egress_forward_q <= grant_forward;
+      egress_session_q <= grant_session;
+    end
+  end
+
+  assign egress_grant_o   = egress_grant_q;
+  assign egress_port_o    = egress_port_q;
+  assign egress_queued_o  = egress_queued_q;
+  assign egress_forward_o = egress_forward_q;
+  assign egress_session_o = egress_session_q;
+
   // ASSERTIONS
   `LPW_ASSERT(OpOnlyInOddCycle_A, !op_valid_q || phase_i)
   `LPW_ASSERT_KNOWN(OpValidKnown_A, op_valid_o)
   `LPW_ASSERT_KNOWN(OpKnown_A, op_valid_o ? op_o : '0)
-  `LPW_ASSERT(ForwardHasSession_A, !grant_o || !grant_forward_o || session_valid)
+  `LPW_ASSERT(ForwardHasSession_A, !grant_o || !grant_forward || session_valid)
+  `LPW_ASSERT(EgressGrantIsOp_A, egress_grant_q == op_valid_q)
+  `LPW_ASSERT(EgressGrantOddOnly_A, !egress_grant_q || phase_i)
 
 endmodule

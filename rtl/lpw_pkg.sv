@@ -537,6 +537,18 @@ package lpw_pkg;
   endfunction
 
   // MESSAGE HELPERS
+  // Late aborts a port can have waiting. Past LateSlack no beat 0 moves, so
+  // the rest come from one started message per lane, the complete messages a
+  // lane can cut (a tlast on beat 4 or later, so five beats at least) in each
+  // session queue, and the port's one partial message.
+  function automatic int unsigned late_depth(input int unsigned voq_depth, input int unsigned voq_msgs,
+                                             input int unsigned late_slack);
+    int unsigned waiting;
+    waiting = NumSessions * (voq_depth / (HeaderBeats + 1)) + 1;
+    if (waiting > voq_msgs) waiting = voq_msgs;
+    return late_slack + NumSessions + waiting;
+  endfunction
+
   function automatic msg_kind_e kind_of(input logic [7:0] msg_type);
     case (msg_type)
       MSG_NEW: return KIND_NEW;

@@ -139,10 +139,11 @@ module lpw_top #(
 
   // UNIT SIGNALS
   logic                                      grant;
-  logic         [      PortW-1:0]            grant_port;
-  logic                                      grant_queued;
-  logic                                      grant_forward;
-  logic         [   SessionW-1:0]            grant_session;
+  logic                                      egress_grant;
+  logic         [      PortW-1:0]            egress_port;
+  logic                                      egress_queued;
+  logic                                      egress_forward;
+  logic         [   SessionW-1:0]            egress_session;
   logic                                      op_valid;
   op_t                                       op;
   logic         [   NumPorts-1:0]            pay_valid;
@@ -245,10 +246,11 @@ module lpw_top #(
     .kill_session_i (kill_session),
     .bank_i         (bank),
     .grant_o        (grant),
-    .grant_port_o   (grant_port),
-    .grant_queued_o (grant_queued),
-    .grant_forward_o(grant_forward),
-    .grant_session_o(grant_session),
+    .egress_grant_o  (egress_grant),
+    .egress_port_o   (egress_port),
+    .egress_queued_o (egress_queued),
+    .egress_forward_o(egress_forward),
+    .egress_session_o(egress_session),
     .op_valid_o     (op_valid),
     .op_o           (op),
     .pay_valid_o    (pay_valid),
@@ -416,11 +418,11 @@ module lpw_top #(
     .init_i         (init_q),
     .time_i         (time_i),
     .stall_limit_i  (stall_limit),
-    .grant_i        (grant),
-    .grant_port_i   (grant_port),
-    .grant_queued_i (grant_queued),
-    .grant_forward_i(grant_forward),
-    .grant_session_i(grant_session),
+    .grant_i        (egress_grant),
+    .grant_port_i   (egress_port),
+    .grant_queued_i (egress_queued),
+    .grant_forward_i(egress_forward),
+    .grant_session_i(egress_session),
     .pay_valid_i    (pay_valid),
     .pay_ready_o    (pay_ready),
     .pay_data_i     (pay_data),

@@ -54,43 +54,77 @@ module lpw_walker #(
   localparam int unsigned AcctAW = (NumAccounts > 1) ? $clog2(NumAccounts) : 1;
 
   // KILL STATE
-  // A kill event is registered, so the egress barrier counts the grants of one
-  // more cycle than the kill itself, which only delays the cancels.
+  // The event and the kill state leave in two registered stages, rises and
+  // group ORs of the accounts first, so egress sees flops and no 512-input OR
+  // reaches its barrier. Egress sees a kill in k from k + 2, and the cursors
+  // take the event from the first stage in k + 1.
+  localparam int unsigned KillGroup = 32;  // accounts ORed in the first stage
+  localparam int unsigned KillGroups = (NumAccounts + KillGroup - 1) / KillGroup;
+
   logic                   kill_global_q;
   logic [      Lanes-1:0] kill_session_q;
   logic [NumAccounts-1:0] killed_q;
+  logic                   rise_global_q;
+  logic [      Lanes-1:0] rise_session_q;
+  logic [ KillGroups-1:0] rise_group_q;
+  logic                   active_direct_q;
+  logic [ KillGroups-1:0] active_group_q;
+  logic                   event_first;
+  logic [      Lanes-1:0] affect_first;
   logic                   event_q;
-  logic [      Lanes-1:0] affect_q;
-  logic                   any_killed_q;
+  logic                   active_q;
   logic                   rise_global;
   logic [      Lanes-1:0] rise_session;
-  logic                   rise_account;
+  logic [NumAccounts-1:0] rise_account;
+  logic [ KillGroups-1:0] rise_group;
+  logic [ KillGroups-1:0] active_group;
 
   assign rise_global  = kill_global_i && !kill_global_q;
   assign rise_session = kill_session_i & ~kill_session_q;
-  assign rise_account = |(account_killed_i & ~killed_q);
+  assign rise_account = account_killed_i & ~killed_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      kill_global_q  <= 1'b0;
-      kill_session_q <= '0;
-      killed_q       <= '0;
-      event_q        <= 1'b0;
-      affect_q       <= '0;
-      any_killed_q   <= 1'b0;
-    end else if (!init_i) begin
-      kill_global_q  <= kill_global_i;
-      kill_session_q <= kill_session_i;
-      killed_q       <= account_killed_i;
-      event_q        <= rise_global || (rise_session != '0) || rise_account;
-      affect_q       <= (rise_global || rise_account) ? '1 : rise_session;
-      any_killed_q   <= |account_killed_i;
+  always_comb begin
+    rise_group   = '0;
+    active_group = '0;
+    for (int a = 0; a < NumAccounts; a++) begin
+      rise_group[a/KillGroup]   |= rise_account[a];
+      active_group[a/KillGroup] |= account_killed_i[a];
     end
   end
 
-  // Egress gets the event in its own cycle, because the lane barrier holds from then on
-  assign kill_event_o  = !init_i && (rise_global || (rise_session != '0) || rise_account);
-  assign kill_active_o = kill_global_i || (kill_session_i != '0) || any_killed_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      kill_global_q   <= 1'b0;
+      kill_session_q  <= '0;
+      killed_q        <= '0;
+      rise_global_q   <= 1'b0;
+      rise_session_q  <= '0;
+      rise_group_q    <= '0;
+      active_direct_q <= 1'b0;
+      active_group_q  <= '0;
+      event_q         <= 1'b0;
+      active_q        <= 1'b0;
+    end else if (!init_i) begin
+      // first stage
+      kill_global_q   <= kill_global_i;
+      kill_session_q  <= kill_session_i;
+      killed_q        <= account_killed_i;
+      rise_global_q   <= rise_global;
+      rise_session_q  <= rise_session;
+      rise_group_q    <= rise_group;
+      active_direct_q <= kill_global_i || (kill_session_i != '0);
+      active_group_q  <= active_group;
+
+      // second stage
+      event_q         <= event_first;
+      active_q        <= active_direct_q || (active_group_q != '0);
+    end
+  end
+
+  assign event_first = rise_global_q || (rise_session_q != '0) || (rise_group_q != '0);
+  assign affect_first = (rise_global_q || (rise_group_q != '0)) ? '1 : rise_session_q;
+  assign kill_event_o = event_q;
+  assign kill_active_o = active_q;
 
   function automatic logic targeted(logic [SessionW-1:0] session, logic [AccountW-1:0] account);
     return kill_global_i || kill_session_i[session] || account_killed_i[account[AcctAW-1:0]];
@@ -227,7 +261,7 @@ module lpw_walker #(
         fetch_q[l]    <= fetch[l];
         inflight_q[l] <= inflight_q[l] + 2'(grant[l]) - 2'(check_done[l]);
 
-        if (event_q && affect_q[l]) begin
+        if (event_first && affect_first[l]) begin
           wait_q[l] <= SettleW'(Settle - 1);
         end else if (wait_q[l] != '0) begin
           wait_q[l] <= wait_q[l] - 1'b1;
@@ -526,6 +560,6 @@ module lpw_walker #(
                    !write_i.alloc)
   `LPW_ASSERT_KNOWN(ControlKnown_A, {view_re_o, set_o.valid, cancel_valid_o})
   `LPW_COVER(LeftForHazard_C, leave)
-  `LPW_COVER(JoinWhileBusy_C, event_q && (busy_q != '0))
+  `LPW_COVER(JoinWhileBusy_C, event_first && (busy_q != '0))
 
 endmodule

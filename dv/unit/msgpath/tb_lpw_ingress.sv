@@ -33,6 +33,11 @@ module tb_lpw_ingress;
   logic                              grant_queued;
   logic                              grant_forward;
   logic [   SessionW-1:0]            grant_session;
+  logic                              egress_grant;
+  logic [      PortW-1:0]            egress_port;
+  logic                              egress_queued;
+  logic                              egress_forward;
+  logic [   SessionW-1:0]            egress_session;
   logic                              op_valid;
   op_t                               op;
   logic [   NumPorts-1:0]            pay_valid;
@@ -59,10 +64,11 @@ module tb_lpw_ingress;
       .kill_session_i (kill_session),
       .bank_i         (bank),
       .grant_o        (grant),
-      .grant_port_o   (grant_port),
-      .grant_queued_o (grant_queued),
-      .grant_forward_o(grant_forward),
-      .grant_session_o(grant_session),
+      .egress_grant_o  (egress_grant),
+      .egress_port_o   (egress_port),
+      .egress_queued_o (egress_queued),
+      .egress_forward_o(egress_forward),
+      .egress_session_o(egress_session),
       .op_valid_o     (op_valid),
       .op_o           (op),
       .pay_valid_o    (pay_valid),
@@ -73,6 +79,12 @@ module tb_lpw_ingress;
       .pay_queued_o   (pay_queued),
       .pay_session_o  (pay_session)
   );
+
+  // grant fields in G, inside the ingress
+  assign grant_port = dut.grant_port;
+  assign grant_queued = dut.grant_queued;
+  assign grant_forward = dut.grant_forward;
+  assign grant_session = dut.grant_session;
 
   // TESTBENCH STATE
   string test_name;
@@ -199,8 +211,15 @@ module tb_lpw_ingress;
       if (expect_port < 0 && candidate[p]) expect_port = p;
     end
 
-    // op register from last cycle's grant
+    // op register and egress grant register from last cycle's grant
     if (op_due) begin
+      if (egress_grant !== 1'b1 || egress_port !== op_expected.port ||
+          egress_forward !== (op_expected.framing_reason == RSN_ACCEPT) ||
+          egress_queued !== (op_expected.hdr.session < 8'(NumSessions)) ||
+          (egress_forward && egress_session !== op_expected.hdr.session[SessionW-1:0])) begin
+        fail($sformatf("egress grant in G+1: %b port %0d forward %b queued %b session %0d",
+                       egress_grant, egress_port, egress_forward, egress_queued, egress_session));
+      end
       if (!op_valid) fail("op_valid missing in G+1");
       else if (op !== op_expected) begin
         fail($sformatf(
@@ -211,8 +230,8 @@ module tb_lpw_ingress;
              op_expected
              ));
       end
-    end else if (op_valid === 1'b1) begin
-      fail("op_valid without a grant");
+    end else if (op_valid === 1'b1 || egress_grant === 1'b1) begin
+      fail("op_valid or egress grant without a grant");
     end
     op_due = 1'b0;
 

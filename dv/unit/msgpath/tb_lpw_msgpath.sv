@@ -31,6 +31,7 @@ module tb_lpw_msgpath;
   logic         [   NumPorts-1:0]             rej_credit_ok;
   logic                                       audit_ok;
   logic                                       grant;
+  logic                                       egress_grant;
   logic         [      PortW-1:0]             grant_port;
   logic                                       grant_queued;
   logic                                       grant_forward;
@@ -82,10 +83,11 @@ module tb_lpw_msgpath;
       .kill_session_i ('0),
       .bank_i         (1'b0),
       .grant_o        (grant),
-      .grant_port_o   (grant_port),
-      .grant_queued_o (grant_queued),
-      .grant_forward_o(grant_forward),
-      .grant_session_o(grant_session),
+      .egress_grant_o  (egress_grant),
+      .egress_port_o   (grant_port),
+      .egress_queued_o (grant_queued),
+      .egress_forward_o(grant_forward),
+      .egress_session_o(grant_session),
       .op_valid_o     (op_valid),
       .op_o           (op),
       .pay_valid_o    (pay_valid),
@@ -108,7 +110,7 @@ module tb_lpw_msgpath;
       .init_i         (init),
       .time_i         (time_now),
       .stall_limit_i  (stall_limit),
-      .grant_i        (grant),
+      .grant_i        (egress_grant),
       .grant_port_i   (grant_port),
       .grant_queued_i (grant_queued),
       .grant_forward_i(grant_forward),
@@ -184,6 +186,11 @@ module tb_lpw_msgpath;
   longint rej_hold_until[NumPorts];  // reject tready low before this cycle
   bit one_at_a_time;
 
+  // kill barrier tests
+  int kill_delay;  // kill event at egress this many cycles after the grant of M
+  longint kill_grant = -1;  // grant cycle of M
+  string lane_order[$];  // messages and cancels on the barrier lane, in order
+
   // expectations
   tb_msg by_token[logic [TokenW-1:0]];
   tb_msg all_msgs[$];
@@ -236,7 +243,8 @@ module tb_lpw_msgpath;
 
   // STIMULUS
   function automatic bit directed_test();
-    return test_name inside {"hol", "drop", "headabort", "stallother", "latecut"};
+    return test_name inside {"hol", "drop", "headabort", "stallother", "latecut", "killbefore",
+                             "killsame", "killafter", "latefill"};
   endfunction
 
   function automatic shape_e random_shape();
@@ -327,6 +335,27 @@ module tb_lpw_msgpath;
         end
         for (int i = 0; i < 6; i++) void'(add_msg(2, ShapeBadType, 7));
         add_background(2, 12, '{});
+      end
+      "killbefore", "killsame", "killafter": begin
+        // X holds lane 3 while M and N, granted two cycles apart, queue behind it
+        hold_until[3] = 400;
+        directed["X"] = add_msg(0, ShapeNew, 3);
+        directed["M"] = add_msg(1, ShapeNew, 3);
+        directed["N"] = add_msg(2, ShapeNew, 3);
+      end
+      "latefill": begin
+        // Port 2 stops reading rejects, six bad types fill its reject FIFO to
+        // the credit limit, and nine five-beat orders wait on held lanes and in
+        // their queues. The lanes then open and cut all nine, so only two
+        // LATE_ABORT rejects fit in the FIFO and the rest wait in the queue.
+        rej_hold_until[2] = 2500;
+        for (int s = 0; s < NumSessions; s++) hold_until[s] = 900;
+        for (int i = 0; i < 6; i++) void'(add_msg(2, ShapeBadType, 7));
+        for (int i = 0; i <= NumSessions; i++) begin
+          tb_msg m = add_msg(2, ShapeOrderEarlyEnd, i % NumSessions);
+          m.len   = 5;
+          m.beats = new[5] (m.beats);
+        end
       end
       default: ;
     endcase
@@ -506,6 +535,7 @@ module tb_lpw_msgpath;
     // walker cancel
     if (token[31:24] == CancelTokenTag) begin
       cancel_t c;
+      if (s == 3) lane_order.push_back("C");
       cancels_seen++;
       if (cancel_pending[s].size() == 0 || cancel_pending[s][0].token != token) begin
         fail($sformatf("session %0d cancel %h out of order", s, token));
@@ -531,6 +561,9 @@ module tb_lpw_msgpath;
       return;
     end
     m = by_token[token];
+    if (s == 3) begin
+      foreach (directed[name]) if (directed[name] == m) lane_order.push_back(name);
+    end
     if (out_count.exists(token)) fail($sformatf("message %h forwarded twice", token));
     out_count[token] = 1;
     if (!m.granted) fail($sformatf("message %h forwarded without a grant", token));
@@ -632,14 +665,15 @@ module tb_lpw_msgpath;
     // an op seen in G+1 is in flight from this cycle on
     if (op_valid === 1'b1) take_op();
 
-    // reject credit, from the level and in-flight counts of the model
+    // Reject credit, from the level and in-flight counts of the model. It is
+    // registered a cycle ahead and only even cycles grant, so only they count.
     for (int p = 0; p < NumPorts; p++) begin
       bit want;
       while (inflight_v[p].size() != 0 && inflight_v[p][0] < cycle)
       void'(inflight_v[p].pop_front());
       want = (RejFifoDepth - rej_level[p] - inflight_v[p].size()) >= 2;
       if (!in_reset && !want) credit_low_cycles++;
-      if (!in_reset && rej_credit_ok[p] !== want) begin
+      if (!in_reset && !init && !phase && rej_credit_ok[p] !== want) begin
         fail($sformatf(
              "port %0d credit %b, model %b (level %0d inflight %0d)",
              p,
@@ -829,7 +863,16 @@ module tb_lpw_msgpath;
       cancel_valid = '0;
       return;
     end
-    if (test_name == "walker") begin
+    if (test_name inside {"killbefore", "killsame", "killafter"}) begin
+      // The grant reaches egress a cycle late and the kill event two cycles
+      // late, so delays 1, 2 and 3 stand for a kill before, in and after G.
+      if (kill_grant < 0 && egress_grant && grant_port == 3'd1) kill_grant = cycle - 1;
+      if (kill_grant >= 0 && cycle == kill_grant + kill_delay) kill_event = 1'b1;
+      if (kill_grant >= 0 && cycle == kill_grant + kill_delay + 1) begin
+        cancel_valid[3] = 1'b1;
+        cancel_token[3] = {CancelTokenTag, 24'(cancel_seq++)};
+      end
+    end else if (test_name == "walker") begin
       // session 0 stalls mid-message, a kill lands, a cancel is queued, then the session resumes
       if (cycle - init_end == 150) kill_event = 1'b1;
       if (cycle - init_end == 152) begin
@@ -977,6 +1020,29 @@ module tb_lpw_msgpath;
       "latecut": begin
         if (late_taken[2] != 5) fail($sformatf("%0d late aborts, expected 5", late_taken[2]));
       end
+      "killbefore", "killsame", "killafter": begin
+        // The barrier of a kill in k holds the grants before k + 2 at egress:
+        // M in every case, N only when the kill follows M's grant.
+        string want[$];
+        string got;
+        string expected;
+        want = (kill_delay == 3) ? '{"X", "M", "N", "C"} : '{"X", "M", "C", "N"};
+        got = "";
+        expected = "";
+        foreach (lane_order[i]) got = {got, " ", lane_order[i]};
+        foreach (want[i]) expected = {expected, " ", want[i]};
+        if (kill_grant < 0) fail("M was never granted");
+        if (directed["N"].g_cycle != directed["M"].g_cycle + 2) fail("N not granted in G + 2");
+        if (got != expected) fail($sformatf("lane 3 order%s, expected%s", got, expected));
+      end
+      "latefill": begin
+        if (late_taken[2] != NumSessions + 1)
+          fail($sformatf("%0d late aborts, expected %0d", late_taken[2], NumSessions + 1));
+        if (late_queue_max[2] <= LateSlack)
+          fail($sformatf("late-abort queue reached only %0d", late_queue_max[2]));
+        $display("latefill: late-abort queue of port 2 reached %0d of %0d entries",
+                 late_queue_max[2], late_depth(VoqDepth, VoqMsgs, LateSlack));
+      end
       default: ;
     endcase
   endfunction
@@ -1031,6 +1097,22 @@ module tb_lpw_msgpath;
       end
       "walker": begin
         msgs_per_port  = 4;
+        accept_percent = 100;
+      end
+      "killbefore", "killsame", "killafter": begin
+        valid_percent = 100;
+        sess_ready_percent = 100;
+        rej_ready_percent = 100;
+        release_ready_percent = 100;
+        accept_percent = 100;
+        kill_active = 1'b1;
+        kill_delay = (test_name == "killbefore") ? 1 : (test_name == "killsame") ? 2 : 3;
+      end
+      "latefill": begin
+        valid_percent = 100;
+        sess_ready_percent = 100;
+        rej_ready_percent = 100;
+        release_ready_percent = 100;
         accept_percent = 100;
       end
       "hol", "drop", "headabort", "stallother", "latecut": begin

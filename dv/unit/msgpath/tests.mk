@@ -50,3 +50,9 @@ $(eval $(call msgpath_test,voq_head_abort,egress,tb_lpw_msgpath,headabort,12))
 $(eval $(call msgpath_test,voq_stall_other,egress_deep,tb_lpw_msgpath,stallother,13))
 $(eval $(call msgpath_test,voq_late_cuts,egress,tb_lpw_msgpath,latecut,14))
 $(eval $(call msgpath_test,voq_small_backpressure,egress_small,tb_lpw_msgpath,backpressure,15))
+$(eval $(call msgpath_test,voq_late_fill,egress,tb_lpw_msgpath,latefill,16))
+
+# kill barrier against a grant, the kill in the cycle before, the same cycle and the cycle after
+$(eval $(call msgpath_test,egress_kill_before,egress,tb_lpw_msgpath,killbefore,17))
+$(eval $(call msgpath_test,egress_kill_same,egress,tb_lpw_msgpath,killsame,18))
+$(eval $(call msgpath_test,egress_kill_after,egress,tb_lpw_msgpath,killafter,19))

@@ -445,6 +445,42 @@ module tb_lpw_walker #(
     return -1;
   endfunction
 
+  // KILL OUTPUTS
+  // Egress sees the kill event and the kill state two cycles after the inputs.
+  // The pipeline holds during init, like the walker's own kill registers.
+  bit kill_seen_global;
+  bit [Lanes-1:0] kill_seen_session;
+  bit [NumAccounts-1:0] kill_seen_account;
+  bit [1:0] event_pipe;
+  bit [1:0] active_pipe;
+  longint kill_events_seen = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      kill_seen_global = 0;
+      kill_seen_session = '0;
+      kill_seen_account = '0;
+      event_pipe = '0;
+      active_pipe = '0;
+    end else begin
+      if (kill_event !== event_pipe[1] || kill_active !== active_pipe[1])
+        fail($sformatf("kill event %b active %b, expected %b %b two cycles after the inputs",
+                       kill_event, kill_active, event_pipe[1], active_pipe[1]));
+      if (kill_event === 1'b1) kill_events_seen++;
+      if (!init) begin
+        event_pipe[1] = event_pipe[0];
+        active_pipe[1] = active_pipe[0];
+        event_pipe[0] = (kill_global && !kill_seen_global) ||
+            ((kill_session & ~kill_seen_session) != '0) ||
+            ((account_killed & ~kill_seen_account) != '0);
+        active_pipe[0] = kill_global || (kill_session != '0) || (account_killed != '0);
+        kill_seen_global = kill_global;
+        kill_seen_session = kill_session;
+        kill_seen_account = account_killed;
+      end
+    end
+  end
+
   // ANSWERS AND TRAFFIC
   // One report every two cycles, as the report cycles of the gate
   always @(posedge clk) begin
@@ -713,6 +749,85 @@ module tb_lpw_walker #(
     if (cycles > KillTarget) fail("sweep: over the kill target");
   endtask
 
+  // Kill events by pin, by session and by account mode, alone, together and
+  // joining an active kill. The monitor holds the outputs to two cycles after
+  // the inputs, and each event starts the cursors of its targets in k + 2.
+  task automatic kill_at(int what, int index);
+    case (what)
+      0: kill_global_now = 1;
+      1: kill_session_now[index] = 1;
+      default: killed_now[index] = 1;
+    endcase
+  endtask
+
+  // The input changes at the falling edge of the kill cycle k
+  task automatic check_start(bit [Lanes-1:0] lanes, string what);
+    @(negedge clk);
+    step();
+    @(negedge clk);
+    if ((lane_busy & lanes) != '0)
+      fail($sformatf("%s: lanes %b busy in k + 1", what, lane_busy & lanes));
+    step();
+    @(negedge clk);
+    if ((lane_busy & lanes) != lanes)
+      fail($sformatf("%s: lanes %b busy in k + 2, expected %b", what, lane_busy, lanes));
+  endtask
+
+  task automatic test_kill_timing();
+    longint events_before;
+    fill(NumRecords / 4);
+    ack_cancels = 1;
+    events_before = kill_events_seen;
+
+    // pin alone
+    kill_at(0, 0);
+    check_start('1, "global");
+    wait_idle(100000);
+    kill_all_clear();
+    step(20);
+
+    // account mode alone, the last account so the top group is covered
+    kill_at(2, NumAccounts - 1);
+    check_start('1, "account");
+    wait_idle(100000);
+    kill_all_clear();
+    step(20);
+
+    // session alone
+    kill_at(1, 5);
+    check_start(8'b0010_0000, "session");
+    wait_idle(100000);
+    kill_all_clear();
+    step(20);
+
+    // pin and account in the same cycle make one event
+    kill_at(0, 0);
+    kill_at(2, 0);
+    check_start('1, "global with account");
+    wait_idle(100000);
+
+    // an account joining a held global kill is an event of its own
+    kill_at(2, 1);
+    check_start('1, "account joining");
+    wait_idle(100000);
+    kill_all_clear();
+    step(20);
+
+    // clear and set again in consecutive cycles
+    kill_at(1, 2);
+    step(3);
+    kill_all_clear();
+    step();
+    kill_at(1, 2);
+    step(3);
+    wait_idle(100000);
+    check_complete("kill timing");
+    kill_all_clear();
+    step(20);
+    if (kill_events_seen - events_before != 7)
+      fail($sformatf("%0d kill events, expected 7", kill_events_seen - events_before));
+  endtask
+
   // Reset in the middle of a sweep clears the walker with the whole gate
   task automatic test_reset();
     bit seen;
@@ -797,6 +912,7 @@ module tb_lpw_walker #(
       "reuse": test_reuse();
       "repass": test_repass();
       "reset": test_reset();
+      "killtiming": test_kill_timing();
       "interleaved": test_sweep(1);
       "blocks": test_sweep(2);
       "runs": test_sweep(3);
