@@ -1197,8 +1197,8 @@ The port's late-abort queue pushes its oldest LATE_ABORT reject into the reject 
 credit rule). The reject carries the session, message type and token bytes of the cut message as received, and
 ``time_i`` of the cycle in which it is pushed.
 
-The late-abort queue holds 21 entries, which is the most that a port can have waiting, so its room never holds
-back a late abort. Several lanes can therefore cut messages of one port at once while its reject stream is
+The late-abort queue holds 21 entries, and no more than 21 late aborts of a port can wait in it, so its room
+never holds back a late abort. Several lanes can therefore cut messages of one port at once while its reject stream is
 stalled, and every one is free at once. The bound follows from the admission of beat 0, which moves into the
 buffer only while the queue holds at most 4 entries. Take the last cycle *t* at whose start the queue held at
 most 4. Every late abort taken from *t* on belongs to a message whose beat 0 had moved by the end of *t* and that
@@ -2023,16 +2023,20 @@ The walker forms the kill event and the kill state for the lanes in two register
 event in *k* from *k* + 2 and a target killed in *c* from *c* + 2. The grant reaches the lanes one cycle after
 it is made (see egress timing).
 
-* Kill barrier. From a kill event in *k*, a lane starts no walker cancel until every message granted before *k*
-  + 2 and routed to that lane has started on the lane. Grants fall in even cycles only, so this is every message
-  granted in *k* or earlier when *k* is even and in *k* + 1 or earlier when *k* is odd. The message granted in
-  *k* + 1 only delays the cancels. A cancel is queued only after its order's accept, so a cancel never overtakes
-  the order it cancels.
+* Kill barrier. A kill event in *k* holds the walker cancels of a lane from *k* + 2 until every message granted
+  before *k* + 2 and routed to that lane has started on the lane. Grants fall in even cycles only, so this is
+  every message granted in *k* or earlier when *k* is even and in *k* + 1 or earlier when *k* is odd. The
+  message granted in *k* + 1 only delays the cancels. A cancel of an earlier kill that is already queued can
+  still start in *k* or *k* + 1, ahead of messages granted before *k*. The cancels of the kill itself come from
+  entries read from *k* + 16, so they are held, and a cancel is queued only after its order's accept, so no
+  cancel overtakes the order it cancels.
 * Priority. In a cycle *c* in which some target was killed in *c* - 2, a lane gives its cancel queue priority at
   message starts (see egress timing).
 
 For example, a message granted in *G* to lane 3 holds the cancels of lane 3 for a kill event in *G* - 1, *G* or
-*G* + 1, and a kill event in *G* + 1 also holds them for a message granted to lane 3 in *G* + 2.
+*G* + 1, and a kill event in *G* + 1 also holds them for a message granted to lane 3 in *G* + 2. A walker
+cancel that starts on a lane in *S* ≥ *k* + 2 therefore follows every message granted before *k* + 2 on that
+lane.
 
 Outcomes
 ^^^^^^^^
