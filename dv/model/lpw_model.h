@@ -151,7 +151,7 @@ struct Sizes {
   int rej_depth = 8;
   int audit_depth = 32;
   int release_depth = 4;   // release queue shared by the ports
-  int abort_depth = 44;    // late-abort queue of each port
+  int abort_depth = 21;    // late-abort queue of each port, the most a port can have waiting
 };
 
 // TABLES

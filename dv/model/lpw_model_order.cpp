@@ -23,7 +23,10 @@ void Model::late_abort(i64 cycle) {
       if (msg.session() != lane || msg.cut_cycle < 0 || !msg.verdict_given) continue;
       if (cycle < std::max(msg.cut_cycle + 1, msg.verdict_cycle + 1)) continue;
       int port = msg.port;
-      if (aborts_[port].size() >= size_t(sizes_.abort_depth)) continue;
+      if (aborts_[port].size() >= size_t(sizes_.abort_depth)) {
+        fail("late abort held back by a full late-abort queue, past the specified bound");
+        continue;
+      }
       release_push(cycle, msg);
       msg.released = true;
       abort_cycles_[{msg.port, msg.seq}] = cycle;

@@ -188,13 +188,7 @@ task automatic first_beat_probe(string name);
   // Once drained every late abort is taken and every drop entry discarded, so nothing holds a lane
   // or a queue.
   foreach (lane_prev_cut[lane]) lane_prev_cut[lane] = 0;
-  for (int p = 0; p < 8; p++) begin
-    for (int s = 0; s < 8; s++) begin
-      drop_grants[p][s].delete();
-      drop_beats[p][s].delete();
-      queue_prev_tail[p][s] = 0;
-    end
-  end
+  for (int p = 0; p < 8; p++) for (int s = 0; s < 8; s++) queue_history_clear(p, s);
   for (int p = 0; p < 8; p++) begin
     seq[p] = send_new(p, (p + 3) % 8, p % 2, 0, dir_token++, 100, 5, 10);
     repeat (30) @(negedge clk);
@@ -647,7 +641,7 @@ endtask
 // FIRST BEAT BEHIND A CUT
 // Port 0 sends an order whose tail ends on beat 4, accepted in even rounds and rejected in odd ones,
 // and port 1 sends an order to the same session 2 to 12 cycles later. The second order finds the lane
-// still held by the cut, so its beat 0 is due in A + 3 after the late abort or in max(C, V) + 4
+// still held by the cut, so its beat 0 is due in A + 2 after the late abort or in max(C, V) + 3
 // after the reject. The first-beat check holds it to that cycle.
 task automatic test_egress_first_beat_cut();
   longint cut_seq, order_seq;
@@ -902,7 +896,7 @@ endtask
 // LANE HISTORY CHECKS
 // Each message that follows a cut on its lane starts once the cut frees the lane: from A + 1 after a
 // late abort taken in A, and from max(C, V) + 2 after a rejected cut whose beat was loaded in C.
-// Its beat 0 is then valid two cycles later, or in G + 3 if it was granted after that.
+// The lane is idle then, so beat 0 is valid one cycle later, or in G + 3 if it was granted after.
 function automatic void check_after_cuts(int lane, string name, inout int held_reject_early,
                                          inout int held_reject_late, inout int held_accept);
   for (int i = 1; i < lane_log[lane].size(); i++) begin
@@ -926,8 +920,8 @@ function automatic void check_after_cuts(int lane, string name, inout int held_r
       free_at = abort_cycle + 1;
     end
     expected = next.grant_cycle + 3;
-    if (free_at + 2 > expected) begin
-      expected = free_at + 2;
+    if (free_at + 1 > expected) begin
+      expected = free_at + 1;
       if (accepted) held_accept++;
       else if (cut_beat > prev.verdict_cycle) held_reject_late++;
       else held_reject_early++;
@@ -1168,7 +1162,7 @@ endtask
 // A first pass finds how many such orders port 2 holds with every session held. The second sends as
 // many, so that the rejects (cancels for session 9, which go into no queue) still get through, and
 // the queue must then hold every cut but the one that takes the reject FIFO's last entry. Ports 0
-// and 1 wait on every lane behind the cuts and must start two cycles after each late abort.
+// and 1 wait on every lane behind the cuts and must show beat 0 two cycles after each late abort.
 task automatic test_egress_abort_depth();
   longint first_started, next_seq;
   longint cut_seqs[$];
@@ -1232,7 +1226,7 @@ task automatic test_egress_abort_depth();
     if (lpw_model_abort_level(2) > deepest) deepest = lpw_model_abort_level(2);
   end
   lane_log_on = 0;
-  $display("abort depth: %0d cuts, deepest late-abort queue %0d (specified depth 44)", cuts, deepest);
+  $display("abort depth: %0d cuts, deepest late-abort queue %0d (specified depth 21)", cuts, deepest);
   if (deepest != cuts - 1)
     error($sformatf("abort depth: deepest late-abort queue %0d, expected %0d", deepest, cuts - 1));
   if (deepest <= EgressAbortGate)
@@ -1268,7 +1262,7 @@ endtask
 // ending on beat 3) and right behind it an order to the same idle session. A filler header from
 // port 0, which the arbiter takes first, starts zero to seven cycles ahead of the drop, so in some
 // rounds the drop waits a slot and the order is granted in the next one without waiting itself. The
-// first-beat check holds each order to D + k + 3 or G + 3, whichever is later.
+// first-beat check holds each order to D + k + 2 or G + 3, whichever is later.
 task automatic test_egress_drop_consecutive();
   lpw_tb_msg_t drop;
   longint drop_seq, order_seq;
@@ -1313,8 +1307,8 @@ endtask
 
 // DROP ENTRY AHEAD OF A CUT ORDER
 // As above, but the order behind the drop entry ends on beat 4, so its cut beat leaves before the
-// audit record of the drop entry is checked. Beat 0 of every order is held here to D + k + 3 or
-// G + 3, whichever is later, with D = Gd + 1 since the queue holds nothing ahead of the drop.
+// audit record of the drop entry is checked. Beat 0 of every order is held here to D + k + 2 or
+// G + 3, whichever is later, with D = Gd + 2 since the queue holds nothing ahead of the drop.
 task automatic test_egress_drop_then_cut();
   lpw_tb_msg_t drop;
   longint drop_seq, order_seq;
@@ -1350,7 +1344,7 @@ task automatic test_egress_drop_then_cut();
       end
       drop_grant = grant_seen[key_of(3, drop_seq)];
       order_grant = grant_seen[key_of(3, order_seq)];
-      expected = drop_grant + 1 + beats + 3;
+      expected = drop_grant + 2 + beats + 2;
       if (order_grant + 3 > expected) expected = order_grant + 3;
       if (expected > order_grant + 3) held++;
       if (egress_first_seen[key_of(3, order_seq)] != expected)
@@ -1651,6 +1645,89 @@ task automatic test_egress_reset_mid_record();
   end
 endtask
 
+// KILL AGAINST A GRANT TO THE LANE
+// Port 2's order X holds lane 6 while session 6 is held, and port 0's order M for session 6 waits
+// behind it in its queue. A kill by session register, global pin or account mode lands in a cycle k
+// a few cycles before or after M's grant G. The walker queues its cancels for lane 6 long before
+// the session runs, so once X is out the lane sends M ahead of every cancel when the barrier covers
+// it (G < k + 2) and the cancels first otherwise, since they have priority while the kill holds.
+task automatic test_egress_kill_grant();
+  int kinds[3] = '{1, 3, 2};  // session register, global pin, account mode
+  string kind_names[3] = '{"session register", "global pin", "account mode"};
+  int delays[3] = '{10, 8, 8};
+  int hits[3][int];
+  longint at, kill, grant, x_seq, m_seq;
+  int m_index, walker_first, walker_last;
+  bit covered;
+  directed_setup(4);
+  for (int s = 0; s < 8; s++) sess[s].ready_pct = 100;
+  foreach (kinds[kind]) begin
+    for (int delay = 0; delay < delays[kind]; delay++) begin
+      for (int i = 0; i < 2; i++) void'(send_new(1, 6, 0, 0, dir_token++, 100, 1, 10));
+      drain();
+      hold_session(6, 1);
+      repeat (4) @(negedge clk);
+      x_seq = send_new(2, 6, 0, 0, dir_token++, 100, 1, 10);
+      repeat (40) @(negedge clk);
+      if (!sess_tvalid[6]) error("kill grant: port 2 did not take lane 6");
+      even_cycle();
+      m_seq = send_new(0, 6, 1, 0, dir_token++, 100, 1, 10);
+      repeat (delay) @(negedge clk);
+      walker_kill(kinds[kind], kinds[kind] == 2 ? 1 : 6, at);
+      repeat (300) @(negedge clk);
+      kill = lpw_model_kill_event();
+      lane_log[6].delete();
+      lane_log_on = 1;
+      hold_session(6, 0);
+      walker_wait(20000);
+      drain(40000);
+      lane_log_on = 0;
+
+      if (!grant_seen.exists(key_of(0, m_seq))) begin
+        error($sformatf("kill grant: no verdict for port 0 message %0d", m_seq));
+        continue;
+      end
+      grant = grant_seen[key_of(0, m_seq)];
+      covered = grant < kill + 2;
+      hits[kind][int'(kill - grant)]++;
+      m_index = -1;
+      walker_first = -1;
+      walker_last = -1;
+      foreach (lane_log[6][i]) begin
+        if (lane_log[6][i].walker && walker_first < 0) walker_first = i;
+        if (lane_log[6][i].walker) walker_last = i;
+        if (!lane_log[6][i].walker && lane_log[6][i].port == 0 && lane_log[6][i].seq == m_seq) m_index = i;
+      end
+      if (lane_log[6].size() == 0 || lane_log[6][0].walker || lane_log[6][0].port != 2 ||
+          lane_log[6][0].seq != x_seq)
+        error($sformatf("kill grant, %s: lane 6 did not finish port 2's order first", kind_names[kind]));
+      if (m_index < 0 || walker_first < 0)
+        error($sformatf("kill grant, %s: lane 6 carried %0s%0s", kind_names[kind],
+                        m_index < 0 ? "no M " : "", walker_first < 0 ? "no walker cancel" : ""));
+      else if (covered ? m_index > walker_first : m_index < walker_last)
+        error($sformatf(
+              "kill grant, %s: kill event in %0d, M granted in %0d, M left in place %0d with walker cancels in %0d to %0d, expected %0s them",
+              kind_names[kind], kill, grant, m_index, walker_first, walker_last,
+              covered ? "ahead of" : "behind"));
+      walker_finish();
+      walker_unkill();
+      close_all();
+      check_state(4);
+    end
+  end
+  foreach (kinds[kind]) begin
+    string text;
+    text = "";
+    foreach (hits[kind][diff]) text = {text, $sformatf(" k-G=%0d:%0d", diff, hits[kind][diff])};
+    $display("kill grant, %s:%s", kind_names[kind], text);
+  end
+  for (int diff = -1; diff <= 1; diff++)
+    if (!hits[0].exists(diff))
+      error($sformatf("kill grant: no session register kill with k - G = %0d", diff));
+  if (!hits[1].exists(0)) error("kill grant: no pin kill in the cycle of the grant");
+  if (!hits[2].exists(0)) error("kill grant: no account mode kill in the cycle of the grant");
+endtask
+
 task automatic run_egress_test(string name, output bit found);
   found = 1;
   case (name)
@@ -1676,6 +1753,7 @@ task automatic run_egress_test(string name, output bit found);
     "egress_stall_cut": test_egress_stall_cut();
     "egress_lane_hold": test_egress_lane_hold();
     "egress_reset_mid_record": test_egress_reset_mid_record();
+    "egress_kill_grant": test_egress_kill_grant();
     default: found = 0;
   endcase
 endtask

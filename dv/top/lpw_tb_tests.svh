@@ -141,13 +141,8 @@ task automatic apply_reset_keep_offer();
     lane_prev_end[p] = 0;
     prev_grant[p] = -1;
     for (int q = 0; q < 8; q++) port_prev_body[p][q] = 0;
-    for (int q = 0; q < 8; q++) queue_prev_tail[p][q] = 0;
     port_last_left[p] = 0;
   end
-  first_beat_wait.delete();
-  tail_last_at.delete();
-  tail_stall_at.delete();
-  tail_end_taken.delete();
   aud_rx.delete();
   aud_first = -1;
   dut_reason.delete();

@@ -227,14 +227,24 @@ module lpw_tb_top #(
   longint port_prev_body[8][8];  // by port and session, since each (port, session) queue streams alone
   longint queue_prev_grant[8][8];  // grant of the last forwarded message of each queue
   longint drop_grants[8][8][$];  // grants of FRAMING and BAD_TYPE drop entries by port and session
-  int drop_beats[8][8][$];  // beats of each drop entry, 0 when its tail ran on past the header
+  longint drop_seqs[8][8][$];
+  int drop_beats[8][8][$];  // beats the model kept, 0 when the tail ran on past the header
   longint queue_prev_done[8][8];  // cycle the queue's last forwarded message ended on its lane
+  longint queue_prev_key[8][8];  // that message by port and sequence number, -1 for none
   bit queue_prev_cut[8][8];
-  longint queue_prev_tail[8][8];  // C + j + 1 after a cut tail of j beats, 0 for none
-  localparam longint TailUnknown = -3;
-  longint tail_end_taken[longint];  // cycle the port took the tlast beat, by port and sequence number
-  int tail_last_at[longint];
-  int tail_stall_at[longint];
+  longint queue_prev_body[8][8];  // cycle its last beat before the final one was taken
+  longint queue_prev_load[8][8];  // cycle its cut beat was loaded
+  int queue_prev_streamed[8][8];  // its own beats that went out, a stall's zero beat excluded
+  localparam longint QueueUnknown = -3;
+
+  // Bounds on the cycle from which each beat of a message is in its queue, by port and sequence
+  // number. A beat taken by its port in t moves out of the input register in t + 1 at the earliest,
+  // and at the latest in the first cycle from t + 1 in which the port's tready is high, which it is
+  // only when the register is empty or its beat moves. A beat counts in its queue from the cycle
+  // after it moves. The bounds are kept until the queue no longer needs them.
+  longint beat_early[longint][$];
+  longint beat_late[longint][$];  // -1 until that tready is seen
+  longint beat_waiting[8];  // message whose beat is in the port's input register, -1 for none
 
   // Messages whose first-beat check waits for their own audit record, and the state it needs
   typedef struct {
@@ -246,7 +256,9 @@ module lpw_tb_top #(
     bit lane_prev_cut;
     bit base_free;
     longint lane_prev_end;
-    longint tail_free;
+    longint body_end;
+    longint cut_load;
+    int streamed;
   } first_beat_t;
   first_beat_t first_beat_wait[longint];
   bit lane_prev_cut[8];  // the lane's last message was cut, so the lane was held until its late abort
@@ -404,7 +416,10 @@ module lpw_tb_top #(
     // into no queue, is told apart by the model.
     if ((reason == RSN_FRAMING || reason == RSN_BAD_TYPE) && dropped_beats >= 0) begin
       drop_grants[port][int'(beat0[23:21])].push_back(grant_cycle);
+      drop_seqs[port][int'(beat0[23:21])].push_back(seq);
       drop_beats[port][int'(beat0[23:21])].push_back(dropped_beats);
+    end else if (reason == RSN_FRAMING || reason == RSN_BAD_TYPE || reason == RSN_BAD_SESSION) begin
+      beat_forget(key_of(port, seq));
     end
     dut_reason[key_of(port, seq)] = int'(aud_rx[0][29:24]);
     dut_accept[key_of(port, seq)] = aud_rx.size() > 1 ? aud_rx[1][63] : 1'b0;
@@ -472,6 +487,57 @@ module lpw_tb_top #(
     return 1;
   endfunction
 
+  function automatic void beat_forget(longint key);
+    beat_early.delete(key);
+    beat_late.delete(key);
+  endfunction
+
+  function automatic void queue_history_clear(int port, int session);
+    foreach (drop_seqs[port][session][i]) beat_forget(key_of(port, drop_seqs[port][session][i]));
+    drop_grants[port][session].delete();
+    drop_seqs[port][session].delete();
+    drop_beats[port][session].delete();
+    if (queue_prev_key[port][session] >= 0) beat_forget(queue_prev_key[port][session]);
+    queue_prev_key[port][session] = -1;
+    queue_prev_done[port][session] = 0;
+    queue_prev_cut[port][session] = 0;
+  endfunction
+
+  // Beats of a message from index first on are discarded one per cycle from head + 1, each once it
+  // is in its queue. Returns the cycle after the last one, or QueueUnknown when the bounds on the
+  // beats' arrival give two answers.
+  function automatic longint discard_end(longint key, int first, longint head);
+    longint early, late;
+    if (!beat_early.exists(key)) return QueueUnknown;
+    early = head;
+    late = head;
+    for (int i = first; i < beat_early[key].size(); i++) begin
+      if (beat_late[key][i] < 0) return QueueUnknown;
+      early = beat_early[key][i] > early + 1 ? beat_early[key][i] : early + 1;
+      late = beat_late[key][i] > late + 1 ? beat_late[key][i] : late + 1;
+    end
+    return early == late ? early + 1 : QueueUnknown;
+  endfunction
+
+  // First cycle in which the queue's last forwarded message neither streams nor is discarded. A
+  // message streams until its final beat leaves the queue, which the lane loads once that beat is
+  // there and the beat before it is taken. The rest of a cut message goes as a drop entry's beats
+  // do, from the cycle after the cut beat was loaded.
+  function automatic longint queue_release(int port, int session);
+    longint key, body;
+    int last;
+    key = queue_prev_key[port][session];
+    if (key < 0) return -1;
+    if (queue_prev_cut[port][session])
+      return discard_end(key, queue_prev_streamed[port][session], queue_prev_load[port][session]);
+    if (!beat_early.exists(key) || beat_early[key].size() == 0) return QueueUnknown;
+    last = beat_early[key].size() - 1;
+    body = queue_prev_body[port][session];
+    if (beat_late[key][last] < 0 || (beat_late[key][last] > body && beat_early[key][last] != beat_late[key][last]))
+      return QueueUnknown;
+    return (beat_late[key][last] > body ? beat_late[key][last] : body) + 1;
+  endfunction
+
   function automatic void check_first_beat(first_beat_t check);
     lpw_egress_exp e;
     int lane;
@@ -479,53 +545,71 @@ module lpw_tb_top #(
     bit drop_ahead;
     bit tail_unknown;
     longint queue_free;
+    longint prev_release;
     longint expected_first;
     longint out_latency;
+    longint key;
     e = check.e;
     lane = check.lane;
+    key = key_of(e.port, e.seq);
 
     // Drop entries ahead in the queue are discarded in turn. One granted in Gd reaches the head in
-    // Gd + 1 or once the entry ahead is gone, its k beats go one per cycle, and the queue requests
-    // again k + 1 cycles after the head. The start is not known from the ports when the previous
-    // message was cut or still streaming in Gd, or when a tail ran on, so drop_ahead skips it.
+    // D, the first cycle from Gd + 2 in which nothing earlier in the queue streams or is discarded,
+    // and the queue requests again from the cycle after its last beat is discarded.
     drop_ahead = 0;
     queue_free = -1;
+    prev_release = queue_release(e.port, lane);
     while (drop_grants[e.port][lane].size() != 0 && drop_grants[e.port][lane][0] < e.grant_cycle) begin
-      longint drop_grant, drop_head;
+      longint drop_grant, drop_key, drop_head, drop_end;
       int beats;
       drop_grant = drop_grants[e.port][lane].pop_front();
+      drop_key = key_of(e.port, drop_seqs[e.port][lane].pop_front());
       beats = drop_beats[e.port][lane].pop_front();
       if (drop_grant > queue_prev_grant[e.port][lane]) begin
-        if (beats == 0 || queue_prev_cut[e.port][lane] || queue_prev_done[e.port][lane] > drop_grant) begin
+        drop_head = drop_grant + 2;
+        if (prev_release == QueueUnknown &&
+            (queue_prev_cut[e.port][lane] || queue_prev_done[e.port][lane] > drop_grant))
           drop_ahead = 1;
-        end else begin
-          drop_head = drop_grant + 1;
-          if (queue_free > drop_head) drop_head = queue_free;
-          queue_free = drop_head + beats + 1;
-        end
+        else if (prev_release > drop_head) drop_head = prev_release;
+        if (queue_free > drop_head) drop_head = queue_free;
+        drop_end = discard_end(drop_key, 0, drop_head);
+        if (drop_end == QueueUnknown ||
+            (beats != 0 && beat_early.exists(drop_key) && beat_early[drop_key].size() != beats))
+          drop_ahead = 1;
+        else queue_free = drop_end;
       end
+      beat_forget(drop_key);
     end
 
-    // tail of the queue's previous message
-    tail_unknown = queue_prev_tail[e.port][lane] == TailUnknown;
-    if (queue_prev_tail[e.port][lane] > queue_free) queue_free = queue_prev_tail[e.port][lane];
+    // rest of a cut message ahead
+    tail_unknown = 0;
+    if (queue_prev_cut[e.port][lane] && queue_prev_key[e.port][lane] >= 0) begin
+      if (prev_release == QueueUnknown) tail_unknown = 1;
+      else if (prev_release > queue_free) queue_free = prev_release;
+    end
+    if (queue_prev_key[e.port][lane] >= 0 && queue_prev_key[e.port][lane] != key)
+      beat_forget(queue_prev_key[e.port][lane]);
+    queue_prev_key[e.port][lane] = key;
     queue_prev_grant[e.port][lane] = e.grant_cycle;
     queue_prev_done[e.port][lane] = check.done;
     queue_prev_cut[e.port][lane] = e.cut;
-    queue_prev_tail[e.port][lane] = check.tail_free;
+    queue_prev_body[e.port][lane] = check.body_end;
+    queue_prev_load[e.port][lane] = check.cut_load;
+    queue_prev_streamed[e.port][lane] = check.streamed;
 
     out_latency = check.first_valid - e.first_in;
+    // An idle lane that starts a message in S shows its beat 0 in S + 1.
     expected_first = e.grant_cycle + 3;
-    if (check.lane_prev_cut && check.lane_free + 2 > expected_first)
-      expected_first = check.lane_free + 2;
-    if (queue_free + 2 > expected_first) expected_first = queue_free + 2;
+    if (check.lane_prev_cut && check.lane_free + 1 > expected_first)
+      expected_first = check.lane_free + 1;
+    if (queue_free + 1 > expected_first) expected_first = queue_free + 1;
     free = check.base_free && !drop_ahead && !tail_unknown;
     if (check.base_free && drop_ahead) first_beat_drop_unknown++;
     else if (check.base_free && tail_unknown) first_beat_tail_unknown++;
     if (free) begin
       first_beat_free_hist[int'(out_latency)]++;
       if (check.lane_prev_cut && expected_first > e.grant_cycle + 3) first_beat_behind_cut++;
-      if (queue_free + 2 > e.grant_cycle + 3) first_beat_behind_drop++;
+      if (queue_free + 1 > e.grant_cycle + 3) first_beat_behind_drop++;
       if (check.first_valid != expected_first ||
           (expected_first == e.grant_cycle + 3 && out_latency > 8)) begin
         error($sformatf(
@@ -631,7 +715,7 @@ module lpw_tb_top #(
     first_beat_hist[int'(out_latency)]++;
 
     // Behind a cut the lane starts again from A + 1 after a late abort in A, or from max(C, V) + 2
-    // after a reject, so beat 0 is due two cycles after that or in G + 3, whichever is later.
+    // after a reject, so beat 0 is due one cycle after that or in G + 3, whichever is later.
     check.lane_free = -1;
     if (lane_prev_cut[lane]) begin
       if (lane_cut_free[lane] < 0) begin
@@ -661,32 +745,11 @@ module lpw_tb_top #(
     check.base_free = e.waited == 0 && e.header_cycle == e.first_in + 3 &&
         lane_prev_end[lane] <= e.grant_cycle && port_prev_body[e.port][lane] <= e.grant_cycle;
 
-    // The j beats after a cut are discarded from C + 1, C being the cycle before the cut beat is
-    // valid. A beat taken by the port in t is in the queue from t + 2, so the next message's start
-    // is known only when the tlast beat was taken by C - 1.
-    check.tail_free = 0;
-    if (e.cut && tail_last_at.exists(key_of(e.port, e.seq))) begin
-      int tail_beats;
-      longint cut_cycle;
-      cut_cycle  = sess[lane].rx_last_valid - 1;
-      tail_beats = 0;
-      if (e.stalled)
-        tail_beats = tail_last_at[key_of(e.port, e.seq)] - tail_stall_at[key_of(e.port, e.seq)];
-      else if (tail_last_at[key_of(e.port, e.seq)] > 7)
-        tail_beats = tail_last_at[key_of(e.port, e.seq)] - 7;
-      if (tail_beats > 0) begin
-        if (tail_end_taken.exists(
-                key_of(e.port, e.seq)
-            ) && tail_end_taken[key_of(
-                e.port, e.seq
-            )] + 2 <= cut_cycle + 1)
-          check.tail_free = cut_cycle + tail_beats + 1;
-        else check.tail_free = TailUnknown;
-      end
-    end
-    tail_last_at.delete(key_of(e.port, e.seq));
-    tail_stall_at.delete(key_of(e.port, e.seq));
-    tail_end_taken.delete(key_of(e.port, e.seq));
+    // The cut beat is loaded the cycle before it is valid, and the rest of the message is
+    // discarded after it.
+    check.body_end = sess[lane].rx_body_end;
+    check.cut_load = sess[lane].rx_last_valid - 1;
+    check.streamed = sess[lane].rx_beats.size() - (e.stalled ? 1 : 0);
 
     // Drop entries are learned from the audit stream, which can lag behind a cut message that
     // follows its drop entry closely, so the check waits for the message's own record. Records
@@ -882,6 +945,13 @@ module lpw_tb_top #(
     t = cycle;
 
     if (!rst_ni) begin
+      for (int p = 0; p < 8; p++) begin
+        beat_waiting[p] = -1;
+        for (int q = 0; q < 8; q++) queue_history_clear(p, q);
+      end
+      beat_early.delete();
+      beat_late.delete();
+      first_beat_wait.delete();
       if (strat_tready != 0 || rpt_tready != 0 || rej_tvalid != 0 || sess_tvalid != 0 ||
           aud_tvalid || axil_awready || axil_wready || axil_arready || axil_bvalid ||
           axil_rvalid || ref_tready)
@@ -933,6 +1003,15 @@ module lpw_tb_top #(
     if (lpw_model_started()) begin
       for (int p = 0; p < 8; p++) begin
         if (s_fire[p]) lpw_model_strat_beat(t, p, strat_tdata[p], int'(strat_tlast[p]));
+        if (beat_waiting[p] >= 0 && strat_tready[p]) begin
+          beat_late[beat_waiting[p]][beat_late[beat_waiting[p]].size() - 1] = t + 1;
+          beat_waiting[p] = -1;
+        end
+        if (s_fire[p]) begin
+          beat_waiting[p] = key_of(p, strat[p].started - 1);
+          beat_early[beat_waiting[p]].push_back(t + 2);
+          beat_late[beat_waiting[p]].push_back(-1);
+        end
         if (s_fire[p] && strat[p].beat == 3) header_end[p] = t;
         if (r_fire[p] && rpt_tlast[p]) report_end[p] = t;
         if (r_fire[p]) begin
@@ -1006,12 +1085,6 @@ module lpw_tb_top #(
       if (gen_on[p] && strat[p].queue.size() == 0 && gen_count < gen_budget &&
           software.inst_ids.size() != 0)
         gen_message(p);
-      if (s_fire[p] && strat[p].active && strat[p].beat == strat[p].current.last_at) begin
-        tail_last_at[key_of(p, strat[p].started-1)] = strat[p].current.last_at;
-        tail_stall_at[key_of(p, strat[p].started-1)] = strat[p].current.stall ?
-            strat[p].current.stall_at : strat[p].current.last_at;
-        tail_end_taken[key_of(p, strat[p].started-1)] = t;
-      end
       strat[p].advance(s_fire[p]);
       if (fill_bg_pct != 0 && $urandom_range(999) < fill_bg_pct) sess[p].background_fill(t);
       sess[p].report_advance(r_fire[p], t);
@@ -1484,21 +1557,10 @@ module lpw_tb_top #(
       for (int q = 0; q < 8; q++) egress_q[p][q].delete();
       lane_prev_end[p] = 0;
       prev_grant[p] = -1;
-      for (int q = 0; q < 8; q++) begin
-        port_prev_body[p][q]  = 0;
-        queue_prev_done[p][q] = 0;
-        queue_prev_cut[p][q]  = 0;
-        queue_prev_tail[p][q] = 0;
-        drop_grants[p][q].delete();
-        drop_beats[p][q].delete();
-      end
+      for (int q = 0; q < 8; q++) port_prev_body[p][q] = 0;
       lane_prev_cut[p]  = 0;
       port_last_left[p] = 0;
     end
-    first_beat_wait.delete();
-    tail_last_at.delete();
-    tail_stall_at.delete();
-    tail_end_taken.delete();
     aud_rx.delete();
     aud_first = -1;
     axil.flush();
@@ -1514,6 +1576,8 @@ module lpw_tb_top #(
   initial begin
     for (int p = 0; p < 8; p++) begin
       prev_grant[p] = -1;
+      beat_waiting[p] = -1;
+      for (int q = 0; q < 8; q++) queue_prev_key[p][q] = -1;
       strat[p] = new(p);
       sess[p] = new(p);
       rej_ready_pct[p] = 100;

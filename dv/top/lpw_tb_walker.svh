@@ -40,8 +40,13 @@ function automatic void walker_tb_reset();
   kill_session_next = 0;
 endfunction
 
-// A walker cancel that started in or after a kill event k must not be followed on its lane by a
-// message granted in k or earlier. The start of a lane message is two cycles before its beat 0.
+// A lane sees a kill event k from k + 2, and from then on a walker cancel must not be followed on
+// its lane by a message granted before k + 2. A lane message starts one or two cycles before its
+// beat 0, so the earlier cycle is taken and a start that may precede k + 2 is not checked.
+function automatic bit walker_barrier_holds(longint start, longint kill_event_cycle);
+  return kill_event_cycle >= 0 && start >= kill_event_cycle + 2;
+endfunction
+
 function automatic void walker_note_order(int lane, lpw_egress_exp e);
   longint start;
   start = sess[lane].rx_first_valid - 2;
@@ -50,8 +55,8 @@ function automatic void walker_note_order(int lane, lpw_egress_exp e);
     void'(cancel_kill[lane].pop_front());
   end
   foreach (cancel_start[lane][i]) begin
-    if (cancel_kill[lane][i] >= 0 && cancel_start[lane][i] >= cancel_kill[lane][i] &&
-        cancel_start[lane][i] < start && e.grant_cycle <= cancel_kill[lane][i])
+    if (walker_barrier_holds(cancel_start[lane][i], cancel_kill[lane][i]) &&
+        cancel_start[lane][i] < start && e.grant_cycle < cancel_kill[lane][i] + 2)
       error($sformatf(
             "session %0d: port %0d message %0d granted in %0d started in %0d, after a walker cancel started in %0d from the kill in %0d",
             lane, e.port, e.seq, e.grant_cycle, start, cancel_start[lane][i], cancel_kill[lane][i]));
@@ -76,18 +81,19 @@ function automatic bit walker_lane_message(int lane);
     error($sformatf(
           "session %0d: walker cancel of token %h before its order on the lane", lane,
           beats[0][63:32]));
-  // A cancel started after a kill event must follow every message granted up to it on its lane.
+  // A cancel started once its lane sees a kill event must follow every message granted before the
+  // lane saw it.
   kill_event_cycle = lpw_model_kill_event();
-  if (kill_event_cycle >= 0 && sess[lane].rx_first_valid - 2 > kill_event_cycle) begin
+  if (walker_barrier_holds(sess[lane].rx_first_valid - 2, kill_event_cycle)) begin
     for (int p = 0; p < 8; p++) begin
-      if (egress_q[lane][p].size() != 0 && egress_q[lane][p][0].grant_cycle <= kill_event_cycle)
+      if (egress_q[lane][p].size() != 0 && egress_q[lane][p][0].grant_cycle < kill_event_cycle + 2)
         error($sformatf(
-              "session %0d: walker cancel of token %h ahead of port %0d message %0d granted in %0d, before the kill in %0d",
+              "session %0d: walker cancel of token %h ahead of port %0d message %0d granted in %0d, before the kill in %0d + 2",
               lane, beats[0][63:32], p, egress_q[lane][p][0].seq, egress_q[lane][p][0].grant_cycle,
               kill_event_cycle));
     end
   end
-  if (kill_event_cycle <= sess[lane].rx_first_valid - 2) begin
+  if (walker_barrier_holds(sess[lane].rx_first_valid - 2, kill_event_cycle)) begin
     cancel_start[lane].push_back(sess[lane].rx_first_valid - 2);
     cancel_kill[lane].push_back(kill_event_cycle);
   end

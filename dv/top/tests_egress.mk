@@ -25,4 +25,5 @@ TOP_TESTS += \
   top_tb_egress_drop_then_cut:small:+test=egress_drop_then_cut \
   top_tb_egress_stall_cut:small:+test=egress_stall_cut \
   top_tb_egress_lane_hold:small:+test=egress_lane_hold \
-  top_tb_egress_reset_mid_record:small:+test=egress_reset_mid_record
+  top_tb_egress_reset_mid_record:small:+test=egress_reset_mid_record \
+  top_tb_egress_kill_grant:small:+test=egress_kill_grant
