@@ -48,10 +48,12 @@ and the model checks it against that set.
 * Its key is an order of a killed target that has had no walker cancel since its accept or since an exchange
   reject of its last cancel, so every order gets exactly one.
 * Its order has no cancel pending from its strategy.
-* Its order has already left on the same lane. When it starts in or after a kill event, no message granted up
-  to that event and routed to the lane is still waiting. The testbench checks this twice: against the
-  messages the model has released when the cancel ends, and, for every later message on the lane, against the
-  start cycles of the lane's earlier walker cancels.
+* Its order has already left on the same lane. When it starts in *k* + 2 or later for a kill event in *k*, no
+  message granted before *k* + 2 and routed to the lane is still waiting. A lane message starts one or two
+  cycles before its beat 0 is valid, so the testbench takes two cycles and leaves out a cancel that may have
+  started before *k* + 2. It checks this twice: against the messages the model has released when the cancel
+  ends, and, for every later message on the lane, against the start cycles of the lane's earlier walker
+  cancels.
 
 The model sets the order's cancel pending when the cancel is seen. The walker set it a few cycles earlier, so an
 order that a report closed in between is freed by the model and kept by the design until the cancel is answered.
@@ -111,23 +113,28 @@ in slots, so a message whose slot is free must show exactly 12. It also records 
 out latency of every forwarded message. A message counts as uncontended when *n* = 0, its four header beats
 arrived back to back, its lane was idle at *G*, and the previous message of its (port, session) queue had left the queue. Such
 a message must show its beat 0 on the session port in *G* + 3, at most 8 cycles after its first beat. Right
-behind a cut message on its lane, beat 0 is due in *A* + 3 after a late abort taken in *A* (the cycle comes from
-the model's late-abort arbiter), or in max(*C*, *V*) + 4 after a rejected cut, where *C* is one cycle before the
+behind a cut message on its lane, beat 0 is due in *A* + 2 after a late abort taken in *A* (the cycle comes from
+the model's late-abort arbiter), or in max(*C*, *V*) + 3 after a rejected cut, where *C* is one cycle before the
 cut beat was first valid. A cut can reach its lane before its verdict, so the model's outcome of the cut, not
-the verdict known when the cut beat left, decides which rule applies. Behind FRAMING or BAD_TYPE drop entries of its own queue, beat 0 is due in *D* + *k* +
-3 for the last of them, with *D* and *k* taken from the drop rule of the specification. That rule needs the
-previous message of the queue to have ended on its lane by the drop's grant, the previous message not to be cut,
-and every drop entry to end on its ``tlast`` by beat 3. A message behind any other drop entry is not checked.
-Drop entries are learned from the audit stream, and a cut order can leave its lane before the record of a drop
-entry ahead of it, so the check of each message's beat 0 waits until the message's own audit record has been
-checked. Records follow grant order, so every drop entry ahead of it is known by then. When the previous message
-of the queue was cut for a missing ``tlast`` on beat 7 or by a stall, beat 0 is due in *C* + *j* + 3 at the
-earliest, where *j* counts the beats after the cut beat up to the ``tlast``. The model discards those beats
-without counting them, so *j* comes from the strategy driver. The rule applies only when the port took the
-``tlast`` beat by *C* - 1, so that all *j* beats are in the queue from *C* + 1, and a message behind a tail that
-arrived later is not checked. The later of these cycles and *G* + 3 is required exactly. Both distributions are
-printed at the end of every test, with the number of uncontended messages left out behind unknown drop entries
-and behind late tails.
+the verdict known when the cut beat left, decides which rule applies.
+
+Behind FRAMING or BAD_TYPE drop entries of its own queue, beat 0 is due one cycle after the queue can request
+again, which follows from the drop rule of the specification. The testbench keeps the cycle in which the port
+took each beat of every message, and whether that beat moved into its queue in the next cycle, which it did
+when the port's ``tready`` was high then. Such a beat is in its queue two cycles after it was taken. A drop
+entry reaches the head in *D*, the first cycle from *G*\ :sub:`d` + 2 in which the previous message of the queue
+no longer streams, and its beats are discarded one per cycle from *D* + 1, each once it is in the queue. The
+previous message streams until the lane loads its final beat, which happens once that beat is in the queue and
+the session has taken the beat before it. A drop entry with every beat in its queue gives *D* + *k* + 2, and
+one whose tail ran on past beat 3 is followed beat by beat in the same way. The rest of a message cut for a
+missing ``tlast`` on beat 7 or by a stall is discarded in the same way from *C* + 1, so behind *j* such beats
+that were all in the queue, beat 0 is due in *C* + *j* + 2. A message is left out, and counted, only when a
+beat that it depends on stayed in the port's input register, because its arrival in the queue is not known from
+the ports. Drop entries are learned from the audit stream, and a cut order can leave its lane before the
+record of a drop entry ahead of it, so the check of each message's beat 0 waits until the message's own audit
+record has been checked. Records follow grant order, so every drop entry ahead of it is known by then. The
+later of these cycles and *G* + 3 is required exactly. Both distributions are printed at the end of every test,
+with the number of uncontended messages left out behind drop entries and behind cut tails.
 
 The throughput test offers a header on every port in every cycle and a report stream from every session. Between
 2,000 cycles after the start and the last 2,000 messages it requires a header and a report in every slot, which
@@ -417,7 +424,7 @@ Tests
    * - top_tb_egress_first_beat_drop
      - On idle lanes each port sends a message that is not forwarded and right behind it an order to the same
        session, both headers back to back. The drop entries are new orders ending on beat 0 to 3 and four
-       messages of a bad type ending on beat 3. Each order must show beat 0 in *D* + *k* + 3 or *G* + 3,
+       messages of a bad type ending on beat 3. Each order must show beat 0 in *D* + *k* + 2 or *G* + 3,
        whichever is later, which is *G* + 4 behind each of the five four-beat drop entries.
      - first beat behind a drop entry
    * - top_tb_egress_abort_gate
@@ -447,7 +454,7 @@ Tests
      - Port 0 sends an order to session 4 that ends on beat 4, accepted or rejected, with a gap of 0, 8, 16
        or 24 cycles before that beat, so the cut comes before or after the verdict. A second order to
        session 4 follows 0 to 10 cycles later from port 1 or from port 0. Its beat 0 must be valid in
-       max(*C*, *V*) + 4 behind a rejected cut and in *A* + 3 behind an accepted one (*A* from the model),
+       max(*C*, *V*) + 3 behind a rejected cut and in *A* + 2 behind an accepted one (*A* from the model),
        or in *G* + 3 if it was granted after the lane was free. Each of the three bounds must hold some
        follower.
      - lane release after a cut, to the cycle
@@ -464,25 +471,58 @@ Tests
        second sends as many with port 2's reject stream stopped, then seven rejects (cancels for session 9)
        that fill its reject FIFO, and ports 0 and 1 queue one order on every session. Once the sessions run,
        the model's late-abort queue must reach every cut but one (7), no beat may pass a beat 0 held by the
-       gate, and every message behind a cut must show beat 0 in *A* + 3. The specified depth of 44 is out of
-       reach. An entry needs an accepted order whose late abort comes once the reject FIFO is full or
-       reserved, and such orders are held in the port's queues, so the buffer bounds the depth. Cuts on
-       running sessions whose late aborts fall after the rejects' grants might add a few entries, which
-       this test does not try.
+       gate, and every message behind a cut must show beat 0 in *A* + 2. top_tb_egress_abort_fill goes
+       deeper.
      - late-abort queue at its deepest, lanes free at the late abort, V5
    * - top_tb_egress_drop_consecutive
      - Port 3 sends a drop entry of one to four beats (FRAMING with ``tlast`` on beat 0 to 2, or a bad type
        ending on beat 3) and right behind it an order to the same idle session, while a filler header from
        port 0 starts zero to seven cycles ahead of the drop. In some rounds the drop waits a slot and the
-       order is granted in the next one. Every order must show beat 0 in *D* + *k* + 3 or *G* + 3, whichever
+       order is granted in the next one. Every order must show beat 0 in *D* + *k* + 2 or *G* + 3, whichever
        is later, and at least one must be granted in the slot right after its drop entry.
      - drop entry and the next message of its queue in consecutive slots
    * - top_tb_egress_drop_then_cut
      - As the test above, but the order behind each drop entry ends on beat 4, so it is cut and leaves before
-       the audit record of its drop entry. The test holds each order's beat 0 to *D* + *k* + 3 or *G* + 3,
-       whichever is later, with *D* = *G*\ :sub:`d` + 1 and *G*\ :sub:`d` and *G* from the model, and some
+       the audit record of its drop entry. The test holds each order's beat 0 to *D* + *k* + 2 or *G* + 3,
+       whichever is later, with *D* = *G*\ :sub:`d` + 2 and *G*\ :sub:`d` and *G* from the model, and some
        order must be held past *G* + 3.
      - drop entry ahead of a cut order
+   * - top_tb_egress_stall_cut
+     - With ``STALL_LIMIT`` = 20 and the session ready, an order pauses before beat 4 for 21 to 25 cycles,
+       on both phases of *H*. Its beat 3 must be taken in *G* + 6, and the order must be cut exactly when
+       beat 4 reaches the queue after *T* + *L*, with *T* = *G* + 5, its cut beat then valid in *T* + *L* + 1.
+       Both outcomes must occur. Then a tail stalls after beat 4 behind a held session, which takes beats 0
+       to 3 in *R* to *R* + 3 and beat 4 two cycles before, at and three cycles after *T* + *L*, with
+       *T* = *R* + 3. The cut beat must be valid one cycle after the later of *T* + *L* and the cycle beat 4
+       was taken.
+     - stall-cut cycle, with the output register free and taken in that cycle
+   * - top_tb_egress_lane_hold
+     - Three ports each send three messages to a held session: 8-beat orders, cancels, and orders cut on
+       beat 4. Each port must take exactly 10 beats (the queue's 8, beat 0 in the lane and one in its input
+       register) and then hold ``tready`` low, and every message leaves in order once the session runs.
+     - beats a lane holds
+   * - top_tb_egress_reset_mid_record
+     - The reject stream of port 4, the audit stream, and both at once with session 5 mid message and port 7
+       mid header, take beat 0 of a record and then hold ``tready`` low, and the block is reset with beat 1
+       waiting. Every valid and ready must be low before the next clock edge, no reject or audit beat may
+       show before cycle 16 after the reset (the first verdict of the cancels offered in cycle 0 is in
+       cycle 15), every port is accessed in cycle 0, and a reject and one order per port then leave on time.
+     - reset in the middle of a reject and of an audit record, first access after reset
+   * - top_tb_egress_kill_grant
+     - Port 2's order holds lane 6 behind a held session, and port 0's order M for session 6 waits behind it.
+       A kill by session register, global pin or account mode lands a few cycles before or after M's grant
+       *G*, in a cycle *k* that the model gives. Once the session runs, M must leave ahead of every walker
+       cancel on the lane when *G* < *k* + 2 and behind them otherwise. The register kill must fall in
+       *G* - 1, *G* and *G* + 1, and the pin and mode kills in *G*.
+     - kill barrier and cancel priority from the registered grant and kill event
+   * - top_tb_egress_abort_fill
+     - Port 2 stops its reject stream. Each held session takes beats 0 to 2 of port 2's order A, cut on beat
+       4, so only A's beat 4 stays in the queue and a second such order B fits whole behind it and is
+       granted. Seven rejects then fill the reject FIFO but for the entry that the credit rule keeps, and
+       port 2's next message must wait for credit. Once the sessions run, every A and B is cut and
+       late-aborted while ports 0 and 1 get through, and the model's late-abort queue must reach 15. Every
+       release and LATE_ABORT reject must arrive once the stream runs.
+     - late-abort queue filled as far as the credit rule allows, V5
    * - top_tb_account_new_ahead
      - Session 2 names a different account on ports 0, 1 and 2 (enforce with a tight credit limit, monitor,
        killed). Ports 0 and 1 send new orders for one key in consecutive slots, the first rejected and the
@@ -728,3 +768,9 @@ Not covered
   ``POSITION``.
 * The model-checking case of a replace held on a stalled lane when its account is killed is covered for new
   orders only (top_tb_walker_stalled_lane).
+* The late-abort queue is not driven to the 21 entries that the specification allows. An entry stays in the
+  queue only while the port's reject FIFO cannot take it, that is while ``rej_level`` + ``inflight`` + 1 > 8,
+  and the credit rule grants the port nothing then, so every entry belongs to a message granted earlier. With
+  8-beat queues a port has at most two granted orders that can still be cut on each lane, the one the lane
+  streams with only its cut beat left in the queue and one whole 5-beat order behind it, and one late-abort
+  reject always finds the entry that the credit rule keeps. top_tb_egress_abort_fill reaches that 15.

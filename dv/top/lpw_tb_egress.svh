@@ -1728,6 +1728,98 @@ task automatic test_egress_kill_grant();
   if (!hits[2].exists(0)) error("kill grant: no account mode kill in the cycle of the grant");
 endtask
 
+// LATE-ABORT QUEUE FILLED BY TWO CUTS A LANE
+// Entries stay in a port's late-abort queue only while its reject FIFO cannot take them, and then
+// the port is not granted, so every entry comes from a message granted before. Port 2 therefore
+// gets two accepted orders cut on beat 4 granted on each lane first: A on each held session, which
+// takes A's beats 0 to 2 and holds beat 3, so only beat 4 stays in the queue, and then B, which fits
+// whole behind it. Seven rejects then fill the reject FIFO but for the entry the credit rule keeps,
+// and port 2's next message waits for credit. Once the sessions run, every A and then every B is
+// cut and late-aborted, and all but the first stay in the queue: 15 entries, the most a port can
+// reach with 8-beat queues, below the 21 that the specification allows.
+task automatic test_egress_abort_fill();
+  longint a_seqs[8];
+  longint b_seqs[8];
+  longint rejected[7];
+  longint others[$];
+  longint next_seq;
+  int deepest;
+  directed_setup(4);
+  egress_monitor_start();
+  rej_ready_pct[2] = 0;
+  for (int s = 0; s < 8; s++) hold_session(s, 1);
+  repeat (4) @(negedge clk);
+
+  // A on each lane with beats 0 to 2 taken
+  for (int s = 0; s < 8; s++) begin
+    int waited;
+    a_seqs[s] = send_msg(2, tail_cut(2, s, dir_token++, 4, 5));
+    waited = 0;
+    while (!sess_tvalid[s] && waited < 200) begin
+      @(negedge clk);
+      waited++;
+    end
+    repeat (4) @(negedge clk);
+    session_ready_next(s, 1);
+    repeat (3) @(negedge clk);
+    session_ready_next(s, 0);
+    repeat (4) @(negedge clk);
+    if (!(sess[s].rx_open && sess[s].rx_beats.size() == 3 && sess_tvalid[s]))
+      error($sformatf("abort fill: lane %0d does not hold beat 3 of port 2's order (%0d beats taken)", s,
+                      sess[s].rx_beats.size()));
+  end
+
+  // B behind each A, then the rejects and the next message
+  for (int s = 0; s < 8; s++) b_seqs[s] = send_msg(2, tail_cut(2, s, dir_token++, 4, 5));
+  foreach (rejected[i]) rejected[i] = send_cancel(2, 9, dir_token++);
+  next_seq = send_cancel(2, 10, dir_token++);
+  for (int waited = 0; waited < 3000 && !dut_reason.exists(key_of(2, rejected[6])); waited++)
+    @(negedge clk);
+  repeat (100) @(negedge clk);
+  foreach (b_seqs[i])
+    if (!grant_seen.exists(key_of(2, b_seqs[i])))
+      error($sformatf("abort fill: port 2's second order to session %0d was not granted", i));
+  foreach (rejected[i])
+    if (!dut_reason.exists(key_of(2, rejected[i])))
+      error($sformatf("abort fill: reject %0d of port 2 has no verdict", i));
+  if (dut_reason.exists(key_of(2, next_seq)))
+    error("abort fill: port 2's next message was granted with its reject FIFO full");
+  for (int p = 0; p < 2; p++)
+    for (int s = 0; s < 8; s++) others.push_back(send_new(p, s, p, 0, dir_token++, 100, 5, 10));
+
+  // every A and B cut and late-aborted, one entry taken by the reject FIFO
+  deepest = 0;
+  for (int s = 0; s < 8; s++) hold_session(s, 0);
+  repeat (1000) begin
+    @(negedge clk);
+    if (lpw_model_abort_level(2) > deepest) deepest = lpw_model_abort_level(2);
+  end
+  $display("abort fill: deepest late-abort queue of port 2 %0d (specified depth 21)", deepest);
+  if (deepest != 15)
+    error($sformatf("abort fill: deepest late-abort queue %0d, expected 15", deepest));
+  foreach (a_seqs[i])
+    if (!left_lane(2, a_seqs[i]) || !left_lane(2, b_seqs[i]))
+      error($sformatf("abort fill: a cut order of port 2 on session %0d never left", i));
+  foreach (others[i])
+    if (!left_lane(i / 8, others[i]))
+      error($sformatf("abort fill: port %0d message %0d waits for port 2's rejects", i / 8, others[i]));
+  if (dut_reason.exists(key_of(2, next_seq)))
+    error("abort fill: port 2's next message was granted before its rejects were read");
+
+  // the stream runs, and every release and reject has been checked against the model
+  rej_ready_pct[2] = 100;
+  drain();
+  foreach (a_seqs[i]) expect_reason(2, a_seqs[i], RSN_ACCEPT, 1);
+  foreach (b_seqs[i]) expect_reason(2, b_seqs[i], RSN_ACCEPT, 1);
+  foreach (rejected[i]) expect_reason(2, rejected[i], RSN_BAD_SESSION, 0);
+  expect_reason(2, next_seq, RSN_BAD_SESSION, 0);
+  expect_late_aborts(16, "abort fill");
+  if (lpw_model_abort_level(2) != 0) error("abort fill: late-abort queue not empty at the end");
+  check_state(4);
+  close_all();
+  check_state(4);
+endtask
+
 task automatic run_egress_test(string name, output bit found);
   found = 1;
   case (name)
@@ -1754,6 +1846,7 @@ task automatic run_egress_test(string name, output bit found);
     "egress_lane_hold": test_egress_lane_hold();
     "egress_reset_mid_record": test_egress_reset_mid_record();
     "egress_kill_grant": test_egress_kill_grant();
+    "egress_abort_fill": test_egress_abort_fill();
     default: found = 0;
   endcase
 endtask

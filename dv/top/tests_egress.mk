@@ -26,4 +26,5 @@ TOP_TESTS += \
   top_tb_egress_stall_cut:small:+test=egress_stall_cut \
   top_tb_egress_lane_hold:small:+test=egress_lane_hold \
   top_tb_egress_reset_mid_record:small:+test=egress_reset_mid_record \
-  top_tb_egress_kill_grant:small:+test=egress_kill_grant
+  top_tb_egress_kill_grant:small:+test=egress_kill_grant \
+  top_tb_egress_abort_fill:small:+test=egress_abort_fill
