@@ -1198,11 +1198,11 @@ credit rule). The reject carries the session, message type and token bytes of th
 ``time_i`` of the cycle in which it is pushed.
 
 The late-abort queue holds 21 entries, and no more than 21 late aborts of a port can wait in it, so its room
-never holds back a late abort. Several lanes can therefore cut messages of one port at once while its reject stream is
-stalled, and every one is free at once. The bound follows from the admission of beat 0, which moves into the
-buffer only while the queue holds at most 4 entries. Take the last cycle *t* at whose start the queue held at
-most 4. Every late abort taken from *t* on belongs to a message whose beat 0 had moved by the end of *t* and that
-had not been late-aborted, and a port has at most 17 such messages.
+never holds back a late abort. Several lanes can therefore cut messages of one port at once while its reject
+stream is stalled, and every one is free at once. The bound follows from the admission of beat 0, which moves
+into the buffer only while the queue holds at most 4 entries. Take the last cycle *t* at whose start the queue
+held at most 4. Every late abort taken from *t* on belongs to a message whose beat 0 had moved by the end of *t*
+and that had not been late-aborted, and a port has at most 17 such messages.
 
 * At most 8 have started: each lane holds one message until its final beat or its late abort.
 * At most 8 have not started and are complete in their queues, one a queue. A message that is complete in its
@@ -1212,8 +1212,8 @@ had not been late-aborted, and a port has at most 17 such messages.
   moved, and when a beat 0 moves in *t* every earlier message is complete.
 
 At most one late abort is taken per cycle, so the queue holds at most 4 + 17 = 21 entries. In general the
-depth is ``LateSlack`` + ``NumSessions`` + min(``VoqMsgs``, ``NumSessions`` × ⌊``VoqDepth`` / 5⌋ + 1), which is
-13 for 4-beat queues of 4 messages and 37 for 16-beat queues.
+depth is ``LateSlack`` + ``NumSessions`` + min(``VoqMsgs``, ``NumSessions`` × ⌊``VoqDepth`` / 5⌋ + 1), which
+is 13 for 4-beat queues of 4 messages and 37 for 16-beat queues.
 
 The release is an op of its own. It takes the first report cycle from *A* + 1 in which the report hold does not
 block it, ahead of session reports, and acts exactly like an exchange reject of the cut message's type.

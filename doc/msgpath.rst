@@ -38,12 +38,12 @@ Ingress
 Strategy ports
 ~~~~~~~~~~~~~~
 
-Every beat that a port takes is written into an input register together with its route, the session byte of
-the message's beat 0. In the next cycle it moves into the egress payload buffer of the port, onto the queue of
-that session, unless the buffer has no room, in which case the input register holds it. A message whose session byte is 8 or more goes
-into no queue and its beats are dropped as they leave the input register. Every other message goes into its
-queue whole, including one with a bad type or a framing fault, so each queue holds whole messages in the port's
-order. Egress drops the beats of a queued message that is not forwarded.
+Every beat that a port takes is written into an input register together with its route, the session byte of the
+message's beat 0. In the next cycle it moves into the egress payload buffer of the port, onto the queue of that
+session, unless the buffer has no room, in which case the input register holds it. A message whose session byte is
+8 or more goes into no queue and its beats are dropped as they leave the input register. Every other message goes
+into its queue whole, including one with a bad type or a framing fault, so each queue holds whole messages in the
+port's order. Egress drops the beats of a queued message that is not forwarded.
 
 Header beats 0 to 2 are kept in assembly registers. The header completes on beat 3, or earlier on a beat with
 ``tlast``, and that cycle is *H*. The complete header is written straight into the staging register, so it is
@@ -99,13 +99,14 @@ Length faults in the tail of a new order or replace are left to egress.
 Arbiter
 ~~~~~~~
 
-The arbiter follows the rule of the interface specification. In an even cycle after the sweep the candidates
-are the ports with a staged header whose reject credit (``rej_credit_ok_i``) and audit space (``audit_ok_i``)
-are both high. The 3-bit pointer ``rr_q`` picks the first candidate from itself upward and then moves to the
-granted port plus 1. ``grant_o`` is a combinational pulse in *G*. The op register is loaded in *G* and valid
-in *G* + 1, with ``hold`` set when *H* was odd, and ``kill_global``, ``kill_session`` and ``bank`` sampled in
-*G*. A port that stays a candidate is passed over in at most seven consecutive slots, which an assertion
-checks in every run.
+The arbiter follows the rule of the interface specification. In an even cycle after the sweep the candidates are
+the ports with a staged header whose reject credit (``rej_credit_ok_i``) and audit space (``audit_ok_i``) are both
+high. The 3-bit pointer ``rr_q`` picks the first candidate from itself upward and then moves to the granted port
+plus 1. ``grant_o`` is a combinational pulse in *G* for the audit. The op register is loaded in *G* and valid in
+*G* + 1, with ``hold`` set when *H* was odd, and ``kill_global``, ``kill_session`` and ``bank`` sampled in *G*.
+Egress gets the grant from a register of its own, loaded in *G* beside the op register, so the arbiter's select
+ends at flops in the ingress. A port that stays a candidate is passed over in at most seven consecutive slots,
+which an assertion checks in every run.
 
 ``readback_i`` marks a table command that needs a free read cycle in the serializer or the record RAM. From
 the next cycle the arbiter counts granted even cycles, and after four in a row it grants nothing in the fifth.
@@ -118,13 +119,13 @@ seven-slot bound.
 
    * - Signal to egress
      - Meaning
-   * - ``grant_o``, ``grant_port_o``
-     - Grant in *G*
-   * - ``grant_queued_o``
+   * - ``egress_grant_o``, ``egress_port_o``
+     - Grant of *G*, registered, valid in *G* + 1
+   * - ``egress_queued_o``
      - The granted message went into a payload queue (session byte below 8)
-   * - ``grant_forward_o``
+   * - ``egress_forward_o``
      - The granted message is forwarded (reason ACCEPT at ingress)
-   * - ``grant_session_o``
+   * - ``egress_session_o``
      - Session of a queued message, the low 3 bits of the session byte
    * - ``pay_valid_o``, ``pay_ready_i``, ``pay_data_o``, ``pay_last_o``
      - Input register of each port, ``pay_last_o`` as received
@@ -185,22 +186,23 @@ under 1 % with 16, and the other ports keep the arbiter busy meanwhile. The live
 of the shorter queue.
 
 No array in egress reaches the flow's 4,096-bit macro size, so the cells are mostly flops and their
-multiplexers. With 8 beats the eight payload buffers take 200,606 cells, the late-abort queues of 44 entries
-93,120, the reject FIFOs 40,712 and the lanes 39,882.
+multiplexers. With 8 beats the eight payload buffers took 200,606 cells, the late-abort queues 93,120 (44
+entries of 48 bits, before they were cut to 21 entries of 36 bits), the reject FIFOs 40,712 and the lanes
+39,882.
 
 A spill FIFO of 192 beats in RAM between the input register and the buffer was also tried, with the shared
 buffer. It lowered the header rate of ``top_tb_throughput`` (95.5 of 100 order slots on the CI seed against 98.9
 for the same lanes without it), because the beats for the other sessions waited behind those of the busiest
 session, and their lanes stood idle with granted messages in 40 % of the cycles.
 
-Each queue has a start queue of ``VoqMsgs`` entries, pushed at the grant of every queued message with its
-forward bit. Messages of one (port, session) pair are granted in the order their beats entered the queue, so
-the head of the start queue always belongs to the message at the head of the payload queue. When that head is
-a dropped message and no lane streams from the queue, the queue enters a discard state in the next cycle and
-pops beats until the one with ``tlast``. A forwarded head asks its lane for a start once its beat 0 is in
-the queue.
+Each queue has a start queue of ``VoqMsgs`` entries, pushed in *G* + 1 from the registered grant of every queued
+message with its forward bit. Messages of one (port, session) pair are granted in the order their beats entered
+the queue, so the head of the start queue always belongs to the message at the head of the payload queue. When
+that head is a dropped message and no lane streams from the queue, the queue enters a discard state in the next
+cycle and pops beats until the one with ``tlast``. A forwarded head asks its lane for a start once its beat 0 is
+in the queue.
 
-The port keeps two more queues, pushed in the grant cycle.
+The port keeps two more queues, pushed in *G* + 1 from the registered grant.
 
 .. list-table::
    :header-rows: 1
@@ -232,7 +234,7 @@ the cut beat is loaded, so the rest of the message is dropped in the same way fr
 hold back the queue's next message beyond the lane's own free cycle.
 The choice is round robin over nine requesters (ports 0 to 7, then the cancel queue), and the pointer moves to
 the chosen requester plus 1. While ``kill_active_i`` is high and the cancel queue may send, the cancel queue
-wins.
+wins. ``kill_active_i`` is the walker's registered kill state, two cycles after the kill.
 
 A granted message reaches its idle lane as follows, which gives beat 0 on the session port in *G* + 3.
 
@@ -243,11 +245,12 @@ A granted message reaches its idle lane as follows, which gives beat 0 on the se
    * - Cycle
      - Step
    * - *G*
-     - Grant, start queue pushed
+     - Grant in the ingress, loaded into the egress grant register
    * - *G* + 1
-     - Lane choice registered, start queue popped
+     - Start queue and in-flight queue pushed from the grant register
    * - *G* + 2
-     - Beat 0 popped from the payload queue through the 8:1 multiplexer into the lane output register
+     - Lane choice, start queue popped, and beat 0 popped from the payload queue through the 8:1 multiplexer
+       into the lane output register
    * - *G* + 3
      - Beat 0 valid on the session port
 
@@ -259,12 +262,14 @@ The final beat (beat 7 of a new order or replace, beat 3 of a cancel) is loaded 
 ``tvalid`` low until the verdict is known. It is valid from max(load + 1, *V* + 1) with ``tuser`` set for a
 reject. The lane makes its next choice in the cycle in which the final beat is released, loaded with its verdict
 known or given its verdict, so the next message's beat 0 follows the final beat with no idle cycle while the
-session is ready. The queue whose final beat is popped in that cycle takes part in that choice only when it
-holds a beat behind the final beat, which is then beat 0 of its next message. The lane reads the type,
-session and token of a message from beat 0 as it pops it, one cycle after the start, so a start needs no
-beat 0 through the multiplexer. Without the early choice a lane lost one cycle in nine on 8-beat messages and
-one in five on cancels, and a busy lane of the throughput test backed up into every port. Until the same
-queue could follow itself, a lane fed by one port alone still lost a cycle between its messages.
+session is ready. The queue whose final beat is popped in that cycle takes part in that choice only when it holds
+a beat behind the final beat, which is then beat 0 of its next message. A start in that cycle pops beat 0 one
+cycle later, since the output register holds the final beat. An idle lane whose output register is free pops beat
+0 in the cycle of its choice, so the pick runs on into the 8:1 data multiplexer. That costs one multiplexer select
+on the pick and keeps beat 0 in *G* + 3 with the grant arriving registered. Walker cancels start as before and
+show beat 0 two cycles after their start. Without the early choice a lane lost one cycle in nine on 8-beat
+messages and one in five on cancels, and a busy lane of the throughput test backed up into every port. Until the
+same queue could follow itself, a lane fed by one port alone still lost a cycle between its messages.
 
 Verdicts
 ~~~~~~~~
@@ -281,8 +286,13 @@ Rejects and credit
 
 Every reject verdict pushes a 16-byte reject into the port's reject FIFO in *V*. Beat 0 is valid from *V* + 1
 when the FIFO is empty, and beat 1 holds ``time_i`` of *V*. A reject stays in the FIFO level until its second
-beat is taken. ``rej_credit_ok_o[p]`` is high when the FIFO level plus the in-flight level is at most
-``RejFifoDepth`` - 2, computed from registers at the start of the cycle.
+beat is taken. ``rej_credit_ok_o[p]`` is a register, high when the FIFO level plus the in-flight count is at
+most ``RejFifoDepth`` - 2. It is loaded from the counts that the next cycle will start with: the reject FIFO
+level after this cycle's push and second-beat transfer, and the in-flight level after this cycle's registered
+grant and verdict. A grant of this cycle is left out, which matters only in the odd cycle that follows it, and
+no grant falls in an odd cycle, so the credit equals the rule of the interface specification in every even
+cycle. A message counts in flight from *G* + 1, while it is still in the grant register, which also holds for
+the late-abort push below.
 
 Late faults
 ~~~~~~~~~~~
@@ -324,11 +334,20 @@ plus the in-flight level is at most ``RejFifoDepth`` - 1. The reject is not push
 empty, and its time field is that of *A* + 1 at the earliest. The margin of one entry is the one the
 credit rule keeps, so a late abort never takes the place of a verdict reject of an earlier grant.
 
-The late-abort queue holds ``VoqMsgs`` + ``NumSessions`` + ``LateSlack`` entries. A port can have at most
-``VoqMsgs`` messages in its buffer and one more on each lane, and beat 0 of a new message enters only
-while the late-abort queue holds at most ``LateSlack`` entries, so the queue never fills. Several lanes can
-therefore cut messages of one port while its strategy reads no rejects, and each is free at once. An
-assertion checks that no lane ever waits on a full late-abort queue.
+The late-abort queue holds ``late_depth(VoqDepth, VoqMsgs, LateSlack)`` entries, 21 with the shipped
+parameters, which is the bound derived in the interface specification. Beat 0 of a new message enters only
+while the queue holds at most ``LateSlack`` entries. After that only the message on each lane, one complete
+message a queue that a lane can still cut (five beats at least, so one fits in 8 beats) and the port's one
+partial message can add entries, so the queue never fills. Several lanes can therefore cut messages of one port
+while its strategy reads no rejects, and each is free at once. Assertions check that no lane ever waits on a
+full late-abort queue and that the level stays within the bound. An entry holds only what the reject needs
+beside the port: a replace flag, the 3-bit session and the token. A cut message is always a forwarded new order
+or replace, so its type and session bytes as received follow from those, and the release queue takes port,
+session, kind and token from the lane directly.
+
+The bound is not reached in practice. While the reject stream is stalled the credit rule stops grants to the
+port once its reject FIFO is nearly full, so fewer messages can wait to be cut than the bound allows. The
+deepest level a unit test reaches is 7 (``msgpath_voq_late_fill``).
 
 Walker cancels and the kill barrier
 -----------------------------------
@@ -337,18 +356,20 @@ Each lane has a cancel queue of ``CancelQueueDepth`` tokens. A cancel leaves as 
 type 3, the lane's session and the token, and beats 1 to 3 are zero. It has no verdict and ``tuser`` is 0.
 
 A kill's cancel must not overtake an order granted before the kill. Egress counts, per port and lane, the
-forwarded messages granted but not yet started. In a cycle with ``kill_event_i`` each count is copied, grants
-and starts of that cycle included, and the copy is decremented on each later start of that port on that lane.
-Because each (port, session) queue starts its messages in grant order, the first starts after the kill are
-the messages granted up to it. ``kill_event_i`` is high in the kill event cycle *k* itself, the cycle in
-which the walker sees a kill that was not there in the cycle before. A lane sends a cancel only when every copy
-for the lane is zero and, in a cycle with ``kill_event_i``, every count for the lane is zero and no message for
-the lane is granted in that cycle. The copy is first used in the cycle after ``kill_event_i``, and the count
-and the grant cover the cycle of the event itself. An earlier build took the walker's registered event, one
-cycle late, so a queued cancel could start in *k* ahead of a message granted a few cycles before
-(``top_tb_walker_join`` shows it). Every message granted up to the
-kill has then been loaded into the lane ahead of the cancel, so it leaves first. A later kill overwrites the
-copies, which can only delay cancels already queued.
+forwarded messages granted but not yet started, from the registered grant. ``kill_event_i`` is the walker's
+registered event, high in *k* + 2 for a kill event in *k*. In that cycle each count is copied, the registered
+grant and the starts of the cycle included, and the copy is decremented on each later start of that port on
+that lane. Because each (port, session) queue starts its messages in grant order, the first starts after the
+event are the messages counted in it, which are those granted before *k* + 2. A lane sends a cancel only when
+every copy for the lane is zero and, in a cycle with ``kill_event_i``, every count for the lane is zero and no
+registered grant for the lane arrives. A later kill overwrites the copies, which can only delay cancels already
+queued.
+
+Every input of the barrier is now a flop: the counts, the copies, the grant register in the ingress and the
+walker's event. The barrier therefore acts two cycles after the kill. A cancel of an earlier kill that is
+already at the head of the cancel queue can start in *k* or *k* + 1 ahead of a message granted before *k*. That
+cancel's own order was covered by its own kill's barrier. The first cancel of the new kill comes from an entry
+read in *k* + 16 or later and reaches the lane long after *k* + 2.
 
 Parameters
 ----------
@@ -368,7 +389,8 @@ Parameters
      - Messages per port payload buffer, and the depth of each start and verdict queue
    * - ``LateSlack``
      - 4
-     - Late-abort queue entries above which a port takes no new beat 0
+     - Late-abort queue entries above which a port takes no new beat 0. The late-abort queue holds
+       ``late_depth(VoqDepth, VoqMsgs, LateSlack)`` entries (21), from ``lpw_pkg``.
    * - ``ReleaseDepth``
      - 4
      - Internal releases waiting for a report cycle
@@ -383,15 +405,17 @@ Verification
 ------------
 
 Two testbenches in ``dv/unit/msgpath`` build their expected values from the message rules, not from the RTL.
-``tb_lpw_ingress`` drives the ingress alone and predicts every grant, the round-robin pointer and the op
-contents from the observed header cycles, and checks every payload beat. ``tb_lpw_msgpath`` joins ingress and
-egress and replaces the core with a verdict model that answers in *V* = *G* + 10 + ``hold`` with a random
-verdict. Its scoreboard checks the content of every session message, including each kind of cut, the hold of
-the final beat until *V* + 1, beat 0 not before *G* + 3, grant order on each session port, verdict rejects in
-grant order with their times, every release and LATE_ABORT reject, the reject credit in every cycle, and that no
-cancel overtakes a message granted before its kill. The reject credit check models the late-abort queue of each
-port from ``late_abort_o`` and ``late_abort_port_o`` and the push rule above. Both run random traffic on fixed seeds with random backpressure on every output, and
-stop on a cycle watchdog.
+``tb_lpw_ingress`` drives the ingress alone and predicts every grant, the round-robin pointer and the op contents
+from the observed header cycles, and checks every payload beat. ``tb_lpw_msgpath`` joins ingress and egress and
+replaces the core with a verdict model that answers in *V* = *G* + 10 + ``hold`` with a random verdict. Its
+scoreboard checks the content of every session message, including each kind of cut, the hold of the final beat
+until *V* + 1, beat 0 not before *G* + 3, grant order on each session port, verdict rejects in grant order with
+their times, every release and LATE_ABORT reject, the reject credit in every even cycle, and that no cancel
+overtakes a message granted before its kill, taking the messages whose registered grant has arrived by the cycle
+of ``kill_event_i``. ``tb_lpw_ingress`` checks the egress grant register in *G* + 1 against the grant it predicted
+for *G*. The reject credit check models the late-abort queue of each port from ``late_abort_o`` and
+``late_abort_port_o`` and the push rule above. Both run random traffic on fixed seeds with random backpressure on
+every output, and stop on a cycle watchdog.
 
 .. list-table::
    :header-rows: 1
@@ -451,6 +475,16 @@ stop on a cycle watchdog.
        in its FIFO. The lanes open, all five are cut at once and freed, other ports' traffic on those sessions
        completes while the rejects stay stalled, and every release and LATE_ABORT reject arrives once the
        stream runs.
+   * - ``msgpath_voq_late_fill``
+     - Port 2 stops reading rejects, six bad types fill its reject FIFO to the credit limit, and nine five-beat
+       orders wait on held lanes and behind them. The lanes open and cut all nine, so the late-abort queue
+       passes ``LateSlack`` (7 entries), and every release and LATE_ABORT reject arrives once the stream
+       runs.
+   * - ``msgpath_egress_kill_before``, ``_same``, ``_after``
+     - X holds lane 3 while M and N, granted in *G* and *G* + 2, queue behind it, and a cancel for lane 3 is
+       queued. The kill event reaches egress in *G* + 1, *G* + 2 or *G* + 3, which stands for a kill in the
+       cycle before *G*, in *G* and after *G*. The lane must send X, M, then the cancel ahead of N, and for
+       the kill after *G* X, M, N and then the cancel.
 
 Limitations
 -----------
@@ -460,4 +494,4 @@ Limitations
 * A stall cut waits for the output register, so it can come later than *L* cycles when the session holds
   ``tready`` low.
 * A kill delays every cancel queued on a lane until the lane's earlier messages have started, even cancels
-  queued before the kill.
+  queued before the kill, from two cycles after the kill.

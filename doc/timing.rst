@@ -196,13 +196,13 @@ everywhere.
   high-water input into ``fail_closed_o``, +227.3 ps, 11 cells from port to
   port.
 
-The ingress grant path is a loop through two units in ``lpw_top``. The egress
-compares each port's reject FIFO level and reserved entries against its depth
-(``rej_credit_ok_o``, an add and a compare after its registers), the ingress
-arbiter masks its candidates with the result, and the grant returns to the
-egress (``grant_forward_i``, ``grant_queued_i``). Placed alone, the ingress
-sees 500 ps at each end for the egress logic, so whether the loop meets at the
-top level depends on the egress side, which has not been placed.
+These figures were taken when the ingress still drove the egress with the
+combinational grant and took the reject credit as an add and a compare after
+the egress registers. Both ends are now flops: the egress registers the
+credit (``rej_credit_ok_o``) and the ingress registers the grant toward the
+egress (``egress_grant_o`` and its fields) beside the op register. The
+ingress has not been placed again. The cross-unit signals that still carry
+logic on both sides are listed under cross-unit signals below.
 
 Execution path
 ~~~~~~~~~~~~~~
@@ -505,9 +505,10 @@ sees depends on that driver.
    * - ``lpw_ingress`` ``rej_credit_ok_i`` to ``grant_forward_o``,
        ``grant_queued_o`` and ``grant_session_o``
      - -38.6
-     - the egress reject credit (an add and a compare after its registers) at
-       the input, and the egress grant logic at the outputs
-     - real at both ends, and not timed through both units
+     - at the time, the egress reject credit (an add and a compare after its
+       registers) at the input, and the egress grant logic at the outputs
+     - gone: the credit is now an egress flop and the outputs toward the
+       egress are ingress flops (not placed again)
    * - ``lpw_exec_path`` ``op_i`` to ``rpt_o`` and ``events_o``
      - -89.1
      - header arbiter register in ``lpw_ingress``
@@ -518,6 +519,121 @@ sees depends on that driver.
        port
      - real, about 400 ps of the input delay is not there, and it still fails
        by about 900 ps
+
+Cross-unit signals
+------------------
+
+Each signal between the ingress, the egress, the walker and their neighbours
+in ``lpw_top`` is either driven by a flop of the sending unit (a FIFO head,
+which is a read multiplexer after flops, counts as one) or listed with the
+logic on both sides. The budgets share the 1,666 ps period between the sending
+logic, the wire and the receiving logic. None of the pairs has been timed with
+both units placed together, so the budgets are targets and not results.
+
+.. list-table:: Driven by a flop of the sending unit
+   :header-rows: 1
+
+   * - Signal
+     - From, to
+     - Sending end
+   * - ``egress_grant_o``, ``egress_port_o``, ``egress_queued_o``,
+       ``egress_forward_o``, ``egress_session_o``
+     - ingress to egress
+     - grant register, loaded in *G* beside the op register
+   * - ``op_valid_o``, ``op_o``
+     - ingress to execution path, order table, core
+     - op register
+   * - ``pay_valid_o``, ``pay_data_o``, ``pay_last_o``, ``pay_first_o``,
+       ``pay_queued_o``, ``pay_session_o``
+     - ingress to egress
+     - port input registers
+   * - ``rej_credit_ok_o``
+     - egress to ingress
+     - credit register, loaded from the counts of the next cycle
+   * - ``kill_event_o``, ``kill_active_o``
+     - walker to egress
+     - second kill stage
+   * - ``cancel_valid_o``, ``cancel_token_o``
+     - walker to egress
+     - walker queue heads
+   * - ``release_valid_o``, ``release_o``
+     - egress to execution path
+     - release queue head
+   * - ``late_abort_o``, ``late_abort_port_o``
+     - egress to control
+     - late-abort registers
+   * - ``set_o``, ``cancel_o``
+     - walker to order table, control
+     - set register, cancel pulse register
+   * - ``stall_limit``, ``tbl_req``
+     - control to egress, control to order table
+     - control registers
+   * - ``bank``
+     - core to ingress
+     - active bank register
+
+.. list-table:: Logic on both sides
+   :header-rows: 1
+
+   * - Signal
+     - Sending logic
+     - Receiving logic
+     - Budget (send, wire, receive)
+   * - ``audit_ok_o`` to ``audit_ok_i``
+     - audit: a 6-bit add and a compare after ``level_q`` and ``inflight_q``
+     - ingress: the arbiter's candidate mask and round-robin select into the op
+       register and the egress grant register, and ``grant_o`` back into the
+       audit's in-flight count (an increment)
+     - 300, 2 x 250, 850. The loop crosses twice. The audit keeps the grant of
+       *G* because its assertion ties each grant to the audit space of the same
+       cycle, and the audit is not among the units changed here.
+   * - ``pay_ready_o`` to ``pay_ready_i``
+     - egress: the room of the beat's own queue, the message count and the
+       late-abort admission, selected by the session of the input register (6
+       cells, +418.3 ps under both port delays when the egress was synthesized
+       alone)
+     - ingress: the port's input register enable and ``strat_tready_o``
+     - 300 in the ingress, 250 in the egress and 300 in the ingress again, with
+       two wires of 250. The loop starts and ends in the ingress port.
+   * - ``release_ready_o`` to ``release_ready_i``
+     - execution path: the report arbiter's grant of the release
+     - egress: the release queue's pop (pointer and level)
+     - 900, 300, 200
+   * - ``cancel_ready_o`` to ``cancel_ready_i``
+     - egress: lane enable and the cancel queue's room
+     - walker: the walker queue's pop
+     - 200, 300, 200
+   * - ``verdict_valid_o``, ``verdict_o``
+     - core: the verdict registers and a 2:1 select of the held verdict
+     - egress: port decode, the in-flight pop, verdict delivery to the lane,
+       the reject push and the next credit
+     - 200, 300, 1,000
+   * - ``account_killed_o``
+     - core: one 2-bit mode compare per account
+     - walker: an AND-NOT and a 32-input OR into the first kill stage, and the
+       account select of the check
+     - 150, 300, 900 (the check, see walker)
+   * - ``kill_global``, ``kill_session``
+     - ``lpw_top``: the OR of the control register and the synchronizer
+     - ingress op register, walker first kill stage and check
+     - 100, 300, 900 (the check)
+   * - ``readback``
+     - ``lpw_top``: the table command decode on control registers
+     - ingress: the readback wait register
+     - 200, 300, 200
+   * - ``view_re_o``, ``view_raddr_o``
+     - walker: the cursor pick
+     - order table: the walker view read address (see paths from input ports)
+     - 700, 400, 500
+   * - ``walker_entry``, ``walker_write``, ``walker_key``
+     - order table: walker view macro data and row select, the stage 10 write
+     - walker: the check (see paths from input ports)
+     - 700, 400, 500. The view read is the walker's tightest path and missed
+       in the shelf floorplan.
+   * - ``busy_o``, ``lane_busy_o``, ``pass_end_o``
+     - walker: ORs of cursor registers
+     - control: status and counter registers
+     - 300, 300, 300
 
 Full-size synthesis
 -------------------
@@ -606,10 +722,10 @@ reaches the egress in the grant cycle and goes on through the kill barrier's
 waiting and before-kill counters and the start queues, 51 to 54 cells and
 2,456 ps against the 1,666 ps clock before any wire delay. The egress alone
 meets setup on its internal paths, and the ingress alone meets it too, so only
-the whole-block run shows this path. It has not been pipelined. Moving the
-grant decision to the odd cycle ahead of the grant, or taking the egress's
-counters from a registered grant with the barrier comparing one cycle late,
-would each change the cycle rules of doc/interface.rst and were not tried.
+the whole-block run shows this path. The grant now reaches the egress from a
+register in the ingress, the kill event from a register in the walker and the
+reject credit from a register in the egress (see cross-unit signals below),
+which cuts this path at both units. The full-size synthesis was not run again.
 
 Egress
 ~~~~~~
@@ -649,10 +765,13 @@ Every failing setup path starts at a grant input (``grant_session_i``,
 ``grant_forward_i``, ``grant_i``) and ends in the kill barrier counters
 (``waiting_q``, ``before_kill_q``), 23 to 27 cells deep under the 500 ps input
 delay. The worst runs from the grant through the barrier's kill-event term into
-the lane's start pick and back into the counter of the started message. In
-``lpw_top`` the grant is not a register output. It comes through the header
-arbiter in ``lpw_ingress``, and the full-size run above shows the joined path
-825 ps short. None of these paths
+the lane's start pick and back into the counter of the started message. At the
+time the grant was not a register output in ``lpw_top``. It came through the
+header arbiter in ``lpw_ingress``, and the full-size run above shows the joined
+path 825 ps short. The grant inputs are now driven by the ingress grant
+register and arrive in *G* + 1, and the kill event by a walker register, so
+the barrier and the start pick no longer see a grant or a kill in the cycle it
+is made. These figures are of the netlist before that change. None of these paths
 passes through the payload queues. The strategy-port ready (``pay_session_i``
 to ``pay_ready_o``) is 6 cells deep and has +418.3 ps under the input delay.
 The hold failures are paths where a flop drives an output pin directly
@@ -677,15 +796,17 @@ Misses
   and the fanout of the stage 10 write.
 - The core at full size fails by up to 4,609.9 ps after design repair, mostly on
   macro read data across the die, and timing repair was not run on it.
-- The header arbiter's grant runs into the egress kill-barrier counters and
+- The header arbiter's grant ran into the egress kill-barrier counters and
   start queues in the same cycle, 825.2 ps short in the unplaced full-size
-  netlist. No change was tried on this path.
+  netlist. The grant, the walker's kill event and the reject credit now cross
+  through registers, but neither the full-size synthesis nor the egress was
+  run again, so no figure shows the repair. The audit space into the arbiter
+  and the payload ready into the strategy ports still carry logic on both
+  sides (see cross-unit signals).
 - The egress has no placed figures, and the full-size netlist is of the tree
   before the 8-beat payload queues and the order-table stages.
 - Cross-unit paths are otherwise timed only by the input and output delays of
   each unit run alone. The walker view read, from the order table's macros
   into the walker's check, arrives at ``walker_entry_o`` 5,579 ps after the
-  clock in the shelf floorplan, far beyond the 500 ps assumed, and the ingress
-  grant outputs fail by 38.6 ps under the port delays on the reject credit loop
-  through the egress.
+  clock in the shelf floorplan, far beyond the 500 ps assumed.
 - Hold is checked before clock tree synthesis only.

@@ -16,8 +16,9 @@ Structure
    * - Part
      - Contents
    * - kill state
-     - previous-cycle copies of the global, session and account kills, the registered kill event and the
-       lanes it starts
+     - previous-cycle copies of the global, session and account kills, then two register stages toward
+       egress: the rises and the kill state with the accounts ORed in groups of 32, then the event and the
+       kill state themselves
    * - bitmaps
      - one 1R1W RAM per session of ``NumRecords / 64`` words of 64 bits, updated by read-modify-write
    * - cursors
@@ -105,6 +106,13 @@ been run.
 
 Timing
 ------
+
+The kill event and the kill state leave the walker from flops. The first stage registers the rise of the
+global and session kills and, for each group of 32 accounts, the OR of the rises and of the killed bits. The
+second ORs the groups into ``kill_event_o`` and ``kill_active_o``, so egress sees a kill in *k* from *k* + 2 and
+no 512-input OR reaches its barrier or lane picks. The cursors take the event from the first stage in *k* + 1,
+as before, so a pass still starts in *k* + 16. The account killed bits come from the core and pass one
+AND-NOT and a 32-input OR before the first stage.
 
 The check is the longest walker path: the walker-view RAM output, the forwarding multiplexers, two 35-bit key
 compares and the account kill lookup feed the set register and the queue push. The order table gains one 15-bit
