@@ -258,9 +258,10 @@ module lpw_egress #(
     );
 
     // REJECT CREDIT
-    // Registered from the counts of the next cycle. Those leave out a grant
-    // made in this cycle, which only odd cycles see, and no grant falls in an
-    // odd cycle, so the credit is exact in every even cycle.
+    // Registered from the counts that the next cycle starts with. They leave
+    // out the arbiter's grant of this cycle, which arrives in the next, odd
+    // cycle, and no grant falls in an odd cycle, so the credit is exact in
+    // every even cycle.
     assign credit_d[p] = (32'(rej_level_next[p]) + 32'(inflight[p]) + 32'(grant_here[p]) -
                           32'(verdict_here[p]) + 2) <= RejFifoDepth;
 
@@ -275,7 +276,6 @@ module lpw_egress #(
     assign rej_credit_ok_o[p] = credit_q[p];
 
     // REJECT STREAM
-
     always_comb begin
       rej_push[p] = 1'b0;
       rej_msg[p] = '0;
@@ -299,16 +299,16 @@ module lpw_egress #(
     lpw_egress_reject #(
         .RejFifoDepth(RejFifoDepth)
     ) u_reject (
-        .clk_i     (clk_i),
-        .rst_ni    (rst_ni),
-        .push_i    (rej_push[p]),
-        .push_msg_i(rej_msg[p]),
-        .level_o   (rej_level[p]),
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .push_i      (rej_push[p]),
+        .push_msg_i  (rej_msg[p]),
+        .level_o     (rej_level[p]),
         .level_next_o(rej_level_next[p]),
-        .tvalid_o  (rej_tvalid_o[p]),
-        .tready_i  (rej_tready_i[p]),
-        .tdata_o   (rej_tdata_o[p]),
-        .tlast_o   (rej_tlast_o[p])
+        .tvalid_o    (rej_tvalid_o[p]),
+        .tready_i    (rej_tready_i[p]),
+        .tdata_o     (rej_tdata_o[p]),
+        .tlast_o     (rej_tlast_o[p])
     );
 
     `LPW_ASSERT(InflightNoOverflow_A, !grant_here[p] || inflight_in_ready[p])
@@ -528,8 +528,7 @@ module lpw_egress #(
   `LPW_ASSERT_NEXT(ReleaseStable_A, release_valid_o && !release_ready_i,
                    release_valid_o && (release_o == $past(release_o)))
   `LPW_ASSERT(ReleaseLevelBound_A, 32'(release_level) <= ReleaseDepth)
-  `LPW_ASSERT(LateKindCut_A,
-              !late_found || (late_kind[late_pick] inside {KIND_NEW, KIND_REPLACE}))
+  `LPW_ASSERT(LateKindCut_A, !late_found || (late_kind[late_pick] inside {KIND_NEW, KIND_REPLACE}))
   `LPW_ASSERT_NEXT(GrantNotBackToBack_A, grant_i, !grant_i)
   `LPW_ASSERT(NoCancelReadyInInit_A, !(init_i && (cancel_ready_o != '0)))
   `LPW_ASSERT_STATIC(LateSlackFits_A, LateSlack >= 1)

@@ -87,7 +87,7 @@ module lpw_walker #(
     rise_group   = '0;
     active_group = '0;
     for (int a = 0; a < NumAccounts; a++) begin
-      rise_group[a/KillGroup]   |= rise_account[a];
+      rise_group[a/KillGroup] |= rise_account[a];
       active_group[a/KillGroup] |= account_killed_i[a];
     end
   end
@@ -121,9 +121,9 @@ module lpw_walker #(
     end
   end
 
-  assign event_first = rise_global_q || (rise_session_q != '0) || (rise_group_q != '0);
-  assign affect_first = (rise_global_q || (rise_group_q != '0)) ? '1 : rise_session_q;
-  assign kill_event_o = event_q;
+  assign event_first   = rise_global_q || (rise_session_q != '0) || (rise_group_q != '0);
+  assign affect_first  = (rise_global_q || (rise_group_q != '0)) ? '1 : rise_session_q;
+  assign kill_event_o  = event_q;
   assign kill_active_o = active_q;
 
   function automatic logic targeted(logic [SessionW-1:0] session, logic [AccountW-1:0] account);
