@@ -498,9 +498,9 @@ module lpw_tb_top #(
     drop_seqs[port][session].delete();
     drop_beats[port][session].delete();
     if (queue_prev_key[port][session] >= 0) beat_forget(queue_prev_key[port][session]);
-    queue_prev_key[port][session] = -1;
+    queue_prev_key[port][session]  = -1;
     queue_prev_done[port][session] = 0;
-    queue_prev_cut[port][session] = 0;
+    queue_prev_cut[port][session]  = 0;
   endfunction
 
   // Beats of a message from index first on are discarded one per cycle from head + 1, each once it
@@ -510,11 +510,11 @@ module lpw_tb_top #(
     longint early, late;
     if (!beat_early.exists(key)) return QueueUnknown;
     early = head;
-    late = head;
+    late  = head;
     for (int i = first; i < beat_early[key].size(); i++) begin
       if (beat_late[key][i] < 0) return QueueUnknown;
       early = beat_early[key][i] > early + 1 ? beat_early[key][i] : early + 1;
-      late = beat_late[key][i] > late + 1 ? beat_late[key][i] : late + 1;
+      late  = beat_late[key][i] > late + 1 ? beat_late[key][i] : late + 1;
     end
     return early == late ? early + 1 : QueueUnknown;
   endfunction
@@ -533,7 +533,8 @@ module lpw_tb_top #(
     if (!beat_early.exists(key) || beat_early[key].size() == 0) return QueueUnknown;
     last = beat_early[key].size() - 1;
     body = queue_prev_body[port][session];
-    if (beat_late[key][last] < 0 || (beat_late[key][last] > body && beat_early[key][last] != beat_late[key][last]))
+    if (beat_late[key][last] < 0) return QueueUnknown;
+    if (beat_late[key][last] > body && beat_early[key][last] != beat_late[key][last])
       return QueueUnknown;
     return (beat_late[key][last] > body ? beat_late[key][last] : body) + 1;
   endfunction
@@ -573,9 +574,9 @@ module lpw_tb_top #(
         else if (prev_release > drop_head) drop_head = prev_release;
         if (queue_free > drop_head) drop_head = queue_free;
         drop_end = discard_end(drop_key, 0, drop_head);
-        if (drop_end == QueueUnknown ||
-            (beats != 0 && beat_early.exists(drop_key) && beat_early[drop_key].size() != beats))
-          drop_ahead = 1;
+        if (beats != 0 && drop_end != QueueUnknown && beat_early[drop_key].size() != beats)
+          drop_end = QueueUnknown;
+        if (drop_end == QueueUnknown) drop_ahead = 1;
         else queue_free = drop_end;
       end
       beat_forget(drop_key);
@@ -1004,7 +1005,7 @@ module lpw_tb_top #(
       for (int p = 0; p < 8; p++) begin
         if (s_fire[p]) lpw_model_strat_beat(t, p, strat_tdata[p], int'(strat_tlast[p]));
         if (beat_waiting[p] >= 0 && strat_tready[p]) begin
-          beat_late[beat_waiting[p]][beat_late[beat_waiting[p]].size() - 1] = t + 1;
+          beat_late[beat_waiting[p]][beat_late[beat_waiting[p]].size()-1] = t + 1;
           beat_waiting[p] = -1;
         end
         if (s_fire[p]) begin
@@ -1575,7 +1576,7 @@ module lpw_tb_top #(
 
   initial begin
     for (int p = 0; p < 8; p++) begin
-      prev_grant[p] = -1;
+      prev_grant[p]   = -1;
       beat_waiting[p] = -1;
       for (int q = 0; q < 8; q++) queue_prev_key[p][q] = -1;
       strat[p] = new(p);
