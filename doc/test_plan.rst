@@ -119,18 +119,19 @@ cut beat was first valid. A cut can reach its lane before its verdict, so the mo
 the verdict known when the cut beat left, decides which rule applies.
 
 Behind FRAMING or BAD_TYPE drop entries of its own queue, beat 0 is due one cycle after the queue can request
-again, which follows from the drop rule of the specification. The testbench keeps the cycle in which the port
-took each beat of every message, and whether that beat moved into its queue in the next cycle, which it did
-when the port's ``tready`` was high then. Such a beat is in its queue two cycles after it was taken. A drop
-entry reaches the head in *D*, the first cycle from *G*\ :sub:`d` + 2 in which the previous message of the queue
+again, which follows from the drop rule of the specification. For every beat that a port takes in *t* the
+testbench keeps two bounds on the cycle from which the beat is in its queue: *t* + 2, and one cycle after the
+first cycle from *t* + 1 in which the port's ``tready`` is high, since ``tready`` is high only when the input
+register is empty or its beat moves on. A drop entry reaches the head in *D*, the first cycle from *G*\ :sub:`d` + 2 in which the previous message of the queue
 no longer streams, and its beats are discarded one per cycle from *D* + 1, each once it is in the queue. The
 previous message streams until the lane loads its final beat, which happens once that beat is in the queue and
 the session has taken the beat before it. A drop entry with every beat in its queue gives *D* + *k* + 2, and
 one whose tail ran on past beat 3 is followed beat by beat in the same way. The rest of a message cut for a
 missing ``tlast`` on beat 7 or by a stall is discarded in the same way from *C* + 1, so behind *j* such beats
-that were all in the queue, beat 0 is due in *C* + *j* + 2. A message is left out, and counted, only when a
-beat that it depends on stayed in the port's input register, because its arrival in the queue is not known from
-the ports. Drop entries are learned from the audit stream, and a cut order can leave its lane before the
+that were all in the queue, beat 0 is due in *C* + *j* + 2. Each of these cycles is worked out from both
+bounds, and a message is left out, and counted, only when the two give different answers. None is left out in
+the runs of top_tb_egress_full_random on its four seeds, top_tb_egress_kill_random and top_tb_random_s1 and
+_s2. Drop entries are learned from the audit stream, and a cut order can leave its lane before the
 record of a drop entry ahead of it, so the check of each message's beat 0 waits until the message's own audit
 record has been checked. Records follow grant order, so every drop entry ahead of it is known by then. The
 later of these cycles and *G* + 3 is required exactly. Both distributions are printed at the end of every test,

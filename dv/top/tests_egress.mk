@@ -1,4 +1,4 @@
-# Egress: full buffers, drop entries, cuts, stall timeout, lane picks, kill and reset against busy lanes, late-abort depth
+# Egress: full buffers, drop entries, cuts, stall timeout, lane picks and hold, kill and reset against busy lanes, late-abort depth
 TOP_TESTS += \
   top_tb_egress_full_random:small:+test=egress_full_random,+seed=31 \
   top_tb_egress_full_random_s34:small:+test=egress_full_random,+seed=34 \
