@@ -361,12 +361,13 @@ registered event, high in *k* + 2 for a kill event in *k*. In that cycle each co
 grant and the starts of the cycle included, and the copy is decremented on each later start of that port on
 that lane. Because each (port, session) queue starts its messages in grant order, the first starts after the
 event are the messages counted in it, which are those granted before *k* + 2. A lane sends a cancel only when
-every copy for the lane is zero and, in a cycle with ``kill_event_i``, every count for the lane is zero and no
-registered grant for the lane arrives. A later kill overwrites the copies, which can only delay cancels already
+every copy for the lane is zero and ``kill_event_i`` is low. Holding every cancel in the event cycle keeps the
+grant and the live counts out of the lane's pick, at the cost of one cycle for a cancel that has nothing to wait
+for. A later kill overwrites the copies, which can only delay cancels already
 queued.
 
-Every input of the barrier is now a flop: the counts, the copies, the grant register in the ingress and the
-walker's event. The barrier therefore acts two cycles after the kill. A cancel of an earlier kill that is
+The lane's pick sees only flops of the barrier: the copies and the walker's event. The grant register of the
+ingress feeds the counts alone. The barrier therefore acts two cycles after the kill. A cancel of an earlier kill that is
 already at the head of the cancel queue can start in *k* or *k* + 1 ahead of a message granted before *k*. That
 cancel's own order was covered by its own kill's barrier. The first cancel of the new kill comes from an entry
 read in *k* + 16 or later and reaches the lane long after *k* + 2.

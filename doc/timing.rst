@@ -771,7 +771,10 @@ header arbiter in ``lpw_ingress``, and the full-size run above shows the joined
 path 825 ps short. The grant inputs are now driven by the ingress grant
 register and arrive in *G* + 1, and the kill event by a walker register, so
 the barrier and the start pick no longer see a grant or a kill in the cycle it
-is made. These figures are of the netlist before that change. None of these paths
+is made. The lane's pick no longer reads the grant at all, because the barrier
+holds every cancel in the cycle of the event instead of looking at that
+cycle's grant, so the grant inputs end at the counters, the start and
+in-flight queues and the credit register. These figures are of the netlist before that change. None of these paths
 passes through the payload queues. The strategy-port ready (``pay_session_i``
 to ``pay_ready_o``) is 6 cells deep and has +418.3 ps under the input delay.
 The hold failures are paths where a flop drives an output pin directly

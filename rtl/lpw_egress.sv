@@ -340,11 +340,10 @@ module lpw_egress #(
   // those messages start. Each (port, session) queue starts in grant order, so
   // the first starts after the event are the ones granted before it. Grant and
   // event both come from registers, so a kill in k holds the grants up to k+1.
-  // The copy counts from the cycle after the event, so in the event cycle the
-  // live count and the registered grant of that cycle hold the lane.
+  // The copy counts from the cycle after the event, and the event cycle itself
+  // holds every cancel, so the pick never waits on the grant of that cycle.
   logic [   NumPorts-1:0][NumSessions-1:0][WaitingW-1:0] waiting_q;
   logic [   NumPorts-1:0][NumSessions-1:0][WaitingW-1:0] before_kill_q;
-  logic [   NumPorts-1:0][NumSessions-1:0]               granted_now;
   logic [NumSessions-1:0]                                barrier_ok;
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_barrier_port
@@ -355,7 +354,6 @@ module lpw_egress #(
 
       assign arrive = grant_here[p] && grant_forward_i && (grant_session_i == SessionW'(l));
       assign leave = lane_start[l][p];
-      assign granted_now[p][l] = arrive;
       assign waiting_d = waiting_q[p][l] + WaitingW'(arrive) - WaitingW'(leave);
 
       always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -379,10 +377,9 @@ module lpw_egress #(
 
   always_comb begin
     for (int l = 0; l < NumSessions; l++) begin
-      barrier_ok[l] = 1'b1;
+      barrier_ok[l] = !kill_event_i;
       for (int p = 0; p < NumPorts; p++) begin
-        barrier_ok[l] &= (before_kill_q[p][l] == '0) &&
-            !(kill_event_i && ((waiting_q[p][l] != '0) || granted_now[p][l]));
+        barrier_ok[l] &= (before_kill_q[p][l] == '0);
       end
     end
   end
