@@ -2024,12 +2024,12 @@ event in *k* from *k* + 2 and a target killed in *c* from *c* + 2. The grant rea
 it is made (see egress timing).
 
 * Kill barrier. A kill event in *k* holds the walker cancels of a lane in *k* + 2, and after that until every
-  message granted before *k* + 2 and routed to that lane has started on the lane. Grants fall in even cycles only, so this is
-  every message granted in *k* or earlier when *k* is even and in *k* + 1 or earlier when *k* is odd. The
-  message granted in *k* + 1 only delays the cancels. A cancel of an earlier kill that is already queued can
-  still start in *k* or *k* + 1, ahead of messages granted before *k*. The cancels of the kill itself come from
-  entries read from *k* + 16, so they are held, and a cancel is queued only after its order's accept, so no
-  cancel overtakes the order it cancels.
+  message granted before *k* + 2 and routed to that lane has started on the lane. Grants fall in even cycles
+  only, so this is every message granted in *k* or earlier when *k* is even and in *k* + 1 or earlier when *k*
+  is odd. The message granted in *k* + 1 only delays the cancels. A cancel of an earlier kill that is already
+  queued can still start in *k* or *k* + 1, ahead of messages granted before *k*. The cancels of the kill itself
+  come from entries read from *k* + 16, so they are held, and a cancel is queued only after its order's accept,
+  so no cancel overtakes the order it cancels.
 * Priority. In a cycle *c* in which some target was killed in *c* - 2, a lane gives its cancel queue priority at
   message starts (see egress timing).
 
