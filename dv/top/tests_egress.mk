@@ -1,4 +1,4 @@
-# Egress: full buffers, drop entries, cuts, stall timeout, lane picks, kill and reset against busy lanes, late-abort depth
+# Egress: full buffers, drop entries, cuts, stall timeout, lane picks and hold, kill and reset against busy lanes, late-abort depth
 TOP_TESTS += \
   top_tb_egress_full_random:small:+test=egress_full_random,+seed=31 \
   top_tb_egress_full_random_s34:small:+test=egress_full_random,+seed=34 \
@@ -22,4 +22,9 @@ TOP_TESTS += \
   top_tb_egress_walker_pick:small:+test=egress_walker_pick \
   top_tb_egress_abort_depth:small:+test=egress_abort_depth \
   top_tb_egress_drop_consecutive:small:+test=egress_drop_consecutive \
-  top_tb_egress_drop_then_cut:small:+test=egress_drop_then_cut
+  top_tb_egress_drop_then_cut:small:+test=egress_drop_then_cut \
+  top_tb_egress_stall_cut:small:+test=egress_stall_cut \
+  top_tb_egress_lane_hold:small:+test=egress_lane_hold \
+  top_tb_egress_reset_mid_record:small:+test=egress_reset_mid_record \
+  top_tb_egress_kill_grant:small:+test=egress_kill_grant \
+  top_tb_egress_abort_fill:small:+test=egress_abort_fill
