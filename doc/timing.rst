@@ -780,7 +780,50 @@ to ``pay_ready_o``) is 6 cells deep and has +418.3 ps under the input delay.
 The hold failures are paths where a flop drives an output pin directly
 (``late_abort_o``, ``sess_tdata_o``), against the -50 ps minimum output delay.
 
-``make place SYN_DESIGN=lpw_egress SYN_CORES=2`` was started on this netlist.
+``make synth SYN_DESIGN=lpw_egress SYN_CORES=2`` was run again after the grant,
+the kill event and the reject credit were registered and the late-abort
+queues cut to 21 entries of 36 bits. It gives 348,132 cells: 197,285 in the
+payload buffers, 45,509 in the lanes, 40,712 in the reject FIFOs and 64,626 in
+the rest, which holds the late-abort, in-flight, verdict and release queues
+and the barrier counters. Setup at the slow corner on the unplaced netlist:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Slack (ps)
+     - Failing endpoints
+   * - ``kill_event_i`` through the lane pick and the beat 0 pop into a
+       port's message count (``u_voq`` ``msgs_q``), 33 cells, under the 500 ps
+       input delay
+     - -336.2
+     - 48 in the payload buffers, 6 per port
+   * - ``kill_event_i`` into the barrier copies (``before_kill_q``)
+     - -2.1
+     - 1
+   * - internal: a start queue pointer through the request, the lane pick and
+       the beat 0 pop into a port's message count, 38 cells
+     - -70.5
+     - in the same 48
+   * - grant inputs (``grant_i``) into the start queues
+     - +578.9
+     - 0
+   * - internal, every other endpoint
+     - +227.1 or more
+     - 0
+
+The grant no longer appears on a failing path. The new failures come from the
+beat 0 pop of an idle lane, which runs from the pick in the same cycle into the
+payload buffer, where the pop of a last beat counts a message out. Beat 0 is
+never a last beat, but the netlist cannot know that. In place the kill event
+comes from a walker flop, so most of its 500 ps input delay is not there, but
+the internal path misses before any wire. A fix needs the message count of the
+payload buffer to ignore the pop of the picked queue (for example by counting
+messages out from a registered last-beat pop), which is in
+``lpw_egress_voq.sv``, or the lane's requests to be registered, which would
+move beat 0 to *G* + 4. Neither was done.
+
+``make place SYN_DESIGN=lpw_egress SYN_CORES=2`` was started on the earlier netlist.
 Floorplan passed after 25 minutes, its timing repair ending at -15.1 ns on the
 unbuffered reset of the lane state, and global placement took 41 minutes with
 -499.8 ps estimated by its last timing-driven pass. The run had not reached
@@ -808,6 +851,9 @@ Misses
   sides (see cross-unit signals).
 - The egress has no placed figures, and the full-size netlist is of the tree
   before the 8-beat payload queues and the order-table stages.
+- The egress alone, synthesized with the registered grant, misses by 70.5 ps
+  before placement on the beat 0 pop of an idle lane into the payload buffer's
+  message count (see egress).
 - Cross-unit paths are otherwise timed only by the input and output delays of
   each unit run alone. The walker view read, from the order table's macros
   into the walker's check, arrives at ``walker_entry_o`` 5,579 ps after the
