@@ -53,13 +53,28 @@ and the model checks it against that set.
   messages the model has released when the cancel ends, and, for every later message on the lane, against the
   start cycles of the lane's earlier walker cancels.
 
-The model sets the order's cancel pending when the cancel is seen. The walker set it a few cycles earlier, so an
-order that a report closed in between is freed by the model and kept by the design until the cancel is answered.
-The model keeps the key of every such order of a killed target, and a walker cancel for one of them is accepted
-once. A strategy cancel of a killed order without a walker cancel can meet the walker's set. The model predicts
-the accept, and the testbench takes either the accept or CANCEL_PENDING from the audit record, checks the reject
-and the abort flag against it, and tells the model the outcome. A walker cancel beside an accepted strategy
-cancel is an error, and a strategy cancel rejected with CANCEL_PENDING must be followed by a walker cancel.
+The walker sets an order's cancel pending in *r* + 2 of the cycle *r* in which it reads the entry, and a
+report granted in *R* sees that set when *R* ≥ *r* - 6. The read cycle depends on the lanes, so the model cannot
+place the set to the cycle. It keeps what the set does instead:
+
+* An order of a killed target that a report closes once the set is possible (the report granted no more than six
+  cycles before the order's target was killed, or later) is in doubt. The model keeps it closed with its cancel
+  pending, as the gate does when the set came first, and so predicts that the record and its key stay until the
+  walker cancel is answered.
+* A cancel or replace of a record in doubt gets a second verdict from the model, the one it gets if the gate
+  freed the record at its close (UNKNOWN_TOKEN, or a kill or static reason, with credit used 0 in the audit
+  record). Both verdicts are rejects. The testbench takes the one whose audit record matches, checks the reject
+  against the same one, and tells the model. A freed record is then freed in the model, and a kept one must be
+  followed by its walker cancel.
+* A walker cancel of a record in doubt shows that it was kept. Once the walker is idle and the lanes have
+  drained, a record still in doubt got no set, and the model frees it.
+
+A strategy cancel of an open killed order without a walker cancel can meet the walker's set too. The model
+predicts the accept, and the testbench takes either the accept or CANCEL_PENDING from the audit record, checks
+the reject and the abort flag against it, and tells the model the outcome. A walker cancel beside an accepted
+strategy cancel is an error, and a strategy cancel rejected with CANCEL_PENDING must be followed by a walker
+cancel. A cancel acknowledgement clears the pending bit whatever set it, so an order it closes is freed, and a
+walker cancel for such a key is accepted once.
 
 Once the sweep has settled, every open order of a target that is still killed must have a cancel pending. The
 testbench also reads ``WALKER_STATUS``, ``WALKER_PASSES`` and ``WALKER_CANCELS`` and compares the cancel count
@@ -181,6 +196,21 @@ Tests
        offer an access from reset on, and each must be accepted in cycle 0 and not before. Traffic resumes
        and state is checked.
      - reset in mid traffic, first access after reset, R14
+   * - top_tb_reset_strategy, top_tb_reset_report, top_tb_reset_feed, top_tb_reset_audit,
+       top_tb_reset_reject, top_tb_reset_control
+     - Random traffic with placed instruments, a flipped bank, moved rate buckets, monitor and drain modes and
+       changed registers, then one reset while a port is part-way through a transfer: a strategy header after
+       beat 1 and a tail after beat 5, a report after two or three beats, a price update between its beats,
+       an audit record and a reject between their beats, and in four rounds a write response and read data
+       that the master has not taken, a commit whose bank copy runs and a busy readback command. Every valid
+       and ready must fall before the next clock edge. Every strategy and report port and the feed offer an
+       access from reset on, and the control port a write or a read. Cycle 0 must be the 130th cycle after
+       the one in which ``rst_ni`` rises (a sweep of 128 cycles in the small build), every access must be
+       taken in cycle 0, and its verdicts, events and register effect must match the model. Then every register, every
+       instrument, price, session configuration, limit, rate, mode, account, position and firm entry and the
+       first 48 records are read and must hold the model's state after reset. Random traffic follows and is
+       checked as in the random tests.
+     - reset of each port in mid-transfer, first access after reset, init sweep, R14
    * - top_tb_reasons
      - One directed message for every reason code from 1 to 34 that the built units produce, each expected
        reason written in the test from the specification, plus a monitor-mode accept with a waived reason.
@@ -338,6 +368,19 @@ Tests
      - top_tb_walker_join and top_tb_walker_pins on seed 33, the seed on which each first showed its fault.
        ``otab_walker_sets`` covers the order table fault at unit level.
      - lane order after a kill event, order table assertions under a sweep
+   * - top_tb_walker_strategy_random, top_tb_walker_strategy_random_s26
+     - Random traffic in which strategies cancel and replace killed orders, with fills, unsolicited cancels,
+       exchange rejects and sessions ready 70 % of the time, through an account kill, a session kill and a
+       second account kill. Some strategy cancel must meet the walker, and some killed order must close with
+       the walker's set in doubt.
+     - strategy cancels and replaces of killed orders, close against the walker's set
+   * - top_tb_walker_close_doubt
+     - Session 3's lane is held after its 48 orders have left, and session 3 is killed, so the walker sets
+       the cancel pending of the orders its queues have room for and waits. Fills close every order, and each
+       port then cancels one order early and one late in pointer order, all that its queue for the held lane
+       takes. Both CANCEL_PENDING (kept by the set) and UNKNOWN_TOKEN (freed at the fill) must occur, and once
+       the lane runs, the orders the model found kept and no others get a walker cancel.
+     - order closed between the walker's set and the session port
    * - top_tb_session_held
      - Port 0 sends an order to session 3, whose ``tready`` is held low for 400 cycles, then 21 orders to the
        other sessions and a second order to session 3, which waits since the first fills that queue. Each of
@@ -575,6 +618,13 @@ Tests
      - Forty readbacks of ``ACCOUNT_ST``, ``POSITION``, ``FIRM_ST`` and ``RECORD`` under full load with feed
        traffic. Busy must read 0 by *W* + 30, and the model must have left at least one order slot empty.
      - readback bound
+   * - top_tb_readback_values
+     - One hundred readbacks of ``ACCOUNT_ST``, ``POSITION``, ``FIRM_ST``, ``SESSION_ST`` and ``RECORD`` under
+       full load with rate limits and feed traffic. The model takes each table's state after every op serialized
+       ahead of the slot it predicts for the readback, and the data words must match it. A record that is
+       closed and waits for an answer is left out, because the specification gives it no state code. When the
+       data differ, the test prints the cycles of the wait whose state they match.
+     - readback values under load
 
 The random tests (``top_tb_random_s1``, ``top_tb_random_s2``, ``top_tb_random_clean``) draw random rate
 parameters for every session and account and run the feed handler with random updates of known and unknown
@@ -713,13 +763,16 @@ The tests print, and the directed tests require, the following:
 Not covered
 -----------
 
-* The random walker tests send no strategy cancel or replace of an order whose target is killed. Until its
-  walker cancel shows, the model cannot tell whether a report that closed such an order came before the
-  walker's set, which keeps the record in the design, so a cancel of the key could get UNKNOWN_TOKEN or
-  CANCEL_PENDING. top_tb_walker_race covers strategy cancels against the walker without reports.
-* The model does not predict the cycle of a walker cancel. It accepts a walker cancel for an order whose kill
-  was cleared before the read, and one for an order that a report closed before the read, when the design may
-  have set its cancel pending first.
+* The older random walker tests (top_tb_walker_join, top_tb_walker_second_pass, top_tb_walker_reports,
+  top_tb_walker_pins) still send no strategy cancel or replace of a killed order. top_tb_walker_strategy_random
+  and top_tb_walker_close_doubt do.
+* The model does not predict the cycle of a walker cancel or of its set. It carries an order closed after the
+  set became possible in doubt until a port shows which came first, so the record, its key and the verdicts of
+  its cancels and replaces are checked, but ``LIVE_ORDERS`` only at quiet points. It accepts a walker cancel
+  for an order whose kill was cleared before the read, and one for an order that a cancel acknowledgement
+  closed.
+* A replace of a record in doubt after its kill was cleared could be accepted in one outcome, so the tests
+  clear kills only with the traffic stopped.
 * A host ``TBL_INSTRUMENT`` or ``TBL_REFPRICE`` write is never issued while random feed traffic runs, so the
   order of a host write and an update on one slot is only checked in ``top_tb_feed_move`` and
   ``top_tb_feed_host_write``.

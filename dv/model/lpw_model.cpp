@@ -124,7 +124,7 @@ void Model::reset() {
   kill_global_reg_ = false;
   kill_session_reg_ = 0;
   audit_high_ = u32(timing.audit_high_reset);
-  stall_limit_ = 0;
+  stall_limit_ = 256;
   pin_history_.clear();
   mode_log_.clear();
   inst_.assign(2 * sizes_.inst_buckets * kInstSlots, InstEntry());
@@ -424,6 +424,7 @@ int Model::lookup_instrument(u32 instrument) const {
 }
 
 int Model::find_record(int session, u32 token) const {
+  if (key(session, token) == walker_hidden_) return -1;
   auto it = index_.find(key(session, token));
   return it == index_.end() ? -1 : it->second;
 }
@@ -629,6 +630,7 @@ void Model::evaluate_order(StratMsg &msg) {
 
   int ptr = find_record(session, token);
   bool unsettled = account_unsettled(msg);
+  if (ptr >= 0 && records_[ptr].walker_doubt) walker_alternative(msg);
 
   // cancel
   if (kind == kKindCancel) {
@@ -908,6 +910,7 @@ void Model::close_order(int ptr) {
   r.new_qty = r.filled;
   r.new_notional_res = 0;
   r.closed = true;
+  r.closed_grant = serial_grant_;
   open_count_--;
   event_counts_[kEvtOrderEnd]++;
   release_position(pos_index);
@@ -916,6 +919,7 @@ void Model::close_order(int ptr) {
 void Model::free_if_done(int ptr) {
   Record &r = records_[ptr];
   if (!r.closed || r.replace_pending || r.cancel_pending) return;
+  if (walker_keep(ptr)) return;
   walker_on_free(ptr);
   bucket_count_[r.sub_table][r.bucket]--;
   index_.erase(key(r.session, r.token));
@@ -938,6 +942,7 @@ void Model::release_position(int pos_index) {
 }
 
 void Model::evaluate_report(Report &rpt) {
+  serial_grant_ = rpt.grant_cycle;
   int session;
   u32 token;
   int type;
@@ -947,12 +952,14 @@ void Model::evaluate_report(Report &rpt) {
     token = rpt.release_token;
     type = 0x14;
     rejected_type = rpt.release_kind;
+    serial_type_ = type;
     event_counts_[kEvtRelease]++;
   } else {
     session = rpt.port;
     token = rpt.token();
     type = rpt.type();
     rejected_type = rpt.rejected_type();
+    serial_type_ = type;
     static const int events[5] = {kEvtFill, kEvtCancelAck, kEvtReplaceAck, kEvtExchReject,
                                   kEvtUnsolCancel};
     event_counts_[events[type - 0x11]]++;
@@ -1015,6 +1022,7 @@ void Model::evaluate_report(Report &rpt) {
     }
     case 0x12:
       r.cancel_pending = false;
+      r.walker_doubt = false;
       close_order(ptr);
       break;
     case 0x15:
@@ -1102,6 +1110,20 @@ void Model::push_verdict(StratMsg &msg) {
     out.beats.push_back(time);
     out.push_cycle = cycle_;
     rej_fifo_[msg.port].push_back(out);
+  }
+
+  if (msg.walker_alt) {
+    u64 alt0 = (beat0 & ~(u64(0x3F) << 24)) | (u64(msg.alt_audit_reason & 0x3F) << 24) |
+               (u64(1) << 16);
+    u64 alt1 = (msg.alt_credit & 0x7FFFFFFFFFFFFFFFull);
+    u64 reject0 = u64(0x04) | (u64(session & 0xFF) << 8) | (u64(msg.type() & 0xFF) << 24) |
+                  (u64(msg.token()) << 32);
+    if (msg.reason != kFailClosed && (alt0 != record.beats[0] || alt1 != record.beats[1])) {
+      walker_doubt_msgs.push_back({msg.port, msg.seq, session, msg.token(), record.beats[0], alt0,
+                                   alt1, reject0 | (u64(msg.reason & 0x3F) << 16),
+                                   reject0 | (u64(msg.alt_reason & 0x3F) << 16)});
+      walker_doubt_reasons_[{msg.port, msg.seq}] = {msg.reason, msg.alt_reason};
+    }
   }
 
   VerdictInfo info;

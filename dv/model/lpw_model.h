@@ -162,8 +162,8 @@ struct InstEntry {
   int collar_mode = 0;
   int lot_shift = 0;
   u32 collar_frac = 0;
-  u32 lot_inv = 1;
-  u32 lot_max = 0xFFFFFFFFu;
+  u32 lot_inv = 0;  // the init sweep and a move clear every field to zero
+  u32 lot_max = 0;
   u32 collar_ticks = 0;
 };
 
@@ -241,6 +241,10 @@ struct Record {
   bool walker_sent = false;    // a walker cancel of it is outstanding
   bool walker_race = false;    // its cancel pending came from a cancel that met the walker
   bool walker_owed = false;    // that cancel was rejected, so the walker's cancel must come
+  i64 walker_killed_at = -1;   // cycle from which its target is killed
+  i64 closed_grant = -1;       // grant of the report that closed it
+  bool walker_doubt = false;   // closed after the walker may have set its cancel pending
+  bool walker_freed = false;   // the doubt was settled as a free before any set
 };
 
 // MESSAGES
@@ -284,6 +288,10 @@ struct StratMsg {
   i64 grant_time = 0;
   bool replace_held = false;
   bool walker_race = false;   // cancel that may meet a walker cancel of the same order
+  bool walker_alt = false;    // met a record in doubt, so the verdict has an alternative
+  int alt_reason = 0;
+  int alt_audit_reason = 0;
+  u64 alt_credit = 0;
 
   int type() const { return beats.empty() ? 0 : int(beats[0] & 0xFF); }
   int session() const { return beats.empty() ? 0 : int((beats[0] >> 8) & 0xFF); }
@@ -423,6 +431,20 @@ class Model {
   u64 busy_order_slots() const { return busy_order_slots_; }
   Timing timing;
 
+  // control port views (lpw_model_ring.cpp)
+  struct TableRead {
+    int table = 0;
+    u32 index = 0;
+    i64 cycle = -1;          // last serialization cycle whose ops the read includes
+    bool specified = true;   // false where the specification leaves the layout open
+    u32 words[kTblWords] = {};
+    u32 mask[kTblWords] = {};  // bits that the specification defines
+    std::vector<std::pair<i64, std::vector<u32>>> history;  // earlier states, to place a mismatch
+  };
+  std::deque<TableRead> readbacks;  // exposure and record readbacks as their slot took them
+  void table_words(TableRead &read) const;
+  bool reg_value(u32 addr, u32 *value) const;
+
   // kill walker (lpw_model_walker.cpp)
   struct WalkerRace {
     int port;
@@ -437,6 +459,24 @@ class Model {
   void walker_race_settle(int port, u64 seq, int session, u32 token, bool rejected);
   int record_session(int ptr) const { return records_[ptr].live ? records_[ptr].session : -1; }
   std::deque<WalkerRace> walker_races;
+  // A cancel or replace of a record in doubt, with the audit record and reject it gets if the
+  // walker had not set the cancel pending before the order closed
+  struct WalkerDoubt {
+    int port;
+    u64 seq;
+    int session;
+    u32 token;
+    u64 audit0;
+    u64 alt_audit0;
+    u64 alt_audit1;
+    u64 reject0;
+    u64 alt_reject0;
+  };
+  std::deque<WalkerDoubt> walker_doubt_msgs;
+  void walker_doubt_settle(int port, u64 seq, int session, u32 token, bool freed);
+  int walker_settle_idle();
+  u64 walker_kept = 0;     // records in doubt that a walker cancel or a verdict showed kept
+  u64 walker_dropped = 0;  // records in doubt settled as freed before the set
   std::deque<std::string> walker_errors;
   u64 walker_seen = 0;
   u64 walker_ghosts = 0;
@@ -482,6 +522,12 @@ class Model {
   void walker_scan();
   void walker_on_accept(int ptr);
   void walker_on_free(int ptr);
+  bool walker_keep(int ptr);
+  void walker_alternative(StratMsg &msg);
+  u64 walker_hidden_ = ~u64(0);  // key left out of the lookup while a verdict's alternative is found
+  i64 serial_grant_ = 0;         // grant of the op at the serialization point
+  int serial_type_ = 0;          // report type of the op at the serialization point
+  std::map<std::pair<int, u64>, std::pair<int, int>> walker_doubt_reasons_;  // by port and seq
   void walker_on_cancel_reject(int ptr);
   void walker_race_check(StratMsg &msg, int ptr);
   void walker_reset();
@@ -530,6 +576,8 @@ class Model {
   std::deque<FeedWrite> feed_writes_;
   std::deque<TableLog> table_log_;
   bool readback_wait_ = false;
+  TableRead readback_open_;
+  bool readback_armed_ = false;  // a readback command waits for its slot
   i64 readback_from_ = 0;
   int readback_count_ = 0;
   u64 readback_skips_ = 0;

@@ -15,6 +15,8 @@ void Model::ring_reset() {
   feed_writes_.clear();
   table_log_.clear();
   readback_wait_ = false;
+  readbacks.clear();
+  readback_armed_ = false;
   readback_from_ = 0;
   readback_count_ = 0;
   readback_skips_ = 0;
@@ -42,6 +44,13 @@ bool Model::host_command(u32 command) {
     readback_wait_ = true;
     readback_from_ = is_even(cycle_ + 2) ? cycle_ + 2 : cycle_ + 3;
     readback_count_ = 0;
+    readback_armed_ = false;
+    if (command == 1) {
+      readback_open_ = TableRead();
+      readback_open_.table = table;
+      readback_open_.index = tbl_index_;
+      readback_armed_ = true;
+    }
     return false;
   }
   if (table != kTblInstrument && table != kTblRefPrice && table != kTblMoveInst) return false;
@@ -134,21 +143,39 @@ bool Model::readback_skip(i64 cycle) {
   if (readback_count_ < timing.readback_grants) return false;
   readback_wait_ = false;
   readback_skips_++;
+  if (readback_armed_) readback_open_.cycle = cycle + timing.eval_offset;
   if (timing.trace) printf("model %lld: order slot left empty for a readback\n", (long long)cycle);
   return true;
 }
 
 void Model::readback_grant(i64 cycle, bool granted) {
   if (!readback_wait_ || cycle < readback_from_) return;
-  if (granted)
+  if (granted) {
     readback_count_++;
-  else
+  } else {
     readback_wait_ = false;
+    if (readback_armed_) readback_open_.cycle = cycle + timing.eval_offset;
+  }
 }
 
 // FEED AND HOST STEPS OF ONE CYCLE
 void Model::ring_cycle(i64 cycle) {
   bool odd = !is_even(cycle);
+
+  // The readback sits in the order position of its empty slot, so it sees every op serialized
+  // up to the report before that slot, all of them applied by the end of the previous cycle.
+  if (readback_armed_) {
+    TableRead earlier = readback_open_;
+    table_words(earlier);
+    readback_open_.history.push_back(
+        {cycle - 1, std::vector<u32>(earlier.words, earlier.words + kTblWords)});
+  }
+  if (readback_armed_ && readback_open_.cycle >= 0 && cycle == readback_open_.cycle + 1) {
+    table_words(readback_open_);
+    readbacks.push_back(readback_open_);
+    if (readbacks.size() > 256) readbacks.pop_front();
+    readback_armed_ = false;
+  }
 
   // first step of a host command, in an odd cycle without a feed price write
   for (HostCmd &cmd : host_cmds_) {
@@ -242,4 +269,247 @@ void Model::ring_cycle(i64 cycle) {
   while (!table_log_.empty() && table_log_.front().cycle < cycle - 64) table_log_.pop_front();
 }
 
+// TABLE AND REGISTER VIEWS
+namespace {
+
+void put(Model::TableRead &read, int low, int width, u64 value) {
+  for (int i = 0; i < width; i++) {
+    int bit = low + i;
+    read.mask[bit / 32] |= u32(1) << (bit % 32);
+    if ((value >> i) & 1) read.words[bit / 32] |= u32(1) << (bit % 32);
+  }
+}
+
+}  // namespace
+
+// Words of a table entry as the control port returns them, with the bits the specification
+// defines set in the mask. A table that is not readable leaves the mask empty.
+void Model::table_words(TableRead &read) const {
+  for (int w = 0; w < kTblWords; w++) {
+    read.words[w] = 0;
+    read.mask[w] = 0;
+  }
+  read.specified = true;
+  u32 index = read.index;
+  const Bank &shadow = bank_[active_ ^ 1];
+  switch (read.table) {
+    case kTblInstrument:
+      if (index < inst_.size()) {
+        const InstEntry &e = inst_[index];
+        put(read, 0, 32, e.instrument);
+        put(read, 32, 1, e.valid);
+        put(read, 33, 1, e.restricted);
+        put(read, 34, 2, u64(e.collar_mode));
+        put(read, 36, 5, u64(e.lot_shift));
+        put(read, 48, 16, e.collar_frac);
+        put(read, 64, 32, e.lot_inv);
+        put(read, 96, 32, e.lot_max);
+        put(read, 128, 32, e.collar_ticks);
+      }
+      break;
+    case kTblRefPrice:
+      if (index < refprice_.size()) {
+        put(read, 0, 64, u64(refprice_[index].price));
+        put(read, 64, 1, refprice_[index].valid);
+      }
+      break;
+    case kTblSessionCfg:
+      if (index < u32(kPorts * kSessions)) {
+        put(read, 0, 9, u64(shadow.session_cfg[index].account));
+        put(read, 9, 1, shadow.session_cfg[index].enable);
+      }
+      break;
+    case kTblAccountLim:
+      if (index < u32(sizes_.accounts)) {
+        const AccountLimits &l = shadow.limits[index];
+        put(read, 0, 64, u64(l.credit_limit));
+        put(read, 64, 64, u64(l.long_limit));
+        put(read, 128, 64, u64(l.short_limit));
+        put(read, 192, 64, u64(l.max_notional));
+        put(read, 256, 64, u64(l.min_notional));
+        put(read, 320, 32, l.max_qty);
+        put(read, 352, 1, l.buy_allow);
+        put(read, 353, 1, l.sell_allow);
+        put(read, 360, 8, l.type_allow);
+        put(read, 384, 32, l.rate_interval);
+        put(read, 416, 32, l.rate_burst);
+      }
+      break;
+    case kTblSessionRate:
+      if (index < u32(kSessions)) {
+        put(read, 0, 32, shadow.session_rate[index].interval);
+        put(read, 32, 32, shadow.session_rate[index].burst);
+      }
+      break;
+    case kTblFirmLim:
+      if (index == 0) put(read, 0, 64, u64(shadow.firm_limit));
+      break;
+    case kTblMode:
+      if (index < u32(sizes_.accounts)) put(read, 0, 2, u64(mode_[index]));
+      break;
+    case kTblAccountSt:
+      if (index < u32(sizes_.accounts)) {
+        put(read, 0, 64, u64(credit_[index]));
+        put(read, 64, 64, u64(account_tat_[index]));
+      }
+      break;
+    case kTblFirmSt:
+      if (index == 0) put(read, 0, 64, u64(firm_));
+      break;
+    case kTblSessionSt:
+      if (index < u32(kSessions)) put(read, 0, 64, u64(session_tat_[index]));
+      break;
+    case kTblPosition:
+      if (index < positions_.size()) {
+        const Position &pos = positions_[index];
+        put(read, 0, 64, pos.valid ? u64(pos.long_q) : 0);
+        put(read, 64, 64, pos.valid ? u64(pos.short_q) : 0);
+        put(read, 128, 16, pos.valid ? u64(pos.live) : 0);
+        put(read, 224, 1, pos.valid);
+        if (pos.valid) {
+          put(read, 160, 32, pos.instrument);
+          put(read, 192, 9, u64(pos.account));
+        }
+      }
+      break;
+    case kTblRecord:
+      if (index < records_.size()) {
+        const Record &r = records_[index];
+        // A closed record waits for an answer, and the state field has no code for it.
+        if (r.live && r.closed) {
+          read.specified = false;
+          break;
+        }
+        bool live = r.live;
+        put(read, 0, 32, live ? r.filled : 0);
+        if (!live || r.replace_pending) {
+          put(read, 32, 63, live ? u64(r.new_notional_res) : 0);
+          put(read, 95, 32, live ? r.new_qty : 0);
+        }
+        put(read, 127, 63, live ? u64(r.notional_res) : 0);
+        put(read, 190, 32, live ? r.qty : 0);
+        put(read, 222, 3, live ? u64(r.order_type & 7) : 0);
+        put(read, 225, 1, live ? u64(r.side & 1) : 0);
+        put(read, 226, 32, live ? r.instrument : 0);
+        put(read, 258, 2, live ? u64(r.pos_way) : 0);
+        put(read, 260, 12, live ? u64(r.pos_set) : 0);
+        put(read, 272, 9, live ? u64(r.account) : 0);
+        put(read, 281, 32, live ? r.token : 0);
+        put(read, 313, 3, live ? u64(r.session) : 0);
+        put(read, 316, 3, live ? u64(r.owner) : 0);
+        put(read, 319, 1, live && r.cancel_pending);
+        put(read, 320, 1, live && r.replace_pending);
+        put(read, 321, 2, live ? 1 : 0);
+        put(read, 352, 9, live ? u64(r.account) : 0);
+        put(read, 361, 3, live ? u64(r.session) : 0);
+        put(read, 364, 1, live && r.cancel_pending);
+        put(read, 365, 1, live);
+      }
+      break;
+    default:
+      break;
+  }
+}
+
+// Register contents at a quiet point. Returns false for a register the model does not predict.
+bool Model::reg_value(u32 addr, u32 *value) const {
+  bool pin_global = !pin_history_.empty() && pin_history_.back().first;
+  u32 pin_session = pin_history_.empty() ? 0 : pin_history_.back().second;
+  *value = 0;
+  if (addr >= 0x0100 && addr < 0x0100 + 4 * kNumReasons) {
+    *value = u32(reject_counts_[(addr - 0x0100) / 4]);
+    return true;
+  }
+  if (addr >= 0x0200 && addr < 0x0200 + 4 * kNumEvents) {
+    *value = u32(event_counts_[(addr - 0x0200) / 4]);
+    return true;
+  }
+  if (addr >= kRegMode && addr < kRegMode + 4 * u32(sizes_.accounts)) {
+    *value = u32(mode_[(addr - kRegMode) / 4]);
+    return true;
+  }
+  if (addr >= kRegTblData && addr < kRegTblData + 4 * kTblWords) {
+    *value = tbl_data_[(addr - kRegTblData) / 4];
+    return true;
+  }
+  switch (addr) {
+    case 0x0000: *value = 0x4C505752u; return true;
+    case 0x0004: *value = 0x00010000u; return true;
+    case 0x000C:
+      *value = (started_ ? 1u : 0u) | (commit_pending_ ? 2u : 0u) |
+               (audit_level() >= int(audit_high_) ? 4u : 0u) |
+               (kill_global_reg_ || pin_global ? 8u : 0u) | (u32(active_) << 4) |
+               (((kill_session_reg_ | pin_session) & 0xFF) << 8) |
+               (host_cmds_.empty() && !readback_armed_ ? 0u : 0x10000u);
+      return true;
+    case kRegKillGlobal: *value = kill_global_reg_ ? 1 : 0; return true;
+    case kRegKillSession: *value = kill_session_reg_; return true;
+    case kRegAuditHigh: *value = audit_high_ & 0xFFFF; return true;
+    case kRegStallLimit: *value = stall_limit_; return true;
+    case 0x0020: *value = u32(live_count_); return true;
+    case 0x0024: *value = u32(sizes_.records - live_count_); return true;
+    case 0x0030: *value = u32(walker_seen); return true;
+    case 0x0028:
+    case 0x002C:
+      // No kill since reset leaves every cursor idle and no pass counted.
+      return kill_event_ < 0;
+    case kRegTblSel: *value = tbl_sel_; return true;
+    case kRegTblIndex: *value = tbl_index_; return true;
+    case kRegTblCmd: return host_cmds_.empty() && !readback_armed_;
+    default: return false;
+  }
+}
+
 }  // namespace lpw
+
+// DPI
+lpw::Model *lpw_model_instance();
+
+namespace {
+lpw::Model::TableRead table_read;
+}
+
+extern "C" {
+
+int lpw_model_readback_pop(int *table, int *index, long long *cycle, int *specified) {
+  auto &reads = lpw_model_instance()->readbacks;
+  if (reads.empty()) return 0;
+  table_read = reads.front();
+  reads.pop_front();
+  *table = table_read.table;
+  *index = int(table_read.index);
+  *cycle = (long long)table_read.cycle;
+  *specified = table_read.specified ? 1 : 0;
+  return 1;
+}
+
+int lpw_model_table_expect(int table, int index) {
+  table_read = lpw::Model::TableRead();
+  table_read.table = table;
+  table_read.index = lpw::u32(index);
+  lpw_model_instance()->table_words(table_read);
+  return table_read.specified ? 1 : 0;
+}
+
+int lpw_model_read_word(int word) { return int(table_read.words[word]); }
+
+// First and last cycle of the last readback's wait whose state matches the words given, or -1
+long long lpw_model_readback_match(const int *seen, int last) {
+  long long found = -1;
+  for (const auto &entry : table_read.history) {
+    bool same = true;
+    for (int w = 0; w < lpw::kTblWords; w++)
+      same = same && ((entry.second[w] ^ lpw::u32(seen[w])) & table_read.mask[w]) == 0;
+    if (same && (found < 0 || last)) found = entry.first;
+  }
+  return found;
+}
+int lpw_model_read_mask(int word) { return int(table_read.mask[word]); }
+
+int lpw_model_reg_value(int addr, int *value) {
+  lpw::u32 word;
+  int known = lpw_model_instance()->reg_value(lpw::u32(addr), &word) ? 1 : 0;
+  *value = int(word);
+  return known;
+}
+}

@@ -30,6 +30,11 @@ void Model::walker_reset() {
   walker_seen = 0;
   walker_ghosts = 0;
   walker_doubles = 0;
+  walker_doubt_msgs.clear();
+  walker_doubt_reasons_.clear();
+  walker_hidden_ = ~u64(0);
+  walker_kept = 0;
+  walker_dropped = 0;
 }
 
 // Marks every open order whose target is killed, each time a kill register, pin or mode changes.
@@ -54,14 +59,20 @@ void Model::walker_scan() {
   if (by_register || by_pin) kill_event_ = cycle_ + (by_register ? 1 : timing.kill_pin_delay);
 
   for (Record &r : records_) {
-    if (r.live && !r.closed && killed_now(r)) r.walker_killed = true;
+    if (r.live && !r.closed && killed_now(r)) {
+      if (!r.walker_killed) r.walker_killed_at = cycle_;
+      r.walker_killed = true;
+    }
   }
 }
 
 // An order granted before its kill and accepted after it is a target too.
 void Model::walker_on_accept(int ptr) {
   Record &r = records_[ptr];
-  if (killed_now(r)) r.walker_killed = true;
+  if (killed_now(r)) {
+    r.walker_killed = true;
+    r.walker_killed_at = cycle_;
+  }
 }
 
 // The walker may have set the cancel pending of a killed order before a report closed it, and
@@ -69,7 +80,84 @@ void Model::walker_on_accept(int ptr) {
 // walker cancel seen later for it is accepted once.
 void Model::walker_on_free(int ptr) {
   const Record &r = records_[ptr];
-  if (r.walker_killed && !r.walker_sent) walker_freed_[key(r.session, r.token)] = cycle_;
+  if (r.walker_killed && !r.walker_sent && !r.walker_freed)
+    walker_freed_[key(r.session, r.token)] = cycle_;
+}
+
+// SET AGAINST A CLOSE
+// The walker sets the cancel pending of an entry read in r in r + 2, and a report granted in R
+// sees the set when R >= r - 6. The read cycle depends on the lanes, so an order of a killed
+// target that a report closes once the set is possible stays in doubt. The model keeps it closed
+// with its cancel pending, as the gate does when the set came first. A walker cancel for it, or
+// the verdict of a cancel or replace of its key, settles the doubt, and so does an idle walker.
+bool Model::walker_keep(int ptr) {
+  Record &r = records_[ptr];
+  if (!r.walker_killed || r.walker_sent || r.walker_freed || serial_type_ == 0x12) return false;
+  if (r.closed_grant + 8 < r.walker_killed_at + 2) return false;
+  if (timing.trace)
+    printf("model %lld: session %d token %x closed with the walker's set in doubt\n",
+           (long long)cycle_, r.session, r.token);
+  r.cancel_pending = true;
+  r.walker_doubt = true;
+  return true;
+}
+
+// A cancel or replace of a record in doubt gets a second verdict, the one it would get had the
+// record been freed at its close. Neither can accept, so finding it changes no state.
+void Model::walker_alternative(StratMsg &msg) {
+  if (walker_hidden_ != ~u64(0)) return;
+  StratMsg alt = msg;
+  walker_hidden_ = key(msg.session(), msg.token());
+  evaluate_order(alt);
+  walker_hidden_ = ~u64(0);
+  if (alt.accept) fail("a verdict beside a record in doubt would accept");
+  msg.walker_alt = true;
+  msg.alt_reason = alt.reason;
+  msg.alt_audit_reason = alt.audit_reason;
+  msg.alt_credit = alt.credit_used;
+}
+
+void Model::walker_doubt_settle(int port, u64 seq, int session, u32 token, bool freed) {
+  auto reasons = walker_doubt_reasons_.find({port, seq});
+  if (reasons == walker_doubt_reasons_.end()) return;
+  if (timing.trace)
+    printf("model %lld: doubt of session %d token %x settled by port %d seq %llu, freed %d\n",
+           (long long)cycle_, session, token, port, (unsigned long long)seq, freed ? 1 : 0);
+  if (freed) {
+    reject_counts_[reasons->second.first]--;
+    reject_counts_[reasons->second.second]++;
+  }
+  walker_doubt_reasons_.erase(reasons);
+  int ptr = find_record(session, token);
+  if (ptr < 0 || !records_[ptr].walker_doubt) return;
+  Record &r = records_[ptr];
+  r.walker_doubt = false;
+  if (freed) {
+    r.cancel_pending = false;
+    r.walker_freed = true;
+    walker_dropped++;
+    free_if_done(ptr);
+  } else {
+    r.walker_owed = true;
+    walker_kept++;
+  }
+}
+
+// With every cursor idle and the lanes drained, a record still in doubt got no walker cancel,
+// so the gate freed it at its close.
+int Model::walker_settle_idle() {
+  int count = 0;
+  for (int ptr = 0; ptr < int(records_.size()); ptr++) {
+    Record &r = records_[ptr];
+    if (!r.live || !r.walker_doubt) continue;
+    r.walker_doubt = false;
+    r.cancel_pending = false;
+    r.walker_freed = true;
+    walker_dropped++;
+    free_if_done(ptr);
+    count++;
+  }
+  return count;
 }
 
 // An exchange reject of a walker cancel leaves the order open, so a further pass must cancel it.
@@ -148,6 +236,12 @@ std::string Model::walker_cancel(int lane, const std::vector<u64> &beats) {
              "walker cancel for session %d token %08x, whose target was never killed", lane,
              token);
     return text;
+  }
+  if (r.walker_doubt) {
+    r.walker_doubt = false;
+    r.walker_sent = true;
+    walker_kept++;
+    return "";
   }
   if (r.walker_sent) {
     snprintf(text, sizeof text, "second walker cancel for session %d token %08x", lane, token);
@@ -274,9 +368,36 @@ long long lpw_model_walker_stat(int which) {
   switch (which) {
     case 0: return (long long)model->walker_seen;
     case 1: return (long long)model->walker_ghosts;
+    case 3: return (long long)model->walker_kept;
+    case 4: return (long long)model->walker_dropped;
     default: return (long long)model->walker_doubles;
   }
 }
+
+int lpw_model_walker_doubt_pop(int *port, long long *seq, int *token, long long *audit0,
+                               long long *alt_audit0, long long *alt_audit1, long long *reject0,
+                               long long *alt_reject0) {
+  auto &doubts = lpw_model_instance()->walker_doubt_msgs;
+  if (doubts.empty()) return 0;
+  const auto &d = doubts.front();
+  *port = d.port;
+  *seq = (long long)d.seq;
+  *token = int(d.token);
+  *audit0 = (long long)d.audit0;
+  *alt_audit0 = (long long)d.alt_audit0;
+  *alt_audit1 = (long long)d.alt_audit1;
+  *reject0 = (long long)d.reject0;
+  *alt_reject0 = (long long)d.alt_reject0;
+  doubts.pop_front();
+  return 1;
+}
+
+void lpw_model_walker_doubt_settle(int port, long long seq, int session, int token, int freed) {
+  lpw_model_instance()->walker_doubt_settle(port, lpw::u64(seq), session, lpw::u32(token),
+                                            freed != 0);
+}
+
+int lpw_model_walker_settle_idle() { return lpw_model_instance()->walker_settle_idle(); }
 
 int lpw_model_record_session(int ptr) { return lpw_model_instance()->record_session(ptr); }
 }

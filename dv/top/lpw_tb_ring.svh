@@ -1,4 +1,27 @@
 // RATE AND FEED TESTS
+
+// MODEL VIEWS OF THE CONTROL PORT
+import "DPI-C" function int lpw_model_readback_pop(
+  output int table_id,
+  output int index,
+  output longint last_cycle,
+  output int specified
+);
+import "DPI-C" function int lpw_model_table_expect(
+  int table_id,
+  int index
+);
+import "DPI-C" function int lpw_model_read_word(int word);
+import "DPI-C" function int lpw_model_read_mask(int word);
+import "DPI-C" function longint lpw_model_readback_match(
+  input int seen[16],
+  int last
+);
+import "DPI-C" function int lpw_model_reg_value(
+  int addr,
+  output int value
+);
+
 localparam longint TimeEpoch = 64'h1_0000;  // a time step of whole epochs keeps time16 on the cycle
 localparam int TblSessionSt = 13;
 
@@ -21,6 +44,36 @@ function automatic void set_account_rate(int account, int unsigned interval, int
   data = '0;
   data[$bits(account_limits_t)-1:0] = limits;
   software.tbl_write(TBL_ACCOUNT_LIM, account, data, 14);
+endfunction
+
+// Bits of an entry read from the control port that differ from the model's words for it
+function automatic string entry_diff(int words, logic [511:0] data);
+  string text;
+  text = "";
+  for (int w = 0; w < 16; w++) begin
+    logic [31:0] want, mask;
+    want = lpw_model_read_word(w);
+    mask = lpw_model_read_mask(w);
+    if (mask == 0) continue;
+    if (w >= words) text = {text, $sformatf(" word %0d not read", w)};
+    else if (((data[32*w+:32] ^ want) & mask) != 0)
+      text = {text, $sformatf(" word %0d %h expected %h mask %h", w, data[32*w+:32], want, mask)};
+  end
+  return text;
+endfunction
+
+// Data words that hold each table's entry
+function automatic int table_words_of(int table_id);
+  case (table_id)
+    TBL_INSTRUMENT: return 5;
+    TBL_REFPRICE: return 3;
+    TBL_ACCOUNT_LIM: return 14;
+    TBL_ACCOUNT_ST: return 4;
+    TBL_POSITION: return 8;
+    TBL_RECORD: return 12;
+    TBL_SESSION_CFG, TBL_MODE: return 1;
+    default: return 2;
+  endcase
 endfunction
 
 // Rate buckets of every session and of every account in use, against the model
@@ -770,6 +823,117 @@ task automatic test_readback_bound();
   check_state(NumAccounts < 8 ? NumAccounts : 8);
 endtask
 
+// READBACK VALUES UNDER FULL LOAD
+// Each readback of exposure, rate state or a record takes the state after every op serialized
+// ahead of its slot. The model takes the same state at the slot it predicts, and the data words
+// must match it while orders, reports and feed updates run at full rate.
+task automatic test_readback_values();
+  int tables[5] = '{TBL_ACCOUNT_ST, TBL_POSITION, TBL_FIRM_ST, TblSessionSt, TBL_RECORD};
+  int table_id, index, words, model_table, model_index, specified, compared, open_records, moved;
+  longint skips0, last_cycle, seen_short, seen_long, written;
+  logic [511:0] data;
+  string text;
+  pct_new = 50;
+  pct_cancel = 25;
+  pct_error = 0;
+  fill_bg_pct = 150;
+  for (int p = 0; p < 8; p++) begin
+    sess[p].delay_max = 8;
+    sess[p].fill_pct  = 90;
+  end
+  setup_default(6);
+  ring_random_setup();
+  feed.rate_pct = 50;
+  skips0 = lpw_model_ring_stat(0);
+  gen_budget = gen_count + 6000;
+  set_traffic(1);
+  repeat (1000) @(negedge clk);
+  compared = 0;
+  open_records = 0;
+  moved = 0;
+  for (int i = 0; i < 100; i++) begin
+    int live, account, instrument;
+    table_id = tables[i % 5];
+    case (table_id)
+      TBL_ACCOUNT_ST: index = (i / 5) % (NumAccounts < 8 ? NumAccounts : 8);
+      TBL_POSITION: begin
+        index = $urandom_range(PosSets * 4 - 1);
+        for (int k = 0; k < PosSets * 4; k++) begin
+          if (lpw_model_position((index + k) % (PosSets * 4), seen_long, seen_short, live, account,
+                                 instrument)) begin
+            index = (index + k) % (PosSets * 4);
+            break;
+          end
+        end
+      end
+      TblSessionSt: index = (i / 5) % 8;
+      TBL_RECORD: begin
+        index = $urandom_range(255);
+        for (int k = 0; k < 256; k++) begin
+          if (lpw_model_record_session((index + k) % 256) >= 0) begin
+            index = (index + k) % 256;
+            break;
+          end
+        end
+      end
+      default: index = 0;
+    endcase
+    while (lpw_model_readback_pop(model_table, model_index, last_cycle, specified)) ;
+    words = table_words_of(table_id);
+    axil.results.delete();
+    axil.write(RegTblSel, table_id);
+    axil.write(RegTblIndex, index);
+    axil.write(RegTblCmd, 1);
+    axil_sync();
+    written = last_write_cycle;
+    axil.poll(RegTblCmd, 32'h8000_0000, 32'h4000_0000);
+    for (int w = 0; w < words; w++) axil.read(RegTblData + 16'(4 * w));
+    axil_sync();
+    data = software.pop_words(words);
+    for (int wait_cycles = 0; wait_cycles < 40; wait_cycles++) begin
+      if (lpw_model_readback_pop(model_table, model_index, last_cycle, specified)) break;
+      model_table = -1;
+      @(negedge clk);
+    end
+    if (model_table < 0) begin
+      error($sformatf("readback %0d: table %0d index %0d has no slot in the model", i, table_id,
+                      index));
+      continue;
+    end
+    if (model_table != table_id || model_index != index) begin
+      error($sformatf("readback %0d: the model took table %0d index %0d, expected %0d %0d", i,
+                      model_table, model_index, table_id, index));
+      continue;
+    end
+    if (!specified) begin
+      open_records++;
+      continue;
+    end
+    text = entry_diff(words, data);
+    if (text != "") begin
+      int seen[16];
+      for (int w = 0; w < 16; w++) seen[w] = data[32*w+:32];
+      error($sformatf(
+            "readback %0d: table %0d index %0d, command in %0d, the model takes it after the ops serialized up to cycle %0d:%s; the data matches the model's state after cycles %0d to %0d",
+            i, table_id, index, written, last_cycle, text, lpw_model_readback_match(seen, 0),
+            lpw_model_readback_match(seen, 1)));
+    end
+    compared++;
+    if (data[127:0] != 0) moved++;
+    repeat ($urandom_range(30)) @(negedge clk);
+  end
+  set_traffic(0);
+  feed.rate_pct = 0;
+  drain();
+  $display("readback values: %0d compared, %0d non-zero, %0d closed records left out, %0d slots left empty",
+           compared, moved, open_records, lpw_model_ring_stat(0) - skips0);
+  if (lpw_model_ring_stat(0) == skips0)
+    error("readback values: the load never made the arbiter wait");
+  if (moved < 40) error("readback values: fewer than 40 readbacks returned a non-zero entry");
+  check_state(NumAccounts < 8 ? NumAccounts : 8);
+  check_rate_state(NumAccounts < 8 ? NumAccounts : 8);
+endtask
+
 // FEED PORT WITH RANDOM ORDERS
 task automatic run_feed_port();
   feed.rate_pct = 50;
@@ -800,6 +964,7 @@ task automatic run_ring_test(string name, output bit found);
     "feed_full_rate": test_feed_full_rate();
     "cancel_disabled": test_cancel_disabled();
     "readback_bound": test_readback_bound();
-    default: found = 0;
+    "readback_values": test_readback_values();
+    default: run_reset_test_named(name, found);
   endcase
 endtask

@@ -1,5 +1,24 @@
 // KILL AND MASS CANCEL TESTS
 
+import "DPI-C" function int lpw_model_walker_doubt_pop(
+  output int port,
+  output longint seq,
+  output int token,
+  output longint audit0,
+  output longint alt_audit0,
+  output longint alt_audit1,
+  output longint reject0,
+  output longint alt_reject0
+);
+import "DPI-C" function void lpw_model_walker_doubt_settle(
+  int port,
+  longint seq,
+  int session,
+  int token,
+  int freed
+);
+import "DPI-C" function int lpw_model_walker_settle_idle();
+
 // WALKER CANCEL BOOKKEEPING
 longint walker_total = 0;  // walker cancels seen on every lane
 longint walker_last_beat = -1;  // cycle of the last beat of the latest walker cancel
@@ -12,6 +31,24 @@ bit race_audit_rejected[longint];  // their audit record says CANCEL_PENDING
 bit race_done[longint];  // settled verdict by port and sequence number, 1 when rejected
 int race_accepted = 0;
 int race_rejected = 0;
+
+// Cancels and replaces of a record in doubt, by port and token, with the verdict each gets if the
+// gate freed the record at its close
+typedef struct {
+  longint seq;
+  logic [63:0] audit0;
+  logic [63:0] alt_audit0;
+  logic [63:0] alt_audit1;
+  logic [63:0] reject0;
+  logic [63:0] alt_reject0;
+  bit audit_seen;
+  bit audit_alt;
+  bit reject_seen;
+  bit reject_alt;
+} walker_doubt_t;
+walker_doubt_t doubt_q[longint][$];
+int doubt_kept = 0;  // verdicts that found the record kept by the walker's set
+int doubt_freed = 0;  // verdicts that found it freed at its close
 
 function automatic longint lane_key(int lane, logic [31:0] token);
   return (longint'(lane) << 32) | longint'(token);
@@ -36,6 +73,7 @@ function automatic void walker_tb_reset();
   race_rejects.delete();
   race_audit_rejected.delete();
   race_done.delete();
+  doubt_q.delete();
   kill_global_next = 0;
   kill_session_next = 0;
 endfunction
@@ -120,7 +158,24 @@ function automatic void walker_pull_races();
   int port, token;
   longint seq;
   string text;
+  walker_doubt_t doubt;
   while (lpw_model_walker_race_pop(port, seq, token)) race_seq[lane_key(port, token)] = seq;
+  while (lpw_model_walker_doubt_pop(
+      port,
+      doubt.seq,
+      token,
+      doubt.audit0,
+      doubt.alt_audit0,
+      doubt.alt_audit1,
+      doubt.reject0,
+      doubt.alt_reject0
+  )) begin
+    doubt.audit_seen = 0;
+    doubt.audit_alt = 0;
+    doubt.reject_seen = 0;
+    doubt.reject_alt = 0;
+    doubt_q[lane_key(port, token)].push_back(doubt);
+  end
   text = lpw_model_walker_error();
   while (text != "") begin
     error($sformatf("walker: %s", text));
@@ -128,10 +183,57 @@ function automatic void walker_pull_races();
   end
 endfunction
 
+// Drops a doubt entry once its audit record and its reject have both been seen.
+function automatic void doubt_retire(longint key, int index);
+  walker_doubt_t d;
+  d = doubt_q[key][index];
+  if (!d.audit_seen || !d.reject_seen) return;
+  if (d.reject0 != d.alt_reject0 && d.audit_alt != d.reject_alt)
+    error($sformatf("walker: reject and audit record of port %0d message %0d disagree on the walker's set",
+                    key >> 32, d.seq));
+  doubt_q[key].delete(index);
+  if (doubt_q[key].size() == 0) doubt_q.delete(key);
+endfunction
+
+// The reject of a cancel or replace of a record in doubt. One that carries the reason of a freed
+// record is checked against the model's reject with that reason.
+function automatic bit walker_doubt_reject(int port);
+  logic [63:0] beat0;
+  longint key, want0, want1, valid_cycle;
+  int loose, index;
+  beat0 = rej_rx[port][0];
+  key = lane_key(port, beat0[63:32]);
+  if (!doubt_q.exists(key)) return 0;
+  index = -1;
+  foreach (doubt_q[key][i]) begin
+    if (index < 0 && !doubt_q[key][i].reject_seen &&
+        (beat0 == doubt_q[key][i].reject0 || beat0 == doubt_q[key][i].alt_reject0))
+      index = i;
+  end
+  if (index < 0) return 0;
+  doubt_q[key][index].reject_seen = 1;
+  doubt_q[key][index].reject_alt = beat0 != doubt_q[key][index].reject0;
+  if (!doubt_q[key][index].reject_alt) begin
+    doubt_retire(key, index);
+    return 0;
+  end
+  if (!lpw_model_rej_pop(port, want0, want1, valid_cycle, loose)) begin
+    error($sformatf("reject port %0d: no reject expected, seen %h", port, beat0));
+  end else if (want0 != doubt_q[key][index].reject0 || rej_rx[port][1] != want1 ||
+               rej_first[port] != valid_cycle) begin
+    error($sformatf("reject port %0d: expected %h (or reason %0d) %h from cycle %0d, seen %h %h from cycle %0d",
+                    port, want0, doubt_q[key][index].alt_reject0[21:16], want1, valid_cycle, beat0,
+                    rej_rx[port][1], rej_first[port]));
+  end
+  doubt_retire(key, index);
+  return 1;
+endfunction
+
 function automatic bit walker_race_reject(int port);
   logic [63:0] beat0;
   longint key;
   if (rej_rx[port].size() != 2) return 0;
+  if (walker_doubt_reject(port)) return 1;
   beat0 = rej_rx[port][0];
   if (beat0[21:16] != RSN_CANCEL_PENDING || beat0[31:24] != MSG_CANCEL) return 0;
   key = lane_key(port, beat0[63:32]);
@@ -151,6 +253,35 @@ function automatic void walker_race_audit(inout longint beat0, inout longint bea
   int port;
   want0 = beat0;
   want1 = beat1;
+
+  // a cancel or replace of a record in doubt settles it
+  key = lane_key(int'(want0[20:18]), want0[63:32]);
+  if (want0[17:16] == 2'd1 && doubt_q.exists(key)) begin
+    int index;
+    index = -1;
+    foreach (doubt_q[key][i])
+      if (index < 0 && !doubt_q[key][i].audit_seen && doubt_q[key][i].audit0 == want0) index = i;
+    if (index >= 0) begin
+      walker_doubt_t d;
+      bit freed;
+      d = doubt_q[key][index];
+      freed = aud_rx.size() == 2 && aud_rx[0] == d.alt_audit0 && aud_rx[1] == d.alt_audit1;
+      if (freed) begin
+        beat0 = d.alt_audit0;
+        beat1 = d.alt_audit1;
+        doubt_freed++;
+      end else begin
+        doubt_kept++;
+      end
+      lpw_model_walker_doubt_settle(int'(want0[20:18]), d.seq, int'(want0[23:21]),
+                                    int'(want0[63:32]), freed);
+      doubt_q[key][index].audit_seen = 1;
+      doubt_q[key][index].audit_alt = freed;
+      doubt_retire(key, index);
+      return;
+    end
+  end
+
   if (want0[17:16] != 2'd1 || want0[31:30] != 2'd3 || !want1[63]) return;
   port = int'(want0[20:18]);
   key = lane_key(port, want0[63:32]);
@@ -302,6 +433,9 @@ task automatic walker_finish();
   reg_read(WalkerPassesAddr, passes);
   reg_read(WalkerCancelsAddr, cancels);
   if (status[0]) error($sformatf("WALKER_STATUS %h, busy once the sweep has settled", status));
+  if (lpw_model_walker_settle_idle() != 0 || lpw_model_walker_stat(3) != 0 || doubt_kept + doubt_freed != 0)
+    $display("walker: records closed with the set in doubt, %0d kept by the set, %0d freed at their close; verdicts beside them %0d kept, %0d freed",
+             lpw_model_walker_stat(3), lpw_model_walker_stat(4), doubt_kept, doubt_freed);
   if (cancels != 32'(lpw_model_walker_stat(0)))
     error($sformatf("WALKER_CANCELS %0d, expected %0d", cancels, lpw_model_walker_stat(0)));
   if (lpw_model_walker_stat(0) != 0 && passes == 0) error("WALKER_PASSES 0 after a sweep");
@@ -616,6 +750,86 @@ task automatic test_walker_reset();
   check_state(4);
 endtask
 
+// Strategy cancels and replaces of killed orders in random traffic with fills, unsolicited cancels
+// and exchange rejects, through an account kill, a session kill and a second account kill.
+task automatic test_walker_strategy_random();
+  longint at;
+  walker_traffic_setup();
+  avoid_killed = 0;
+  pct_new = 55;
+  pct_cancel = 25;
+  fill_bg_pct = 120;
+  for (int s = 0; s < 8; s++) begin
+    sess[s].fill_pct = 60;
+    sess[s].unsol_pct = 8;
+    sess[s].delay_max = 12;
+    sess[s].ready_pct = 70;
+  end
+  gen_budget = gen_count + 2400;
+  set_traffic(1);
+  repeat (150) @(negedge clk);
+  walker_kill(2, 0, at);
+  repeat (200) @(negedge clk);
+  walker_kill(1, 3, at);
+  repeat (200) @(negedge clk);
+  walker_kill(2, 2, at);
+  while (gen_count < gen_budget) @(negedge clk);
+  walker_traffic_end();
+  $display("strategy random: %0d strategy cancels met the walker (%0d accepted, %0d rejected), %0d verdicts beside a record in doubt",
+           race_accepted + race_rejected, race_accepted, race_rejected, doubt_kept + doubt_freed);
+  if (race_accepted + race_rejected == 0) error("strategy random: no strategy cancel met the walker");
+  if (count_reason(RSN_KILL_ACCOUNT) + count_reason(RSN_KILL_SESSION) == 0)
+    error("strategy random: no replace or new order was rejected for a kill");
+  if (lpw_model_walker_stat(3) + lpw_model_walker_stat(4) == 0)
+    error("strategy random: no killed order closed with the walker's set in doubt");
+endtask
+
+// Session 3's lane is held after its 48 orders have left, so the walker sets the cancel pending of
+// the orders its queues have room for and waits. Fills close every order. Each port then cancels
+// two of its orders, one early and one late in pointer order, which is all its queue for the held
+// lane takes. An order whose set came first is kept closed and its cancel gets CANCEL_PENDING, and
+// one freed at its fill gets UNKNOWN_TOKEN. Once the lane runs, the kept orders and no others get
+// a walker cancel.
+task automatic test_walker_close_doubt();
+  longint at, first_count;
+  longint seq[16];
+  int kept, freed;
+  directed_setup(4);
+  for (int i = 0; i < 48; i++) void'(send_new(i % 8, 3, 0, 0, 32'h4400_0000 + i, 100, 3, 10));
+  drain();
+  hold_session(3, 1);
+  first_count = walker_total;
+  walker_kill(1, 3, at);
+  repeat (300) @(negedge clk);
+  for (int i = 0; i < 48; i++) report(3, RPT_FILL, 0, 32'h4400_0000 + i, 3, 0);
+  while (sess[3].busy()) @(negedge clk);
+  repeat (40) @(negedge clk);
+  for (int k = 0; k < 16; k++)
+    seq[k] = send_cancel(k % 8, 3, 32'h4400_0000 + (k < 8 ? 8 : 40) + k % 8);
+  repeat (300) @(negedge clk);
+  kept  = 0;
+  freed = 0;
+  for (int k = 0; k < 16; k++) begin
+    if (!dut_reason.exists(key_of(k % 8, seq[k]))) error("close doubt: a cancel got no verdict");
+    else if (dut_reason[key_of(k % 8, seq[k])] == RSN_CANCEL_PENDING) kept++;
+    else if (dut_reason[key_of(k % 8, seq[k])] == RSN_UNKNOWN_TOKEN) freed++;
+    else error($sformatf("close doubt: a cancel got reason %0d", dut_reason[key_of(k % 8, seq[k])]));
+  end
+  hold_session(3, 0);
+  walker_wait(20000);
+  drain(40000);
+  walker_finish();
+  $display("close doubt: cancels of %0d orders kept by the walker's set and %0d freed at the fill, %0d walker cancels, %0d orders kept in all",
+           kept, freed, walker_total - first_count, lpw_model_walker_stat(3));
+  if (kept == 0 || freed == 0) error("close doubt: the held lane did not split the cancelled orders");
+  if (walker_total - first_count != lpw_model_walker_stat(3))
+    error($sformatf("close doubt: %0d walker cancels for %0d orders kept by the set",
+                    walker_total - first_count, lpw_model_walker_stat(3)));
+  walker_unkill();
+  close_all();
+  check_state(4);
+endtask
+
 task automatic run_walker_test(string name, output bit found);
   found = 1;
   case (name)
@@ -633,6 +847,8 @@ task automatic run_walker_test(string name, output bit found);
     "walker_race": test_walker_race();
     "walker_stalled_lane": test_walker_stalled_lane();
     "walker_reset": test_walker_reset();
+    "walker_strategy_random": test_walker_strategy_random();
+    "walker_close_doubt": test_walker_close_doubt();
     default: found = 0;
   endcase
 endtask

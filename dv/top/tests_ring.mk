@@ -13,7 +13,8 @@ TOP_TESTS += \
   top_tb_feed_unknown:small:+test=feed_unknown \
   top_tb_feed_full_rate:small:+test=feed_full_rate \
   top_tb_cancel_disabled:small:+test=cancel_disabled \
-  top_tb_readback_bound:small:+test=readback_bound
+  top_tb_readback_bound:small:+test=readback_bound \
+  top_tb_readback_values:small:+test=readback_values
 
 # Long runs with the second ring active
 .PHONY: soak-ring

@@ -16,7 +16,10 @@ TOP_TESTS += \
   top_tb_walker_stalled_lane:small:+test=walker_stalled_lane \
   top_tb_walker_reset:small:+test=walker_reset \
   top_tb_walker_join_s33:small:+test=walker_join,+seed=33 \
-  top_tb_walker_pins_s33:small:+test=walker_pins,+seed=33
+  top_tb_walker_pins_s33:small:+test=walker_pins,+seed=33 \
+  top_tb_walker_strategy_random:small:+test=walker_strategy_random,+seed=25 \
+  top_tb_walker_strategy_random_s26:small:+test=walker_strategy_random,+seed=26 \
+  top_tb_walker_close_doubt:small:+test=walker_close_doubt
 
 WALKER_FULL := $(TOP_TB_DIR)/full/lpw_tb_top
 
