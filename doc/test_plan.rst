@@ -19,7 +19,9 @@ predicts:
 * every reject with its content and the cycle in which its first beat becomes valid,
 * every audit record, time-base records included, with the cycle in which it becomes valid,
 * the content and abort flag of every message forwarded on a session lane,
-* the reject counters.
+* the reject and event counters and the other registers at quiet points,
+* the entry returned by every readback of ``ACCOUNT_ST``, ``POSITION``, ``FIRM_ST``, ``SESSION_ST`` and
+  ``RECORD``, taken after the ops serialized ahead of the slot the arbiter leaves for it.
 
 A message cut by its lane leaves at once, without waiting for its verdict. The testbench tells the model the
 cycle in which the cut beat first becomes valid on the session port, which is one cycle after the lane loaded
@@ -371,8 +373,8 @@ Tests
    * - top_tb_walker_strategy_random, top_tb_walker_strategy_random_s26
      - Random traffic in which strategies cancel and replace killed orders, with fills, unsolicited cancels,
        exchange rejects and sessions ready 70 % of the time, through an account kill, a session kill and a
-       second account kill. Some strategy cancel must meet the walker, and some killed order must close with
-       the walker's set in doubt.
+       second account kill. Cancels and replaces of killed orders must both occur, some strategy cancel must
+       meet the walker, and some killed order must close with the walker's set in doubt.
      - strategy cancels and replaces of killed orders, close against the walker's set
    * - top_tb_walker_close_doubt
      - Session 3's lane is held after its 48 orders have left, and session 3 is killed, so the walker sets

@@ -631,6 +631,8 @@ void Model::evaluate_order(StratMsg &msg) {
   int ptr = find_record(session, token);
   bool unsettled = account_unsettled(msg);
   if (ptr >= 0 && records_[ptr].walker_doubt) walker_alternative(msg);
+  if (ptr >= 0 && records_[ptr].walker_killed && kind != kKindNew)
+    walker_killed_ops[kind == kKindCancel ? 0 : 1]++;
 
   // cancel
   if (kind == kKindCancel) {

@@ -477,6 +477,7 @@ class Model {
   int walker_settle_idle();
   u64 walker_kept = 0;     // records in doubt that a walker cancel or a verdict showed kept
   u64 walker_dropped = 0;  // records in doubt settled as freed before the set
+  u64 walker_killed_ops[2] = {};  // strategy cancels and replaces of orders of a killed target
   std::deque<std::string> walker_errors;
   u64 walker_seen = 0;
   u64 walker_ghosts = 0;

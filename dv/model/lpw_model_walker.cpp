@@ -35,6 +35,8 @@ void Model::walker_reset() {
   walker_hidden_ = ~u64(0);
   walker_kept = 0;
   walker_dropped = 0;
+  walker_killed_ops[0] = 0;
+  walker_killed_ops[1] = 0;
 }
 
 // Marks every open order whose target is killed, each time a kill register, pin or mode changes.
@@ -370,6 +372,8 @@ long long lpw_model_walker_stat(int which) {
     case 1: return (long long)model->walker_ghosts;
     case 3: return (long long)model->walker_kept;
     case 4: return (long long)model->walker_dropped;
+    case 5: return (long long)model->walker_killed_ops[0];
+    case 6: return (long long)model->walker_killed_ops[1];
     default: return (long long)model->walker_doubles;
   }
 }

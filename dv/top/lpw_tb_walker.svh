@@ -775,8 +775,11 @@ task automatic test_walker_strategy_random();
   walker_kill(2, 2, at);
   while (gen_count < gen_budget) @(negedge clk);
   walker_traffic_end();
-  $display("strategy random: %0d strategy cancels met the walker (%0d accepted, %0d rejected), %0d verdicts beside a record in doubt",
-           race_accepted + race_rejected, race_accepted, race_rejected, doubt_kept + doubt_freed);
+  $display("strategy random: %0d cancels and %0d replaces of killed orders, %0d strategy cancels met the walker (%0d accepted, %0d rejected), %0d verdicts beside a record in doubt",
+           lpw_model_walker_stat(5), lpw_model_walker_stat(6), race_accepted + race_rejected,
+           race_accepted, race_rejected, doubt_kept + doubt_freed);
+  if (lpw_model_walker_stat(5) == 0 || lpw_model_walker_stat(6) == 0)
+    error("strategy random: no cancel or no replace of a killed order was sent");
   if (race_accepted + race_rejected == 0) error("strategy random: no strategy cancel met the walker");
   if (count_reason(RSN_KILL_ACCOUNT) + count_reason(RSN_KILL_SESSION) == 0)
     error("strategy random: no replace or new order was rejected for a kill");
