@@ -208,10 +208,11 @@ Tests
        and ready must fall before the next clock edge. Every strategy and report port and the feed offer an
        access from reset on, and the control port a write or a read. Cycle 0 must be the 130th cycle after
        the one in which ``rst_ni`` rises (a sweep of 128 cycles in the small build), every access must be
-       taken in cycle 0, and its verdicts, events and register effect must match the model. Then every register, every
-       instrument, price, session configuration, limit, rate, mode, account, position and firm entry and the
-       first 48 records are read and must hold the model's state after reset. Random traffic follows and is
-       checked as in the random tests.
+       taken in cycle 0, and its verdicts, events and register effect must match the model. Then every
+       register, every instrument, price, session configuration, limit, rate, mode, account, position and
+       firm entry and the first 48 records are read and must hold the model's state after reset. Random
+       traffic follows and is checked as in the random tests. A session port part-way through a message is
+       covered by top_tb_egress_reset_mid_message.
      - reset of each port in mid-transfer, first access after reset, init sweep, R14
    * - top_tb_reasons
      - One directed message for every reason code from 1 to 34 that the built units produce, each expected
@@ -624,8 +625,10 @@ Tests
      - One hundred readbacks of ``ACCOUNT_ST``, ``POSITION``, ``FIRM_ST``, ``SESSION_ST`` and ``RECORD`` under
        full load with rate limits and feed traffic. The model takes each table's state after every op serialized
        ahead of the slot it predicts for the readback, and the data words must match it. A record that is
-       closed and waits for an answer is left out, because the specification gives it no state code. When the
-       data differ, the test prints the cycles of the wait whose state they match.
+       closed and waits for an answer is left out, because the specification gives it no state code, and so
+       are the new terms of a record without a pending replace and the instrument and account of a free
+       position way. When the data differ, the test prints the cycles of the wait whose state they match.
+       Known to fail (see the known issues).
      - readback values under load
 
 The random tests (``top_tb_random_s1``, ``top_tb_random_s2``, ``top_tb_random_clean``) draw random rate
