@@ -26,13 +26,23 @@ always @(negedge clk) begin
       if (start_cycle != reset_release + sweep_cycles() + 2)
         error($sformatf(
               "reset: the ports first accept %0d cycles after rst_ni rose, expected %0d (sweep of %0d)",
-              start_cycle - reset_release, sweep_cycles() + 2, sweep_cycles()));
+              start_cycle - reset_release,
+              sweep_cycles() + 2,
+              sweep_cycles()
+              ));
       if (strat_tvalid != 8'hFF || rpt_tvalid != 8'hFF || !ref_tvalid)
-        error($sformatf("reset: cycle 0 offers strategy %b, report %b, feed %0d, expected all",
-                        strat_tvalid, rpt_tvalid, ref_tvalid));
+        error($sformatf(
+              "reset: cycle 0 offers strategy %b, report %b, feed %0d, expected all",
+              strat_tvalid,
+              rpt_tvalid,
+              ref_tvalid
+              ));
       if (reset_read_first && !(axil_arvalid && axil_arready))
-        error($sformatf("reset: read offered from reset on not accepted in cycle 0 (arvalid %0d arready %0d)",
-                        axil_arvalid, axil_arready));
+        error($sformatf(
+              "reset: read offered from reset on not accepted in cycle 0 (arvalid %0d arready %0d)",
+              axil_arvalid,
+              axil_arready
+              ));
     end
   end
 end
@@ -48,8 +58,17 @@ task automatic reset_assert(string where);
       ref_tready || axil_awready || axil_wready || axil_arready || axil_bvalid || axil_rvalid)
     error($sformatf(
           "%s: outputs still high after rst_ni fell (session valid %b, reject valid %b, audit valid %0d, strategy ready %b, report ready %b, feed ready %0d, control %b)",
-          where, sess_tvalid, rej_tvalid, aud_tvalid, strat_tready, rpt_tready, ref_tready,
-          {axil_awready, axil_wready, axil_arready, axil_bvalid, axil_rvalid}));
+          where,
+          sess_tvalid,
+          rej_tvalid,
+          aud_tvalid,
+          strat_tready,
+          rpt_tready,
+          ref_tready,
+          {
+            axil_awready, axil_wready, axil_arready, axil_bvalid, axil_rvalid
+          }
+          ));
 endtask
 
 // Holds the reset for some cycles with an access queued on every input port, then releases it.
@@ -64,7 +83,7 @@ task automatic reset_release_offer(int hold, bit read_first);
   for (int p = 0; p < 8; p++) begin
     strat[p].flush();
     sess[p].flush();
-    sess[p].gap_pct = 0;
+    sess[p].gap_pct   = 0;
     sess[p].ready_pct = 100;
     rej_rx[p].delete();
     rej_first[p] = -1;
@@ -137,9 +156,23 @@ task automatic reset_check_state(string where);
   int value;
   logic [511:0] data;
   string text;
-  regs = '{RegId, RegVersion, RegStatus, RegKillGlobal, RegKillSession, RegAuditHigh,
-           RegStallLimit, RegLiveOrders, RegFreePointers, RegWalkerStatus, RegWalkerPasses,
-           RegWalkerCancels, RegTblSel, RegTblIndex, RegTblCmd};
+  regs = '{
+      RegId,
+      RegVersion,
+      RegStatus,
+      RegKillGlobal,
+      RegKillSession,
+      RegAuditHigh,
+      RegStallLimit,
+      RegLiveOrders,
+      RegFreePointers,
+      RegWalkerStatus,
+      RegWalkerPasses,
+      RegWalkerCancels,
+      RegTblSel,
+      RegTblIndex,
+      RegTblCmd
+  };
   for (int w = 0; w < 16; w++) regs.push_back(RegTblData + 4 * w);
   for (int r = 0; r < NumReasons; r++) regs.push_back(RegRejectCount + 4 * r);
   for (int e = 0; e < 17; e++) regs.push_back(RegEventCount + 4 * e);
@@ -198,7 +231,8 @@ task automatic reset_check_state(string where);
     data = software.pop_words(table_words_of(tables[i]));
     void'(lpw_model_table_expect(tables[i], indices[i]));
     text = entry_diff(table_words_of(tables[i]), data);
-    if (text != "") error($sformatf("%s: table %0d entry %0d:%s", where, tables[i], indices[i], text));
+    if (text != "")
+      error($sformatf("%s: table %0d entry %0d:%s", where, tables[i], indices[i], text));
   end
 endtask
 
@@ -244,8 +278,10 @@ task automatic reset_after(string where);
       error($sformatf("%s: STATUS read in cycle 0 returned %h, expected %h", where, status, value));
   end
   if (verdicts_seen - reset_verdicts != 8)
-    error($sformatf("%s: %0d verdicts for the eight messages of cycle 0", where,
-                    verdicts_seen - reset_verdicts));
+    error(
+        $sformatf(
+        "%s: %0d verdicts for the eight messages of cycle 0", where, verdicts_seen - reset_verdicts
+        ));
   reset_check_state(where);
   check_feed_events();
 
@@ -353,7 +389,7 @@ task automatic test_reset_reject();
   reset_prepare();
   pct_error = 40;
   for (int p = 0; p < 8; p++) rej_ready_pct[p] = 40;
-  waited = 0;
+  waited   = 0;
   part_way = -1;
   while (part_way < 0 && waited < 4000) begin
     @(negedge clk);
@@ -386,7 +422,8 @@ task automatic test_reset_control();
           waited++;
         end
         repeat (3) @(negedge clk);
-        if (!(axil.state == 2 && axil_bvalid)) error($sformatf("%s: no write response waiting", where));
+        if (!(axil.state == 2 && axil_bvalid))
+          error($sformatf("%s: no write response waiting", where));
       end
       1: begin
         axil.bready_pct = 0;
