@@ -372,7 +372,8 @@ Tests
        ``otab_walker_sets`` covers the order table fault at unit level.
      - lane order after a kill event, order table assertions under a sweep
    * - top_tb_walker_strategy_random, top_tb_walker_strategy_random_s26
-     - Random traffic in which strategies cancel and replace killed orders, with fills, unsolicited cancels,
+     - Random traffic in which strategies cancel and replace killed orders, as in every random walker test
+       but at higher rates, with fills, unsolicited cancels,
        exchange rejects and sessions ready 70 % of the time, through an account kill, a session kill and a
        second account kill. Cancels and replaces of killed orders must both occur, some strategy cancel must
        meet the walker, and some killed order must close with the walker's set in doubt.
@@ -768,9 +769,6 @@ The tests print, and the directed tests require, the following:
 Not covered
 -----------
 
-* The older random walker tests (top_tb_walker_join, top_tb_walker_second_pass, top_tb_walker_reports,
-  top_tb_walker_pins) still send no strategy cancel or replace of a killed order. top_tb_walker_strategy_random
-  and top_tb_walker_close_doubt do.
 * The model does not predict the cycle of a walker cancel or of its set. It carries an order closed after the
   set became possible in doubt until a port shows which came first, so the record, its key and the verdicts of
   its cancels and replaces are checked, but ``LIVE_ORDERS`` only at quiet points. It accepts a walker cancel

@@ -54,8 +54,7 @@ function automatic longint lane_key(int lane, logic [31:0] token);
   return (longint'(lane) << 32) | longint'(token);
 endfunction
 
-// The model cannot tell whether a report closed a killed order before or after the walker set its
-// cancel pending until the walker cancel shows, so random traffic leaves killed orders to the walker.
+// Set by a test whose random strategies leave killed orders to the walker
 bit avoid_killed = 0;
 
 function automatic bit walker_avoid(int session, int token);
@@ -497,7 +496,7 @@ endtask
 // RANDOM TRAFFIC WITH KILLS
 task automatic walker_traffic_setup();
   setup_default(6);
-  avoid_killed = 1;
+  avoid_killed = 0;
   pct_new = 70;
   pct_cancel = 10;
   pct_error = 0;
@@ -755,7 +754,6 @@ endtask
 task automatic test_walker_strategy_random();
   longint at;
   walker_traffic_setup();
-  avoid_killed = 0;
   pct_new = 55;
   pct_cancel = 25;
   fill_bg_pct = 120;
