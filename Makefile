@@ -4,6 +4,15 @@ SHELL := /bin/bash
 export TMPDIR := /tmp
 
 BUILD ?= build
+
+# COVERAGE=1 instruments every testbench build for line, branch and cover point
+# data, and keeps those builds, their results and the data apart from the plain ones.
+COVERAGE ?=
+ifneq ($(COVERAGE),)
+override BUILD := $(BUILD)/coverage
+endif
+COVERAGE_DATA := $(BUILD)/data
+
 RESULTS := $(BUILD)/results
 JOBS ?= $(shell nproc)
 SEED ?= 1
@@ -48,7 +57,8 @@ endef
 # The C++ goes through ccache where it is installed, so the mutant copies rebuild
 # only the files their fault touches.
 VL_FLAGS = --cc --exe --main --timing --assert -Wno-fatal --x-initial unique --x-assign unique \
-  --timescale 1ns/100ps --verilate-jobs 2
+  --timescale 1ns/100ps --verilate-jobs 2 \
+  $(if $(COVERAGE),--coverage-line --coverage-user dv/coverage/coverage.vlt)
 VL_OPT ?= -O1
 VL_JOBS ?= 2
 export OBJCACHE ?= $(if $(shell command -v ccache),ccache)
@@ -69,10 +79,11 @@ endef
 
 # $(call vl_run,test,binary,plusargs) runs a testbench and writes its result file
 define vl_run
-@mkdir -p $(RESULTS) $(BUILD)/logs
-@rm -f $(RESULTS)/$(1).result
+@mkdir -p $(RESULTS) $(BUILD)/logs $(if $(COVERAGE),$(COVERAGE_DATA))
+@rm -f $(RESULTS)/$(1).result $(COVERAGE_DATA)/$(1).dat
 @log=$(BUILD)/logs/$(1).log; rc=0; \
-timeout $(TEST_TIMEOUT) $(2) +verilator+rand+reset+2 +verilator+seed+$(SEED) $(3) > $$log 2>&1 || rc=$$?; \
+timeout $(TEST_TIMEOUT) $(2) +verilator+rand+reset+2 +verilator+seed+$(SEED) $(3) \
+  $(if $(COVERAGE),+verilator+coverage+file+$(COVERAGE_DATA)/$(1).dat) > $$log 2>&1 || rc=$$?; \
 if [ $$rc = 124 ]; then echo "FAIL timeout after $(TEST_TIMEOUT) s"; \
 elif [ $$rc = 0 ] && grep -q '^TEST PASSED' $$log; then echo "PASS $$(grep -m1 '^TEST PASSED' $$log | cut -c14-120)"; \
 else echo "FAIL $$(grep -m1 -E 'TEST FAILED|%Error|%Fatal|Assertion' $$log | cut -c1-160)"; fi > $(RESULTS)/$(1).result
@@ -83,7 +94,7 @@ TEST_FIRST :=
 TESTS :=
 include $(wildcard dv/*/tests.mk dv/unit/*/tests.mk)
 
-.PHONY: all ci lint test elab model mutants clean $(addprefix test-,$(TESTS))
+.PHONY: all ci lint test elab coverage model mutants clean $(addprefix test-,$(TESTS))
 
 all: lint test elab
 
@@ -130,6 +141,25 @@ elab:
 	done; \
 	if [ $$fail = 0 ]; then echo "elab: passed"; else echo "elab: FAILED"; exit 1; fi
 
+# COVERAGE
+# Line, branch and cover point data of the RTL, merged over every test of make test.
+COVERAGE_REPORT = scripts/coverage_report $(COVERAGE_DATA) --known dv/known_issues.txt \
+  --exclusions dv/coverage/exclusions.txt --covers dv/coverage/cover_points.txt \
+  --report $(BUILD)/coverage.txt $(TESTS)
+
+.PHONY: coverage coverage-report
+coverage:
+ifeq ($(COVERAGE),)
+	@$(MAKE) --no-print-directory coverage COVERAGE=1
+else
+	@rm -rf $(COVERAGE_DATA)
+	@status=0; $(MAKE) --no-print-directory test || status=1; $(COVERAGE_REPORT) || status=1; exit $$status
+endif
+
+# The report alone, on the data of the last run
+coverage-report:
+	@$(if $(COVERAGE),$(COVERAGE_REPORT),$(MAKE) --no-print-directory coverage-report COVERAGE=1)
+
 # MODEL CHECKING
 MODELS ?= $(wildcard dv/murphi/*.m)
 
@@ -157,10 +187,19 @@ MUTANT_GOALS = $(foreach r,$(MUTANT_ROWS),mutant-$(word 1,$(subst :, ,$(r))))
 
 define mutant_rule
 .PHONY: mutant-$(1)
-mutant-$(1): test-$(2)
+mutant-$(1): test-$(2) $(if $(COVERAGE),mutant-cache)
 	@$(MUTANT_ENV) scripts/mutant_run $(1)
 endef
+
 $(foreach r,$(MUTANT_ROWS),$(eval $(call mutant_rule,$(word 1,$(subst :, ,$(r))),$(word 2,$(subst :, ,$(r))))))
+
+# The copies build without coverage counters, so under COVERAGE the plain builds
+# of their tests are made here first to fill the compile cache that they draw on.
+.PHONY: mutant-cache
+mutant-cache:
+	@mkdir -p $(BUILD); $(MAKE) --no-print-directory -k COVERAGE= \
+	  $(addprefix test-,$(sort $(foreach r,$(MUTANT_ROWS),$(word 2,$(subst :, ,$(r)))))) \
+	  > $(BUILD)/mutant-cache.log 2>&1 || true
 
 mutants:
 	@rm -rf $(BUILD)/mutants
@@ -170,12 +209,19 @@ mutants:
 # CI
 # Lint, elaboration, the tests and the mutant copies share the job pool, so a
 # copy starts as soon as its test has passed, while the top-level tests still run.
+# The tests run once, built with coverage counters, and the coverage report
+# follows the summaries.
 ci:
-	@rm -rf $(RESULTS) $(BUILD)/mutants
+ifeq ($(COVERAGE),)
+	@$(MAKE) --no-print-directory ci COVERAGE=1
+else
+	@rm -rf $(RESULTS) $(BUILD)/mutants $(COVERAGE_DATA)
 	@status=0; $(MAKE) --no-print-directory -k -j$(JOBS) -Otarget lane-first lane-rest \
 	  LANE_REST="lint elab $(TEST_REST) $(MUTANT_GOALS)" || status=1; \
 	scripts/test_summary $(RESULTS) dv/known_issues.txt $(TESTS) || status=1; \
-	$(MUTANT_ENV) scripts/mutant_run --summary || status=1; exit $$status
+	$(MUTANT_ENV) scripts/mutant_run --summary || status=1; \
+	$(COVERAGE_REPORT) || status=1; exit $$status
+endif
 
 clean:
 	rm -rf $(BUILD) obj_dir

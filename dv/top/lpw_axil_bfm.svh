@@ -12,6 +12,7 @@ class lpw_axil_bfm;
     logic [31:0] data;
     logic [31:0] busy_mask;
     logic [31:0] error_mask;
+    bit          slverr;  // SLVERR expected instead of OKAY
   } request_t;
 
   request_t queue[$];
@@ -67,6 +68,17 @@ class lpw_axil_bfm;
     queue.push_back(r);
   endfunction
 
+  // An access that must be answered with SLVERR
+  function void write_slverr(logic [15:0] address, logic [31:0] value);
+    write(address, value);
+    queue[$].slverr = 1;
+  endfunction
+
+  function void read_slverr(logic [15:0] address);
+    read(address);
+    queue[$].slverr = 1;
+  endfunction
+
   function void poll(logic [15:0] address, logic [31:0] busy_mask, logic [31:0] error_mask);
     request_t r;
     r.kind = REQ_POLL;
@@ -87,7 +99,7 @@ class lpw_axil_bfm;
       end
       2:
       if (b_fire) begin
-        if (bresp != 0)
+        if (bresp != (current.slverr ? 2'd2 : 2'd0))
           failures.push_back($sformatf("write %h: response %0d", current.addr, bresp));
         state = 0;
       end
@@ -98,7 +110,8 @@ class lpw_axil_bfm;
       end
       4:
       if (r_fire) begin
-        if (rresp != 0) failures.push_back($sformatf("read %h: response %0d", current.addr, rresp));
+        if (rresp != (current.slverr ? 2'd2 : 2'd0))
+          failures.push_back($sformatf("read %h: response %0d", current.addr, rresp));
         state = 0;
         if (current.kind == REQ_READ) begin
           results.push_back(read_data);

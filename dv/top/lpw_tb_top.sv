@@ -1510,6 +1510,7 @@ module lpw_tb_top #(
   endtask
 
   `include "lpw_tb_tests.svh"
+  `include "lpw_tb_cover.svh"
 
   initial begin
     for (int p = 0; p < 8; p++) begin

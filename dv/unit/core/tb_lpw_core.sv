@@ -185,6 +185,7 @@ module tb_lpw_core #(
   longint unsigned        macct_tat      [NumAccounts];
   mode_e                  mmode          [NumAccounts];
   int                     mbank;
+  int                     held_commits;  // commits requested while busy
   inst_entry_t            minst          [logic          [31:0]];
   refprice_entry_t        mref           [logic          [31:0]];
   longint                 mlot           [logic          [31:0]];
@@ -1616,6 +1617,16 @@ module tb_lpw_core #(
       step();
       commit_req_i = 1'b0;
       step();
+      // A second commit while the first one copies must wait for the copy.
+      // Both banks are equal once it has finished, so the flip changes no verdict.
+      if (scenario == "commit_twice") begin
+        idle($urandom_range(0, 24));
+        if (commit_busy_o) held_commits++;
+        commit_req_i = 1'b1;
+        step();
+        commit_req_i = 1'b0;
+        step();
+      end
       while (commit_busy_o) step();
       drain();
     end
@@ -1727,7 +1738,7 @@ module tb_lpw_core #(
       "sets": scenario_sets();
       "modes": scenario_modes();
       "extreme": scenario_extreme();
-      "commit": scenario_commit();
+      "commit", "commit_twice": scenario_commit();
       "move": scenario_move();
       "ahead": scenario_ahead();
       "rate": scenario_rate();
@@ -1761,6 +1772,7 @@ module tb_lpw_core #(
              early_views, unsettled_replaces, unsettled_cancels);
     if (scenario == "ahead" && (reason_seen[RSN_ACCOUNT_UNSETTLED] < 8 || unsettled_cancels < 4))
       fail("a replace or cancel behind its own new order was never seen");
+    if (scenario == "commit_twice" && held_commits == 0) fail("no commit was requested while busy");
     if (scenario == "rate" && (reason_seen[RSN_RATE_SESSION] == 0 || reason_seen[RSN_RATE_ACCOUNT] == 0))
       fail("a rate reason was never seen");
     if (scenario == "extreme" && (reason_seen[RSN_OVERFLOW] == 0 || saturations == 0))

@@ -26,6 +26,7 @@ $(eval $(call core_test,core_set_full,one_set,+seed=3 +slots=4000 +scenario=sets
 $(eval $(call core_test,core_modes,small,+seed=4 +slots=4000 +scenario=modes))
 $(eval $(call core_test,core_extreme,small,+seed=5 +slots=2000 +scenario=extreme))
 $(eval $(call core_test,core_commit,small,+seed=6 +slots=2000 +scenario=commit))
+$(eval $(call core_test,core_commit_twice,small,+seed=10 +slots=2000 +scenario=commit_twice))
 $(eval $(call core_test,core_move,small,+seed=7 +slots=3000 +scenario=move))
 $(eval $(call core_test,core_ahead,small,+seed=8 +slots=2000 +scenario=ahead))
 $(eval $(call core_test,core_rate,small,+seed=9 +slots=5000 +scenario=rate))
