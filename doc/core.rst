@@ -525,6 +525,11 @@ removed, and the outcome of the op ahead ignored) were both caught.
      - limit commits between orders of one port, and a port moved to another
        account while its orders are live (a replace still uses the account of
        its record)
+   * - ``core_commit_twice``
+     - 4 sets
+     - as ``core_commit``, with a second commit requested while the first
+       one copies the bank, which must wait for the copy (the test fails if
+       no commit is requested while busy)
    * - ``core_move``
      - 4 sets
      - instrument moves between candidate slots while orders look them up,

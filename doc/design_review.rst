@@ -110,7 +110,7 @@ or run that covers it. A test that does not exist yet is marked as planned.
      - A second commit during the background bank copy activates a half-copied bank.
      - moderate
      - A commit written during the copy waits until the copy is done.
-     - top_tb_commit, core_commit
+     - top_tb_commit, core_commit, core_commit_twice
    * - R14
      - A control write in the first cycle after reset places an instrument that the running init sweep then
        clears.

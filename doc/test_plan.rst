@@ -575,6 +575,17 @@ Tests
      - Forty readbacks of ``ACCOUNT_ST``, ``POSITION``, ``FIRM_ST`` and ``RECORD`` under full load with feed
        traffic. Busy must read 0 by *W* + 30, and the model must have left at least one order slot empty.
      - readback bound
+   * - top_tb_cover_registers
+     - Every read-write control register written and read back with ``bready`` and ``rready`` random, kill
+       registers with an order of a killed and of a live session, writes to an unmapped and to two read-only
+       addresses and a read of an unmapped address, each answered with SLVERR (the read with zero data), and
+       a counter clear, after which the counters must read 0 and then follow the model.
+     - register map, SLVERR, counter clear
+   * - top_tb_cover_close_ahead
+     - A full fill swept from one to eleven cycles ahead of a cancel or a replace of its order, 24 rounds.
+       Some cancel or replace must find its order closed by a fill one or two slots ahead, whose free has
+       not reached the index at its lookup, and some must be ahead of the fill.
+     - close between the index lookup and the serializer
 
 The random tests (``top_tb_random_s1``, ``top_tb_random_s2``, ``top_tb_random_clean``) draw random rate
 parameters for every session and account and run the feed handler with random updates of known and unknown

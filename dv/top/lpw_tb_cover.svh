@@ -70,10 +70,56 @@ task automatic test_cover_registers();
   check_state(4);
 endtask
 
+// CLOSE AHEAD OF A CANCEL OR REPLACE
+// A full fill is swept from one cycle to eleven ahead of a cancel or replace of its order, so
+// in some rounds the index still holds the key at the lookup and the close reaches the
+// serializer first.
+task automatic test_cover_close_ahead();
+  int near_unknown;
+  int accepted;
+  directed_setup(4);
+  near_unknown = 0;
+  accepted = 0;
+  for (int round = 0; round < 24; round++) begin
+    int unsigned token;
+    longint seq;
+    longint grant;
+    longint fill_grant;
+    bit replace;
+    token = 32'h0E00_0000 + round;
+    replace = round % 2 == 1;
+    void'(send_new(0, 0, 0, 0, token, 100, 10, 10));
+    drain();
+    even_cycle();
+    report(0, RPT_FILL, 0, token, 10, 0);
+    repeat (round / 2) @(negedge clk);
+    seq = replace ? send_replace(0, 0, 0, token, 100, 20, 10) : send_cancel(0, 0, token);
+    @(negedge clk);
+    while (strat[0].busy()) @(negedge clk);
+    grant = order_grant_of(header_end[0]);
+    drain();
+    fill_grant = report_grant_of(report_end[0]);
+    if (verdict_is(0, seq, RSN_UNKNOWN_TOKEN) && fill_grant < grant && fill_grant >= grant - 5)
+      near_unknown++;
+    if (verdict_is(0, seq, RSN_ACCEPT)) accepted++;
+
+    // Answer whatever stayed open; an answer for a freed key changes nothing
+    if (replace) report(0, RPT_EXCH_REJECT, MSG_REPLACE, token, 0, 0);
+    report(0, RPT_CANCEL_ACK, 0, token, 0, 0);
+    drain();
+  end
+  $display("cover close ahead: %0d closed one or two slots ahead, %0d accepted", near_unknown, accepted);
+  if (near_unknown == 0) error("cover close ahead: no close landed one or two slots ahead");
+  if (accepted == 0) error("cover close ahead: no cancel or replace was ahead of its fill");
+  expect_records_in_use(0, "cover close ahead");
+  check_state(4);
+endtask
+
 task automatic run_cover_test(string name, output bit found);
   found = 1;
   case (name)
     "cover_registers": test_cover_registers();
+    "cover_close_ahead": test_cover_close_ahead();
     default: found = 0;
   endcase
 endtask

@@ -38,7 +38,7 @@ The tests need Verilator 5, Yosys with `read_slang`, slang, GNU make, a C++ comp
 make ci
 ```
 
-This is the command CI runs (`.ci/run`, which installs the Debian packages it finds missing). It runs the checks of `make lint`, `make elab`, `make test` and `make mutants` together in one make of `JOBS` jobs (the number of cores by default), and fails if any of them fails. Each of the four targets also runs alone. `make lint` runs Verilator `-Wall` and slang on each shipped build, `make test` runs every registered testbench and ends with a `test: N passed, N failed` line, `make elab` reads each build into Yosys and checks for latches, loops and undriven or multiply driven nets, and `make mutants` runs the mutant rows of the units listed in `dv/mutants/ci_units` against copies of the tree.
+This is the command CI runs (`.ci/run`, which installs the Debian packages it finds missing). It runs the checks of `make lint`, `make elab`, `make test`, `make coverage` and `make mutants` together in one make of `JOBS` jobs (the number of cores by default), and fails if any of them fails. The tests run once, in builds with coverage counters, and the coverage report follows the test and mutant summaries. Each of the five targets also runs alone. `make lint` runs Verilator `-Wall` and slang on each shipped build, `make test` runs every registered testbench and ends with a `test: N passed, N failed` line, `make elab` reads each build into Yosys and checks for latches, loops and undriven or multiply driven nets, `make coverage` runs every test of `make test` in builds with Verilator line and cover point counters and fails when the line or branch points of `rtl/` fall below 90 % or an `LPW_COVER` point is neither hit nor listed with its reason (see Coverage in `doc/test_plan.rst`), and `make mutants` runs the mutant rows of the units listed in `dv/mutants/ci_units` against copies of the tree, which are built without coverage counters.
 
 Outside CI, `make model` runs the Murphi models in `dv/murphi` through rumur, `make soak` runs the long top-level tests, `make synth` synthesizes and times the design with the OpenROAD flow, and `make place` places one unit and times it (see `doc/timing.rst`).
 
@@ -48,6 +48,7 @@ Outside CI, `make model` runs the Murphi models in `dv/murphi` through rumur, `m
 | --- | --- | --- |
 | `make test` (CI) | unit testbenches | `prim_*`, `msgpath_*`, `core_*`, `rate_*`, `feed_*`, `otab_*` (with `otab_full` on the full-size table), `walker_*` (the three `walker_sweep_*` at full size), `top_smoke`, `top_smoke_small` |
 | `make test` (CI) | top-level testbench, small build | every `top_tb_*` test, including `top_tb_throughput` with 100,000 messages and the five `top_tb_walker_sweep_*` against the scaled limit |
+| `make coverage` (CI) | every testbench of `make test`, built with coverage counters | every test of `make test`, then the line, branch and cover point report of `rtl/` |
 | `make soak` | top-level testbench, small build | 60,000 random messages, `top_tb_throughput` on seeds 2 to 9 (`make soak-order`), 40,000 random messages on seeds 21 and 22 (`make soak-ring`) |
 | `make soak` | top-level testbench, full-size build | smoke test, 40,000 random messages, the five walker sweeps (`make soak-walker`) |
 
@@ -86,4 +87,4 @@ Each figure names the target that measured it.
 - The top-level first-beat check holds every uncontended message to its exact beat 0 cycle: G + 3 on an idle lane, A + 3 behind a cut message whose late abort was taken in A, max(C, V) + 4 behind a rejected cut, and D + k + 3 behind FRAMING or BAD_TYPE drop entries of its own queue. Seeds 31, 34 and 44 of `top_tb_egress_full_random` and `top_tb_egress_kill_random` pass it. Messages behind a drop entry whose tail ran past its header, or whose queue's previous message was cut or still streaming at the drop's grant, are not checked, because their start is not known from the ports. The random egress tests leave out 1 to 5 such messages per run and print the count. `top_tb_egress_first_beat_cut` and `top_tb_egress_first_beat_drop` hold orders behind cuts and drop entries to those cycles.
 - A readback's value under load is not predicted by the model, only its bound; values are checked at quiet points.
 - The Murphi models cover the order life and serializer of the earlier RTL. The walker, the rate limiter, the feed and the egress queues are not model-checked. `make model` was rerun on the current tree and both models pass.
-- Formal proofs (SymbiYosys) and the coverage target are not in CI yet.
+- Formal proofs (SymbiYosys) are not in CI yet.
