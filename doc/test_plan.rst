@@ -721,6 +721,72 @@ The tests print, and the directed tests require, the following:
 * fail closed entered and left,
 * a time-base record at the first verdict after reset.
 
+Coverage
+--------
+
+``make coverage`` builds every testbench of ``make test`` with coverage counters (``COVERAGE=1``, which adds
+Verilator's ``--coverage-line`` and ``--coverage-user``), runs every test and merges what they measured. The
+testbench files and the macro models are built without counters (``dv/coverage/coverage.vlt``), so only
+``rtl/`` is measured. Each test writes its own data file, ``build/coverage/data/<test>.dat``, and
+``scripts/coverage_report`` merges them into a table per RTL file with a total, printed and kept in
+``build/coverage/coverage.txt``. ``make coverage-report`` prints it again from the last data, and with
+``--missed`` the script lists every point not hit. The instrumented builds, their results and their data stay
+under ``build/coverage``, apart from the plain builds.
+
+We count the points that Verilator 5.052 writes, by the type it gives them:
+
+* A line point is a block of statements that always runs as a whole: the body of a process or function up
+  to its first branch, each case item, and most arms of an ``else if`` chain.
+* A branch point is one arm of an ``if`` statement outside such a chain, including the empty ``else`` of an
+  ``if`` that has none, or one arm of a conditional operator (``?:``).
+* A cover point is one ``LPW_COVER`` property.
+
+So every arm of every ``if`` and ``case`` is one point, of one of the first two kinds.
+
+A point is named by its file, line, column and kind, and its counts are summed over instances, parameter sets,
+builds and tests. It is hit when the sum is not zero. A point exists when some build elaborates its code, so a
+generate branch that only the full-size or macro builds take counts because some test runs such a build, and
+a generate branch that no build takes has no point. Assertions carry no line or branch points.
+
+The target is 90 % of the line points and 90 % of the branch points of ``rtl/``, each over the total. The
+report fails when:
+
+* the line or branch total is below 90 %,
+* a test of ``make test`` left no data file (a crash or a time-out), a data line cannot be parsed, or a point
+  has a type other than the three above,
+* a file of ``rtl/`` that holds a module has no point,
+* an exclusion has no reason or matches no point,
+* an ``LPW_COVER`` of ``rtl/`` has no data, or is not hit and not listed with its reason in
+  ``dv/coverage/cover_points.txt``.
+
+Exclusions are kept in ``dv/coverage/exclusions.txt``, one per line, as a line, a line range or a function of
+one file, followed by the reason. Two constant functions are excluded, ``sweep_depth`` in ``lpw_top`` and
+``pick_shape`` in the RAM wrappers. Verilator evaluates them while elaborating, so they never run in
+simulation (13 points).
+
+Every ``LPW_COVER`` point is hit except ``BackToBack_C`` in ``lpw_refprice``, which is listed in
+``dv/coverage/cover_points.txt``. It cannot occur, because a price is loaded only on the second beat of an
+update and ``ref_tready_o`` stays low while an update waits, so the next load comes after the waiting update
+has been taken. ``CommitWhileBusy_C`` is hit only by ``core_commit_twice``, because at the top level the
+control block holds a commit while the copy runs (``CommitNotWhileBusy_A``).
+
+Cost of the counters
+~~~~~~~~~~~~~~~~~~~~
+
+The counters go into the test builds themselves, so every testbench is built once. A second build of every
+testbench without counters would add about the build time of the whole run, some 2,000 CPU seconds, while the
+counters add about a sixth to each build (measured on the core unit testbench) and double the simulation time,
+about 130 CPU seconds over the run. We measured
+``make test COVERAGE=1`` with ``JOBS=3`` and no compile cache at a load average of about 20: it passed in 34
+minutes 44 seconds of wall time and used 2,349 CPU seconds, of which the simulations took 275. The 104 tests
+that also ran without counters took 256.9 CPU seconds with them and 128.7 without. The core unit testbench
+took 69 CPU seconds to build with counters and 58.5 without.
+
+The mutant copies build and run without counters, so they are not slowed. They draw on the compile cache for
+every file their fault does not touch, so under ``COVERAGE`` the ``mutant-cache`` step first makes the plain
+builds of their tests in the working tree (14 testbench configurations, all unit level), and each mutant row
+waits for it.
+
 Not covered
 -----------
 
