@@ -764,11 +764,197 @@ one file, followed by the reason. Two constant functions are excluded, ``sweep_d
 ``pick_shape`` in the RAM wrappers. Verilator evaluates them while elaborating, so they never run in
 simulation (13 points).
 
-Every ``LPW_COVER`` point is hit except ``BackToBack_C`` in ``lpw_refprice``, which is listed in
-``dv/coverage/cover_points.txt``. It cannot occur, because a price is loaded only on the second beat of an
-update and ``ref_tready_o`` stays low while an update waits, so the next load comes after the waiting update
-has been taken. ``CommitWhileBusy_C`` is hit only by ``core_commit_twice``, because at the top level the
-control block holds a commit while the copy runs (``CommitNotWhileBusy_A``).
+Two ``LPW_COVER`` points are not hit, and both are listed in ``dv/coverage/cover_points.txt``:
+
+* ``BackToBack_C`` in ``lpw_refprice`` cannot occur. A price is loaded only on the second beat of an update
+  and ``ref_tready_o`` stays low while an update waits, so the next load comes after the waiting update has
+  been taken.
+* ``VoidLate_C`` in ``lpw_order_check`` is not reached. ``top_tb_cover_close_ahead`` puts a completing fill in
+  the report cycle right before the grant of a cancel or replace of its order, but the record view at *G* + 6
+  already shows the close, so the account is void before the structural reason arrives. We found no other op
+  that closes an order between *G* + 6 and the serializer, and did not prove that none exists.
+
+``CommitWhileBusy_C`` is hit only by ``core_commit_twice``, because at the top level the control block holds a
+commit while the copy runs (``CommitNotWhileBusy_A``).
+
+Results
+~~~~~~~
+
+The coverage report of a clean ``.ci/run`` on this tree (``make ci``, which runs ``make coverage``'s report on
+the data of its tests) counted 551 of 558 line points (98.7 %) and 835 of 848 branch points (98.5 %) hit, and
+29 of the 31 cover points.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 24 24 18
+
+   * - File
+     - Line points hit
+     - Branch points hit
+     - Excluded points
+   * - ``lpw_audit.sv``
+     - 14 of 14 (100.0 %)
+     - 14 of 14 (100.0 %)
+     - 0
+   * - ``lpw_collar.sv``
+     - 7 of 7 (100.0 %)
+     - 12 of 12 (100.0 %)
+     - 0
+   * - ``lpw_core.sv``
+     - 1 of 1 (100.0 %)
+     - 4 of 4 (100.0 %)
+     - 0
+   * - ``lpw_ctrl.sv``
+     - 87 of 87 (100.0 %)
+     - 45 of 50 (90.0 %)
+     - 0
+   * - ``lpw_egress.sv``
+     - 13 of 13 (100.0 %)
+     - 14 of 14 (100.0 %)
+     - 0
+   * - ``lpw_egress_lane.sv``
+     - 17 of 18 (94.4 %)
+     - 40 of 40 (100.0 %)
+     - 0
+   * - ``lpw_egress_reject.sv``
+     - 2 of 2 (100.0 %)
+     - 4 of 4 (100.0 %)
+     - 0
+   * - ``lpw_egress_voq.sv``
+     - 7 of 7 (100.0 %)
+     - 10 of 10 (100.0 %)
+     - 0
+   * - ``lpw_exec_path.sv``
+     - 32 of 32 (100.0 %)
+     - 47 of 48 (97.9 %)
+     - 0
+   * - ``lpw_exposure_rams.sv``
+     - 10 of 10 (100.0 %)
+     - 14 of 14 (100.0 %)
+     - 0
+   * - ``lpw_exposure_store.sv``
+     - 46 of 46 (100.0 %)
+     - 98 of 98 (100.0 %)
+     - 0
+   * - ``lpw_fifo.sv``
+     - 6 of 6 (100.0 %)
+     - 36 of 36 (100.0 %)
+     - 0
+   * - ``lpw_free_list.sv``
+     - 3 of 3 (100.0 %)
+     - 20 of 20 (100.0 %)
+     - 0
+   * - ``lpw_hdr_arbiter.sv``
+     - 10 of 10 (100.0 %)
+     - 13 of 14 (92.9 %)
+     - 0
+   * - ``lpw_ingress.sv``
+     - 3 of 3 (100.0 %)
+     - 4 of 4 (100.0 %)
+     - 0
+   * - ``lpw_ingress_port.sv``
+     - 27 of 27 (100.0 %)
+     - 32 of 32 (100.0 %)
+     - 0
+   * - ``lpw_limits.sv``
+     - 25 of 27 (92.6 %)
+     - 39 of 42 (92.9 %)
+     - 0
+   * - ``lpw_lookup.sv``
+     - 21 of 21 (100.0 %)
+     - 31 of 32 (96.9 %)
+     - 0
+   * - ``lpw_lot_check.sv``
+     - 4 of 4 (100.0 %)
+     - 2 of 2 (100.0 %)
+     - 0
+   * - ``lpw_notional.sv``
+     - 9 of 9 (100.0 %)
+     - 6 of 6 (100.0 %)
+     - 0
+   * - ``lpw_order_check.sv``
+     - 23 of 23 (100.0 %)
+     - 66 of 66 (100.0 %)
+     - 0
+   * - ``lpw_order_table.sv``
+     - 41 of 44 (93.2 %)
+     - 30 of 30 (100.0 %)
+     - 0
+   * - ``lpw_otab_decide.sv``
+     - 21 of 22 (95.5 %)
+     - 28 of 28 (100.0 %)
+     - 0
+   * - ``lpw_otab_report.sv``
+     - 20 of 20 (100.0 %)
+     - 54 of 54 (100.0 %)
+     - 0
+   * - ``lpw_ram_1p.sv``
+     - 6 of 6 (100.0 %)
+     - 12 of 12 (100.0 %)
+     - 0
+   * - ``lpw_ram_1r1w.sv``
+     - 7 of 7 (100.0 %)
+     - 12 of 12 (100.0 %)
+     - 0
+   * - ``lpw_ram_shape.svh``
+     - all excluded
+     - all excluded
+     - 4
+   * - ``lpw_rate_limiter.sv``
+     - 14 of 14 (100.0 %)
+     - 10 of 10 (100.0 %)
+     - 0
+   * - ``lpw_record_store.sv``
+     - 13 of 13 (100.0 %)
+     - 32 of 32 (100.0 %)
+     - 0
+   * - ``lpw_refprice.sv``
+     - 11 of 11 (100.0 %)
+     - 22 of 22 (100.0 %)
+     - 0
+   * - ``lpw_reset_sync.sv``
+     - 1 of 1 (100.0 %)
+     - 2 of 2 (100.0 %)
+     - 0
+   * - ``lpw_sync.sv``
+     - 3 of 3 (100.0 %)
+     - 2 of 2 (100.0 %)
+     - 0
+   * - ``lpw_token_index.sv``
+     - 2 of 2 (100.0 %)
+     - 4 of 4 (100.0 %)
+     - 0
+   * - ``lpw_top.sv``
+     - 5 of 5 (100.0 %)
+     - 10 of 10 (100.0 %)
+     - 9
+   * - ``lpw_verdict.sv``
+     - 13 of 13 (100.0 %)
+     - 18 of 18 (100.0 %)
+     - 0
+   * - ``lpw_walker.sv``
+     - 27 of 27 (100.0 %)
+     - 48 of 50 (96.0 %)
+     - 0
+   * - total
+     - 551 of 558 (98.7 %)
+     - 835 of 848 (98.5 %)
+     - 13
+
+The 20 points not hit fall into these groups:
+
+* ``default`` arms of case statements over enumerations whose other items cover every value that can arrive
+  (``lpw_order_table``, three; ``lpw_otab_decide`` and ``lpw_egress_lane``, one each),
+* byte strobes in ``lpw_ctrl`` (the top-level testbench drives ``wstrb`` with every bit set), and a table
+  command with an undefined table id,
+* host table accesses in ``lpw_limits`` that no test makes: a mode write through the table port, an index
+  out of range, and a shadow readback of session configuration and account limits,
+* the saturation of the arbiter's wait counter at 15, an instrument move onto its own slot in ``lpw_lookup``,
+  one branch of the report input register in ``lpw_exec_path``, and two branches of the walker (a bitmap
+  write merged with the one before it, and a lane cursor at 15 passes).
+
+They stay counted, since the totals are above target. The case defaults and the ``lpw_exec_path`` branch look
+unreachable, but we have not written the argument that an exclusion needs.
 
 Cost of the counters
 ~~~~~~~~~~~~~~~~~~~~
@@ -776,11 +962,11 @@ Cost of the counters
 The counters go into the test builds themselves, so every testbench is built once. A second build of every
 testbench without counters would add about the build time of the whole run, some 2,000 CPU seconds, while the
 counters add about a sixth to each build (measured on the core unit testbench) and double the simulation time,
-about 130 CPU seconds over the run. We measured
-``make test COVERAGE=1`` with ``JOBS=3`` and no compile cache at a load average of about 20: it passed in 34
-minutes 44 seconds of wall time and used 2,349 CPU seconds, of which the simulations took 275. The 104 tests
-that also ran without counters took 256.9 CPU seconds with them and 128.7 without. The core unit testbench
-took 69 CPU seconds to build with counters and 58.5 without.
+about 130 CPU seconds over the run. We measured ``make test COVERAGE=1`` with ``JOBS=3`` and without a compile
+cache at a load average of about 20, on the tree before ``top_tb_cover_registers``, ``top_tb_cover_close_ahead``
+and ``core_commit_twice`` were added (168 tests). It passed in 34 minutes 44 seconds and used 2,349 CPU seconds,
+of which the simulations took 275. A plain run of the same tree, stopped part way, finished 104 of the tests,
+which took 128.7 CPU seconds there and 256.9 with counters. The core unit testbench took 69 CPU seconds to build with counters and 58.5 without.
 
 The mutant copies build and run without counters, so they are not slowed. They draw on the compile cache for
 every file their fault does not touch, so under ``COVERAGE`` the ``mutant-cache`` step first makes the plain

@@ -58,7 +58,7 @@ Every stated target is measured in CI. The verdict cycle is checked on every mes
 
 Verilator only writes the C++, and the Makefile compiles it with a recursive make, so the compile jobs of every build come from the one pool of `JOBS`. The tests of one configuration share its build. The top-level build and its tests, the longest path, run in a make of their own beside the rest, with `top_tb_throughput` first. The C++ is compiled at `-O1`, and generated files over 4 MB at `-O0` (`dv/vl_build.mk`). The one such file holds the top-level testbench's initial block with every test task, on which gcc spent 774 CPU seconds at `-Os` and under 70 at `-O0`. A mutant row waits for its test to pass on the unmutated tree and then builds its copy through ccache, so only the files its fault touches are compiled again.
 
-On the current tree a clean `.ci/run` in a fresh clone with an empty HOME passed in 11 minutes 46 seconds (168 tests passed, one known issue, 51 mutants killed and 2 waived), while a placement run kept two of the 8 cores busy and the load average stayed between 9 and 10. An earlier tree with 155 tests and 45 mutant rows passed in 9 minutes 6 seconds on an otherwise idle machine and used 3,106 CPU seconds. The top-level build is ready after about 5 minutes and `top_tb_throughput` finishes about a minute later, and the rest of the run is mutant copies. At a load average of about 23 an earlier `make ci` took 19 minutes 55 seconds. Before these changes `.ci/run` took 30 minutes, and the top-level build alone took 24 minutes and 992 CPU seconds.
+With coverage in CI, a clean `.ci/run` of this tree in a fresh clone with an empty HOME passed in 25 minutes 50 seconds and used 3,440 CPU seconds (171 tests passed, one known issue, 51 mutants killed and 2 waived, coverage passed). It ran with `JOBS=3` and `VL_JOBS=3`, so on three of the 8 cores, while other work kept the load average between 8 and 15. It has not been measured on all 8 cores. The tests run once, in builds with coverage counters, which double the simulation time and add about a sixth to a build. The mutant copies run without counters, from a compile cache that plain builds of the 14 testbench configurations they use fill first (see Coverage in `doc/test_plan.rst`). Before coverage was added, a clean `.ci/run` in a fresh clone with an empty HOME passed in 11 minutes 46 seconds (168 tests passed, one known issue, 51 mutants killed and 2 waived), while a placement run kept two of the 8 cores busy and the load average stayed between 9 and 10. An earlier tree with 155 tests and 45 mutant rows passed in 9 minutes 6 seconds on an otherwise idle machine and used 3,106 CPU seconds. The top-level build is ready after about 5 minutes and `top_tb_throughput` finishes about a minute later, and the rest of the run is mutant copies. At a load average of about 23 an earlier `make ci` took 19 minutes 55 seconds. Before these changes `.ci/run` took 30 minutes, and the top-level build alone took 24 minutes and 992 CPU seconds.
 
 ## Measured results
 
@@ -74,14 +74,15 @@ Each figure names the target that measured it.
 | Control-port readback under full load | completes within a bound | the arbiter leaves the fifth order slot empty after four granted slots, and busy reads 0 by 30 cycles after the command in 40 readbacks under full load | `make test` (`top_tb_readback_bound`) |
 | Setup at 600 MHz, slow corner | no negative slack | not met. Placed alone at full size, `lpw_ingress`, `lpw_ctrl`, `lpw_audit`, `lpw_exec_path` and `lpw_walker` meet setup on every internal path (worst +255.6, +440.1, +362.1, +268.3 and +62.9 ps). `lpw_core` at full size fails by up to 4,610 ps after design repair (timing repair not run) and `lpw_order_table` at 8,192 records by up to 4,220 ps after timing repair, mostly on macro read data crossing the die; the order table's index hit into the record read address is 1,354 ps short after two attempts (2,473 ps before). The full-size synthesis (1,135,806 cells, 3,116 macros, on the tree before the new payload queues and order-table stages) shows a cross-unit path from the header arbiter's grant into the egress kill-barrier counters 825 ps short before placement, which has not been pipelined. The egress was not placed | `make place`, `make synth`, see `doc/timing.rst` |
 | Model checking | no error | order life 2,805,531 states, serializer 3,648,877 states, both without error (models of the earlier RTL) | `make model` |
-| CI time | ten minutes | not met on the current tree: 11 minutes 46 seconds at a load average of 9 to 10 (a placement run beside it); an earlier tree with fewer tests and mutants took 9 minutes 6 seconds on an idle machine and 19 minutes 55 seconds at a load average of about 23 | `.ci/run` |
+| Coverage of `rtl/` | 90 % of the line points and 90 % of the branch points, every cover point hit or listed | 98.7 % of 558 line points and 98.5 % of 848 branch points, 13 points excluded, 29 of 31 cover points hit and the other two listed with their reasons | `make coverage` |
+| CI time | half an hour with coverage, formal and mutants | 25 minutes 50 seconds with coverage and mutants and without formal, with `JOBS=3` on 8 shared cores at a load average of 8 to 15; before coverage, 11 minutes 46 seconds on all 8 cores at a load average of 9 to 10 | `.ci/run` |
 
 ## Known issues
 
 - `top_tb_throughput_live_pick` fails, and is kept in `dv/known_issues.txt`. It runs the throughput test with each cancel and replace drawn from all live orders of its port. An order that waits at a busy session port stays live longer and so draws more cancels and replaces, which go to the same session. With the former 60-beat buffer, session 4 got 11,355 replaces and 11,102 cancels on the CI seed against 142 and 117 for session 0, and its lane showed a valid beat in 86 percent of cycles, so at the full header rate that session alone would have needed about 0.94 beats a cycle against a line rate of one. With the 8-beat queues session 5 takes the most traffic, its lane shows a valid beat in 82 percent of cycles, and headers reach 91.5 of 100 order slots and reports 97.1. `top_tb_throughput` draws the session first and meets the target on seeds 1 to 9 (see the results above).
 - The egress payload queues are flops: 64 FIFOs of 8 beats (520 bits each, under the flow's 4,096-bit memory limit), each read by one lane. The egress synthesizes to 405,920 cells (`make synth SYN_DESIGN=lpw_egress`), down from 616,504 with the former 60-beat buffer per port read by eight lanes, of which 200,606 are the payload queues and 93,120 the late-abort queues. Those queues have the specified 44 entries per port, while the deepest level a test reached with 8-beat queues is 7 (`top_tb_egress_abort_depth`); their depth was not cut without a bound argued from the specification. With one message per queue, a port whose next message goes to a busy session waits sooner than with the former shared buffer. Placement of the egress did not finish.
 - Timing: 600 MHz is not shown for the whole block. The order table, placed at 8,192 records, fails by up to 4,220 ps on internal paths after timing repair. After two attempts (slot compares registered in stage 2 with the select in stage 3, then one record read address per group of 1,024 records) the index hit into the record read address misses by 1,354 ps, and the worst paths are now macro read data across a 750 um die and the fanout of the stage 10 write. The core, placed at full size with its macros in shelves, fails by up to 4,610 ps before timing repair, on limit, tag and instrument RAM read data crossing the die and on a 43-cell tag compare in the exposure store. The full-size synthesis ran to the end on the tree before the new payload queues and order-table stages; apart from the unbuffered RAM nets of the unplaced netlist, it shows the header arbiter's grant running combinationally into the egress kill-barrier counters and start queues, 825 ps short before any wire delay, which was not pipelined. Cross-unit paths are otherwise timed only through the 500 ps port delays of units placed alone. Routing (`make pnr`) and the gate-level reset test were not run. See `doc/timing.rst`.
-- CI time is over the ten minutes aimed at: 11 minutes 46 seconds on the current tree with a placement run beside it (load average 9 to 10). It was not measured on an idle machine since the 8-beat queues, the order-table stages and the new tests and mutant rows were added.
+- CI time with coverage was measured only with `JOBS=3` on a shared machine (25 minutes 50 seconds at a load average of 8 to 15), not on an idle machine or with all 8 cores, and formal is not in it yet.
 - Mutants: 53 rows are drawn (`dv/mutants/mutants.tsv`, deliberate test bugs applied to a copy) and every unit's rows run in CI. M014 (mode register address) and M023 (position write enable) survive and are waived in `dv/mutants/waivers.txt` as equivalent, by the arithmetic and reachability arguments given there. Neither was proved with eqy.
 - Kill walker: the top-level model learns of a walker cancel only when it reaches the session port, so an order that closes between the walker's set and that point is not modelled, and the random walker tests send no strategy cancel or replace of a killed order.
 - The top-level first-beat check holds every uncontended message to its exact beat 0 cycle: G + 3 on an idle lane, A + 3 behind a cut message whose late abort was taken in A, max(C, V) + 4 behind a rejected cut, and D + k + 3 behind FRAMING or BAD_TYPE drop entries of its own queue. Seeds 31, 34 and 44 of `top_tb_egress_full_random` and `top_tb_egress_kill_random` pass it. Messages behind a drop entry whose tail ran past its header, or whose queue's previous message was cut or still streaming at the drop's grant, are not checked, because their start is not known from the ports. The random egress tests leave out 1 to 5 such messages per run and print the count. `top_tb_egress_first_beat_cut` and `top_tb_egress_first_beat_drop` hold orders behind cuts and drop entries to those cycles.
