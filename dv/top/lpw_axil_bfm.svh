@@ -12,7 +12,7 @@ class lpw_axil_bfm;
     logic [31:0] data;
     logic [31:0] busy_mask;
     logic [31:0] error_mask;
-    bit          slverr;  // SLVERR expected instead of OKAY
+    bit          slverr;      // SLVERR expected instead of OKAY
   } request_t;
 
   request_t queue[$];

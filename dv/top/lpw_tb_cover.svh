@@ -2,7 +2,8 @@
 task automatic expect_reg(logic [15:0] addr, logic [31:0] expected, string name);
   logic [31:0] value;
   reg_read(addr, value);
-  if (value !== expected) error($sformatf("cover registers: %s reads %h, expected %h", name, value, expected));
+  if (value !== expected)
+    error($sformatf("cover registers: %s reads %h, expected %h", name, value, expected));
 endtask
 
 task automatic test_cover_registers();
@@ -86,7 +87,7 @@ task automatic test_cover_close_ahead();
     longint grant;
     longint fill_grant;
     bit replace;
-    token = 32'h0E00_0000 + round;
+    token   = 32'h0E00_0000 + round;
     replace = round % 2 == 1;
     void'(send_new(0, 0, 0, 0, token, 100, 10, 10));
     drain();
@@ -108,7 +109,8 @@ task automatic test_cover_close_ahead();
     report(0, RPT_CANCEL_ACK, 0, token, 0, 0);
     drain();
   end
-  $display("cover close ahead: %0d closed one or two slots ahead, %0d accepted", near_unknown, accepted);
+  $display("cover close ahead: %0d closed one or two slots ahead, %0d accepted", near_unknown,
+           accepted);
   if (near_unknown == 0) error("cover close ahead: no close landed one or two slots ahead");
   if (accepted == 0) error("cover close ahead: no cancel or replace was ahead of its fill");
   expect_records_in_use(0, "cover close ahead");
