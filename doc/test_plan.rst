@@ -672,6 +672,17 @@ Tests
        position way. When the data differ, the test prints the cycles of the wait whose state they match.
        Known to fail (see the known issues).
      - readback values under load
+   * - top_tb_cover_registers
+     - Every read-write control register written and read back with ``bready`` and ``rready`` random, kill
+       registers with an order of a killed and of a live session, writes to an unmapped and to two read-only
+       addresses and a read of an unmapped address, each answered with SLVERR (the read with zero data), and
+       a counter clear, after which the counters must read 0 and then follow the model.
+     - register map, SLVERR, counter clear
+   * - top_tb_cover_close_ahead
+     - A full fill swept from one to eleven cycles ahead of a cancel or a replace of its order, 24 rounds.
+       Some cancel or replace must find its order closed by a fill one or two slots ahead, whose free has
+       not reached the index at its lookup, and some must be ahead of the fill.
+     - close between the index lookup and the serializer
 
 The random tests (``top_tb_random_s1``, ``top_tb_random_s2``, ``top_tb_random_clean``) draw random rate
 parameters for every session and account and run the feed handler with random updates of known and unknown
@@ -890,6 +901,257 @@ cleared on the final beat of a rejected message, ``msgpath_egress_random`` stops
 proofs fail on faults of the same kind: ``arbiter`` within ten steps when the pointer is not advanced past the
 granted port, ``egress`` on ``AbortExactly_A`` with the ``tuser`` fault above, and ``egress_path`` in step 7 on
 ``PopIsNextBeat_A`` when a queue stops discarding the rest of a dropped message after its first beat.
+Coverage
+--------
+
+``make coverage`` builds every testbench of ``make test`` with coverage counters (``COVERAGE=1``, which adds
+Verilator's ``--coverage-line`` and ``--coverage-user``), runs every test and merges what they measured. The
+testbench files and the macro models are built without counters (``dv/coverage/coverage.vlt``), so only
+``rtl/`` is measured. Each test writes its own data file, ``build/coverage/data/<test>.dat``, and
+``scripts/coverage_report`` merges them into a table per RTL file with a total, printed and kept in
+``build/coverage/coverage.txt``. ``make coverage-report`` prints it again from the last data, and with
+``--missed`` the script lists every point not hit. The instrumented builds, their results and their data stay
+under ``build/coverage``, apart from the plain builds.
+
+We count the points that Verilator 5.052 writes, by the type it gives them:
+
+* A line point is a block of statements that always runs as a whole: the body of a process or function up
+  to its first branch, each case item, and most arms of an ``else if`` chain.
+* A branch point is one arm of an ``if`` statement outside such a chain, including the empty ``else`` of an
+  ``if`` that has none, or one arm of a conditional operator (``?:``).
+* A cover point is one ``LPW_COVER`` property.
+
+So every arm of every ``if`` and ``case`` is one point, of one of the first two kinds.
+
+A point is named by its file, line, column and kind, and its counts are summed over instances, parameter sets,
+builds and tests. It is hit when the sum is not zero. A point exists when some build elaborates its code, so a
+generate branch that only the full-size or macro builds take counts because some test runs such a build, and
+a generate branch that no build takes has no point. Assertions carry no line or branch points.
+
+The target is 90 % of the line points and 90 % of the branch points of ``rtl/``, each over the total. The
+report fails when:
+
+* the line or branch total is below 90 %,
+* a test of ``make test`` left no data file (a crash or a time-out), a data line cannot be parsed, or a point
+  has a type other than the three above,
+* a file of ``rtl/`` that holds a module has no point,
+* an exclusion has no reason or matches no point,
+* an ``LPW_COVER`` of ``rtl/`` has no data, or is not hit and not listed with its reason in
+  ``dv/coverage/cover_points.txt``.
+
+Exclusions are kept in ``dv/coverage/exclusions.txt``, one per line, as a line, a line range or a function of
+one file, followed by the reason. Two constant functions are excluded, ``sweep_depth`` in ``lpw_top`` and
+``pick_shape`` in the RAM wrappers. Verilator evaluates them while elaborating, so they never run in
+simulation (13 points).
+
+Two ``LPW_COVER`` points are not hit, and both are listed in ``dv/coverage/cover_points.txt``:
+
+* ``BackToBack_C`` in ``lpw_refprice`` cannot occur. A price is loaded only on the second beat of an update
+  and ``ref_tready_o`` stays low while an update waits, so the next load comes after the waiting update has
+  been taken.
+* ``VoidLate_C`` in ``lpw_order_check`` is not reached. ``top_tb_cover_close_ahead`` puts a completing fill in
+  the report cycle right before the grant of a cancel or replace of its order, but the record view at *G* + 6
+  already shows the close, so the account is void before the structural reason arrives. We found no other op
+  that closes an order between *G* + 6 and the serializer, and did not prove that none exists.
+
+``CommitWhileBusy_C`` is hit only by ``core_commit_twice``, because at the top level the control block holds a
+commit while the copy runs (``CommitNotWhileBusy_A``).
+
+Results
+~~~~~~~
+
+The coverage report of a clean ``.ci/run`` on this tree (``make ci``, which runs ``make coverage``'s report on
+the data of its tests) counted 551 of 558 line points (98.7 %) and 835 of 848 branch points (98.5 %) hit, and
+29 of the 31 cover points.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 24 24 18
+
+   * - File
+     - Line points hit
+     - Branch points hit
+     - Excluded points
+   * - ``lpw_audit.sv``
+     - 14 of 14 (100.0 %)
+     - 14 of 14 (100.0 %)
+     - 0
+   * - ``lpw_collar.sv``
+     - 7 of 7 (100.0 %)
+     - 12 of 12 (100.0 %)
+     - 0
+   * - ``lpw_core.sv``
+     - 1 of 1 (100.0 %)
+     - 4 of 4 (100.0 %)
+     - 0
+   * - ``lpw_ctrl.sv``
+     - 87 of 87 (100.0 %)
+     - 45 of 50 (90.0 %)
+     - 0
+   * - ``lpw_egress.sv``
+     - 13 of 13 (100.0 %)
+     - 14 of 14 (100.0 %)
+     - 0
+   * - ``lpw_egress_lane.sv``
+     - 17 of 18 (94.4 %)
+     - 40 of 40 (100.0 %)
+     - 0
+   * - ``lpw_egress_reject.sv``
+     - 2 of 2 (100.0 %)
+     - 4 of 4 (100.0 %)
+     - 0
+   * - ``lpw_egress_voq.sv``
+     - 7 of 7 (100.0 %)
+     - 10 of 10 (100.0 %)
+     - 0
+   * - ``lpw_exec_path.sv``
+     - 32 of 32 (100.0 %)
+     - 47 of 48 (97.9 %)
+     - 0
+   * - ``lpw_exposure_rams.sv``
+     - 10 of 10 (100.0 %)
+     - 14 of 14 (100.0 %)
+     - 0
+   * - ``lpw_exposure_store.sv``
+     - 46 of 46 (100.0 %)
+     - 98 of 98 (100.0 %)
+     - 0
+   * - ``lpw_fifo.sv``
+     - 6 of 6 (100.0 %)
+     - 36 of 36 (100.0 %)
+     - 0
+   * - ``lpw_free_list.sv``
+     - 3 of 3 (100.0 %)
+     - 20 of 20 (100.0 %)
+     - 0
+   * - ``lpw_hdr_arbiter.sv``
+     - 10 of 10 (100.0 %)
+     - 13 of 14 (92.9 %)
+     - 0
+   * - ``lpw_ingress.sv``
+     - 3 of 3 (100.0 %)
+     - 4 of 4 (100.0 %)
+     - 0
+   * - ``lpw_ingress_port.sv``
+     - 27 of 27 (100.0 %)
+     - 32 of 32 (100.0 %)
+     - 0
+   * - ``lpw_limits.sv``
+     - 25 of 27 (92.6 %)
+     - 39 of 42 (92.9 %)
+     - 0
+   * - ``lpw_lookup.sv``
+     - 21 of 21 (100.0 %)
+     - 31 of 32 (96.9 %)
+     - 0
+   * - ``lpw_lot_check.sv``
+     - 4 of 4 (100.0 %)
+     - 2 of 2 (100.0 %)
+     - 0
+   * - ``lpw_notional.sv``
+     - 9 of 9 (100.0 %)
+     - 6 of 6 (100.0 %)
+     - 0
+   * - ``lpw_order_check.sv``
+     - 23 of 23 (100.0 %)
+     - 66 of 66 (100.0 %)
+     - 0
+   * - ``lpw_order_table.sv``
+     - 41 of 44 (93.2 %)
+     - 30 of 30 (100.0 %)
+     - 0
+   * - ``lpw_otab_decide.sv``
+     - 21 of 22 (95.5 %)
+     - 28 of 28 (100.0 %)
+     - 0
+   * - ``lpw_otab_report.sv``
+     - 20 of 20 (100.0 %)
+     - 54 of 54 (100.0 %)
+     - 0
+   * - ``lpw_ram_1p.sv``
+     - 6 of 6 (100.0 %)
+     - 12 of 12 (100.0 %)
+     - 0
+   * - ``lpw_ram_1r1w.sv``
+     - 7 of 7 (100.0 %)
+     - 12 of 12 (100.0 %)
+     - 0
+   * - ``lpw_ram_shape.svh``
+     - all excluded
+     - all excluded
+     - 4
+   * - ``lpw_rate_limiter.sv``
+     - 14 of 14 (100.0 %)
+     - 10 of 10 (100.0 %)
+     - 0
+   * - ``lpw_record_store.sv``
+     - 13 of 13 (100.0 %)
+     - 32 of 32 (100.0 %)
+     - 0
+   * - ``lpw_refprice.sv``
+     - 11 of 11 (100.0 %)
+     - 22 of 22 (100.0 %)
+     - 0
+   * - ``lpw_reset_sync.sv``
+     - 1 of 1 (100.0 %)
+     - 2 of 2 (100.0 %)
+     - 0
+   * - ``lpw_sync.sv``
+     - 3 of 3 (100.0 %)
+     - 2 of 2 (100.0 %)
+     - 0
+   * - ``lpw_token_index.sv``
+     - 2 of 2 (100.0 %)
+     - 4 of 4 (100.0 %)
+     - 0
+   * - ``lpw_top.sv``
+     - 5 of 5 (100.0 %)
+     - 10 of 10 (100.0 %)
+     - 9
+   * - ``lpw_verdict.sv``
+     - 13 of 13 (100.0 %)
+     - 18 of 18 (100.0 %)
+     - 0
+   * - ``lpw_walker.sv``
+     - 27 of 27 (100.0 %)
+     - 48 of 50 (96.0 %)
+     - 0
+   * - total
+     - 551 of 558 (98.7 %)
+     - 835 of 848 (98.5 %)
+     - 13
+
+The 20 points not hit fall into these groups:
+
+* ``default`` arms of case statements over enumerations whose other items cover every value that can arrive
+  (``lpw_order_table``, three; ``lpw_otab_decide`` and ``lpw_egress_lane``, one each),
+* byte strobes in ``lpw_ctrl`` (the top-level testbench drives ``wstrb`` with every bit set), and a table
+  command with an undefined table id,
+* host table accesses in ``lpw_limits`` that no test makes: a mode write through the table port, an index
+  out of range, and a shadow readback of session configuration and account limits,
+* the saturation of the arbiter's wait counter at 15, an instrument move onto its own slot in ``lpw_lookup``,
+  one branch of the report input register in ``lpw_exec_path``, and two branches of the walker (a bitmap
+  write merged with the one before it, and a lane cursor at 15 passes).
+
+They stay counted, since the totals are above target. The case defaults and the ``lpw_exec_path`` branch look
+unreachable, but we have not written the argument that an exclusion needs.
+
+Cost of the counters
+~~~~~~~~~~~~~~~~~~~~
+
+The counters go into the test builds themselves, so every testbench is built once. A second build of every
+testbench without counters would add about the build time of the whole run, some 2,000 CPU seconds, while the
+counters add about a sixth to each build (measured on the core unit testbench) and double the simulation time,
+about 130 CPU seconds over the run. We measured ``make test COVERAGE=1`` with ``JOBS=3`` and without a compile
+cache at a load average of about 20, on the tree before ``top_tb_cover_registers``, ``top_tb_cover_close_ahead``
+and ``core_commit_twice`` were added (168 tests). It passed in 34 minutes 44 seconds and used 2,349 CPU seconds,
+of which the simulations took 275. A plain run of the same tree, stopped part way, finished 104 of the tests,
+which took 128.7 CPU seconds there and 256.9 with counters. The core unit testbench took 69 CPU seconds to build with counters and 58.5 without.
+
+The mutant copies build and run without counters, so they are not slowed. They draw on the compile cache for
+every file their fault does not touch, so under ``COVERAGE`` the ``mutant-cache`` step first makes the plain
+builds of their tests in the working tree (14 testbench configurations, all unit level), and each mutant row
+waits for it.
 
 Not covered
 -----------

@@ -1574,6 +1574,7 @@ module lpw_tb_top #(
 
   `include "lpw_tb_tests.svh"
   `include "lpw_tb_reset.svh"
+  `include "lpw_tb_cover.svh"
 
   initial begin
     for (int p = 0; p < 8; p++) begin
