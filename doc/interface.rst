@@ -566,8 +566,9 @@ whose session is 8 or more goes into no queue, and its beats are discarded as th
   message's session holds fewer than 8 beats at the start of the cycle. Beat 0 also needs fewer than 32
   messages in the buffer and at most 4 entries in the port's late-abort queue. A beat counts in its queue from
   the cycle after it moves until it leaves toward egress or is discarded. A message counts in the buffer from
-  the cycle after its beat 0 moves until its last beat leaves or is discarded. A beat that leaves a queue makes
-  room only from the next cycle, so a full queue takes no beat in a cycle in which it also gives one.
+  the cycle after its beat 0 moves through the cycle after its last beat leaves or is discarded. A beat that
+  leaves a queue makes room only from the next cycle, so a full queue takes no beat in a cycle in which it also
+  gives one.
 * The beat is one of the first four beats of a message and a complete header is already waiting behind the
   staging register.
 

@@ -54,20 +54,25 @@ module lpw_egress_voq #(
   assign push = in_valid_i && in_ready_o && in_queued_i;
 
   // MESSAGE COUNT
-  logic [MsgW-1:0] msgs_out;
+  // A message is counted out one cycle after its last beat leaves, from a
+  // register, so the lanes' picks and pops stay off the count and the ready.
+  logic [NumSessions-1:0] msg_out_q;
+  logic [       MsgW-1:0] msgs_out;
 
   always_comb begin
     msgs_out = '0;
     for (int s = 0; s < NumSessions; s++) begin
-      msgs_out = msgs_out + MsgW'(msg_out[s]);
+      msgs_out = msgs_out + MsgW'(msg_out_q[s]);
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      msgs_q <= '0;
+      msg_out_q <= '0;
+      msgs_q    <= '0;
     end else begin
-      msgs_q <= msgs_q + MsgW'(push && in_first_i) - msgs_out;
+      msg_out_q <= msg_out;
+      msgs_q    <= msgs_q + MsgW'(push && in_first_i) - msgs_out;
     end
   end
 
