@@ -92,20 +92,13 @@ task automatic reset_release_offer(int hold, bit read_first);
     lane_prev_end[p] = 0;
     prev_grant[p] = -1;
     for (int q = 0; q < 8; q++) begin
-      port_prev_body[p][q]  = 0;
-      queue_prev_done[p][q] = 0;
-      queue_prev_cut[p][q]  = 0;
-      queue_prev_tail[p][q] = 0;
-      drop_grants[p][q].delete();
-      drop_beats[p][q].delete();
+      port_prev_body[p][q] = 0;
+      queue_history_clear(p, q);
     end
     lane_prev_cut[p]  = 0;
     port_last_left[p] = 0;
   end
   first_beat_wait.delete();
-  tail_last_at.delete();
-  tail_stall_at.delete();
-  tail_end_taken.delete();
   aud_rx.delete();
   aud_first = -1;
   aud_ready_pct = 100;
