@@ -88,7 +88,7 @@ module lpw_egress_voq #(
     assign msg_out[s] = take[s] && head_valid_o[s] && head_last_o[s];
 
     // beats and their tlast
-    lpw_fifo #(
+    lpw_fifo_gated #(
         .Width(BeatW + 1),
         .Depth(VoqDepth)
     ) u_beat_queue (

@@ -1,4 +1,5 @@
-// Behavioural models of the ASAP7 fakeram7 and fakeregfile macros.
+// Behavioural models of the ASAP7 fakeram7 and fakeregfile macros and of the
+// clock gate cell.
 // Yosys reads this file with -lib, so only the ports are used in elaboration.
 // The platform gives no collision behaviour, so these models assume
 // read-first, and a single-port macro also drives its output on a write.
@@ -331,4 +332,23 @@ module fakeregfile_128x64 (
     .wdata_in (wdata_in),
     .wmask_in (wmask_in)
   );
+endmodule
+
+// The enable is latched while the clock is low, so the gated clock has no
+// glitch.
+module ICGx1_ASAP7_75t_R (
+  input  CLK,
+  input  ENA,
+  input  SE,
+  output GCLK
+);
+  reg enable_latch;
+
+  /* verilator lint_off LATCH */
+  always @(CLK or ENA or SE) begin
+    if (!CLK) enable_latch = ENA | SE;
+  end
+  /* verilator lint_on LATCH */
+
+  assign GCLK = CLK & enable_latch;
 endmodule

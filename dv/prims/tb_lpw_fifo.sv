@@ -1,8 +1,9 @@
-// Random testbench for the FIFO wrapper.
+// Random testbench for the FIFO wrappers.
 module tb_lpw_fifo #(
   parameter int unsigned Width = 16,
   parameter int unsigned Depth = 4,
-  parameter int Cycles = 30000
+  parameter int Cycles = 30000,
+  parameter bit Gated = 1'b0  // lpw_fifo_gated in place of lpw_fifo
 );
 
   localparam int unsigned LevelW = $clog2(Depth + 1);
@@ -18,20 +19,37 @@ module tb_lpw_fifo #(
   logic [ Width-1:0] out_data;
   logic [LevelW-1:0] level;
 
-  lpw_fifo #(
-    .Width(Width),
-    .Depth(Depth)
-  ) dut (
-    .clk_i      (clk),
-    .rst_ni     (rst_ni),
-    .in_valid_i (in_valid),
-    .in_ready_o (in_ready),
-    .in_data_i  (in_data),
-    .out_valid_o(out_valid),
-    .out_ready_i(out_ready),
-    .out_data_o (out_data),
-    .level_o    (level)
-  );
+  if (Gated) begin : g_gated
+    lpw_fifo_gated #(
+      .Width(Width),
+      .Depth(Depth)
+    ) dut (
+      .clk_i      (clk),
+      .rst_ni     (rst_ni),
+      .in_valid_i (in_valid),
+      .in_ready_o (in_ready),
+      .in_data_i  (in_data),
+      .out_valid_o(out_valid),
+      .out_ready_i(out_ready),
+      .out_data_o (out_data),
+      .level_o    (level)
+    );
+  end else begin : g_plain
+    lpw_fifo #(
+      .Width(Width),
+      .Depth(Depth)
+    ) dut (
+      .clk_i      (clk),
+      .rst_ni     (rst_ni),
+      .in_valid_i (in_valid),
+      .in_ready_o (in_ready),
+      .in_data_i  (in_data),
+      .out_valid_o(out_valid),
+      .out_ready_i(out_ready),
+      .out_data_o (out_data),
+      .level_o    (level)
+    );
+  end
 
   always #5 clk = !clk;
 
