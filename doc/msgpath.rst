@@ -137,7 +137,7 @@ Egress
 Payload buffers
 ~~~~~~~~~~~~~~~
 
-Each strategy port has a payload buffer, ``lpw_egress_voq``, made of one ``lpw_fifo`` per session with
+Each strategy port has a payload buffer, ``lpw_egress_voq``, made of one ``lpw_fifo_gated`` per session with
 ``VoqDepth`` entries of a beat and its ``tlast``. Each FIFO is written only by its port's input register and read
 only by its own lane, so every array has one write port and one read port, and the lane's 8:1 multiplexer over
 ports sits behind a ``VoqDepth``:1 read multiplexer per queue. A beat moves from the input register into the
@@ -167,7 +167,7 @@ in every slot of ``top_tb_throughput`` on seeds 1 to 9.
    * - 8 queues of 8 beats (520 bits each)
      - 100 and 100 on every seed
      - 91.5 and 97.1
-     - 405,920
+     - 405,920 with ``lpw_fifo`` queues, 291,699 with ``lpw_fifo_gated``
    * - 8 queues of 16 beats (1,040 bits each)
      - 100 and 100 on every seed
      - 95.9 and 99.2
@@ -183,6 +183,76 @@ so a port whose next beat goes to a busy lane waits for it sooner than with deep
 ``top_tb_throughput`` each port's input waits on a full queue in about 15 % of the cycles with 8 beats and in
 under 1 % with 16, and the other ports keep the arbiter busy meanwhile. The live-order traffic shows the cost
 of the shorter queue.
+
+Each queue keeps its beats in ``VoqDepth`` words of flops. A one-hot write pointer picks the word that takes a
+beat, and a registered one-hot read pointer selects the head, so the head is an AND-OR of the words with no
+address decode in front of it. Only the word being written is clocked. In the macro build (``LPW_ASAP7_MACROS``,
+which ``make synth`` and ``make place`` use) every word has its own clock gate cell (``ICGx1_ASAP7_75t_R``) and
+its flops load the beat without a hold multiplexer. The behavioural build, which every testbench uses, writes the
+same word through an enable. The level, ``in_ready_o`` and ``out_valid_o`` follow the rules of ``lpw_fifo``, so
+every beat enters and leaves its queue in the same cycle as with ``lpw_fifo``.
+
+A queue of 520 bits would fill a quarter of two of the smallest 1R1W macros (32 words of 46 bits), and one macro
+per port or per lane cannot serve the eight reads or the eight writes of a cycle, so the queues stay in flops.
+ASAP7 has no flop with an enable, and after mapping a flop that holds its value needs about two cells of
+multiplexer beside it. Most of the saving therefore comes from the clock gates. We synthesized one queue of 8 beats of 65 bits in four organisations with ``make synth
+SYN_DESIGN=<fifo> SYN_PARAMS="Width 65 Depth 8"``. The two that were not kept were built in a scratch copy of
+the tree in place of ``lpw_fifo``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 70 30
+
+   * - One queue of 8 beats
+     - Cells after synthesis
+   * - ``lpw_fifo`` (binary pointers, enabled flops, decoded read)
+     - 2,624
+   * - One-hot pointers, enabled flops, AND-OR read
+     - 2,230
+   * - Words that shift toward the head on every read, head in word 0
+     - 2,083
+   * - ``lpw_fifo_gated`` (one-hot pointers, gated words, AND-OR read)
+     - 1,021
+
+``make synth SYN_DESIGN=lpw_egress SYN_CORES=2`` gives these cells per module. Both runs were taken from the
+same tree apart from the payload queue, with late-abort queues of 44 entries.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Module
+     - ``lpw_fifo`` queues
+     - ``lpw_fifo_gated`` queues
+   * - Payload buffers (8 ``lpw_egress_voq``)
+     - 200,606
+     - 86,505
+   * - of which the 64 beat queues
+     - not kept apart by the flow
+     - 65,280
+   * - Late-abort queues (8 of 44 entries)
+     - 93,120
+     - 93,120
+   * - Reject FIFOs
+     - 40,712
+     - 40,712
+   * - Lanes
+     - 39,882
+     - 39,898
+   * - Rest of ``lpw_egress``
+     - 31,600
+     - 31,464
+   * - ``lpw_egress``
+     - 405,920
+     - 291,699
+
+Each payload buffer still holds its eight start queues of ``VoqMsgs`` entries and its message count. The
+late-abort queues are unchanged and are now the largest part of the egress.
+
+The 512 clock gates are leaves of the clock tree, which ``make place`` does not build, so the gated clocks have
+not been balanced or timed after clock tree synthesis. The testbenches run the behavioural build. Only the
+``prim_fifo_gated_clock`` tests simulate the gates, through the model of the cell in ``syn/asap7_macros.v``, and
+no gate-level simulation of the egress has been run.
 
 No array in egress reaches the flow's 4,096-bit macro size, so the cells are mostly flops and their
 multiplexers. With 8 beats the eight payload buffers take 200,606 cells, the late-abort queues of 44 entries

@@ -55,7 +55,7 @@ Placed units
 ------------
 
 The whole block at full size (about 600,000 cells and 3,000 macros without
-egress, which alone synthesizes to 405,920 cells) does not place on this
+egress, which alone synthesizes to 291,699 cells) does not place on this
 machine in the time a run can take, so we place unit by unit. A reduced order table keeps
 every array that is over 4,096 bits at full size over 4,096 bits, so each still
 maps to the same kind of macro, with fewer rows of tiles behind each read
@@ -614,16 +614,43 @@ would each change the cycle rules of doc/interface.rst and were not tried.
 Egress
 ~~~~~~
 
-The payload buffer is now a FIFO of 8 beats per (port, session), each read by
-one lane (see ``doc/msgpath.rst``). ``make synth SYN_DESIGN=lpw_egress
-SYN_CORES=2`` gives 405,920 cells and no macros, against 616,504 for the
-shared buffer and 583,626 for the same queues with 16 beats. The run took 21
-minutes. Every array is under 4,096 bits, so the cells are flops and their
-multiplexers: 200,606 in the eight payload buffers, 93,120 in the late-abort
-queues, 40,712 in the reject FIFOs and 39,882 in the lanes.
+The payload buffer is a FIFO of 8 beats per (port, session), each read by
+one lane (see ``doc/msgpath.rst``). Each FIFO is now an ``lpw_fifo_gated``,
+whose words sit behind one clock gate each and are read through a registered
+one-hot pointer. ``make synth SYN_DESIGN=lpw_egress SYN_CORES=2`` gives
+291,699 cells, 512 of them ``ICGx1_ASAP7_75t_R`` clock gates, and no macros
+(47,040 um2 of cells). With ``lpw_fifo`` queues the same run gave 405,920
+cells (55,699 um2), against 616,504 for the shared buffer and 583,626 for the
+same queues with 16 beats. Every array is under 4,096 bits, so the cells are
+flops and their multiplexers: 86,505 in the eight payload buffers (200,606
+with ``lpw_fifo``), 93,120 in the late-abort queues, 40,712 in the reject
+FIFOs and 39,898 in the lanes. The run took 29 minutes at a load average of
+about 20.
 
-The timing report of the unplaced netlist (no wire parasitics) has these
+The timing report of the netlist with ``lpw_fifo_gated`` queues has these
 figures.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Worst (ps)
+     - Internal (ps)
+     - Failing endpoints
+   * - Setup, slow corner
+     - -191.3
+     - +334.4
+     - 665
+
+The failing paths are the same as with ``lpw_fifo`` queues, from the grant
+inputs into the kill barrier counters and the start queue levels (28 cells at
+worst). Among the paths the report lists, the worst endpoint in a beat queue
+has +665.3 ps, from ``sess_tready_i`` into a queue level. The report takes its endpoints at
+register data pins and macro inputs, so it does not list the enables of the
+clock gates, which are the push of the queue and its one-hot write pointer.
+
+With ``lpw_fifo`` queues the timing report of the unplaced netlist (no wire
+parasitics) had these figures.
 
 .. list-table::
    :header-rows: 1
@@ -664,6 +691,355 @@ unbuffered reset of the lane state, and global placement took 41 minutes with
 -499.8 ps estimated by its last timing-driven pass. The run had not reached
 detailed placement when these notes were written, so the egress has no placed
 figures.
+
+Signals between units
+---------------------
+
+Every signal that joins two units in ``lpw_top`` is listed below with its
+sender and receivers. ``lpw_top`` itself holds only the reset and kill
+synchronizers, the init sweep and phase registers, the OR of the kill
+registers and pins, the readback decode and the table response multiplexer.
+A signal counts as driven by a flop only when a flop of the sender drives the
+port with no logic between them, and a FIFO head (a read multiplexer after
+flops) is marked as such. For every other signal the table gives the logic on
+both sides and a budget that splits the 1,666 ps period between the sending
+logic (from the clock, launching flop included), the wire and the receiving
+logic (up to the setup of the capturing flop).
+
+The levels were counted on each unit synthesized alone by Yosys at full size
+in the macro build and mapped to generic gates (AND, OR, XOR, MUX, AOI and
+OAI), from the launching flop or macro to the port and from the port to the
+first flop or macro. No make target reproduces the count. The enable
+multiplexer in front of a capturing flop is not counted. The count runs high
+on adders and compare trees, where one ASAP7 cell does the work of several
+levels. The ingress grant fields are 18 levels here and 18 cells in the placed
+ingress, but the execution path's header input is 32 levels here against 24
+cells placed. We estimate 45 ps a level, 50 ps for the launching flop and 30 ps
+of setup, and take a placed or synthesized figure instead where one exists.
+
+The grant toward egress, the kill event and kill state and the reject credit
+are listed as flops, as the interface specification has them with the grant
+reaching egress in *G* + 1 and the kill two cycles after it. In the
+combinational form they replace, these are the arbiter's grant (10 to 19
+levels, into 35 to 37 levels in egress), the walker's kill edge detect (13
+levels into 30) and the credit's add and compare (5 levels into 19 in the
+ingress). The full-size synthesis above shows that form 825 ps short.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 14 8 16 16 14
+
+   * - Signal
+     - Sender
+     - Receivers
+     - Flop
+     - Sending logic (levels)
+     - Receiving logic (levels)
+     - Budget (send, wire, receive, ps)
+   * - ``egress_grant_o``, ``egress_port_o``, ``egress_queued_o``, ``egress_forward_o``, ``egress_session_o``
+     - ingress
+     - egress
+     - yes
+     - -
+     - -
+     - -
+   * - ``op_valid_o``, ``op_o``
+     - ingress
+     - execution path, order table, core
+     - yes
+     - -
+     - -
+     - -
+   * - ``pay_valid_o``, ``pay_data_o``, ``pay_last_o``, ``pay_first_o``, ``pay_queued_o``, ``pay_session_o``
+     - ingress
+     - egress
+     - yes
+     - -
+     - -
+     - -
+   * - ``rej_credit_ok_o``
+     - egress
+     - ingress
+     - yes
+     - -
+     - -
+     - -
+   * - ``late_abort_o``, ``late_abort_port_o``
+     - egress
+     - control
+     - yes
+     - -
+     - -
+     - -
+   * - ``kill_event_o``, ``kill_active_o``
+     - walker
+     - egress
+     - yes
+     - -
+     - -
+     - -
+   * - ``set_o``, ``cancel_o``
+     - walker
+     - order table, control
+     - yes
+     - -
+     - -
+     - -
+   * - ``rpt_valid_o``, ``rpt_o``, ``events_o``
+     - execution path
+     - order table, core, control
+     - yes
+     - -
+     - -
+     - -
+   * - ``bank_o``, ``ord_cfg_ok_o``, ``ord_commit_valid_o``, ``ord_commit_o``
+     - core
+     - ingress, control, order table
+     - yes
+     - -
+     - -
+     - -
+   * - ``rpt_effect_valid_o``, ``rpt_effect_o``, ``rpt_amount_o``, ``walker_hold_o``, ``walker_key_valid_o``, ``walker_key_o``
+     - order table
+     - core, walker
+     - yes
+     - -
+     - -
+     - -
+   * - ``tbl_req_valid_o``, ``tbl_req_o``, ``high_water_o``, ``stall_limit_o``, ``kill_global_o``, ``kill_session_o``
+     - control
+     - order table, core, audit, egress, ``lpw_top``
+     - yes
+     - -
+     - -
+     - -
+   * - ``init_q``, ``init_addr_q``, ``phase_q``
+     - ``lpw_top``
+     - every unit
+     - yes
+     - -
+     - -
+     - -
+   * - ``grant_o``
+     - ingress
+     - audit
+     - no
+     - arbiter, 10
+     - in-flight count, 8
+     - 500, 300, 866
+   * - ``pay_ready_o``
+     - egress
+     - ingress
+     - no
+     - queue room by session, 9 (7 from the ingress input register)
+     - input register enable and ``strat_tready_o``, 10
+     - 300 in the ingress, 250 in the egress and 300 in the ingress, two wires of 250
+   * - ``audit_ok_o``
+     - audit
+     - ingress
+     - no
+     - add and compare, 5
+     - arbiter into the op and grant registers, 20, and ``grant_o`` back into the audit
+     - 300, 2 x 250, 850
+   * - ``fail_closed_o``
+     - audit
+     - core, control
+     - no
+     - high-water compare, 7 (6 from the control register)
+     - core 20, control 6
+     - 400, 300, 966
+   * - ``cancel_ready_o``
+     - egress
+     - walker
+     - no
+     - lane enable and queue room, 4
+     - walker queue pop, 2
+     - 200, 300, 200
+   * - ``release_valid_o``, ``release_o``
+     - egress
+     - execution path
+     - FIFO head
+     - level compare and read multiplexer, 2
+     - hold compares and report arbiter, 31
+     - 150, 300, 1,216
+   * - ``release_ready_o``
+     - execution path
+     - egress
+     - no
+     - hold compares and release grant, 16 (14 from ``release_o``)
+     - release queue pop, 2
+     - 900, 300, 200
+   * - ``replace_held_o``
+     - execution path
+     - order table
+     - no
+     - token compares, 12 (10 from ``release_o``)
+     - hold bit, 2
+     - 900 (from the egress release queue), 300, 466
+   * - ``verdict_valid_o``, ``verdict_o``
+     - core
+     - egress, audit, control
+     - no
+     - held verdict select, 2
+     - egress 28, audit 9, control 39
+     - 200, 300, 1,166
+   * - ``account_killed_o``
+     - core
+     - walker
+     - no
+     - mode compare, 1
+     - first kill stage and the check, 26
+     - 150, 300, 1,216
+   * - ``commit_busy_o``, ``events_o``
+     - core
+     - control
+     - no
+     - 3
+     - 8
+     - 200, 300, 1,166
+   * - ``mode_rdata_o``
+     - core
+     - control
+     - no
+     - mode read multiplexer, 12 from ``mode_raddr_i``
+     - read data register, 7
+     - control 350, wire 250, core 550, wire 250, control 266
+   * - ``tbl_rsp_valid_o``, ``tbl_rsp_o``
+     - core, order table
+     - control
+     - no (core), yes (order table)
+     - core 4, then the response multiplexer in ``lpw_top``, 1
+     - 3
+     - 350, 300, 1,016
+   * - ``ord_hit_o``, ``ord_account_o``
+     - order table
+     - core
+     - no
+     - stage 4 forwarding, 13 and 14
+     - limit and state read addresses, 17 and 14
+     - 650, 300, 716
+   * - ``ord_pos_set_o``, ``ord_pos_way_o``
+     - order table
+     - core
+     - no
+     - record row select and forwarding, 9
+     - register, 0
+     - 1,000, 300, 366
+   * - ``ord_view_o``
+     - order table
+     - core
+     - no
+     - stage 6 forwarding, 18 (9 from the walker set register)
+     - serializer cycle 1, 40
+     - 850, 300, 516
+   * - ``ord_struct_reason_o``
+     - order table
+     - core
+     - no
+     - stage 8 decision with forwarding, 31 (16 from the walker set register)
+     - reason priority, 21
+     - 1,000, 300, 366
+   * - ``events_o``, ``live_count_o``, ``free_count_o``
+     - order table
+     - control
+     - no
+     - free list count and subtract, 22
+     - counter and status registers, 7
+     - 1,050, 300, 316
+   * - ``walker_entry_o``
+     - order table
+     - walker
+     - no
+     - walker view macro data, row and bank select, 12
+     - the check, 25
+     - 700, 400, 566
+   * - ``walker_word_o``
+     - order table
+     - walker
+     - no
+     - bitmap word select, 7
+     - cursor bitmaps, 19
+     - 400, 300, 966
+   * - ``walker_write_o``
+     - order table
+     - walker
+     - no (18 of 64 bits)
+     - stage 10 write fields, 3
+     - the check, 26
+     - 200, 300, 1,166
+   * - ``cancel_valid_o``, ``cancel_token_o``
+     - walker
+     - egress
+     - FIFO head
+     - level compare and read multiplexer, 2
+     - lane start, 5
+     - 150, 300, 1,216
+   * - ``view_re_o``, ``view_raddr_o``
+     - walker
+     - order table
+     - no
+     - cursor pick, 13 and 35
+     - readback select and macro address, 9 and 10
+     - 1,150, 300, 216
+   * - ``busy_o``, ``lane_busy_o``, ``pass_end_o``
+     - walker
+     - control
+     - no
+     - ORs of cursor registers, 8, 4 and 10
+     - status and counters, 6
+     - 300, 300, 1,066
+   * - ``commit_req_o``, ``mode_we_o``, ``mode_addr_o``, ``mode_wdata_o``
+     - control
+     - core
+     - no
+     - AXI4-Lite write decode from the input pins, up to 8
+     - commit and mode registers, up to 6
+     - 500 at the pins, 400, 300, 466
+   * - ``mode_raddr_o``
+     - control
+     - core
+     - no
+     - read address select, 6
+     - see ``mode_rdata_o``
+     - see ``mode_rdata_o``
+   * - ``kill_global``, ``kill_session``
+     - ``lpw_top``
+     - ingress, walker, control
+     - no
+     - OR of the control register and the synchronizer, 1
+     - op register 4, first kill stage, control 6
+     - 100, 300, 1,266
+   * - ``readback``
+     - ``lpw_top``
+     - ingress
+     - no
+     - table command decode on control registers, 3
+     - readback wait register, 3
+     - 200, 300, 1,166
+
+By the estimate or by a measured figure these pairs miss their budget.
+
+- ``ord_struct_reason_o``, ``ord_account_o`` and ``ord_pos_set_o`` (order
+  table to core) miss the 500 ps output delay by 1,672.5, 356.7 and 396.9 ps
+  in the order table placed at 8,192 records, so they leave about 2,840, 1,520
+  and 1,560 ps after the clock against budgets of 1,000, 650 and 1,000 ps.
+  ``ord_hit_o`` comes from the same stage 4 forwarding as ``ord_account_o``.
+- ``walker_entry_o`` (order table to walker) arrives 5,579 ps after the clock
+  in the shelf floorplan, against 700 ps.
+- ``ord_view_o`` (order table to core) is estimated at 860 ps to send and
+  1,830 ps to receive, about 1,300 ps over. It has not been measured.
+- The loop from ``mode_raddr_o`` through the core's mode read back into the
+  control block is estimated about 40 ps over, and the order table's
+  ``live_count_o`` and ``free_count_o`` into the control status registers
+  about 30 ps over. Neither has been measured.
+
+Every other pair meets its budget by the estimate, or, where the estimate is
+over, by a figure of one of its units: ``release_o`` into the execution path
+placed alone (no failing endpoint from it under the 500 ps input delay),
+``verdict_o`` into the control block placed alone (+221.9 ps) and into the
+unplaced egress (+566.1 ps, 13 cells), and ``walker_write_o`` and
+``view_raddr_o`` as given for the walker above. No pair has been timed with
+both of its units placed together, so the budgets are targets and not results.
 
 Misses
 ------

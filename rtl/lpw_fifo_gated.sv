@@ -104,8 +104,10 @@ module lpw_fifo_gated #(
   `LPW_ASSERT_STATIC(DepthPositive_A, Depth > 0)
   `LPW_ASSERT_STATIC(WidthPositive_A, Width > 0)
   `LPW_ASSERT_KNOWN(HandshakeKnown_A, {in_valid_i, out_ready_i})
-  `LPW_ASSERT(WriteOneHot_A, $onehot(write_select_q))
-  `LPW_ASSERT(ReadOneHot_A, $onehot(read_select_q))
+  `LPW_ASSERT(WriteOneHot_A,
+              (write_select_q != '0) && ((write_select_q & (write_select_q - 1'b1)) == '0))
+  `LPW_ASSERT(ReadOneHot_A,
+              (read_select_q != '0) && ((read_select_q & (read_select_q - 1'b1)) == '0))
   `LPW_ASSERT(LevelInRange_A, 32'(level_q) <= Depth)
   `LPW_ASSERT(NoOverflow_A, !push || (32'(level_q) < Depth))
   `LPW_ASSERT(NoUnderflow_A, !pop || (level_q != '0))
