@@ -641,11 +641,22 @@ figures.
      - -191.3
      - +334.4
      - 665
+   * - Hold, fast corner, internal paths
+     - +42.2
+     - +42.2
+     - 0
+   * - Hold, fast corner, paths at ports
+     - -5.8
+     - -5.8
+     - 401
 
-The failing paths are the same as with ``lpw_fifo`` queues, from the grant
-inputs into the kill barrier counters and the start queue levels (28 cells at
-worst). Among the paths the report lists, the worst endpoint in a beat queue
-has +665.3 ps, from ``sess_tready_i`` into a queue level. The report takes its endpoints at
+Like the table below, these are the rows of ``lpw_egress`` itself and of the
+ports. Another 574 failing setup endpoints lie in the start queues of the
+payload buffers (424 with ``lpw_fifo`` queues). The failing paths are the same
+as with ``lpw_fifo`` queues, from the grant inputs into the kill barrier
+counters and the start queue levels (28 cells at worst). Among the paths the
+report lists, the worst endpoint in a beat queue has +665.3 ps, from
+``sess_tready_i`` into a queue level. The report takes its endpoints at
 register data pins and macro inputs, so it does not list the enables of the
 clock gates, which are the push of the queue and its one-hot write pointer.
 
