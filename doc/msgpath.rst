@@ -195,9 +195,9 @@ every beat enters and leaves its queue in the same cycle as with ``lpw_fifo``.
 A queue of 520 bits would fill a quarter of two of the smallest 1R1W macros (32 words of 46 bits), and one macro
 per port or per lane cannot serve the eight reads or the eight writes of a cycle, so the queues stay in flops.
 ASAP7 has no flop with an enable, and after mapping a flop that holds its value needs about two cells of
-multiplexer beside it. Most of the saving therefore comes from the clock gates. We synthesized one queue of 8 beats of 65 bits in four organisations with ``make synth
-SYN_DESIGN=<fifo> SYN_PARAMS="Width 65 Depth 8"``. The two that were not kept were built in a scratch copy of
-the tree in place of ``lpw_fifo``.
+multiplexer beside it. Most of the saving therefore comes from the clock gates. We synthesized one queue of 8
+beats of 65 bits in four organisations with ``make synth SYN_DESIGN=<fifo> SYN_PARAMS="Width 65 Depth 8"``. The
+two that were not kept were built in a scratch copy of the tree in place of ``lpw_fifo``.
 
 .. list-table::
    :header-rows: 1

@@ -703,6 +703,16 @@ unbuffered reset of the lane state, and global placement took 41 minutes with
 detailed placement when these notes were written, so the egress has no placed
 figures.
 
+``make place SYN_DESIGN=lpw_egress SYN_CORES=3`` was started again on the
+netlist with ``lpw_fifo_gated`` queues. Floorplan passed after 17 minutes,
+with a core of 117,469 um2 at 40% utilization and 7,158 tie cells, and its
+timing repair ended at -17.2 ns on the unbuffered reset of the lane state, as
+before. Global placement took 28 minutes, with -499.8 ps estimated by its last
+timing-driven pass, and the resizer's design repair then inserted 74 buffers
+in 46 nets with slew violations. The run was still writing the design repair
+metrics when these notes were written, before detailed placement and timing
+repair, so the egress still has no placed timing figures.
+
 Signals between units
 ---------------------
 
