@@ -202,7 +202,7 @@ the egress registers. Both ends are now flops: the egress registers the
 credit (``rej_credit_ok_o``) and the ingress registers the grant toward the
 egress (``egress_grant_o`` and its fields) beside the op register. The
 ingress has not been placed again. The cross-unit signals that still carry
-logic on both sides are listed under cross-unit signals below.
+logic on both sides are listed under signals between units below.
 
 Execution path
 ~~~~~~~~~~~~~~
@@ -520,121 +520,6 @@ sees depends on that driver.
      - real, about 400 ps of the input delay is not there, and it still fails
        by about 900 ps
 
-Cross-unit signals
-------------------
-
-Each signal between the ingress, the egress, the walker and their neighbours
-in ``lpw_top`` is either driven by a flop of the sending unit (a FIFO head,
-which is a read multiplexer after flops, counts as one) or listed with the
-logic on both sides. The budgets share the 1,666 ps period between the sending
-logic, the wire and the receiving logic. None of the pairs has been timed with
-both units placed together, so the budgets are targets and not results.
-
-.. list-table:: Driven by a flop of the sending unit
-   :header-rows: 1
-
-   * - Signal
-     - From, to
-     - Sending end
-   * - ``egress_grant_o``, ``egress_port_o``, ``egress_queued_o``,
-       ``egress_forward_o``, ``egress_session_o``
-     - ingress to egress
-     - grant register, loaded in *G* beside the op register
-   * - ``op_valid_o``, ``op_o``
-     - ingress to execution path, order table, core
-     - op register
-   * - ``pay_valid_o``, ``pay_data_o``, ``pay_last_o``, ``pay_first_o``,
-       ``pay_queued_o``, ``pay_session_o``
-     - ingress to egress
-     - port input registers
-   * - ``rej_credit_ok_o``
-     - egress to ingress
-     - credit register, loaded from the counts of the next cycle
-   * - ``kill_event_o``, ``kill_active_o``
-     - walker to egress
-     - second kill stage
-   * - ``cancel_valid_o``, ``cancel_token_o``
-     - walker to egress
-     - walker queue heads
-   * - ``release_valid_o``, ``release_o``
-     - egress to execution path
-     - release queue head
-   * - ``late_abort_o``, ``late_abort_port_o``
-     - egress to control
-     - late-abort registers
-   * - ``set_o``, ``cancel_o``
-     - walker to order table, control
-     - set register, cancel pulse register
-   * - ``stall_limit``, ``tbl_req``
-     - control to egress, control to order table
-     - control registers
-   * - ``bank``
-     - core to ingress
-     - active bank register
-
-.. list-table:: Logic on both sides
-   :header-rows: 1
-
-   * - Signal
-     - Sending logic
-     - Receiving logic
-     - Budget (send, wire, receive)
-   * - ``audit_ok_o`` to ``audit_ok_i``
-     - audit: a 6-bit add and a compare after ``level_q`` and ``inflight_q``
-     - ingress: the arbiter's candidate mask and round-robin select into the op
-       register and the egress grant register, and ``grant_o`` back into the
-       audit's in-flight count (an increment)
-     - 300, 2 x 250, 850. The loop crosses twice. The audit keeps the grant of
-       *G* because its assertion ties each grant to the audit space of the same
-       cycle, and the audit is not among the units changed here.
-   * - ``pay_ready_o`` to ``pay_ready_i``
-     - egress: the room of the beat's own queue, the message count and the
-       late-abort admission, selected by the session of the input register (6
-       cells, +418.3 ps under both port delays when the egress was synthesized
-       alone)
-     - ingress: the port's input register enable and ``strat_tready_o``
-     - 300 in the ingress, 250 in the egress and 300 in the ingress again, with
-       two wires of 250. The loop starts and ends in the ingress port.
-   * - ``release_ready_o`` to ``release_ready_i``
-     - execution path: the report arbiter's grant of the release
-     - egress: the release queue's pop (pointer and level)
-     - 900, 300, 200
-   * - ``cancel_ready_o`` to ``cancel_ready_i``
-     - egress: lane enable and the cancel queue's room
-     - walker: the walker queue's pop
-     - 200, 300, 200
-   * - ``verdict_valid_o``, ``verdict_o``
-     - core: the verdict registers and a 2:1 select of the held verdict
-     - egress: port decode, the in-flight pop, verdict delivery to the lane,
-       the reject push and the next credit
-     - 200, 300, 1,000
-   * - ``account_killed_o``
-     - core: one 2-bit mode compare per account
-     - walker: an AND-NOT and a 32-input OR into the first kill stage, and the
-       account select of the check
-     - 150, 300, 900 (the check, see walker)
-   * - ``kill_global``, ``kill_session``
-     - ``lpw_top``: the OR of the control register and the synchronizer
-     - ingress op register, walker first kill stage and check
-     - 100, 300, 900 (the check)
-   * - ``readback``
-     - ``lpw_top``: the table command decode on control registers
-     - ingress: the readback wait register
-     - 200, 300, 200
-   * - ``view_re_o``, ``view_raddr_o``
-     - walker: the cursor pick
-     - order table: the walker view read address (see paths from input ports)
-     - 700, 400, 500
-   * - ``walker_entry``, ``walker_write``, ``walker_key``
-     - order table: walker view macro data and row select, the stage 10 write
-     - walker: the check (see paths from input ports)
-     - 700, 400, 500. The view read is the walker's tightest path and missed
-       in the shelf floorplan.
-   * - ``busy_o``, ``lane_busy_o``, ``pass_end_o``
-     - walker: ORs of cursor registers
-     - control: status and counter registers
-     - 300, 300, 300
-
 Full-size synthesis
 -------------------
 
@@ -724,7 +609,7 @@ waiting and before-kill counters and the start queues, 51 to 54 cells and
 meets setup on its internal paths, and the ingress alone meets it too, so only
 the whole-block run shows this path. The grant now reaches the egress from a
 register in the ingress, the kill event from a register in the walker and the
-reject credit from a register in the egress (see cross-unit signals below),
+reject credit from a register in the egress (see signals between units below),
 which cuts this path at both units. The full-size synthesis was not run again.
 
 Egress
@@ -1245,7 +1130,7 @@ Misses
   through registers, but neither the full-size synthesis nor the egress was
   run again, so no figure shows the repair. The audit space into the arbiter
   and the payload ready into the strategy ports still carry logic on both
-  sides (see cross-unit signals).
+  sides (see signals between units).
 - The egress has no placed figures, and the full-size netlist is of the tree
   before the 8-beat payload queues and the order-table stages.
 - The egress alone, synthesized with the registered grant, misses by 70.5 ps

@@ -73,11 +73,11 @@ module lpw_fifo_gated #(
 `ifdef LPW_ASAP7_MACROS
     logic word_clk;
 
-    ICGx1_ASAP7_75t_R u_clock_gate (
-        .CLK (clk_i),
-        .ENA (write),
-        .SE  (1'b0),
-        .GCLK(word_clk)
+    lpw_clock_gate u_clock_gate (
+        .clk_i        (clk_i),
+        .enable_i     (write),
+        .test_enable_i(1'b0),
+        .clk_o        (word_clk)
     );
 
     always_ff @(posedge word_clk) begin
