@@ -1,0 +1,28 @@
+[tasks]
+prove
+bmc
+
+[options]
+prove: mode prove
+prove: depth 12
+bmc: mode bmc
+bmc: depth 24
+multiclock off
+
+[engines]
+prove: smtbmc yices
+bmc: smtbmc yices
+
+[script]
+read_slang --no-synthesis-define -DFORMAL -I rtl rtl/lpw_pkg.sv rtl/lpw_ram_1r1w.sv rtl/lpw_exposure_rams.sv rtl/lpw_exposure_store.sv lpw_exposure_check.sv lpw_exposure_fv.sv --top lpw_exposure_fv
+prep -top lpw_exposure_fv
+
+[files]
+rtl/lpw_assert.svh rtl/lpw_assert.svh
+rtl/lpw_ram_shape.svh rtl/lpw_ram_shape.svh
+rtl/lpw_pkg.sv rtl/lpw_pkg.sv
+rtl/lpw_ram_1r1w.sv rtl/lpw_ram_1r1w.sv
+rtl/lpw_exposure_rams.sv rtl/lpw_exposure_rams.sv
+rtl/lpw_exposure_store.sv rtl/lpw_exposure_store.sv
+lpw_exposure_check.sv dv/formal/exposure/lpw_exposure_check.sv
+lpw_exposure_fv.sv dv/formal/exposure/lpw_exposure_fv.sv

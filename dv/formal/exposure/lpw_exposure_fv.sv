@@ -1,0 +1,391 @@
+// Formal environment of the exposure store with free order, report and readback ops.
+`include "lpw_assert.svh"
+
+module lpw_exposure_fv #(
+  parameter  int unsigned NumAccounts = 4,
+  parameter  int unsigned PosSets     = 4,
+  parameter  int unsigned NumInst     = 4,
+  localparam int unsigned SetAW       = (PosSets > 1) ? $clog2(PosSets) : 1,
+  localparam int unsigned AcctAW      = (NumAccounts > 1) ? $clog2(NumAccounts) : 1,
+  localparam int unsigned InstAW      = $clog2(NumInst)
+) (
+  input logic                          clk_i,
+  // order op, read cycle
+  input logic                          ord_valid_i,
+  input lpw_pkg::msg_kind_e            ord_kind_i,
+  input logic                          ord_known_i,
+  input logic [            AcctAW-1:0] ord_account_i,
+  input logic [            InstAW-1:0] ord_inst_i,
+  input logic [             SetAW-1:0] ord_rec_set_i,
+  input logic [  lpw_pkg::PosWayW-1:0] ord_rec_way_i,
+  // order op, cycle 1
+  input logic                          ord_live_i,
+  input logic                          ord_side_i,
+  input logic [     lpw_pkg::QtyW-1:0] ord_dq_i,
+  input logic [                  31:0] ord_dn_lo_i,
+  input logic [                  31:0] ord_own_lim_lo_i,
+  input logic [                  31:0] ord_credit_lim_lo_i,
+  input logic [                  31:0] ord_firm_lim_lo_i,
+  // order op, cycle 2
+  input logic [                  31:0] ord_dn_hi_i,
+  input logic [                  31:0] ord_own_lim_hi_i,
+  input logic [                  31:0] ord_credit_lim_hi_i,
+  input logic [                  31:0] ord_firm_lim_hi_i,
+  input logic                          ord_pass_i,
+  input logic                          ord_waive_i,
+  input logic                          rate_sess_fail_i,
+  input logic                          rate_acct_fail_i,
+  input logic                          rate_acct_move_i,
+  input logic [    lpw_pkg::TimeW-1:0] rate_acct_tat_i,
+  // report op
+  input logic                          rpt_valid_i,
+  input logic                          rpt_live_i,
+  input logic                          rpt_unexpected_i,
+  input logic [            AcctAW-1:0] rpt_account_i,
+  input logic [             SetAW-1:0] rpt_set_i,
+  input logic [  lpw_pkg::PosWayW-1:0] rpt_way_i,
+  input logic                          rpt_side_i,
+  input lpw_pkg::rpt_amount_t          rpt_amount_i,
+  // readback
+  input logic                          tbl_valid_i,
+  input logic                          tbl_write_i,
+  input logic [                   1:0] tbl_select_i,
+  input logic [                  15:0] tbl_index_i
+);
+
+  import lpw_pkg::*;
+
+  localparam int unsigned SweepCycles = (NumAccounts > PosSets) ? NumAccounts : PosSets;
+
+  // RESET, INIT SWEEP AND PHASE
+  // Reset is asserted in the first cycle only, and the sweep and phase follow
+  // the top level.
+  logic        first_q = 1'b1;
+  logic        rst_ni;
+  logic        init_q;
+  logic [11:0] init_addr_q;
+  logic        phase_q;
+
+  always_ff @(posedge clk_i) first_q <= 1'b0;
+  assign rst_ni = !first_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      init_q      <= 1'b1;
+      init_addr_q <= '0;
+      phase_q     <= 1'b0;
+    end else begin
+      if (init_q) begin
+        init_addr_q <= init_addr_q + 12'd1;
+        if (init_addr_q == 12'(SweepCycles - 1)) init_q <= 1'b0;
+      end
+      phase_q <= !init_q && !phase_q;
+    end
+  end
+
+  // INSTRUMENTS AND POSITION SETS
+  // Instrument IDs and the set of each (account, instrument) are free but fixed
+  // for the run, so every hash and every ID pattern is covered.
+  logic [InstIdW-1:0] inst_id_q  [NumInst];
+  logic [  SetAW-1:0] set_map_q  [NumAccounts][NumInst];
+
+  always_ff @(posedge clk_i) begin
+    inst_id_q <= inst_id_q;
+    set_map_q <= set_map_q;
+  end
+
+  for (genvar i = 0; i < NumInst; i++) begin : g_inst
+    for (genvar j = 0; j < i; j++) begin : g_pair
+      `LPW_ASSUME_AT(InstDistinct_M, inst_id_q[i] != inst_id_q[j], clk_i, 1'b1)
+    end
+  end
+
+  // ORDER OP
+  // The fields follow the core's order checks: the tag is (account, instrument),
+  // a new order's set is the hash of its tag and a replace or cancel carries the
+  // set and way of its record.
+  logic                 ord_rd_valid;
+  logic                 is_new;
+  logic                 is_replace;
+  logic [AccountW-1:0]  rd_account;
+  position_tag_t        rd_tag;
+  logic [ PosSetW-1:0]  rd_set;
+
+  assign ord_rd_valid = ord_valid_i && !init_q && !phase_q;
+  assign is_new       = ord_kind_i == KIND_NEW;
+  assign is_replace   = ord_kind_i == KIND_REPLACE;
+  assign rd_account   = ord_known_i ? AccountW'(ord_account_i) : '0;
+  assign rd_tag       = '{account: rd_account, instrument: inst_id_q[ord_inst_i]};
+  assign rd_set       = PosSetW'(is_new ? set_map_q[ord_account_i][ord_inst_i] : ord_rec_set_i);
+
+  // kind and account of the orders in cycles 1 and 2
+  logic          c1_order_q;
+  msg_kind_e     c1_kind_q;
+  logic          c1_known_q;
+  logic          c2_order_q;
+  msg_kind_e     c2_kind_q;
+  logic          ord_acct;
+  logic          ord_apply;
+  logic          ord_use_d0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      c1_order_q <= 1'b0;
+      c1_kind_q  <= KIND_INVALID;
+      c1_known_q <= 1'b0;
+      c2_order_q <= 1'b0;
+      c2_kind_q  <= KIND_INVALID;
+    end else begin
+      c1_order_q <= ord_rd_valid;
+      c1_kind_q  <= ord_kind_i;
+      c1_known_q <= ord_known_i;
+      c2_order_q <= c1_order_q;
+      c2_kind_q  <= c1_kind_q;
+    end
+  end
+
+  // A new order's account comes from the session configuration and cannot be
+  // lost after G+4. A cancel or replace loses it when its record closed.
+  assign ord_acct   = c1_known_q && (c1_kind_q == KIND_NEW || ord_live_i);
+  assign ord_apply  = ord_acct && (c1_kind_q == KIND_NEW || c1_kind_q == KIND_REPLACE);
+  assign ord_use_d0 = c2_kind_q == KIND_REPLACE && ord_dn_hi_i[31];
+
+  // The credit delta of a new order is its notional, below 2^63
+  `LPW_ASSUME_AT(NewDeltaPositive_M, !(c2_order_q && c2_kind_q == KIND_NEW) || !ord_dn_hi_i[31],
+                 clk_i, rst_ni)
+
+  // REPORT OP
+  logic        rpt_effect_valid;
+  rpt_effect_t rpt_effect;
+
+  assign rpt_effect_valid = rpt_valid_i && !init_q && phase_q;
+
+  always_comb begin
+    rpt_effect            = '0;
+    rpt_effect.live       = rpt_live_i;
+    rpt_effect.unexpected = rpt_unexpected_i;
+    rpt_effect.account    = AccountW'(rpt_account_i);
+    rpt_effect.pos_set    = PosSetW'(rpt_set_i);
+    rpt_effect.pos_way    = rpt_way_i;
+    rpt_effect.side       = rpt_side_i;
+  end
+
+  // READBACK
+  // The control block holds one command at a time and sends none during the sweep.
+  logic     rb_busy;
+  logic     tbl_req_valid;
+  tbl_req_t tbl_req;
+  tbl_id_e  tbl_table;
+
+  always_comb begin
+    case (tbl_select_i)
+      2'd0: tbl_table = TBL_POSITION;
+      2'd1: tbl_table = TBL_ACCOUNT_ST;
+      2'd2: tbl_table = TBL_FIRM_ST;
+      default: tbl_table = TBL_SESSION_ST;
+    endcase
+  end
+
+  assign tbl_req_valid = tbl_valid_i && !init_q && !rb_busy;
+
+  always_comb begin
+    tbl_req          = '0;
+    tbl_req.write    = tbl_write_i;
+    tbl_req.table_id = tbl_table;
+    tbl_req.index    = tbl_index_i;
+  end
+
+  // STORE
+  logic                                   rate_valid;
+  logic [TimeW-1:0]                       rate_acct_tat_o;
+  logic                                   ord_accept_next;
+  logic                                   ord_res_valid;
+  logic                                   ord_accept;
+  logic                                   ord_set_full;
+  logic                                   ord_overflow;
+  logic                                   ord_pos_limit;
+  logic                                   ord_credit_limit;
+  logic                                   ord_firm_limit;
+  logic                                   ord_rate_session;
+  logic                                   ord_rate_account;
+  logic [PosSetW-1:0]                     ord_pos_set;
+  logic [PosWayW-1:0]                     ord_pos_way;
+  logic [  WordW-2:0]                     ord_credit_used;
+  logic                                   tbl_rsp_valid;
+  tbl_rsp_t                               tbl_rsp;
+  logic                                   saturation;
+  logic                                   position_free;
+
+  assign rate_valid = c2_order_q;
+
+  lpw_exposure_store #(
+    .NumAccounts(NumAccounts),
+    .PosSets    (PosSets)
+  ) u_store (
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .init_i             (init_q),
+    .init_addr_i        (init_addr_q),
+    .phase_i            (phase_q),
+    .ord_rd_valid_i     (ord_rd_valid),
+    .ord_rd_new_i       (is_new),
+    .ord_rd_pos_i       (ord_known_i && (is_new || is_replace)),
+    .ord_rd_set_i       (rd_set),
+    .ord_rd_way_i       (ord_rec_way_i),
+    .ord_rd_tag_i       (rd_tag),
+    .ord_rd_acct_i      (ord_known_i),
+    .ord_rd_account_i   (rd_account),
+    .ord_acct_i         (ord_acct),
+    .ord_apply_i        (ord_apply),
+    .ord_side_i         (ord_side_i),
+    .ord_dq_i           (ord_dq_i),
+    .ord_dn_lo_i        (ord_dn_lo_i),
+    .ord_own_lim_lo_i   (ord_own_lim_lo_i),
+    .ord_credit_lim_lo_i(ord_credit_lim_lo_i),
+    .ord_firm_lim_lo_i  (ord_firm_lim_lo_i),
+    .ord_dn_hi_i        (ord_dn_hi_i),
+    .ord_use_d0_i       (ord_use_d0),
+    .ord_own_lim_hi_i   (ord_own_lim_hi_i),
+    .ord_credit_lim_hi_i(ord_credit_lim_hi_i),
+    .ord_firm_lim_hi_i  (ord_firm_lim_hi_i),
+    .ord_pass_i         (ord_pass_i),
+    .ord_waive_i        (ord_waive_i),
+    .rate_acct_tat_o    (rate_acct_tat_o),
+    .rate_valid_i       (rate_valid),
+    .rate_sess_fail_i   (rate_sess_fail_i),
+    .rate_acct_fail_i   (rate_acct_fail_i),
+    .rate_acct_move_i   (rate_acct_move_i),
+    .rate_acct_tat_i    (rate_acct_tat_i),
+    .rate_sess_tat_i    ('0),
+    .ord_accept_next_o  (ord_accept_next),
+    .ord_res_valid_o    (ord_res_valid),
+    .ord_accept_o       (ord_accept),
+    .ord_set_full_o     (ord_set_full),
+    .ord_overflow_o     (ord_overflow),
+    .ord_pos_limit_o    (ord_pos_limit),
+    .ord_credit_limit_o (ord_credit_limit),
+    .ord_firm_limit_o   (ord_firm_limit),
+    .ord_rate_session_o (ord_rate_session),
+    .ord_rate_account_o (ord_rate_account),
+    .ord_pos_set_o      (ord_pos_set),
+    .ord_pos_way_o      (ord_pos_way),
+    .ord_credit_used_o  (ord_credit_used),
+    .rpt_effect_valid_i (rpt_effect_valid),
+    .rpt_effect_i       (rpt_effect),
+    .rpt_amount_i       (rpt_amount_i),
+    .tbl_req_valid_i    (tbl_req_valid),
+    .tbl_req_i          (tbl_req),
+    .tbl_rsp_valid_o    (tbl_rsp_valid),
+    .tbl_rsp_o          (tbl_rsp),
+    .saturation_o       (saturation),
+    .position_free_o    (position_free)
+  );
+
+  // SHADOW
+  // The RAM arrays, the firm register and the RAM write ports are taken by
+  // hierarchical reference.
+  localparam int unsigned TagSetW = PosWays + PosWays * $bits(position_tag_t);
+  localparam int unsigned StateSetW = PosWays * $bits(position_state_t);
+
+  logic [  TagSetW-1:0] tag_mem  [PosSets];
+  logic [StateSetW-1:0] state_mem[PosSets];
+  logic [        127:0] acct_mem [NumAccounts];
+  logic                 report_target_ok;
+  logic                 replace_target_ok;
+  logic                 new_count_ok;
+
+  for (genvar s = 0; s < PosSets; s++) begin : g_set_mem
+    assign tag_mem[s]   = u_store.u_rams.u_tag_ram.g_flops.mem_q[s];
+    assign state_mem[s] = u_store.u_rams.u_state_ram.g_flops.mem_q[s];
+  end
+
+  for (genvar a = 0; a < NumAccounts; a++) begin : g_acct_mem
+    assign acct_mem[a] = u_store.u_rams.u_acct_ram.g_flops.mem_q[a];
+  end
+
+  lpw_exposure_check #(
+    .NumAccounts(NumAccounts),
+    .PosSets    (PosSets)
+  ) u_check (
+    .clk_i               (clk_i),
+    .rst_ni              (rst_ni),
+    .init_i              (init_q),
+    .ord_rd_valid_i      (ord_rd_valid),
+    .ord_rd_new_i        (is_new),
+    .ord_rd_pos_i        (ord_known_i && (is_new || is_replace)),
+    .ord_rd_set_i        (rd_set),
+    .ord_rd_way_i        (ord_rec_way_i),
+    .ord_rd_tag_i        (rd_tag),
+    .ord_rd_acct_i       (ord_known_i),
+    .ord_rd_account_i    (rd_account),
+    .ord_acct_i          (ord_acct),
+    .ord_apply_i         (ord_apply),
+    .ord_side_i          (ord_side_i),
+    .ord_dq_i            (ord_dq_i),
+    .ord_dn_lo_i         (ord_dn_lo_i),
+    .ord_own_lim_lo_i    (ord_own_lim_lo_i),
+    .ord_credit_lim_lo_i (ord_credit_lim_lo_i),
+    .ord_firm_lim_lo_i   (ord_firm_lim_lo_i),
+    .ord_dn_hi_i         (ord_dn_hi_i),
+    .ord_use_d0_i        (ord_use_d0),
+    .ord_own_lim_hi_i    (ord_own_lim_hi_i),
+    .ord_credit_lim_hi_i (ord_credit_lim_hi_i),
+    .ord_firm_lim_hi_i   (ord_firm_lim_hi_i),
+    .ord_pass_i          (ord_pass_i),
+    .ord_waive_i         (ord_waive_i),
+    .rate_sess_fail_i    (rate_sess_fail_i),
+    .rate_acct_fail_i    (rate_acct_fail_i),
+    .rate_acct_move_i    (rate_acct_move_i),
+    .rate_acct_tat_i     (rate_acct_tat_i),
+    .rpt_effect_valid_i  (rpt_effect_valid),
+    .rpt_effect_i        (rpt_effect),
+    .rpt_amount_i        (rpt_amount_i),
+    .tbl_req_valid_i     (tbl_req_valid),
+    .tbl_req_i           (tbl_req),
+    .rate_acct_tat_o_i   (rate_acct_tat_o),
+    .ord_accept_next_o_i (ord_accept_next),
+    .ord_res_valid_o_i   (ord_res_valid),
+    .ord_accept_o_i      (ord_accept),
+    .ord_set_full_o_i    (ord_set_full),
+    .ord_overflow_o_i    (ord_overflow),
+    .ord_pos_limit_o_i   (ord_pos_limit),
+    .ord_credit_limit_o_i(ord_credit_limit),
+    .ord_firm_limit_o_i  (ord_firm_limit),
+    .ord_rate_session_o_i(ord_rate_session),
+    .ord_rate_account_o_i(ord_rate_account),
+    .ord_pos_set_o_i     (ord_pos_set),
+    .ord_pos_way_o_i     (ord_pos_way),
+    .ord_credit_used_o_i (ord_credit_used),
+    .tbl_rsp_valid_o_i   (tbl_rsp_valid),
+    .tbl_rsp_o_i         (tbl_rsp),
+    .saturation_o_i      (saturation),
+    .position_free_o_i   (position_free),
+    .tag_mem_i           (tag_mem),
+    .state_mem_i         (state_mem),
+    .acct_mem_i          (acct_mem),
+    .firm_reg_i          (u_store.u_rams.firm_q),
+    .pos_we_i            (u_store.u_rams.pos_we_i),
+    .pos_waddr_i         (u_store.u_rams.pos_waddr_i),
+    .tag_wdata_i         (u_store.u_rams.tag_wdata_i),
+    .state_wdata_i       (u_store.u_rams.state_wdata_i),
+    .acct_we_i           (u_store.u_rams.acct_we_i),
+    .acct_waddr_i        (u_store.u_rams.acct_waddr_i),
+    .acct_wdata_i        (u_store.u_rams.acct_wdata_i),
+    .firm_we_i           (u_store.u_rams.firm_we_i),
+    .firm_wdata_i        (u_store.u_rams.firm_wdata_i),
+    .report_target_ok_o  (report_target_ok),
+    .replace_target_ok_o (replace_target_ok),
+    .new_count_ok_o      (new_count_ok),
+    .rb_busy_o           (rb_busy)
+  );
+
+  // ENVIRONMENT AT SERIALIZER CYCLE 2
+  // A report acts on a live order, whose position stays allocated with its
+  // account and counts it. A replace passes only while its order is live on
+  // the position of its record, with the same instrument. No position holds
+  // more live orders than there are records.
+  `LPW_ASSUME_AT(ReportTarget_M, report_target_ok, clk_i, rst_ni)
+  `LPW_ASSUME_AT(ReplaceTarget_M, replace_target_ok, clk_i, rst_ni)
+  `LPW_ASSUME_AT(LiveCount_M, new_count_ok, clk_i, rst_ni)
+
+endmodule
