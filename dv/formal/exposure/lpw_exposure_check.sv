@@ -4,6 +4,7 @@
 module lpw_exposure_check #(
   parameter  int unsigned NumAccounts = 4,
   parameter  int unsigned PosSets     = 4,
+  parameter  bit          EnvChecks   = 1'b0,  // assert the environment conditions instead of leaving them to the caller
   localparam int unsigned SetAW       = (PosSets > 1) ? $clog2(PosSets) : 1,
   localparam int unsigned AcctAW      = (NumAccounts > 1) ? $clog2(NumAccounts) : 1,
   localparam int unsigned PosWays     = lpw_pkg::PosWays,
@@ -461,6 +462,17 @@ module lpw_exposure_check #(
   assign new_count_ok_o = !(c2_q.kind == OP_ORD && c2_q.is_new && ord_pass_i && hit) ||
                           old_state[hit_way].live != '1;
   assign rb_busy_o = rb_out_q;
+
+  if (EnvChecks) begin : g_env
+    `LPW_ASSERT(EnvReportTarget_A, report_target_ok_o)
+    `LPW_ASSERT(EnvReplaceTarget_A, replace_target_ok_o)
+    `LPW_ASSERT(EnvLiveCount_A, new_count_ok_o)
+    `LPW_ASSERT(EnvOneReadback_A, !(tbl_req_valid_i && rb_own && rb_out_q))
+    `LPW_ASSERT_IMPL(EnvNewAccount_A, c1_q.kind == OP_ORD && c1_q.is_new, ord_acct_i == c1_q.acct)
+    `LPW_ASSERT_IMPL(EnvCreditSign_A, c2_q.kind == OP_ORD && c2_q.apply,
+                     ord_use_d0_i == (!c2_q.is_new && ord_dn_hi_i[31]) &&
+                     !(c2_q.is_new && ord_dn_hi_i[31]))
+  end
 
   // REGISTERS
   result_t e1_q;

@@ -7,7 +7,10 @@ module lpw_exposure_fv #(
   parameter  int unsigned NumInst     = 4,
   localparam int unsigned SetAW       = (PosSets > 1) ? $clog2(PosSets) : 1,
   localparam int unsigned AcctAW      = (NumAccounts > 1) ? $clog2(NumAccounts) : 1,
-  localparam int unsigned InstAW      = $clog2(NumInst)
+  localparam int unsigned InstAW      = $clog2(NumInst),
+  localparam int unsigned QtyShapeW   = 5,
+  localparam int unsigned LoShapeW    = 5,
+  localparam int unsigned HiShapeW    = 3
 ) (
   input logic                          clk_i,
   // order op, read cycle
@@ -21,16 +24,16 @@ module lpw_exposure_fv #(
   // order op, cycle 1
   input logic                          ord_live_i,
   input logic                          ord_side_i,
-  input logic [     lpw_pkg::QtyW-1:0] ord_dq_i,
-  input logic [                  31:0] ord_dn_lo_i,
-  input logic [                  31:0] ord_own_lim_lo_i,
-  input logic [                  31:0] ord_credit_lim_lo_i,
-  input logic [                  31:0] ord_firm_lim_lo_i,
+  input logic [         QtyShapeW-1:0] ord_dq_i,
+  input logic [          LoShapeW-1:0] ord_dn_lo_i,
+  input logic [          LoShapeW-1:0] ord_own_lim_lo_i,
+  input logic [          LoShapeW-1:0] ord_credit_lim_lo_i,
+  input logic [          LoShapeW-1:0] ord_firm_lim_lo_i,
   // order op, cycle 2
-  input logic [                  31:0] ord_dn_hi_i,
-  input logic [                  31:0] ord_own_lim_hi_i,
-  input logic [                  31:0] ord_credit_lim_hi_i,
-  input logic [                  31:0] ord_firm_lim_hi_i,
+  input logic [          HiShapeW-1:0] ord_dn_hi_i,
+  input logic [          HiShapeW-1:0] ord_own_lim_hi_i,
+  input logic [          HiShapeW-1:0] ord_credit_lim_hi_i,
+  input logic [          HiShapeW-1:0] ord_firm_lim_hi_i,
   input logic                          ord_pass_i,
   input logic                          ord_waive_i,
   input logic                          rate_sess_fail_i,
@@ -45,7 +48,11 @@ module lpw_exposure_fv #(
   input logic [             SetAW-1:0] rpt_set_i,
   input logic [  lpw_pkg::PosWayW-1:0] rpt_way_i,
   input logic                          rpt_side_i,
-  input lpw_pkg::rpt_amount_t          rpt_amount_i,
+  input logic                          rpt_ends_i,
+  input logic [         QtyShapeW-1:0] rpt_own_dec_i,
+  input logic [         QtyShapeW-1:0] rpt_other_dec_i,
+  input logic [          HiShapeW-1:0] rpt_credit_dec_hi_i,
+  input logic [          LoShapeW-1:0] rpt_credit_dec_lo_i,
   // readback
   input logic                          tbl_valid_i,
   input logic                          tbl_write_i,
@@ -100,6 +107,39 @@ module lpw_exposure_fv #(
     end
   end
 
+  // DATA VALUES
+  // Each free 32-bit half is built from a few free bits: the top bit, one run
+  // through the middle and the low bits (the low half also frees bit 31). A run
+  // of equal bits passes or stops a carry as a wider value would, so carries
+  // into and out of each half, the sign, 2^63 - 1 and -2^63 can all be formed.
+  // Full 64-bit values made the solver too slow past a depth of 12.
+  function automatic logic [31:0] lo_half(input logic [LoShapeW-1:0] f);
+    return {f[4], {28{f[3]}}, f[2:0]};
+  endfunction
+
+  function automatic logic [31:0] hi_half(input logic [HiShapeW-1:0] f);
+    return {f[2], {30{f[1]}}, f[0]};
+  endfunction
+
+  function automatic logic [QtyW-1:0] qty(input logic [QtyShapeW-1:0] f);
+    return {f[4], {28{f[3]}}, f[2:0]};
+  endfunction
+
+  logic [QtyW-1:0] ord_dq;
+  logic [    31:0] ord_dn_hi;
+  rpt_amount_t     rpt_amount;
+
+  assign ord_dq    = qty(ord_dq_i);
+  assign ord_dn_hi = hi_half(ord_dn_hi_i);
+
+  always_comb begin
+    rpt_amount            = '0;
+    rpt_amount.ends       = rpt_ends_i;
+    rpt_amount.own_dec    = qty(rpt_own_dec_i);
+    rpt_amount.other_dec  = qty(rpt_other_dec_i);
+    rpt_amount.credit_dec = {hi_half(rpt_credit_dec_hi_i), lo_half(rpt_credit_dec_lo_i)};
+  end
+
   // ORDER OP
   // The fields follow the core's order checks: the tag is (account, instrument),
   // a new order's set is the hash of its tag and a replace or cancel carries the
@@ -148,10 +188,10 @@ module lpw_exposure_fv #(
   // lost after G+4. A cancel or replace loses it when its record closed.
   assign ord_acct   = c1_known_q && (c1_kind_q == KIND_NEW || ord_live_i);
   assign ord_apply  = ord_acct && (c1_kind_q == KIND_NEW || c1_kind_q == KIND_REPLACE);
-  assign ord_use_d0 = c2_kind_q == KIND_REPLACE && ord_dn_hi_i[31];
+  assign ord_use_d0 = c2_kind_q == KIND_REPLACE && ord_dn_hi[31];
 
   // The credit delta of a new order is its notional, below 2^63
-  `LPW_ASSUME_AT(NewDeltaPositive_M, !(c2_order_q && c2_kind_q == KIND_NEW) || !ord_dn_hi_i[31],
+  `LPW_ASSUME_AT(NewDeltaPositive_M, !(c2_order_q && c2_kind_q == KIND_NEW) || !ord_dn_hi[31],
                  clk_i, rst_ni)
 
   // REPORT OP
@@ -238,16 +278,16 @@ module lpw_exposure_fv #(
     .ord_acct_i         (ord_acct),
     .ord_apply_i        (ord_apply),
     .ord_side_i         (ord_side_i),
-    .ord_dq_i           (ord_dq_i),
-    .ord_dn_lo_i        (ord_dn_lo_i),
-    .ord_own_lim_lo_i   (ord_own_lim_lo_i),
-    .ord_credit_lim_lo_i(ord_credit_lim_lo_i),
-    .ord_firm_lim_lo_i  (ord_firm_lim_lo_i),
-    .ord_dn_hi_i        (ord_dn_hi_i),
+    .ord_dq_i           (ord_dq),
+    .ord_dn_lo_i        (lo_half(ord_dn_lo_i)),
+    .ord_own_lim_lo_i   (lo_half(ord_own_lim_lo_i)),
+    .ord_credit_lim_lo_i(lo_half(ord_credit_lim_lo_i)),
+    .ord_firm_lim_lo_i  (lo_half(ord_firm_lim_lo_i)),
+    .ord_dn_hi_i        (ord_dn_hi),
     .ord_use_d0_i       (ord_use_d0),
-    .ord_own_lim_hi_i   (ord_own_lim_hi_i),
-    .ord_credit_lim_hi_i(ord_credit_lim_hi_i),
-    .ord_firm_lim_hi_i  (ord_firm_lim_hi_i),
+    .ord_own_lim_hi_i   (hi_half(ord_own_lim_hi_i)),
+    .ord_credit_lim_hi_i(hi_half(ord_credit_lim_hi_i)),
+    .ord_firm_lim_hi_i  (hi_half(ord_firm_lim_hi_i)),
     .ord_pass_i         (ord_pass_i),
     .ord_waive_i        (ord_waive_i),
     .rate_acct_tat_o    (rate_acct_tat_o),
@@ -272,7 +312,7 @@ module lpw_exposure_fv #(
     .ord_credit_used_o  (ord_credit_used),
     .rpt_effect_valid_i (rpt_effect_valid),
     .rpt_effect_i       (rpt_effect),
-    .rpt_amount_i       (rpt_amount_i),
+    .rpt_amount_i       (rpt_amount),
     .tbl_req_valid_i    (tbl_req_valid),
     .tbl_req_i          (tbl_req),
     .tbl_rsp_valid_o    (tbl_rsp_valid),
@@ -321,16 +361,16 @@ module lpw_exposure_fv #(
     .ord_acct_i          (ord_acct),
     .ord_apply_i         (ord_apply),
     .ord_side_i          (ord_side_i),
-    .ord_dq_i            (ord_dq_i),
-    .ord_dn_lo_i         (ord_dn_lo_i),
-    .ord_own_lim_lo_i    (ord_own_lim_lo_i),
-    .ord_credit_lim_lo_i (ord_credit_lim_lo_i),
-    .ord_firm_lim_lo_i   (ord_firm_lim_lo_i),
-    .ord_dn_hi_i         (ord_dn_hi_i),
+    .ord_dq_i            (ord_dq),
+    .ord_dn_lo_i         (lo_half(ord_dn_lo_i)),
+    .ord_own_lim_lo_i    (lo_half(ord_own_lim_lo_i)),
+    .ord_credit_lim_lo_i (lo_half(ord_credit_lim_lo_i)),
+    .ord_firm_lim_lo_i   (lo_half(ord_firm_lim_lo_i)),
+    .ord_dn_hi_i         (ord_dn_hi),
     .ord_use_d0_i        (ord_use_d0),
-    .ord_own_lim_hi_i    (ord_own_lim_hi_i),
-    .ord_credit_lim_hi_i (ord_credit_lim_hi_i),
-    .ord_firm_lim_hi_i   (ord_firm_lim_hi_i),
+    .ord_own_lim_hi_i    (hi_half(ord_own_lim_hi_i)),
+    .ord_credit_lim_hi_i (hi_half(ord_credit_lim_hi_i)),
+    .ord_firm_lim_hi_i   (hi_half(ord_firm_lim_hi_i)),
     .ord_pass_i          (ord_pass_i),
     .ord_waive_i         (ord_waive_i),
     .rate_sess_fail_i    (rate_sess_fail_i),
@@ -339,7 +379,7 @@ module lpw_exposure_fv #(
     .rate_acct_tat_i     (rate_acct_tat_i),
     .rpt_effect_valid_i  (rpt_effect_valid),
     .rpt_effect_i        (rpt_effect),
-    .rpt_amount_i        (rpt_amount_i),
+    .rpt_amount_i        (rpt_amount),
     .tbl_req_valid_i     (tbl_req_valid),
     .tbl_req_i           (tbl_req),
     .rate_acct_tat_o_i   (rate_acct_tat_o),
