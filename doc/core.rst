@@ -491,7 +491,10 @@ every run, every table response must answer a request from the first cycle
 after reset, and every test also fails if the case it is named after never
 occurred. All nine tests pass with the seeds in ``dv/unit/core/tests.mk``. Two
 faults planted by hand in a copy of the serializer (the W3 forwarding path
-removed, and the outcome of the op ahead ignored) were both caught.
+removed, and the outcome of the op ahead ignored) were both caught. Every core
+test also binds ``lpw_exposure_check``, the shadow of the exposure proof (see
+the test plan), into the store, which checks the results of every op and every
+state word against its shadow.
 
 .. list-table::
    :header-rows: 1

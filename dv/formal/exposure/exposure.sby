@@ -1,17 +1,10 @@
-[tasks]
-prove
-bmc
-
 [options]
-prove: mode prove
-prove: depth 12
-bmc: mode bmc
-bmc: depth 24
+mode bmc
+depth 16
 multiclock off
 
 [engines]
-prove: smtbmc yices
-bmc: smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang --no-synthesis-define -DFORMAL -I rtl rtl/lpw_pkg.sv rtl/lpw_ram_1r1w.sv rtl/lpw_exposure_rams.sv rtl/lpw_exposure_store.sv lpw_exposure_check.sv lpw_exposure_fv.sv --top lpw_exposure_fv

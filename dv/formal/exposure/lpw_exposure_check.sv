@@ -445,18 +445,20 @@ module lpw_exposure_check #(
 
   // ENVIRONMENT CONDITIONS
   // The order table sends a report only for a live order whose new order is at
-  // least three slots ahead, so its position is valid with its account when the
-  // report reads it, and the order is counted there until the report ends it.
+  // least three slots ahead. Its position is valid with its account when the
+  // report reads it and stays so, counting the order, until the report applies.
   // A replace passes only while its order is live on the position of its record.
-  tag_set_t   rd_tags;
+  tag_set_t rd_tags;
 
-  assign rd_tags  = sh_tags_q[rd.set];
+  assign rd_tags = sh_tags_q[rd.set];
 
   assign report_target_ok_o = (rd.kind != OP_RPT ||
                                (rd_tags.valid[rd.way] &&
                                 rd_tags.tag[rd.way].account == AccountW'(rd.account))) &&
-                              (c2_q.kind != OP_RPT || !c2_q.amount.ends ||
-                               old_state[c2_q.way].live != '0);
+                              (c2_q.kind != OP_RPT ||
+                               (old_tags.valid[c2_q.way] &&
+                                old_tags.tag[c2_q.way].account == AccountW'(c2_q.account) &&
+                                old_state[c2_q.way].live != '0));
   assign replace_target_ok_o = !(c2_q.kind == OP_ORD && !c2_q.is_new && c2_q.pos && ord_pass_i) ||
                                (old_tags.valid[c2_q.way] && old_tags.tag[c2_q.way] == c2_q.tag);
   assign new_count_ok_o = !(c2_q.kind == OP_ORD && c2_q.is_new && ord_pass_i && hit) ||

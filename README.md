@@ -87,3 +87,4 @@ Each figure names the target that measured it.
 - A readback's value under load is not predicted by the model, only its bound; values are checked at quiet points.
 - The Murphi models cover the order life and serializer of the earlier RTL. The walker, the rate limiter, the feed and the egress queues are not model-checked. `make model` was rerun on the current tree and both models pass.
 - Formal proofs (SymbiYosys) and the coverage target are not in CI yet.
+- The exposure forwarding proof (`dv/formal/exposure`) fails. A `POSITION` readback that takes the report cycle right behind a new order allocating that same way gives the next order on the position a stale low half of its own word. That order is checked against, and writes, a position that has lost the first order's quantity. See the exposure forwarding proof in `doc/test_plan.rst`.
