@@ -445,12 +445,13 @@ module lpw_exposure_check #(
 
   // ENVIRONMENT CONDITIONS
   // The order table sends a report only for a live order whose new order is at
-  // least three slots ahead. Its position is valid with its account when the
-  // report reads it and stays so, counting the order, until the report applies.
-  // A replace passes only while its order is live on the position of its record.
+  // least three slots ahead. Its position is valid with its account once the ops
+  // ahead of its read have applied, and stays so, counting the order, until the
+  // report applies. A replace passes only while its order is live on the
+  // position of its record.
   tag_set_t rd_tags;
 
-  assign rd_tags = sh_tags_q[rd.set];
+  assign rd_tags = sh_tags_d[rd.set];
 
   assign report_target_ok_o = (rd.kind != OP_RPT ||
                                (rd_tags.valid[rd.way] &&
