@@ -697,6 +697,128 @@ has a cancel pending.
        are printed and must stay within 36,000.
      - R4, S4, V1
 
+Formal
+------
+
+Exposure forwarding
+~~~~~~~~~~~~~~~~~~~
+
+``dv/formal/exposure`` proves the serializer of the exposure store with SymbiYosys. ``lpw_exposure_fv`` drives
+``lpw_exposure_store`` with free ops and ``lpw_exposure_check`` keeps a shadow of every state word. The shadow
+applies each op alone, in serialization order, by the rules of the specification and of the risk core, with
+exact integer sums:
+
+* an accepted order adds its deltas to its own word, credit used and firm used all together, and a rejected one
+  changes nothing,
+* the order is rejected when its position set is full, when a sum passes 2\ :sup:`63` - 1 (OVERFLOW), on a
+  session rate failure, or, outside monitor mode, on a limit or account rate failure,
+* a new order hits the valid way with its tag, or takes the lowest free way, and an accepted order leaves its
+  way valid with its tag,
+* a report always subtracts, saturating at -2\ :sup:`63`, and frees its way when live, long and short are all
+  zero,
+* a readback returns the words left by every op ahead of it.
+
+After every op the checker asserts that the design agrees:
+
+* the result ports of each order (accept, set full, overflow, the limit and rate flags, credit used, and the
+  set and way of an accepted position), ``ord_accept_next_o``, ``saturation_o`` and ``position_free_o``,
+* the account rate bucket given to the rate limiter in serializer cycle 1,
+* the words written to the position, account and firm RAMs, compared at the write ports,
+* every position way, account word and the firm total held in the RAMs and the firm register, when no write
+  to it is in flight,
+* every readback response of ``POSITION``, ``ACCOUNT_ST`` and ``FIRM_ST``, and the error of a bad request.
+
+The RAM arrays, the firm register and the RAM write ports of ``u_rams`` are read by hierarchical reference.
+Everything else is seen at the ports of the store. The checker also asserts two facts about its own shadow: a
+free way holds zero, and the valid ways of a set carry distinct tags.
+
+Configuration:
+
+* ``NumAccounts`` = 4 and ``PosSets`` = 4, so 16 ways hold every position of four accounts and four
+  instruments. The four instrument IDs are free, distinct and fixed for the run, and so is the set of every
+  (account, instrument), which covers every hash, a set that fills and sets that share nothing.
+* Reset in the first cycle, a sweep of four cycles and the phase bit as ``lpw_top`` makes them.
+* An order may be read in every even cycle, a report in every odd cycle, and a readback takes the first cycle
+  that neither uses. Every field of an op is free, with its kind (new, replace, cancel), whether its account
+  is known and, for a cancel or replace, whether its record is still live in cycle 1. The deltas, limits,
+  pass, waive, rate results and next bucket are free in the cycle the store takes them.
+
+Every assumption constrains the inputs of the store:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Assumption
+     - Reason
+   * - ``InstDistinct_M``
+     - The four instruments are different instruments.
+   * - ``NewDeltaPositive_M``
+     - The credit delta of a new order is its notional, which is below 2\ :sup:`63`.
+   * - ``ReportTarget_M``
+     - The order table sends a report only for a live order whose new order is at least three slots ahead (the
+       exception in serialization). Its position is valid with its account once the ops ahead of the report's
+       state read have applied, and it stays valid, counting the order, until the report applies.
+   * - ``ReplaceTarget_M``
+     - A replace passes only while its order is live, so its record's way is valid with the replace's account
+       and instrument (REPLACE_MISMATCH rejects another instrument).
+   * - ``LiveCount_M``
+     - A position never counts more live orders than there are records, so its 16-bit count never wraps.
+
+The environment also builds some inputs the way the core does, rather than leaving them free: a new order
+keeps its account from G+4 to G+6, ``ord_use_d0_i`` is set exactly for a replace whose credit delta is
+negative, ``rate_valid_i`` marks an order in cycle 2, the tag of a new order is (account, instrument) and its
+set is the fixed set of that pair, and the control block sends one readback at a time and none during the
+sweep. ``rate_sess_tat_i`` is tied to zero, so the ``SESSION_ST`` readback passes through the loop unchecked.
+
+Each 32-bit half of a free data value (quantity deltas, credit delta, limits, report amounts) is built from a few
+free bits: its top bit, a run of equal bits through the middle and its low bits, and the low half also frees bit
+31. A run passes or stops a carry as a wider value would, so carries into and out of each half, the sign,
+2\ :sup:`63` - 1 and -2\ :sup:`63` can all be formed. With every bit free the solver took over ten minutes for
+step 12 of the BMC. What this leaves out is a fault confined to the bits inside a run, such as a wrong slice of
+a middle bit range, which the simulation check below covers at full width with the testbench's own values.
+
+The simulation runs the same properties. ``dv/unit/core/lpw_exposure_bind.sv`` binds ``lpw_exposure_check``
+into ``lpw_exposure_store`` in every ``core_*`` test, where the assertions are concurrent SVA, and with
+``EnvChecks`` set it asserts the conditions above that the formal run assumes. All nine core tests pass with it.
+With the cycle-1 forwarding of the position set from the second result register removed in a copy of the
+store, ``core_one_position`` and ``core_random`` both stop on ``ExpWriteWay_A``.
+
+The proof is bounded, and its depth is 16 steps: reset, the four sweep cycles and eleven cycles of ops. The
+first order is read in step 5. The op read in step 10 is the first that meets every forwarding path at once,
+with an op in cycle 2, W1, W2 and W3 and a RAM read that returns a word the first order wrote. Its results are
+checked in step 13, its RAM write in step 14 and the RAM words after it in step 15. k-induction was tried to a
+depth of 6 and failed on a start state whose pipeline registers disagree with the shadow, which reset cannot
+reach. An unbounded proof needs invariants that tie ``s2_q`` and the result registers to the shadow, and these
+have not been written.
+
+We run it from the repository root with ``sby -f -d build/formal/exposure dv/formal/exposure/exposure.sby``
+(bitwuzla through smtbmc, one solver thread). The machine had a load average of about 25 during these runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 36 24
+
+   * - Run
+     - Result
+     - Time
+   * - ``exposure.sby`` as committed
+     - FAIL in step 10 (``ExpAcceptNext_A``), the case below
+     - 45 s
+   * - the same with ``POSITION`` readbacks left out of the environment, a local change that is not committed
+     - steps 0 to 13 pass, each step a BMC check of every assertion; steps 14 and 15 had not finished
+     - 15 min to step 13
+
+The failure is an RTL fault. A new order (A) sells 4 on a position that is not allocated yet and takes way 0
+of its set. A ``POSITION`` readback of that way takes the report cycle of A's slot, and the next order (B)
+sells 2,147,483,645 on the same position, with a short limit of 2\ :sup:`31`. B should be rejected with
+POSITION_LIMIT, because short would become 2\ :sup:`31` + 1. The store accepts B and writes short =
+2,147,483,645, so A's 4 is lost from the position. The readback has ``way_ok`` set by its own index, so B takes
+the readback's cycle-1 candidates for its own word. The readback did not take A's candidates in its cycle 1,
+because A found no hit there and its ``way_ok`` was clear, so those candidates hold the word from before A
+allocated the way. The next order on a newly allocated position is exposed whenever software reads that
+position while traffic runs. The fault is listed under the known issues in the README.
+
 Cover points
 ------------
 
