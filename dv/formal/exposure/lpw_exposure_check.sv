@@ -2,90 +2,90 @@
 `include "lpw_assert.svh"
 
 module lpw_exposure_check #(
-  parameter  int unsigned NumAccounts = 4,
-  parameter  int unsigned PosSets     = 4,
-  parameter  bit          EnvChecks   = 1'b0,  // assert the environment conditions instead of leaving them to the caller
-  localparam int unsigned SetAW       = (PosSets > 1) ? $clog2(PosSets) : 1,
-  localparam int unsigned AcctAW      = (NumAccounts > 1) ? $clog2(NumAccounts) : 1,
-  localparam int unsigned PosWays     = lpw_pkg::PosWays,
-  localparam int unsigned TagSetW     = PosWays + PosWays * $bits(lpw_pkg::position_tag_t),
-  localparam int unsigned StateSetW   = PosWays * $bits(lpw_pkg::position_state_t)
+  parameter int unsigned NumAccounts = 4,
+  parameter int unsigned PosSets = 4,
+  parameter bit EnvChecks = 1'b0,  // assert the conditions the formal run assumes
+  localparam int unsigned SetAW = (PosSets > 1) ? $clog2(PosSets) : 1,
+  localparam int unsigned AcctAW = (NumAccounts > 1) ? $clog2(NumAccounts) : 1,
+  localparam int unsigned PosWays = lpw_pkg::PosWays,
+  localparam int unsigned TagSetW = PosWays + PosWays * $bits(lpw_pkg::position_tag_t),
+  localparam int unsigned StateSetW = PosWays * $bits(lpw_pkg::position_state_t)
 ) (
-  input  logic                                                  clk_i,
-  input  logic                                                  rst_ni,
-  input  logic                                                  init_i,
+  input  logic                                           clk_i,
+  input  logic                                           rst_ni,
+  input  logic                                           init_i,
   // order op (store inputs)
-  input  logic                                                  ord_rd_valid_i,
-  input  logic                                                  ord_rd_new_i,
-  input  logic                                                  ord_rd_pos_i,
-  input  logic                   [        lpw_pkg::PosSetW-1:0] ord_rd_set_i,
-  input  logic                   [        lpw_pkg::PosWayW-1:0] ord_rd_way_i,
-  input  lpw_pkg::position_tag_t                                ord_rd_tag_i,
-  input  logic                                                  ord_rd_acct_i,
-  input  logic                   [       lpw_pkg::AccountW-1:0] ord_rd_account_i,
-  input  logic                                                  ord_acct_i,
-  input  logic                                                  ord_apply_i,
-  input  logic                                                  ord_side_i,
-  input  logic                   [           lpw_pkg::QtyW-1:0] ord_dq_i,
-  input  logic                   [                        31:0] ord_dn_lo_i,
-  input  logic                   [                        31:0] ord_own_lim_lo_i,
-  input  logic                   [                        31:0] ord_credit_lim_lo_i,
-  input  logic                   [                        31:0] ord_firm_lim_lo_i,
-  input  logic                   [                        31:0] ord_dn_hi_i,
-  input  logic                                                  ord_use_d0_i,
-  input  logic                   [                        31:0] ord_own_lim_hi_i,
-  input  logic                   [                        31:0] ord_credit_lim_hi_i,
-  input  logic                   [                        31:0] ord_firm_lim_hi_i,
-  input  logic                                                  ord_pass_i,
-  input  logic                                                  ord_waive_i,
-  input  logic                                                  rate_sess_fail_i,
-  input  logic                                                  rate_acct_fail_i,
-  input  logic                                                  rate_acct_move_i,
-  input  logic                   [          lpw_pkg::TimeW-1:0] rate_acct_tat_i,
+  input  logic                                           ord_rd_valid_i,
+  input  logic                                           ord_rd_new_i,
+  input  logic                                           ord_rd_pos_i,
+  input  logic                   [ lpw_pkg::PosSetW-1:0] ord_rd_set_i,
+  input  logic                   [ lpw_pkg::PosWayW-1:0] ord_rd_way_i,
+  input  lpw_pkg::position_tag_t                         ord_rd_tag_i,
+  input  logic                                           ord_rd_acct_i,
+  input  logic                   [lpw_pkg::AccountW-1:0] ord_rd_account_i,
+  input  logic                                           ord_acct_i,
+  input  logic                                           ord_apply_i,
+  input  logic                                           ord_side_i,
+  input  logic                   [    lpw_pkg::QtyW-1:0] ord_dq_i,
+  input  logic                   [                 31:0] ord_dn_lo_i,
+  input  logic                   [                 31:0] ord_own_lim_lo_i,
+  input  logic                   [                 31:0] ord_credit_lim_lo_i,
+  input  logic                   [                 31:0] ord_firm_lim_lo_i,
+  input  logic                   [                 31:0] ord_dn_hi_i,
+  input  logic                                           ord_use_d0_i,
+  input  logic                   [                 31:0] ord_own_lim_hi_i,
+  input  logic                   [                 31:0] ord_credit_lim_hi_i,
+  input  logic                   [                 31:0] ord_firm_lim_hi_i,
+  input  logic                                           ord_pass_i,
+  input  logic                                           ord_waive_i,
+  input  logic                                           rate_sess_fail_i,
+  input  logic                                           rate_acct_fail_i,
+  input  logic                                           rate_acct_move_i,
+  input  logic                   [   lpw_pkg::TimeW-1:0] rate_acct_tat_i,
   // report op and table requests (store inputs)
-  input  logic                                                  rpt_effect_valid_i,
-  input  lpw_pkg::rpt_effect_t                                  rpt_effect_i,
-  input  lpw_pkg::rpt_amount_t                                  rpt_amount_i,
-  input  logic                                                  tbl_req_valid_i,
-  input  lpw_pkg::tbl_req_t                                     tbl_req_i,
+  input  logic                                           rpt_effect_valid_i,
+  input  lpw_pkg::rpt_effect_t                           rpt_effect_i,
+  input  lpw_pkg::rpt_amount_t                           rpt_amount_i,
+  input  logic                                           tbl_req_valid_i,
+  input  lpw_pkg::tbl_req_t                              tbl_req_i,
   // store outputs
-  input  logic                   [          lpw_pkg::TimeW-1:0] rate_acct_tat_o_i,
-  input  logic                                                  ord_accept_next_o_i,
-  input  logic                                                  ord_res_valid_o_i,
-  input  logic                                                  ord_accept_o_i,
-  input  logic                                                  ord_set_full_o_i,
-  input  logic                                                  ord_overflow_o_i,
-  input  logic                                                  ord_pos_limit_o_i,
-  input  logic                                                  ord_credit_limit_o_i,
-  input  logic                                                  ord_firm_limit_o_i,
-  input  logic                                                  ord_rate_session_o_i,
-  input  logic                                                  ord_rate_account_o_i,
-  input  logic                   [        lpw_pkg::PosSetW-1:0] ord_pos_set_o_i,
-  input  logic                   [        lpw_pkg::PosWayW-1:0] ord_pos_way_o_i,
-  input  logic                   [         lpw_pkg::WordW-2:0] ord_credit_used_o_i,
-  input  logic                                                  tbl_rsp_valid_o_i,
-  input  lpw_pkg::tbl_rsp_t                                     tbl_rsp_o_i,
-  input  logic                                                  saturation_o_i,
-  input  logic                                                  position_free_o_i,
+  input  logic                   [   lpw_pkg::TimeW-1:0] rate_acct_tat_o_i,
+  input  logic                                           ord_accept_next_o_i,
+  input  logic                                           ord_res_valid_o_i,
+  input  logic                                           ord_accept_o_i,
+  input  logic                                           ord_set_full_o_i,
+  input  logic                                           ord_overflow_o_i,
+  input  logic                                           ord_pos_limit_o_i,
+  input  logic                                           ord_credit_limit_o_i,
+  input  logic                                           ord_firm_limit_o_i,
+  input  logic                                           ord_rate_session_o_i,
+  input  logic                                           ord_rate_account_o_i,
+  input  logic                   [ lpw_pkg::PosSetW-1:0] ord_pos_set_o_i,
+  input  logic                   [ lpw_pkg::PosWayW-1:0] ord_pos_way_o_i,
+  input  logic                   [   lpw_pkg::WordW-2:0] ord_credit_used_o_i,
+  input  logic                                           tbl_rsp_valid_o_i,
+  input  lpw_pkg::tbl_rsp_t                              tbl_rsp_o_i,
+  input  logic                                           saturation_o_i,
+  input  logic                                           position_free_o_i,
   // state RAM contents and write ports
-  input  logic                   [                 TagSetW-1:0] tag_mem_i       [PosSets],
-  input  logic                   [               StateSetW-1:0] state_mem_i     [PosSets],
-  input  logic                   [                       127:0] acct_mem_i      [NumAccounts],
-  input  logic                   [          lpw_pkg::WordW-1:0] firm_reg_i,
-  input  logic                                                  pos_we_i,
-  input  logic                   [                   SetAW-1:0] pos_waddr_i,
-  input  logic                   [                 TagSetW-1:0] tag_wdata_i,
-  input  logic                   [               StateSetW-1:0] state_wdata_i,
-  input  logic                                                  acct_we_i,
-  input  logic                   [                  AcctAW-1:0] acct_waddr_i,
-  input  logic                   [                       127:0] acct_wdata_i,
-  input  logic                                                  firm_we_i,
-  input  logic                   [          lpw_pkg::WordW-1:0] firm_wdata_i,
+  input  logic                   [          TagSetW-1:0] tag_mem_i           [    PosSets],
+  input  logic                   [        StateSetW-1:0] state_mem_i         [    PosSets],
+  input  logic                   [                127:0] acct_mem_i          [NumAccounts],
+  input  logic                   [   lpw_pkg::WordW-1:0] firm_reg_i,
+  input  logic                                           pos_we_i,
+  input  logic                   [            SetAW-1:0] pos_waddr_i,
+  input  logic                   [          TagSetW-1:0] tag_wdata_i,
+  input  logic                   [        StateSetW-1:0] state_wdata_i,
+  input  logic                                           acct_we_i,
+  input  logic                   [           AcctAW-1:0] acct_waddr_i,
+  input  logic                   [                127:0] acct_wdata_i,
+  input  logic                                           firm_we_i,
+  input  logic                   [   lpw_pkg::WordW-1:0] firm_wdata_i,
   // environment conditions at serializer cycle 2
-  output logic                                                  report_target_ok_o,
-  output logic                                                  replace_target_ok_o,
-  output logic                                                  new_count_ok_o,
-  output logic                                                  rb_busy_o
+  output logic                                           report_target_ok_o,
+  output logic                                           replace_target_ok_o,
+  output logic                                           new_count_ok_o,
+  output logic                                           rb_busy_o
 );
 
   import lpw_pkg::*;
@@ -104,10 +104,10 @@ module lpw_exposure_check #(
   } acct_word_t;
 
   typedef enum logic [1:0] {
-    OP_NONE   = 2'd0,
-    OP_ORD    = 2'd1,
-    OP_RPT    = 2'd2,
-    OP_READ   = 2'd3
+    OP_NONE = 2'd0,
+    OP_ORD  = 2'd1,
+    OP_RPT  = 2'd2,
+    OP_READ = 2'd3
   } op_kind_e;
 
   // Op as it moves from the state read to serializer cycle 2
@@ -166,20 +166,20 @@ module lpw_exposure_check #(
   localparam logic signed [WordW+1:0] Min66 = (WordW + 2)'(WordMin);
 
   // SHADOW STATE
-  tag_set_t   [    PosSets-1:0] sh_tags_q;
-  state_set_t [    PosSets-1:0] sh_state_q;
-  acct_word_t [NumAccounts-1:0] sh_acct_q;
-  logic signed [WordW-1:0] sh_firm_q;
-  logic swept_q;  // an init sweep has ended since reset
+  tag_set_t    [    PosSets-1:0] sh_tags_q;
+  state_set_t  [    PosSets-1:0] sh_state_q;
+  acct_word_t  [NumAccounts-1:0] sh_acct_q;
+  logic signed [      WordW-1:0] sh_firm_q;
+  logic                          swept_q;  // an init sweep has ended since reset
 
   // READBACK REQUESTS
-  logic        rb_pend_q;
-  tbl_id_e     rb_table_q;
-  logic [15:0] rb_index_q;
-  logic        rb_own;
-  logic        rb_bad;
-  logic        rb_err_q;
-  logic        rb_out_q;  // a readback is between its request and its response
+  logic                          rb_pend_q;
+  tbl_id_e                       rb_table_q;
+  logic        [           15:0] rb_index_q;
+  logic                          rb_own;
+  logic                          rb_bad;
+  logic                          rb_err_q;
+  logic                          rb_out_q;  // a readback is between its request and its response
 
   assign rb_own = tbl_req_i.table_id inside {TBL_ACCOUNT_ST, TBL_POSITION, TBL_FIRM_ST, TBL_SESSION_ST};
 
@@ -274,40 +274,40 @@ module lpw_exposure_check #(
   // The op takes the shadow as every op ahead of it left it.
   logic                          pos_on;
   logic                          acct_on;
-  logic        [  PosWays-1:0]   match;
+  logic        [    PosWays-1:0] match;
   logic                          hit;
-  logic        [  PosWayW-1:0]   hit_way;
+  logic        [    PosWayW-1:0] hit_way;
   logic                          has_free;
-  logic        [  PosWayW-1:0]   free_way;
+  logic        [    PosWayW-1:0] free_way;
   logic                          full;
-  logic        [  PosWayW-1:0]   way;
+  logic        [    PosWayW-1:0] way;
   tag_set_t                      old_tags;
   state_set_t                    old_state;
   acct_word_t                    old_acct;
-  logic signed [    WordW+1:0]   own_old;
-  logic signed [    WordW+1:0]   delta_q;
-  logic signed [    WordW+1:0]   delta_n;
-  logic signed [    WordW+1:0]   own_sum;
-  logic signed [    WordW+1:0]   credit_sum;
-  logic signed [    WordW+1:0]   firm_sum;
-  logic signed [    WordW-1:0]   own_limit;
-  logic signed [    WordW-1:0]   credit_limit;
-  logic signed [    WordW-1:0]   firm_limit;
-  logic        [    WordW-1:0]   dn;
+  logic signed [      WordW+1:0] own_old;
+  logic signed [      WordW+1:0] delta_q;
+  logic signed [      WordW+1:0] delta_n;
+  logic signed [      WordW+1:0] own_sum;
+  logic signed [      WordW+1:0] credit_sum;
+  logic signed [      WordW+1:0] firm_sum;
+  logic signed [      WordW-1:0] own_limit;
+  logic signed [      WordW-1:0] credit_limit;
+  logic signed [      WordW-1:0] firm_limit;
+  logic        [      WordW-1:0] dn;
   logic                          checked;
   logic                          limit_ok;
-  logic signed [    WordW+1:0]   long_dec;
-  logic signed [    WordW+1:0]   short_dec;
-  logic signed [    WordW+1:0]   credit_dec;
-  logic signed [    WordW+1:0]   long_rpt;
-  logic signed [    WordW+1:0]   short_rpt;
-  logic signed [    WordW+1:0]   credit_rpt;
-  logic signed [    WordW+1:0]   firm_rpt;
+  logic signed [      WordW+1:0] long_dec;
+  logic signed [      WordW+1:0] short_dec;
+  logic signed [      WordW+1:0] credit_dec;
+  logic signed [      WordW+1:0] long_rpt;
+  logic signed [      WordW+1:0] short_rpt;
+  logic signed [      WordW+1:0] credit_rpt;
+  logic signed [      WordW+1:0] firm_rpt;
   result_t                       res;
-  tag_set_t   [    PosSets-1:0]  sh_tags_d;
-  state_set_t [    PosSets-1:0]  sh_state_d;
-  acct_word_t [NumAccounts-1:0]  sh_acct_d;
-  logic signed [WordW-1:0]       sh_firm_d;
+  tag_set_t    [    PosSets-1:0] sh_tags_d;
+  state_set_t  [    PosSets-1:0] sh_state_d;
+  acct_word_t  [NumAccounts-1:0] sh_acct_d;
+  logic signed [      WordW-1:0] sh_firm_d;
 
   function automatic logic signed [WordW+1:0] wide(input logic signed [WordW-1:0] value);
     return (WordW + 2)'(value);
@@ -325,10 +325,10 @@ module lpw_exposure_check #(
     old_acct  = sh_acct_q[c2_q.account];
 
     // position lookup of a new order, lowest way first
-    hit      = 1'b0;
-    hit_way  = '0;
-    has_free = 1'b0;
-    free_way = '0;
+    hit       = 1'b0;
+    hit_way   = '0;
+    has_free  = 1'b0;
+    free_way  = '0;
     for (int w = PosWays - 1; w >= 0; w--) begin
       match[w] = old_tags.valid[w] && old_tags.tag[w] == c2_q.tag;
       if (match[w]) begin
@@ -354,42 +354,42 @@ module lpw_exposure_check #(
     if (pos_on && !full) begin
       own_old = c2_q.side ? wide(old_state[way].short_q) : wide(old_state[way].long_q);
     end
-    delta_q = checked ? (WordW + 2)'(c2_q.dq) : '0;
-    delta_n = (checked && !ord_use_d0_i) ? (WordW + 2)'(dn) : '0;
-    own_sum    = own_old + delta_q;
-    credit_sum = wide(old_acct.credit) + delta_n;
-    firm_sum   = wide(sh_firm_q) + delta_n;
+    delta_q       = checked ? (WordW + 2)'(c2_q.dq) : '0;
+    delta_n       = (checked && !ord_use_d0_i) ? (WordW + 2)'(dn) : '0;
+    own_sum       = own_old + delta_q;
+    credit_sum    = wide(old_acct.credit) + delta_n;
+    firm_sum      = wide(sh_firm_q) + delta_n;
 
     // report sums, floored at the most negative word
-    long_dec   = (WordW + 2)'(c2_q.rpt_side ? c2_q.amount.other_dec : c2_q.amount.own_dec);
-    short_dec  = (WordW + 2)'(c2_q.rpt_side ? c2_q.amount.own_dec : c2_q.amount.other_dec);
-    credit_dec = (WordW + 2)'(c2_q.amount.credit_dec);
-    long_rpt   = wide(old_state[c2_q.way].long_q) - long_dec;
-    short_rpt  = wide(old_state[c2_q.way].short_q) - short_dec;
-    credit_rpt = wide(old_acct.credit) - credit_dec;
-    firm_rpt   = wide(sh_firm_q) - credit_dec;
+    long_dec      = (WordW + 2)'(c2_q.rpt_side ? c2_q.amount.other_dec : c2_q.amount.own_dec);
+    short_dec     = (WordW + 2)'(c2_q.rpt_side ? c2_q.amount.own_dec : c2_q.amount.other_dec);
+    credit_dec    = (WordW + 2)'(c2_q.amount.credit_dec);
+    long_rpt      = wide(old_state[c2_q.way].long_q) - long_dec;
+    short_rpt     = wide(old_state[c2_q.way].short_q) - short_dec;
+    credit_rpt    = wide(old_acct.credit) - credit_dec;
+    firm_rpt      = wide(sh_firm_q) - credit_dec;
 
-    res = '0;
-    res.kind     = c2_q.kind;
-    res.pos      = pos_on;
-    res.acct     = acct_on;
-    res.set      = c2_q.set;
-    res.way      = way;
-    res.account  = c2_q.account;
-    res.rb_table = c2_q.rb_table;
-    res.rb_index = c2_q.rb_index;
-    res.tags     = old_tags;
-    res.state    = old_state;
+    res           = '0;
+    res.kind      = c2_q.kind;
+    res.pos       = pos_on;
+    res.acct      = acct_on;
+    res.set       = c2_q.set;
+    res.way       = way;
+    res.account   = c2_q.account;
+    res.rb_table  = c2_q.rb_table;
+    res.rb_index  = c2_q.rb_index;
+    res.tags      = old_tags;
+    res.state     = old_state;
     res.acct_word = old_acct;
-    res.firm     = sh_firm_q;
+    res.firm      = sh_firm_q;
 
     case (c2_q.kind)
       OP_ORD: begin
-        res.set_full     = full;
-        res.overflow     = checked && (own_sum > Max66 || credit_sum > Max66 || firm_sum > Max66);
-        res.pos_limit    = checked && own_sum > wide(own_limit);
+        res.set_full = full;
+        res.overflow = checked && (own_sum > Max66 || credit_sum > Max66 || firm_sum > Max66);
+        res.pos_limit = checked && own_sum > wide(own_limit);
         res.credit_limit = checked && credit_sum > wide(credit_limit);
-        res.firm_limit   = checked && firm_sum > wide(firm_limit);
+        res.firm_limit = checked && firm_sum > wide(firm_limit);
         res.rate_session = rate_sess_fail_i;
         res.rate_account = rate_acct_fail_i;
         limit_ok = !res.pos_limit && !res.credit_limit && !res.firm_limit && !rate_acct_fail_i;
@@ -414,7 +414,7 @@ module lpw_exposure_check #(
       end
       OP_RPT: begin
         res.writes = 1'b1;
-        res.state[c2_q.way].long_q  = floor_sat(long_rpt);
+        res.state[c2_q.way].long_q = floor_sat(long_rpt);
         res.state[c2_q.way].short_q = floor_sat(short_rpt);
         if (c2_q.amount.ends) res.state[c2_q.way].live = res.state[c2_q.way].live - 16'd1;
         res.acct_word.credit = floor_sat(credit_rpt);
@@ -472,9 +472,9 @@ module lpw_exposure_check #(
     `LPW_ASSERT(EnvLiveCount_A, new_count_ok_o)
     `LPW_ASSERT(EnvOneReadback_A, !(tbl_req_valid_i && rb_own && rb_out_q))
     `LPW_ASSERT_IMPL(EnvNewAccount_A, c1_q.kind == OP_ORD && c1_q.is_new, ord_acct_i == c1_q.acct)
-    `LPW_ASSERT_IMPL(EnvCreditSign_A, c2_q.kind == OP_ORD && c2_q.apply,
-                     ord_use_d0_i == (!c2_q.is_new && ord_dn_hi_i[31]) &&
-                     !(c2_q.is_new && ord_dn_hi_i[31]))
+    `LPW_ASSERT_IMPL(
+      EnvCreditSign_A, c2_q.kind == OP_ORD && c2_q.apply,
+      ord_use_d0_i == (!c2_q.is_new && ord_dn_hi_i[31]) && !(c2_q.is_new && ord_dn_hi_i[31]))
   end
 
   // REGISTERS
@@ -585,7 +585,7 @@ module lpw_exposure_check #(
     state_set_t mstate;
     assign busy = (e1_q.writes && e1_q.pos && e1_q.set == SetAW'(s)) ||
                   (e2_q.writes && e2_q.pos && e2_q.set == SetAW'(s));
-    assign mtags  = tag_mem_i[s];
+    assign mtags = tag_mem_i[s];
     assign mstate = state_mem_i[s];
     for (genvar w = 0; w < PosWays; w++) begin : g_way
       `LPW_ASSERT_IMPL(ExpPosition_A, check_state && !busy,
@@ -594,7 +594,8 @@ module lpw_exposure_check #(
       // a free way holds nothing
       `LPW_ASSERT(FreeWayEmpty_A, sh_tags_q[s].valid[w] || sh_state_q[s][w] == '0)
       for (genvar v = 0; v < w; v++) begin : g_pair
-        `LPW_ASSERT(TagsDistinct_A, !(sh_tags_q[s].valid[w] && sh_tags_q[s].valid[v] &&
+        `LPW_ASSERT(TagsDistinct_A,
+                    !(sh_tags_q[s].valid[w] && sh_tags_q[s].valid[v] &&
                                       sh_tags_q[s].tag[w] == sh_tags_q[s].tag[v]))
       end
     end
@@ -612,23 +613,25 @@ module lpw_exposure_check #(
   // READBACK
   // A readback returns the words as the shadow held them in its cycle 2.
   logic            rb_check;
+  logic            rb_position_ok;
   position_state_t rb_state;
 
   assign rb_check = tbl_rsp_valid_o_i && e2_q.kind == OP_READ;
   assign rb_state = e2_q.state[e2_q.way];
 
-  `LPW_ASSERT_IMPL(ExpReadError_A, rb_err_q, tbl_rsp_valid_o_i && tbl_rsp_o_i.error)
+  assign rb_position_ok = tbl_rsp_o_i.rdata[63:0] == rb_state.long_q &&
+                          tbl_rsp_o_i.rdata[127:64] == rb_state.short_q &&
+                          tbl_rsp_o_i.rdata[143:128] == rb_state.live &&
+                          tbl_rsp_o_i.rdata[224] == e2_q.tags.valid[e2_q.way] &&
+                          (!e2_q.tags.valid[e2_q.way] ||
+                           (tbl_rsp_o_i.rdata[191:160] == e2_q.tags.tag[e2_q.way].instrument &&
+                            tbl_rsp_o_i.rdata[192+:AccountW] == e2_q.tags.tag[e2_q.way].account));
+
   `LPW_ASSERT_IMPL(ExpReadPosition_A, rb_check && e2_q.rb_table == TBL_POSITION,
-                   !tbl_rsp_o_i.error && tbl_rsp_o_i.rdata[63:0] == rb_state.long_q &&
-                   tbl_rsp_o_i.rdata[127:64] == rb_state.short_q &&
-                   tbl_rsp_o_i.rdata[143:128] == rb_state.live &&
-                   tbl_rsp_o_i.rdata[224] == e2_q.tags.valid[e2_q.way] &&
-                   (!e2_q.tags.valid[e2_q.way] ||
-                    (tbl_rsp_o_i.rdata[191:160] == e2_q.tags.tag[e2_q.way].instrument &&
-                     tbl_rsp_o_i.rdata[192+:AccountW] == e2_q.tags.tag[e2_q.way].account)))
+                   !tbl_rsp_o_i.error && rb_position_ok)
+  `LPW_ASSERT_IMPL(ExpReadError_A, rb_err_q, tbl_rsp_valid_o_i && tbl_rsp_o_i.error)
   `LPW_ASSERT_IMPL(ExpReadAccount_A, rb_check && e2_q.rb_table == TBL_ACCOUNT_ST,
-                   !tbl_rsp_o_i.error &&
-                   tbl_rsp_o_i.rdata[127:0] == e2_q.acct_word)
+                   !tbl_rsp_o_i.error && tbl_rsp_o_i.rdata[127:0] == e2_q.acct_word)
   `LPW_ASSERT_IMPL(ExpReadFirm_A, rb_check && e2_q.rb_table == TBL_FIRM_ST,
                    !tbl_rsp_o_i.error && tbl_rsp_o_i.rdata[63:0] == e2_q.firm)
 

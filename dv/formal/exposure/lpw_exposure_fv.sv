@@ -12,52 +12,52 @@ module lpw_exposure_fv #(
   localparam int unsigned LoShapeW    = 5,
   localparam int unsigned HiShapeW    = 3
 ) (
-  input logic                          clk_i,
+  input logic                                      clk_i,
   // order op, read cycle
-  input logic                          ord_valid_i,
-  input lpw_pkg::msg_kind_e            ord_kind_i,
-  input logic                          ord_known_i,
-  input logic [            AcctAW-1:0] ord_account_i,
-  input logic [            InstAW-1:0] ord_inst_i,
-  input logic [             SetAW-1:0] ord_rec_set_i,
-  input logic [  lpw_pkg::PosWayW-1:0] ord_rec_way_i,
+  input logic                                      ord_valid_i,
+  input lpw_pkg::msg_kind_e                        ord_kind_i,
+  input logic                                      ord_known_i,
+  input logic               [          AcctAW-1:0] ord_account_i,
+  input logic               [          InstAW-1:0] ord_inst_i,
+  input logic               [           SetAW-1:0] ord_rec_set_i,
+  input logic               [lpw_pkg::PosWayW-1:0] ord_rec_way_i,
   // order op, cycle 1
-  input logic                          ord_live_i,
-  input logic                          ord_side_i,
-  input logic [         QtyShapeW-1:0] ord_dq_i,
-  input logic [          LoShapeW-1:0] ord_dn_lo_i,
-  input logic [          LoShapeW-1:0] ord_own_lim_lo_i,
-  input logic [          LoShapeW-1:0] ord_credit_lim_lo_i,
-  input logic [          LoShapeW-1:0] ord_firm_lim_lo_i,
+  input logic                                      ord_live_i,
+  input logic                                      ord_side_i,
+  input logic               [       QtyShapeW-1:0] ord_dq_i,
+  input logic               [        LoShapeW-1:0] ord_dn_lo_i,
+  input logic               [        LoShapeW-1:0] ord_own_lim_lo_i,
+  input logic               [        LoShapeW-1:0] ord_credit_lim_lo_i,
+  input logic               [        LoShapeW-1:0] ord_firm_lim_lo_i,
   // order op, cycle 2
-  input logic [          HiShapeW-1:0] ord_dn_hi_i,
-  input logic [          HiShapeW-1:0] ord_own_lim_hi_i,
-  input logic [          HiShapeW-1:0] ord_credit_lim_hi_i,
-  input logic [          HiShapeW-1:0] ord_firm_lim_hi_i,
-  input logic                          ord_pass_i,
-  input logic                          ord_waive_i,
-  input logic                          rate_sess_fail_i,
-  input logic                          rate_acct_fail_i,
-  input logic                          rate_acct_move_i,
-  input logic [    lpw_pkg::TimeW-1:0] rate_acct_tat_i,
+  input logic               [        HiShapeW-1:0] ord_dn_hi_i,
+  input logic               [        HiShapeW-1:0] ord_own_lim_hi_i,
+  input logic               [        HiShapeW-1:0] ord_credit_lim_hi_i,
+  input logic               [        HiShapeW-1:0] ord_firm_lim_hi_i,
+  input logic                                      ord_pass_i,
+  input logic                                      ord_waive_i,
+  input logic                                      rate_sess_fail_i,
+  input logic                                      rate_acct_fail_i,
+  input logic                                      rate_acct_move_i,
+  input logic               [  lpw_pkg::TimeW-1:0] rate_acct_tat_i,
   // report op
-  input logic                          rpt_valid_i,
-  input logic                          rpt_live_i,
-  input logic                          rpt_unexpected_i,
-  input logic [            AcctAW-1:0] rpt_account_i,
-  input logic [             SetAW-1:0] rpt_set_i,
-  input logic [  lpw_pkg::PosWayW-1:0] rpt_way_i,
-  input logic                          rpt_side_i,
-  input logic                          rpt_ends_i,
-  input logic [         QtyShapeW-1:0] rpt_own_dec_i,
-  input logic [         QtyShapeW-1:0] rpt_other_dec_i,
-  input logic [          HiShapeW-1:0] rpt_credit_dec_hi_i,
-  input logic [          LoShapeW-1:0] rpt_credit_dec_lo_i,
+  input logic                                      rpt_valid_i,
+  input logic                                      rpt_live_i,
+  input logic                                      rpt_unexpected_i,
+  input logic               [          AcctAW-1:0] rpt_account_i,
+  input logic               [           SetAW-1:0] rpt_set_i,
+  input logic               [lpw_pkg::PosWayW-1:0] rpt_way_i,
+  input logic                                      rpt_side_i,
+  input logic                                      rpt_ends_i,
+  input logic               [       QtyShapeW-1:0] rpt_own_dec_i,
+  input logic               [       QtyShapeW-1:0] rpt_other_dec_i,
+  input logic               [        HiShapeW-1:0] rpt_credit_dec_hi_i,
+  input logic               [        LoShapeW-1:0] rpt_credit_dec_lo_i,
   // readback
-  input logic                          tbl_valid_i,
-  input logic                          tbl_write_i,
-  input logic [                   1:0] tbl_select_i,
-  input logic [                  15:0] tbl_index_i
+  input logic                                      tbl_valid_i,
+  input logic                                      tbl_write_i,
+  input logic               [                 1:0] tbl_select_i,
+  input logic               [                15:0] tbl_index_i
 );
 
   import lpw_pkg::*;
@@ -93,8 +93,8 @@ module lpw_exposure_fv #(
   // INSTRUMENTS AND POSITION SETS
   // Instrument IDs and the set of each (account, instrument) are free but fixed
   // for the run, so every hash and every ID pattern is covered.
-  logic [InstIdW-1:0] inst_id_q  [NumInst];
-  logic [  SetAW-1:0] set_map_q  [NumAccounts][NumInst];
+  logic [InstIdW-1:0] inst_id_q[NumInst];
+  logic [SetAW-1:0] set_map_q[NumAccounts][NumInst];
 
   always_ff @(posedge clk_i) begin
     inst_id_q <= inst_id_q;
@@ -125,9 +125,9 @@ module lpw_exposure_fv #(
     return {f[4], {28{f[3]}}, f[2:0]};
   endfunction
 
-  logic [QtyW-1:0] ord_dq;
-  logic [    31:0] ord_dn_hi;
-  rpt_amount_t     rpt_amount;
+  logic        [QtyW-1:0] ord_dq;
+  logic        [    31:0] ord_dn_hi;
+  rpt_amount_t            rpt_amount;
 
   assign ord_dq    = qty(ord_dq_i);
   assign ord_dn_hi = hi_half(ord_dn_hi_i);
@@ -144,12 +144,12 @@ module lpw_exposure_fv #(
   // The fields follow the core's order checks: the tag is (account, instrument),
   // a new order's set is the hash of its tag and a replace or cancel carries the
   // set and way of its record.
-  logic                 ord_rd_valid;
-  logic                 is_new;
-  logic                 is_replace;
-  logic [AccountW-1:0]  rd_account;
-  position_tag_t        rd_tag;
-  logic [ PosSetW-1:0]  rd_set;
+  logic                         ord_rd_valid;
+  logic                         is_new;
+  logic                         is_replace;
+  logic          [AccountW-1:0] rd_account;
+  position_tag_t                rd_tag;
+  logic          [ PosSetW-1:0] rd_set;
 
   assign ord_rd_valid = ord_valid_i && !init_q && !phase_q;
   assign is_new       = ord_kind_i == KIND_NEW;
@@ -159,14 +159,14 @@ module lpw_exposure_fv #(
   assign rd_set       = PosSetW'(is_new ? set_map_q[ord_account_i][ord_inst_i] : ord_rec_set_i);
 
   // kind and account of the orders in cycles 1 and 2
-  logic          c1_order_q;
-  msg_kind_e     c1_kind_q;
-  logic          c1_known_q;
-  logic          c2_order_q;
-  msg_kind_e     c2_kind_q;
-  logic          ord_acct;
-  logic          ord_apply;
-  logic          ord_use_d0;
+  logic      c1_order_q;
+  msg_kind_e c1_kind_q;
+  logic      c1_known_q;
+  logic      c2_order_q;
+  msg_kind_e c2_kind_q;
+  logic      ord_acct;
+  logic      ord_apply;
+  logic      ord_use_d0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -236,25 +236,25 @@ module lpw_exposure_fv #(
   end
 
   // STORE
-  logic                                   rate_valid;
-  logic [TimeW-1:0]                       rate_acct_tat_o;
-  logic                                   ord_accept_next;
-  logic                                   ord_res_valid;
-  logic                                   ord_accept;
-  logic                                   ord_set_full;
-  logic                                   ord_overflow;
-  logic                                   ord_pos_limit;
-  logic                                   ord_credit_limit;
-  logic                                   ord_firm_limit;
-  logic                                   ord_rate_session;
-  logic                                   ord_rate_account;
-  logic [PosSetW-1:0]                     ord_pos_set;
-  logic [PosWayW-1:0]                     ord_pos_way;
-  logic [  WordW-2:0]                     ord_credit_used;
-  logic                                   tbl_rsp_valid;
-  tbl_rsp_t                               tbl_rsp;
-  logic                                   saturation;
-  logic                                   position_free;
+  logic                   rate_valid;
+  logic     [  TimeW-1:0] rate_acct_tat_o;
+  logic                   ord_accept_next;
+  logic                   ord_res_valid;
+  logic                   ord_accept;
+  logic                   ord_set_full;
+  logic                   ord_overflow;
+  logic                   ord_pos_limit;
+  logic                   ord_credit_limit;
+  logic                   ord_firm_limit;
+  logic                   ord_rate_session;
+  logic                   ord_rate_account;
+  logic     [PosSetW-1:0] ord_pos_set;
+  logic     [PosWayW-1:0] ord_pos_way;
+  logic     [  WordW-2:0] ord_credit_used;
+  logic                   tbl_rsp_valid;
+  tbl_rsp_t               tbl_rsp;
+  logic                   saturation;
+  logic                   position_free;
 
   assign rate_valid = c2_order_q;
 
@@ -327,9 +327,9 @@ module lpw_exposure_fv #(
   localparam int unsigned TagSetW = PosWays + PosWays * $bits(position_tag_t);
   localparam int unsigned StateSetW = PosWays * $bits(position_state_t);
 
-  logic [  TagSetW-1:0] tag_mem  [PosSets];
-  logic [StateSetW-1:0] state_mem[PosSets];
-  logic [        127:0] acct_mem [NumAccounts];
+  logic [  TagSetW-1:0] tag_mem           [    PosSets];
+  logic [StateSetW-1:0] state_mem         [    PosSets];
+  logic [        127:0] acct_mem          [NumAccounts];
   logic                 report_target_ok;
   logic                 replace_target_ok;
   logic                 new_count_ok;
