@@ -237,7 +237,7 @@ module lpw_exposure_fv #(
 
   // STORE
   logic                   rate_valid;
-  logic     [  TimeW-1:0] rate_acct_tat_o;
+  logic     [  TimeW-1:0] rate_acct_base;
   logic                   ord_accept_next;
   logic                   ord_res_valid;
   logic                   ord_accept;
@@ -290,7 +290,7 @@ module lpw_exposure_fv #(
     .ord_firm_lim_hi_i  (hi_half(ord_firm_lim_hi_i)),
     .ord_pass_i         (ord_pass_i),
     .ord_waive_i        (ord_waive_i),
-    .rate_acct_tat_o    (rate_acct_tat_o),
+    .rate_acct_tat_o    (rate_acct_base),
     .rate_valid_i       (rate_valid),
     .rate_sess_fail_i   (rate_sess_fail_i),
     .rate_acct_fail_i   (rate_acct_fail_i),
@@ -382,7 +382,7 @@ module lpw_exposure_fv #(
     .rpt_amount_i        (rpt_amount),
     .tbl_req_valid_i     (tbl_req_valid),
     .tbl_req_i           (tbl_req),
-    .rate_acct_tat_o_i   (rate_acct_tat_o),
+    .rate_acct_tat_o_i   (rate_acct_base),
     .ord_accept_next_o_i (ord_accept_next),
     .ord_res_valid_o_i   (ord_res_valid),
     .ord_accept_o_i      (ord_accept),
