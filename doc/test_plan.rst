@@ -785,15 +785,16 @@ With the cycle-1 forwarding of the position set from the second result register 
 store, ``core_one_position`` and ``core_random`` both stop on ``ExpWriteWay_A``.
 
 The proof is bounded, and its depth is 16 steps: reset, the four sweep cycles and eleven cycles of ops. The
-first order is read in step 5. The op read in step 10 is the first that meets every forwarding path at once,
-with an op in cycle 2, W1, W2 and W3 and a RAM read that returns a word the first order wrote. Its results are
-checked in step 13, its RAM write in step 14 and the RAM words after it in step 15. k-induction was tried to a
-depth of 6 and failed on a start state whose pipeline registers disagree with the shadow, which reset cannot
-reach. An unbounded proof needs invariants that tie ``s2_q`` and the result registers to the shadow, and these
-have not been written.
+first order is read in step 5. The op read in step 9 is the first with an op in cycle 2, W1, W2 and W3 at once,
+and the op read in step 10 is the first whose RAM read returns a word that an earlier op wrote. The results of
+that op are checked in step 13, its RAM write in step 14 and the RAM words after it in step 15. k-induction was
+tried to a depth of 6 and failed on a start state whose pipeline registers disagree with the shadow, which reset
+cannot reach. An unbounded proof needs invariants that tie ``s2_q`` and the result registers to the shadow, and
+these have not been written.
 
 We run it from the repository root with ``sby -f -d build/formal/exposure dv/formal/exposure/exposure.sby``
-(bitwuzla through smtbmc, one solver thread). The machine had a load average of about 25 during these runs.
+(bitwuzla through smtbmc, one solver thread). The machine had a load average between 13 and 27 during these
+runs.
 
 .. list-table::
    :header-rows: 1
@@ -804,10 +805,11 @@ We run it from the repository root with ``sby -f -d build/formal/exposure dv/for
      - Time
    * - ``exposure.sby`` as committed
      - FAIL in step 10 (``ExpAcceptNext_A``), the case below
-     - 45 s
+     - under a minute
    * - the same with ``POSITION`` readbacks left out of the environment, a local change that is not committed
-     - steps 0 to 13 pass, each step a BMC check of every assertion; steps 14 and 15 had not finished
-     - 15 min to step 13
+     - steps 0 to 13 pass, so every forwarding path is checked at the result ports, and all but the RAM read at
+       the RAM write ports. Step 14 was still undecided when the run was stopped, and step 15 was not reached
+     - 15 min for steps 0 to 13, then 57 min on step 14
 
 The failure is an RTL fault. A new order (A) sells 4 on a position that is not allocated yet and takes way 0
 of its set. A ``POSITION`` readback of that way takes the report cycle of A's slot, and the next order (B)
