@@ -809,7 +809,7 @@ runs.
    * - the same with ``POSITION`` readbacks left out of the environment, a local change that is not committed
      - steps 0 to 13 pass, so every forwarding path is checked at the result ports, and all but the RAM read at
        the RAM write ports. Step 14 was still undecided when the run was stopped, and step 15 was not reached
-     - 15 min for steps 0 to 13, then 57 min on step 14
+     - 15 min for steps 0 to 13, then 56 min on step 14
 
 The failure is an RTL fault. A new order (A) sells 4 on a position that is not allocated yet and takes way 0
 of its set. A ``POSITION`` readback of that way takes the report cycle of A's slot, and the next order (B)
