@@ -4,6 +4,15 @@ SHELL := /bin/bash
 export TMPDIR := /tmp
 
 BUILD ?= build
+
+# COVERAGE=1 instruments every testbench build for line, branch and cover point
+# data, and keeps those builds, their results and the data apart from the plain ones.
+COVERAGE ?=
+ifneq ($(COVERAGE),)
+override BUILD := $(BUILD)/coverage
+endif
+COVERAGE_DATA := $(BUILD)/data
+
 RESULTS := $(BUILD)/results
 JOBS ?= $(shell nproc)
 SEED ?= 1
@@ -48,7 +57,8 @@ endef
 # The C++ goes through ccache where it is installed, so the mutant copies rebuild
 # only the files their fault touches.
 VL_FLAGS = --cc --exe --main --timing --assert -Wno-fatal --x-initial unique --x-assign unique \
-  --timescale 1ns/100ps --verilate-jobs 2
+  --timescale 1ns/100ps --verilate-jobs 2 \
+  $(if $(COVERAGE),--coverage-line --coverage-user dv/coverage/coverage.vlt)
 VL_OPT ?= -O1
 VL_JOBS ?= 2
 export OBJCACHE ?= $(if $(shell command -v ccache),ccache)
@@ -69,10 +79,11 @@ endef
 
 # $(call vl_run,test,binary,plusargs) runs a testbench and writes its result file
 define vl_run
-@mkdir -p $(RESULTS) $(BUILD)/logs
-@rm -f $(RESULTS)/$(1).result
+@mkdir -p $(RESULTS) $(BUILD)/logs $(if $(COVERAGE),$(COVERAGE_DATA))
+@rm -f $(RESULTS)/$(1).result $(COVERAGE_DATA)/$(1).dat
 @log=$(BUILD)/logs/$(1).log; rc=0; \
-timeout $(TEST_TIMEOUT) $(2) +verilator+rand+reset+2 +verilator+seed+$(SEED) $(3) > $$log 2>&1 || rc=$$?; \
+timeout $(TEST_TIMEOUT) $(2) +verilator+rand+reset+2 +verilator+seed+$(SEED) $(3) \
+  $(if $(COVERAGE),+verilator+coverage+file+$(COVERAGE_DATA)/$(1).dat) > $$log 2>&1 || rc=$$?; \
 if [ $$rc = 124 ]; then echo "FAIL timeout after $(TEST_TIMEOUT) s"; \
 elif [ $$rc = 0 ] && grep -q '^TEST PASSED' $$log; then echo "PASS $$(grep -m1 '^TEST PASSED' $$log | cut -c14-120)"; \
 else echo "FAIL $$(grep -m1 -E 'TEST FAILED|%Error|%Fatal|Assertion' $$log | cut -c1-160)"; fi > $(RESULTS)/$(1).result
@@ -83,7 +94,7 @@ TEST_FIRST :=
 TESTS :=
 include $(wildcard dv/*/tests.mk dv/unit/*/tests.mk)
 
-.PHONY: all ci lint test elab model mutants clean $(addprefix test-,$(TESTS))
+.PHONY: all ci lint test elab coverage model mutants clean $(addprefix test-,$(TESTS))
 
 all: lint test elab
 
@@ -130,6 +141,25 @@ elab:
 	done; \
 	if [ $$fail = 0 ]; then echo "elab: passed"; else echo "elab: FAILED"; exit 1; fi
 
+# COVERAGE
+# Line, branch and cover point data of the RTL, merged over every test of make test.
+COVERAGE_REPORT = scripts/coverage_report $(COVERAGE_DATA) --known dv/known_issues.txt \
+  --exclusions dv/coverage/exclusions.txt --covers dv/coverage/cover_points.txt \
+  --report $(BUILD)/coverage.txt $(TESTS)
+
+.PHONY: coverage coverage-report
+coverage:
+ifeq ($(COVERAGE),)
+	@$(MAKE) --no-print-directory coverage COVERAGE=1
+else
+	@rm -rf $(COVERAGE_DATA)
+	@status=0; $(MAKE) --no-print-directory test || status=1; $(COVERAGE_REPORT) || status=1; exit $$status
+endif
+
+# The report alone, on the data of the last run
+coverage-report:
+	@$(if $(COVERAGE),$(COVERAGE_REPORT),$(MAKE) --no-print-directory coverage-report COVERAGE=1)
+
 # MODEL CHECKING
 MODELS ?= $(wildcard dv/murphi/*.m)
 
@@ -146,6 +176,63 @@ model:
 	  else echo "model $$m: FAIL (see $$n.log)"; tail -n 20 $$n.log; fail=1; fi; \
 	done; exit $$fail
 
+# FORMAL
+# Every dv/formal/NAME/*.sby is one proof, or one per task when it has a [tasks]
+# section. Each runs from its own directory, so its [files] paths are relative to
+# it. A proof in prove mode is unbounded, and one in bmc mode must state its depth.
+# Anything but PASS fails, a time-out too.
+SBY ?= sby
+FORMAL_TIMEOUT ?= 900
+FORMAL_JOBS ?= 2
+FORMAL_FILES := $(wildcard dv/formal/*/*.sby)
+FORMAL_GOALS :=
+
+formal_tasks = $(shell sed -n '/^\[tasks\]/,/^\[/{/^\[/d;s/^\([A-Za-z0-9_]\+\).*/\1/p}' $(1))
+
+# $(call formal_proof,file,name,task) registers the goal formal-name
+define formal_proof
+FORMAL_GOALS += formal-$(2)
+formal-$(2): FORMAL_SBY := $(1)
+formal-$(2): FORMAL_TASK := $(3)
+endef
+$(foreach f,$(FORMAL_FILES),$(if $(call formal_tasks,$(f)),\
+  $(foreach t,$(call formal_tasks,$(f)),$(eval $(call formal_proof,$(f),$(basename $(notdir $(f)))-$(t),$(t)))),\
+  $(eval $(call formal_proof,$(f),$(basename $(notdir $(f))),))))
+FORMAL_GOALS := $(or $(strip $(FORMAL_GOALS)),formal-none)
+
+.PHONY: formal $(FORMAL_GOALS)
+
+formal:
+	@rm -f $(BUILD)/formal/*.result
+	@$(MAKE) --no-print-directory -k -j$(FORMAL_JOBS) $(FORMAL_GOALS) || true
+	@pass=0; fail=0; for g in $(FORMAL_GOALS); do r=$(BUILD)/formal/$${g#formal-}.result; \
+	  if [ -s $$r ] && grep -q '^PASS' $$r; then pass=$$((pass + 1)); else fail=$$((fail + 1)); fi; \
+	done; echo "formal: $$pass passed, $$fail failed"; [ $$fail = 0 ]
+
+formal-none:
+	@echo "formal: FAIL no proofs in dv/formal"; exit 1
+
+# The mode and depth are read from the configuration sby writes for the task.
+$(filter-out formal-none,$(FORMAL_GOALS)): formal-%:
+	@mkdir -p $(BUILD)/formal; dir=$(abspath $(BUILD))/formal/$*; result=$$dir.result; rm -f $$result; \
+	start=$$(date +%s); rc=0; \
+	if ! command -v $(SBY) > /dev/null; then line="FAIL $(SBY) not found"; \
+	else \
+	  (cd $(dir $(FORMAL_SBY)) && timeout $(FORMAL_TIMEOUT) $(SBY) -f -d $$dir $(notdir $(FORMAL_SBY)) $(FORMAL_TASK)) \
+	    > $$dir.log 2>&1 || rc=$$?; \
+	  status=$$(cut -d' ' -f1 $$dir/status 2>/dev/null); secs=$$(( $$(date +%s) - start )); \
+	  mode=$$(sed -n 's/^mode \+//p' $$dir/config.sby 2>/dev/null); \
+	  depth=$$(sed -n 's/^depth \+//p' $$dir/config.sby 2>/dev/null); \
+	  if [ $$rc = 124 ]; then line="not decided, time-out after $(FORMAL_TIMEOUT) s"; \
+	  elif [ "$$status" = FAIL ]; then \
+	    line="FAIL $$(grep -m1 -o 'failed assertion .*' $$dir.log) (see $$dir.log)"; \
+	  elif [ $$rc != 0 ] || [ "$$status" != PASS ]; then line="not decided, status $${status:-none} (see $$dir.log)"; \
+	  elif [ "$$mode" = prove ]; then line="PASS unbounded ($$secs s)"; \
+	  elif [ "$$mode" = bmc ] && [ -n "$$depth" ]; then line="PASS bounded depth $$depth ($$secs s)"; \
+	  else line="FAIL mode '$$mode' without a stated depth is not a proof"; fi; \
+	fi; \
+	echo "$$line" > $$result; echo "formal $*: $$line"; case "$$line" in PASS*) ;; *) exit 1;; esac
+
 # MUTANTS
 # Each enabled row is a target that waits for its test to pass on this tree,
 # then applies the row to a copy under build/mutants and runs the test there.
@@ -157,10 +244,19 @@ MUTANT_GOALS = $(foreach r,$(MUTANT_ROWS),mutant-$(word 1,$(subst :, ,$(r))))
 
 define mutant_rule
 .PHONY: mutant-$(1)
-mutant-$(1): test-$(2)
+mutant-$(1): test-$(2) $(if $(COVERAGE),mutant-cache)
 	@$(MUTANT_ENV) scripts/mutant_run $(1)
 endef
+
 $(foreach r,$(MUTANT_ROWS),$(eval $(call mutant_rule,$(word 1,$(subst :, ,$(r))),$(word 2,$(subst :, ,$(r))))))
+
+# The copies build without coverage counters, so under COVERAGE the plain builds
+# of their tests are made here first to fill the compile cache that they draw on.
+.PHONY: mutant-cache
+mutant-cache:
+	@mkdir -p $(BUILD); $(MAKE) --no-print-directory -k COVERAGE= \
+	  $(addprefix test-,$(sort $(foreach r,$(MUTANT_ROWS),$(word 2,$(subst :, ,$(r)))))) \
+	  > $(BUILD)/mutant-cache.log 2>&1 || true
 
 mutants:
 	@rm -rf $(BUILD)/mutants
@@ -168,14 +264,21 @@ mutants:
 	@$(MUTANT_ENV) scripts/mutant_run --summary
 
 # CI
-# Lint, elaboration, the tests and the mutant copies share the job pool, so a
-# copy starts as soon as its test has passed, while the top-level tests still run.
+# Lint, elaboration, the proofs, the tests and the mutant copies share the job pool,
+# so a copy starts as soon as its test has passed, while the top-level tests still run.
+# The tests run once, built with coverage counters, and the coverage report
+# follows the summaries.
 ci:
-	@rm -rf $(RESULTS) $(BUILD)/mutants
+ifeq ($(COVERAGE),)
+	@$(MAKE) --no-print-directory ci COVERAGE=1
+else
+	@rm -rf $(RESULTS) $(BUILD)/mutants $(COVERAGE_DATA)
 	@status=0; $(MAKE) --no-print-directory -k -j$(JOBS) -Otarget lane-first lane-rest \
-	  LANE_REST="lint elab $(TEST_REST) $(MUTANT_GOALS)" || status=1; \
+	  LANE_REST="lint elab $(FORMAL_GOALS) $(TEST_REST) $(MUTANT_GOALS)" || status=1; \
 	scripts/test_summary $(RESULTS) dv/known_issues.txt $(TESTS) || status=1; \
-	$(MUTANT_ENV) scripts/mutant_run --summary || status=1; exit $$status
+	$(MUTANT_ENV) scripts/mutant_run --summary || status=1; \
+	$(COVERAGE_REPORT) || status=1; exit $$status
+endif
 
 clean:
 	rm -rf $(BUILD) obj_dir

@@ -19,7 +19,9 @@ predicts:
 * every reject with its content and the cycle in which its first beat becomes valid,
 * every audit record, time-base records included, with the cycle in which it becomes valid,
 * the content and abort flag of every message forwarded on a session lane,
-* the reject counters.
+* the reject and event counters and the other registers at quiet points,
+* the entry returned by every readback of ``ACCOUNT_ST``, ``POSITION``, ``FIRM_ST``, ``SESSION_ST`` and
+  ``RECORD``, taken after the ops serialized ahead of the slot the arbiter leaves for it.
 
 A message cut by its lane leaves at once, without waiting for its verdict. The testbench tells the model the
 cycle in which the cut beat first becomes valid on the session port, which is one cycle after the lane loaded
@@ -48,18 +50,35 @@ and the model checks it against that set.
 * Its key is an order of a killed target that has had no walker cancel since its accept or since an exchange
   reject of its last cancel, so every order gets exactly one.
 * Its order has no cancel pending from its strategy.
-* Its order has already left on the same lane. When it starts in or after a kill event, no message granted up
-  to that event and routed to the lane is still waiting. The testbench checks this twice: against the
-  messages the model has released when the cancel ends, and, for every later message on the lane, against the
-  start cycles of the lane's earlier walker cancels.
+* Its order has already left on the same lane. When it starts in *k* + 2 or later for a kill event in *k*, no
+  message granted before *k* + 2 and routed to the lane is still waiting. A lane message starts one or two
+  cycles before its beat 0 is valid, so the testbench takes two cycles and leaves out a cancel that may have
+  started before *k* + 2. It checks this twice: against the messages the model has released when the cancel
+  ends, and, for every later message on the lane, against the start cycles of the lane's earlier walker
+  cancels.
 
-The model sets the order's cancel pending when the cancel is seen. The walker set it a few cycles earlier, so an
-order that a report closed in between is freed by the model and kept by the design until the cancel is answered.
-The model keeps the key of every such order of a killed target, and a walker cancel for one of them is accepted
-once. A strategy cancel of a killed order without a walker cancel can meet the walker's set. The model predicts
-the accept, and the testbench takes either the accept or CANCEL_PENDING from the audit record, checks the reject
-and the abort flag against it, and tells the model the outcome. A walker cancel beside an accepted strategy
-cancel is an error, and a strategy cancel rejected with CANCEL_PENDING must be followed by a walker cancel.
+The walker sets an order's cancel pending in *r* + 2 of the cycle *r* in which it reads the entry, and a
+report granted in *R* sees that set when *R* ≥ *r* - 6. The read cycle depends on the lanes, so the model cannot
+place the set to the cycle. It keeps what the set does instead:
+
+* An order of a killed target that a report closes once the set is possible (the report granted no more than six
+  cycles before the order's target was killed, or later) is in doubt. The model keeps it closed with its cancel
+  pending, as the gate does when the set came first, and so predicts that the record and its key stay until the
+  walker cancel is answered.
+* A cancel or replace of a record in doubt gets a second verdict from the model, the one it gets if the gate
+  freed the record at its close (UNKNOWN_TOKEN, or a kill or static reason, with credit used 0 in the audit
+  record). Both verdicts are rejects. The testbench takes the one whose audit record matches, checks the reject
+  against the same one, and tells the model. A freed record is then freed in the model, and a kept one must be
+  followed by its walker cancel.
+* A walker cancel of a record in doubt shows that it was kept. Once the walker is idle and the lanes have
+  drained, a record still in doubt got no set, and the model frees it.
+
+A strategy cancel of an open killed order without a walker cancel can meet the walker's set too. The model
+predicts the accept, and the testbench takes either the accept or CANCEL_PENDING from the audit record, checks
+the reject and the abort flag against it, and tells the model the outcome. A walker cancel beside an accepted
+strategy cancel is an error, and a strategy cancel rejected with CANCEL_PENDING must be followed by a walker
+cancel. A cancel acknowledgement clears the pending bit whatever set it, so an order it closes is freed, and a
+walker cancel for such a key is accepted once.
 
 Once the sweep has settled, every open order of a target that is still killed must have a cancel pending. The
 testbench also reads ``WALKER_STATUS``, ``WALKER_PASSES`` and ``WALKER_CANCELS`` and compares the cancel count
@@ -111,23 +130,29 @@ in slots, so a message whose slot is free must show exactly 12. It also records 
 out latency of every forwarded message. A message counts as uncontended when *n* = 0, its four header beats
 arrived back to back, its lane was idle at *G*, and the previous message of its (port, session) queue had left the queue. Such
 a message must show its beat 0 on the session port in *G* + 3, at most 8 cycles after its first beat. Right
-behind a cut message on its lane, beat 0 is due in *A* + 3 after a late abort taken in *A* (the cycle comes from
-the model's late-abort arbiter), or in max(*C*, *V*) + 4 after a rejected cut, where *C* is one cycle before the
+behind a cut message on its lane, beat 0 is due in *A* + 2 after a late abort taken in *A* (the cycle comes from
+the model's late-abort arbiter), or in max(*C*, *V*) + 3 after a rejected cut, where *C* is one cycle before the
 cut beat was first valid. A cut can reach its lane before its verdict, so the model's outcome of the cut, not
-the verdict known when the cut beat left, decides which rule applies. Behind FRAMING or BAD_TYPE drop entries of its own queue, beat 0 is due in *D* + *k* +
-3 for the last of them, with *D* and *k* taken from the drop rule of the specification. That rule needs the
-previous message of the queue to have ended on its lane by the drop's grant, the previous message not to be cut,
-and every drop entry to end on its ``tlast`` by beat 3. A message behind any other drop entry is not checked.
-Drop entries are learned from the audit stream, and a cut order can leave its lane before the record of a drop
-entry ahead of it, so the check of each message's beat 0 waits until the message's own audit record has been
-checked. Records follow grant order, so every drop entry ahead of it is known by then. When the previous message
-of the queue was cut for a missing ``tlast`` on beat 7 or by a stall, beat 0 is due in *C* + *j* + 3 at the
-earliest, where *j* counts the beats after the cut beat up to the ``tlast``. The model discards those beats
-without counting them, so *j* comes from the strategy driver. The rule applies only when the port took the
-``tlast`` beat by *C* - 1, so that all *j* beats are in the queue from *C* + 1, and a message behind a tail that
-arrived later is not checked. The later of these cycles and *G* + 3 is required exactly. Both distributions are
-printed at the end of every test, with the number of uncontended messages left out behind unknown drop entries
-and behind late tails.
+the verdict known when the cut beat left, decides which rule applies.
+
+Behind FRAMING or BAD_TYPE drop entries of its own queue, beat 0 is due one cycle after the queue can request
+again, which follows from the drop rule of the specification. For every beat that a port takes in *t* the
+testbench keeps two bounds on the cycle from which the beat is in its queue: *t* + 2, and one cycle after the
+first cycle from *t* + 1 in which the port's ``tready`` is high, since ``tready`` is high only when the input
+register is empty or its beat moves on. A drop entry reaches the head in *D*, the first cycle from *G*\ :sub:`d` + 2 in which the previous message of the queue
+no longer streams, and its beats are discarded one per cycle from *D* + 1, each once it is in the queue. The
+previous message streams until the lane loads its final beat, which happens once that beat is in the queue and
+the session has taken the beat before it. A drop entry with every beat in its queue gives *D* + *k* + 2, and
+one whose tail ran on past beat 3 is followed beat by beat in the same way. The rest of a message cut for a
+missing ``tlast`` on beat 7 or by a stall is discarded in the same way from *C* + 1, so behind *j* such beats
+that were all in the queue, beat 0 is due in *C* + *j* + 2. Each of these cycles is worked out from both
+bounds, and a message is left out, and counted, only when the two give different answers. None is left out in
+the runs of top_tb_egress_full_random on its four seeds, top_tb_egress_kill_random and top_tb_random_s1 and
+_s2. Drop entries are learned from the audit stream, and a cut order can leave its lane before the
+record of a drop entry ahead of it, so the check of each message's beat 0 waits until the message's own audit
+record has been checked. Records follow grant order, so every drop entry ahead of it is known by then. The
+later of these cycles and *G* + 3 is required exactly. Both distributions are printed at the end of every test,
+with the number of uncontended messages left out behind drop entries and behind cut tails.
 
 The throughput test offers a header on every port in every cycle and a report stream from every session. Between
 2,000 cycles after the start and the last 2,000 messages it requires a header and a report in every slot, which
@@ -181,6 +206,22 @@ Tests
        offer an access from reset on, and each must be accepted in cycle 0 and not before. Traffic resumes
        and state is checked.
      - reset in mid traffic, first access after reset, R14
+   * - top_tb_reset_strategy, top_tb_reset_report, top_tb_reset_feed, top_tb_reset_audit,
+       top_tb_reset_reject, top_tb_reset_control
+     - Random traffic with placed instruments, a flipped bank, moved rate buckets, monitor and drain modes and
+       changed registers, then one reset while a port is part-way through a transfer: a strategy header after
+       beat 1 and a tail after beat 5, a report after two or three beats, a price update between its beats,
+       an audit record and a reject between their beats, and in four rounds a write response and read data
+       that the master has not taken, a commit whose bank copy runs and a busy readback command. Every valid
+       and ready must fall before the next clock edge. Every strategy and report port and the feed offer an
+       access from reset on, and the control port a write or a read. Cycle 0 must be the 130th cycle after
+       the one in which ``rst_ni`` rises (a sweep of 128 cycles in the small build), every access must be
+       taken in cycle 0, and its verdicts, events and register effect must match the model. Then every
+       register, every instrument, price, session configuration, limit, rate, mode, account, position and
+       firm entry and the first 48 records are read and must hold the model's state after reset. Random
+       traffic follows and is checked as in the random tests. A session port part-way through a message is
+       covered by top_tb_egress_reset_mid_message.
+     - reset of each port in mid-transfer, first access after reset, init sweep, R14
    * - top_tb_reasons
      - One directed message for every reason code from 1 to 34 that the built units produce, each expected
        reason written in the test from the specification, plus a monitor-mode accept with a waived reason.
@@ -338,6 +379,20 @@ Tests
      - top_tb_walker_join and top_tb_walker_pins on seed 33, the seed on which each first showed its fault.
        ``otab_walker_sets`` covers the order table fault at unit level.
      - lane order after a kill event, order table assertions under a sweep
+   * - top_tb_walker_strategy_random, top_tb_walker_strategy_random_s26
+     - Random traffic in which strategies cancel and replace killed orders, as in every random walker test
+       but at higher rates, with fills, unsolicited cancels,
+       exchange rejects and sessions ready 70 % of the time, through an account kill, a session kill and a
+       second account kill. Cancels and replaces of killed orders must both occur, some strategy cancel must
+       meet the walker, and some killed order must close with the walker's set in doubt.
+     - strategy cancels and replaces of killed orders, close against the walker's set
+   * - top_tb_walker_close_doubt
+     - Session 3's lane is held after its 48 orders have left, and session 3 is killed, so the walker sets
+       the cancel pending of the orders its queues have room for and waits. Fills close every order, and each
+       port then cancels one order early and one late in pointer order, all that its queue for the held lane
+       takes. Both CANCEL_PENDING (kept by the set) and UNKNOWN_TOKEN (freed at the fill) must occur, and once
+       the lane runs, the orders the model found kept and no others get a walker cancel.
+     - order closed between the walker's set and the session port
    * - top_tb_session_held
      - Port 0 sends an order to session 3, whose ``tready`` is held low for 400 cycles, then 21 orders to the
        other sessions and a second order to session 3, which waits since the first fills that queue. Each of
@@ -417,7 +472,7 @@ Tests
    * - top_tb_egress_first_beat_drop
      - On idle lanes each port sends a message that is not forwarded and right behind it an order to the same
        session, both headers back to back. The drop entries are new orders ending on beat 0 to 3 and four
-       messages of a bad type ending on beat 3. Each order must show beat 0 in *D* + *k* + 3 or *G* + 3,
+       messages of a bad type ending on beat 3. Each order must show beat 0 in *D* + *k* + 2 or *G* + 3,
        whichever is later, which is *G* + 4 behind each of the five four-beat drop entries.
      - first beat behind a drop entry
    * - top_tb_egress_abort_gate
@@ -447,7 +502,7 @@ Tests
      - Port 0 sends an order to session 4 that ends on beat 4, accepted or rejected, with a gap of 0, 8, 16
        or 24 cycles before that beat, so the cut comes before or after the verdict. A second order to
        session 4 follows 0 to 10 cycles later from port 1 or from port 0. Its beat 0 must be valid in
-       max(*C*, *V*) + 4 behind a rejected cut and in *A* + 3 behind an accepted one (*A* from the model),
+       max(*C*, *V*) + 3 behind a rejected cut and in *A* + 2 behind an accepted one (*A* from the model),
        or in *G* + 3 if it was granted after the lane was free. Each of the three bounds must hold some
        follower.
      - lane release after a cut, to the cycle
@@ -464,25 +519,58 @@ Tests
        second sends as many with port 2's reject stream stopped, then seven rejects (cancels for session 9)
        that fill its reject FIFO, and ports 0 and 1 queue one order on every session. Once the sessions run,
        the model's late-abort queue must reach every cut but one (7), no beat may pass a beat 0 held by the
-       gate, and every message behind a cut must show beat 0 in *A* + 3. The specified depth of 44 is out of
-       reach. An entry needs an accepted order whose late abort comes once the reject FIFO is full or
-       reserved, and such orders are held in the port's queues, so the buffer bounds the depth. Cuts on
-       running sessions whose late aborts fall after the rejects' grants might add a few entries, which
-       this test does not try.
+       gate, and every message behind a cut must show beat 0 in *A* + 2. top_tb_egress_abort_fill goes
+       deeper.
      - late-abort queue at its deepest, lanes free at the late abort, V5
    * - top_tb_egress_drop_consecutive
      - Port 3 sends a drop entry of one to four beats (FRAMING with ``tlast`` on beat 0 to 2, or a bad type
        ending on beat 3) and right behind it an order to the same idle session, while a filler header from
        port 0 starts zero to seven cycles ahead of the drop. In some rounds the drop waits a slot and the
-       order is granted in the next one. Every order must show beat 0 in *D* + *k* + 3 or *G* + 3, whichever
+       order is granted in the next one. Every order must show beat 0 in *D* + *k* + 2 or *G* + 3, whichever
        is later, and at least one must be granted in the slot right after its drop entry.
      - drop entry and the next message of its queue in consecutive slots
    * - top_tb_egress_drop_then_cut
      - As the test above, but the order behind each drop entry ends on beat 4, so it is cut and leaves before
-       the audit record of its drop entry. The test holds each order's beat 0 to *D* + *k* + 3 or *G* + 3,
-       whichever is later, with *D* = *G*\ :sub:`d` + 1 and *G*\ :sub:`d` and *G* from the model, and some
+       the audit record of its drop entry. The test holds each order's beat 0 to *D* + *k* + 2 or *G* + 3,
+       whichever is later, with *D* = *G*\ :sub:`d` + 2 and *G*\ :sub:`d` and *G* from the model, and some
        order must be held past *G* + 3.
      - drop entry ahead of a cut order
+   * - top_tb_egress_stall_cut
+     - With ``STALL_LIMIT`` = 20 and the session ready, an order pauses before beat 4 for 21 to 25 cycles,
+       on both phases of *H*. Its beat 3 must be taken in *G* + 6, and the order must be cut exactly when
+       beat 4 reaches the queue after *T* + *L*, with *T* = *G* + 5, its cut beat then valid in *T* + *L* + 1.
+       Both outcomes must occur. Then a tail stalls after beat 4 behind a held session, which takes beats 0
+       to 3 in *R* to *R* + 3 and beat 4 two cycles before, at and three cycles after *T* + *L*, with
+       *T* = *R* + 3. The cut beat must be valid one cycle after the later of *T* + *L* and the cycle beat 4
+       was taken.
+     - stall-cut cycle, with the output register free and taken in that cycle
+   * - top_tb_egress_lane_hold
+     - Three ports each send three messages to a held session: 8-beat orders, cancels, and orders cut on
+       beat 4. Each port must take exactly 10 beats (the queue's 8, beat 0 in the lane and one in its input
+       register) and then hold ``tready`` low, and every message leaves in order once the session runs.
+     - beats a lane holds
+   * - top_tb_egress_reset_mid_record
+     - The reject stream of port 4, the audit stream, and both at once with session 5 mid message and port 7
+       mid header, take beat 0 of a record and then hold ``tready`` low, and the block is reset with beat 1
+       waiting. Every valid and ready must be low before the next clock edge, no reject or audit beat may
+       show before cycle 16 after the reset (the first verdict of the cancels offered in cycle 0 is in
+       cycle 15), every port is accessed in cycle 0, and a reject and one order per port then leave on time.
+     - reset in the middle of a reject and of an audit record, first access after reset
+   * - top_tb_egress_kill_grant
+     - Port 2's order holds lane 6 behind a held session, and port 0's order M for session 6 waits behind it.
+       A kill by session register, global pin or account mode lands a few cycles before or after M's grant
+       *G*, in a cycle *k* that the model gives. Once the session runs, M must leave ahead of every walker
+       cancel on the lane when *G* < *k* + 2 and behind them otherwise. The register kill must fall in
+       *G* - 1, *G* and *G* + 1, and the pin and mode kills in *G*.
+     - kill barrier and cancel priority from the registered grant and kill event
+   * - top_tb_egress_abort_fill
+     - Port 2 stops its reject stream. Each held session takes beats 0 to 2 of port 2's order A, cut on beat
+       4, so only A's beat 4 stays in the queue and a second such order B fits whole behind it and is
+       granted. Seven rejects then fill the reject FIFO but for the entry that the credit rule keeps, and
+       port 2's next message must wait for credit. Once the sessions run, every A and B is cut and
+       late-aborted while ports 0 and 1 get through, and the model's late-abort queue must reach 15. Every
+       release and LATE_ABORT reject must arrive once the stream runs.
+     - late-abort queue filled as far as the credit rule allows, V5
    * - top_tb_account_new_ahead
      - Session 2 names a different account on ports 0, 1 and 2 (enforce with a tight credit limit, monitor,
        killed). Ports 0 and 1 send new orders for one key in consecutive slots, the first rejected and the
@@ -575,6 +663,26 @@ Tests
      - Forty readbacks of ``ACCOUNT_ST``, ``POSITION``, ``FIRM_ST`` and ``RECORD`` under full load with feed
        traffic. Busy must read 0 by *W* + 30, and the model must have left at least one order slot empty.
      - readback bound
+   * - top_tb_readback_values
+     - One hundred readbacks of ``ACCOUNT_ST``, ``POSITION``, ``FIRM_ST``, ``SESSION_ST`` and ``RECORD`` under
+       full load with rate limits and feed traffic. The model takes each table's state after every op serialized
+       ahead of the slot it predicts for the readback, and the data words must match it. A record that is
+       closed and waits for an answer is left out, because the specification gives it no state code, and so
+       are the new terms of a record without a pending replace and the instrument and account of a free
+       position way. When the data differ, the test prints the cycles of the wait whose state they match.
+       Known to fail (see the known issues).
+     - readback values under load
+   * - top_tb_cover_registers
+     - Every read-write control register written and read back with ``bready`` and ``rready`` random, kill
+       registers with an order of a killed and of a live session, writes to an unmapped and to two read-only
+       addresses and a read of an unmapped address, each answered with SLVERR (the read with zero data), and
+       a counter clear, after which the counters must read 0 and then follow the model.
+     - register map, SLVERR, counter clear
+   * - top_tb_cover_close_ahead
+     - A full fill swept from one to eleven cycles ahead of a cancel or a replace of its order, 24 rounds.
+       Some cancel or replace must find its order closed by a fill one or two slots ahead, whose free has
+       not reached the index at its lookup, and some must be ahead of the fill.
+     - close between the index lookup and the serializer
 
 The random tests (``top_tb_random_s1``, ``top_tb_random_s2``, ``top_tb_random_clean``) draw random rate
 parameters for every session and account and run the feed handler with random updates of known and unknown
@@ -834,16 +942,351 @@ The tests print, and the directed tests require, the following:
 * fail closed entered and left,
 * a time-base record at the first verdict after reset.
 
+Formal proofs
+-------------
+
+``make formal`` runs every SymbiYosys file ``dv/formal/NAME/*.sby`` from its own directory, so the paths in its
+``[files]`` section are relative to it. A file is one proof, or one proof per task when it has a ``[tasks]``
+section, and each proof writes its log to ``build/formal/`` under the file's name and its task. The target
+prints one line per proof: ``PASS unbounded``, ``PASS bounded depth N``, ``FAIL`` with the first failed
+assertion, or ``not decided`` for a time-out (``FORMAL_TIMEOUT``, 900 s a proof) or any other status. A proof in
+``prove`` mode is unbounded, one in ``bmc`` mode must state its depth, and anything but a pass fails the target.
+``make ci`` runs the proofs in its job pool. The run times below were taken with two proofs at a time on the
+shared machine at a load average of about 25, where the whole target took about four and a half minutes.
+
+Every property is written once, in a checker module that uses the assertion macros, so the proof reads it as a
+one-expression assertion and Verilator runs it as concurrent SVA. ``dv/unit/msgpath/msgpath_binds.sv`` binds
+both checkers into every ``lpw_hdr_arbiter`` and ``lpw_egress_lane`` of the message path testbenches, so every
+``msgpath_*`` test checks them. The design's own assertions in the proved modules are proved with them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 50 20 16
+
+   * - Proof
+     - Statement
+     - Configuration
+     - Result
+   * - ``arbiter``
+     - A candidate (a port with a staged header, reject credit and audit space) that was passed over in seven
+       counted slots in a row is granted in the next one (``EightSlotBound_A``). A slot left empty for a readback is not counted and does not end the
+       wait. The grant goes to the first candidate from ``rr`` and only in an order cycle, an order cycle with
+       candidates is left empty only as the readback slot after four granted ones, the readback slot is always
+       empty, and at most one order cycle in five is left empty.
+     - ``lpw_hdr_arbiter`` at full size, every input free, reset in the first cycle
+     - unbounded (abc pdr), 4 to 6 s
+   * - ``egress``
+     - Framing at one lane: every beat taken from a queue appears once on the session port, in the order taken
+       and unchanged. A message ends with ``tlast`` on its final beat, on an early ``tlast`` or on the zero beat
+       of a stall cut, and nothing of it follows. ``tuser`` is set on the last beat exactly when the message is
+       cut or rejected, and only on a last beat. The final beat of a whole message waits for its verdict. A
+       walker cancel is four beats of the lane's own format and never enters a message. Once a cut message has
+       a reject verdict, or its late abort is taken, the lane starts a waiting request in the next cycle.
+     - see below, ``CheckPath`` = 0
+     - unbounded (abc pdr), 73 to 138 s
+   * - ``egress_path``
+     - The same, plus tags carried in bits [31:16] of every beat from the strategy port to the session port:
+       each beat a lane takes is the next beat of the message it started, a port's forwarded messages begin on
+       the session port in order with beat 0 and none is skipped or sent twice, every beat of a frame is the
+       next beat of that message, the frame ends where the message's length and type say, and a cut frame has
+       ``tuser`` set. Walker cancels leave in the order the lane took them.
+     - see below, ``CheckPath`` = 1
+     - bounded, depth 14 (abc bmc3), 245 to 260 s
+
+The egress proofs build lane 5 (``lpw_egress_lane``, cancel queue of 2) and the payload buffers of all eight
+ports (``lpw_egress_voq``, ``VoqDepth`` = 3, ``VoqMsgs`` = 2), of which ports 0, 1 and 7 send. The lane's other
+inputs are free within these assumptions:
+
+* Each port sends beats in order. A message has any length up to nine beats, so it may end early or run one
+  beat long, and a forwarded message has a valid type, because ingress drops the others.
+* A port's messages are granted in arrival order, each only once its beat 0 is in the queue, and whether it is
+  forwarded is chosen freely. All go to session 5.
+* A verdict comes only while the lane waits for one, and a late abort is taken only while the lane requests it,
+  because the verdict queues and the late-abort arbiter of the egress give them only then.
+* The stall limit is any of 0 (off) to 3 and holds for the whole run. Session ``tready``, the kill barrier, kill
+  active, walker cancels and the late-abort room are free in every cycle.
+* Reset is asserted in the first cycle and is free after it.
+
+The proofs leave out the verdict routing (the in-flight queue and the verdict queues of each port and session),
+the late-abort and release queues, the reject streams, the kill barrier counters, messages for an invalid
+session, the other seven lanes, and a one-beat message granted before its beat 0 has moved into its queue, which
+ingress allows. Those are covered by the ``msgpath_*`` and top-level tests.
+
+Depth 14 is the shortest run in which a new order or a replace leaves whole. Its beat 0 must reach the queue and
+be granted, the lane starts it in the next cycle and takes one beat a cycle, and the final beat shows in step 13
+at the earliest, once its verdict is known (``WholeOrderLeaves_C``). A second whole message behind it on the lane
+is out of reach, apart from walker cancels and messages cut early, and each further step roughly doubles the run
+time. The unbounded ``egress`` proof covers the lane's framing past that depth, and the ``msgpath_*``
+scoreboards check the order and content of every message on long runs.
+
+Each checker was shown to fail in simulation on a copy of the tree with a planted fault: with the readback slot
+taken after three grants, ``msgpath_arb_readback`` stops on ``EmptyOnlyForReadback_A``, and with ``tuser``
+cleared on the final beat of a rejected message, ``msgpath_egress_random`` stops on ``AbortExactly_A``. The
+proofs fail on faults of the same kind: ``arbiter`` within ten steps when the pointer is not advanced past the
+granted port, ``egress`` on ``AbortExactly_A`` with the ``tuser`` fault above, and ``egress_path`` in step 7 on
+``PopIsNextBeat_A`` when a queue stops discarding the rest of a dropped message after its first beat.
+Coverage
+--------
+
+``make coverage`` builds every testbench of ``make test`` with coverage counters (``COVERAGE=1``, which adds
+Verilator's ``--coverage-line`` and ``--coverage-user``), runs every test and merges what they measured. The
+testbench files and the macro models are built without counters (``dv/coverage/coverage.vlt``), so only
+``rtl/`` is measured. Each test writes its own data file, ``build/coverage/data/<test>.dat``, and
+``scripts/coverage_report`` merges them into a table per RTL file with a total, printed and kept in
+``build/coverage/coverage.txt``. ``make coverage-report`` prints it again from the last data, and with
+``--missed`` the script lists every point not hit. The instrumented builds, their results and their data stay
+under ``build/coverage``, apart from the plain builds.
+
+We count the points that Verilator 5.052 writes, by the type it gives them:
+
+* A line point is a block of statements that always runs as a whole: the body of a process or function up
+  to its first branch, each case item, and most arms of an ``else if`` chain.
+* A branch point is one arm of an ``if`` statement outside such a chain, including the empty ``else`` of an
+  ``if`` that has none, or one arm of a conditional operator (``?:``).
+* A cover point is one ``LPW_COVER`` property.
+
+So every arm of every ``if`` and ``case`` is one point, of one of the first two kinds.
+
+A point is named by its file, line, column and kind, and its counts are summed over instances, parameter sets,
+builds and tests. It is hit when the sum is not zero. A point exists when some build elaborates its code, so a
+generate branch that only the full-size or macro builds take counts because some test runs such a build, and
+a generate branch that no build takes has no point. Assertions carry no line or branch points.
+
+The target is 90 % of the line points and 90 % of the branch points of ``rtl/``, each over the total. The
+report fails when:
+
+* the line or branch total is below 90 %,
+* a test of ``make test`` left no data file (a crash or a time-out), a data line cannot be parsed, or a point
+  has a type other than the three above,
+* a file of ``rtl/`` that holds a module has no point,
+* an exclusion has no reason or matches no point,
+* an ``LPW_COVER`` of ``rtl/`` has no data, or is not hit and not listed with its reason in
+  ``dv/coverage/cover_points.txt``.
+
+Exclusions are kept in ``dv/coverage/exclusions.txt``, one per line, as a line, a line range or a function of
+one file, followed by the reason. Two constant functions are excluded, ``sweep_depth`` in ``lpw_top`` and
+``pick_shape`` in the RAM wrappers. Verilator evaluates them while elaborating, so they never run in
+simulation (13 points).
+
+Two ``LPW_COVER`` points are not hit, and both are listed in ``dv/coverage/cover_points.txt``:
+
+* ``BackToBack_C`` in ``lpw_refprice`` cannot occur. A price is loaded only on the second beat of an update
+  and ``ref_tready_o`` stays low while an update waits, so the next load comes after the waiting update has
+  been taken.
+* ``VoidLate_C`` in ``lpw_order_check`` is not reached. ``top_tb_cover_close_ahead`` puts a completing fill in
+  the report cycle right before the grant of a cancel or replace of its order, but the record view at *G* + 6
+  already shows the close, so the account is void before the structural reason arrives. We found no other op
+  that closes an order between *G* + 6 and the serializer, and did not prove that none exists.
+
+``CommitWhileBusy_C`` is hit only by ``core_commit_twice``, because at the top level the control block holds a
+commit while the copy runs (``CommitNotWhileBusy_A``).
+
+Results
+~~~~~~~
+
+The coverage report of a clean ``.ci/run`` on this tree (``make ci``, which runs ``make coverage``'s report on
+the data of its tests) counted 551 of 558 line points (98.7 %) and 835 of 848 branch points (98.5 %) hit, and
+29 of the 31 cover points.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 24 24 18
+
+   * - File
+     - Line points hit
+     - Branch points hit
+     - Excluded points
+   * - ``lpw_audit.sv``
+     - 14 of 14 (100.0 %)
+     - 14 of 14 (100.0 %)
+     - 0
+   * - ``lpw_collar.sv``
+     - 7 of 7 (100.0 %)
+     - 12 of 12 (100.0 %)
+     - 0
+   * - ``lpw_core.sv``
+     - 1 of 1 (100.0 %)
+     - 4 of 4 (100.0 %)
+     - 0
+   * - ``lpw_ctrl.sv``
+     - 87 of 87 (100.0 %)
+     - 45 of 50 (90.0 %)
+     - 0
+   * - ``lpw_egress.sv``
+     - 13 of 13 (100.0 %)
+     - 14 of 14 (100.0 %)
+     - 0
+   * - ``lpw_egress_lane.sv``
+     - 17 of 18 (94.4 %)
+     - 40 of 40 (100.0 %)
+     - 0
+   * - ``lpw_egress_reject.sv``
+     - 2 of 2 (100.0 %)
+     - 4 of 4 (100.0 %)
+     - 0
+   * - ``lpw_egress_voq.sv``
+     - 7 of 7 (100.0 %)
+     - 10 of 10 (100.0 %)
+     - 0
+   * - ``lpw_exec_path.sv``
+     - 32 of 32 (100.0 %)
+     - 47 of 48 (97.9 %)
+     - 0
+   * - ``lpw_exposure_rams.sv``
+     - 10 of 10 (100.0 %)
+     - 14 of 14 (100.0 %)
+     - 0
+   * - ``lpw_exposure_store.sv``
+     - 46 of 46 (100.0 %)
+     - 98 of 98 (100.0 %)
+     - 0
+   * - ``lpw_fifo.sv``
+     - 6 of 6 (100.0 %)
+     - 36 of 36 (100.0 %)
+     - 0
+   * - ``lpw_free_list.sv``
+     - 3 of 3 (100.0 %)
+     - 20 of 20 (100.0 %)
+     - 0
+   * - ``lpw_hdr_arbiter.sv``
+     - 10 of 10 (100.0 %)
+     - 13 of 14 (92.9 %)
+     - 0
+   * - ``lpw_ingress.sv``
+     - 3 of 3 (100.0 %)
+     - 4 of 4 (100.0 %)
+     - 0
+   * - ``lpw_ingress_port.sv``
+     - 27 of 27 (100.0 %)
+     - 32 of 32 (100.0 %)
+     - 0
+   * - ``lpw_limits.sv``
+     - 25 of 27 (92.6 %)
+     - 39 of 42 (92.9 %)
+     - 0
+   * - ``lpw_lookup.sv``
+     - 21 of 21 (100.0 %)
+     - 31 of 32 (96.9 %)
+     - 0
+   * - ``lpw_lot_check.sv``
+     - 4 of 4 (100.0 %)
+     - 2 of 2 (100.0 %)
+     - 0
+   * - ``lpw_notional.sv``
+     - 9 of 9 (100.0 %)
+     - 6 of 6 (100.0 %)
+     - 0
+   * - ``lpw_order_check.sv``
+     - 23 of 23 (100.0 %)
+     - 66 of 66 (100.0 %)
+     - 0
+   * - ``lpw_order_table.sv``
+     - 41 of 44 (93.2 %)
+     - 30 of 30 (100.0 %)
+     - 0
+   * - ``lpw_otab_decide.sv``
+     - 21 of 22 (95.5 %)
+     - 28 of 28 (100.0 %)
+     - 0
+   * - ``lpw_otab_report.sv``
+     - 20 of 20 (100.0 %)
+     - 54 of 54 (100.0 %)
+     - 0
+   * - ``lpw_ram_1p.sv``
+     - 6 of 6 (100.0 %)
+     - 12 of 12 (100.0 %)
+     - 0
+   * - ``lpw_ram_1r1w.sv``
+     - 7 of 7 (100.0 %)
+     - 12 of 12 (100.0 %)
+     - 0
+   * - ``lpw_ram_shape.svh``
+     - all excluded
+     - all excluded
+     - 4
+   * - ``lpw_rate_limiter.sv``
+     - 14 of 14 (100.0 %)
+     - 10 of 10 (100.0 %)
+     - 0
+   * - ``lpw_record_store.sv``
+     - 13 of 13 (100.0 %)
+     - 32 of 32 (100.0 %)
+     - 0
+   * - ``lpw_refprice.sv``
+     - 11 of 11 (100.0 %)
+     - 22 of 22 (100.0 %)
+     - 0
+   * - ``lpw_reset_sync.sv``
+     - 1 of 1 (100.0 %)
+     - 2 of 2 (100.0 %)
+     - 0
+   * - ``lpw_sync.sv``
+     - 3 of 3 (100.0 %)
+     - 2 of 2 (100.0 %)
+     - 0
+   * - ``lpw_token_index.sv``
+     - 2 of 2 (100.0 %)
+     - 4 of 4 (100.0 %)
+     - 0
+   * - ``lpw_top.sv``
+     - 5 of 5 (100.0 %)
+     - 10 of 10 (100.0 %)
+     - 9
+   * - ``lpw_verdict.sv``
+     - 13 of 13 (100.0 %)
+     - 18 of 18 (100.0 %)
+     - 0
+   * - ``lpw_walker.sv``
+     - 27 of 27 (100.0 %)
+     - 48 of 50 (96.0 %)
+     - 0
+   * - total
+     - 551 of 558 (98.7 %)
+     - 835 of 848 (98.5 %)
+     - 13
+
+The 20 points not hit fall into these groups:
+
+* ``default`` arms of case statements over enumerations whose other items cover every value that can arrive
+  (``lpw_order_table``, three; ``lpw_otab_decide`` and ``lpw_egress_lane``, one each),
+* byte strobes in ``lpw_ctrl`` (the top-level testbench drives ``wstrb`` with every bit set), and a table
+  command with an undefined table id,
+* host table accesses in ``lpw_limits`` that no test makes: a mode write through the table port, an index
+  out of range, and a shadow readback of session configuration and account limits,
+* the saturation of the arbiter's wait counter at 15, an instrument move onto its own slot in ``lpw_lookup``,
+  one branch of the report input register in ``lpw_exec_path``, and two branches of the walker (a bitmap
+  write merged with the one before it, and a lane cursor at 15 passes).
+
+They stay counted, since the totals are above target. The case defaults and the ``lpw_exec_path`` branch look
+unreachable, but we have not written the argument that an exclusion needs.
+
+Cost of the counters
+~~~~~~~~~~~~~~~~~~~~
+
+The counters go into the test builds themselves, so every testbench is built once. A second build of every
+testbench without counters would add about the build time of the whole run, some 2,000 CPU seconds, while the
+counters add about a sixth to each build (measured on the core unit testbench) and double the simulation time,
+about 130 CPU seconds over the run. We measured ``make test COVERAGE=1`` with ``JOBS=3`` and without a compile
+cache at a load average of about 20, on the tree before ``top_tb_cover_registers``, ``top_tb_cover_close_ahead``
+and ``core_commit_twice`` were added (168 tests). It passed in 34 minutes 44 seconds and used 2,349 CPU seconds,
+of which the simulations took 275. A plain run of the same tree, stopped part way, finished 104 of the tests,
+which took 128.7 CPU seconds there and 256.9 with counters. The core unit testbench took 69 CPU seconds to build with counters and 58.5 without.
+
+The mutant copies build and run without counters, so they are not slowed. They draw on the compile cache for
+every file their fault does not touch, so under ``COVERAGE`` the ``mutant-cache`` step first makes the plain
+builds of their tests in the working tree (14 testbench configurations, all unit level), and each mutant row
+waits for it.
+
 Not covered
 -----------
 
-* The random walker tests send no strategy cancel or replace of an order whose target is killed. Until its
-  walker cancel shows, the model cannot tell whether a report that closed such an order came before the
-  walker's set, which keeps the record in the design, so a cancel of the key could get UNKNOWN_TOKEN or
-  CANCEL_PENDING. top_tb_walker_race covers strategy cancels against the walker without reports.
-* The model does not predict the cycle of a walker cancel. It accepts a walker cancel for an order whose kill
-  was cleared before the read, and one for an order that a report closed before the read, when the design may
-  have set its cancel pending first.
+* The model does not predict the cycle of a walker cancel or of its set. It carries an order closed after the
+  set became possible in doubt until a port shows which came first, so the record, its key and the verdicts of
+  its cancels and replaces are checked, but ``LIVE_ORDERS`` only at quiet points. It accepts a walker cancel
+  for an order whose kill was cleared before the read, and one for an order that a cancel acknowledgement
+  closed.
+* A replace of a record in doubt after its kill was cleared could be accepted in one outcome, so the tests
+  clear kills only with the traffic stopped.
 * A host ``TBL_INSTRUMENT`` or ``TBL_REFPRICE`` write is never issued while random feed traffic runs, so the
   order of a host write and an update on one slot is only checked in ``top_tb_feed_move`` and
   ``top_tb_feed_host_write``.
@@ -852,3 +1295,9 @@ Not covered
   ``POSITION``.
 * The model-checking case of a replace held on a stalled lane when its account is killed is covered for new
   orders only (top_tb_walker_stalled_lane).
+* The late-abort queue is not driven to the 21 entries that the specification allows. An entry stays in the
+  queue only while the port's reject FIFO cannot take it, that is while ``rej_level`` + ``inflight`` + 1 > 8,
+  and the credit rule grants the port nothing then, so every entry belongs to a message granted earlier. With
+  8-beat queues a port has at most two granted orders that can still be cut on each lane, the one the lane
+  streams with only its cut beat left in the queue and one whole 5-beat order behind it, and one late-abort
+  reject always finds the entry that the credit rule keeps. top_tb_egress_abort_fill reaches that 15.

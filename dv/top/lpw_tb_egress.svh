@@ -188,13 +188,7 @@ task automatic first_beat_probe(string name);
   // Once drained every late abort is taken and every drop entry discarded, so nothing holds a lane
   // or a queue.
   foreach (lane_prev_cut[lane]) lane_prev_cut[lane] = 0;
-  for (int p = 0; p < 8; p++) begin
-    for (int s = 0; s < 8; s++) begin
-      drop_grants[p][s].delete();
-      drop_beats[p][s].delete();
-      queue_prev_tail[p][s] = 0;
-    end
-  end
+  for (int p = 0; p < 8; p++) for (int s = 0; s < 8; s++) queue_history_clear(p, s);
   for (int p = 0; p < 8; p++) begin
     seq[p] = send_new(p, (p + 3) % 8, p % 2, 0, dir_token++, 100, 5, 10);
     repeat (30) @(negedge clk);
@@ -647,7 +641,7 @@ endtask
 // FIRST BEAT BEHIND A CUT
 // Port 0 sends an order whose tail ends on beat 4, accepted in even rounds and rejected in odd ones,
 // and port 1 sends an order to the same session 2 to 12 cycles later. The second order finds the lane
-// still held by the cut, so its beat 0 is due in A + 3 after the late abort or in max(C, V) + 4
+// still held by the cut, so its beat 0 is due in A + 2 after the late abort or in max(C, V) + 3
 // after the reject. The first-beat check holds it to that cycle.
 task automatic test_egress_first_beat_cut();
   longint cut_seq, order_seq;
@@ -902,7 +896,7 @@ endtask
 // LANE HISTORY CHECKS
 // Each message that follows a cut on its lane starts once the cut frees the lane: from A + 1 after a
 // late abort taken in A, and from max(C, V) + 2 after a rejected cut whose beat was loaded in C.
-// Its beat 0 is then valid two cycles later, or in G + 3 if it was granted after that.
+// The lane is idle then, so beat 0 is valid one cycle later, or in G + 3 if it was granted after.
 function automatic void check_after_cuts(int lane, string name, inout int held_reject_early,
                                          inout int held_reject_late, inout int held_accept);
   for (int i = 1; i < lane_log[lane].size(); i++) begin
@@ -926,8 +920,8 @@ function automatic void check_after_cuts(int lane, string name, inout int held_r
       free_at = abort_cycle + 1;
     end
     expected = next.grant_cycle + 3;
-    if (free_at + 2 > expected) begin
-      expected = free_at + 2;
+    if (free_at + 1 > expected) begin
+      expected = free_at + 1;
       if (accepted) held_accept++;
       else if (cut_beat > prev.verdict_cycle) held_reject_late++;
       else held_reject_early++;
@@ -1168,7 +1162,7 @@ endtask
 // A first pass finds how many such orders port 2 holds with every session held. The second sends as
 // many, so that the rejects (cancels for session 9, which go into no queue) still get through, and
 // the queue must then hold every cut but the one that takes the reject FIFO's last entry. Ports 0
-// and 1 wait on every lane behind the cuts and must start two cycles after each late abort.
+// and 1 wait on every lane behind the cuts and must show beat 0 two cycles after each late abort.
 task automatic test_egress_abort_depth();
   longint first_started, next_seq;
   longint cut_seqs[$];
@@ -1232,7 +1226,7 @@ task automatic test_egress_abort_depth();
     if (lpw_model_abort_level(2) > deepest) deepest = lpw_model_abort_level(2);
   end
   lane_log_on = 0;
-  $display("abort depth: %0d cuts, deepest late-abort queue %0d (specified depth 44)", cuts, deepest);
+  $display("abort depth: %0d cuts, deepest late-abort queue %0d (specified depth 21)", cuts, deepest);
   if (deepest != cuts - 1)
     error($sformatf("abort depth: deepest late-abort queue %0d, expected %0d", deepest, cuts - 1));
   if (deepest <= EgressAbortGate)
@@ -1268,7 +1262,7 @@ endtask
 // ending on beat 3) and right behind it an order to the same idle session. A filler header from
 // port 0, which the arbiter takes first, starts zero to seven cycles ahead of the drop, so in some
 // rounds the drop waits a slot and the order is granted in the next one without waiting itself. The
-// first-beat check holds each order to D + k + 3 or G + 3, whichever is later.
+// first-beat check holds each order to D + k + 2 or G + 3, whichever is later.
 task automatic test_egress_drop_consecutive();
   lpw_tb_msg_t drop;
   longint drop_seq, order_seq;
@@ -1313,8 +1307,8 @@ endtask
 
 // DROP ENTRY AHEAD OF A CUT ORDER
 // As above, but the order behind the drop entry ends on beat 4, so its cut beat leaves before the
-// audit record of the drop entry is checked. Beat 0 of every order is held here to D + k + 3 or
-// G + 3, whichever is later, with D = Gd + 1 since the queue holds nothing ahead of the drop.
+// audit record of the drop entry is checked. Beat 0 of every order is held here to D + k + 2 or
+// G + 3, whichever is later, with D = Gd + 2 since the queue holds nothing ahead of the drop.
 task automatic test_egress_drop_then_cut();
   lpw_tb_msg_t drop;
   longint drop_seq, order_seq;
@@ -1350,7 +1344,7 @@ task automatic test_egress_drop_then_cut();
       end
       drop_grant = grant_seen[key_of(3, drop_seq)];
       order_grant = grant_seen[key_of(3, order_seq)];
-      expected = drop_grant + 1 + beats + 3;
+      expected = drop_grant + 2 + beats + 2;
       if (order_grant + 3 > expected) expected = order_grant + 3;
       if (expected > order_grant + 3) held++;
       if (egress_first_seen[key_of(3, order_seq)] != expected)
@@ -1361,6 +1355,466 @@ task automatic test_egress_drop_then_cut();
   $display("drop then cut: %0d of 32 orders held past G + 3 by their drop entry", held);
   if (held == 0) error("drop then cut: no order was held by its drop entry");
   expect_late_aborts(32, "drop then cut");
+  check_state(4);
+  close_all();
+  check_state(4);
+endtask
+
+// STALL CUT TO THE CYCLE
+// The lane counts every cycle from the one after it took a beat from the queue in which the next
+// beat of its message is not in the queue, and loads the cut beat in the L-th such cycle, or later
+// in the first cycle in which its output register is empty or its beat is taken. A beat that is in
+// the queue in the L-th cycle is taken and no cut is made.
+task automatic stall_cut_expect(int port, longint seq, longint expected, string name);
+  if (!left_lane(port, seq)) begin
+    error($sformatf("%s: port %0d message %0d never left", name, port, seq));
+  end else if (egress_done_seen[key_of(port, seq)] != expected) begin
+    error($sformatf("%s: cut beat taken in %0d, expected %0d (%0d cycles off)", name,
+                    egress_done_seen[key_of(port, seq)], expected,
+                    egress_done_seen[key_of(port, seq)] - expected));
+  end
+endtask
+
+// Sets the session's tready for the next cycle, after the testbench cycle has drawn it.
+task automatic session_ready_next(int session, bit ready);
+  #0.1;
+  sess[session].ready_pct = ready ? 100 : 0;
+  sess[session].ready_run = 0;
+  sess[session].ready = ready;
+endtask
+
+task automatic test_egress_stall_cut();
+  localparam int Limit = 20;
+  lpw_tb_msg_t msg;
+  longint seq, header, grant, load3, arrive4, taken3, sent4, release_at, take4, expected;
+  longint seen_beats;
+  int cut_count, whole_count, late_aborts;
+  int offsets[3] = '{-2, 0, 3};
+  directed_setup(4);
+  reg_write(RegStallLimit, Limit);
+  for (int s = 0; s < 8; s++) sess[s].ready_pct = 100;
+  drain();
+  foreach (lane_prev_cut[lane]) lane_prev_cut[lane] = 0;
+  late_aborts = int'(lpw_model_reject_count(RSN_LATE_ABORT));
+
+  // Lane caught up with its port, session ready. Beat 3 is loaded in T = G + 5 and beat 4 reaches
+  // the queue two cycles after the port takes it, so the message is cut exactly when that is
+  // later than T + L, with the cut beat valid in T + L + 1.
+  cut_count = 0;
+  whole_count = 0;
+  for (int lead = 0; lead < 2; lead++) begin
+    for (int gap = Limit + 1; gap <= Limit + 5; gap++) begin
+      bit accept;
+      bit cut;
+      accept = gap % 2 == 1;
+      even_cycle();
+      repeat (lead) @(negedge clk);
+      msg = make_order(MSG_NEW, 2, 0, 0, dir_token++, 100, accept ? 5 : 0, 10, client_of(0));
+      msg.gaps[4] = gap;
+      header = header_end[0];
+      seq = send_msg(0, msg);
+      while (header_end[0] == header) @(negedge clk);
+      #0.1;
+      header = header_end[0];
+      grant = order_grant_of(header);
+      load3 = grant + 5;
+      arrive4 = header + gap + 3;
+      cut = arrive4 > load3 + Limit;
+      if (cut) lpw_model_mark_stalled(0);
+
+      // port and lane timing of beats 3 and 4
+      seen_beats = 0;
+      taken3 = -1;
+      sent4 = -1;
+      while (cycle < header + gap + 40) begin
+        @(negedge clk);
+        #0.1;
+        if (sent4 < 0 && strat[0].beat == 5 && strat[0].current.beats[0][63:32] == msg.beats[0][63:32])
+          sent4 = cycle;
+        if (sess[2].rx_open && sess[2].rx_beats.size() != seen_beats) begin
+          seen_beats = sess[2].rx_beats.size();
+          if (seen_beats == 4 && taken3 < 0) taken3 = cycle;
+        end
+      end
+      drain();
+      if (taken3 != load3 + 1)
+        error($sformatf("stall cut: beat 3 of port 0 message %0d taken in %0d, expected G + 6 = %0d",
+                        seq, taken3, load3 + 1));
+      if (sent4 != header + gap + 1)
+        error($sformatf("stall cut: beat 4 sent in %0d, the test expects %0d", sent4, header + gap + 1));
+      expect_reason(0, seq, accept ? RSN_ACCEPT : RSN_QTY_ZERO, accept);
+      if (cut) begin
+        cut_count++;
+        stall_cut_expect(0, seq, load3 + Limit + 1, $sformatf("stall cut, gap %0d", gap));
+        if (accept) late_aborts++;
+      end else begin
+        whole_count++;
+      end
+    end
+  end
+  $display("stall cut: %0d tails cut and %0d kept with the lane caught up", cut_count, whole_count);
+  if (cut_count == 0 || whole_count == 0) error("stall cut: the sweep did not reach both sides of the limit");
+  expect_late_aborts(late_aborts, "stall cut, ready session");
+
+  // Last beat held on the session port. Beats 0 to 4 wait behind a held session, which then takes
+  // beats 0 to 3 in R to R + 3 and beat 4 in X, so the lane loads beat 4 in T = R + 3.
+  foreach (offsets[i]) begin
+    bit accept;
+    accept = i != 1;
+    hold_session(3, 1);
+    msg = make_order(MSG_NEW, 3, 1, 0, dir_token++, 100, accept ? 5 : 0, 10, client_of(1));
+    msg.stall = 1;
+    msg.stall_at = 4;
+    seq = send_msg(1, msg);
+    while (!strat[1].stalled()) @(negedge clk);
+    lpw_model_mark_stalled(1);
+    repeat (40) @(negedge clk);
+    if (!sess_tvalid[3]) error("stall cut: lane 3 shows no beat 0 while its session is held");
+    release_at = cycle + 1;
+    session_ready_next(3, 1);
+    while (cycle < release_at + 3) @(negedge clk);
+    session_ready_next(3, 0);
+    take4 = release_at + 3 + Limit + offsets[i];
+    while (cycle < take4 - 1) @(negedge clk);
+    session_ready_next(3, 1);
+    expected = (take4 > release_at + 3 + Limit ? take4 : release_at + 3 + Limit) + 1;
+    repeat (Limit + 20) @(negedge clk);
+    strat[1].release_stall = 1;
+    drain();
+    if (sess[3].rx_body_end != take4 && left_lane(1, seq))
+      error($sformatf("stall cut: beat 4 taken in %0d, the test expects %0d", sess[3].rx_body_end,
+                      take4));
+    expect_reason(1, seq, accept ? RSN_ACCEPT : RSN_QTY_ZERO, accept);
+    stall_cut_expect(1, seq, expected, $sformatf("stall cut, beat 4 taken at T + L %0s%0d",
+                                                 offsets[i] < 0 ? "" : "+ ", offsets[i]));
+    if (accept) late_aborts++;
+  end
+  expect_late_aborts(late_aborts, "stall cut");
+  reg_write(RegStallLimit, 256);
+  check_state(4);
+  close_all();
+  check_state(4);
+endtask
+
+// BEATS HELD BY A LANE
+// A lane holds one beat of its message, in its output register, and pops the next one only when
+// that register is empty or its beat is taken. With the session held, a port therefore takes the
+// queue's 8 beats, beat 0 in the lane and one beat in its input register, whatever the messages.
+task automatic test_egress_lane_hold();
+  longint start_beats, taken;
+  longint seqs[$];
+  int shapes[3] = '{0, 1, 2};
+  directed_setup(4);
+  egress_monitor_start();
+  foreach (shapes[shape]) begin
+    int session, port;
+    session = 1 + 3 * shape;
+    port = shape + 2;
+    hold_session(session, 1);
+    repeat (4) @(negedge clk);
+    start_beats = egress_beats[port];
+    seqs.delete();
+    for (int i = 0; i < 3; i++) begin
+      case (shape)
+        0: seqs.push_back(send_new(port, session, i % 2, 0, dir_token++, 100, 5, 10));
+        1: seqs.push_back(send_cancel(port, session, dir_token++));
+        default: seqs.push_back(send_msg(port, tail_cut(port, session, dir_token++, 4, 5)));
+      endcase
+    end
+    repeat (200) @(negedge clk);
+    taken = egress_beats[port] - start_beats;
+    $display("lane hold: port %0d took %0d beats with session %0d held", port, taken, session);
+    if (!(strat_tvalid[port] && !strat_tready[port]))
+      error($sformatf("lane hold: port %0d is not stalled with session %0d held", port, session));
+    if (taken != EgressQueueBeats + 2)
+      error($sformatf("lane hold: port %0d took %0d beats, expected the queue's %0d, one in lane %0d and one in the input register",
+                      port, taken, EgressQueueBeats, session));
+    if (!sess_tvalid[session]) error($sformatf("lane hold: lane %0d shows no beat 0", session));
+    hold_session(session, 0);
+    drain();
+    expect_session_order(port, seqs, "lane hold");
+    foreach (seqs[i]) if (!left_lane(port, seqs[i])) error($sformatf("lane hold: port %0d message %0d lost", port, seqs[i]));
+  end
+  check_state(4);
+  close_all();
+  check_state(4);
+endtask
+
+// RESET IN THE MIDDLE OF A REJECT OR AN AUDIT RECORD
+// The reject or audit stream takes beat 0 of a record and then holds tready low, so beat 1 waits
+// when the reset comes. A third round adds a session port and a strategy port mid message. Nothing
+// of the broken records may show after the reset, and the first reject and record after it start
+// on time.
+task automatic reject_ready_pulse(int port);
+  #0.1;
+  rej_ready_next[port] = 1;
+endtask
+
+task automatic audit_ready_pulse();
+  #0.1;
+  aud_ready_next = 1;
+endtask
+
+task automatic test_egress_reset_mid_record();
+  lpw_tb_msg_t msg;
+  longint seq, rejected;
+  int waited;
+  bit mid_reject, mid_audit, mid_session;
+  directed_setup(4);
+  for (int round = 0; round < 3; round++) begin
+    mid_reject = round != 1;
+    mid_audit = round != 0;
+    mid_session = round == 2;
+    for (int s = 0; s < 8; s++) hold_session(s, 0);
+    void'(send_new(4, 6, 0, 0, dir_token++, 100, 5, 10));
+    drain();
+
+    if (mid_session) begin
+      msg = make_order(MSG_NEW, 1, 0, 0, dir_token++, 100, 5, 10, client_of(7));
+      msg.stall = 1;
+      msg.stall_at = 1;
+      void'(send_msg(7, msg));
+      void'(send_new(1, 5, 0, 0, dir_token++, 100, 5, 10));
+      waited = 0;
+      while (!(sess[5].rx_open && sess[5].rx_beats.size() >= 3) && waited < 400) begin
+        @(negedge clk);
+        waited++;
+      end
+      hold_session(5, 1);
+    end
+    if (mid_audit) aud_ready_pct = 0;
+    if (mid_reject) rej_ready_pct[4] = 0;
+    rejected = send_new(4, 6, 0, 0, dir_token++, 100, 0, 10);
+    waited = 0;
+    while (!((!mid_reject || rej_tvalid[4]) && (!mid_audit || aud_tvalid)) && waited < 400) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (mid_reject) reject_ready_pulse(4);
+    if (mid_audit) audit_ready_pulse();
+    repeat (6) @(negedge clk);
+    #0.2;
+    if (mid_reject && !(rej_tvalid[4] && rej_rx[4].size() == 1))
+      error($sformatf("reset mid record %0d: reject of port 4 not part-way (valid %0d, %0d beats taken)",
+                      round, rej_tvalid[4], rej_rx[4].size()));
+    if (mid_audit && !(aud_tvalid && aud_rx.size() == 1))
+      error($sformatf("reset mid record %0d: audit record not part-way (valid %0d, %0d beats taken)",
+                      round, aud_tvalid, aud_rx.size()));
+    if (mid_session && !(sess[5].rx_open && sess[5].rx_beats.size() < 8 && sess_tvalid[5]))
+      error($sformatf("reset mid record %0d: session 5 not mid message", round));
+    if (mid_session && !strat[7].stalled()) error($sformatf("reset mid record %0d: port 7 not mid message", round));
+
+    @(posedge clk);
+    #0.3;
+    rst_ni = 1'b0;
+    #0.2;
+    if (sess_tvalid != 0 || rej_tvalid != 0 || aud_tvalid || strat_tready != 0 || rpt_tready != 0 ||
+        ref_tready || axil_awready || axil_wready || axil_arready || axil_bvalid || axil_rvalid)
+      error($sformatf(
+            "reset mid record %0d: outputs still high after rst_ni fell (session valid %b, reject valid %b, audit valid %0d)",
+            round, sess_tvalid, rej_tvalid, aud_tvalid));
+    aud_ready_pct = 100;
+    for (int p = 0; p < 8; p++) rej_ready_pct[p] = 100;
+    for (int s = 0; s < 8; s++) hold_session(s, 0);
+    apply_reset_keep_offer();
+    for (int s = 0; s < 8; s++) hold_session(s, 0);
+    while (!lpw_model_started()) @(negedge clk);
+    if (!first_access_done) error($sformatf("reset mid record %0d: first access not checked", round));
+
+    // The cancels offered in cycle 0 complete their headers in cycle 3, so the first verdict is in
+    // cycle 15 and no reject or audit beat may show before cycle 16.
+    while (cycle <= start_cycle + 15) begin
+      if (rej_tvalid != 0 || aud_tvalid)
+        error($sformatf("reset mid record %0d: reject valid %b, audit valid %0d in cycle %0d after reset",
+                        round, rej_tvalid, aud_tvalid, cycle - start_cycle));
+      @(negedge clk);
+    end
+    repeat (20) @(negedge clk);
+    directed_setup(4);
+
+    // a reject and a record from an empty FIFO, both due in V + 1
+    seq = send_new(4, 6, 0, 0, dir_token++, 100, 0, 10);
+    drain();
+    expect_reason(4, seq, RSN_QTY_ZERO, 0);
+    egress_first_seen.delete();
+    egress_done_seen.delete();
+    egress_latency_seen.delete();
+    first_beat_probe($sformatf("reset mid record %0d", round));
+    close_all();
+    check_state(4);
+  end
+endtask
+
+// KILL AGAINST A GRANT TO THE LANE
+// Port 2's order X holds lane 6 while session 6 is held, and port 0's order M for session 6 waits
+// behind it in its queue. A kill by session register, global pin or account mode lands in a cycle k
+// a few cycles before or after M's grant G. The walker queues its cancels for lane 6 long before
+// the session runs, so once X is out the lane sends M ahead of every cancel when the barrier covers
+// it (G < k + 2) and the cancels first otherwise, since they have priority while the kill holds.
+task automatic test_egress_kill_grant();
+  int kinds[3] = '{1, 3, 2};  // session register, global pin, account mode
+  string kind_names[3] = '{"session register", "global pin", "account mode"};
+  int delays[3] = '{10, 8, 8};
+  int hits[3][int];
+  longint at, kill, grant, x_seq, m_seq;
+  int m_index, walker_first, walker_last;
+  bit covered;
+  directed_setup(4);
+  for (int s = 0; s < 8; s++) sess[s].ready_pct = 100;
+  foreach (kinds[kind]) begin
+    for (int delay = 0; delay < delays[kind]; delay++) begin
+      for (int i = 0; i < 2; i++) void'(send_new(1, 6, 0, 0, dir_token++, 100, 1, 10));
+      drain();
+      hold_session(6, 1);
+      repeat (4) @(negedge clk);
+      x_seq = send_new(2, 6, 0, 0, dir_token++, 100, 1, 10);
+      repeat (40) @(negedge clk);
+      if (!sess_tvalid[6]) error("kill grant: port 2 did not take lane 6");
+      even_cycle();
+      m_seq = send_new(0, 6, 1, 0, dir_token++, 100, 1, 10);
+      repeat (delay) @(negedge clk);
+      walker_kill(kinds[kind], kinds[kind] == 2 ? 1 : 6, at);
+      repeat (300) @(negedge clk);
+      kill = lpw_model_kill_event();
+      lane_log[6].delete();
+      lane_log_on = 1;
+      hold_session(6, 0);
+      walker_wait(20000);
+      drain(40000);
+      lane_log_on = 0;
+
+      if (!grant_seen.exists(key_of(0, m_seq))) begin
+        error($sformatf("kill grant: no verdict for port 0 message %0d", m_seq));
+        continue;
+      end
+      grant = grant_seen[key_of(0, m_seq)];
+      covered = grant < kill + 2;
+      hits[kind][int'(kill - grant)]++;
+      m_index = -1;
+      walker_first = -1;
+      walker_last = -1;
+      foreach (lane_log[6][i]) begin
+        if (lane_log[6][i].walker && walker_first < 0) walker_first = i;
+        if (lane_log[6][i].walker) walker_last = i;
+        if (!lane_log[6][i].walker && lane_log[6][i].port == 0 && lane_log[6][i].seq == m_seq) m_index = i;
+      end
+      if (lane_log[6].size() == 0 || lane_log[6][0].walker || lane_log[6][0].port != 2 ||
+          lane_log[6][0].seq != x_seq)
+        error($sformatf("kill grant, %s: lane 6 did not finish port 2's order first", kind_names[kind]));
+      if (m_index < 0 || walker_first < 0)
+        error($sformatf("kill grant, %s: lane 6 carried %0s%0s", kind_names[kind],
+                        m_index < 0 ? "no M " : "", walker_first < 0 ? "no walker cancel" : ""));
+      else if (covered ? m_index > walker_first : m_index < walker_last)
+        error($sformatf(
+              "kill grant, %s: kill event in %0d, M granted in %0d, M left in place %0d with walker cancels in %0d to %0d, expected %0s them",
+              kind_names[kind], kill, grant, m_index, walker_first, walker_last,
+              covered ? "ahead of" : "behind"));
+      walker_finish();
+      walker_unkill();
+      close_all();
+      check_state(4);
+    end
+  end
+  foreach (kinds[kind]) begin
+    string text;
+    text = "";
+    foreach (hits[kind][diff]) text = {text, $sformatf(" k-G=%0d:%0d", diff, hits[kind][diff])};
+    $display("kill grant, %s:%s", kind_names[kind], text);
+  end
+  for (int diff = -1; diff <= 1; diff++)
+    if (!hits[0].exists(diff))
+      error($sformatf("kill grant: no session register kill with k - G = %0d", diff));
+  if (!hits[1].exists(0)) error("kill grant: no pin kill in the cycle of the grant");
+  if (!hits[2].exists(0)) error("kill grant: no account mode kill in the cycle of the grant");
+endtask
+
+// LATE-ABORT QUEUE FILLED BY TWO CUTS A LANE
+// Entries stay in a port's late-abort queue only while its reject FIFO cannot take them, and then
+// the port is not granted, so every entry comes from a message granted before. Port 2 therefore
+// gets two accepted orders cut on beat 4 granted on each lane first: A on each held session, which
+// takes A's beats 0 to 2 and holds beat 3, so only beat 4 stays in the queue, and then B, which fits
+// whole behind it. Seven rejects then fill the reject FIFO but for the entry the credit rule keeps,
+// and port 2's next message waits for credit. Once the sessions run, every A and then every B is
+// cut and late-aborted, and all but the first stay in the queue: 15 entries, the most a port can
+// reach with 8-beat queues, below the 21 that the specification allows.
+task automatic test_egress_abort_fill();
+  longint a_seqs[8];
+  longint b_seqs[8];
+  longint rejected[7];
+  longint others[$];
+  longint next_seq;
+  int deepest;
+  directed_setup(4);
+  egress_monitor_start();
+  rej_ready_pct[2] = 0;
+  for (int s = 0; s < 8; s++) hold_session(s, 1);
+  repeat (4) @(negedge clk);
+
+  // A on each lane with beats 0 to 2 taken
+  for (int s = 0; s < 8; s++) begin
+    int waited;
+    a_seqs[s] = send_msg(2, tail_cut(2, s, dir_token++, 4, 5));
+    waited = 0;
+    while (!sess_tvalid[s] && waited < 200) begin
+      @(negedge clk);
+      waited++;
+    end
+    repeat (4) @(negedge clk);
+    session_ready_next(s, 1);
+    repeat (3) @(negedge clk);
+    session_ready_next(s, 0);
+    repeat (4) @(negedge clk);
+    if (!(sess[s].rx_open && sess[s].rx_beats.size() == 3 && sess_tvalid[s]))
+      error($sformatf("abort fill: lane %0d does not hold beat 3 of port 2's order (%0d beats taken)", s,
+                      sess[s].rx_beats.size()));
+  end
+
+  // B behind each A, then the rejects and the next message
+  for (int s = 0; s < 8; s++) b_seqs[s] = send_msg(2, tail_cut(2, s, dir_token++, 4, 5));
+  foreach (rejected[i]) rejected[i] = send_cancel(2, 9, dir_token++);
+  next_seq = send_cancel(2, 10, dir_token++);
+  for (int waited = 0; waited < 3000 && !dut_reason.exists(key_of(2, rejected[6])); waited++)
+    @(negedge clk);
+  repeat (100) @(negedge clk);
+  foreach (b_seqs[i])
+    if (!grant_seen.exists(key_of(2, b_seqs[i])))
+      error($sformatf("abort fill: port 2's second order to session %0d was not granted", i));
+  foreach (rejected[i])
+    if (!dut_reason.exists(key_of(2, rejected[i])))
+      error($sformatf("abort fill: reject %0d of port 2 has no verdict", i));
+  if (dut_reason.exists(key_of(2, next_seq)))
+    error("abort fill: port 2's next message was granted with its reject FIFO full");
+  for (int p = 0; p < 2; p++)
+    for (int s = 0; s < 8; s++) others.push_back(send_new(p, s, p, 0, dir_token++, 100, 5, 10));
+
+  // every A and B cut and late-aborted, one entry taken by the reject FIFO
+  deepest = 0;
+  for (int s = 0; s < 8; s++) hold_session(s, 0);
+  repeat (1000) begin
+    @(negedge clk);
+    if (lpw_model_abort_level(2) > deepest) deepest = lpw_model_abort_level(2);
+  end
+  $display("abort fill: deepest late-abort queue of port 2 %0d (specified depth 21)", deepest);
+  if (deepest != 15)
+    error($sformatf("abort fill: deepest late-abort queue %0d, expected 15", deepest));
+  foreach (a_seqs[i])
+    if (!left_lane(2, a_seqs[i]) || !left_lane(2, b_seqs[i]))
+      error($sformatf("abort fill: a cut order of port 2 on session %0d never left", i));
+  foreach (others[i])
+    if (!left_lane(i / 8, others[i]))
+      error($sformatf("abort fill: port %0d message %0d waits for port 2's rejects", i / 8, others[i]));
+  if (dut_reason.exists(key_of(2, next_seq)))
+    error("abort fill: port 2's next message was granted before its rejects were read");
+
+  // the stream runs, and every release and reject has been checked against the model
+  rej_ready_pct[2] = 100;
+  drain();
+  foreach (a_seqs[i]) expect_reason(2, a_seqs[i], RSN_ACCEPT, 1);
+  foreach (b_seqs[i]) expect_reason(2, b_seqs[i], RSN_ACCEPT, 1);
+  foreach (rejected[i]) expect_reason(2, rejected[i], RSN_BAD_SESSION, 0);
+  expect_reason(2, next_seq, RSN_BAD_SESSION, 0);
+  expect_late_aborts(16, "abort fill");
+  if (lpw_model_abort_level(2) != 0) error("abort fill: late-abort queue not empty at the end");
   check_state(4);
   close_all();
   check_state(4);
@@ -1388,6 +1842,11 @@ task automatic run_egress_test(string name, output bit found);
     "egress_abort_depth": test_egress_abort_depth();
     "egress_drop_consecutive": test_egress_drop_consecutive();
     "egress_drop_then_cut": test_egress_drop_then_cut();
+    "egress_stall_cut": test_egress_stall_cut();
+    "egress_lane_hold": test_egress_lane_hold();
+    "egress_reset_mid_record": test_egress_reset_mid_record();
+    "egress_kill_grant": test_egress_kill_grant();
+    "egress_abort_fill": test_egress_abort_fill();
     default: found = 0;
   endcase
 endtask

@@ -1,7 +1,8 @@
 MSGPATH_RTL := rtl/lpw_prims.f rtl/lpw_pkg.sv rtl/lpw_hdr_arbiter.sv rtl/lpw_ingress_port.sv \
   rtl/lpw_ingress.sv rtl/lpw_egress_reject.sv rtl/lpw_egress_lane.sv rtl/lpw_egress_voq.sv \
-  rtl/lpw_egress.sv
-MSGPATH_DEPS := $(RTL_SRCS) dv/unit/msgpath/msgpath_tb_pkg.sv
+  rtl/lpw_egress.sv dv/formal/arbiter/lpw_hdr_arbiter_check.sv dv/formal/egress/lpw_egress_lane_check.sv \
+  dv/unit/msgpath/msgpath_binds.sv
+MSGPATH_DEPS := $(RTL_SRCS) dv/unit/msgpath/msgpath_tb_pkg.sv $(filter dv/%,$(MSGPATH_RTL))
 
 # $(call msgpath_build,variant,testbench,flags)
 define msgpath_build
@@ -50,3 +51,9 @@ $(eval $(call msgpath_test,voq_head_abort,egress,tb_lpw_msgpath,headabort,12))
 $(eval $(call msgpath_test,voq_stall_other,egress_deep,tb_lpw_msgpath,stallother,13))
 $(eval $(call msgpath_test,voq_late_cuts,egress,tb_lpw_msgpath,latecut,14))
 $(eval $(call msgpath_test,voq_small_backpressure,egress_small,tb_lpw_msgpath,backpressure,15))
+$(eval $(call msgpath_test,voq_late_fill,egress,tb_lpw_msgpath,latefill,16))
+
+# kill barrier against a grant, the kill in the cycle before, the same cycle and the cycle after
+$(eval $(call msgpath_test,egress_kill_before,egress,tb_lpw_msgpath,killbefore,17))
+$(eval $(call msgpath_test,egress_kill_same,egress,tb_lpw_msgpath,killsame,18))
+$(eval $(call msgpath_test,egress_kill_after,egress,tb_lpw_msgpath,killafter,19))
