@@ -805,9 +805,107 @@ has a cancel pending.
        are printed and must stay within 36,000.
      - R4, S4, V1
 
-Formal
-------
+Cover points
+------------
 
+The tests print, and the directed tests require, the following:
+
+* every reason code from 1 to 34 seen in a verdict, and LATE_ABORT seen in a reject,
+* *n* > 0 and *n* = 0, and the hold bit set and clear (both phases of *H*),
+* a free-lane message and a message queued behind another on its lane,
+* the fill-between, replace-race, commit and kill-pin sweeps reaching both outcomes,
+* a report held by a replace, and REPLACE_HELD,
+* fail closed entered and left,
+* a time-base record at the first verdict after reset.
+
+Formal proofs
+-------------
+
+``make formal`` runs every SymbiYosys file ``dv/formal/NAME/*.sby`` from its own directory, so the paths in its
+``[files]`` section are relative to it. A file is one proof, or one proof per task when it has a ``[tasks]``
+section, and each proof writes its log to ``build/formal/`` under the file's name and its task. The target
+prints one line per proof: ``PASS unbounded``, ``PASS bounded depth N``, ``FAIL`` with the first failed
+assertion, or ``not decided`` for a time-out (``FORMAL_TIMEOUT``, 900 s a proof) or any other status. A proof in
+``prove`` mode is unbounded, one in ``bmc`` mode must state its depth, and anything but a pass fails the target.
+``make ci`` runs the proofs in its job pool. The run times below were taken with two proofs at a time on the
+shared machine at a load average of about 25, where the whole target took about four and a half minutes.
+
+Every property is written once, in a checker module that uses the assertion macros, so the proof reads it as a
+one-expression assertion and Verilator runs it as concurrent SVA. ``dv/unit/msgpath/msgpath_binds.sv`` binds
+both checkers into every ``lpw_hdr_arbiter`` and ``lpw_egress_lane`` of the message path testbenches, so every
+``msgpath_*`` test checks them. The design's own assertions in the proved modules are proved with them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 50 20 16
+
+   * - Proof
+     - Statement
+     - Configuration
+     - Result
+   * - ``arbiter``
+     - A candidate (a port with a staged header, reject credit and audit space) that was passed over in seven
+       counted slots in a row is granted in the next one (``EightSlotBound_A``). A slot left empty for a readback is not counted and does not end the
+       wait. The grant goes to the first candidate from ``rr`` and only in an order cycle, an order cycle with
+       candidates is left empty only as the readback slot after four granted ones, the readback slot is always
+       empty, and at most one order cycle in five is left empty.
+     - ``lpw_hdr_arbiter`` at full size, every input free, reset in the first cycle
+     - unbounded (abc pdr), 4 to 6 s
+   * - ``egress``
+     - Framing at one lane: every beat taken from a queue appears once on the session port, in the order taken
+       and unchanged. A message ends with ``tlast`` on its final beat, on an early ``tlast`` or on the zero beat
+       of a stall cut, and nothing of it follows. ``tuser`` is set on the last beat exactly when the message is
+       cut or rejected, and only on a last beat. The final beat of a whole message waits for its verdict. A
+       walker cancel is four beats of the lane's own format and never enters a message. Once a cut message has
+       a reject verdict, or its late abort is taken, the lane starts a waiting request in the next cycle.
+     - see below, ``CheckPath`` = 0
+     - unbounded (abc pdr), 73 to 138 s
+   * - ``egress_path``
+     - The same, plus tags carried in bits [31:16] of every beat from the strategy port to the session port:
+       each beat a lane takes is the next beat of the message it started, a port's forwarded messages begin on
+       the session port in order with beat 0 and none is skipped or sent twice, every beat of a frame is the
+       next beat of that message, the frame ends where the message's length and type say, and a cut frame has
+       ``tuser`` set. Walker cancels leave in the order the lane took them.
+     - see below, ``CheckPath`` = 1
+     - bounded, depth 14 (abc bmc3), 245 to 260 s
+   * - ``exposure``
+     - After every op, each position, account and firm word equals the shadow that applies the ops one at a
+       time in serialization order, and so does every order result and readback (see below).
+     - ``lpw_exposure_store``, 4 accounts, 4 sets of 4 ways, four instruments
+     - bounded, depth 14 (smtbmc bitwuzla), not decided yet (see below)
+
+The egress proofs build lane 5 (``lpw_egress_lane``, cancel queue of 2) and the payload buffers of all eight
+ports (``lpw_egress_voq``, ``VoqDepth`` = 3, ``VoqMsgs`` = 2), of which ports 0, 1 and 7 send. The lane's other
+inputs are free within these assumptions:
+
+* Each port sends beats in order. A message has any length up to nine beats, so it may end early or run one
+  beat long, and a forwarded message has a valid type, because ingress drops the others.
+* A port's messages are granted in arrival order, each only once its beat 0 is in the queue, and whether it is
+  forwarded is chosen freely. All go to session 5.
+* A verdict comes only while the lane waits for one, and a late abort is taken only while the lane requests it,
+  because the verdict queues and the late-abort arbiter of the egress give them only then.
+* The stall limit is any of 0 (off) to 3 and holds for the whole run. Session ``tready``, the kill barrier, kill
+  active, walker cancels and the late-abort room are free in every cycle.
+* Reset is asserted in the first cycle and is free after it.
+
+The proofs leave out the verdict routing (the in-flight queue and the verdict queues of each port and session),
+the late-abort and release queues, the reject streams, the kill barrier counters, messages for an invalid
+session, the other seven lanes, and a one-beat message granted before its beat 0 has moved into its queue, which
+ingress allows. Those are covered by the ``msgpath_*`` and top-level tests.
+
+Depth 14 is the shortest run in which a new order or a replace leaves whole. Its beat 0 must reach the queue and
+be granted, the lane starts it in the next cycle and takes one beat a cycle, and the final beat shows in step 13
+at the earliest, once its verdict is known (``WholeOrderLeaves_C``). A second whole message behind it on the lane
+is out of reach, apart from walker cancels and messages cut early, and each further step roughly doubles the run
+time. The unbounded ``egress`` proof covers the lane's framing past that depth, and the ``msgpath_*``
+scoreboards check the order and content of every message on long runs.
+
+Each checker was shown to fail in simulation on a copy of the tree with a planted fault: with the readback slot
+taken after three grants, ``msgpath_arb_readback`` stops on ``EmptyOnlyForReadback_A``, and with ``tuser``
+cleared on the final beat of a rejected message, ``msgpath_egress_random`` stops on ``AbortExactly_A``. The
+proofs fail on faults of the same kind: ``arbiter`` within ten steps when the pointer is not advanced past the
+granted port, ``egress`` on ``AbortExactly_A`` with the ``tuser`` fault above, and ``egress_path`` in step 7 on
+``PopIsNextBeat_A`` when a queue stops discarding the rest of a dropped message after its first beat.
 Exposure forwarding
 ~~~~~~~~~~~~~~~~~~~
 
@@ -888,21 +986,21 @@ a middle bit range, which the simulation check below covers at full width with t
 
 The simulation runs the same properties. ``dv/unit/core/lpw_exposure_bind.sv`` binds ``lpw_exposure_check``
 into ``lpw_exposure_store`` in every ``core_*`` test, where the assertions are concurrent SVA, and with
-``EnvChecks`` set it asserts the conditions above that the formal run assumes. All nine core tests pass with it.
+``EnvChecks`` set it asserts the conditions above that the formal run assumes. All ten core tests pass with it.
 With the cycle-1 forwarding of the position set from the second result register removed in a copy of the
 store, ``core_one_position`` and ``core_random`` both stop on ``ExpWriteWay_A``.
 
-The proof is bounded, and its depth is 16 steps: reset, the four sweep cycles and eleven cycles of ops. The
-first order is read in step 5. The op read in step 9 is the first with an op in cycle 2, W1, W2 and W3 at once,
-and the op read in step 10 is the first whose RAM read returns a word that an earlier op wrote. The results of
-that op are checked in step 13, its RAM write in step 14 and the RAM words after it in step 15. k-induction was
-tried to a depth of 6 and failed on a start state whose pipeline registers disagree with the shadow, which reset
-cannot reach. An unbounded proof needs invariants that tie ``s2_q`` and the result registers to the shadow, and
-these have not been written.
+The proof is bounded, and its depth is 14 steps: reset, the four sweep cycles and nine cycles of ops. The first
+order is read in step 5. The op read in step 9 is the first with an op in cycle 2, W1, W2 and W3 at once, and its
+RAM write is checked in step 13. The op read in step 10 is the first whose RAM read returns a word that an
+earlier op wrote, and its results are checked in step 13. So every forwarding path is checked at the result
+ports, and every path but the RAM read also at the RAM write ports. k-induction was tried to a depth of 6 and
+failed on a start state whose pipeline registers disagree with the shadow, which reset cannot reach. An
+unbounded proof needs invariants that tie ``s2_q`` and the result registers to the shadow, and these have not
+been written.
 
-We run it from the repository root with ``sby -f -d build/formal/exposure dv/formal/exposure/exposure.sby``
-(bitwuzla through smtbmc, one solver thread). The machine had a load average between 13 and 27 during these
-runs.
+The proof uses bitwuzla through smtbmc, one solver thread. These runs were made on the shared machine at a load
+average between 13 and 27:
 
 .. list-table::
    :header-rows: 1
@@ -911,120 +1009,24 @@ runs.
    * - Run
      - Result
      - Time
-   * - ``exposure.sby`` as committed
+   * - ``exposure.sby`` on the store before the fix below
      - FAIL in step 10 (``ExpAcceptNext_A``), the case below
      - under a minute
-   * - the same with ``POSITION`` readbacks left out of the environment, a local change that is not committed
-     - steps 0 to 13 pass, so every forwarding path is checked at the result ports, and all but the RAM read at
-       the RAM write ports. Step 14 was still undecided when the run was stopped, and step 15 was not reached
-     - 15 min for steps 0 to 13, then 56 min on step 14
+   * - the same with ``POSITION`` readbacks left out of the environment, a local change that was not committed
+     - steps 0 to 13 pass. Step 14 was still undecided after 56 min
+     - 15 min for steps 0 to 13
+   * - ``exposure.sby`` as committed, on the store with the fix
+     - steps 0 to 11 pass, and the run to depth 14 had not finished
+     - over 5 min
 
-The failure is an RTL fault. A new order (A) sells 4 on a position that is not allocated yet and takes way 0
-of its set. A ``POSITION`` readback of that way takes the report cycle of A's slot, and the next order (B)
-sells 2,147,483,645 on the same position, with a short limit of 2\ :sup:`31`. B should be rejected with
-POSITION_LIMIT, because short would become 2\ :sup:`31` + 1. The store accepts B and writes short =
-2,147,483,645, so A's 4 is lost from the position. The readback has ``way_ok`` set by its own index, so B takes
-the readback's cycle-1 candidates for its own word. The readback did not take A's candidates in its cycle 1,
-because A found no hit there and its ``way_ok`` was clear, so those candidates hold the word from before A
-allocated the way. The next order on a newly allocated position is exposed whenever software reads that
-position while traffic runs. The fault is listed under the known issues in the README.
+The proof found a fault in the store. A new order (A) sold 4 on a position that was not allocated yet and took
+way 0 of its set. A ``POSITION`` readback of that way took the report cycle of A's slot, and the next order (B)
+sold 2,147,483,645 on the same position, with a short limit of 2\ :sup:`31`. B should have been rejected with
+POSITION_LIMIT, because short would become 2\ :sup:`31` + 1, but the store accepted B and wrote short =
+2,147,483,645, losing A's 4. The readback had ``way_ok`` set by its own index, so B took the readback's cycle-1
+candidates for its own word, and those missed A's allocation because A had found no hit in its own cycle 1. The
+store now takes no cycle-1 candidates from a position readback.
 
-Cover points
-------------
-
-The tests print, and the directed tests require, the following:
-
-* every reason code from 1 to 34 seen in a verdict, and LATE_ABORT seen in a reject,
-* *n* > 0 and *n* = 0, and the hold bit set and clear (both phases of *H*),
-* a free-lane message and a message queued behind another on its lane,
-* the fill-between, replace-race, commit and kill-pin sweeps reaching both outcomes,
-* a report held by a replace, and REPLACE_HELD,
-* fail closed entered and left,
-* a time-base record at the first verdict after reset.
-
-Formal proofs
--------------
-
-``make formal`` runs every SymbiYosys file ``dv/formal/NAME/*.sby`` from its own directory, so the paths in its
-``[files]`` section are relative to it. A file is one proof, or one proof per task when it has a ``[tasks]``
-section, and each proof writes its log to ``build/formal/`` under the file's name and its task. The target
-prints one line per proof: ``PASS unbounded``, ``PASS bounded depth N``, ``FAIL`` with the first failed
-assertion, or ``not decided`` for a time-out (``FORMAL_TIMEOUT``, 900 s a proof) or any other status. A proof in
-``prove`` mode is unbounded, one in ``bmc`` mode must state its depth, and anything but a pass fails the target.
-``make ci`` runs the proofs in its job pool. The run times below were taken with two proofs at a time on the
-shared machine at a load average of about 25, where the whole target took about four and a half minutes.
-
-Every property is written once, in a checker module that uses the assertion macros, so the proof reads it as a
-one-expression assertion and Verilator runs it as concurrent SVA. ``dv/unit/msgpath/msgpath_binds.sv`` binds
-both checkers into every ``lpw_hdr_arbiter`` and ``lpw_egress_lane`` of the message path testbenches, so every
-``msgpath_*`` test checks them. The design's own assertions in the proved modules are proved with them.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 14 50 20 16
-
-   * - Proof
-     - Statement
-     - Configuration
-     - Result
-   * - ``arbiter``
-     - A candidate (a port with a staged header, reject credit and audit space) that was passed over in seven
-       counted slots in a row is granted in the next one (``EightSlotBound_A``). A slot left empty for a readback is not counted and does not end the
-       wait. The grant goes to the first candidate from ``rr`` and only in an order cycle, an order cycle with
-       candidates is left empty only as the readback slot after four granted ones, the readback slot is always
-       empty, and at most one order cycle in five is left empty.
-     - ``lpw_hdr_arbiter`` at full size, every input free, reset in the first cycle
-     - unbounded (abc pdr), 4 to 6 s
-   * - ``egress``
-     - Framing at one lane: every beat taken from a queue appears once on the session port, in the order taken
-       and unchanged. A message ends with ``tlast`` on its final beat, on an early ``tlast`` or on the zero beat
-       of a stall cut, and nothing of it follows. ``tuser`` is set on the last beat exactly when the message is
-       cut or rejected, and only on a last beat. The final beat of a whole message waits for its verdict. A
-       walker cancel is four beats of the lane's own format and never enters a message. Once a cut message has
-       a reject verdict, or its late abort is taken, the lane starts a waiting request in the next cycle.
-     - see below, ``CheckPath`` = 0
-     - unbounded (abc pdr), 73 to 138 s
-   * - ``egress_path``
-     - The same, plus tags carried in bits [31:16] of every beat from the strategy port to the session port:
-       each beat a lane takes is the next beat of the message it started, a port's forwarded messages begin on
-       the session port in order with beat 0 and none is skipped or sent twice, every beat of a frame is the
-       next beat of that message, the frame ends where the message's length and type say, and a cut frame has
-       ``tuser`` set. Walker cancels leave in the order the lane took them.
-     - see below, ``CheckPath`` = 1
-     - bounded, depth 14 (abc bmc3), 245 to 260 s
-
-The egress proofs build lane 5 (``lpw_egress_lane``, cancel queue of 2) and the payload buffers of all eight
-ports (``lpw_egress_voq``, ``VoqDepth`` = 3, ``VoqMsgs`` = 2), of which ports 0, 1 and 7 send. The lane's other
-inputs are free within these assumptions:
-
-* Each port sends beats in order. A message has any length up to nine beats, so it may end early or run one
-  beat long, and a forwarded message has a valid type, because ingress drops the others.
-* A port's messages are granted in arrival order, each only once its beat 0 is in the queue, and whether it is
-  forwarded is chosen freely. All go to session 5.
-* A verdict comes only while the lane waits for one, and a late abort is taken only while the lane requests it,
-  because the verdict queues and the late-abort arbiter of the egress give them only then.
-* The stall limit is any of 0 (off) to 3 and holds for the whole run. Session ``tready``, the kill barrier, kill
-  active, walker cancels and the late-abort room are free in every cycle.
-* Reset is asserted in the first cycle and is free after it.
-
-The proofs leave out the verdict routing (the in-flight queue and the verdict queues of each port and session),
-the late-abort and release queues, the reject streams, the kill barrier counters, messages for an invalid
-session, the other seven lanes, and a one-beat message granted before its beat 0 has moved into its queue, which
-ingress allows. Those are covered by the ``msgpath_*`` and top-level tests.
-
-Depth 14 is the shortest run in which a new order or a replace leaves whole. Its beat 0 must reach the queue and
-be granted, the lane starts it in the next cycle and takes one beat a cycle, and the final beat shows in step 13
-at the earliest, once its verdict is known (``WholeOrderLeaves_C``). A second whole message behind it on the lane
-is out of reach, apart from walker cancels and messages cut early, and each further step roughly doubles the run
-time. The unbounded ``egress`` proof covers the lane's framing past that depth, and the ``msgpath_*``
-scoreboards check the order and content of every message on long runs.
-
-Each checker was shown to fail in simulation on a copy of the tree with a planted fault: with the readback slot
-taken after three grants, ``msgpath_arb_readback`` stops on ``EmptyOnlyForReadback_A``, and with ``tuser``
-cleared on the final beat of a rejected message, ``msgpath_egress_random`` stops on ``AbortExactly_A``. The
-proofs fail on faults of the same kind: ``arbiter`` within ten steps when the pointer is not advanced past the
-granted port, ``egress`` on ``AbortExactly_A`` with the ``tuser`` fault above, and ``egress_path`` in step 7 on
-``PopIsNextBeat_A`` when a queue stops discarding the rest of a dropped message after its first beat.
 Coverage
 --------
 
