@@ -872,7 +872,7 @@ both checkers into every ``lpw_hdr_arbiter`` and ``lpw_egress_lane`` of the mess
      - After every op, each position, account and firm word equals the shadow that applies the ops one at a
        time in serialization order, and so does every order result and readback (see below).
      - ``lpw_exposure_store``, 4 accounts, 4 sets of 4 ways, four instruments
-     - bounded, depth 14 (smtbmc bitwuzla), not decided yet (see below)
+     - bounded, depth 14 (smtbmc bitwuzla), 1,118 s
 
 The egress proofs build lane 5 (``lpw_egress_lane``, cancel queue of 2) and the payload buffers of all eight
 ports (``lpw_egress_voq``, ``VoqDepth`` = 3, ``VoqMsgs`` = 2), of which ports 0, 1 and 7 send. The lane's other
@@ -1016,8 +1016,8 @@ average between 13 and 27:
      - steps 0 to 13 pass. Step 14 was still undecided after 56 min
      - 15 min for steps 0 to 13
    * - ``exposure.sby`` as committed, on the store with the fix
-     - steps 0 to 11 pass, and the run to depth 14 had not finished
-     - over 5 min
+     - PASS, bounded depth 14
+     - 18 min 38 s, over the 900 s of ``FORMAL_TIMEOUT``
 
 The proof found a fault in the store. A new order (A) sold 4 on a position that was not allocated yet and took
 way 0 of its set. A ``POSITION`` readback of that way took the report cycle of A's slot, and the next order (B)
