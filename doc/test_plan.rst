@@ -868,6 +868,11 @@ both checkers into every ``lpw_hdr_arbiter`` and ``lpw_egress_lane`` of the mess
        ``tuser`` set. Walker cancels leave in the order the lane took them.
      - see below, ``CheckPath`` = 1
      - bounded, depth 14 (abc bmc3), 245 to 260 s
+   * - ``exposure``
+     - After every op, each position, account and firm word equals the shadow that applies the ops one at a
+       time in serialization order, and so does every order result and readback (see below).
+     - ``lpw_exposure_store``, 4 accounts, 4 sets of 4 ways, four instruments
+     - bounded, depth 14 (smtbmc bitwuzla), 1,118 s
 
 The egress proofs build lane 5 (``lpw_egress_lane``, cancel queue of 2) and the payload buffers of all eight
 ports (``lpw_egress_voq``, ``VoqDepth`` = 3, ``VoqMsgs`` = 2), of which ports 0, 1 and 7 send. The lane's other
@@ -901,6 +906,127 @@ cleared on the final beat of a rejected message, ``msgpath_egress_random`` stops
 proofs fail on faults of the same kind: ``arbiter`` within ten steps when the pointer is not advanced past the
 granted port, ``egress`` on ``AbortExactly_A`` with the ``tuser`` fault above, and ``egress_path`` in step 7 on
 ``PopIsNextBeat_A`` when a queue stops discarding the rest of a dropped message after its first beat.
+Exposure forwarding
+~~~~~~~~~~~~~~~~~~~
+
+``dv/formal/exposure`` proves the serializer of the exposure store with SymbiYosys. ``lpw_exposure_fv`` drives
+``lpw_exposure_store`` with free ops and ``lpw_exposure_check`` keeps a shadow of every state word. The shadow
+applies each op alone, in serialization order, by the rules of the specification and of the risk core, with
+exact integer sums:
+
+* an accepted order adds its deltas to its own word, credit used and firm used all together, and a rejected one
+  changes nothing,
+* the order is rejected when its position set is full, when a sum passes 2\ :sup:`63` - 1 (OVERFLOW), on a
+  session rate failure, or, outside monitor mode, on a limit or account rate failure,
+* a new order hits the valid way with its tag, or takes the lowest free way, and an accepted order leaves its
+  way valid with its tag,
+* a report always subtracts, saturating at -2\ :sup:`63`, and frees its way when live, long and short are all
+  zero,
+* a readback returns the words left by every op ahead of it.
+
+After every op the checker asserts that the design agrees:
+
+* the result ports of each order (accept, set full, overflow, the limit and rate flags, credit used, and the
+  set and way of an accepted position), ``ord_accept_next_o``, ``saturation_o`` and ``position_free_o``,
+* the account rate bucket given to the rate limiter in serializer cycle 1,
+* the words written to the position, account and firm RAMs, compared at the write ports,
+* every position way, account word and the firm total held in the RAMs and the firm register, when no write
+  to it is in flight,
+* every readback response of ``POSITION``, ``ACCOUNT_ST`` and ``FIRM_ST``, and the error of a bad request.
+
+The RAM arrays, the firm register and the RAM write ports of ``u_rams`` are read by hierarchical reference.
+Everything else is seen at the ports of the store. The checker also asserts two facts about its own shadow: a
+free way holds zero, and the valid ways of a set carry distinct tags.
+
+Configuration:
+
+* ``NumAccounts`` = 4 and ``PosSets`` = 4, so 16 ways hold every position of four accounts and four
+  instruments. The four instrument IDs are free, distinct and fixed for the run, and so is the set of every
+  (account, instrument), which covers every hash, a set that fills and sets that share nothing.
+* Reset in the first cycle, a sweep of four cycles and the phase bit as ``lpw_top`` makes them.
+* An order may be read in every even cycle, a report in every odd cycle, and a readback takes the first cycle
+  that neither uses. Every field of an op is free, with its kind (new, replace, cancel), whether its account
+  is known and, for a cancel or replace, whether its record is still live in cycle 1. The deltas, limits,
+  pass, waive, rate results and next bucket are free in the cycle the store takes them.
+
+Every assumption constrains the inputs of the store:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Assumption
+     - Reason
+   * - ``InstDistinct_M``
+     - The four instruments are different instruments.
+   * - ``NewDeltaPositive_M``
+     - The credit delta of a new order is its notional, which is below 2\ :sup:`63`.
+   * - ``ReportTarget_M``
+     - The order table sends a report only for a live order whose new order is at least three slots ahead (the
+       exception in serialization). Its position is valid with its account once the ops ahead of the report's
+       state read have applied, and it stays valid, counting the order, until the report applies.
+   * - ``ReplaceTarget_M``
+     - A replace passes only while its order is live, so its record's way is valid with the replace's account
+       and instrument (REPLACE_MISMATCH rejects another instrument).
+   * - ``LiveCount_M``
+     - A position never counts more live orders than there are records, so its 16-bit count never wraps.
+
+The environment also builds some inputs the way the core does, rather than leaving them free: a new order
+keeps its account from G+4 to G+6, ``ord_use_d0_i`` is set exactly for a replace whose credit delta is
+negative, ``rate_valid_i`` marks an order in cycle 2, the tag of a new order is (account, instrument) and its
+set is the fixed set of that pair, and the control block sends one readback at a time and none during the
+sweep. ``rate_sess_tat_i`` is tied to zero, so the ``SESSION_ST`` readback passes through the loop unchecked.
+
+Each 32-bit half of a free data value (quantity deltas, credit delta, limits, report amounts) is built from a few
+free bits: its top bit, a run of equal bits through the middle and its low bits, and the low half also frees bit
+31. A run passes or stops a carry as a wider value would, so carries into and out of each half, the sign,
+2\ :sup:`63` - 1 and -2\ :sup:`63` can all be formed. With every bit free the solver took over ten minutes for
+step 12 of the BMC. What this leaves out is a fault confined to the bits inside a run, such as a wrong slice of
+a middle bit range, which the simulation check below covers at full width with the testbench's own values.
+
+The simulation runs the same properties. ``dv/unit/core/lpw_exposure_bind.sv`` binds ``lpw_exposure_check``
+into ``lpw_exposure_store`` in every ``core_*`` test, where the assertions are concurrent SVA, and with
+``EnvChecks`` set it asserts the conditions above that the formal run assumes. All ten core tests pass with it.
+With the cycle-1 forwarding of the position set from the second result register removed in a copy of the
+store, ``core_one_position`` and ``core_random`` both stop on ``ExpWriteWay_A``.
+
+The proof is bounded, and its depth is 14 steps: reset, the four sweep cycles and nine cycles of ops. The first
+order is read in step 5. The op read in step 9 is the first with an op in cycle 2, W1, W2 and W3 at once, and its
+RAM write is checked in step 13. The op read in step 10 is the first whose RAM read returns a word that an
+earlier op wrote, and its results are checked in step 13. So every forwarding path is checked at the result
+ports, and every path but the RAM read also at the RAM write ports. k-induction was tried to a depth of 6 and
+failed on a start state whose pipeline registers disagree with the shadow, which reset cannot reach. An
+unbounded proof needs invariants that tie ``s2_q`` and the result registers to the shadow, and these have not
+been written.
+
+The proof uses bitwuzla through smtbmc, one solver thread. These runs were made on the shared machine at a load
+average between 13 and 27:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 36 24
+
+   * - Run
+     - Result
+     - Time
+   * - ``exposure.sby`` on the store before the fix below
+     - FAIL in step 10 (``ExpAcceptNext_A``), the case below
+     - under a minute
+   * - the same with ``POSITION`` readbacks left out of the environment, a local change that was not committed
+     - steps 0 to 13 pass. Step 14 was still undecided after 56 min
+     - 15 min for steps 0 to 13
+   * - ``exposure.sby`` as committed, on the store with the fix
+     - PASS, bounded depth 14
+     - 18 min 38 s, over the 900 s of ``FORMAL_TIMEOUT``
+
+The proof found a fault in the store. A new order (A) sold 4 on a position that was not allocated yet and took
+way 0 of its set. A ``POSITION`` readback of that way took the report cycle of A's slot, and the next order (B)
+sold 2,147,483,645 on the same position, with a short limit of 2\ :sup:`31`. B should have been rejected with
+POSITION_LIMIT, because short would become 2\ :sup:`31` + 1, but the store accepted B and wrote short =
+2,147,483,645, losing A's 4. The readback had ``way_ok`` set by its own index, so B took the readback's cycle-1
+candidates for its own word, and those missed A's allocation because A had found no hit in its own cycle 1. The
+store now takes no cycle-1 candidates from a position readback.
+
 Coverage
 --------
 
