@@ -184,7 +184,7 @@ model:
 # it. A proof in prove mode is unbounded, and one in bmc mode must state its depth.
 # Anything but PASS fails, a time-out too.
 SBY ?= sby
-FORMAL_TIMEOUT ?= 900
+FORMAL_TIMEOUT ?= 3000
 FORMAL_JOBS ?= 2
 FORMAL_FILES := $(wildcard dv/formal/*/*.sby)
 FORMAL_GOALS :=

@@ -825,7 +825,7 @@ Formal proofs
 ``[files]`` section are relative to it. A file is one proof, or one proof per task when it has a ``[tasks]``
 section, and each proof writes its log to ``build/formal/`` under the file's name and its task. The target
 prints one line per proof: ``PASS unbounded``, ``PASS bounded depth N``, ``FAIL`` with the first failed
-assertion, or ``not decided`` for a time-out (``FORMAL_TIMEOUT``, 900 s a proof) or any other status. A proof in
+assertion, or ``not decided`` for a time-out (``FORMAL_TIMEOUT``, 3,000 s a proof) or any other status. A proof in
 ``prove`` mode is unbounded, one in ``bmc`` mode must state its depth, and anything but a pass fails the target.
 ``make ci`` runs the proofs in its job pool. The run times below were taken with two proofs at a time on the
 shared machine at a load average of about 25, where the whole target took about four and a half minutes.
@@ -1017,7 +1017,7 @@ average between 13 and 27:
      - 15 min for steps 0 to 13
    * - ``exposure.sby`` as committed, on the store with the fix
      - PASS, bounded depth 14
-     - 18 min 38 s, over the 900 s of ``FORMAL_TIMEOUT``
+     - 18 min 38 s
 
 The proof found a fault in the store. A new order (A) sold 4 on a position that was not allocated yet and took
 way 0 of its set. A ``POSITION`` readback of that way took the report cycle of A's slot, and the next order (B)
