@@ -90,8 +90,6 @@ module lpw_egress_formal #(
   logic                                wait_verdict;
   logic                                late_req;
   msg_kind_e                           late_kind;
-  logic      [         7:0]            late_type;
-  logic      [         7:0]            late_session;
   logic      [  TokenW-1:0]            late_token;
   logic                                cancel_ready;
   logic      [  TokenW-1:0]            cancel_token;
@@ -149,9 +147,14 @@ module lpw_egress_formal #(
       endcase
     end
 
-    // a forwarded message passed the type check at ingress
+    // A forwarded message passed the type and framing checks at ingress. The
+    // lane relies on beat 0 never being last and on a cancel never being cut,
+    // so those framing faults are left out, and the others are kept.
     always_comb begin
-      assume (!(offer_i[p] && (index_q == '0) && forward_i[p]) || (type_i[p] != 2'd0));
+      assume (!(offer_i[p] && in_first && forward_i[p]) || (type_i[p] != 2'd0));
+      assume (!(offer_i[p] && in_first && forward_i[p]) || !last_i[p]);
+      assume (!(offer_i[p] && forward && (final_index == 3'(CancelBeats - 1))) ||
+              (last_i[p] == (index_q == IndexW'(CancelBeats - 1))));
     end
 
     assign in_first = (index_q == '0);
@@ -202,8 +205,31 @@ module lpw_egress_formal #(
       end
     end
 
-    // Headers are granted in arrival order, and only once beat 0 is in the queue
-    assign grant = grant_i[p] && ActivePorts[p] && (granted_q != entered_q);
+    // Headers are granted in arrival order, and only once beat 0 is in the queue.
+    // A forwarded cancel also waits until its beat 3 has arrived, because ingress
+    // grants a message only after its header. A beat 3 that finds its queue full
+    // stays offered, as it would in the port's input register, so the lane never
+    // finds a cancel stalled.
+    logic header_held_q;  // beat 3 of a forwarded cancel offered and not yet taken
+    logic wait_header;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        header_held_q <= 1'b0;
+      end else begin
+        header_held_q <= in_valid && !in_ready && forward &&
+            (final_index == 3'(CancelBeats - 1)) && (index_q == IndexW'(CancelBeats - 1));
+      end
+    end
+
+    always_comb begin
+      assume (!header_held_q || offer_i[p]);
+    end
+
+    // The message granted next is still arriving only when it is the newest
+    assign wait_header = (granted_q == message_q) && forward_cur_q &&
+        (final_q == 3'(CancelBeats - 1)) && !header_held_q;
+    assign grant = grant_i[p] && ActivePorts[p] && (granted_q != entered_q) && !wait_header;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -269,17 +295,26 @@ module lpw_egress_formal #(
     assign head_last[p]  = voq_head_last[Session];
 
     // BEATS TAKEN BY THE LANE
-    // Each beat of the port's started message comes next from its queue
-    tag_t head_tag;
+    // Each beat of the port's started message comes next from its queue. A
+    // start from an idle lane takes beat 0 of the new message in the same
+    // cycle, while a start on the same port as the final beat of a streamed
+    // message takes nothing of it.
+    tag_t              head_tag;
     logic [IndexW-1:0] taken_q;
+    logic              fresh;
+    logic [  SeqW-1:0] expect_number;
+    logic [IndexW-1:0] expect_index;
 
-    assign head_tag = tag_t'(head_data[p][31:16]);
+    assign head_tag      = tag_t'(head_data[p][31:16]);
+    assign fresh         = start[p] && !(streaming && (src == PortW'(p)));
+    assign expect_number = fresh ? started_q[p] : started_q[p] - 1'b1;
+    assign expect_index  = fresh ? '0 : taken_q;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         taken_q <= '0;
       end else if (start[p]) begin
-        taken_q <= '0;
+        taken_q <= IndexW'(fresh && pop[p]);
       end else if (pop[p]) begin
         taken_q <= taken_q + 1'b1;
       end
@@ -288,7 +323,7 @@ module lpw_egress_formal #(
     if (CheckPath) begin : g_check
       `LPW_ASSERT_IMPL(PopIsNextBeat_A, pop[p],
                        head_tag.marker && (head_tag.port == PortW'(p)) &&
-                       (head_tag.number == started_q[p] - 1'b1) && (head_tag.index == taken_q))
+                       (head_tag.number == expect_number) && (head_tag.index == expect_index))
     end
   end
 
@@ -317,8 +352,6 @@ module lpw_egress_formal #(
       .late_req_o      (late_req),
       .late_ack_i      (late_ack_i),
       .late_kind_o     (late_kind),
-      .late_type_o     (late_type),
-      .late_session_o  (late_session),
       .late_token_o    (late_token),
       .barrier_ok_i    (barrier_ok_i),
       .kill_active_i   (kill_active_i),

@@ -36,40 +36,72 @@ module lpw_egress_lane_check #(
 
   localparam int unsigned CountW = $clog2(CancelQueueDepth + 2);
 
-  logic             pop;
-  logic             stall_cut;
-  logic [BeatW-1:0] pop_data;
-  logic             pop_last;
+  logic                start;
+  logic [   PortW-1:0] start_port;
+  logic                pop;
+  logic                launch;
+  logic                stall_cut;
+  logic [NumPorts-1:0] pop_mask;
+  logic [NumPorts-1:0] discard_mask;
+  logic [   BeatW-1:0] pop_data;
+  logic                pop_last;
 
-  assign pop       = (pop_i != '0);
-  assign stall_cut = (discard_i != '0) && !pop;
-  assign pop_data  = pay_data_i[src_i];
-  assign pop_last  = pay_last_i[src_i];
+  always_comb begin
+    start_port = '0;
+    for (int p = 0; p < NumPorts; p++) begin
+      if (start_i[p]) begin
+        start_port = PortW'(p);
+      end
+    end
+  end
 
   // CURRENT MESSAGE
   // Beats taken from the queue since the start, the final beat its type gives,
   // and its verdict as the lane was given it
-  logic       open_q;  // started, last beat not yet taken
-  logic [2:0] index_q;
-  logic [2:0] final_q;
-  logic       cut_q;
-  logic       verdict_q;
-  logic       accept_q;
-  logic       at_final;
-  logic       ends_now;
-  logic       cut_now;
-  logic       verdict_now;
-  logic       accept_now;
+  logic             open_q;  // started, last beat not yet taken
+  logic             started_q;
+  logic [PortW-1:0] source_q;  // port of the last message started
+  logic [      2:0] index_q;
+  logic [      2:0] final_q;
+  logic             cut_q;
+  logic             verdict_q;
+  logic             accept_q;
+  logic [      2:0] index;
+  logic [      2:0] final_index;
+  logic             known;
+  logic             at_final;
+  logic             ends_now;
+  logic             cut_now;
+  logic             verdict_now;
+  logic             accept_now;
 
-  assign at_final    = (index_q == final_q);
-  assign ends_now    = pop && (pop_last || at_final);
-  assign cut_now     = (pop && (pop_last != at_final)) || stall_cut;
-  assign verdict_now = verdict_q || verdict_valid_i;
-  assign accept_now  = verdict_q ? accept_q : verdict_accept_i;
+  // A lane that starts from idle takes beat 0 of the new message in the start
+  // cycle, before src_i follows the pick, so that pop is checked against the
+  // started port and counted as beat 0 of a fresh message.
+  assign start        = (start_i != '0);
+  assign pop          = (pop_i != '0);
+  assign launch       = pop && !open_q;
+  assign pop_mask     = open_q ? (NumPorts'(1) << src_i) : start_i;
+  assign discard_mask = open_q ? (NumPorts'(1) << src_i) : '0;
+  assign stall_cut    = (discard_i != '0) && !pop;
+  assign pop_data     = open_q ? pay_data_i[src_i] : pay_data_i[start_port];
+  assign pop_last     = open_q ? pay_last_i[src_i] : pay_last_i[start_port];
+
+  // A launched beat counts against a new message, not the one that ended
+  assign index        = launch ? '0 : index_q;
+  assign final_index  = launch ? '1 : final_q;
+  assign known        = open_q && verdict_q;
+  assign at_final     = (index == final_index);
+  assign ends_now     = pop && (pop_last || at_final);
+  assign cut_now      = (pop && (pop_last != at_final)) || stall_cut;
+  assign verdict_now  = known || verdict_valid_i;
+  assign accept_now   = known ? accept_q : verdict_accept_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       open_q    <= 1'b0;
+      started_q <= 1'b0;
+      source_q  <= '0;
       index_q   <= '0;
       final_q   <= '1;
       cut_q     <= 1'b0;
@@ -81,8 +113,8 @@ module lpw_egress_lane_check #(
         accept_q  <= verdict_accept_i;
       end
       if (pop) begin
-        index_q <= index_q + 1'b1;
-        if (index_q == '0) begin
+        index_q <= index + 1'b1;
+        if (index == '0) begin
           final_q <= 3'(beats_of(kind_of(pop_data[7:0])) - 1);
         end
       end
@@ -92,12 +124,18 @@ module lpw_egress_lane_check #(
       if (cut_now) begin
         cut_q <= 1'b1;
       end
-      if (start_i != '0) begin
-        open_q    <= 1'b1;
-        index_q   <= '0;
-        final_q   <= '1;
-        cut_q     <= 1'b0;
+
+      // next message, with its launched beat 0 already counted above
+      if (start) begin
+        open_q    <= !(launch && ends_now);
+        started_q <= 1'b1;
+        source_q  <= start_port;
+        cut_q     <= launch && cut_now;
         verdict_q <= 1'b0;
+        if (!launch) begin
+          index_q <= '0;
+          final_q <= '1;
+        end
       end
     end
   end
@@ -206,10 +244,21 @@ module lpw_egress_lane_check #(
     end
   end
 
+  // LAUNCH
+  // A start with no message open and no final beat waiting for its verdict is
+  // a start from idle. It takes beat 0 at once unless the output register
+  // holds a beat that the session port does not take in that cycle.
+  logic idle_start;
+
+  assign idle_start = start && !open_q && !next_wait_q && (!tvalid_i || tready_i);
+
   // ASSERTIONS
-  `LPW_ASSERT(PopFromSource_A, ((pop_i | discard_i) & ~(NumPorts'(1) << src_i)) == '0)
-  `LPW_ASSERT_IMPL(PopOnlyInMessage_A, pop, open_q)
-  `LPW_ASSERT_IMPL(StartOnlyWhenClosed_A, start_i != '0, !open_q || (ends_now && !cut_now))
+  `LPW_ASSERT(StartOnePort_A, (start_i & (start_i - 1'b1)) == '0)
+  `LPW_ASSERT(PopFromSource_A, ((pop_i & ~pop_mask) == '0) && ((discard_i & ~discard_mask) == '0))
+  `LPW_ASSERT_IMPL(PopOnlyInMessage_A, pop, open_q || idle_start)
+  `LPW_ASSERT_IMPL(LaunchOnIdleStart_A, idle_start, pop_i == start_i)
+  `LPW_ASSERT_IMPL(SourceIsPick_A, started_q, src_i == source_q)
+  `LPW_ASSERT_IMPL(StartOnlyWhenClosed_A, start, !open_q || (ends_now && !cut_now))
   `LPW_ASSERT_IMPL(NoBeatOverwritten_A, pop || stall_cut, !next_valid_q || out_new)
   `LPW_ASSERT_IMPL(FinalHeldForVerdict_A, out_new && next_valid_q, !next_wait_q)
   `LPW_ASSERT_IMPL(BeatInOrder_A, out_new && next_valid_q,
