@@ -842,21 +842,33 @@ both checkers into every ``lpw_hdr_arbiter`` and ``lpw_egress_lane`` of the mess
      - unbounded (abc pdr), 4 to 6 s
    * - ``egress``
      - Framing at one lane: every beat taken from a queue appears once on the session port, in the order taken
-       and unchanged. A message ends with ``tlast`` on its final beat, on an early ``tlast`` or on the zero beat
-       of a stall cut, and nothing of it follows. ``tuser`` is set on the last beat exactly when the message is
-       cut or rejected, and only on a last beat. The final beat of a whole message waits for its verdict. A
-       walker cancel is four beats of the lane's own format and never enters a message. Once a cut message has
-       a reject verdict, or its late abort is taken, the lane starts a waiting request in the next cycle.
+       and unchanged. Beats are taken only from the port that the lane started, and ``src_o`` names that port
+       until the next start. A lane that starts from idle takes beat 0 from the started queue in the start
+       cycle whenever its output register is empty or the session port takes its beat in that cycle, and
+       otherwise beats are taken only for a started message whose last beat has not been taken. A message ends
+       with ``tlast`` on its final beat, on an early ``tlast`` or on the zero beat of a stall cut, and nothing
+       of it follows. ``tuser`` is set on the last beat exactly when the message is cut or rejected, and only on
+       a last beat. The final beat of a whole message waits for its verdict. A walker cancel is four beats of
+       the lane's own format and never enters a message. Once a cut message has a reject verdict, or its late
+       abort is taken, the lane starts a waiting request in the next cycle.
      - see below, ``CheckPath`` = 0
-     - unbounded (abc pdr), 73 to 138 s
+     - unbounded (abc pdr), not decided within 900 s
    * - ``egress_path``
      - The same, plus tags carried in bits [31:16] of every beat from the strategy port to the session port:
-       each beat a lane takes is the next beat of the message it started, a port's forwarded messages begin on
+       each beat a lane takes is the next beat of the message it started (beat 0 of the new message when the
+       lane starts from idle and takes a beat in the start cycle), a port's forwarded messages begin on
        the session port in order with beat 0 and none is skipped or sent twice, every beat of a frame is the
        next beat of that message, the frame ends where the message's length and type say, and a cut frame has
        ``tuser`` set. Walker cancels leave in the order the lane took them.
      - see below, ``CheckPath`` = 1
-     - bounded, depth 14 (abc bmc3), 245 to 260 s
+     - bounded, depth 14 (abc bmc3), not decided within 900 s
+
+Both egress proofs passed on the lane that took beat 0 in the cycle after its start (73 to 138 s and 245 to
+260 s). With the lane that takes beat 0 in its start cycle and the checker restated for it, neither is decided
+within the 900 s limit, so ``make formal`` fails on them. In one run at a load average of about 10,
+``egress_path`` had finished step 12 of its 14 after 387 s, and ``egress`` was still refining its frames after
+about 15 minutes. No assertion failed in either run. Until they are decided again, the restated checker is
+covered by the ``msgpath_*`` tests, which all pass with it bound in.
 
 The egress proofs build lane 5 (``lpw_egress_lane``, cancel queue of 2) and the payload buffers of all eight
 ports (``lpw_egress_voq``, ``VoqDepth`` = 3, ``VoqMsgs`` = 2), of which ports 0, 1 and 7 send. The lane's other
@@ -864,8 +876,15 @@ inputs are free within these assumptions:
 
 * Each port sends beats in order. A message has any length up to nine beats, so it may end early or run one
   beat long, and a forwarded message has a valid type, because ingress drops the others.
+* Ingress rejects a message with ``tlast`` on beat 0 and a cancel that is not four beats long with FRAMING, so
+  a forwarded message never ends on beat 0 and a forwarded cancel ends on beat 3. The lane relies on both: it
+  sends a launched beat 0 as a middle beat, and its late abort carries only a new order or a replace. The
+  other framing faults that ingress rejects stay in, so the proofs still see new orders and replaces that end
+  on beats 1 to 3.
 * A port's messages are granted in arrival order, each only once its beat 0 is in the queue, and whether it is
-  forwarded is chosen freely. All go to session 5.
+  forwarded is chosen freely. All go to session 5. A forwarded cancel is granted only after its beat 3 has
+  been offered, and a beat 3 that finds its queue full stays offered, as it would in the port's input
+  register. Ingress grants a message only after its header, so a cancel never stalls on the lane.
 * A verdict comes only while the lane waits for one, and a late abort is taken only while the lane requests it,
   because the verdict queues and the late-abort arbiter of the egress give them only then.
 * The stall limit is any of 0 (off) to 3 and holds for the whole run. Session ``tready``, the kill barrier, kill
@@ -877,17 +896,22 @@ the late-abort and release queues, the reject streams, the kill barrier counters
 session, the other seven lanes, and a one-beat message granted before its beat 0 has moved into its queue, which
 ingress allows. Those are covered by the ``msgpath_*`` and top-level tests.
 
-Depth 14 is the shortest run in which a new order or a replace leaves whole. Its beat 0 must reach the queue and
-be granted, the lane starts it in the next cycle and takes one beat a cycle, and the final beat shows in step 13
-at the earliest, once its verdict is known (``WholeOrderLeaves_C``). A second whole message behind it on the lane
-is out of reach, apart from walker cancels and messages cut early, and each further step roughly doubles the run
-time. The unbounded ``egress`` proof covers the lane's framing past that depth, and the ``msgpath_*``
-scoreboards check the order and content of every message on long runs.
+A new order or a replace leaves whole within depth 14. Its beat 0 must reach the queue and be granted, the lane
+starts it in the next cycle and takes beat 0 in that same cycle and one beat a cycle after it, and the final beat
+shows once its verdict is known (``WholeOrderLeaves_C``). When the depth was chosen, the lane took beat 0 in the
+cycle after the start and the final beat showed in step 13 at the earliest. The lane now takes it one cycle
+earlier, so depth 14 reaches one step past the first whole message. This follows from the lane's timing and was
+not measured again with a cover run. A second whole message behind it on the lane is out of reach, apart from
+walker cancels and messages cut early, and each further step roughly doubles the run time. The unbounded
+``egress`` proof covers the lane's framing past that depth, and the ``msgpath_*`` scoreboards check the order
+and content of every message on long runs.
 
 Each checker was shown to fail in simulation on a copy of the tree with a planted fault: with the readback slot
-taken after three grants, ``msgpath_arb_readback`` stops on ``EmptyOnlyForReadback_A``, and with ``tuser``
-cleared on the final beat of a rejected message, ``msgpath_egress_random`` stops on ``AbortExactly_A``. The
-proofs fail on faults of the same kind: ``arbiter`` within ten steps when the pointer is not advanced past the
+taken after three grants, ``msgpath_arb_readback`` stops on ``EmptyOnlyForReadback_A``. With ``tuser``
+cleared on the final beat of a rejected message, ``msgpath_egress_random`` stops on ``AbortExactly_A``, and with
+the pop of beat 0 left out when a lane starts from idle, it stops on ``LaunchOnIdleStart_A``. Both egress faults
+were planted again on the lane that takes beat 0 in the start cycle. On the lane before that change, the
+proofs failed on faults of the same kind: ``arbiter`` within ten steps when the pointer is not advanced past the
 granted port, ``egress`` on ``AbortExactly_A`` with the ``tuser`` fault above, and ``egress_path`` in step 7 on
 ``PopIsNextBeat_A`` when a queue stops discarding the rest of a dropped message after its first beat.
 
