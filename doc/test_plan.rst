@@ -861,14 +861,18 @@ both checkers into every ``lpw_hdr_arbiter`` and ``lpw_egress_lane`` of the mess
        next beat of that message, the frame ends where the message's length and type say, and a cut frame has
        ``tuser`` set. Walker cancels leave in the order the lane took them.
      - see below, ``CheckPath`` = 1
-     - bounded, depth 14 (abc bmc3), not decided within 900 s
+     - bounded, depth 14 (abc bmc3), 1,319 s, over the 900 s limit
 
 Both egress proofs passed on the lane that took beat 0 in the cycle after its start (73 to 138 s and 245 to
 260 s). With the lane that takes beat 0 in its start cycle and the checker restated for it, neither is decided
-within the 900 s limit, so ``make formal`` fails on them. In one run at a load average of about 10,
-``egress_path`` had finished step 12 of its 14 after 387 s, and ``egress`` was still refining its frames after
-about 15 minutes. No assertion failed in either run. Until they are decided again, the restated checker is
-covered by the ``msgpath_*`` tests, which all pass with it bound in.
+within the 900 s limit, so ``make formal`` fails on them. In one run at a load average of about 10 with the
+limit lifted, ``egress_path`` passed to depth 14 in 1,319 s, and ``egress`` was stopped after about 27 minutes
+without a failure. ``egress`` runs ``pdr -l``, which proves each assertion on its own, and by then it had
+proved 110 of its 122. The open ones were the checker's ``PopFromSource_A``, ``PopOnlyInMessage_A``,
+``LaunchOnIdleStart_A``, ``BeatInOrder_A``, ``AbortExactly_A``, ``FinalHeldForVerdict_A`` and
+``CutFreesLane_A``, the lane's ``LaunchBeatNotLast_A`` and ``LateKindIsOrder_A``, and the payload buffers'
+``StartQueueNoOverflow_A``. Until ``egress`` is decided again, the restated checker is covered past depth 14
+by the ``msgpath_*`` tests, which all pass with it bound in.
 
 The egress proofs build lane 5 (``lpw_egress_lane``, cancel queue of 2) and the payload buffers of all eight
 ports (``lpw_egress_voq``, ``VoqDepth`` = 3, ``VoqMsgs`` = 2), of which ports 0, 1 and 7 send. The lane's other
