@@ -1,8 +1,9 @@
 [options]
-mode prove
+mode bmc
+depth 14
 
 [engines]
-abc pdr
+abc bmc3
 
 [script]
 read_slang -G CheckPath=0 --no-synthesis-define -DFORMAL -I rtl lpw_pkg.sv lpw_fifo.sv lpw_fifo_gated.sv lpw_egress_voq.sv lpw_egress_lane.sv lpw_egress_lane_check.sv lpw_egress_formal.sv --top lpw_egress_formal
