@@ -144,7 +144,8 @@ only by its own lane, so every array has one write port and one read port, and t
 ports sits behind a ``VoqDepth``:1 read multiplexer per queue. A beat moves from the input register into the
 queue of its message's session when, at the start of the cycle, that queue holds fewer than ``VoqDepth`` beats,
 and for beat 0 also when the port holds fewer than ``VoqMsgs`` messages and at most ``LateSlack`` entries in its
-late-abort queue. A message counts from beat 0 until its last beat leaves. Room is judged on the registered
+late-abort queue. A message counts from beat 0 through the cycle after its last beat leaves, because the count
+is decremented from a registered copy of the last-beat takes, which keeps the lanes' picks off it. Room is judged on the registered
 levels only (the FIFO's ``in_ready_o`` never depends on its ``out_ready_i``), so the ready path back to the
 strategy port never passes through a lane. Beats for other sessions wait behind a beat for a full queue,
 because the input register passes the port's beats in order.
@@ -188,7 +189,7 @@ of the shorter queue.
 Each queue keeps its beats in ``VoqDepth`` words of flops. A one-hot write pointer picks the word that takes a
 beat, and a registered one-hot read pointer selects the head, so the head is an AND-OR of the words with no
 address decode in front of it. Only the word being written is clocked. In the macro build (``LPW_ASAP7_MACROS``,
-which ``make synth`` and ``make place`` use) every word has its own clock gate cell (``ICGx1_ASAP7_75t_R``) and
+which ``make synth`` and ``make place`` use) every word has its own clock gate (``lpw_clock_gate``, the platform's ``ICGx1_ASAP7_75t_R``) and
 its flops load the beat without a hold multiplexer. The behavioural build, which every testbench uses, writes the
 same word through an enable. The level, ``in_ready_o`` and ``out_valid_o`` follow the rules of ``lpw_fifo``, so
 every beat enters and leaves its queue in the same cycle as with ``lpw_fifo``.
@@ -248,7 +249,9 @@ same tree apart from the payload queue, with late-abort queues of 44 entries.
      - 291,699
 
 Each payload buffer still holds its eight start queues of ``VoqMsgs`` entries and its message count. The
-late-abort queues are unchanged and are now the largest part of the egress.
+late-abort queues were the largest part of the egress at that point. On the final tree, with the late-abort
+queues cut to 21 entries of 36 bits and the registered grant, kill event and reject credit, the synthesis step of
+``make place SYN_DESIGN=lpw_egress SYN_CORES=2`` gives 237,481 cells for ``lpw_egress``.
 
 The 512 clock gates are leaves of the clock tree, which ``make place`` does not build, so the gated clocks have
 not been balanced or timed after clock tree synthesis. The testbenches run the behavioural build. Only the
@@ -256,9 +259,7 @@ not been balanced or timed after clock tree synthesis. The testbenches run the b
 no gate-level simulation of the egress has been run.
 
 No array in egress reaches the flow's 4,096-bit macro size, so the cells are mostly flops and their
-multiplexers. With 8 beats the eight payload buffers took 200,606 cells, the late-abort queues 93,120 (44
-entries of 48 bits, before they were cut to 21 entries of 36 bits), the reject FIFOs 40,712 and the lanes
-39,882.
+multiplexers.
 
 A spill FIFO of 192 beats in RAM between the input register and the buffer was also tried, with the shared
 buffer. It lowered the header rate of ``top_tb_throughput`` (95.5 of 100 order slots on the CI seed against 98.9

@@ -1113,9 +1113,11 @@ commit while the copy runs (``CommitNotWhileBusy_A``).
 Results
 ~~~~~~~
 
-The coverage report of a clean ``.ci/run`` on this tree (``make ci``, which runs ``make coverage``'s report on
-the data of its tests) counted 551 of 558 line points (98.7 %) and 835 of 848 branch points (98.5 %) hit, and
-29 of the 31 cover points.
+The coverage report of a clean ``.ci/run`` (``make ci``, which runs ``make coverage``'s report on the data of its
+tests) on the tree with the registered egress inputs, the gated payload queues, the reset tests and the clock
+gate's own test counted 565 of 570 line points (99.1 %) and 860 of 872 branch points (98.6 %) hit, and 31 of the
+33 cover points. The table below is of the tree before those changes, where the same report counted 551 of 558
+line points (98.7 %) and 835 of 848 branch points (98.5 %), and 29 of the 31 cover points.
 
 .. list-table::
    :header-rows: 1

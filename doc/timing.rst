@@ -744,7 +744,45 @@ the internal path misses before any wire. A fix needs the message count of the
 payload buffer to ignore the pop of the picked queue (for example by counting
 messages out from a registered last-beat pop), which is in
 ``lpw_egress_voq.sv``, or the lane's requests to be registered, which would
-move beat 0 to *G* + 4. Neither was done.
+move beat 0 to *G* + 4. We took the first. The buffer now counts a message
+out a cycle after its last beat leaves, from a register, and the interface
+specification counts the message in the buffer through that cycle.
+
+On the final tree, the synthesis step of ``make place SYN_DESIGN=lpw_egress
+SYN_CORES=2`` gives 237,481 cells (39,416 um2), with the late-abort queues at
+21 entries of 36 bits, and the timing script of ``make synth`` on that
+netlist gives these figures (no wire parasitics).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Worst (ps)
+     - Internal (ps)
+     - Failing endpoints
+   * - Setup, slow corner
+     - -46.2
+     - +232.7
+     - 28, all from ``kill_event_i``
+   * - Hold, fast corner, internal paths
+     - +37.2
+     - +37.2
+     - 0
+   * - Hold, fast corner, paths at ports
+     - -5.8
+     - -5.8
+     - 478
+
+Every internal path meets setup, the worst (+232.7 ps, 31 cells) running from
+a start queue pointer through the lane's pick into the kill barrier copies
+(``before_kill_q``). The failing endpoints all start at ``kill_event_i`` under
+the 500 ps input delay and end in a beat queue level, a start queue level or
+the barrier counters (-46.2 ps at worst, 26 cells). In ``lpw_top`` that input
+comes straight from the second kill stage of the walker, a flop, so these are
+limits of the unit's port budget and not of the block. The setup figure of
+the message count, -70.5 ps before, is now inside the +232.7 ps. The hold
+failures at the ports are, as before, flops that drive an output pin directly
+against the -50 ps minimum output delay.
 
 ``make place SYN_DESIGN=lpw_egress SYN_CORES=2`` was started on the earlier netlist.
 Floorplan passed after 25 minutes, its timing repair ending at -15.1 ns on the
