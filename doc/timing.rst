@@ -801,6 +801,14 @@ in 46 nets with slew violations. The run was still writing the design repair
 metrics when these notes were written, before detailed placement and timing
 repair, so the egress still has no placed timing figures.
 
+``make place SYN_DESIGN=lpw_egress SYN_CORES=2`` was started a third time on
+the final tree (237,481 cells). Floorplan took 6 minutes with a core of
+98,467 um2 at 40% utilization, and global placement took 27 minutes, with
+-499.8 ps estimated by its last timing-driven pass, the same figure as in the
+two runs before. Design repair then finished, and the run was in detailed
+placement when these notes were written, so the final egress has no placed
+figures either.
+
 Signals between units
 ---------------------
 

@@ -59,7 +59,7 @@ Every stated target is measured in CI. The verdict cycle is checked on every mes
 
 Verilator only writes the C++, and the Makefile compiles it with a recursive make, so the compile jobs of every build come from the one pool of `JOBS`. The tests of one configuration share its build. The top-level build and its tests, the longest path, run in a make of their own beside the rest, with `top_tb_throughput` first. The C++ is compiled at `-O1`, and generated files over 4 MB at `-O0` (`dv/vl_build.mk`). The one such file holds the top-level testbench's initial block with every test task, on which gcc spent 774 CPU seconds at `-Os` and under 70 at `-O0`. A mutant row waits for its test to pass on the unmutated tree and then builds its copy through ccache, so only the files its fault touches are compiled again.
 
-With coverage and formal in CI, a clean `.ci/run` in a fresh clone with an empty HOME took 23 minutes 30 seconds on all 8 cores, while a placement run kept two of them busy and the load average stayed near 10. The longest parts are the two bounded egress and exposure proofs (1,327 and 1,406 s), which start at once and run beside the tests, and the top-level tests. That run reported 192 tests passed, the mutants (59 killed, 2 waived), every proof passed and coverage above target, and it failed on two new top-level tests that are now listed as known issues and on the clock-gate wrapper, which had no coverage points until its own test was added; that test and the coverage report were then rerun on the same build and passed. The tests run once, in builds with coverage counters, which double the simulation time and add about a sixth to a build. The mutant copies run without counters, from a compile cache that plain builds of the testbench configurations they use fill first (see Coverage in `doc/test_plan.rst`). Before coverage and formal were added, a clean `.ci/run` passed in 11 minutes 46 seconds (168 tests), and an earlier tree with 155 tests passed in 9 minutes 6 seconds on an otherwise idle machine.
+With coverage and formal in CI, a clean `.ci/run` of this tree in a fresh clone with an empty HOME passed in 24 minutes 4 seconds on all 8 cores, while a placement run kept two of them busy: lint and elab passed, 193 tests passed with four known issues, 59 mutants were killed and 2 waived, the four proofs passed and coverage passed. The longest parts are the two bounded proofs of the egress path and of exposure forwarding (1,301 and 1,440 s), which start at once and run beside the tests. The tests run once, in builds with coverage counters, which double the simulation time and add about a sixth to a build. The mutant copies run without counters, from a compile cache that plain builds of the testbench configurations they use fill first (see Coverage in `doc/test_plan.rst`). Before coverage and formal were added, a clean `.ci/run` passed in 11 minutes 46 seconds (168 tests), and an earlier tree with 155 tests passed in 9 minutes 6 seconds on an otherwise idle machine.
 
 ## Measured results
 
@@ -76,8 +76,8 @@ Each figure names the target that measured it.
 | Setup at 600 MHz, slow corner | no negative slack | not met. Placed alone at full size, `lpw_ingress`, `lpw_ctrl`, `lpw_audit`, `lpw_exec_path` and `lpw_walker` meet setup on every internal path (worst +255.6, +440.1, +362.1, +268.3 and +62.9 ps, on earlier trees). `lpw_core` at full size fails by up to 4,610 ps after design repair (timing repair not run) and `lpw_order_table` at 8,192 records by up to 4,220 ps after timing repair, mostly on macro read data crossing the die; the order table's index hit into the record read address is 1,354 ps short after two attempts (2,473 ps before). The grant, the walker's kill event and the reject credit now reach the egress through registers, and the unplaced egress at full size (237,481 cells) meets setup on every internal path (+232.7 ps) where the joined grant path was 825 ps short; it fails only from `kill_event_i` under the unit's 500 ps input delay (-46.2 ps), an input driven by a walker flop in `lpw_top`. The egress placement did not finish | `make place`, `make synth`, see `doc/timing.rst` |
 | Model checking | no error | order life 2,805,531 states (the current RTL); serializer 4,283,187 states, a model of the retimed pipeline that the RTL does not follow yet; both without error | `make model` |
 | Coverage of `rtl/` | 90 % of the line points and 90 % of the branch points, every cover point hit or listed | 99.1 % of 570 line points and 98.6 % of 872 branch points, 13 points excluded, 31 of 33 cover points hit and the other two listed with their reasons | `make coverage` |
-| Formal proofs | decided, a bounded proof with its depth | header arbiter bound unbounded (2 s); egress framing at one lane bounded to depth 14 (452 s) and from strategy port to session port bounded to depth 14 (1,327 s); exposure forwarding bounded to depth 14 (1,406 s) | `make formal` |
-| CI time | half an hour with coverage, formal and mutants | met: 23 minutes 30 seconds for a clean run in a fresh clone with an empty HOME on all 8 cores, while a placement run kept two of them busy (see CI time above) | `.ci/run` |
+| Formal proofs | decided, a bounded proof with its depth | header arbiter bound unbounded (2 s); egress framing at one lane bounded to depth 14 (437 s) and from strategy port to session port bounded to depth 14 (1,301 s); exposure forwarding bounded to depth 14 (1,440 s) | `make formal` |
+| CI time | half an hour with coverage, formal and mutants | met: 24 minutes 4 seconds for a clean run in a fresh clone with an empty HOME on all 8 cores, while a placement run kept two of them busy (see CI time above) | `.ci/run` |
 
 ## Known issues
 
