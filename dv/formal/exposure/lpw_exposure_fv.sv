@@ -126,11 +126,26 @@ module lpw_exposure_fv #(
   endfunction
 
   logic        [QtyW-1:0] ord_dq;
+  logic        [    31:0] ord_dn_lo;
   logic        [    31:0] ord_dn_hi;
+  logic        [    31:0] ord_own_lim_lo;
+  logic        [    31:0] ord_own_lim_hi;
+  logic        [    31:0] ord_credit_lim_lo;
+  logic        [    31:0] ord_credit_lim_hi;
+  logic        [    31:0] ord_firm_lim_lo;
+  logic        [    31:0] ord_firm_lim_hi;
   rpt_amount_t            rpt_amount;
 
-  assign ord_dq    = qty(ord_dq_i);
-  assign ord_dn_hi = hi_half(ord_dn_hi_i);
+  // The store and the checker take the same shaped values
+  assign ord_dq            = qty(ord_dq_i);
+  assign ord_dn_lo         = lo_half(ord_dn_lo_i);
+  assign ord_dn_hi         = hi_half(ord_dn_hi_i);
+  assign ord_own_lim_lo    = lo_half(ord_own_lim_lo_i);
+  assign ord_own_lim_hi    = hi_half(ord_own_lim_hi_i);
+  assign ord_credit_lim_lo = lo_half(ord_credit_lim_lo_i);
+  assign ord_credit_lim_hi = hi_half(ord_credit_lim_hi_i);
+  assign ord_firm_lim_lo   = lo_half(ord_firm_lim_lo_i);
+  assign ord_firm_lim_hi   = hi_half(ord_firm_lim_hi_i);
 
   always_comb begin
     rpt_amount            = '0;
@@ -147,6 +162,7 @@ module lpw_exposure_fv #(
   logic                         ord_rd_valid;
   logic                         is_new;
   logic                         is_replace;
+  logic                         rd_pos;
   logic          [AccountW-1:0] rd_account;
   position_tag_t                rd_tag;
   logic          [ PosSetW-1:0] rd_set;
@@ -154,6 +170,7 @@ module lpw_exposure_fv #(
   assign ord_rd_valid = ord_valid_i && !init_q && !phase_q;
   assign is_new       = ord_kind_i == KIND_NEW;
   assign is_replace   = ord_kind_i == KIND_REPLACE;
+  assign rd_pos       = ord_known_i && (is_new || is_replace);
   assign rd_account   = ord_known_i ? AccountW'(ord_account_i) : '0;
   assign rd_tag       = '{account: rd_account, instrument: inst_id_q[ord_inst_i]};
   assign rd_set       = PosSetW'(is_new ? set_map_q[ord_account_i][ord_inst_i] : ord_rec_set_i);
@@ -269,7 +286,7 @@ module lpw_exposure_fv #(
     .phase_i            (phase_q),
     .ord_rd_valid_i     (ord_rd_valid),
     .ord_rd_new_i       (is_new),
-    .ord_rd_pos_i       (ord_known_i && (is_new || is_replace)),
+    .ord_rd_pos_i       (rd_pos),
     .ord_rd_set_i       (rd_set),
     .ord_rd_way_i       (ord_rec_way_i),
     .ord_rd_tag_i       (rd_tag),
@@ -279,15 +296,15 @@ module lpw_exposure_fv #(
     .ord_apply_i        (ord_apply),
     .ord_side_i         (ord_side_i),
     .ord_dq_i           (ord_dq),
-    .ord_dn_lo_i        (lo_half(ord_dn_lo_i)),
-    .ord_own_lim_lo_i   (lo_half(ord_own_lim_lo_i)),
-    .ord_credit_lim_lo_i(lo_half(ord_credit_lim_lo_i)),
-    .ord_firm_lim_lo_i  (lo_half(ord_firm_lim_lo_i)),
+    .ord_dn_lo_i        (ord_dn_lo),
+    .ord_own_lim_lo_i   (ord_own_lim_lo),
+    .ord_credit_lim_lo_i(ord_credit_lim_lo),
+    .ord_firm_lim_lo_i  (ord_firm_lim_lo),
     .ord_dn_hi_i        (ord_dn_hi),
     .ord_use_d0_i       (ord_use_d0),
-    .ord_own_lim_hi_i   (hi_half(ord_own_lim_hi_i)),
-    .ord_credit_lim_hi_i(hi_half(ord_credit_lim_hi_i)),
-    .ord_firm_lim_hi_i  (hi_half(ord_firm_lim_hi_i)),
+    .ord_own_lim_hi_i   (ord_own_lim_hi),
+    .ord_credit_lim_hi_i(ord_credit_lim_hi),
+    .ord_firm_lim_hi_i  (ord_firm_lim_hi),
     .ord_pass_i         (ord_pass_i),
     .ord_waive_i        (ord_waive_i),
     .rate_acct_tat_o    (rate_acct_base),
@@ -352,7 +369,7 @@ module lpw_exposure_fv #(
     .init_i              (init_q),
     .ord_rd_valid_i      (ord_rd_valid),
     .ord_rd_new_i        (is_new),
-    .ord_rd_pos_i        (ord_known_i && (is_new || is_replace)),
+    .ord_rd_pos_i        (rd_pos),
     .ord_rd_set_i        (rd_set),
     .ord_rd_way_i        (ord_rec_way_i),
     .ord_rd_tag_i        (rd_tag),
@@ -362,15 +379,15 @@ module lpw_exposure_fv #(
     .ord_apply_i         (ord_apply),
     .ord_side_i          (ord_side_i),
     .ord_dq_i            (ord_dq),
-    .ord_dn_lo_i         (lo_half(ord_dn_lo_i)),
-    .ord_own_lim_lo_i    (lo_half(ord_own_lim_lo_i)),
-    .ord_credit_lim_lo_i (lo_half(ord_credit_lim_lo_i)),
-    .ord_firm_lim_lo_i   (lo_half(ord_firm_lim_lo_i)),
+    .ord_dn_lo_i         (ord_dn_lo),
+    .ord_own_lim_lo_i    (ord_own_lim_lo),
+    .ord_credit_lim_lo_i (ord_credit_lim_lo),
+    .ord_firm_lim_lo_i   (ord_firm_lim_lo),
     .ord_dn_hi_i         (ord_dn_hi),
     .ord_use_d0_i        (ord_use_d0),
-    .ord_own_lim_hi_i    (hi_half(ord_own_lim_hi_i)),
-    .ord_credit_lim_hi_i (hi_half(ord_credit_lim_hi_i)),
-    .ord_firm_lim_hi_i   (hi_half(ord_firm_lim_hi_i)),
+    .ord_own_lim_hi_i    (ord_own_lim_hi),
+    .ord_credit_lim_hi_i (ord_credit_lim_hi),
+    .ord_firm_lim_hi_i   (ord_firm_lim_hi),
     .ord_pass_i          (ord_pass_i),
     .ord_waive_i         (ord_waive_i),
     .rate_sess_fail_i    (rate_sess_fail_i),
