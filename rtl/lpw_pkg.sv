@@ -350,6 +350,15 @@ package lpw_pkg;
     logic [7:0] word;  // walker bits of the eight pointers sharing ptr[RecPtrW-1:3]
   } walker_set_t;
 
+  // Header addresses formed in the port's staging and selected by the grant
+  typedef struct packed {
+    logic [1:0][InstBucketW-1:0] inst_bucket;  // way 0 and way 1
+    logic [1:0][IdxBucketW-1:0] idx_bucket;  // sub-table 0 and 1
+    logic cfg_enable;  // session configuration entry of the op's bank
+    logic [AccountW-1:0] account;
+    logic [PosSetW-1:0] pos_set;
+  } op_pre_t;
+
   // PIPELINE BUNDLES
   // An op enters the core in the cycle after its grant (G+1 for an order, R+1 for a report).
   typedef enum logic [1:0] {
@@ -505,6 +514,12 @@ package lpw_pkg;
   } event_e;
 
   localparam int unsigned NumEvents = 17;
+
+  // RAM READ LATENCY
+  // Cycles from a read request to its data at a wrapper built to the memory timing rule
+  function automatic int unsigned ram_read_latency(input int unsigned macro_groups);
+    return (macro_groups > 1) ? 4 : 3;
+  endfunction
 
   // HASHES
   // CRC-32C, reflected, initial value and final XOR all ones, over whole bytes
