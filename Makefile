@@ -41,11 +41,21 @@ LINT_BUILDS ?= $(if $(wildcard rtl/lpw.f),lpw_top:rtl/lpw.f) \
   lpw_reset_sync:rtl/lpw_prims.f \
   lpw_ram_1p:rtl/lpw_prims.f:-DLPW_ASAP7_MACROS,-GDepth=32768,-GWidth=200 \
   lpw_ram_1r1w:rtl/lpw_prims.f:-DLPW_ASAP7_MACROS,-GDepth=32768,-GWidth=200 \
-  lpw_ram_1r1w:rtl/lpw_prims.f:-DLPW_ASAP7_MACROS,-GDepth=32768,-GWidth=323,-GReadStage=1
+  lpw_ram_1r1w:rtl/lpw_prims.f:-DLPW_ASAP7_MACROS,-GDepth=32768,-GWidth=323,-GReadStage=1 \
+  lpw_ram_1r1w:rtl/lpw_prims.f:-GPipelined=1,-GMacroGroups=4 \
+  lpw_ram_1p:rtl/lpw_prims.f:-GPipelined=1,-GMacroGroups=4 \
+  lpw_ram_1r1w:rtl/lpw_prims.f:-DLPW_ASAP7_MACROS,-GDepth=32768,-GWidth=323,-GPipelined=1,-GMacroGroups=4 \
+  lpw_ram_1r1w:rtl/lpw_prims.f:-DLPW_ASAP7_MACROS,-GDepth=512,-GWidth=200,-GPipelined=1 \
+  lpw_ram_1p:rtl/lpw_prims.f:-DLPW_ASAP7_MACROS,-GDepth=32768,-GWidth=200,-GPipelined=1,-GMacroGroups=4 \
+  lpw_ram_1p:rtl/lpw_prims.f:-DLPW_ASAP7_MACROS,-GDepth=8192,-GWidth=64,-GPipelined=1
 
 # slang runs with its extra and pedantic groups, every warning an error.
 # --ignore-unknown-modules is not used, so a missing module fails lint.
-SLANG_FLAGS ?= -q -Wextra -Wpedantic -Werror
+# Open outputs are allowed because callers of the RAM wrappers leave rvalid_o
+# open where they count the latency themselves. slang cannot waive one port, and
+# Verilator's PINMISSING, waived in rtl/lint.vlt for rvalid_o only, still
+# reports every other open port.
+SLANG_FLAGS ?= -q -Wextra -Wpedantic -Werror -Wno-unconnected-output-port
 
 # Splits $$b into top, list and flags, and sets extra to the macro models when needed
 define split_build

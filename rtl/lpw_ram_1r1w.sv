@@ -6,6 +6,8 @@ module lpw_ram_1r1w #(
     parameter int unsigned Width = 32,
     parameter bit ReadStage = 1'b0,  // read data one cycle later, from a register
     parameter int unsigned ReadGroups = 1,  // address groups, each with its own read port copy
+    parameter bit Pipelined = 1'b0,  // registered macro groups, read data after ram_read_latency
+    parameter int unsigned MacroGroups = 1,  // register sets of a pipelined array
     localparam int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input  logic                             clk_i,
@@ -13,6 +15,7 @@ module lpw_ram_1r1w #(
     input  logic [ReadGroups-1:0]            re_i,
     input  logic [ReadGroups-1:0][AddrW-1:0] raddr_i,
     output logic [     Width-1:0]            rdata_o,
+    output logic                             rvalid_o,
     input  logic                             we_i,
     input  logic [     AddrW-1:0]            waddr_i,
     input  logic [     Width-1:0]            wdata_i
@@ -28,7 +31,12 @@ module lpw_ram_1r1w #(
 
   `include "lpw_ram_shape.svh"
 
-  // The read data of the array, one cycle after the read
+  localparam int unsigned PipelinedLatency = lpw_pkg::ram_read_latency(MacroGroups);
+  localparam int unsigned Latency = Pipelined ? PipelinedLatency : 32'(ReadStage) + 1;
+  localparam int unsigned LatencyW = $clog2(Latency + 1);
+
+  // Read data of the array, one cycle after the read, or after the whole
+  // latency when pipelined
   logic [Width-1:0] rdata_array;
 
   // READ GROUPS
@@ -47,10 +55,23 @@ module lpw_ram_1r1w #(
     end
   end
 
+  // READ VALID
+  logic [Latency-1:0] rvalid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rvalid_q <= '0;
+    end else begin
+      rvalid_q <= Latency'({rvalid_q, re_any});
+    end
+  end
+
+  assign rvalid_o = rvalid_q[Latency-1];
+
   // READ STAGE
   // Over many rows of tiles the row multiplexer takes most of a cycle after
   // the macro access, so it can end in a register of its own.
-  if (ReadStage) begin : g_stage
+  if (ReadStage && !Pipelined) begin : g_stage
     logic             re_q;
     logic [Width-1:0] rdata_q;
 
@@ -76,19 +97,106 @@ module lpw_ram_1r1w #(
   if (!UseMacro) begin : g_flops
 
     logic [Width-1:0] mem_q[Depth];
-    logic [Width-1:0] rdata_q;
 
-    // A read of the address being written returns the old word
-    always_ff @(posedge clk_i) begin
-      if (we_i) begin
-        mem_q[waddr_i] <= wdata_i;
+    if (!Pipelined) begin : g_port
+      logic [Width-1:0] rdata_q;
+
+      // A read of the address being written returns the old word
+      always_ff @(posedge clk_i) begin
+        if (we_i) begin
+          mem_q[waddr_i] <= wdata_i;
+        end
+        if (re_any) begin
+          rdata_q <= mem_q[raddr_any];
+        end
       end
-      if (re_any) begin
-        rdata_q <= mem_q[raddr_any];
+
+      assign rdata_array = rdata_q;
+
+    end else begin : g_pipe
+      // One register set stands for every macro group. The stages are those
+      // of the macro build, so the latency is the same at every depth.
+      logic             re_q;
+      logic             we_q;
+      logic             access_q;
+      logic             group_valid_q;
+      logic [AddrW-1:0] raddr_q;
+      logic [AddrW-1:0] waddr_q;
+      logic [Width-1:0] wdata_q;
+      logic [Width-1:0] array_q;
+      logic [Width-1:0] group_rdata_q;
+
+      // INPUT REGISTERS
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          re_q          <= 1'b0;
+          we_q          <= 1'b0;
+          access_q      <= 1'b0;
+          group_valid_q <= 1'b0;
+        end else begin
+          re_q          <= re_any;
+          we_q          <= we_i;
+          access_q      <= re_q;
+          group_valid_q <= access_q;
+        end
       end
+
+      always_ff @(posedge clk_i) begin
+        if (re_any) begin
+          raddr_q <= raddr_any;
+        end
+        if (we_i) begin
+          waddr_q <= waddr_i;
+          wdata_q <= wdata_i;
+        end
+      end
+
+      // ARRAY ACCESS
+      // Read before write, as in the macro
+      always_ff @(posedge clk_i) begin
+        if (we_q) begin
+          mem_q[waddr_q] <= wdata_q;
+        end
+        if (re_q) begin
+          array_q <= mem_q[raddr_q];
+        end
+      end
+
+      // GROUP READ DATA
+      always_ff @(posedge clk_i) begin
+        if (access_q) begin
+          group_rdata_q <= array_q;
+        end
+      end
+
+      if (MacroGroups > 1) begin : g_select
+        logic             select_valid_q;
+        logic [Width-1:0] select_q;
+
+        always_ff @(posedge clk_i or negedge rst_ni) begin
+          if (!rst_ni) begin
+            select_valid_q <= 1'b0;
+          end else begin
+            select_valid_q <= group_valid_q;
+          end
+        end
+
+        always_ff @(posedge clk_i) begin
+          if (group_valid_q) begin
+            select_q <= group_rdata_q;
+          end
+        end
+
+        assign rdata_array = select_q;
+
+        `LPW_ASSERT(DataValid_A, rvalid_o == select_valid_q)
+      end else begin : g_single
+        assign rdata_array = group_rdata_q;
+
+        `LPW_ASSERT(DataValid_A, rvalid_o == group_valid_q)
+      end
+
     end
-
-    assign rdata_array = rdata_q;
 
   end else begin : g_macro
 
@@ -100,53 +208,198 @@ module lpw_ram_1r1w #(
     localparam int unsigned RowW = (Rows > 1) ? $clog2(Rows) : 1;
     localparam int unsigned WideAddrW = ((AddrW > TileAddrW) ? AddrW : TileAddrW) + 1;
 
-    localparam int unsigned RowsPerGroup = (Rows + ReadGroups - 1) / ReadGroups;
-    logic [     WideAddrW-1:0] raddr_wide;
-    logic [     WideAddrW-1:0] waddr_wide;
-    logic [     TileAddrW-1:0] tile_waddr;
-    logic [          RowW-1:0] rrow;
-    logic [          RowW-1:0] wrow;
-    logic [          RowW-1:0] rrow_q;
-    logic [Cols*TileWidth-1:0] wdata_wide;
-    logic [Cols*TileWidth-1:0] rdata_row  [Rows];
+    // Tile inputs and read data of each row
+    logic [          Rows-1:0] row_re;
+    logic [          Rows-1:0] row_we;
+    logic [     TileAddrW-1:0] row_raddr[Rows];
+    logic [     TileAddrW-1:0] row_waddr[Rows];
+    logic [Cols*TileWidth-1:0] row_wdata[Rows];
+    logic [Cols*TileWidth-1:0] rdata_row[Rows];
 
-    assign raddr_wide = WideAddrW'(raddr_any);
-    assign waddr_wide = WideAddrW'(waddr_i);
-    assign tile_waddr = waddr_wide[TileAddrW-1:0];
-    assign rrow = RowW'(raddr_wide >> TileAddrW);
-    assign wrow = RowW'(waddr_wide >> TileAddrW);
+    if (!Pipelined) begin : g_port
+      localparam int unsigned RowsPerGroup = (Rows + ReadGroups - 1) / ReadGroups;
+      logic [     WideAddrW-1:0] waddr_wide;
+      logic [     TileAddrW-1:0] tile_waddr;
+      logic [          RowW-1:0] rrow;
+      logic [          RowW-1:0] wrow;
+      logic [          RowW-1:0] rrow_q;
+      logic [Cols*TileWidth-1:0] wdata_wide;
 
-    always_comb begin
-      wdata_wide = '0;
-      wdata_wide[Width-1:0] = wdata_i;
-    end
+      assign waddr_wide = WideAddrW'(waddr_i);
+      assign tile_waddr = waddr_wide[TileAddrW-1:0];
+      assign rrow = RowW'(WideAddrW'(raddr_any) >> TileAddrW);
+      assign wrow = RowW'(waddr_wide >> TileAddrW);
 
-    always_ff @(posedge clk_i) begin
-      if (re_any) begin
-        rrow_q <= rrow;
+      always_comb begin
+        wdata_wide = '0;
+        wdata_wide[Width-1:0] = wdata_i;
       end
+
+      always_ff @(posedge clk_i) begin
+        if (re_any) begin
+          rrow_q <= rrow;
+        end
+      end
+
+      assign rdata_array = rdata_row[rrow_q][Width-1:0];
+
+      for (genvar r = 0; r < Rows; r++) begin : g_row_port
+        localparam int unsigned Group = r / RowsPerGroup;
+        logic [WideAddrW-1:0] group_raddr;
+        assign group_raddr = WideAddrW'(raddr_i[Group]);
+        assign row_raddr[r] = group_raddr[TileAddrW-1:0];
+        assign row_re[r] = re_i[Group] && (RowW'(group_raddr >> TileAddrW) == RowW'(r));
+        assign row_waddr[r] = tile_waddr;
+        assign row_we[r] = we_i && (wrow == RowW'(r));
+        assign row_wdata[r] = wdata_wide;
+      end
+
+      `LPW_ASSERT_STATIC(GroupsWithinRows_A, ReadGroups <= Rows)
+
+    end else begin : g_pipe
+      // Rows are split as evenly as they go, the first groups taking one
+      // more row when the split is not exact.
+      localparam int unsigned GroupRows = Rows / MacroGroups;
+      localparam int unsigned ExtraRows = Rows % MacroGroups;
+
+      logic [MacroGroups-1:0] group_valid;
+      logic [      Width-1:0] group_rdata [MacroGroups];
+
+      for (genvar g = 0; g < MacroGroups; g++) begin : g_group
+        localparam int unsigned FirstRow = g * GroupRows + ((g < ExtraRows) ? g : ExtraRows);
+        localparam int unsigned NumRows = GroupRows + ((g < ExtraRows) ? 1 : 0);
+        localparam int unsigned LocalRowW = (NumRows > 1) ? $clog2(NumRows) : 1;
+
+        logic                      re_q;
+        logic                      we_q;
+        logic                      access_q;
+        logic                      valid_q;
+        logic [         AddrW-1:0] raddr_q;
+        logic [         AddrW-1:0] waddr_q;
+        logic [         Width-1:0] wdata_q;
+        logic [     WideAddrW-1:0] raddr_wide;
+        logic [     WideAddrW-1:0] waddr_wide;
+        logic [          RowW-1:0] rrow;
+        logic [          RowW-1:0] wrow;
+        logic                      group_re;
+        logic [     LocalRowW-1:0] local_row_q;
+        logic [         Width-1:0] rdata_q;
+        logic [Cols*TileWidth-1:0] wdata_wide;
+        logic [         Width-1:0] own_rdata   [NumRows];
+
+        // GROUP REGISTERS
+        always_ff @(posedge clk_i or negedge rst_ni) begin
+          if (!rst_ni) begin
+            re_q <= 1'b0;
+            we_q <= 1'b0;
+          end else begin
+            re_q <= re_any;
+            we_q <= we_i;
+          end
+        end
+
+        always_ff @(posedge clk_i) begin
+          if (re_any) begin
+            raddr_q <= raddr_any;
+          end
+          if (we_i) begin
+            waddr_q <= waddr_i;
+            wdata_q <= wdata_i;
+          end
+        end
+
+        assign raddr_wide = WideAddrW'(raddr_q);
+        assign waddr_wide = WideAddrW'(waddr_q);
+        assign rrow = RowW'(raddr_wide >> TileAddrW);
+        assign wrow = RowW'(waddr_wide >> TileAddrW);
+        assign group_re = re_q && ((32'(rrow) - FirstRow) < NumRows);
+
+        always_comb begin
+          wdata_wide = '0;
+          wdata_wide[Width-1:0] = wdata_q;
+        end
+
+        // OWN TILES
+        for (genvar r = FirstRow; r < FirstRow + NumRows; r++) begin : g_own_row
+          assign row_raddr[r] = raddr_wide[TileAddrW-1:0];
+          assign row_re[r] = re_q && (rrow == RowW'(r));
+          assign row_waddr[r] = waddr_wide[TileAddrW-1:0];
+          assign row_we[r] = we_q && (wrow == RowW'(r));
+          assign row_wdata[r] = wdata_wide;
+          assign own_rdata[r-FirstRow] = rdata_row[r][Width-1:0];
+        end
+
+        // GROUP READ DATA
+        always_ff @(posedge clk_i or negedge rst_ni) begin
+          if (!rst_ni) begin
+            access_q <= 1'b0;
+            valid_q  <= 1'b0;
+          end else begin
+            access_q <= group_re;
+            valid_q  <= access_q;
+          end
+        end
+
+        always_ff @(posedge clk_i) begin
+          if (group_re) begin
+            local_row_q <= LocalRowW'(32'(rrow) - FirstRow);
+          end
+          if (access_q) begin
+            rdata_q <= own_rdata[local_row_q];
+          end
+        end
+
+        assign group_valid[g] = valid_q;
+        assign group_rdata[g] = rdata_q;
+      end
+
+      // GROUP SELECT
+      if (MacroGroups > 1) begin : g_select
+        logic             select_valid_q;
+        logic [Width-1:0] select;
+        logic [Width-1:0] select_q;
+
+        always_comb begin
+          select = '0;
+          for (int g = 0; g < MacroGroups; g++) begin
+            if (group_valid[g]) select = select | group_rdata[g];
+          end
+        end
+
+        always_ff @(posedge clk_i or negedge rst_ni) begin
+          if (!rst_ni) begin
+            select_valid_q <= 1'b0;
+          end else begin
+            select_valid_q <= |group_valid;
+          end
+        end
+
+        always_ff @(posedge clk_i) begin
+          if (|group_valid) begin
+            select_q <= select;
+          end
+        end
+
+        assign rdata_array = select_q;
+
+        `LPW_ASSERT(DataValid_A, rvalid_o == select_valid_q)
+      end else begin : g_single
+        assign rdata_array = group_rdata[0];
+
+        `LPW_ASSERT(DataValid_A, rvalid_o == group_valid[0])
+      end
+
+      `LPW_ASSERT_STATIC(GroupsWithinRows_A, MacroGroups <= Rows)
+      `LPW_ASSERT(OneGroupRead_A, (group_valid & (group_valid - 1'b1)) == '0)
+
     end
-
-    assign rdata_array = rdata_row[rrow_q][Width-1:0];
-
-    `LPW_ASSERT_STATIC(GroupsWithinRows_A, ReadGroups <= Rows)
 
     // TILES
     for (genvar r = 0; r < Rows; r++) begin : g_row
-      localparam int unsigned Group = r / RowsPerGroup;
-      logic [WideAddrW-1:0] group_raddr;
-      logic [TileAddrW-1:0] tile_raddr;
-      logic tile_re;
-      logic tile_we;
-      assign group_raddr = WideAddrW'(raddr_i[Group]);
-      assign tile_raddr = group_raddr[TileAddrW-1:0];
-      assign tile_re = re_i[Group] && (RowW'(group_raddr >> TileAddrW) == RowW'(r));
-      assign tile_we = we_i && (wrow == RowW'(r));
-
       for (genvar c = 0; c < Cols; c++) begin : g_col
         logic [TileWidth-1:0] tile_wdata;
         logic [TileWidth-1:0] tile_rdata;
-        assign tile_wdata = wdata_wide[c*TileWidth+:TileWidth];
+        assign tile_wdata = row_wdata[r][c*TileWidth+:TileWidth];
         assign rdata_row[r][c*TileWidth+:TileWidth] = tile_rdata;
 
         case (Shape)
@@ -154,11 +407,11 @@ module lpw_ram_1r1w #(
             fakeregfile_32x46 u_macro (
                 .rclk     (clk_i),
                 .wclk     (clk_i),
-                .ren_in   (tile_re),
-                .raddr_in (tile_raddr),
+                .ren_in   (row_re[r]),
+                .raddr_in (row_raddr[r]),
                 .rdata_out(tile_rdata),
-                .wen_in   (tile_we),
-                .waddr_in (tile_waddr),
+                .wen_in   (row_we[r]),
+                .waddr_in (row_waddr[r]),
                 .wdata_in (tile_wdata),
                 .wmask_in ('1)
             );
@@ -167,11 +420,11 @@ module lpw_ram_1r1w #(
             fakeregfile_64x64 u_macro (
                 .rclk     (clk_i),
                 .wclk     (clk_i),
-                .ren_in   (tile_re),
-                .raddr_in (tile_raddr),
+                .ren_in   (row_re[r]),
+                .raddr_in (row_raddr[r]),
                 .rdata_out(tile_rdata),
-                .wen_in   (tile_we),
-                .waddr_in (tile_waddr),
+                .wen_in   (row_we[r]),
+                .waddr_in (row_waddr[r]),
                 .wdata_in (tile_wdata),
                 .wmask_in ('1)
             );
@@ -180,11 +433,11 @@ module lpw_ram_1r1w #(
             fakeregfile_128x64 u_macro (
                 .rclk     (clk_i),
                 .wclk     (clk_i),
-                .ren_in   (tile_re),
-                .raddr_in (tile_raddr),
+                .ren_in   (row_re[r]),
+                .raddr_in (row_raddr[r]),
                 .rdata_out(tile_rdata),
-                .wen_in   (tile_we),
-                .waddr_in (tile_waddr),
+                .wen_in   (row_we[r]),
+                .waddr_in (row_waddr[r]),
                 .wdata_in (tile_wdata),
                 .wmask_in ('1)
             );
@@ -192,6 +445,10 @@ module lpw_ram_1r1w #(
         endcase
       end
     end
+
+    // One row read and one row written per cycle
+    `LPW_ASSERT(OneRowRead_A, (row_re & (row_re - 1'b1)) == '0)
+    `LPW_ASSERT(OneRowWrite_A, (row_we & (row_we - 1'b1)) == '0)
 
   end
 
@@ -201,6 +458,8 @@ module lpw_ram_1r1w #(
   `LPW_ASSERT_STATIC(WidthPositive_A, Width > 0)
   `LPW_ASSERT_STATIC(GroupsPowerOfTwo_A, ReadGroups == (1 << GroupW))
   `LPW_ASSERT_STATIC(GroupsWithinDepth_A, (ReadGroups == 1) || (GroupW < AddrW))
+  `LPW_ASSERT_STATIC(MacroGroupsPositive_A, MacroGroups > 0)
+  `LPW_ASSERT_STATIC(PipelinedReadPort_A, !Pipelined || (ReadGroups == 1 && !ReadStage))
   `LPW_ASSERT_KNOWN(EnableKnown_A, {re_i, we_i})
   `LPW_ASSERT_KNOWN(RaddrKnown_A, (re_any ? raddr_any : '0))
   `LPW_ASSERT_KNOWN(WaddrKnown_A, (we_i ? waddr_i : '0))
@@ -211,5 +470,22 @@ module lpw_ram_1r1w #(
   for (genvar g = 0; g < ReadGroups; g++) begin : g_group_check
     `LPW_ASSERT_IMPL(ReadInOwnGroup_A, re_i[g], (32'(raddr_i[g]) >> (AddrW - GroupW)) == g)
   end
+
+  // Read valid exactly the latency after each read, once that many cycles
+  // have passed since reset
+  logic [LatencyW-1:0] since_reset_q;
+  logic                settled;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      since_reset_q <= '0;
+    end else if (32'(since_reset_q) != Latency) begin
+      since_reset_q <= since_reset_q + 1'b1;
+    end
+  end
+
+  assign settled = 32'(since_reset_q) == Latency;
+
+  `LPW_ASSERT_IMPL(ReadValidLatency_A, settled, rvalid_o == $past(re_any, Latency))
 
 endmodule

@@ -4,17 +4,22 @@ module tb_lpw_ram_1r1w #(
   parameter int unsigned Width = 32,
   parameter bit ReadStage = 1'b0,
   parameter int unsigned ReadGroups = 1,
+  parameter bit Pipelined = 1'b0,
+  parameter int unsigned MacroGroups = 1,
   parameter int Cycles = 20000
 );
 
   localparam int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1;
   localparam int unsigned Words = (Width + 31) / 32;
+  localparam int unsigned Latency = Pipelined ? ((MacroGroups > 1) ? 4 : 3) : (ReadStage ? 2 : 1);
+  localparam int unsigned History = 8;
 
   logic             clk = 1'b0;
   logic             rst_ni = 1'b0;
   logic             re = 1'b0;
   logic [AddrW-1:0] raddr = '0;
   logic [Width-1:0] rdata;
+  logic             rvalid;
   logic             we = 1'b0;
   logic [AddrW-1:0] waddr = '0;
   logic [Width-1:0] wdata = '0;
@@ -34,14 +39,17 @@ module tb_lpw_ram_1r1w #(
   lpw_ram_1r1w #(
     .Depth     (Depth),
     .Width     (Width),
-    .ReadStage (ReadStage),
-    .ReadGroups(ReadGroups)
+    .ReadStage  (ReadStage),
+    .ReadGroups (ReadGroups),
+    .Pipelined  (Pipelined),
+    .MacroGroups(MacroGroups)
   ) dut (
     .clk_i  (clk),
     .rst_ni (rst_ni),
     .re_i   (group_re),
     .raddr_i(group_raddr),
-    .rdata_o(rdata),
+    .rdata_o (rdata),
+    .rvalid_o(rvalid),
     .we_i   (we),
     .waddr_i(waddr),
     .wdata_i(wdata)
@@ -60,6 +68,14 @@ module tb_lpw_ram_1r1w #(
   int               collisions = 0;
   int               errors = 0;
 
+  // Reads in flight, by issue cycle, for the valid and pipelined data checks
+  bit               issued_read           [History];
+  bit               issued_known          [History];
+  logic [Width-1:0] issued_data           [History];
+  int               recent_writes = 0;
+  logic [AddrW-1:0] last_waddr;
+  bit               last_we = 1'b0;
+
   function automatic logic [Width-1:0] random_word();
     logic [Words*32-1:0] word;
     for (int i = 0; i < Words; i++) word[i*32+:32] = $urandom();
@@ -68,11 +84,18 @@ module tb_lpw_ram_1r1w #(
 
   initial begin
     int seed;
+    int slot;
     int window;
     int read_pct;
     int write_pct;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     process::self().srandom(seed);
+
+    if (Pipelined && lpw_pkg::ram_read_latency(MacroGroups) != Latency) begin
+      $display("TEST FAILED: ram_read_latency(%0d) is %0d, expected %0d", MacroGroups,
+               lpw_pkg::ram_read_latency(MacroGroups), Latency);
+      $fatal(1);
+    end
 
     repeat (3) @(negedge clk);
     rst_ni = 1'b1;
@@ -80,7 +103,23 @@ module tb_lpw_ram_1r1w #(
     for (int cycle = 0; cycle < Cycles; cycle++) begin
       @(negedge clk);
 
-      if (ReadStage ? expected_late_valid : expected_valid) begin
+      // Read valid exactly Latency cycles after each read
+      slot = (cycle + History - Latency) % History;
+      if (rvalid !== issued_read[slot]) begin
+        errors++;
+        if (errors <= 5)
+          $display("ERROR cycle %0d: rvalid %b expected %b", cycle, rvalid, issued_read[slot]);
+      end
+      if (Pipelined && issued_read[slot] && issued_known[slot]) begin
+        checks++;
+        if (rdata !== issued_data[slot]) begin
+          errors++;
+          if (errors <= 5)
+            $display("ERROR cycle %0d: rdata %h expected %h", cycle, rdata, issued_data[slot]);
+        end
+      end
+
+      if (!Pipelined && (ReadStage ? expected_late_valid : expected_valid)) begin
         checks++;
         if (rdata !== (ReadStage ? expected_late : expected)) begin
           errors++;
@@ -104,10 +143,14 @@ module tb_lpw_ram_1r1w #(
         re = 1'b0;
         we = 1'b0;
         rst_ni = 1'b0;
+        // A pipelined write still in its group registers is dropped by reset
+        if (Pipelined && last_we) model_known[last_waddr] = 1'b0;
         repeat ($urandom_range(1, 3)) @(negedge clk);
         rst_ni = 1'b1;
         expected_valid = 1'b0;
         expected_late_valid = 1'b0;
+        last_we = 1'b0;
+        for (int i = 0; i < History; i++) issued_read[i] = 1'b0;
       end
 
       re = ($urandom_range(0, 99) < read_pct);
@@ -121,7 +164,13 @@ module tb_lpw_ram_1r1w #(
         expected = model_mem[raddr];
         expected_valid = model_known[raddr];
         if (we && raddr == waddr && model_known[raddr]) collisions++;
+        if (last_we && raddr == last_waddr) recent_writes++;
       end
+      issued_read[cycle%History] = re;
+      issued_known[cycle%History] = model_known[raddr];
+      issued_data[cycle%History] = model_mem[raddr];
+      last_we = we;
+      last_waddr = waddr;
       if (we) begin
         model_mem[waddr]   = wdata;
         model_known[waddr] = 1'b1;
@@ -129,11 +178,13 @@ module tb_lpw_ram_1r1w #(
     end
 
     @(negedge clk);
-    if (errors == 0 && checks > Cycles / 4 && collisions > 0) begin
-      $display("TEST PASSED: %0d checks, %0d collisions", checks, collisions);
+    if (errors == 0 && checks > Cycles / 4 && collisions > 0 && recent_writes > 0) begin
+      $display("TEST PASSED: %0d checks, %0d collisions, %0d reads behind a write, latency %0d",
+               checks, collisions, recent_writes, Latency);
       $finish;
     end else begin
-      $display("TEST FAILED: %0d errors in %0d checks, %0d collisions", errors, checks, collisions);
+      $display("TEST FAILED: %0d errors in %0d checks, %0d collisions, %0d reads behind a write",
+               errors, checks, collisions, recent_writes);
       $fatal(1);
     end
   end

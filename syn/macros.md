@@ -38,3 +38,36 @@ To see the mapping of any build, elaborate it with the macros and count the cell
 ```
 yosys -p "read_verilog -lib syn/asap7_macros.v; read_slang -f rtl/lpw.f -DLPW_ASAP7_MACROS --top lpw_top; hierarchy -top lpw_top; flatten; stat"
 ```
+
+## Pipelined wrappers
+
+Tables built to the memory timing rule (architecture, Order timing) set `Pipelined` on either wrapper. The array is then split into macro groups, and each group has its own copy of the enable, address and write data registers, which drive only the tiles of that group. A group's read data is registered beside the group after the select among its own rows. A table of several groups selects among the groups in one more registered stage.
+
+| parameter | default | meaning |
+|---|---|---|
+| `Pipelined` | 0 | 1: group registers on the way in and out of the array, read data after `lpw_pkg::ram_read_latency(MacroGroups)` cycles |
+| `MacroGroups` | 1 | macro groups of a pipelined array, fixed by the instance and never derived from `Depth` |
+
+| port | direction | meaning |
+|---|---|---|
+| `rvalid_o` | out | the read (`re_i`, or `req_i && !we_i` on `lpw_ram_1p`) delayed by the read latency |
+
+A read or write issued in cycle t runs as follows:
+
+| cycle | step |
+|---|---|
+| t | the caller drives enable, address and write data from its own logic |
+| t+1 | the group registers drive the macros of their group, and the macros are accessed |
+| t+2 | the group's read data is registered beside the group |
+| t+3 | `rdata_o` and `rvalid_o` are valid with one group, or the select across groups is registered |
+| t+4 | `rdata_o` and `rvalid_o` are valid with several groups |
+
+A read issued in cycle t returns the word as left by every write issued before t, and by no write issued in t or later. The caller forwards those writes itself. `rdata_o` is defined only while `rvalid_o` is asserted. On `lpw_ram_1p` a cycle holds one access, so a read and a write never share a cycle.
+
+We split the rows of tiles evenly over the groups, the first `Rows % MacroGroups` groups taking one row more, and `MacroGroups` must not exceed the rows. The rule allows about 64 tiles a group, so a 32,768 x 200 table (256 rows of four `fakeregfile_128x64`) needs 16 groups. The flop model keeps one register set for all groups but the same stages, so its latency and collision behaviour are exactly those of the macro build at every depth.
+
+Reset clears the enables in flight and `rvalid_o`. A write that is still in the group registers when reset is asserted is dropped, and a read in flight returns no `rvalid_o`.
+
+With `Pipelined = 0` the wrappers work as before, `ReadStage` and `ReadGroups` included, and `rvalid_o` follows the read by one cycle, or two with `ReadStage`. A pipelined `lpw_ram_1r1w` takes `ReadGroups = 1` and `ReadStage = 0`. Callers that count the latency themselves may leave `rvalid_o` open.
+
+Each wrapper asserts one read and one write per cycle at the rows of tiles and at the group read data, `rvalid_o` exactly the read latency after each read, known enables and addresses, and addresses in range. The prim tests (`dv/prims/tests.mk`) run random reads and writes against a reference array in the testbench, with the latency and `rvalid_o` checked on every read, for one group and several groups, in the flop model and with the macro models.
