@@ -267,13 +267,11 @@ module lpw_ram_1p #(
           end
         end
 
+        // Address and write data load every cycle, so the caller's enables
+        // do not fan out to every register of every group
         always_ff @(posedge clk_i) begin
-          if (req_i) begin
-            addr_q <= addr_i;
-          end
-          if (req_i && we_i) begin
-            wdata_q <= wdata_i;
-          end
+          addr_q  <= addr_i;
+          wdata_q <= wdata_i;
         end
 
         assign addr_wide = WideAddrW'(addr_q);

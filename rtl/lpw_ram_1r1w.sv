@@ -298,14 +298,12 @@ module lpw_ram_1r1w #(
           end
         end
 
+        // Addresses and write data load every cycle, so the caller's enables
+        // do not fan out to every register of every group
         always_ff @(posedge clk_i) begin
-          if (re_any) begin
-            raddr_q <= raddr_any;
-          end
-          if (we_i) begin
-            waddr_q <= waddr_i;
-            wdata_q <= wdata_i;
-          end
+          raddr_q <= raddr_i[0];
+          waddr_q <= waddr_i;
+          wdata_q <= wdata_i;
         end
 
         assign raddr_wide = WideAddrW'(raddr_q);
