@@ -486,14 +486,16 @@ Serialization
 
 Every message and report is applied to the gate's state in one total order, the serialization order. It is order
 0, report 0, order 1, report 1, and so on, where order *k* is the order granted in cycle 2\ *k* and report *k* is
-the report granted in cycle 2\ *k* + 1. A cycle with no grant adds nothing. Each op sees the state left by every
+the report placed in report cycle 2\ *k* + 1. A report is granted at the report arbiter two cycles before the
+report cycle in which it is placed (see report arbiter and report hold). A cycle with no grant adds nothing. Each op sees the state left by every
 op ahead of it in this order, whatever its pipeline position, and nothing of any op behind it. This holds for
 exposure, position ways, order records, token index slots and the free list.
 
-There is one exception. A report granted in *R* does not see a new order granted in *R* - 1, *R* - 3 or *R* - 5,
-because that order's accept is not yet known when the report decides. A report whose key only such an order
-makes live is counted as a report for a key that is not live and changes nothing. A genuine report cannot arrive
-that early, because the order's final beat is held until its verdict.
+There is one exception. A report placed in *R* does not see a new order granted in *R* - 1, *R* - 3, *R* - 5 or
+*R* - 7, because the report finds its record before that order's index entry is written. A report whose key only
+such an order makes live is counted as a report for a key that is not live and changes nothing. A genuine report
+cannot arrive that early, because the exchange sees beat 0 of an order in *G* + 3 at the earliest, and a report
+it sends after that is placed in *G* + 11 at the earliest.
 
 Control state is sampled by an order at fixed offsets from its grant. The timing of each control action is given
 under control timing.
@@ -599,24 +601,42 @@ the first beat of the next report while one report is staged and then holds ``tr
 report is granted. A malformed report is retired in an order cycle, one per cycle over all ports by its own
 round-robin pointer, and is counted. It takes no report cycle.
 
-In every odd cycle *R* the candidates are the ports with a staged report that is not held. The report arbiter
-has its own 3-bit pointer and uses the same round-robin rule as the header arbiter. At most one report is granted
-per odd cycle. When an internal release from egress is waiting and is not held, it takes the odd cycle instead
-of a session report, and the pointer is unchanged.
+In every odd cycle *A* the candidates are the ports with a staged report that is not held and not in its
+lookup. The report arbiter has its own 3-bit pointer and uses the same round-robin rule as the header arbiter.
+At most one report is granted per odd cycle. A report granted in *A* starts its lookup and is placed in the
+report cycle *R* = *A* + 2, the report cycle of slot (*A* + 1) / 2. When an internal release from egress is
+waiting, is not held and is not in its lookup, it is granted in the odd cycle instead of a session report, and
+the pointer is unchanged. A report stays staged, and a release stays at the head of the release queue, until
+*A* + 2, when its grant becomes final or it is replayed. The port's ``tready`` stays low until then, so a report
+port is granted at most once every four slots.
 
 A replace of key *K* granted in *G* holds every report and release for *K* in the report cycles *G* + 1, *G* + 3,
-*G* + 5, *G* + 7 and *G* + 9, that is, until its record write. Every replace opens this window, whatever its
-verdict, except one rejected at ingress (FRAMING, BAD_TYPE, BAD_SESSION) and one rejected with REPLACE_HELD.
-Cancels never hold reports, because a cancel writes only its pending bit, and that is forwarded to the report
-behind it.
+*G* + 5, *G* + 7 and *G* + 9 at the report arbiter, that is, until its record write. Every replace opens this
+window, whatever its verdict, except one rejected at ingress (FRAMING, BAD_TYPE, BAD_SESSION) and one rejected
+with REPLACE_HELD.
 
-A staged report counts as held from the first report cycle in which the window blocked it until it is granted.
-A replace of *K* granted in *G* is rejected with REPLACE_HELD when, in *G* + 1, the report staged at port *s*
-(the session of *K*) carries the token of *K* and counts as held, or when a release for *K* was blocked in the
-report cycle *G* - 1 and still waits. The condition is checked for every replace, so a replace that meets it
-but is rejected with a lower code (NOT_OWNER, REPLACE_PENDING, CANCEL_PENDING) does not open a window either.
-Such a replace does not extend the hold, so a report waits at most one
-window for each replace granted before it was first held.
+A report or release for *K* granted in *G* - 1, whose lookup has started when the replace is granted, is
+serialized behind the replace but reads its record before the replace's record write. It is replayed: it changes
+nothing in its report cycle *G* + 1 (it moves no exposure, writes no record and raises no event), and it stays
+staged. The hold window of the replace then blocks it, so it is granted again at the report arbiter in *G* + 11
+at the earliest, that is *R* + 10 for its first report cycle *R* = *G* + 1, and is placed in *R* + 12.
+
+Cancels never hold or replay reports, because a cancel writes only its pending bit, and the report takes that bit
+until it decides its record free in *R* + 9.
+
+A staged report counts as held from the first report cycle in which the window blocked it, or from its replay,
+until its final grant, including the cycles of a lookup that runs again. A release counts as held in the same way
+while it waits at the head of the release queue. A replace of *K* granted in *G* is rejected with REPLACE_HELD
+when, in *G* + 1, the report staged at port *s* (the session of *K*) carries the token of *K* and counts as held,
+or when the release at the head of the release queue is for *K* and counts as held. The condition is checked for
+every replace, so a replace that meets it but is rejected with a lower code (NOT_OWNER, REPLACE_PENDING,
+CANCEL_PENDING) neither opens a window nor replays. A report or release is therefore held or replayed at most
+once.
+
+A staged report waits at most one hold window or one replay, plus the round-robin wait before each of its grants.
+Before each grant a report waits at most for the seven other report ports and for each internal release that
+takes a report cycle ahead of it. With one report port and no release, a report staged when it can first be
+granted in *L* is granted for the last time in *L* + 12 at the latest.
 
 Egress timing
 ~~~~~~~~~~~~~
@@ -1222,8 +1242,9 @@ At most one late abort is taken per cycle, so the queue holds at most 4 + 17 = 2
 depth is ``LateSlack`` + ``NumSessions`` + min(``VoqMsgs``, ``NumSessions`` × ⌊``VoqDepth`` / 5⌋ + 1), which
 is 13 for 4-beat queues of 4 messages and 37 for 16-beat queues.
 
-The release is an op of its own. It takes the first report cycle from *A* + 1 in which the report hold does not
-block it, ahead of session reports, and acts exactly like an exchange reject of the cut message's type.
+The release is an op of its own. It is granted at the report arbiter in the first odd cycle from *A* + 1 in which
+the report hold does not block it, ahead of session reports, is placed two cycles later, and acts exactly like an
+exchange reject of the cut message's type. It can be replayed like a session report.
 
 * A cut new order closes, releasing its exposure, and is freed unless an answer is outstanding.
 * A cut replace settles to its old terms.
@@ -1559,9 +1580,24 @@ first odd cycle *X* ≥ *W* + 2 in which no feed update writes a price (see refe
 to the banked tables (session configuration, account limits, session rates, firm limit) go to the shadow bank,
 reads included, and wait while ``STATUS[1]`` is set.
 
-Readbacks of exposure, rate state and records (``ACCOUNT_ST``, ``POSITION``, ``FIRM_ST``, ``SESSION_ST``,
-``RECORD``) pass the serialization point in a cycle that no order or report uses, and return the state after
-every op ahead of them. Under full load every cycle is used, so the header arbiter makes room. For a command of one of these five tables written in *W*,
+Readbacks of exposure and rate state (``ACCOUNT_ST``, ``POSITION``, ``FIRM_ST``, ``SESSION_ST``) pass the
+serialization point in a cycle that no order or report uses, and return the state after every op ahead of them.
+
+A ``RECORD`` readback uses the read port of the record RAM. An order at position *t* reads it in *t* + 4, and a
+report at position *t* (a session report or an internal release) reads it in *t* + 2, when all of the following
+hold. Here a position is the cycle of an order's grant or of a report's report cycle, and *s* is the cycle in
+which the op's lookup starts, *t* for an order and *t* - 2 for a report.
+
+* The op is a cancel, a replace, a session report or an internal release, and is not replayed.
+* Its key is live in the token index as the ops at positions up to *s* - 11 left it.
+* No op at a position from *s* - 10 to *s* - 7 wrote the record of its key.
+
+The readback reads in the first cycle *c* ≥ *W* + 2 in which no op reads the record RAM. It returns the record
+as the ops at positions up to *c* - 11 left it. The live bit, session and account come from the walker view as
+the ops at positions up to *c* - 8 left it, and cancel pending includes every walker set written before *c* + 1.
+The two differ only when an op at a position from *c* - 10 to *c* - 8 allocates or frees the record that is read.
+
+Under full load every cycle is used, so the header arbiter makes room. For a command of one of these five tables written in *W*,
 whatever its index and whether it is a read or a write, the arbiter looks at the even cycles from the first even
 cycle ≥ *W* + 2.
 
@@ -1787,8 +1823,10 @@ Requests that meet
      - Resolved in serialization order. The report in the same slot is behind the cancel and sees its cancel
        pending bit if the cancel is accepted.
    * - Report against a replace of the same key
-     - The report is held in the report cycles *G* + 1 to *G* + 9 of the replace, so it applies to the record as
-       the replace left it. A later replace of the key while the report is held is rejected with REPLACE_HELD.
+     - The report is held in the report cycles *G* + 1 to *G* + 9 of the replace at the report arbiter, so it
+       applies to the record as the replace left it. A report granted in *G* - 1 is replayed and granted again
+       from *G* + 11. A later replace of the key while the report is held or replayed is rejected with
+       REPLACE_HELD.
    * - Cancel ack, unsolicited cancel or exchange reject of the new order while a replace is pending
      - The order closes at once and releases *L* and *C* of both terms. Its record and key stay until the
        replace ack or reject, which moves nothing and frees them.

@@ -1,18 +1,26 @@
 Order table and execution path
 ==============================
 
-The order table keeps every order of the gate that is live or closed. It is one
-pipeline of ten stages that takes an order op in even cycles and a report op in
-odd cycles, so stage *s* always holds the op granted *s* cycles ago and every op is older than
-the ops below it. Each op looks up its key (session, token) in the token index,
-reads its record, decides, and writes record, index slot and walker entry in its
-own stage 10. Orders write in even cycles and reports in odd cycles, which gives
-every RAM exactly one write port user per cycle.
+The order table keeps every order of the gate that is live or closed. Every op
+looks up its key (session, token) in the token index, reads its record,
+decides, and writes record, index slot and walker entry in its own stage 10,
+counted from its place in the serialization order: the grant *G* of an order
+and the report cycle *R* of a report. Orders write in even cycles and reports in
+odd cycles, which gives every RAM exactly one write port user per cycle.
+
+Every table read follows the memory timing rule of the architecture. The caller
+registers address and enable beside each macro group, and the data is usable
+three cycles after the request in a table of one group and four in a table of
+several. An order starts its index read in *G* from the buckets that ingress
+hashed while the header arrived. A report starts it at the report arbiter in
+*R* - 2, so that its record is usable in *R* + 6 and leaves *R* + 6 and *R* + 7
+for its deltas. Counted from the start of its lookup, every op runs the same
+eight cycles up to its record.
 
 The execution path stages 32-byte reports from the eight session ports, checks
-their framing and grants one of them in every odd cycle. It also holds a report
-while a replace of the same key is in flight, which is the only stall of the
-core.
+their framing and grants one of them in every odd cycle. It holds a report
+while a replace of the same key is in flight and replays one whose lookup had
+started when such a replace was granted. This is the only stall of the core.
 
 Structure
 ---------
@@ -23,51 +31,82 @@ Structure
    * - Module
      - Contents
    * - ``lpw_order_table``
-     - op decode, stage registers, index hit select, forwarding, early order views
+     - lookup starts, decode, lookup and serializer stage registers, hit select, forwarding
    * - ``lpw_otab_report``
-     - report decision in stages 5 and 6, free guess, exact free in stage 8
+     - report decision in stages 6 and 7, free guess, exact free in stage 9
    * - ``lpw_otab_decide``
-     - order decision in stage 8, write formation in stage 9, the stage 10 write
+     - order decision in stage 8, insert slot in stage 9, the stage 10 write
    * - ``lpw_token_index``
-     - two sub-tables of ``IdxBuckets`` buckets, one 1R1W RAM per slot (16 RAMs)
+     - two sub-tables of ``IdxBuckets`` buckets, one 1R1W RAM per slot (16 RAMs) with its key compare
    * - ``lpw_record_store``
      - record RAM (``NumRecords`` words), walker view in eight banks, walker bits in two copies, readback
    * - ``lpw_free_list``
-     - count of never-used pointers and a FIFO of freed pointers in a 1R1W RAM
+     - count of never-used pointers and a pool of freed pointers, four to a RAM word
    * - ``lpw_exec_path``
-     - input registers, staging, framing checks, report hold, arbiter
+     - input registers, staging with the report's buckets, framing checks, report hold and replay, arbiter
 
 The types and the forwarding functions that the three modules share are in the
 package ``lpw_otab_pkg``.
 
-The record RAM is read with two cycles of latency (``ReadStage`` of
-``lpw_ram_1r1w``). At full size it is tiled from 256 rows of
-``fakeregfile_128x64`` macros, and the row multiplexer after the macro access
-takes most of a cycle, so it ends in a register. The index is read in stage 1.
-Its slot compares are registered in stage 2, and the hit pointer is selected
-from those registers in stage 3 and drives the record read, so the record
-arrives in stage 5. Compare, select and the buffer tree to every record macro
-took about two and a half clock periods when they shared one cycle. The record RAM
-also takes one read address and enable per group of 1,024 records (at most 16
-groups). Stage 2 registers the slot compares once per group, masked by the
-group of the slot's pointer, so each group's address is selected from its own
-registers and drives only the macros of that group.
+Memories
+--------
 
-The core needs the account of a cancel or replace in stage 4, before the
-record arrives. An index slot therefore holds a valid bit, the key, the record
-pointer and the record's account, which is written once, when the order is
-inserted. Because each slot has its own RAM, an insert or delete writes one
-slot without reading the bucket. The position set and way follow from the
-record in stage 5. A report decides in stages 5 and 6. The core reads the state
-of its account and position in R+6 and takes the amounts in R+7, in serializer
-cycle 1, so the record part of the effect leaves in R+6 and the amounts a cycle
-later.
+.. list-table::
+   :header-rows: 1
 
-The walker view has one entry per record (live, order bit, session, account,
-token) in eight banks of ``NumRecords / 8`` words, so the init sweep clears it
-in 4,096 cycles at full size. The record RAM is not swept. It is only read
-through an index hit, and a record whose walker entry is not live reads back as
-zero.
+   * - RAM
+     - Words x bits (full size)
+     - Groups
+     - Read latency
+     - Read by
+   * - index slot (16)
+     - 4,096 x 77
+     - 1
+     - 3
+     - lookup start, *G* or *R* - 2
+   * - record
+     - 32,768 x 323
+     - 32
+     - 4
+     - hit select, *G* + 4 or *R* + 2, and readback
+   * - walker bits, record copy
+     - 4,096 x 8
+     - 1
+     - 3
+     - one cycle after each record read
+   * - free-list queue
+     - 8,192 x 64
+     - 1
+     - 3
+     - its own output side
+   * - walker view (8 banks), walker bits, walker copy
+     - 4,096 x 46, 4,096 x 8
+     - 1 each
+     - 1 (earlier timing)
+     - walker cursors, readback
+
+Each index slot RAM is one group of 64 macros, and the slot compare sits
+beside it. The compare of every slot is registered in the cycle its data is
+usable (*G* + 3), so only the registered match and entry travel to the hit
+select. An index slot holds a valid bit, the key, the record pointer and what a
+cancel or replace needs before its record arrives: the owner port, account,
+position set and way. These are written once, when the order is inserted.
+Because each slot has its own RAM, an insert or delete writes one slot without
+reading the bucket.
+
+The record array is 256 rows of six ``fakeregfile_128x64`` macros in 32 groups
+of eight rows, placed as one compact block around their group registers. The
+hit select in *G* + 4 drives only those registers, one copy per group, and the
+data returns through one registered select across the groups in *G* + 8.
+
+The free list packs four freed pointers, each with its walker bit, into one
+64-bit word, so the full-size queue is one group. The input side collects a
+word in registers. The output side holds up to two words and reads the next
+while four are left, and a word freed while the queue is empty goes straight to
+the output registers, so an allocation never waits for a read.
+
+The walker view and the walker's copy of the walker bits still have the earlier
+one-cycle read, which the walker's cursors expect.
 
 Walker view and cancel pending
 ------------------------------
@@ -86,9 +125,10 @@ A record read returns the XOR as ``cancel_pending`` and the walker bit beside it
 and every view in the pipeline carries both. A walker set is forwarded like a
 record write that lands after the record write of the same cycle. It sets
 ``cancel_pending`` and takes the new walker bit in every view whose pointer it
-names, and stage 5 applies the sets of the read cycle and of the row stage, which
-the RAM misses. A
-freed pointer keeps its walker bit in the free list, and the next order that
+names. The walker bits of a record read are read one cycle after the record
+from the registered pointer, so they arrive together, and the sets landing in
+the three cycles before the data is usable, which that read misses, are applied
+to it. A freed pointer keeps its walker bit in the free list, and the next order that
 takes it stores that bit as its order bit, so a new order starts with no cancel
 pending without a read of the walker bits.
 
@@ -114,50 +154,55 @@ Ports
      - in
      -
      - sweep and phase from the top
+   * - ``pre_valid_i``, ``pre_i``
+     - in
+     - *G*
+     - lookup of an order from its precomputed index buckets
    * - ``op_valid_i``, ``op_i``
      - in
-     - G+1
+     - *G* + 1
      - order op
    * - ``replace_held_i``
      - in
-     - G+1
-     - the replace in ``op_i`` names a key whose report is held
+     - *G* + 1
+     - the replace in ``op_i`` names a key whose report is held or replayed
+   * - ``rpt_lookup_valid_i``, ``rpt_lookup_bucket_i``
+     - in
+     - *R* - 2
+     - lookup of a report or release, at its grant at the report arbiter
    * - ``rpt_valid_i``, ``rpt_i``
      - in
-     - R+1
+     - *R* - 1
      - report or release op
-   * - ``ord_cfg_ok_i``
+   * - ``rpt_replay_i``
      - in
-     - G+4
-     - the order passed the session configuration check of the core
-   * - ``ord_hit_o``, ``ord_account_o``
+     - *R*
+     - the report in its lookup is replayed and changes nothing
+   * - ``ord_hit_o``, ``ord_account_o``, ``ord_pos_set_o``, ``ord_pos_way_o``
      - out
-     - G+4
-     - early hit and record account
-   * - ``ord_pos_set_o``, ``ord_pos_way_o``
-     - out
-     - G+5
-     - record position
+     - *G* + 4
+     - hit select of the order, from the index slot or a write of the key
    * - ``ord_view_o``
      - out
-     - G+6
-     - record view with older ops forwarded
+     - *G* + 8
+     - record view with every write and older report merged
    * - ``ord_struct_reason_o``
      - out
-     - G+8
-     - lowest table reason, ``RSN_ACCEPT`` if none
+     - *G* + 9
+     - lowest table reason, ``RSN_ACCEPT`` if none, registered
    * - ``ord_commit_valid_i``, ``ord_commit_i``
      - in
-     - G+9
+     - *G* + 10
      - accept, account, position and reservation from the core
-   * - ``rpt_effect_valid_o``, ``rpt_effect_o``
+   * - ``rpt_state_valid_o``, ``rpt_state_o``
      - out
-     - R+6
-     - record of the report (live, unexpected, account, position, side)
-   * - ``rpt_amount_o``
+     - *R* + 4
+     - account, position set and way of the report's hit, for the core's state read
+   * - ``rpt_effect_valid_o``, ``rpt_effect_o``, ``rpt_amount_o``
      - out
-     - R+7
-     - exposure change of the same report (ends, over-fill, decrements)
+     - *R* + 8
+     - record of the report (live, unexpected, account, position, side) and its
+       exposure change (ends, over-fill, decrements), registered
    * - ``tbl_req_valid_i``, ``tbl_req_i``, ``tbl_rsp_valid_o``, ``tbl_rsp_o``
      - both
      -
@@ -165,11 +210,15 @@ Ports
    * - ``live_count_o``, ``free_count_o``
      - out
      -
-     - records in use (live or closed) and free pointers, registered
+     - records in use (live or closed) and free pointers
    * - ``events_o``
      - out
      -
      - one-cycle pulses, see Events
+
+``rpt_effect_valid_o`` is set for every report op, and a replayed report shows
+``live = 0``. ``rpt_state_valid_o`` is set only for a report that found its key
+at the hit select.
 
 ``lpw_exec_path``:
 
@@ -184,16 +233,22 @@ Ports
      - session report streams, port *p* carries session *p*
    * - ``op_valid_i``, ``op_i``
      - in
-     - order op in G+1, for the hold window
+     - order op in *G* + 1, for the hold window and the replay
    * - ``release_valid_i``, ``release_i``, ``release_ready_o``
      - in, in, out
-     - late-abort release, taken when ``release_ready_o`` is high
+     - late-abort release, taken when ``release_ready_o`` is high at its final grant
+   * - ``rpt_lookup_valid_o``, ``rpt_lookup_bucket_o``
+     - out
+     - grant in *R* - 2 and the report's index buckets, combinational
    * - ``rpt_valid_o``, ``rpt_o``
      - out
-     - report or release op in R+1
+     - report or release op in *R* - 1, registered
+   * - ``rpt_replay_o``
+     - out
+     - combinational, in *R*, from ``op_i``
    * - ``replace_held_o``
      - out
-     - combinational, in G+1, for ``op_i``
+     - combinational, in *G* + 1, for ``op_i``
    * - ``events_o``
      - out
      - one-cycle pulses, registered
@@ -201,102 +256,138 @@ Ports
 Pipeline
 --------
 
-Stage numbers count from the grant (G for an order, R for a report).
+An op's lookup position counts from the start of its lookup (*G* for an order,
+*R* - 2 for a report). From its record on, its stage counts from its place in
+the serialization order, as the table shows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Lookup position
+     - Order
+     - Report
+     - Work
+   * - 0
+     - *G*
+     - *R* - 2
+     - index read request from the buckets, to the slot group registers
+   * - 1
+     - *G* + 1
+     - *R* - 1
+     - op arrives and is decoded, index macros accessed
+   * - 2
+     - *G* + 2
+     - *R*
+     - report: replay of the report, if the order of its slot is a replace of its key
+   * - 3
+     - *G* + 3
+     - *R* + 1
+     - slot data usable, key compare of the 16 slots registered beside each RAM
+   * - 4
+     - *G* + 4
+     - *R* + 2
+     - hit select with the write of this cycle, record read request, occupancy
+       with the index writes since position 0. Order: ``ord_hit_o`` and the
+       index fields
+   * - 5 to 7
+     - *G* + 5 to *G* + 7
+     - *R* + 3 to *R* + 5
+     - record read. Report: ``rpt_state_o`` in *R* + 4
+   * - 8
+     - *G* + 8
+     - *R* + 6
+     - record usable and merged. Order: ``ord_view_o``, table checks.
+       Report: first decision cycle (leaves, fill sum, settle terms, low halves
+       of the two reservation differences), effect
 
 .. list-table::
    :header-rows: 1
 
    * - Stage
-     - Work
-   * - 1
-     - decode, token hash, index read of both buckets
-   * - 2
-     - key compare of the 16 slots, registered
-   * - 3
-     - hit select, record read at the hit pointer
-   * - 4
-     - record RAM row multiplexer (registered in the RAM wrapper). Order:
-       ``ord_hit_o``, ``ord_account_o``
-   * - 5
-     - record data. Order: ``ord_pos_set_o``. Report: leaves, fill sum, settle
-       terms, low halves of the two reservation differences, whether it is
-       live and expected
-   * - 6
-     - order: ``ord_view_o``. Report: ``rpt_effect_o``, high halves of the
-       reservation differences, over-fill, new filled quantity, close,
-       decrements, free guess
+     - Order
+     - Report
    * - 7
-     - report: ``rpt_amount_o``
+     -
+     - high halves, over-fill, new filled quantity, close, decrements, free guess
    * - 8
-     - order: structural reason, insert bucket and slot. Report: free, with the
-       verdict of the order of its own slot
+     - decision: reason formed with and without the record free of the report ahead
+     - ``rpt_effect_o`` and ``rpt_amount_o`` leave their registers
    * - 9
-     - write formation (order from ``ord_commit_i``)
+     - ``ord_struct_reason_o``, insert slot with the write of the report ahead
+     - record free, with the commit of the order of its own slot
    * - 10
-     - record, walker, index and free-list writes
+     - write formed from ``ord_commit_i``: record, walker, index and free list
+     - write formed from the decided effect
 
-Every stage register holds the op's own copy of its record. In every cycle the
-write of stage 10 is compared by key with each op in stages 1 to 9, and a match
-replaces that copy (pointer, index location and record). A freed record keeps
-its key with state ``REC_FREE``, so an op sees the free and a later reuse of the
-pointer by another key leaves it alone. A decision then adds the ops that are
-older but have not written yet:
+Every op keeps its own view of its record from the start of its lookup. In
+every cycle the write of stage 10 is compared by key with each op in flight,
+and a match replaces that view (pointer, index location and record). A freed
+record keeps its key with state ``REC_FREE``, so an op sees the free and a later
+reuse of the pointer by another key leaves it alone. The index and record RAMs
+miss the writes issued from their read request until their data is usable, and
+these are exactly the writes that the view has taken:
 
-* the write of stage 10 in the same cycle,
-* the decided effect of every older report still in the pipeline.
+* Before the hit select, a view taken from a write stands in for the index
+  slots, and the hit select takes the write of its own cycle as well. That
+  write is the insert of a new order three slots ahead.
+* From the record request to the record data, a write to the key drops the RAM
+  word. Otherwise the record data is used, with the walker sets of the three
+  cycles before it applied.
+* The occupancy of both buckets of a new order takes every index write from its
+  read request on, keyed by bucket, and the insert slot is picked in stage 9
+  with the write of the report ahead.
 
-The report decision in stage 5 leaves out the write of the same cycle. It is
-the write of the order granted at R-5, which the visibility rules below keep
-out of the decision, as they keep out the orders of R-3 and R-1.
+After that the view travels with its op and takes each later write, one compare
+per stage. A decision then adds the ops that are older but have not written
+yet:
 
-A report also notes any free of its key that is forwarded after its stage 5, so
-that at stage 8 it does not take a new order of the same key for the record it
-decided on.
+* An order in stage 8 takes the decided effect of the report ahead of it (stage
+  9) without its free, and the free that report decides in the same cycle
+  picks between the two reasons formed for the order.
+* A report in its first decision cycle takes the decided effect of the report
+  two cycles ahead of it (stage 8).
+
+The report's liveness is fixed at its hit select. A free of its key forwarded
+after that marks the view, so a new order of the same key that follows the free
+is not taken for the record the report found.
 
 Visibility rules
 ----------------
 
 The table behaves as if every op ran whole in serialization order (order of slot
-*k*, report of slot *k*, order of slot *k+1*) with two exceptions that the
-reference model applies:
+*k*, report of slot *k*, order of slot *k+1*) with these exceptions, which the
+interface specification states:
 
-* A report granted in R does not see new orders granted in R-1, R-3 or R-5.
-  Their accepts are not known when the report decides. A report for a key that
-  only such an order makes live is counted as an unknown token and changes
-  nothing. A legitimate report cannot arrive this early, because the order's
-  final beat is held until its verdict.
+* A report placed in *R* does not see new orders granted in *R* - 1, *R* - 3,
+  *R* - 5 or *R* - 7. Their index inserts land after its hit select in *R* + 2.
+  A report for a key that only such an order makes live is counted as an
+  unknown token and changes nothing.
+* A report whose lookup started in *R* - 2 does not see a replace of its key
+  granted in *R* - 1. It is replayed instead (see Report hold).
 * The ``unexpected`` flag of an exchange reject of a cancel in ``rpt_effect_o``
-  takes a cancel of the key granted in R-1 or R-3 as accepted. The
+  takes a cancel of the key granted in *R* - 1 or *R* - 3 as accepted. The
   ``EVT_UNEXPECTED`` count and the pending bit written back use the exact
-  verdict, decided in stage 8.
+  verdict, decided in stage 9.
 
-Replaces never race a report of their own key, because of the report hold. All
-other hazards are forwarded. Note that the early outputs do not see the order
-granted at G-2:
+Replaces never race a report of their own key, because of the report hold and
+the replay. All other hazards are forwarded. The outputs to the core see the
+following:
 
-* ``ord_hit_o`` and ``ord_account_o`` at G+4 also leave out the report of G-1.
-  A new order of the same key granted at G-2 or G-4 shows as a hit with account 0.
-* ``ord_view_o`` at G+6 shows a new order of the same key granted at G-2 as live,
-  with its header fields and zero account, position and reservation. Its pending
-  bits do not include a cancel or replace granted at G-2.
-* A new order that failed the session configuration check (``ord_cfg_ok_i`` low
-  in its G+4) is never shown by the early outputs, because the core rejects it
-  and does not count it for the unsettled account. Shown as live, it would stand
-  in for an older record of the key that a report frees between G+4 and G+6,
-  and a cancel or replace that took that record's account and position at G+4
-  and G+5 would see another record at G+6.
-* Whether the report of G-1 (for ``ord_hit_o``, G-3) frees the record is not
-  known before G+8, because it depends on the verdict of a cancel of the key
-  granted just ahead of that report. The early outputs take every such cancel
-  that is still undecided as accepted, so they show the record as closed where
-  the report in fact frees it. ``ord_struct_reason_o`` is exact.
-* A walker set can land on the record of a closing report in its stages 6 to 8,
+* ``ord_hit_o`` and the index fields at *G* + 4 do not see new orders of the
+  key granted at *G* - 2 or *G* - 4, whose inserts land in *G* + 8 and *G* + 6,
+  nor a free by a report still in flight. The core rejects a replace behind such
+  a new order with ACCOUNT_UNSETTLED.
+* ``ord_view_o`` at *G* + 8 is exact except for the record free of the report
+  of *G* - 1, which is decided in the same cycle. ``ord_struct_reason_o`` is
+  exact.
+* A walker set can land on the record of a report in its stages 7 and 8,
   because the walker leaves alone only the keys in stages 8 and 9. The report
-  guesses its free in stage 6 from the cancel pending bit it saw in stage 5. A
-  set lands two cycles after its walker-view read, so in stage 6 the report
+  guesses its free in stage 7 from the cancel pending bit it saw in stage 6. A
+  set lands two cycles after its walker-view read, so in stage 7 the report
   drops the guess when the set landing then, or the walker-view read of that
-  cycle or the cycle before, names the record's pointer. The report two slots behind and the early outputs then
-  see the record closed, and the free decided at R+8 settles it.
+  cycle or the cycle before, names the record's pointer. The report two slots
+  behind then sees the record closed, and the free decided at *R* + 9 settles
+  it.
 
 Order checks
 ------------
@@ -319,14 +410,14 @@ Order checks
 
 A cancel is accepted while a replace is pending, and on a closed order that
 waits for a replace answer. The filled quantity F of the last check includes a
-fill granted in the report cycle just ahead of the replace (R = G-1), which is
-forwarded from its stage 5.
+fill placed in the report cycle just ahead of the replace (R = G-1), which is
+forwarded from its first decision cycle (R + 6).
 
 An op with a framing reason or an invalid kind takes no part and gets
 ``RSN_ACCEPT``. A new order is inserted in the sub-table whose bucket holds
 fewer valid slots (sub-table 0 on a tie), in the lowest free slot. It takes the
-head of the freed-pointer FIFO, or the next never-used pointer when the FIFO is
-empty.
+most recently returned pointer held in the free list's registers, or the next
+never-used pointer when they hold none.
 
 A pointer or index slot freed by the report of slot *k* can be taken by the new
 order of slot *k+1*. The order decides in 2k+10 with the free counted and writes
@@ -385,7 +476,7 @@ for its own answer.
 Closing sets ``ends`` in ``rpt_amount_o``, which takes one from the live count of
 the position. It also sets both terms of the record to (F, 0), and the state to
 ``REC_ENDING``, which serves as the closed state. Whether an order closes never
-depends on the cancel pending bit, so the effect at R+6 and the amounts at R+7
+depends on the cancel pending bit, so the effect and the amounts at R + 8
 need no verdict of a cancel in flight.
 
 A report to a closed record is a late answer. It clears the pending bit it
@@ -395,7 +486,7 @@ over-fill.
 
 A record is freed by the report after which it is closed with no replace and no
 cancel pending. That is the closing report itself when nothing is pending, or
-the last late answer. The free is decided at R+8, after the verdict of the order
+the last late answer. The free is decided at R + 9, after the verdict of the order
 of the report's own slot, and it releases the record, the index slot, the walker
 entry and the pointer in stage 10. Until then a new order for the key is
 rejected with ``DUP_TOKEN``, a replace with ``REPLACE_PENDING`` or
@@ -411,23 +502,39 @@ and a ``TBL_RECORD`` read of a closed record returns zero.
 Report hold
 -----------
 
-A staged report for key K is not granted in odd cycle R while a replace of K
-granted in R-1, R-3, R-5, R-7 or R-9 is in flight, unless that replace was
-flagged ``replace_held_o``. A report blocked once is marked held.
+A staged report for key K is not granted at the report arbiter in odd cycle A
+while a replace of K granted in A-1, A-3, A-5, A-7 or A-9 is in flight, unless
+that replace was flagged ``replace_held_o``. A report blocked once is marked
+held.
+
+A report granted in A has started its lookup when the order of its own slot is
+granted in A+1. If that order is a replace of K that is not flagged
+``replace_held_o``, it is serialized ahead of the report but writes its record
+after the report has read it. ``rpt_replay_o`` then rises in A+2, the report
+changes nothing in its slot, and it stays staged and marked held. The replace's
+window blocks it until A+10, so it is granted again in A+12 at the earliest and
+placed in A+14. A report that is not replayed leaves its staging in A+2.
+
 ``replace_held_o`` is set for a replace in ``op_i`` whose key matches a held
-report of its session, or a held release. Such a replace gets ``REPLACE_HELD``
-(or a lower code) and does not enter the window, so a report first blocked in R is
-eligible again by R+10 at the latest, and then waits only for the round robin. Cancels and
-new orders do not hold reports. A release is held in the same way as a report.
+report of its session, whether it waits or runs its lookup again, or a held
+release. Such a replace gets ``REPLACE_HELD`` (or a lower code), does not enter
+the window and replays nothing, so a report is held or replayed once at most.
+With one report port, a report that can first be granted in L is granted for
+the last time in L+12 at the latest. Cancels and new orders neither hold nor
+replay reports. A release is held and replayed in the same way as a report.
 
 Execution path
 --------------
 
-Each port has an input register and a staging register for beats 0 to 2. A
-port's ``rpt_tready_o`` is low while its staging holds a report that has not
-been granted, during the init sweep and in reset. In every odd cycle the
-release request is granted if it is not held, otherwise the first eligible port
-from the round-robin pointer, which then moves past the granted port.
+Each port has an input register and a staging register for beats 0 to 2. The
+two index buckets of the report are hashed from beat 0 as it is staged, so the
+grant only selects them. A port's ``rpt_tready_o`` is low while its staging
+holds a report whose grant is not final, during the init sweep and in reset, so
+a port is granted at most once every four slots. In every odd cycle the release
+request is granted if it is not held and not in its lookup, otherwise the first
+eligible port from the round-robin pointer, which then moves past the granted
+port. A release is taken from egress (``release_ready_o``) in A+2 of its final
+grant.
 
 A report is malformed if it is not exactly four beats, its type is outside
 0x11 to 0x15, its session byte differs from the port, an exchange reject names a
@@ -482,9 +589,10 @@ Readback and events
 A ``TBL_RECORD`` read of pointer *i* returns ``order_record_t`` in data bits
 322:0 and the walker entry from bit 352 (data word 11). A write or an index at
 or above ``NumRecords`` returns an error. The record read uses a cycle in which
-no op reads the record RAM. The walker view is read in the cycle after the
-record read, in which the walker holds off, and the response is registered, so
-it comes three cycles after the record read.
+no op reads the record RAM, and its walker bits are read in the cycle after.
+The walker view is read three cycles after the record read, in which the walker
+holds off, so that all three arrive together four cycles after the record read.
+The response is registered and comes a cycle later.
 
 .. list-table::
    :header-rows: 1
@@ -494,10 +602,10 @@ it comes three cycles after the record read.
      - Raised
    * - ``EVT_FILL`` to ``EVT_UNSOL_CANCEL``
      - exec path
-     - R+1 of a granted report, by type
+     - R+1 of a report whose grant is final, by type
    * - ``EVT_RELEASE``
      - exec path
-     - R+1 of a granted release
+     - R+1 of a release whose grant is final
    * - ``EVT_MALFORMED_RPT``
      - exec path
      - cycle after a malformed report is retired
@@ -517,8 +625,9 @@ Verification
 The unit testbench (``dv/unit/order_table``) drives both modules and stands in
 for ingress, the core and egress. Its model is written from the rules above, with
 its own CRC-32C. It checks every structural reason, every report effect, the
-view at G+6 (except where the report of G-1 follows a refused cancel of its
-key), the hold window and the grant wait of every report (64 cycles at most),
+report state address at R+4, the view at G+8 (except the hit where the report
+of G-1 frees the key), the hold window, every replay and the grant wait of
+every report (64 cycles at most),
 each report grant against the round-robin rule with its own pointer, each
 report op against the report that was sent, event counts, counts of records in
 use and free pointers, and every record and walker entry by readback at the
@@ -536,11 +645,12 @@ end, followed by one read past the last pointer, which must be refused.
    * - ``otab_races``
      - 16, 64
      - one session, two tokens: duplicates in flight, cancel in the next slot,
-       replace below filled racing fills, fills back to back
+       replace below filled racing fills, fills in consecutive grants of a port,
+       replays
    * - ``otab_cfg_fail``
      - 16, 64
-     - as ``otab_races``, with 30 in 100 new orders failing the core's session
-       configuration check. The view of the next slot must not show such an order
+     - as ``otab_races``, with 30 in 100 new orders rejected by the core for their
+       session configuration, so cancels and replaces behind them find no order
    * - ``otab_reset``
      - 16, 64
      - random traffic with a reset in mid-traffic
@@ -574,3 +684,38 @@ end, followed by one read past the last pointer, which must be refused.
      - two sessions, four tokens, with the testbench landing walker sets as the
        walker does (never on a key in stage 8 or 9), some while a fill of the key
        is in stage 7
+   * - ``otab_murphi_replace_after_new``
+     - 16, 64
+     - a replace one to five slots behind the new order of its key, all accepted
+       by the table (``murphi_replace_after_new``)
+   * - ``otab_murphi_dup_token``
+     - 16, 64
+     - two new orders of one token one to five slots apart, the second
+       ``DUP_TOKEN`` (``murphi_dup_token_next_slot``, ``murphi_dup_token_slots_apart``)
+   * - ``otab_murphi_fill_behind_replace``, ``otab_murphi_fill_behind_cancel``
+     - 16, 64
+     - a replace or a cancel granted in the order cycle after the fill's grant.
+       The replace replays the fill, granted again 12 cycles after its first
+       grant, and the cancel does not (``murphi_fill_behind_replace``)
+   * - ``otab_murphi_hold_replay_bound``
+     - 16, 64
+     - the same replace, then replaces and cancels of the key in every slot. Each
+       replace while the fill waits is flagged held, and the fill is granted for
+       the last time 12 cycles after its first grant (``murphi_hold_replay_bound``)
+   * - ``otab_murphi_reuse_after_free``
+     - 16, 64
+     - a new order of the token in the slot after the fill that frees it
+       (``murphi_reuse_after_free``)
+   * - ``otab_murphi_below_filled_after_fill``
+     - 16, 64
+     - a replace to the filled quantity one and two slots after the fill
+       (``murphi_replace_below_filled_after_fill``)
+   * - ``otab_murphi_fill_races_cancel``
+     - 16, 64
+     - a cancel in the order cycle of a full fill's slot, a new order of the
+       token right after, the cancel's reject, then the token again
+       (``murphi_fill_races_cancel``, first run)
+
+The murphi cases check each reason that their case file states against the
+model as well. The other cases of the serializer model concern exposure and
+position state and are not run here.

@@ -4,36 +4,40 @@
 module lpw_exec_path
   import lpw_pkg::*;
 (
-  input  logic                                 clk_i,
-  input  logic                                 rst_ni,
-  input  logic                                 init_i,
-  input  logic                                 phase_i,
-  // session report streams
-  input  logic         [NumSessions-1:0]       rpt_tvalid_i,
-  output logic         [NumSessions-1:0]       rpt_tready_o,
-  input  logic         [NumSessions-1:0][63:0] rpt_tdata_i,
-  input  logic         [NumSessions-1:0]       rpt_tlast_i,
-  // order op for the hold window (G+1)
-  input  logic                                 op_valid_i,
-  input  op_t                                  op_i,
-  // late-abort release from egress
-  input  logic                                 release_valid_i,
-  input  release_req_t                         release_i,
-  output logic                                 release_ready_o,
-  // report or release op (R+1)
-  output logic                                 rpt_valid_o,
-  output op_t                                  rpt_o,
-  output logic                                 replace_held_o,
-  output logic         [  NumEvents-1:0]       events_o
+    input  logic                                           clk_i,
+    input  logic                                           rst_ni,
+    input  logic                                           init_i,
+    input  logic                                           phase_i,
+    // session report streams
+    input  logic         [NumSessions-1:0]                 rpt_tvalid_i,
+    output logic         [NumSessions-1:0]                 rpt_tready_o,
+    input  logic         [NumSessions-1:0][          63:0] rpt_tdata_i,
+    input  logic         [NumSessions-1:0]                 rpt_tlast_i,
+    // order op for the hold window (G+1)
+    input  logic                                           op_valid_i,
+    input  op_t                                            op_i,
+    // late-abort release from egress
+    input  logic                                           release_valid_i,
+    input  release_req_t                                   release_i,
+    output logic                                           release_ready_o,
+    // report lookup (R-2), report or release op (R-1) and replay (R)
+    output logic                                           rpt_lookup_valid_o,
+    output logic         [            1:0][IdxBucketW-1:0] rpt_lookup_bucket_o,
+    output logic                                           rpt_valid_o,
+    output op_t                                            rpt_o,
+    output logic                                           rpt_replay_o,
+    output logic                                           replace_held_o,
+    output logic         [  NumEvents-1:0]                 events_o
 );
 
   localparam int unsigned HoldDepth = 4;  // replaces granted R-3 to R-9
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     ST_COLLECT,
     ST_DROP,  // beats past the fourth, discarded up to tlast
     ST_GOOD,
-    ST_BAD
+    ST_BAD,
+    ST_LOOKUP  // granted, kept until the order of its own slot is known
   } stage_state_e;
 
   typedef struct packed {
@@ -42,24 +46,36 @@ module lpw_exec_path
     logic [TokenW-1:0] token;
   } hold_entry_t;
 
+  // Granted report or release whose lookup runs ahead of its slot
+  typedef struct packed {
+    logic valid;
+    logic release_op;
+    logic [SessionW-1:0] port;
+    logic [SessionW-1:0] session;
+    logic [TokenW-1:0] token;
+  } lookup_t;
+
   // INPUT REGISTERS
-  logic         [NumSessions-1:0]       in_valid_q;
-  logic         [NumSessions-1:0][63:0] in_data_q;
-  logic         [NumSessions-1:0]       in_last_q;
-  logic                                 running_q;
-  logic         [NumSessions-1:0]       take;
-  stage_state_e                         state_q    [NumSessions];
-  logic         [NumSessions-1:0][ 1:0] beat_q;
-  logic         [NumSessions-1:0]       error_q;
-  report_msg_t  [NumSessions-1:0]       staged_q;
-  logic         [NumSessions-1:0]       good;
-  logic         [NumSessions-1:0]       bad;
+  logic [NumSessions-1:0] in_valid_q;
+  logic [NumSessions-1:0][63:0] in_data_q;
+  logic [NumSessions-1:0] in_last_q;
+  logic running_q;
+  logic [NumSessions-1:0] take;
+  stage_state_e state_q[NumSessions];
+  logic [NumSessions-1:0][1:0] beat_q;
+  logic [NumSessions-1:0] error_q;
+  report_msg_t [NumSessions-1:0] staged_q;
+  logic [NumSessions-1:0] good;
+  logic [NumSessions-1:0] bad;
+  logic [NumSessions-1:0] staged;  // waiting or in its lookup
+  logic [NumSessions-1:0][1:0][IdxBucketW-1:0] bucket_q;
 
   for (genvar p = 0; p < NumSessions; p++) begin : g_port
     assign take[p] = in_valid_q[p] && ((state_q[p] == ST_COLLECT) || (state_q[p] == ST_DROP));
     assign rpt_tready_o[p] = running_q && !init_i && (!in_valid_q[p] || take[p]);
     assign good[p] = (state_q[p] == ST_GOOD);
     assign bad[p] = (state_q[p] == ST_BAD);
+    assign staged[p] = good[p] || (state_q[p] == ST_LOOKUP);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -91,6 +107,16 @@ module lpw_exec_path
   // STAGING AND CHECKS
   logic [NumSessions-1:0] grant_good;
   logic [NumSessions-1:0] grant_bad;
+  logic [NumSessions-1:0] decide_port;  // report whose lookup started two cycles ago
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [1:0][IdxBucketW-1:0] index_buckets(logic [TokenW-1:0] token,
+                                                               logic [SessionW-1:0] session);
+    logic [31:0] hash;
+    hash = token_hash(token, session);
+    return {hash[27:16], hash[11:0]};
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic logic beat0_ok(logic [23:0] beat, logic [SessionW-1:0] port);
     logic [7:0] rpt_type;
@@ -151,7 +177,12 @@ module lpw_exec_path
           end
           ST_GOOD: begin
             if (grant_good[p]) begin
-              state_q[p] <= ST_COLLECT;
+              state_q[p] <= ST_LOOKUP;
+            end
+          end
+          ST_LOOKUP: begin
+            if (decide_port[p]) begin
+              state_q[p] <= rpt_replay_o ? ST_GOOD : ST_COLLECT;
               error_q[p] <= 1'b0;
             end
           end
@@ -166,11 +197,15 @@ module lpw_exec_path
     end
   end
 
-  // Beats 0 to 2 carry every field the gate reads
+  // Beats 0 to 2 carry every field the gate reads. The token index buckets
+  // are hashed from beat 0 as it is staged, so the grant only selects them.
   always_ff @(posedge clk_i) begin
     for (int p = 0; p < NumSessions; p++) begin
       if (take[p] && (state_q[p] == ST_COLLECT) && (beat_q[p] != 2'd3)) begin
         staged_q[p][64*beat_q[p]+:64] <= in_data_q[p];
+      end
+      if (take[p] && (state_q[p] == ST_COLLECT) && (beat_q[p] == 2'd0)) begin
+        bucket_q[p] <= index_buckets(in_data_q[p][63:32], SessionW'(p));
       end
     end
   end
@@ -178,12 +213,18 @@ module lpw_exec_path
   // REPORT HOLD
   // A report waits while a replace of its key is between grant and record
   // write. The replace of this slot arrives in the arbitration cycle itself.
+  // A report whose lookup has started when a replace of its key is granted,
+  // one cycle later, is replayed: it changes nothing in its slot and is
+  // granted again from its staging once the hold of that replace ends.
   hold_entry_t [  HoldDepth-1:0] hold_q;
   hold_entry_t                   hold_now;
   logic        [NumSessions-1:0] held_q;
   logic                          release_held_q;
   logic        [NumSessions-1:0] blocked;
   logic                          release_blocked;
+  lookup_t                       lookup_q;  // granted in the cycle before
+  lookup_t                       decide_q;  // granted two cycles before
+  logic                          is_replace;
 
   function automatic logic key_held(hold_entry_t now, hold_entry_t [HoldDepth-1:0] past,
                                     logic [SessionW-1:0] session, logic [TokenW-1:0] token);
@@ -197,17 +238,23 @@ module lpw_exec_path
 
   always_comb begin
     logic [SessionW-1:0] session;
-    logic is_replace;
     session = op_i.hdr.session[SessionW-1:0];
     is_replace = op_valid_i && (op_i.op_class == OP_ORDER) && (op_i.kind == KIND_REPLACE) &&
                  (op_i.framing_reason == RSN_ACCEPT);
     replace_held_o = is_replace && (
-      (held_q[session] && good[session] && (staged_q[session].token == op_i.hdr.token)) ||
+      (held_q[session] && staged[session] && (staged_q[session].token == op_i.hdr.token)) ||
       (release_held_q && release_valid_i && (release_i.session == session) &&
        (release_i.token == op_i.hdr.token)));
     hold_now.valid = is_replace && !replace_held_o;
     hold_now.session = session;
     hold_now.token = op_i.hdr.token;
+
+    rpt_replay_o = decide_q.valid && hold_now.valid && (decide_q.session == session) &&
+                   (decide_q.token == op_i.hdr.token);
+    decide_port = '0;
+    if (decide_q.valid && !decide_q.release_op) begin
+      decide_port[decide_q.port] = 1'b1;
+    end
   end
 
   for (genvar p = 0; p < NumSessions; p++) begin : g_blocked
@@ -230,8 +277,11 @@ module lpw_exec_path
 
   assign report_cycle = running_q && !init_i && phase_i;
   assign eligible = good & ~blocked;
-  assign release_grant = report_cycle && release_valid_i && !release_blocked;
-  assign release_ready_o = release_grant;
+  assign release_grant = report_cycle && release_valid_i && !release_blocked &&
+      !(lookup_q.valid && lookup_q.release_op) && !(decide_q.valid && decide_q.release_op);
+
+  // A release leaves the queue only when its grant is final
+  assign release_ready_o = decide_q.valid && decide_q.release_op && !rpt_replay_o;
 
   always_comb begin
     any_good  = 1'b0;
@@ -296,6 +346,39 @@ module lpw_exec_path
     end
   end
 
+  // A held or replayed report stays marked until its final grant, so a
+  // replace of its key meanwhile is refused instead of holding it again.
+  logic [NumSessions-1:0] held_next;
+  logic                   release_held_next;
+
+  always_comb begin
+    held_next = held_q | (report_cycle ? blocked : '0);
+    release_held_next = release_held_q || (report_cycle && release_blocked);
+    if (decide_q.valid && !decide_q.release_op) begin
+      held_next[decide_q.port] = rpt_replay_o;
+    end
+    if (decide_q.valid && decide_q.release_op) begin
+      release_held_next = rpt_replay_o;
+    end
+  end
+
+  // LOOKUP START
+  lookup_t lookup_next;
+
+  always_comb begin
+    lookup_next = '0;
+    lookup_next.valid = release_grant || (grant_good != '0);
+    lookup_next.release_op = release_grant;
+    lookup_next.port = good_port;
+    lookup_next.session = release_grant ? release_i.session : good_port;
+    lookup_next.token = release_grant ? release_i.token : msg.token;
+  end
+
+  assign rpt_lookup_valid_o = lookup_next.valid;
+  assign rpt_lookup_bucket_o = release_grant ? index_buckets(
+      release_i.token, release_i.session
+  ) : bucket_q[good_port];
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rr_q           <= '0;
@@ -303,22 +386,32 @@ module lpw_exec_path
       hold_q         <= '0;
       held_q         <= '0;
       release_held_q <= 1'b0;
+      lookup_q       <= '0;
+      decide_q       <= '0;
       rpt_valid_o    <= 1'b0;
       events_o       <= '0;
     end else begin
-      rpt_valid_o <= release_grant || (grant_good != '0);
+      rpt_valid_o <= lookup_next.valid;
+      lookup_q    <= lookup_next;
+      decide_q    <= lookup_q;
       events_o    <= '0;
 
       if (report_cycle) begin
         hold_q <= {hold_q[HoldDepth-2:0], hold_now};
-        held_q <= (held_q | blocked) & ~grant_good;
-        release_held_q <= release_blocked;
         events_o[EVT_REPORT_HOLD] <= (blocked != '0) || release_blocked;
-        if (release_grant) begin
-          events_o[EVT_RELEASE] <= 1'b1;
-        end else if (any_good) begin
+        if (!release_grant && any_good) begin
           rr_q <= good_port + 1'b1;
-          case (staged_q[good_port].rpt_type)
+        end
+      end
+
+      held_q         <= held_next;
+      release_held_q <= release_held_next;
+
+      if (decide_q.valid && !rpt_replay_o) begin
+        if (decide_q.release_op) begin
+          events_o[EVT_RELEASE] <= 1'b1;
+        end else begin
+          case (staged_q[decide_q.port].rpt_type)
             RPT_FILL: events_o[EVT_FILL] <= 1'b1;
             RPT_CANCEL_ACK: events_o[EVT_CANCEL_ACK] <= 1'b1;
             RPT_REPLACE_ACK: events_o[EVT_REPLACE_ACK] <= 1'b1;
@@ -362,6 +455,10 @@ module lpw_exec_path
       OneGrant_A,
       ((grant_good & (grant_good - 1'b1)) == '0) && ((grant_bad & (grant_bad - 1'b1)) == '0))
   `LPW_ASSERT_IMPL(HeldReplaceNotInWindow_A, replace_held_o, !hold_now.valid)
+  `LPW_ASSERT_IMPL(DecideInReportCycle_A, decide_q.valid, phase_i)
+  `LPW_ASSERT_IMPL(NoRegrantInLookup_A, decide_q.valid && !decide_q.release_op,
+                   !grant_good[decide_q.port])
+  `LPW_ASSERT_IMPL(ReleaseDecidedOnHead_A, decide_q.valid && decide_q.release_op, release_valid_i)
   `LPW_ASSERT_IMPL(OpInReportCycle_A, op_valid_i, phase_i)
   `LPW_ASSERT_KNOWN(ReadyKnown_A, rpt_tready_o)
 

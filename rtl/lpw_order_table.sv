@@ -10,23 +10,32 @@ module lpw_order_table #(
     input logic init_i,
     input logic [11:0] init_addr_i,
     input logic phase_i,
-    // order op (G+1) and report or release op (R+1)
+    // order lookup (G) and order op (G+1)
+    input logic pre_valid_i,
+    input lpw_pkg::op_pre_t pre_i,
     input logic op_valid_i,
     input lpw_pkg::op_t op_i,
     input logic replace_held_i,
+    // report lookup (R-2), report or release op (R-1) and replay (R)
+    input logic rpt_lookup_valid_i,
+    input logic [1:0][lpw_pkg::IdxBucketW-1:0] rpt_lookup_bucket_i,
     input logic rpt_valid_i,
     input lpw_pkg::op_t rpt_i,
+    input logic rpt_replay_i,
     // order results to the core
-    input logic ord_cfg_ok_i,  // session configuration check of the order in stage 4
-    output logic ord_hit_o,
+    output logic ord_hit_o,  // G+4
     output logic [lpw_pkg::AccountW-1:0] ord_account_o,
     output logic [lpw_pkg::PosSetW-1:0] ord_pos_set_o,
     output logic [lpw_pkg::PosWayW-1:0] ord_pos_way_o,
-    output lpw_pkg::otab_view_t ord_view_o,
-    output lpw_pkg::reason_e ord_struct_reason_o,
-    input logic ord_commit_valid_i,
+    output lpw_pkg::otab_view_t ord_view_o,  // G+8
+    output lpw_pkg::reason_e ord_struct_reason_o,  // G+9
+    input logic ord_commit_valid_i,  // G+10
     input lpw_pkg::otab_commit_t ord_commit_i,
-    // report record (R+6) and exposure change (R+7) to the core
+    // report state address (R+4), record and exposure change (R+8) to the core
+    output logic rpt_state_valid_o,
+    output logic [lpw_pkg::AccountW-1:0] rpt_state_account_o,
+    output logic [lpw_pkg::PosSetW-1:0] rpt_state_pos_set_o,
+    output logic [lpw_pkg::PosWayW-1:0] rpt_state_pos_way_o,
     output logic rpt_effect_valid_o,
     output lpw_pkg::rpt_effect_t rpt_effect_o,
     output lpw_pkg::rpt_amount_t rpt_amount_o,
@@ -55,29 +64,71 @@ module lpw_order_table #(
 
   localparam int unsigned PtrW = $clog2(NumRecords);
   localparam int unsigned BucketW = $clog2(IdxBuckets);
-  // One record read port copy per 1,024 records, at most 16
-  localparam int unsigned ReadGroups = (NumRecords >= 16384) ? 16 :
-                                       (NumRecords >= 2048) ? NumRecords / 1024 : 1;
-  localparam int unsigned GroupW = $clog2(ReadGroups);
+  localparam int unsigned HeldWrites = ram_read_latency(1) + 1;  // index writes a lookup misses
+
+  // WRITE OF STAGE 10
+  write_t write_next;  // formed in stage 10 from the commit or the report's decision
+  write_t wr;
+  logic [PtrW-1:0] alloc_ptr;
+  logic alloc_tag;
+
+  always_comb begin
+    wr = write_next;
+    if (write_next.alloc) begin
+      wr.ptr = '0;
+      wr.ptr[PtrW-1:0] = alloc_ptr;
+      wr.wbit = alloc_tag;
+    end
+  end
+
+  // WRITE KEY COMPARES
+  // The op in stage 9 writes in the next cycle, so its key is compared a
+  // cycle early with the key each view will hold then. Only the registered
+  // result meets the write, which comes late from the commit and fans out to
+  // every view.
+  logic [LookupRecord:2] lk_hit_q;  // by lookup position
+  logic [9:7] sp_hit_q;  // by stage
+
+  // A lookup misses the writes issued from its own request until its data is
+  // usable, so those are kept here for the merge.
+  write_t write_prev_q;
+  idx_write_t [HeldWrites:1] idx_hist_q;
+  walker_set_t [3:1] set_hist_q;
+
+  // LOOKUP START
+  // Orders start their lookup at the grant from the precomputed buckets and
+  // reports two cycles ahead of their slot.
+  typedef struct packed {
+    logic valid;
+    logic report;
+    logic [1:0][IdxBucketW-1:0] bucket;
+  } start_t;
+
+  start_t start_in;
+  start_t start_q;
+
+  always_comb begin
+    start_in.valid  = (pre_valid_i || rpt_lookup_valid_i) && !init_i;
+    start_in.report = rpt_lookup_valid_i;
+    for (int t = 0; t < 2; t++) begin
+      start_in.bucket[t] = (rpt_lookup_valid_i ? rpt_lookup_bucket_i[t] : pre_i.idx_bucket[t]) &
+          IdxBucketW'(IdxBuckets - 1);
+    end
+  end
 
   // DECODE
-  logic order_in;
-  logic report_in;
+  logic  order_in;
+  logic  report_in;
   info_t info_in;
-  logic [31:0] hash_order;
-  logic [31:0] hash_report;
-  logic [IdxBucketW-1:0] bucket0_in;
-  logic [IdxBucketW-1:0] bucket1_in;
-  op_t op_in;
+  op_t   op_in;
 
-  assign order_in = op_valid_i && (op_i.op_class == OP_ORDER);
-  assign report_in = rpt_valid_i && (rpt_i.op_class != OP_ORDER);
-
-  assign op_in = report_in ? rpt_i : op_i;
+  assign order_in = start_q.valid && !start_q.report && op_valid_i && (op_i.op_class == OP_ORDER);
+  assign report_in = start_q.valid && start_q.report && rpt_valid_i && (rpt_i.op_class != OP_ORDER);
+  assign op_in = start_q.report ? rpt_i : op_i;
 
   always_comb begin
     info_in            = '0;
-    info_in.report     = report_in;
+    info_in.report     = start_q.valid && start_q.report;
     info_in.kind       = op_in.kind;
     info_in.port       = op_in.port;
     info_in.session    = op_in.hdr.session[SessionW-1:0];
@@ -86,9 +137,9 @@ module lpw_order_table #(
     info_in.order_type = op_in.hdr.order_type[2:0];
     info_in.instrument = op_in.hdr.instrument;
     info_in.qty        = op_in.hdr.quantity;
-    info_in.held       = replace_held_i && (op_in.kind == KIND_REPLACE) && !report_in;
-    info_in.bucket0    = bucket0_in;
-    info_in.bucket1    = bucket1_in;
+    info_in.held       = replace_held_i && (op_in.kind == KIND_REPLACE) && !start_q.report;
+    info_in.bucket0    = start_q.bucket[0];
+    info_in.bucket1    = start_q.bucket[1];
     if (order_in) begin
       info_in.valid = (op_in.framing_reason == RSN_ACCEPT) && (op_in.kind != KIND_INVALID);
     end else if (report_in) begin
@@ -120,64 +171,66 @@ module lpw_order_table #(
     end
   end
 
-  // Each input is hashed on its own and only the buckets are selected, so the
-  // valid of a report selects 24 bits rather than the whole op.
+  // LOOKUP PIPELINE
+  // Position a holds the op whose index read was requested a cycles ago.
+  // Orders and reports alternate, and each position keeps the op's own view,
+  // which takes every write to its key as it is issued.
+  info_t info_lk_q[2:LookupRecord];
+  view_t view_lk_q[2:LookupRecord];
+  logic captured_q[2:LookupSelect];  // view came from a write
+  logic from_ram_q[LookupSelect+1:LookupRecord];
+  logic [1:0][Slots-1:0] occ_lk_q[LookupSelect+1:LookupRecord];
+  info_t info2;
+  view_t view_in;
+  logic captured_in;
+  view_t view_lk_next[2:LookupRecord-1];
+  info_t info4;
+  view_t view4_next;  // hit select with the write of its cycle
+  logic captured_next[2:LookupSelect-1];
+
   always_comb begin
-    hash_order  = token_hash(op_i.hdr.token, op_i.hdr.session[SessionW-1:0]);
-    hash_report = token_hash(rpt_i.hdr.token, rpt_i.hdr.session[SessionW-1:0]);
-    if (rpt_valid_i) begin
-      bucket0_in = hash_report[11:0] & 12'(IdxBuckets - 1);
-      bucket1_in = hash_report[27:16] & 12'(IdxBuckets - 1);
-    end else begin
-      bucket0_in = hash_order[11:0] & 12'(IdxBuckets - 1);
-      bucket1_in = hash_order[27:16] & 12'(IdxBuckets - 1);
+    logic [KeyW-1:0] key;
+    key = info_key(info_in);
+    view_in = forward_all(forward_all('0, write_prev_q, set_hist_q[1], key), wr, walker_set_i, key);
+    captured_in = (write_prev_q.valid && (rec_key(write_prev_q.rec) == key)) ||
+        (wr.valid && (rec_key(wr.rec) == key));
+  end
+
+  // A report whose key a replace granted after its lookup start names is
+  // replayed from its staging, so it changes nothing here.
+  always_comb begin
+    info2 = info_lk_q[2];
+    if (rpt_replay_i && info2.report) begin
+      info2.valid    = 1'b0;
+      info2.replayed = 1'b1;
     end
   end
 
-  // PIPELINE REGISTERS
-  // Stage s holds the op granted s cycles ago, so orders and reports alternate
-  // along the pipeline and every op is older than the ops at lower stages.
-  info_t [LastStage:2] info_q;
-  view_t view_q[2:LastStage];
-  logic [1:0][Slots-1:0] occ_q[3:LastStage];
-  mod_t [LastStage:7] mod_q;  // decided effects of the reports, from lpw_otab_report
-  logic captured_q[2:3];  // view came from a write, not the RAMs
-  logic from_ram_q[4:5];  // the record comes from the RAM at stage 5
-  logic [8:5] cfg_ok_q;  // order passed the session configuration check
-  write_t write_q;  // stage 10
-  write_t write_prev_q;
-
-  write_t wr;  // the write landing in this cycle
-  logic [PtrW-1:0] alloc_ptr;
-  logic alloc_tag;
-  walker_set_t set_prev_q;  // walker set of the previous cycle
-
   always_comb begin
-    wr = write_q;
-    if (write_q.alloc) begin
-      wr.ptr = '0;
-      wr.ptr[PtrW-1:0] = alloc_ptr;
-      wr.wbit = alloc_tag;
+    for (int a = 2; a < LookupRecord; a++) begin
+      view_lk_next[a] = (a == LookupSelect) ? view4_next :
+          forward_hit(view_lk_q[a], wr, walker_set_i, lk_hit_q[a]);
+    end
+    for (int a = 2; a < LookupSelect; a++) begin
+      captured_next[a] = captured_q[a] || (wr.valid && lk_hit_q[a]);
     end
   end
 
-  // STAGE 1 INDEX READ
-  // Every op reads the index, so the read enable is the plain op valid.
-  logic                                 idx_re;
-  logic  [1:0][Slots-1:0]               idx_valid;
-  logic  [1:0][Slots-1:0]               idx_match;
-  logic  [1:0][Slots-1:0][ RecPtrW-1:0] idx_ptr;
-  logic  [1:0][Slots-1:0][AccountW-1:0] idx_account;
-  view_t                                view_in;
-  logic                                 captured_in;
+  // INDEX
+  logic [1:0][Slots-1:0] idx_valid;
+  logic [1:0][Slots-1:0] idx_match;
+  idx_entry_t [1:0][Slots-1:0] idx_entry;
+  idx_entry_t idx_wentry;
 
-  assign idx_re = op_valid_i || rpt_valid_i;
-
-  always_comb begin
-    view_in     = '0;
-    view_in     = forward_all(view_in, wr, walker_set_i, info_key(info_in));
-    captured_in = wr.valid && (rec_key(wr.rec) == info_key(info_in));
-  end
+  assign idx_wentry = '{
+          valid: wr.idx_valid,
+          key: rec_key(wr.rec),
+          ptr: wr.ptr,
+          owner: wr.rec.owner,
+          account: wr.rec.account,
+          pos_set: wr.rec.pos_set,
+          pos_way: wr.rec.pos_way
+      };
 
   lpw_token_index #(
       .IdxBuckets(IdxBuckets)
@@ -186,299 +239,270 @@ module lpw_order_table #(
       .rst_ni     (rst_ni),
       .init_i     (init_i),
       .init_addr_i(init_addr_i),
-      .re_i       (idx_re),
-      .bucket0_i  (info_in.bucket0[BucketW-1:0]),
-      .bucket1_i  (info_in.bucket1[BucketW-1:0]),
+      .re_i       (start_in.valid),
+      .bucket_i   ({start_in.bucket[1][BucketW-1:0], start_in.bucket[0][BucketW-1:0]}),
+      .key_i      (info_key(info_lk_q[3])),
       .valid_o    (idx_valid),
       .match_o    (idx_match),
-      .ptr_o      (idx_ptr),
-      .account_o  (idx_account),
-      .key_q_i    (info_key(info_q[2])),
+      .entry_o    (idx_entry),
       .we_i       (wr.valid && wr.idx_we),
       .wtable_i   (wr.loc.sub),
       .wbucket_i  (wr.loc.bucket[BucketW-1:0]),
       .wslot_i    (wr.loc.slot),
-      .wvalid_i   (wr.idx_valid),
-      .wkey_i     (rec_key(wr.rec)),
-      .wptr_i     (wr.ptr),
-      .waccount_i (wr.rec.account)
+      .wentry_i   (idx_wentry)
   );
 
-  // STAGE 2 KEY COMPARE
-  // The slot compares are registered here and the hit is selected in stage 3,
-  // because compare, select and the fanout of the pointer to every record
-  // macro do not fit one cycle. Only views captured from a write are carried.
-  // Each read group of the record RAM gets its own compares, masked by the
-  // group of the slot's pointer, so its address is selected from registers of
-  // its own and drives only its own macros.
-  logic  [           1:0][Slots-1:0]               match_q;
-  logic  [ReadGroups-1:0][      1:0][   Slots-1:0] group_match_q;
-  logic  [ReadGroups-1:0][      1:0][   Slots-1:0] group_match;
-  logic  [           1:0][Slots-1:0][ RecPtrW-1:0] slot_ptr_q;
-  logic  [           1:0][Slots-1:0][AccountW-1:0] slot_account_q;
-  view_t                                           view2_next;
-  logic                                            captured2_next;
-  logic  [           1:0][Slots-1:0]               occ2_next;
+  // HIT SELECT AND RECORD READ
+  // The registered slot compares select the hit, which takes the write of
+  // its own cycle and drives the record read. The slot holds every field a
+  // cancel or replace needs before its record arrives.
+  view_t                  index_view;
+  view_t                  view4;
+  logic                   index_hit;
+  logic                   rec_re;
+  logic                   from_ram_next5;
+  logic  [1:0][Slots-1:0] occ4;
+
+  assign info4 = info_lk_q[LookupSelect];
 
   always_comb begin
-    for (int g = 0; g < ReadGroups; g++) begin
-      for (int t = 0; t < 2; t++) begin
-        for (int s = 0; s < Slots; s++) begin
-          group_match[g][t][s] = idx_match[t][s] &&
-                                 ((32'(idx_ptr[t][s][PtrW-1:0]) >> (PtrW - GroupW)) == g);
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    view2_next = forward_all(view_q[2], wr, walker_set_i, info_key(info_q[2]));
-    captured2_next = captured_q[2] || (wr.valid && (rec_key(wr.rec) == info_key(info_q[2])));
-    occ2_next =
-        occupancy_update(occupancy_update(idx_valid, write_prev_q, info_q[2]), wr, info_q[2]);
-  end
-
-  // STAGE 3 HIT SELECT AND RECORD READ
-  logic index_hit;
-  view_t index_view;
-  view_t view3;
-  view_t view3_next;
-  logic rec_wanted;  // the op needs the record, if its key is in the index
-  logic rec_re;
-  logic from_ram4_next;
-  logic [ReadGroups-1:0] group_re;
-  logic [ReadGroups-1:0][PtrW-1:0] group_raddr;
-
-  always_comb begin
-    index_hit  = |match_q;
+    index_hit  = |idx_match;
     index_view = '0;
     for (int t = 0; t < 2; t++) begin
       for (int s = 0; s < Slots; s++) begin
-        if (match_q[t][s]) begin
+        if (idx_match[t][s]) begin
           index_view.hit         = 1'b1;
-          index_view.ptr         = slot_ptr_q[t][s];
-          index_view.rec.account = slot_account_q[t][s];
+          index_view.ptr         = idx_entry[t][s].ptr;
+          index_view.rec.owner   = idx_entry[t][s].owner;
+          index_view.rec.account = idx_entry[t][s].account;
+          index_view.rec.pos_set = idx_entry[t][s].pos_set;
+          index_view.rec.pos_way = idx_entry[t][s].pos_way;
           index_view.loc.sub     = 1'(t);
-          index_view.loc.bucket  = (t == 0) ? info_q[3].bucket0 : info_q[3].bucket1;
+          index_view.loc.bucket  = (t == 0) ? info4.bucket0 : info4.bucket1;
           index_view.loc.slot    = IdxSlotW'(s);
         end
       end
     end
-    view3 = captured_q[3] ? view_q[3] : index_view;
-    view3_next = forward_all(view3, wr, walker_set_i, info_key(info_q[3]));
+    {index_view.rec.session, index_view.rec.token} = info_key(info4);
 
-    // A captured view already holds the newest record, so only hits that no
-    // write has touched read the RAM.
-    rec_wanted = info_q[3].valid && !captured_q[3] &&
-                 (info_q[3].report || (info_q[3].kind != KIND_NEW));
-    rec_re = rec_wanted && index_hit;
-    from_ram4_next = rec_re && !(wr.valid && (rec_key(wr.rec) == info_key(info_q[3])));
-  end
+    view4 = captured_q[LookupSelect] ? view_lk_q[LookupSelect] : index_view;
+    view4_next = forward_hit(view4, wr, walker_set_i, lk_hit_q[LookupSelect]);
+    view4_next.selected = view4_next.hit;
+    view4_next.freed = 1'b0;
 
-  always_comb begin
-    for (int g = 0; g < ReadGroups; g++) begin
-      group_re[g]    = rec_wanted && (|group_match_q[g]);
-      group_raddr[g] = '0;
-      for (int t = 0; t < 2; t++) begin
-        for (int s = 0; s < Slots; s++) begin
-          if (group_match_q[g][t][s]) begin
-            group_raddr[g] = group_raddr[g] | slot_ptr_q[t][s][PtrW-1:0];
-          end
-        end
-      end
+    // A captured view already holds the newest record
+    rec_re = info4.valid && !captured_q[LookupSelect] && index_hit &&
+             (info4.report || (info4.kind != KIND_NEW));
+    from_ram_next5 = rec_re && !(wr.valid && lk_hit_q[LookupSelect]);
+
+    // Occupancy of both buckets with the index writes the read missed
+    occ4 = idx_valid;
+    for (int h = HeldWrites; h >= 1; h--) begin
+      occ4 = occupancy_update(occ4, idx_hist_q[h], info4);
     end
   end
 
-  // STAGES 4 AND 5 RECORD DATA
-  // The record read issued in stage 3 returns in stage 5. A write of the key
-  // landing in stage 4 replaces it, as one in stage 3 did.
+  assign ord_hit_o = view4_next.hit;
+  assign ord_account_o = view4_next.rec.account;
+  assign ord_pos_set_o = view4_next.rec.pos_set;
+  assign ord_pos_way_o = view4_next.rec.pos_way;
+
+  // The report's state address comes from its hit select, two cycles later
+  assign rpt_state_valid_o = info_lk_q[6].valid && info_lk_q[6].report && view_lk_q[6].selected;
+  assign rpt_state_account_o = view_lk_q[6].rec.account;
+  assign rpt_state_pos_set_o = view_lk_q[6].rec.pos_set;
+  assign rpt_state_pos_way_o = view_lk_q[6].rec.pos_way;
+
+  // RECORD DATA
+  // The record RAM misses the writes and walker sets issued from the read
+  // on. A write to the key replaces the view and drops the RAM word, and
+  // the walker sets of the last three cycles are applied to it.
   order_record_t rec_rdata;
-  view_t         view5;
-  view_t         view_next                                       [4:LastStage-1];
-  logic          from_ram5_next;
-
   logic          rec_wbit;
-  walker_set_t   set_prev2_q;  // walker set of two cycles before
-
-  // The record RAM misses the walker sets that land in the cycle of the read
-  // and in its row stage, so stage 5 applies both.
-  always_comb begin
-    view5 = view_q[5];
-    if (from_ram_q[5]) begin
-      view5.rec  = rec_rdata;
-      view5.wbit = rec_wbit;
-      view5      = apply_set(apply_set(view5, set_prev2_q), set_prev_q);
-    end
-    // A report decides on its stage 5 view, so only later frees count
-    view5.freed = 1'b0;
-    for (int s = 4; s < LastStage; s++) begin
-      view_next[s] =
-          forward_all((s == 5) ? view5 : view_q[s], wr, walker_set_i, info_key(info_q[s]));
-    end
-    from_ram5_next = from_ram_q[4] && !(wr.valid && (rec_key(wr.rec) == info_key(info_q[4])));
-  end
-
-  // ORDER VIEWS
-  // The core gets early views. The order granted two cycles before is still
-  // undecided, so a new order there with the same key is shown as live. The
-  // stage 4 view has the account from the index but no record yet, so the
-  // position follows from the record in stage 5.
-  // A new order that failed the session configuration check is never
-  // accepted and leaves the core's account settled, so it is left out. Shown
-  // as live, it would hide the free of an older record of the key from a
-  // cancel or replace that took that record's account at stage 4.
-  view_t view_early;  // stage 4
-  view_t view_mid;  // stage 6
+  view_t         view8;
+  view_t         view8_next;
+  logic          from_ram_next[LookupSelect+2:LookupRecord];
 
   always_comb begin
-    logic [KeyW-1:0] key4;
-    logic [KeyW-1:0] key6;
-    key4 = info_key(info_q[4]);
-    key6 = info_key(info_q[6]);
-
-    view_early = forward_all(view_q[4], wr, walker_set_i, key4);
-    view_early = apply_mod(view_early, mod_q[9], info_key(info_q[9]) == key4);
-    view_early = apply_mod(view_early, mod_q[7], info_key(info_q[7]) == key4);
-    for (int s = 8; s >= 6; s -= 2) begin
-      if (!view_early.hit && info_q[s].valid && cfg_ok_q[s] && (info_q[s].kind == KIND_NEW) &&
-          (info_key(
-              info_q[s]
-          ) == key4)) begin
-        view_early.hit = 1'b1;
-        view_early.rec = '0;
+    for (int a = LookupSelect + 1; a < LookupRecord; a++) begin
+      from_ram_next[a+1] = from_ram_q[a] && !(wr.valid && lk_hit_q[a]);
+    end
+    view8 = view_lk_q[LookupRecord];
+    if (from_ram_q[LookupRecord]) begin
+      view8.rec  = rec_rdata;
+      view8.wbit = rec_wbit;
+      for (int h = 3; h >= 1; h--) begin
+        view8 = apply_set(view8, set_hist_q[h]);
       end
     end
-
-    view_mid = forward_all(view_q[6], wr, walker_set_i, key6);
-    view_mid = apply_mod(view_mid, mod_q[9], info_key(info_q[9]) == key6);
-    view_mid = apply_mod(view_mid, mod_q[7], info_key(info_q[7]) == key6);
-    if (!view_mid.hit && info_q[8].valid && cfg_ok_q[8] && (info_q[8].kind == KIND_NEW) && (info_key(
-            info_q[8]
-        ) == key6)) begin
-      view_mid.hit            = 1'b1;
-      view_mid.rec            = '0;
-      view_mid.rec.state      = REC_LIVE;
-      view_mid.rec.owner      = info_q[8].port;
-      view_mid.rec.session    = info_q[8].session;
-      view_mid.rec.token      = info_q[8].token;
-      view_mid.rec.instrument = info_q[8].instrument;
-      view_mid.rec.side       = info_q[8].side[0];
-      view_mid.rec.order_type = info_q[8].order_type;
-      view_mid.rec.qty        = info_q[8].qty;
-    end
+    view8_next = forward_hit(view8, wr, walker_set_i, lk_hit_q[LookupRecord]);
   end
 
-  assign ord_hit_o          = view_early.hit;
-  assign ord_account_o      = view_early.rec.account;
-  assign ord_pos_set_o      = view_next[5].rec.pos_set;
-  assign ord_pos_way_o      = view_next[5].rec.pos_way;
-  assign ord_view_o.hit     = view_mid.hit;
-  assign ord_view_o.rec_ptr = view_mid.ptr;
-  assign ord_view_o.rec     = view_mid.rec;
+  // SERIALIZER STAGES
+  // A report's record is usable in R+6 and an order's in G+8, so reports
+  // take stages 6 and 7 here and both kinds share stages 8 to 10, where the
+  // stage of an op again counts from its slot.
+  info_t                  info_sp_q   [7:LastStage];
+  view_t                  view_sp_q   [7:LastStage];
+  logic  [1:0][Slots-1:0] occ9_q;
+  info_t                  info6;
+  info_t                  info8;
+  view_t                  view8_stage;
+  view_t                  view7_next;
+  view_t                  view9_next;
+  logic  [1:0][Slots-1:0] occ8;
+
+  assign info6 = phase_i ? info_lk_q[LookupRecord] : '0;
+  assign info8 = phase_i ? info_sp_q[8] : info_lk_q[LookupRecord];
+
+  always_comb begin
+    view7_next  = forward_hit(view_sp_q[7], wr, walker_set_i, sp_hit_q[7]);
+    view8_stage = phase_i ? forward_hit(view_sp_q[8], wr, walker_set_i, sp_hit_q[8]) : view8_next;
+    view9_next  = forward_hit(view_sp_q[9], wr, walker_set_i, sp_hit_q[9]);
+    occ8        = occupancy_update(occ_lk_q[LookupRecord], idx_part(wr), info8);
+  end
 
   // REGISTERS
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int s = 2; s <= LastStage; s++) begin
-        info_q[s] <= '0;
+      start_q <= '0;
+      for (int a = 2; a <= LookupRecord; a++) begin
+        info_lk_q[a] <= '0;
       end
-      captured_q[2] <= 1'b0;
-      captured_q[3] <= 1'b0;
-      from_ram_q[4] <= 1'b0;
-      from_ram_q[5] <= 1'b0;
-      cfg_ok_q      <= '0;
-      write_prev_q  <= '0;
-      set_prev_q    <= '0;
-      set_prev2_q   <= '0;
+      for (int s = 7; s <= LastStage; s++) begin
+        info_sp_q[s] <= '0;
+      end
+      for (int a = 2; a <= LookupSelect; a++) begin
+        captured_q[a] <= 1'b0;
+      end
+      for (int a = LookupSelect + 1; a <= LookupRecord; a++) begin
+        from_ram_q[a] <= 1'b0;
+      end
+      write_prev_q <= '0;
+      idx_hist_q   <= '0;
+      set_hist_q   <= '0;
     end else begin
-      info_q[2] <= init_i ? '0 : info_in;
-      for (int s = 3; s <= LastStage; s++) begin
-        info_q[s] <= info_q[s-1];
+      start_q <= start_in;
+      info_lk_q[2] <= init_i ? '0 : info_in;
+      info_lk_q[3] <= info2;
+      for (int a = 4; a <= LookupRecord; a++) begin
+        info_lk_q[a] <= info_lk_q[a-1];
       end
       captured_q[2] <= captured_in;
-      captured_q[3] <= captured2_next;
-      from_ram_q[4] <= from_ram4_next;
-      from_ram_q[5] <= from_ram5_next;
-      cfg_ok_q      <= {cfg_ok_q[7:5], ord_cfg_ok_i};
+      for (int a = 3; a <= LookupSelect; a++) begin
+        captured_q[a] <= captured_next[a-1];
+      end
+      from_ram_q[LookupSelect+1] <= from_ram_next5;
+      for (int a = LookupSelect + 2; a <= LookupRecord; a++) begin
+        from_ram_q[a] <= from_ram_next[a];
+      end
 
-      write_prev_q  <= wr;
-      set_prev_q    <= walker_set_i;
-      set_prev2_q   <= set_prev_q;
+      info_sp_q[7] <= info6;
+      info_sp_q[8] <= info_sp_q[7];
+      info_sp_q[9] <= info8;
+      info_sp_q[10] <= info_sp_q[9];
+
+      write_prev_q <= wr;
+      idx_hist_q <= {idx_hist_q[HeldWrites-1:1], idx_part(wr)};
+      set_hist_q <= {set_hist_q[2:1], walker_set_i};
     end
   end
 
   // Data registers carry no control meaning until the matching valid bit is set
   always_ff @(posedge clk_i) begin
-    view_q[2] <= view_in;
-    view_q[3] <= view2_next;
-    view_q[4] <= view3_next;
-    occ_q[3]  <= occ2_next;
-    for (int s = 3; s < LastStage; s++) begin
-      occ_q[s+1] <= occupancy_update(occ_q[s], wr, info_q[s]);
+    view_lk_q[2] <= view_in;
+    for (int a = 3; a <= LookupRecord; a++) begin
+      view_lk_q[a] <= view_lk_next[a-1];
     end
-    for (int s = 4; s < LastStage; s++) begin
-      view_q[s+1] <= view_next[s];
+    occ_lk_q[LookupSelect+1] <= occupancy_update(occ4, idx_part(wr), info4);
+    for (int a = LookupSelect + 1; a < LookupRecord; a++) begin
+      occ_lk_q[a+1] <= occupancy_update(occ_lk_q[a], idx_part(wr), info_lk_q[a]);
     end
-    match_q        <= idx_match;
-    group_match_q  <= group_match;
-    slot_ptr_q     <= idx_ptr;
-    slot_account_q <= idx_account;
+    lk_hit_q[2] <= info_key(info_sp_q[9]) == info_key(info_in);
+    for (int a = 3; a <= LookupRecord; a++) begin
+      lk_hit_q[a] <= info_key(info_sp_q[9]) == info_key(info_lk_q[a-1]);
+    end
+    sp_hit_q[7]   <= info_key(info_sp_q[9]) == info_key(info_lk_q[LookupRecord]);
+    sp_hit_q[8]   <= info_key(info_sp_q[9]) == info_key(info_sp_q[7]);
+    sp_hit_q[9]   <= info_key(info_sp_q[9]) == info_key(info8);
+    view_sp_q[7]  <= view8_next;
+    view_sp_q[8]  <= view7_next;
+    view_sp_q[9]  <= view8_stage;
+    view_sp_q[10] <= view9_next;
+    occ9_q        <= occ8;
   end
 
   // REPORT DECISION
+  mod_t [LastStage:8] mod_q;
+  mod_t mod_exact;
+
   lpw_otab_report u_report (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
-      .info_i            (info_q),
-      .view5_i           (view5),
-      .view5_next_i      (view_next[5]),
-      .view6_i           (view_q[6]),
-      .view8_next_i      (view_next[8]),
+      .info6_i           (info6),
+      .view6_i           (view8_next),
+      .info7_i           (info_sp_q[7]),
+      .view7_i           (view_sp_q[7]),
+      .info8_i           (info_sp_q[8]),
+      .info9_i           (info_sp_q[9]),
+      .view9_next_i      (view9_next),
+      .info10_i          (info_sp_q[10]),
+      .lookup7_i         (info_lk_q[7]),
       .walker_re_i       (walker_re_i),
       .walker_raddr_i    (walker_raddr_i),
       .walker_set_i      (walker_set_i),
       .ord_commit_valid_i(ord_commit_valid_i),
       .ord_commit_i      (ord_commit_i),
       .mod_o             (mod_q),
+      .mod_exact_o       (mod_exact),
       .rpt_effect_valid_o(rpt_effect_valid_o),
       .rpt_effect_o      (rpt_effect_o),
       .rpt_amount_o      (rpt_amount_o)
   );
 
   // ORDER DECISION AND WRITE FORMATION
-  logic [PtrW:0] free_list_count;
+  logic  [PtrW:0] free_list_count;
+  view_t          order_view;
 
   lpw_otab_decide #(
       .NumRecords(NumRecords)
   ) u_decide (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
-      .info8_i           (info_q[8]),
-      .info9_i           (info_q[9]),
-      .view8_i           (view_q[8]),
-      .view9_i           (view_q[9]),
-      .occ8_i            (occ_q[8]),
+      .info8_i           (info8),
+      .view8_i           (view8_stage),
+      .occ8_i            (occ8),
+      .info9_i           (info_sp_q[9]),
+      .view9_i           (view9_next),
+      .occ9_i            (occ9_q),
       .mod9_i            (mod_q[9]),
+      .mod_exact_i       (mod_exact),
+      .info10_i          (info_sp_q[10]),
+      .view10_i          (view_sp_q[10]),
+      .mod10_i           (mod_q[10]),
       .write_i           (wr),
-      .walker_set_i      (walker_set_i),
       .free_count_i      (free_list_count),
+      .view_o            (order_view),
       .reason_o          (ord_struct_reason_o),
       .ord_commit_valid_i(ord_commit_valid_i),
       .ord_commit_i      (ord_commit_i),
-      .write_o           (write_q)
+      .write_o           (write_next)
   );
+
+  assign ord_view_o.hit     = order_view.hit;
+  assign ord_view_o.rec_ptr = order_view.ptr;
+  assign ord_view_o.rec     = order_view.rec;
 
   // RECORD STORE
   lpw_record_store #(
-      .NumRecords(NumRecords),
-      .ReadGroups(ReadGroups)
+      .NumRecords(NumRecords)
   ) u_records (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .init_i         (init_i),
       .init_addr_i    (init_addr_i),
-      .re_i           (group_re),
-      .raddr_i        (group_raddr),
+      .re_i           (rec_re),
+      .raddr_i        (index_view.ptr[PtrW-1:0]),
       .rdata_o        (rec_rdata),
       .walker_bit_o   (rec_wbit),
       .we_i           (wr.valid),
@@ -498,18 +522,17 @@ module lpw_order_table #(
   );
 
   // FREE LIST
-
   lpw_free_list #(
       .NumRecords(NumRecords)
   ) u_free_list (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .alloc_i     (write_q.valid && write_q.alloc),
+      .alloc_i     (write_next.valid && write_next.alloc),
       .alloc_ptr_o (alloc_ptr),
       .alloc_tag_o (alloc_tag),
-      .free_i      (write_q.valid && write_q.release_ptr),
-      .free_ptr_i  (write_q.ptr[PtrW-1:0]),
-      .free_tag_i  (write_q.wbit),
+      .free_i      (write_next.valid && write_next.release_ptr),
+      .free_ptr_i  (write_next.ptr[PtrW-1:0]),
+      .free_tag_i  (write_next.wbit),
       .free_count_o(free_list_count)
   );
 
@@ -527,48 +550,55 @@ module lpw_order_table #(
     walker_write_o.ptr = wr.ptr;
     walker_write_o.live = (wr.rec.state == REC_LIVE);
     walker_write_o.order_bit = wr.rec.cancel_pending ^ wr.wbit;
-    walker_write_o.cancel_cleared = info_q[LastStage].report && mod_q[LastStage].clear_cancel &&
+    walker_write_o.cancel_cleared = info_sp_q[LastStage].report && mod_q[LastStage].clear_cancel &&
                                     (wr.rec.state == REC_LIVE);
     walker_write_o.session = wr.rec.session;
     walker_write_o.account = wr.rec.account;
     walker_write_o.token = wr.rec.token;
-    walker_key_valid_o = {info_q[9].valid, info_q[8].valid};
-    walker_key_o = {info_key(info_q[9]), info_key(info_q[8])};
+    walker_key_valid_o = {info_sp_q[9].valid, info8.valid};
+    walker_key_o = {info_key(info_sp_q[9]), info_key(info8)};
   end
 
   // EVENTS
   always_comb begin
     events_o = '0;
-    if (info_q[LastStage].valid && info_q[LastStage].report) begin
+    if (info_sp_q[LastStage].valid && info_sp_q[LastStage].report) begin
       events_o[EVT_UNKNOWN_TOKEN] = !mod_q[LastStage].live;
       events_o[EVT_UNEXPECTED] = mod_q[LastStage].unexpected || mod_q[LastStage].unexpected_cancel;
       events_o[EVT_OVERFILL] = mod_q[LastStage].overfill;
-      events_o[EVT_ORDER_END] = write_q.valid && write_q.release_ptr;
+      events_o[EVT_ORDER_END] = wr.valid && wr.release_ptr;
     end
   end
 
   // UNUSED INPUTS
-  // The pipeline takes the header fields of an op only
+  // The pipeline takes the header fields of an op and the index buckets of its lookup
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
-  assign unused_inputs = ^{hash_order[31:28], hash_order[15:12], hash_report[31:28],
-                           hash_report[15:12], op_in.hold,
-                           op_in.bank, op_in.kill_global, op_in.kill_session};
+  assign unused_inputs = ^{op_in.hold, op_in.bank, op_in.kill_global, op_in.kill_session,
+                           pre_i.inst_bucket, pre_i.cfg_enable, pre_i.account, pre_i.pos_set,
+                           order_view};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ASSERTIONS
   `LPW_ASSERT_STATIC(RecordsFitPointer_A, PtrW <= RecPtrW)
   `LPW_ASSERT_STATIC(BucketsFitIndex_A, BucketW <= IdxBucketW)
-  `LPW_ASSERT(OneOpPerCycle_A, !(order_in && report_in))
-  `LPW_ASSERT_IMPL(OrderInOddCycle_A, order_in, phase_i)
-  `LPW_ASSERT_IMPL(ReportInEvenCycle_A, report_in, !phase_i)
-  `LPW_ASSERT_IMPL(OrderWriteEven_A, write_q.valid && !info_q[LastStage].report, !phase_i)
-  `LPW_ASSERT_IMPL(ReportWriteOdd_A, write_q.valid && info_q[LastStage].report, phase_i)
-  `LPW_ASSERT(GroupReadIsHitRead_A, (|group_re) == rec_re)
-  `LPW_ASSERT_IMPL(RecordMatchesIndex_A, from_ram_q[5], (rec_rdata.state != REC_FREE) && (rec_key(
-                   rec_rdata) == info_key(info_q[5])))
-  `LPW_ASSERT_IMPL(FreeByReport_A, write_q.valid && write_q.release_ptr,
-                   info_q[LastStage].report && (write_q.rec.state == REC_FREE))
-  `LPW_COVER(FreeAndReuse_C, write_q.valid && write_q.release_ptr && (free_list_count == '0))
+  `LPW_ASSERT(OneLookupPerCycle_A, !(pre_valid_i && rpt_lookup_valid_i))
+  `LPW_ASSERT_IMPL(OrderLookupInEvenCycle_A, pre_valid_i, !phase_i)
+  `LPW_ASSERT_IMPL(ReportLookupInOddCycle_A, rpt_lookup_valid_i, phase_i)
+  `LPW_ASSERT_IMPL(OrderOpFollowsLookup_A, op_valid_i, start_q.valid && !start_q.report)
+  `LPW_ASSERT_IMPL(ReportOpFollowsLookup_A, rpt_valid_i, start_q.valid && start_q.report)
+  `LPW_ASSERT_IMPL(OrderWriteEven_A, wr.valid && !info_sp_q[LastStage].report, !phase_i)
+  `LPW_ASSERT_IMPL(ReportWriteOdd_A, wr.valid && info_sp_q[LastStage].report, phase_i)
+  `LPW_ASSERT_IMPL(ReplayOfReportInLookup_A, rpt_replay_i, info_lk_q[2].report)
+  `LPW_ASSERT_IMPL(RecordMatchesIndex_A, from_ram_q[LookupRecord],
+                   (rec_rdata.state != REC_FREE) && (rec_key(rec_rdata) == info_key(
+                   info_lk_q[LookupRecord])))
+  `LPW_ASSERT_IMPL(WriteKeyOfStage10_A, wr.valid, rec_key(wr.rec) == info_key(info_sp_q[LastStage]))
+  `LPW_ASSERT_IMPL(FreeByReport_A, wr.valid && wr.release_ptr,
+                   info_sp_q[LastStage].report && (wr.rec.state == REC_FREE))
+  `LPW_COVER(FreeAndReuse_C, wr.valid && wr.release_ptr && (free_list_count == '0))
+  `LPW_COVER(InsertAtHitSelect_C,
+             info4.valid && !captured_q[LookupSelect] && wr.valid && wr.alloc && (rec_key(wr.rec
+             ) == info_key(info4)))
 
 endmodule

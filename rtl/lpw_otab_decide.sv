@@ -8,15 +8,20 @@ module lpw_otab_decide #(
     input logic clk_i,
     input logic rst_ni,
     input lpw_otab_pkg::info_t info8_i,
-    input lpw_otab_pkg::info_t info9_i,
-    input lpw_otab_pkg::view_t view8_i,
-    input lpw_otab_pkg::view_t view9_i,
+    input lpw_otab_pkg::view_t view8_i,  // with the write of this cycle
     input logic [1:0][lpw_pkg::IdxSlots-1:0] occ8_i,
-    input lpw_otab_pkg::mod_t mod9_i,
-    input lpw_otab_pkg::write_t write_i,  // the write landing in this cycle
-    input lpw_pkg::walker_set_t walker_set_i,
+    input lpw_otab_pkg::info_t info9_i,
+    input lpw_otab_pkg::view_t view9_i,  // with the write of this cycle
+    input logic [1:0][lpw_pkg::IdxSlots-1:0] occ9_i,
+    input lpw_otab_pkg::mod_t mod9_i,  // decided effect of the report in stage 9
+    input lpw_otab_pkg::mod_t mod_exact_i,  // the same with its exact free
+    input lpw_otab_pkg::info_t info10_i,
+    input lpw_otab_pkg::view_t view10_i,
+    input lpw_otab_pkg::mod_t mod10_i,
+    input lpw_otab_pkg::write_t write_i,  // the write issued in this cycle
     input logic [PtrW:0] free_count_i,
-    output lpw_pkg::reason_e reason_o,  // stage 8
+    output lpw_otab_pkg::view_t view_o,  // stage 8
+    output lpw_pkg::reason_e reason_o,  // stage 9
     input logic ord_commit_valid_i,
     input lpw_pkg::otab_commit_t ord_commit_i,
     output lpw_otab_pkg::write_t write_o  // stage 10
@@ -26,100 +31,124 @@ module lpw_otab_decide #(
   import lpw_otab_pkg::*;
 
   reason_e  reason_q;  // stage 9
-  idx_loc_t insert_loc_q;  // stage 9
-  write_t   write_q;
+  idx_loc_t insert_loc_q;  // stage 10
+
+  // Table reason of an order from its view, bucket occupancy and free pointers
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic reason_e table_reason(info_t op, view_t base, logic [1:0][Slots-1:0] occ,
+                                           logic records_left);
+    reason_e reason;
+    reason = RSN_ACCEPT;
+    if (op.valid && !op.report) begin
+      case (op.kind)
+        KIND_NEW: begin
+          if (base.hit) reason = RSN_DUP_TOKEN;
+          else if ((&occ[0]) && (&occ[1])) reason = RSN_INDEX_FULL;
+          else if (!records_left) reason = RSN_RECORDS_FULL;
+        end
+        KIND_CANCEL: begin
+          if (!base.hit) reason = RSN_UNKNOWN_TOKEN;
+          else if (base.rec.owner != op.port) reason = RSN_NOT_OWNER;
+          else if (base.rec.cancel_pending) reason = RSN_CANCEL_PENDING;
+        end
+        KIND_REPLACE: begin
+          if (!base.hit) reason = RSN_UNKNOWN_TOKEN;
+          else if (base.rec.owner != op.port) reason = RSN_NOT_OWNER;
+          else if ((op.side != {7'd0, base.rec.side}) ||
+                   (op.instrument != base.rec.instrument)) begin
+            reason = RSN_REPLACE_MISMATCH;
+          end else if (base.rec.replace_pending) reason = RSN_REPLACE_PENDING;
+          else if (base.rec.cancel_pending) reason = RSN_CANCEL_PENDING;
+          else if (op.held) reason = RSN_REPLACE_HELD;
+          else if (op.qty <= base.rec.filled) reason = RSN_REPLACE_BELOW_FILLED;
+        end
+        default: reason = RSN_ACCEPT;
+      endcase
+    end
+    return reason;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // STAGE 8 ORDER DECISION
-  reason_e  reason_next;
-  idx_loc_t insert_loc_next;
+  // The report of the slot ahead decides its record free in this cycle. Its
+  // other effects were decided earlier and are in the view, so the reason is
+  // formed both with and without the free and the free picks one.
+  reason_e reason_next;
 
   always_comb begin
     logic [KeyW-1:0] key;
-    view_t base;
+    mod_t mod_kept;
+    view_t base_freed;
+    logic [1:0][Slots-1:0] occ_freed;
+    logic same_key;
+    logic records_left;
+    reason_e reason_kept;
+    reason_e reason_freed;
+
+    key = info_key(info8_i);
+    same_key = info_key(info9_i) == key;
+    mod_kept = mod9_i;
+    mod_kept.free = 1'b0;
+    view_o = apply_mod(view8_i, mod_kept, same_key);
+
+    base_freed = view_o;
+    if (same_key) begin
+      base_freed.hit = 1'b0;
+    end
+    occ_freed = occ8_i;
+    if (!view9_i.loc.sub && (view9_i.loc.bucket == info8_i.bucket0)) begin
+      occ_freed[0][view9_i.loc.slot] = 1'b0;
+    end
+    if (view9_i.loc.sub && (view9_i.loc.bucket == info8_i.bucket1)) begin
+      occ_freed[1][view9_i.loc.slot] = 1'b0;
+    end
+
+    records_left = free_count_i > ((write_i.valid && write_i.alloc) ? (PtrW + 1)'(1) : '0);
+    reason_kept  = table_reason(info8_i, view_o, occ8_i, records_left);
+    reason_freed = table_reason(info8_i, base_freed, occ_freed, 1'b1);
+    reason_next  = (mod_exact_i.live && mod_exact_i.free) ? reason_freed : reason_kept;
+  end
+
+  assign reason_o = reason_q;
+
+  // STAGE 9 INSERT SLOT
+  // The write of this cycle is the report of the slot ahead, with the index
+  // slot it frees.
+  idx_loc_t insert_loc_next;
+
+  always_comb begin
     logic [1:0][Slots-1:0] occ;
-    idx_loc_t report_loc;
     logic [3:0] count0;
     logic [3:0] count1;
     logic sub;
-    logic full;
-    logic records_left;
-    info_t info;
-
-    info = info8_i;
-    key = info_key(info);
-    base = forward_all(view8_i, write_i, walker_set_i, key);
-    base = apply_mod(base, mod9_i, info_key(info9_i) == key);
-
-    occ = occupancy_update(occ8_i, write_i, info);
-    report_loc = (write_i.valid && (rec_key(write_i.rec) == info_key(info9_i))) ? write_i.loc :
-        view9_i.loc;
-    if (mod9_i.live && mod9_i.free) begin
-      if (!report_loc.sub && (report_loc.bucket == info.bucket0)) begin
-        occ[0][report_loc.slot] = 1'b0;
-      end
-      if (report_loc.sub && (report_loc.bucket == info.bucket1)) begin
-        occ[1][report_loc.slot] = 1'b0;
-      end
-    end
+    occ = occupancy_update(occ9_i, idx_part(write_i), info9_i);
     count0 = count_ones(occ[0]);
     count1 = count_ones(occ[1]);
-    full = (&occ[0]) && (&occ[1]);
     sub = count1 < count0;
     insert_loc_next.sub = sub;
-    insert_loc_next.bucket = sub ? info.bucket1 : info.bucket0;
+    insert_loc_next.bucket = sub ? info9_i.bucket1 : info9_i.bucket0;
     insert_loc_next.slot = '0;
     for (int s = Slots - 1; s >= 0; s--) begin
       if (!occ[sub][s]) begin
         insert_loc_next.slot = IdxSlotW'(s);
       end
     end
-
-    records_left = (mod9_i.live && mod9_i.free) ||
-                   (free_count_i > ((write_i.valid && write_i.alloc) ? (PtrW + 1)'(1) : '0));
-
-    reason_next = RSN_ACCEPT;
-    if (info.valid && !info.report) begin
-      case (info.kind)
-        KIND_NEW: begin
-          if (base.hit) reason_next = RSN_DUP_TOKEN;
-          else if (full) reason_next = RSN_INDEX_FULL;
-          else if (!records_left) reason_next = RSN_RECORDS_FULL;
-        end
-        KIND_CANCEL: begin
-          if (!base.hit) reason_next = RSN_UNKNOWN_TOKEN;
-          else if (base.rec.owner != info.port) reason_next = RSN_NOT_OWNER;
-          else if (base.rec.cancel_pending) reason_next = RSN_CANCEL_PENDING;
-        end
-        KIND_REPLACE: begin
-          if (!base.hit) reason_next = RSN_UNKNOWN_TOKEN;
-          else if (base.rec.owner != info.port) reason_next = RSN_NOT_OWNER;
-          else if ((info.side != {7'd0, base.rec.side}) ||
-                   (info.instrument != base.rec.instrument)) begin
-            reason_next = RSN_REPLACE_MISMATCH;
-          end else if (base.rec.replace_pending) reason_next = RSN_REPLACE_PENDING;
-          else if (base.rec.cancel_pending) reason_next = RSN_CANCEL_PENDING;
-          else if (info.held) reason_next = RSN_REPLACE_HELD;
-          else if (info.qty <= base.rec.filled) reason_next = RSN_REPLACE_BELOW_FILLED;
-        end
-        default: reason_next = RSN_ACCEPT;
-      endcase
-    end
   end
 
-  assign reason_o = reason_next;
-
-  // STAGE 9 WRITE FORMATION
+  // STAGE 10 WRITE FORMATION
+  // The commit arrives from a core register, and the write goes from here to
+  // the write registers of every table.
   write_t write_next;
-  logic   stage9_hit;
+  logic   stage10_hit;
+  info_t  info;
 
   always_comb begin
     view_t base;
-    info_t info;
     logic  accept;
 
-    info = info9_i;
-    base = forward_all(view9_i, write_i, walker_set_i, info_key(info));
-    stage9_hit = base.hit;
+    info = info10_i;
+    base = view10_i;
+    stage10_hit = base.hit;
     accept = ord_commit_valid_i && ord_commit_i.accept;
     write_next = '0;
     write_next.ptr = base.ptr;
@@ -160,10 +189,10 @@ module lpw_otab_decide #(
       endcase
     end
 
-    if (info.valid && info.report && mod9_i.live) begin
+    if (info.valid && info.report && mod10_i.live) begin
       write_next.valid = 1'b1;
-      write_next.rec   = apply_mod(base, mod9_i, 1'b1).rec;
-      if (mod9_i.free) begin
+      write_next.rec   = apply_mod(base, mod10_i, 1'b1).rec;
+      if (mod10_i.free) begin
         write_next.idx_we = 1'b1;
         write_next.idx_valid = 1'b0;
         write_next.release_ptr = 1'b1;
@@ -172,36 +201,30 @@ module lpw_otab_decide #(
   end
 
   // REGISTERS
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      write_q <= '0;
-    end else begin
-      write_q <= write_next;
-    end
-  end
-
   always_ff @(posedge clk_i) begin
     reason_q     <= reason_next;
     insert_loc_q <= insert_loc_next;
   end
 
-  assign write_o = write_q;
+  assign write_o = write_next;
 
   // UNUSED INPUTS
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
-  assign unused_inputs = ^{info8_i, info9_i, view8_i, view9_i, mod9_i, write_i};
+  assign unused_inputs = ^{info8_i, info9_i, info10_i, view8_i, view9_i, view10_i, mod9_i,
+                           mod_exact_i, mod10_i, write_i, rst_ni, info};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ASSERTIONS
-  `LPW_ASSERT_IMPL(CommitInOrderSlot_A, ord_commit_valid_i, !info9_i.report)
+  `LPW_ASSERT_IMPL(CommitInOrderSlot_A, ord_commit_valid_i, !info10_i.report)
   `LPW_ASSERT_IMPL(AcceptOnlyWithoutTableReason_A,
-                   ord_commit_valid_i && ord_commit_i.accept && info9_i.valid,
-                   reason_q == RSN_ACCEPT)
+                   ord_commit_valid_i && ord_commit_i.accept && info10_i.valid, $past(reason_q)
+                   == RSN_ACCEPT)
   `LPW_ASSERT_IMPL(AcceptKindMatches_A, ord_commit_valid_i && ord_commit_i.accept,
-                   !info9_i.valid || (ord_commit_i.kind == info9_i.kind))
-  `LPW_ASSERT_IMPL(ReportWriteOnLive_A, info9_i.valid && info9_i.report && mod9_i.live, stage9_hit)
-  `LPW_ASSERT_IMPL(RecordAfterInsert_A, write_q.valid && write_q.alloc, write_q.idx_we)
-  `LPW_ASSERT_KNOWN(WriteKnown_A, write_q.valid)
+                   !info10_i.valid || (ord_commit_i.kind == info10_i.kind))
+  `LPW_ASSERT_IMPL(ReportWriteOnLive_A, info10_i.valid && info10_i.report && mod10_i.live,
+                   stage10_hit)
+  `LPW_ASSERT_IMPL(RecordAfterInsert_A, write_next.valid && write_next.alloc, write_next.idx_we)
+  `LPW_ASSERT_KNOWN(WriteKnown_A, write_next.valid)
 
 endmodule

@@ -7,6 +7,11 @@ package lpw_otab_pkg;
   localparam int unsigned Slots = IdxSlots;
   localparam int unsigned LastStage = 10;  // record, index and walker writes
 
+  // Lookup positions, counted from the index read request (G for an order,
+  // R-2 for a report)
+  localparam int unsigned LookupSelect = 4;  // hit select and record read request
+  localparam int unsigned LookupRecord = 8;  // record usable
+
   // TYPES
   typedef enum logic [2:0] {
     ACT_NONE,
@@ -30,6 +35,7 @@ package lpw_otab_pkg;
     msg_kind_e kind;
     action_e action;
     logic held;  // replace of a key whose report is held
+    logic replayed;  // report to be granted again, changes nothing
     logic [PortW-1:0] port;
     logic [SessionW-1:0] session;
     logic [TokenW-1:0] token;
@@ -41,9 +47,21 @@ package lpw_otab_pkg;
     logic [IdxBucketW-1:0] bucket1;
   } info_t;
 
+  // Index slot, with the record fields a cancel or replace needs before its record
+  typedef struct packed {
+    logic valid;
+    logic [KeyW-1:0] key;
+    logic [RecPtrW-1:0] ptr;
+    logic [PortW-1:0] owner;
+    logic [AccountW-1:0] account;
+    logic [PosSetW-1:0] pos_set;
+    logic [PosWayW-1:0] pos_way;
+  } idx_entry_t;
+
   typedef struct packed {
     logic hit;  // record live or closed
-    logic freed;  // a free of the key was forwarded since the report decided
+    logic selected;  // hit at the hit select
+    logic freed;  // a free of the key was forwarded since the hit select
     logic [RecPtrW-1:0] ptr;
     idx_loc_t loc;
     logic wbit;  // walker bit of the record's cancel pending pair
@@ -63,6 +81,14 @@ package lpw_otab_pkg;
     logic free;  // exact from stage 9 on, a guess before
     logic [QtyW-1:0] filled;
   } mod_t;
+
+  // Index part of a write, kept for the occupancy of later inserts
+  typedef struct packed {
+    logic valid;
+    logic idx_we;
+    logic idx_valid;
+    idx_loc_t loc;
+  } idx_write_t;
 
   typedef struct packed {
     logic valid;
@@ -116,10 +142,10 @@ package lpw_otab_pkg;
   endfunction
 
   // Newest record of a key once the write in flight has landed
-  function automatic view_t forward_write(view_t view, write_t write, logic [KeyW-1:0] key);
+  function automatic view_t forward_match(view_t view, write_t write, logic match);
     view_t result;
     result = view;
-    if (write.valid && (rec_key(write.rec) == key)) begin
+    if (match) begin
       result.hit   = (write.rec.state != REC_FREE);
       result.freed = view.freed || (write.rec.state == REC_FREE);
       result.ptr   = write.ptr;
@@ -141,9 +167,19 @@ package lpw_otab_pkg;
     return result;
   endfunction
 
+  function automatic view_t forward_write(view_t view, write_t write, logic [KeyW-1:0] key);
+    return forward_match(view, write, write.valid && (rec_key(write.rec) == key));
+  endfunction
+
   function automatic view_t forward_all(view_t view, write_t write, walker_set_t set,
                                         logic [KeyW-1:0] key);
     return apply_set(forward_write(view, write, key), set);
+  endfunction
+
+  // The same with the key compare made a cycle ahead
+  function automatic view_t forward_hit(view_t view, write_t write, walker_set_t set,
+                                        logic key_hit);
+    return apply_set(forward_match(view, write, write.valid && key_hit), set);
   endfunction
 
   function automatic view_t apply_mod(view_t view, mod_t mod, logic match);
@@ -177,8 +213,14 @@ package lpw_otab_pkg;
     return result;
   endfunction
 
+  function automatic idx_write_t idx_part(write_t write);
+    return
+    '{valid: write.valid, idx_we: write.idx_we, idx_valid: write.idx_valid, loc: write.loc}
+    ;
+  endfunction
+
   function automatic logic [1:0][Slots-1:0] occupancy_update(logic [1:0][Slots-1:0] occ,
-                                                             write_t write, info_t info);
+                                                             idx_write_t write, info_t info);
     logic [1:0][Slots-1:0] result;
     result = occ;
     if (write.valid && write.idx_we) begin

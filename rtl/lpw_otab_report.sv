@@ -4,17 +4,22 @@
 module lpw_otab_report (
     input logic clk_i,
     input logic rst_ni,
-    input lpw_otab_pkg::info_t [lpw_otab_pkg::LastStage:2] info_i,
-    input lpw_otab_pkg::view_t view5_i,  // record of stage 5 as read
-    input lpw_otab_pkg::view_t view5_next_i,  // the same with this cycle's write
-    input lpw_otab_pkg::view_t view6_i,
-    input lpw_otab_pkg::view_t view8_next_i,
+    input lpw_otab_pkg::info_t info6_i,  // report with its record usable (R+6)
+    input lpw_otab_pkg::view_t view6_i,  // its record with the write of this cycle
+    input lpw_otab_pkg::info_t info7_i,
+    input lpw_otab_pkg::view_t view7_i,
+    input lpw_otab_pkg::info_t info8_i,
+    input lpw_otab_pkg::info_t info9_i,
+    input lpw_otab_pkg::view_t view9_next_i,  // stage 9 record with the write of this cycle
+    input lpw_otab_pkg::info_t info10_i,
+    input lpw_otab_pkg::info_t lookup7_i,  // order of the report's own slot, in its lookup
     input logic walker_re_i,
     input logic [lpw_pkg::RecPtrW-1:0] walker_raddr_i,
     input lpw_pkg::walker_set_t walker_set_i,
     input logic ord_commit_valid_i,
     input lpw_pkg::otab_commit_t ord_commit_i,
-    output lpw_otab_pkg::mod_t [lpw_otab_pkg::LastStage:7] mod_o,
+    output lpw_otab_pkg::mod_t [lpw_otab_pkg::LastStage:8] mod_o,
+    output lpw_otab_pkg::mod_t mod_exact_o,  // stage 9, with the verdict of its slot's order
     output logic rpt_effect_valid_o,
     output lpw_pkg::rpt_effect_t rpt_effect_o,
     output lpw_pkg::rpt_amount_t rpt_amount_o
@@ -23,12 +28,14 @@ module lpw_otab_report (
   import lpw_pkg::*;
   import lpw_otab_pkg::*;
 
-  mod_t        [LastStage:7] mod_q;
-  mod_t                      mod_next;  // stage 6 decision
-  mod_t                      mod_seen;  // stage 6 free guess after the walker reads and sets
+  mod_t        [LastStage:8] mod_q;
+  mod_t                      mod_next;  // stage 7 decision
+  mod_t                      mod_seen;  // stage 7 free guess after the walker reads and sets
   calc_t                     calc_q;
   rpt_effect_t               effect_q;
+  rpt_effect_t               effect2_q;
   logic                      effect_valid_q;
+  logic                      effect_valid2_q;
   rpt_amount_t               amount_q;
 
   // Low halves of the reservation differences for the report decision
@@ -36,20 +43,20 @@ module lpw_otab_report (
   always_comb begin
     logic [32:0] ack;
     logic [32:0] reject;
-    ack = {1'b0, view5_i.rec.notional_res[31:0]} - {1'b0, view5_i.rec.new_notional_res[31:0]};
-    reject = {1'b0, view5_i.rec.new_notional_res[31:0]} - {1'b0, view5_i.rec.notional_res[31:0]};
+    ack = {1'b0, view6_i.rec.notional_res[31:0]} - {1'b0, view6_i.rec.new_notional_res[31:0]};
+    reject = {1'b0, view6_i.rec.new_notional_res[31:0]} - {1'b0, view6_i.rec.notional_res[31:0]};
     credit_low_next.ack_low = ack[31:0];
     credit_low_next.ack_borrow = ack[32];
     credit_low_next.reject_low = reject[31:0];
     credit_low_next.reject_borrow = reject[32];
   end
 
-  // STAGE 5 REPORT DECISION, FIRST CYCLE
-  // Orders granted in the three slots before a report are left out of its
-  // decision. A replace among them holds the report upstream, and a new order
-  // there is not yet visible to it. The order write landing now is from the
-  // slot before those three, and it is left out too, so the decision sees the
-  // same ops as when the record came a cycle earlier.
+  // STAGE 6 REPORT DECISION, FIRST CYCLE
+  // Every op serialized ahead of the report has written, or is the write of
+  // this cycle, except the report of R-2, whose decided effect is applied
+  // here, and the orders of R-3 and R-1. A replace among those holds or
+  // replays the report, a new order there is not visible to it, and the
+  // cancel pending bit of a cancel there is taken up to the free in stage 9.
   view_t       report_base;
   calc_t       calc_next;
   logic        cancel_guess;
@@ -63,25 +70,24 @@ module lpw_otab_report (
     logic use_new;
     logic [QtyW:0] diff_max;
 
-    key = info_key(info_i[5]);
-    report_base = view5_i;
-    report_base = apply_mod(report_base, mod_q[9], info_key(info_i[9]) == key);
-    report_base = apply_mod(report_base, mod_q[7], info_key(info_i[7]) == key);
+    key = info_key(info6_i);
+    report_base = apply_mod(view6_i, mod_q[8], info_key(info8_i) == key);
 
     diff_old = {1'b0, report_base.rec.qty} - {1'b0, report_base.rec.filled};
     diff_new = {1'b0, report_base.rec.new_qty} - {1'b0, report_base.rec.filled};
     use_new = report_base.rec.replace_pending && (report_base.rec.new_qty > report_base.rec.qty);
     diff_max = use_new ? diff_new : diff_old;
 
-    calc_next.live = info_i[5].valid && info_i[5].report && report_base.hit;
+    calc_next.live = info6_i.valid && info6_i.report && report_base.hit &&
+                     report_base.selected && !report_base.freed;
     calc_next.closed = (report_base.rec.state == REC_ENDING);
     calc_next.pending = report_base.rec.replace_pending;
-    calc_next.fill_qty = info_i[5].qty;
+    calc_next.fill_qty = info6_i.qty;
     calc_next.filled = report_base.rec.filled;
     calc_next.leaves = diff_max[QtyW] ? '0 : diff_max[QtyW-1:0];
     calc_next.leaves_max = diff_max[QtyW] ? report_base.rec.filled :
                            (use_new ? report_base.rec.new_qty : report_base.rec.qty);
-    calc_next.fill_sum = {1'b0, report_base.rec.filled} + {1'b0, info_i[5].qty};
+    calc_next.fill_sum = {1'b0, report_base.rec.filled} + {1'b0, info6_i.qty};
     calc_next.leaves_new = diff_new[QtyW] ? '0 : diff_new[QtyW-1:0];
     calc_next.leaves_old = diff_old[QtyW] ? '0 : diff_old[QtyW-1:0];
     calc_next.ends_new = diff_new[QtyW] || (diff_new == '0);
@@ -93,27 +99,24 @@ module lpw_otab_report (
 
   // Whether the record is freed depends on the cancel pending bit, which
   // cancels still in flight can set, so the free decided from this guess
-  // assumes they are accepted and serves only the early order views. Stage 8
+  // assumes they are accepted and serves only the ops right behind. Stage 9
   // decides it exactly.
   always_comb begin
     logic [KeyW-1:0] key;
-    logic cancel_ahead;  // order granted R-3
-    logic cancel_next;  // order granted R-1
+    logic cancel_ahead;  // order of R-3
+    logic cancel_next;  // order of R-1
 
-    key = info_key(info_i[5]);
-    cancel_ahead = info_i[8].valid && !info_i[8].report && (info_i[8].kind == KIND_CANCEL) &&
-                   (info_key(info_i[8]) == key);
-    cancel_next = info_i[6].valid && !info_i[6].report && (info_i[6].kind == KIND_CANCEL) &&
-                  (info_key(info_i[6]) == key);
+    key = info_key(info6_i);
+    cancel_ahead = info9_i.valid && !info9_i.report && (info9_i.kind == KIND_CANCEL) &&
+        (info_key(info9_i) == key);
+    cancel_next = lookup7_i.valid && !lookup7_i.report && (lookup7_i.kind == KIND_CANCEL) &&
+                  (info_key(lookup7_i) == key);
 
-    cancel_guess = view5_next_i.rec.cancel_pending;
-    if (mod_q[9].live && mod_q[9].clear_cancel && (info_key(info_i[9]) == key)) begin
-      cancel_guess = 1'b0;
-    end
+    cancel_guess = view6_i.rec.cancel_pending;
     if (cancel_ahead) begin
       cancel_guess = 1'b1;
     end
-    if (mod_q[7].live && mod_q[7].clear_cancel && (info_key(info_i[7]) == key)) begin
+    if (mod_q[8].live && mod_q[8].clear_cancel && (info_key(info8_i) == key)) begin
       cancel_guess = 1'b0;
     end
     if (cancel_next) begin
@@ -125,7 +128,7 @@ module lpw_otab_report (
   // anything, which is known before its amounts.
   always_comb begin
     logic unexpected;
-    case (info_i[5].action)
+    case (info6_i.action)
       ACT_FILL, ACT_END, ACT_CANCEL_ACK: unexpected = 1'b0;
       ACT_SETTLE_NEW, ACT_SETTLE_OLD: unexpected = !calc_next.pending;
       ACT_CLEAR_CANCEL: unexpected = !cancel_guess;
@@ -143,9 +146,9 @@ module lpw_otab_report (
     end
   end
 
-  // STAGE 6 REPORT DECISION, SECOND CYCLE
+  // STAGE 7 REPORT DECISION, SECOND CYCLE
   // High halves of the reservation differences. A pending replace means no
-  // settle came in between, so the raw terms of stage 5 hold.
+  // settle came in between, so the raw terms of stage 6 hold.
   rpt_amount_t             amount_next;
   logic        [WordW-2:0] credit_res;
   logic        [WordW-2:0] credit_ack;
@@ -182,7 +185,7 @@ module lpw_otab_report (
     mod_next.filled = calc_q.filled;
     amount_next = '0;
 
-    case (info_i[6].action)
+    case (info7_i.action)
       ACT_FILL: begin
         mod_next.filled = overfill ? calc_q.leaves_max : calc_q.fill_sum[QtyW-1:0];
         mod_next.overfill = overfill;
@@ -192,7 +195,7 @@ module lpw_otab_report (
       end
       ACT_END, ACT_CANCEL_ACK: begin
         mod_next.closes = 1'b1;
-        mod_next.clear_cancel = (info_i[6].action == ACT_CANCEL_ACK);
+        mod_next.clear_cancel = (info7_i.action == ACT_CANCEL_ACK);
         amount_next.own_dec = calc_q.leaves;
         amount_next.credit_dec = credit_res;
       end
@@ -242,10 +245,10 @@ module lpw_otab_report (
     end
   end
 
-  // STAGE 8 REPORT FREE
+  // STAGE 9 REPORT FREE
   // The order of the report's own slot has its verdict now, so the cancel
-  // pending bit is exact. The free reaches the order of the next slot at its
-  // stage 8 through mod_q[9].
+  // pending bit is exact. The order of the next slot takes the free in its
+  // stage 8, in this cycle.
   mod_t mod_exact;
 
   always_comb begin
@@ -255,60 +258,64 @@ module lpw_otab_report (
     logic replace_after;
     logic closed_after;
 
-    // view8_next_i is the stage 8 view with the write of this cycle landed
-    present = info_i[8].valid && info_i[8].report && mod_q[8].live && view8_next_i.hit &&
-              !view8_next_i.freed;
-    cancel_in = info_i[9].valid && !info_i[9].report && (info_i[9].kind == KIND_CANCEL) &&
-                (info_key(info_i[9]) == info_key(info_i[8])) && ord_commit_valid_i &&
-        ord_commit_i.accept;
-    cancel_before = view8_next_i.rec.cancel_pending || cancel_in;
-    replace_after = view8_next_i.rec.replace_pending && !mod_q[8].settle_new &&
-                    !mod_q[8].settle_old;
-    closed_after = (view8_next_i.rec.state == REC_ENDING) || mod_q[8].closes;
+    present = info9_i.valid && info9_i.report && mod_q[9].live && view9_next_i.hit &&
+              !view9_next_i.freed;
+    cancel_in = info10_i.valid && !info10_i.report && (info10_i.kind == KIND_CANCEL) &&
+        (info_key(info10_i) == info_key(info9_i)) && ord_commit_valid_i && ord_commit_i.accept;
+    cancel_before = view9_next_i.rec.cancel_pending || cancel_in;
+    replace_after = view9_next_i.rec.replace_pending && !mod_q[9].settle_new &&
+                    !mod_q[9].settle_old;
+    closed_after = (view9_next_i.rec.state == REC_ENDING) || mod_q[9].closes;
 
-    mod_exact = mod_q[8];
-    mod_exact.free = closed_after && !replace_after && !(cancel_before && !mod_q[8].clear_cancel);
-    mod_exact.unexpected_cancel = (info_i[8].action == ACT_CLEAR_CANCEL) && !cancel_before;
+    mod_exact = mod_q[9];
+    mod_exact.free = closed_after && !replace_after && !(cancel_before && !mod_q[9].clear_cancel);
+    mod_exact.unexpected_cancel = (info9_i.action == ACT_CLEAR_CANCEL) && !cancel_before;
     if (!present) begin
       mod_exact = '0;
     end
   end
 
-  // STAGE 6 FREE GUESS AND WALKER SETS
+  assign mod_exact_o = mod_exact;
+
+  // STAGE 7 FREE GUESS AND WALKER SETS
   // The walker leaves alone only the keys in stages 8 and 9, so its set can
-  // land on the record of a report in stages 6 to 8, after the report guessed
-  // a free without it. A set lands two cycles after its walker-view read, so in
-  // stage 6 every set that can still reach the record is landing or has been
-  // read. The guess is dropped there when one of them names the record.
+  // land on the record of a report in stages 7 and 8, after the report
+  // guessed a free without it. A set lands two cycles after its walker-view
+  // read, so in stage 7 every set that can still reach the record is landing
+  // or has been read. The guess is dropped there when one of them names the
+  // record.
   logic               walker_read_q;
   logic [RecPtrW-1:0] walker_raddr_q;
 
   always_comb begin
     logic [RecPtrW-1:0] ptr;
     logic named;
-    ptr = view6_i.ptr;
+    ptr = view7_i.ptr;
     named = (walker_set_i.valid && (walker_set_i.ptr == ptr)) ||
             (walker_read_q && (walker_raddr_q == ptr)) ||
             (walker_re_i && (walker_raddr_i == ptr));
     mod_seen = mod_next;
-    if (named && view6_i.hit && !mod_next.clear_cancel) begin
+    if (named && view7_i.hit && !mod_next.clear_cancel) begin
       mod_seen.free = 1'b0;
     end
   end
 
   // REGISTERS
+  // The effect is ready a cycle before the amounts and waits for them, so
+  // both reach the core from registers in R+8.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      mod_q          <= '0;
-      walker_read_q  <= 1'b0;
-      effect_valid_q <= 1'b0;
+      mod_q           <= '0;
+      walker_read_q   <= 1'b0;
+      effect_valid_q  <= 1'b0;
+      effect_valid2_q <= 1'b0;
     end else begin
-      mod_q[7]       <= mod_seen;
-      mod_q[8]       <= mod_q[7];
-      mod_q[9]       <= mod_exact;
-      mod_q[10]      <= mod_q[9];
-      walker_read_q  <= walker_re_i;
-      effect_valid_q <= info_i[5].valid && info_i[5].report;
+      mod_q[8]        <= mod_seen;
+      mod_q[9]        <= mod_q[8];
+      mod_q[10]       <= mod_exact;
+      walker_read_q   <= walker_re_i;
+      effect_valid_q  <= info6_i.report && (info6_i.valid || info6_i.replayed);
+      effect_valid2_q <= effect_valid_q;
     end
   end
 
@@ -316,25 +323,26 @@ module lpw_otab_report (
     calc_q         <= calc_next;
     cancel_guess_q <= cancel_guess;
     effect_q       <= effect_next;
+    effect2_q      <= effect_q;
     amount_q       <= amount_next;
     walker_raddr_q <= walker_raddr_i;
   end
 
   assign mod_o              = mod_q;
-  assign rpt_effect_valid_o = effect_valid_q;
-  assign rpt_effect_o       = effect_q;
+  assign rpt_effect_valid_o = effect_valid2_q;
+  assign rpt_effect_o       = effect2_q;
   assign rpt_amount_o       = amount_q;
 
   // UNUSED INPUTS
   // The decision reads a few fields of each stage
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
-  assign unused_inputs = ^{info_i, view5_next_i, view6_i, view8_next_i, walker_set_i.word,
-                           ord_commit_i};
+  assign unused_inputs = ^{info6_i, info7_i, info8_i, info9_i, info10_i, lookup7_i, view6_i,
+                           view7_i, view9_next_i, walker_set_i.word, ord_commit_i, report_base};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ASSERTIONS
-  `LPW_ASSERT_IMPL(GuessedFreeIsFree_A, mod_q[8].free && mod_exact.live, mod_exact.free)
+  `LPW_ASSERT_IMPL(GuessedFreeIsFree_A, mod_q[9].free && mod_exact.live, mod_exact.free)
   `LPW_ASSERT_KNOWN(EffectValidKnown_A, effect_valid_q)
 
 endmodule

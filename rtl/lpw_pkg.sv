@@ -402,14 +402,14 @@ package lpw_pkg;
     logic [TokenW-1:0] token;
   } release_req_t;
 
-  // Order table view of an order op, in G+6, with every older op's record update forwarded
+  // Order table view of an order op, in G+8, with every older op's record update forwarded
   typedef struct packed {
     logic hit;  // (session, token) is live
     logic [RecPtrW-1:0] rec_ptr;
     order_record_t rec;
   } otab_view_t;
 
-  // Core to order table, in G+9
+  // Core to order table, in G+10
   typedef struct packed {
     logic accept;
     msg_kind_e kind;
@@ -419,7 +419,7 @@ package lpw_pkg;
     logic [WordW-2:0] notional_res;  // new: N of the order, replace: N of the new terms
   } otab_commit_t;
 
-  // Record of a report or release, from the order table in R+6, for the state read
+  // Record of a report or release, from the order table in R+8
   typedef struct packed {
     logic live;  // the record is open
     logic unexpected;  // the record state does not expect this report
@@ -429,7 +429,7 @@ package lpw_pkg;
     logic side;  // 0 buy (own word long), 1 sell (own word short)
   } rpt_effect_t;
 
-  // Exposure change of the same report, one cycle later in R+7
+  // Exposure change of the same report, also in R+8
   typedef struct packed {
     logic ends;  // the order closes (position live count drops)
     logic overfill;

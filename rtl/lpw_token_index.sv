@@ -4,7 +4,6 @@
 module lpw_token_index #(
     parameter int unsigned IdxBuckets = lpw_pkg::IdxBuckets,
     localparam int unsigned BucketW = $clog2(IdxBuckets),
-    localparam int unsigned PtrW = lpw_pkg::RecPtrW,
     localparam int unsigned Slots = lpw_pkg::IdxSlots,
     localparam int unsigned SlotW = $clog2(Slots),
     localparam int unsigned KeyW = lpw_pkg::SessionW + lpw_pkg::TokenW
@@ -13,89 +12,84 @@ module lpw_token_index #(
     input logic rst_ni,
     input logic init_i,
     input logic [11:0] init_addr_i,
-    // lookup, data one cycle later
+    // lookup, compared in the data cycle and registered
     input logic re_i,
-    input logic [BucketW-1:0] bucket0_i,
-    input logic [BucketW-1:0] bucket1_i,
+    input logic [1:0][BucketW-1:0] bucket_i,
+    input logic [KeyW-1:0] key_i,  // key of the lookup, in the data cycle
     output logic [1:0][Slots-1:0] valid_o,
     output logic [1:0][Slots-1:0] match_o,
-    output logic [1:0][Slots-1:0][PtrW-1:0] ptr_o,
-    output logic [1:0][Slots-1:0][lpw_pkg::AccountW-1:0] account_o,
-    input logic [KeyW-1:0] key_q_i,  // key of the lookup, in the data cycle
+    output lpw_otab_pkg::idx_entry_t [1:0][Slots-1:0] entry_o,
     // insert or delete of one slot
     input logic we_i,
     input logic wtable_i,
     input logic [BucketW-1:0] wbucket_i,
     input logic [SlotW-1:0] wslot_i,
-    input logic wvalid_i,
-    input logic [KeyW-1:0] wkey_i,
-    input logic [PtrW-1:0] wptr_i,
-    input logic [lpw_pkg::AccountW-1:0] waccount_i
+    input lpw_otab_pkg::idx_entry_t wentry_i
 );
 
-  // The account is kept beside the pointer because the core needs it before
-  // the record read returns.
-  typedef struct packed {
-    logic valid;
-    logic [KeyW-1:0] key;
-    logic [PtrW-1:0] ptr;
-    logic [lpw_pkg::AccountW-1:0] account;
-  } entry_t;
+  import lpw_otab_pkg::*;
 
-  localparam int unsigned EntryW = $bits(entry_t);
-
-  entry_t init_entry;
-  assign init_entry = '0;
+  localparam int unsigned EntryW = $bits(idx_entry_t);
+  localparam int unsigned Latency = lpw_pkg::ram_read_latency(1);
 
   for (genvar t = 0; t < 2; t++) begin : g_table
-    logic [BucketW-1:0] raddr;
-    assign raddr = (t == 0) ? bucket0_i : bucket1_i;
-
     for (genvar s = 0; s < Slots; s++) begin : g_slot
       logic slot_we;
       logic [BucketW-1:0] slot_waddr;
-      entry_t slot_wdata;
-      entry_t slot_rdata;
+      idx_entry_t slot_wdata;
+      idx_entry_t slot_rdata;
+      logic slot_rvalid;
 
       // Sweep writes win because no op runs during the sweep
       always_comb begin
         slot_we    = 1'b0;
         slot_waddr = wbucket_i;
-        slot_wdata = '{valid: wvalid_i, key: wkey_i, ptr: wptr_i, account: waccount_i};
+        slot_wdata = wentry_i;
         if (init_i) begin
           slot_we    = (32'(init_addr_i) < IdxBuckets);
           slot_waddr = init_addr_i[BucketW-1:0];
-          slot_wdata = init_entry;
+          slot_wdata = '0;
         end else if (we_i && (wtable_i == 1'(t)) && (wslot_i == SlotW'(s))) begin
           slot_we = 1'b1;
         end
       end
 
       lpw_ram_1r1w #(
-          .Depth(IdxBuckets),
-          .Width(EntryW)
+          .Depth      (IdxBuckets),
+          .Width      (EntryW),
+          .Pipelined  (1'b1),
+          .MacroGroups(1)
       ) u_slot (
-          .clk_i  (clk_i),
-          .rst_ni (rst_ni),
-          .re_i   (re_i),
-          .raddr_i(raddr),
-          .rdata_o(slot_rdata),
-          .we_i   (slot_we),
-          .waddr_i(slot_waddr),
-          .wdata_i(slot_wdata)
+          .clk_i   (clk_i),
+          .rst_ni  (rst_ni),
+          .re_i    (re_i),
+          .raddr_i (bucket_i[t]),
+          .rdata_o (slot_rdata),
+          .rvalid_o(slot_rvalid),
+          .we_i    (slot_we),
+          .waddr_i (slot_waddr),
+          .wdata_i (slot_wdata)
       );
 
-      assign valid_o[t][s] = slot_rdata.valid;
-      assign match_o[t][s] = slot_rdata.valid && (slot_rdata.key == key_q_i);
-      assign ptr_o[t][s] = slot_rdata.ptr;
-      assign account_o[t][s] = slot_rdata.account;
+      // KEY COMPARE
+      // Placed beside the slot RAM, so only the registered match and entry
+      // travel to the hit select.
+      always_ff @(posedge clk_i) begin
+        if (slot_rvalid) begin
+          valid_o[t][s] <= slot_rdata.valid;
+          match_o[t][s] <= slot_rdata.valid && (slot_rdata.key == key_i);
+          entry_o[t][s] <= slot_rdata;
+        end
+      end
     end
   end
 
   // ASSERTIONS
   `LPW_ASSERT_STATIC(BucketsPowerOfTwo_A, IdxBuckets == (1 << BucketW))
   `LPW_ASSERT_STATIC(SweepCoversBuckets_A, IdxBuckets <= 4096)
+  `LPW_ASSERT_STATIC(SingleGroupLatency_A, Latency == 3)
   `LPW_ASSERT_IMPL(NoWriteDuringSweep_A, init_i, !we_i)
+  `LPW_ASSERT_IMPL(NoLookupDuringSweep_A, init_i, !re_i)
   `LPW_ASSERT_KNOWN(WriteKnown_A, we_i)
 
 endmodule

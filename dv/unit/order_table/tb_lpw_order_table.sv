@@ -46,6 +46,13 @@ module tb_lpw_order_table #(
     longint unsigned credit_dec;
   } model_effect_t;
 
+  // Report state address at R+4
+  typedef struct packed {
+    logic [AccountW-1:0] account;
+    logic [PosSetW-1:0] pos_set;
+    logic [PosWayW-1:0] pos_way;
+  } state_t;
+
   typedef struct packed {
     logic [7:0][63:0] beats;
     logic [3:0] length;
@@ -62,12 +69,18 @@ module tb_lpw_order_table #(
   always #1 clk = ~clk;
 
   // DUT SIGNALS
+  logic pre_valid;
+  op_pre_t pre;
   logic op_valid;
-  logic cfg_ok;
   op_t op;
   logic replace_held;
+  logic rpt_lookup_valid;
+  logic [1:0][IdxBucketW-1:0] rpt_lookup_bucket;
   logic rpt_valid;
   op_t rpt;
+  logic rpt_replay;
+  logic state_valid;
+  state_t state;
   logic [Ports-1:0] rpt_tvalid;
   logic [Ports-1:0] rpt_tready;
   logic [Ports-1:0][63:0] rpt_tdata;
@@ -113,8 +126,11 @@ module tb_lpw_order_table #(
     .release_valid_i(release_valid),
     .release_i      (release_req),
     .release_ready_o(release_ready),
+    .rpt_lookup_valid_o(rpt_lookup_valid),
+    .rpt_lookup_bucket_o(rpt_lookup_bucket),
     .rpt_valid_o    (rpt_valid),
     .rpt_o          (rpt),
+    .rpt_replay_o   (rpt_replay),
     .replace_held_o (replace_held),
     .events_o       (exec_events)
   );
@@ -128,12 +144,16 @@ module tb_lpw_order_table #(
     .init_i             (init),
     .init_addr_i        (init_addr),
     .phase_i            (phase),
+    .pre_valid_i        (pre_valid),
+    .pre_i              (pre),
     .op_valid_i         (op_valid),
     .op_i               (op),
     .replace_held_i     (replace_held),
+    .rpt_lookup_valid_i (rpt_lookup_valid),
+    .rpt_lookup_bucket_i(rpt_lookup_bucket),
     .rpt_valid_i        (rpt_valid),
     .rpt_i              (rpt),
-    .ord_cfg_ok_i       (cfg_ok),
+    .rpt_replay_i       (rpt_replay),
     .ord_hit_o          (ord_hit),
     .ord_account_o      (ord_account),
     .ord_pos_set_o      (ord_pos_set),
@@ -142,6 +162,10 @@ module tb_lpw_order_table #(
     .ord_struct_reason_o(ord_reason),
     .ord_commit_valid_i (commit_valid),
     .ord_commit_i       (commit),
+    .rpt_state_valid_o  (state_valid),
+    .rpt_state_account_o(state.account),
+    .rpt_state_pos_set_o(state.pos_set),
+    .rpt_state_pos_way_o(state.pos_way),
     .rpt_effect_valid_o (effect_valid),
     .rpt_effect_o       (effect),
     .rpt_amount_o       (amount),
@@ -199,9 +223,13 @@ module tb_lpw_order_table #(
     return ~crc;
   endfunction
 
-  function automatic int bucket_of(key_t key, int sub);
+  function automatic int bucket_raw(key_t key, int sub);
     logic [31:0] h = crc32c({24'd0, 5'd0, key[34:32], key[31:0]}, 5);
-    return sub == 0 ? int'(h[11:0]) % IdxBuckets : int'(h[27:16]) % IdxBuckets;
+    return sub == 0 ? int'(h[11:0]) : int'(h[27:16]);
+  endfunction
+
+  function automatic int bucket_of(key_t key, int sub);
+    return bucket_raw(key, sub) % IdxBuckets;
   endfunction
 
   // MODEL STATE
@@ -324,7 +352,7 @@ module tb_lpw_order_table #(
     endcase
   endfunction
 
-  // Reports do not see new orders of their own slot and the two before it
+  // Reports do not see new orders of their own slot and the three before it
   function automatic model_effect_t model_report(op_t o, int slot, output bit clear_cancel);
     key_t key = {o.hdr.session[2:0], o.hdr.token};
     model_effect_t e = '{default: 0};
@@ -341,7 +369,7 @@ module tb_lpw_order_table #(
         default: action = o.rejected_type == 1 ? 2 : o.rejected_type == 2 ? 4 : 5;
       endcase
     end
-    if (!visible(key) || model[key].ins_slot >= slot - 2) begin
+    if (!visible(key) || model[key].ins_slot >= slot - 3) begin
       exp_events[EVT_UNKNOWN_TOKEN]++;
       cover_unknown++;
       return e;
@@ -402,6 +430,7 @@ module tb_lpw_order_table #(
     if (model[key].closed && !model[key].replace_pending && !model[key].cancel_pending) begin
       if (r.closed) cover_late_free++;
       model_free(key);
+      slot_rpt_freed[slot%Ring] = 1;
     end
     return e;
   endfunction
@@ -416,6 +445,13 @@ module tb_lpw_order_table #(
   rpt_effect_t slot_effect[Ring];
   rpt_amount_t slot_amount[Ring];
   otab_view_t slot_view[Ring];
+  bit slot_replayed[Ring];
+  bit slot_rpt_freed[Ring];
+  bit slot_state_valid[Ring];
+  state_t slot_state[Ring];
+  bit grant_pending;  // report op seen, replay decided in the next cycle
+  int grant_slot;
+  int cover_replay;
   int fill_slot[key_t];  // last slot in which a fill of the key was applied
 
   // WALKER STAND-IN STATE
@@ -609,6 +645,14 @@ module tb_lpw_order_table #(
       release_rate = 0;
       accept_rate  = 100;
     end
+    if (mode == "murphi") begin
+      if (!$value$plusargs("case=%s", murphi_case)) murphi_case = "";
+      case_token = 32'h80;
+      slots_to_run = 120;
+      report_rate  = 0;
+      release_rate = 0;
+      accept_rate  = 100;
+    end
     max_cycles = 40 * slots_to_run + 8 * NumRecords + 200000;
   end
 
@@ -632,7 +676,11 @@ module tb_lpw_order_table #(
       slot_order[i] = 0;
       slot_report[i] = 0;
       slot_effect_valid[i] = 0;
+      slot_replayed[i] = 0;
+      slot_rpt_freed[i] = 0;
+      slot_state_valid[i] = 0;
     end
+    grant_pending = 0;
     for (int p = 0; p < Ports; p++) begin
       port_queue[p].delete();
       expect_queue[p].delete();
@@ -691,6 +739,7 @@ module tb_lpw_order_table #(
         rst_n <= 1'b0;
         reset_hold = 4;
         op_valid <= 1'b0;
+        pre_valid <= 1'b0;
         walker_set <= '0;
         walker_read <= 1'b0;
         commit_valid <= 1'b0;
@@ -703,7 +752,8 @@ module tb_lpw_order_table #(
 
   initial begin
     op_valid = 0;
-    cfg_ok = 0;
+    pre_valid = 0;
+    pre = '0;
     op = '0;
     commit_valid = 0;
     commit = '0;
@@ -726,6 +776,8 @@ module tb_lpw_order_table #(
   end
 
   // ONE CYCLE OF TRAFFIC AND CHECKS
+  // Slot k has its order lookup in G = 2k and its report serialized in
+  // R = 2k + 1, with the report lookup two cycles ahead of R.
   task automatic step();
     int k;
 
@@ -733,38 +785,63 @@ module tb_lpw_order_table #(
     for (int i = 0; i < NumEvents; i++)
       dut_events[i] += int'(table_events[i]) + int'(exec_events[i]);
 
-    // report op granted in t - 1, seen in t
-    if (rpt_valid) begin
-      k = (t - 2) / 2;
-      if (t % 2 != 0) fail("report op in an odd cycle");
-      slot_report[k%Ring] = 1;
-      slot_rpt[k%Ring] = rpt;
-      if (t >= 200 && t < 200 + int'(slots_to_run)) report_grants++;
-      check_grant(k, rpt);
-    end else if (t >= 2 && t % 2 == 0) begin
-      slot_report[((t-2)/2)%Ring] = 0;
-    end
-
     // replace_held for the order op of this cycle
     if (op_valid) slot_held[((t-1)/2)%Ring] = replace_held;
 
-    // report effect, R + 6
-    if (t >= 7 && t % 2 == 1) begin
-      k = (t - 7) / 2;
+    // replay of the report granted two cycles ago, by the order of its own slot
+    if (grant_pending) begin
+      op_t r = slot_rpt[grant_slot%Ring];
+      op_t o = slot_op[grant_slot%Ring];
+      bit replay = slot_order[grant_slot%Ring] && o.kind == KIND_REPLACE &&
+                   o.framing_reason == RSN_ACCEPT && !slot_held[grant_slot%Ring] &&
+                   op_key(o) == op_key(r);
+      grant_pending = 0;
+      if (rpt_replay != replay)
+        fail($sformatf("slot %0d report replay %0d, model %0d", grant_slot, rpt_replay, replay));
+      slot_replayed[grant_slot%Ring] = replay;
+      if (replay) cover_replay++;
+      else check_grant(grant_slot, r);
+    end else if (rpt_replay) begin
+      fail("replay without a report in its lookup");
+    end
+
+    // report op, granted at the report arbiter in t - 1 and serialized in t + 1
+    if (rpt_valid) begin
+      k = t / 2;
+      if (t % 2 != 0) fail("report op in an odd cycle");
+      slot_report[k%Ring] = 1;
+      slot_rpt[k%Ring] = rpt;
+      slot_rpt_freed[k%Ring] = 0;
+      if (t >= 200 && t < 200 + int'(slots_to_run)) report_grants++;
+      grant_pending = 1;
+      grant_slot = k;
+    end else if (t % 2 == 0) begin
+      slot_report[(t/2)%Ring] = 0;
+      slot_rpt_freed[(t/2)%Ring] = 0;
+    end
+
+    // report state address, R + 4
+    if (t >= 5 && t % 2 == 1) begin
+      k = (t - 5) / 2;
+      slot_state_valid[k%Ring] = state_valid;
+      slot_state[k%Ring] = state;
+    end else if (state_valid) begin
+      fail("report state in an even cycle");
+    end
+
+    // report effect and amounts, R + 8
+    if (t >= 9 && t % 2 == 1) begin
+      k = (t - 9) / 2;
       slot_effect_valid[k%Ring] = effect_valid;
       slot_effect[k%Ring] = effect;
+      slot_amount[k%Ring] = amount;
       if (effect_valid != slot_report[k%Ring]) fail("effect valid does not follow the report");
     end
 
-    // report amounts, R + 7
-    if (t >= 8 && t % 2 == 0) begin
-      slot_amount[((t-8)/2)%Ring] = amount;
-    end
-
-    // order decision at G + 8, then the commit, then the report of the same slot
-    if (t >= 8 && t % 2 == 0) begin
-      k = (t - 8) / 2;
-      if (walker_land == t) begin
+    // order reason at G + 9, then the commit, then the report of the same slot
+    if (t >= 9 && t % 2 == 1) begin
+      k = (t - 9) / 2;
+      if (walker_land == t - 1) begin
         model[walker_key].cancel_pending = 1;
         walker_land = -1;
       end
@@ -774,31 +851,43 @@ module tb_lpw_order_table #(
       commit_valid <= 1'b0;
     end
 
-    // view of the order at G + 6; order k-1 and report k-1 are applied by now
-    if (t >= 6 && t % 2 == 0) check_view((t - 6) / 2);
+    // view of the order at G + 8; order k-1 and report k-1 are applied by now
+    if (t >= 8 && t % 2 == 0) check_view((t - 8) / 2);
 
-    // session check of the order in stage 4, valid in t + 1
-    cfg_ok <= 1'b0;
-    if (t >= 3 && t % 2 == 1) cfg_ok <= slot_order[((t-3)/2)%Ring] && slot_cfg_ok[((t-3)/2)%Ring];
-
-    // next order op, valid in t + 1
+    // order op of the lookup started in this cycle, valid in t + 1
     op_valid <= 1'b0;
-    if (t % 2 == 0) begin
-      k = t / 2;
+    if (t % 2 == 0 && slot_order[(t/2)%Ring]) begin
+      op <= slot_op[(t/2)%Ring];
+      op_valid <= 1'b1;
+      if (t >= 200 && t < 200 + int'(slots_to_run)) order_ops++;
+    end
+
+    // next order lookup, valid in t + 1
+    pre_valid <= 1'b0;
+    case_lookup = rpt_lookup_valid && !u_exec.lookup_next.release_op &&
+                  u_exec.lookup_next.token == case_token;
+    if (case_lookup) begin
+      if (case_grant < 0) case_grant = t;
+      else if (case_regrant < 0) case_regrant = t;
+    end
+    if (t % 2 == 1) begin
+      k = (t + 1) / 2;
       slot_order[k%Ring] = 0;
       if (k < int'(slots_to_run)) begin
         op_t o;
         bit  issue;
         issue = next_order(k, o);
         if (issue) begin
+          key_t key = op_key(o);
           slot_order[k%Ring] = 1;
           slot_op[k%Ring] = o;
           slot_cfg_ok[k%Ring] = 1;
           if (o.kind == KIND_NEW && cfg_fail_rate > 0 && $urandom_range(99) < cfg_fail_rate)
             slot_cfg_ok[k%Ring] = 0;
-          op <= o;
-          op_valid <= 1'b1;
-          if (t >= 200 && t < 200 + int'(slots_to_run)) order_ops++;
+          pre <= '0;
+          pre.idx_bucket[0] <= 12'(bucket_raw(key, 0));
+          pre.idx_bucket[1] <= 12'(bucket_raw(key, 1));
+          pre_valid <= 1'b1;
         end
       end
     end
@@ -868,11 +957,14 @@ module tb_lpw_order_table #(
   endtask
 
   // ORDER SOURCE
+  // Slot 0 has no order, because its lookup would start before the first
+  // cycle, so the directed sequences count from slot 1.
   function automatic bit next_order(int k, output op_t o);
     o = '0;
-    if (mode == "full") return full_order(k, o);
-    if (mode == "hold") return hold_order(k, o);
-    if (mode == "late") return late_order(k, o);
+    if (mode == "full") return full_order(k - 1, o);
+    if (mode == "hold") return hold_order(k - 1, o);
+    if (mode == "late") return late_order(k - 1, o);
+    if (mode == "murphi") return murphi_order(k, o);
     if ($urandom_range(99) < order_rate) begin
       o = make_order(k);
       return 1;
@@ -1001,6 +1093,150 @@ module tb_lpw_order_table #(
     return 1;
   endfunction
 
+  // MURPHI COUNTEREXAMPLE CASES
+  // Each case of the serializer model that concerns the order table, run on
+  // session 0 with the timing its case file gives. Slots whose reason the
+  // case file states carry it in case_expect, and the model must agree.
+  string murphi_case;
+  reason_e case_expect[Ring];
+  bit case_checked[Ring];
+  int case_checks;
+  int case_grant = -1;  // first grant of the case's report at the report arbiter
+  int case_regrant = -1;  // its grant after a replay
+  int case_due = -1;  // cycle in which a reactive order is decided
+  int case_hold_from = -1;  // first slot of the replace stream
+  int case_held_seen;
+  logic [31:0] case_token;
+  bit case_lookup;  // the case's report started its lookup in this cycle
+
+  function automatic op_t case_op(msg_kind_e kind, int port, logic [31:0] token,
+                                  logic [31:0] qty);
+    op_t o = '0;
+    o.op_class = OP_ORDER;
+    o.framing_reason = RSN_ACCEPT;
+    o.kind = kind;
+    o.hdr.msg_type = (kind == KIND_NEW) ? MSG_NEW : (kind == KIND_REPLACE) ? MSG_REPLACE :
+        MSG_CANCEL;
+    o.port = 3'(port);
+    o.hdr.session = 8'd0;
+    o.hdr.token = token;
+    o.hdr.instrument = 32'd3;
+    o.hdr.quantity = qty;
+    return o;
+  endfunction
+
+  function automatic bit case_issue(int k, output op_t o, input op_t c, input reason_e reason);
+    o = c;
+    case_expect[k%Ring] = reason;
+    case_checked[k%Ring] = 1;
+    return 1;
+  endfunction
+
+  function automatic bit murphi_order(int k, output op_t o);
+    o = '0;
+    case_checked[k%Ring] = 0;
+    case (murphi_case)
+      // Replace one to five slots behind the new order of its key. The table
+      // accepts each. The core rejects n = 1 and 2 ACCOUNT_UNSETTLED.
+      "replace_after_new": begin
+        for (int n = 1; n <= 5; n++) begin
+          if (k == 15 * n)
+            return case_issue(k, o, case_op(KIND_NEW, 0, 32'h90 + 32'(n), 1), RSN_ACCEPT);
+          if (k == 15 * n + n)
+            return case_issue(k, o, case_op(KIND_REPLACE, 0, 32'h90 + 32'(n), 2), RSN_ACCEPT);
+        end
+      end
+      // Two new orders of one token one to five slots apart
+      "dup_token": begin
+        for (int n = 1; n <= 5; n++) begin
+          if (k == 15 * n)
+            return case_issue(k, o, case_op(KIND_NEW, 0, 32'h40 + 32'(n), 1), RSN_ACCEPT);
+          if (k == 15 * n + n)
+            return case_issue(k, o, case_op(KIND_NEW, 1, 32'h40 + 32'(n), 1), RSN_DUP_TOKEN);
+        end
+      end
+      // A replace or cancel granted after the fill's lookup started, in the
+      // order cycle of the fill's own slot
+      "fill_behind_replace", "fill_behind_cancel", "hold_replay_bound": begin
+        if (k == 1) return case_issue(k, o, case_op(KIND_NEW, 0, case_token, 1), RSN_ACCEPT);
+        if (k == 8) queue_report_fields(0, {3'd0, case_token}, RPT_FILL, 8'd0, 32'd1);
+        if (case_lookup && case_regrant < 0 && case_hold_from < 0) begin
+          case_hold_from = k + 1;
+          if (murphi_case == "fill_behind_cancel")
+            return case_issue(k, o, case_op(KIND_CANCEL, 0, case_token, 0), RSN_ACCEPT);
+          return case_issue(k, o, case_op(KIND_REPLACE, 0, case_token, 3), RSN_ACCEPT);
+        end
+        // A stream of replaces and cancels of the key, one in every slot
+        if (murphi_case == "hold_replay_bound" && case_hold_from > 0 && k >= case_hold_from &&
+            k < case_hold_from + 20) begin
+          o = case_op((k % 2 == 0) ? KIND_REPLACE : KIND_CANCEL, 0, case_token, 4);
+          return 1;
+        end
+      end
+      // A new order of the token in the slot right after the fill that frees it
+      "reuse_after_free": begin
+        if (k == 1) return case_issue(k, o, case_op(KIND_NEW, 0, case_token, 1), RSN_ACCEPT);
+        if (k == 8) queue_report_fields(0, {3'd0, case_token}, RPT_FILL, 8'd0, 32'd1);
+        if (case_lookup && case_grant == t) case_due = t + 2;
+        if (t == case_due)
+          return case_issue(k, o, case_op(KIND_NEW, 0, case_token, 1), RSN_ACCEPT);
+      end
+      // A replace to the filled quantity in the slot after the fill, then
+      // two slots after it on a second token
+      "below_filled_after_fill": begin
+        if (k == 1) return case_issue(k, o, case_op(KIND_NEW, 0, 32'hb0, 2), RSN_ACCEPT);
+        if (k == 8) queue_report_fields(0, {3'd0, 32'hb0}, RPT_FILL, 8'd0, 32'd1);
+        if (k == 40) return case_issue(k, o, case_op(KIND_NEW, 0, 32'hb1, 2), RSN_ACCEPT);
+        if (k == 48) queue_report_fields(0, {3'd0, 32'hb1}, RPT_FILL, 8'd0, 32'd1);
+        if (rpt_lookup_valid && u_exec.lookup_next.token == 32'hb0) case_due = t + 2;
+        if (rpt_lookup_valid && u_exec.lookup_next.token == 32'hb1) case_due = t + 4;
+        if (t == case_due)
+          return case_issue(k, o, case_op(KIND_REPLACE, 0, (k < 40) ? 32'hb0 : 32'hb1, 1),
+                            RSN_REPLACE_BELOW_FILLED);
+      end
+      // A cancel in the order cycle of the slot of a full fill, so its
+      // pending bit reaches the fill only after the fill formed its effect
+      "fill_races_cancel": begin
+        if (k == 1) return case_issue(k, o, case_op(KIND_NEW, 0, case_token, 1), RSN_ACCEPT);
+        if (k == 8) queue_report_fields(0, {3'd0, case_token}, RPT_FILL, 8'd0, 32'd1);
+        if (case_lookup && case_grant == t) begin
+          case_due = t + 2;
+          return case_issue(k, o, case_op(KIND_CANCEL, 0, case_token, 0), RSN_ACCEPT);
+        end
+        if (t == case_due)
+          return case_issue(k, o, case_op(KIND_NEW, 1, case_token, 1), RSN_DUP_TOKEN);
+        if (k == 40) queue_report_fields(0, {3'd0, case_token}, RPT_EXCH_REJECT, 8'd3, 32'd0);
+        if (k == 60) return case_issue(k, o, case_op(KIND_NEW, 1, case_token, 1), RSN_ACCEPT);
+      end
+      default: ;
+    endcase
+    return 0;
+  endfunction
+
+  // Case outcomes beyond the reasons
+  task automatic murphi_finish(ref string missing);
+    if (case_checks == 0) missing = {missing, " case_reasons"};
+    case (murphi_case)
+      "fill_behind_replace", "hold_replay_bound": begin
+        if (cover_replay != 1) fail($sformatf("%0d replays, one expected", cover_replay));
+        if (case_regrant != case_grant + 12)
+          fail($sformatf("fill granted in %0d and again in %0d, expected %0d", case_grant,
+                         case_regrant, case_grant + 12));
+        $display("case: grant %0d regrant %0d stream from slot %0d held %0d", case_grant,
+                 case_regrant, case_hold_from, case_held_seen);
+        if (murphi_case == "hold_replay_bound" && case_held_seen < 3)
+          missing = {missing, " held_replaces"};
+      end
+      "fill_behind_cancel", "reuse_after_free": begin
+        if (cover_replay != 0) fail("a report was replayed");
+        if (case_grant < 0 || case_regrant >= 0) fail("fill not granted exactly once");
+      end
+      "fill_races_cancel": if (cover_replay != 0) fail("a report was replayed");
+      "replace_after_new", "dup_token", "below_filled_after_fill": ;
+      default: fail({"unknown case ", murphi_case});
+    endcase
+  endtask
+
   // CORE STAND-IN AND MODEL STEP
   task automatic settle_slot(int k);
     int i = k % Ring;
@@ -1009,6 +1245,17 @@ module tb_lpw_order_table #(
       op_t o = slot_op[i];
       key_t key = {o.hdr.session[2:0], o.hdr.token};
       reason_e expected = model_reason(o, slot_held[i]);
+      if (mode == "murphi" && case_checked[i]) begin
+        case_checks++;
+        if (expected != case_expect[i])
+          fail($sformatf("slot %0d: model reason %0d, case file %0d", k, expected, case_expect[i]));
+      end
+      // Every replace of the key while the replayed fill waits is refused
+      if (mode == "murphi" && murphi_case == "hold_replay_bound" && o.kind == KIND_REPLACE &&
+          case_hold_from > 0 && k >= case_hold_from && 2 * k <= case_grant + 13) begin
+        case_held_seen++;
+        if (!slot_held[i]) fail($sformatf("slot %0d replace not held", k));
+      end
       if (ord_reason != expected)
         fail(
             $sformatf(
@@ -1040,16 +1287,28 @@ module tb_lpw_order_table #(
     end
     commit <= c;
 
-    // report of slot k
-    if (slot_report[i]) begin
+    // report of slot k, unless it is replayed
+    if (slot_report[i] && slot_replayed[i]) begin
+      model_effect_t e = '{default: 0};
+      check_effect(k, e, 1'b0);
+    end else if (slot_report[i]) begin
       op_t r = slot_rpt[i];
       key_t key = {r.hdr.session[2:0], r.hdr.token};
       bit clear_cancel;
       model_effect_t e;
       bit was_fill = (r.op_class == OP_REPORT) && (r.rpt_type == RPT_FILL);
       e = model_report(r, k, clear_cancel);
+      if (e.live) begin
+        model_rec_t m = model[key];
+        if (!slot_state_valid[i] || slot_state[i].account != 9'(m.account) ||
+            slot_state[i].pos_set != 12'(m.pos_set) || slot_state[i].pos_way != 2'(m.pos_way))
+          fail($sformatf("slot %0d report state %0d %0h %0h %0h, model %0h %0h %0h", k,
+                         slot_state_valid[i], slot_state[i].account, slot_state[i].pos_set,
+                         slot_state[i].pos_way, m.account, m.pos_set, m.pos_way));
+      end
       if (was_fill && e.live) begin
-        if (fill_slot.exists(key) && fill_slot[key] >= k - 3) cover_back_to_back_fill++;
+        // A port is granted at most every fourth slot
+        if (fill_slot.exists(key) && fill_slot[key] >= k - 4) cover_back_to_back_fill++;
         fill_slot[key] = k;
       end
       check_effect(k, e, clear_cancel);
@@ -1086,8 +1345,8 @@ module tb_lpw_order_table #(
            ));
   endtask
 
-  // The view leaves out the order granted two cycles before, so that case is skipped, unless that
-  // order failed the session check and must not show
+  // The view takes the report of the slot before without its record free,
+  // which the order takes in its reason a cycle later, so that case is skipped
   task automatic check_view(int k);
     int   i = k % Ring;
     op_t  o;
@@ -1096,22 +1355,13 @@ module tb_lpw_order_table #(
     if (!slot_order[i]) return;
     o = slot_op[i];
     if (o.kind == KIND_NEW || o.framing_reason != RSN_ACCEPT) return;
-    key  = {o.hdr.session[2:0], o.hdr.token};
+    key  = op_key(o);
     prev = slot_op[(k-1)%Ring];
-    if (slot_order[(k - 1) % Ring] && prev.kind == KIND_NEW &&
-        {prev.hdr.session[2:0], prev.hdr.token} == key) begin
-      if (slot_cfg_ok[(k-1)%Ring] || prev.framing_reason != RSN_ACCEPT) return;
+    if (k >= 1 && slot_order[(k-1)%Ring] && prev.kind == KIND_NEW && op_key(prev) == key &&
+        !slot_cfg_ok[(k-1)%Ring] && prev.framing_reason == RSN_ACCEPT)
       cover_cfg_fail_behind++;
-    end
-    // The view takes a cancel of the key that is still undecided as accepted
-    // when it judges whether the report of the slot before frees the record
-    if (k >= 2 && slot_report[(k-1)%Ring] &&
-        {slot_rpt[(k-1)%Ring].hdr.session[2:0], slot_rpt[(k-1)%Ring].hdr.token} == key &&
-        (cancel_refused(
-            k - 1, key
-        ) || cancel_refused(
-            k - 2, key
-        )))
+    if (k >= 1 && slot_report[(k-1)%Ring] && slot_rpt_freed[(k-1)%Ring] &&
+        op_key(slot_rpt[(k-1)%Ring]) == key)
       return;
     if (ord_view.hit != visible(key)) begin
       fail($sformatf("slot %0d view hit %0d, model %0d", k, ord_view.hit, visible(key)));
@@ -1122,7 +1372,7 @@ module tb_lpw_order_table #(
       if (ord_view.rec.qty != r.qty || ord_view.rec.filled != r.filled ||
           64'(ord_view.rec.notional_res) != r.notional || ord_view.rec.owner != 3'(r.owner) ||
           ord_view.rec.account != 9'(r.account) || ord_view.rec.instrument != r.instrument ||
-          ord_view.rec.side != r.side)
+          ord_view.rec.side != r.side || ord_view.rec.replace_pending != r.replace_pending)
         fail($sformatf("slot %0d view fields differ for key %0h", k, key));
     end
   endtask
@@ -1162,8 +1412,8 @@ module tb_lpw_order_table #(
   // REPORT GRANTS
   task automatic check_grant(int k, op_t r);
     key_t key = {r.hdr.session[2:0], r.hdr.token};
-    // hold rule: no replace of the key granted in this slot or the four before, unless flagged
-    for (int j = k - 4; j <= k; j++) begin
+    // hold rule: no replace of the key granted in the five slots before, unless flagged
+    for (int j = k - 5; j < k; j++) begin
       if (j >= 0 && slot_order[j%Ring]) begin
         op_t o = slot_op[j%Ring];
         if (o.kind == KIND_REPLACE && o.framing_reason == RSN_ACCEPT && !slot_held[j % Ring] &&
@@ -1275,7 +1525,7 @@ module tb_lpw_order_table #(
   // view read, a walker bits word written two cycles later, and never a key
   // with an op in stage 8 or 9 in the cycle before the set lands. Sets land in
   // even cycles only, so the model applies one before the order and report of
-  // the slot settled in that cycle.
+  // the slot settled in the cycle after.
   function automatic bit clears_cancel(op_t r);
     if (r.op_class == OP_RELEASE) return r.kind == KIND_CANCEL;
     if (r.rpt_type == RPT_CANCEL_ACK) return 1;
@@ -1384,6 +1634,7 @@ module tb_lpw_order_table #(
         missing = {missing, " drain_refill"};
     end
     if (mode == "hold" && cover_held == 0) missing = {missing, " replace_held"};
+    if (mode == "murphi") murphi_finish(missing);
     if (walker_rate > 0 && cover_walker_fill == 0) missing = {missing, " walker_set_behind_fill"};
     if (mode == "late") begin
       if (cover_late < 3) missing = {missing, " late_answers"};
@@ -1409,7 +1660,8 @@ module tb_lpw_order_table #(
         cover_reuse, reset_count);
     $display("cases: late %0d late_free %0d closed_dup %0d fill_then_below %0d", cover_late,
              cover_late_free, cover_closed_dup, cover_fill_then_below);
-    $display("cases: walker sets %0d behind a fill %0d", cover_walker_sets, cover_walker_fill);
+    $display("cases: walker sets %0d behind a fill %0d replays %0d", cover_walker_sets,
+             cover_walker_fill, cover_replay);
     $display("cases: views behind a new order that failed the session check %0d",
              cover_cfg_fail_behind);
     $display("rate: %0d report grants and %0d order ops in %0d cycles", report_grants, order_ops,

@@ -34,3 +34,13 @@ $(eval $(call otab_test,otab_late_answer,small,+seed=10 +mode=late))
 $(eval $(call otab_test,otab_full_small,small,+seed=7 +mode=full))
 $(eval $(call otab_test,otab_full,full,+seed=8 +mode=full))
 $(eval $(call otab_test,otab_walker_sets,small,+seed=42 +slots=20000 +sessions=2 +pool=4 +report_rate=30 +walker_rate=40))
+
+# Counterexamples of the serializer model that concern the order table
+$(eval $(call otab_test,otab_murphi_replace_after_new,small,+seed=21 +mode=murphi +case=replace_after_new))
+$(eval $(call otab_test,otab_murphi_dup_token,small,+seed=22 +mode=murphi +case=dup_token))
+$(eval $(call otab_test,otab_murphi_fill_behind_replace,small,+seed=23 +mode=murphi +case=fill_behind_replace))
+$(eval $(call otab_test,otab_murphi_fill_behind_cancel,small,+seed=24 +mode=murphi +case=fill_behind_cancel))
+$(eval $(call otab_test,otab_murphi_hold_replay_bound,small,+seed=25 +mode=murphi +case=hold_replay_bound))
+$(eval $(call otab_test,otab_murphi_reuse_after_free,small,+seed=26 +mode=murphi +case=reuse_after_free))
+$(eval $(call otab_test,otab_murphi_below_filled_after_fill,small,+seed=27 +mode=murphi +case=below_filled_after_fill))
+$(eval $(call otab_test,otab_murphi_fill_races_cancel,small,+seed=28 +mode=murphi +case=fill_races_cancel))
