@@ -279,9 +279,9 @@ Model of the retimed pipeline
 
 The serializer model was rewritten for the retimed pipeline, with table reads registered beside their macros, the
 report lookup started two cycles ahead of its slot and forwarding over the whole read latency. It confirmed T3 and
-T5 (Architecture review findings, Review of the retimed pipeline) and added M7 to M11. None of these is in the RTL
-yet, which still runs the earlier schedule. The cases are written for the retimed RTL and are planned as directed
-tests.
+T5 (Architecture review findings, Review of the retimed pipeline) and added M7 to M11. The order table and the
+execution path now run the retimed schedule, and the cases that concern them are directed tests of the order table
+testbench (``otab_murphi_*``). The cases on position and account state wait for the retimed core.
 
 .. list-table::
    :header-rows: 1
@@ -299,7 +299,8 @@ tests.
      - serious
      - The index read keeps the writes from its access until G+3, and the hit select in G+4 also takes the
        index write of its own cycle. A replace two or four cycles behind the new order stays unsettled.
-     - serializer model, planned: murphi_replace_after_new
+     - serializer model, otab_murphi_replace_after_new (table side), planned: murphi_replace_after_new at the
+       top level
    * - M8
      - The held writes of T3 are needed on every forwarded table, not only the tags. Two new orders with one
        token two slots apart are both accepted, and a buy and a sell on one position two slots apart lose the
@@ -307,14 +308,15 @@ tests.
      - serious
      - The record, index and set state reads keep and merge their writes newest first in the same way as the
        tag read.
-     - serializer model, planned: murphi_dup_token_slots_apart, murphi_orders_one_position_slots_apart
+     - serializer model, otab_murphi_dup_token (record and index), planned: murphi_orders_one_position_slots_apart
    * - M9
      - A cancel is granted one slot ahead of a full fill. Its pending bit is written in R+7, after the fill has
        formed its effect in R+6, and the fill frees the record under the pending cancel.
      - serious
      - After R+6 the report's record keeps taking the cancel pending bit of later writes until its record free
        is decided in R+9.
-     - serializer model, murphi_fill_races_cancel (fill in R = G+3)
+     - serializer model, murphi_fill_races_cancel (fill in R = G+3), otab_murphi_fill_races_cancel (fill in
+       R = G+1)
    * - M10
      - T5 as planned replays a report behind a cancel of its key too. A cancel is never rejected for a held
        report, so a replace and a cancel of one key two slots apart keep a fill waiting past seven report
@@ -322,7 +324,8 @@ tests.
      - moderate
      - Only a replace holds or replays a report. A cancel writes only its pending bit, which reaches the report
        through forwarding up to its record free in R+9.
-     - serializer model, murphi_hold_bound, planned: murphi_hold_replay_bound, murphi_fill_behind_replace
+     - serializer model, murphi_hold_bound, otab_murphi_hold_replay_bound, otab_murphi_fill_behind_replace,
+       otab_murphi_fill_behind_cancel
    * - M11
      - A fill of 1 on an order of 2 is serialized in R and a replace to 1 in R+1. The replace's record amounts
        enter its first serializer cycle in R+9 from the record read in R+6, and the fill's record write lands in
@@ -330,7 +333,7 @@ tests.
      - serious
      - A report forms its record update in R+6 and forwards it from then to every younger op that has read the
        record. In its second serializer cycle an order takes only a record free from the report ahead.
-     - serializer model, planned: murphi_replace_below_filled_after_fill
+     - serializer model, otab_murphi_below_filled_after_fill
 
 Review of the retimed schedule
 ------------------------------
@@ -426,7 +429,8 @@ cycle table. The RTL does not run this schedule yet, so every test named here is
        last grant in L+12).
      - minor
      - State R+10 for the new grant at the arbiter, serialized in R+12, in both places.
-     - planned: murphi_hold_replay_bound, with the cycle of the last grant checked
+     - otab_murphi_fill_behind_replace and otab_murphi_hold_replay_bound check the new grant 12 cycles after
+       the first. The rule is in the interface specification (Report arbiter and report hold)
    * - R-T6
      - The rules state that a staged report is granted for the last time within seven report cycles. That
        holds in the model, which has one report port and no release. At the ports, eight report ports stage a
@@ -438,5 +442,6 @@ cycle table. The RTL does not run this schedule yet, so every test named here is
      - Give the seven report cycles as the bound of the model with one port. At the ports, a report waits at
        most one hold window or replay, plus the round-robin wait before each of its grants, in which releases
        take report cycles ahead of session reports.
-     - planned: top_tb_report_hold_ports (all eight report ports loaded, a replace of one key after each grant
-       of its report, wait measured against the restated bound)
+     - The restated bound is in the interface specification (Report arbiter and report hold). Planned:
+       top_tb_report_hold_ports (all eight report ports loaded, a replace of one key after each grant of its
+       report, wait measured against the restated bound)

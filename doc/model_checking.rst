@@ -105,10 +105,10 @@ Serializer model
 
 The model (``dv/murphi/serializer.m``) steps the core one clock at a time
 through the retimed pipeline, in which every table read is registered beside
-its macros before it is used. The RTL does not follow this schedule yet. It
-still runs the earlier one in :doc:`core` and :doc:`order_table`, with the
-index read in stage 1, the record in stage 3 and the state read in G+6. The
-previous version of this model checked that schedule and found M3 to M6 in
+its macros before it is used. The order table and the execution path
+(:doc:`order_table`) follow this schedule. The previous version of this model
+checked the earlier schedule, with the index read in stage 1, the record in
+stage 3 and the state read in G+6, and found M3 to M6 in
 :doc:`design_review`. Its rules keep their meaning here at the new stage
 numbers (see the rules below).
 
