@@ -1594,8 +1594,8 @@ which the op's lookup starts, *t* for an order and *t* - 2 for a report.
 
 The readback reads in the first cycle *c* ≥ *W* + 2 in which no op reads the record RAM. It returns the record
 as the ops at positions up to *c* - 11 left it. The live bit, session and account come from the walker view as
-the ops at positions up to *c* - 8 left it, and cancel pending includes every walker set written before *c* + 1.
-The two differ only when an op at a position from *c* - 10 to *c* - 8 allocates or frees the record that is read.
+the ops at positions up to *c* - 10 left it, and cancel pending includes every walker set written before *c* + 1.
+The two differ only when the op at position *c* - 10 allocates or frees the record that is read.
 
 Under full load every cycle is used, so the header arbiter makes room. For a command of one of these five tables written in *W*,
 whatever its index and whether it is a read or a write, the arbiter looks at the even cycles from the first even
@@ -2029,20 +2029,20 @@ Read and check
 The walker view has one read port, which serves the busy cursors round robin, one walker entry per cycle.
 A cursor offers a pointer only while its lane's walker queue (4 entries) has room for it after every entry it
 has already read or queued, so it never holds an entry while it waits. The walker queue feeds the lane's cancel
-queue in egress (16 entries) whenever that has room. An entry read in cycle *r* is checked in *r* + 1 against
-the order's state after every record write up to *r* + 1, and it gets a cancel when every condition below holds.
+queue in egress (16 entries) whenever that has room. An entry read in cycle *r* is checked in *r* + 4 against
+the order's state after every record write up to *r* + 4, and it gets a cancel when every condition below holds.
 
 * The pointer holds a live order (not closed) of the lane's session.
 * The order has no cancel pending.
-* The order's session, its account or the firm is killed in *r* + 1.
-* No order or report of the same key was granted in *r* - 8 or *r* - 7, counting every order but one rejected
-  with FRAMING, BAD_TYPE or BAD_SESSION. Such an op is past its record read and decided without the walker's
-  set, so the walker leaves the order to another pass, as below.
+* The order's session, its account or the firm is killed in *r* + 4.
+* No order of the same key was granted, and no report of it placed, in *r* - 5 or *r* - 4, counting every order
+  but one rejected with FRAMING, BAD_TYPE or BAD_SESSION. Such an op is past its record read and decided without
+  the walker's set, so the walker leaves the order to another pass, as below.
 
-A cancel that is queued sets the order's cancel pending in *r* + 2. Every op behind that point sees it, so a later
+A cancel that is queued sets the order's cancel pending in *r* + 5. Every op behind that point sees it, so a later
 cancel from the strategy is rejected with CANCEL_PENDING, the exchange's answer settles the order as usual, and
 an order that closes while its cancel is pending stays closed until the exchange answers the cancel. The cancel
-enters the walker queue in *r* + 2 and is counted in ``WALKER_CANCELS``.
+enters the walker queue in *r* + 5 and is counted in ``WALKER_CANCELS``.
 
 A walker cancel is a 4-beat cancel message with type 3, the order's session and token, and zero in every other
 byte. It gets no verdict, no audit record and no reject.

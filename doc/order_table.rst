@@ -79,11 +79,16 @@ Memories
      - 1
      - 3
      - its own output side
-   * - walker view (8 banks), walker bits, walker copy
-     - 4,096 x 46, 4,096 x 8
-     - 1 each
-     - 1 (earlier timing)
+   * - walker view (8 banks)
+     - 4,096 x 46 each
+     - 8
+     - 4, with the registered select across the banks
      - walker cursors, readback
+   * - walker bits, walker copy
+     - 4,096 x 8
+     - 1
+     - 3, and a register to meet the view
+     - walker cursors
 
 Each index slot RAM is one group of 64 macros, and the slot compare sits
 beside it. The compare of every slot is registered in the cycle its data is
@@ -104,9 +109,6 @@ The free list packs four freed pointers, each with its walker bit, into one
 word in registers. The output side holds up to two words and reads the next
 while four are left, and a word freed while the queue is empty goes straight to
 the output registers, so an allocation never waits for a read.
-
-The walker view and the walker's copy of the walker bits still have the earlier
-one-cycle read, which the walker's cursors expect.
 
 Walker view and cancel pending
 ------------------------------
@@ -383,9 +385,9 @@ following:
 * A walker set can land on the record of a report in its stages 7 and 8,
   because the walker leaves alone only the keys in stages 8 and 9. The report
   guesses its free in stage 7 from the cancel pending bit it saw in stage 6. A
-  set lands two cycles after its walker-view read, so in stage 7 the report
-  drops the guess when the set landing then, or the walker-view read of that
-  cycle or the cycle before, names the record's pointer. The report two slots
+  set lands five cycles after its walker-view read, so in stage 7 the report
+  drops the guess when the set landing then, or the walker-view read of three
+  or four cycles before, names the record's pointer. The report two slots
   behind then sees the record closed, and the free decided at *R* + 9 settles
   it.
 
@@ -589,10 +591,10 @@ Readback and events
 A ``TBL_RECORD`` read of pointer *i* returns ``order_record_t`` in data bits
 322:0 and the walker entry from bit 352 (data word 11). A write or an index at
 or above ``NumRecords`` returns an error. The record read uses a cycle in which
-no op reads the record RAM, and its walker bits are read in the cycle after.
-The walker view is read three cycles after the record read, in which the walker
-holds off, so that all three arrive together four cycles after the record read.
-The response is registered and comes a cycle later.
+no op reads the record RAM, and its walker bits and walker view entry are read
+in the cycle after, in which the walker holds off. The record is held a cycle
+so that all three meet five cycles after the record read, and the response is
+registered and comes a cycle later.
 
 .. list-table::
    :header-rows: 1

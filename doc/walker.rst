@@ -27,8 +27,8 @@ Structure
    * - read arbiter
      - round robin over the cursors that hold a set bit and have room in their walker queue
    * - check
-     - one stage after the walker-view read, with forwarding of the record writes and walker sets of the read
-       cycle and the check cycle
+     - four cycles after the walker-view read (the bank groups and a registered select across the eight
+       banks), with forwarding of the record writes and walker sets from the read cycle to the check cycle
    * - walker queues
      - one 4-entry FIFO of tokens per lane in front of the egress cancel queue
 
@@ -57,8 +57,10 @@ Check and set
 -------------
 
 The walker view entry holds live, the order bit of the cancel pending pair, session, account and token. The
-walker bit comes from its own copy of the walker bits. In the check the entry takes the record writes of the
-read cycle and the check cycle, and the walker bits take the walker sets of those cycles. The entry gets a
+walker bit comes from its own copy of the walker bits. The view follows the memory timing rule, so an entry read
+in *r* is checked in *r* + 4. In the check the entry takes the record writes of every cycle from the read to the
+check, newest first, and the walker bits take the walker sets of those cycles. A cursor can have four entries in
+flight, within the room of its walker queue. The entry gets a
 cancel when it is live, of the lane's session, has no cancel pending and is targeted, and no op of its key sits
 in stage 8 or 9 of the order table. Those ops were decided without a set that lands after them. An op in stage 9
 also lands its write in the cycle of the set, so leaving its key alone keeps a set off a pointer that is freed
@@ -91,13 +93,13 @@ empty words or waits for its lane leaves the read port to the others.
      - Kill to the last beat of the last cancel
      - Measured by
    * - sessions interleaved order by order
-     - 32,794 cycles
+     - 32,797 cycles
      - ``make test-walker_sweep_interleaved``
    * - sessions in blocks of 4,096
-     - 33,207 cycles
+     - 33,209 cycles
      - ``make test-walker_sweep_blocks``
    * - runs of 512 orders per session, eight times
-     - 32,867 cycles
+     - 32,871 cycles
      - ``make test-walker_sweep_runs``
 
 The requirement is 36,000 cycles. These runs use the walker unit at full size with a lane model of the egress
@@ -114,6 +116,6 @@ no 512-input OR reaches its barrier or lane picks. The cursors take the event fr
 as before, so a pass still starts in *k* + 16. The account killed bits come from the core and pass one
 AND-NOT and a 32-input OR before the first stage.
 
-The check is the longest walker path: the walker-view RAM output, the forwarding multiplexers, two 35-bit key
-compares and the account kill lookup feed the set register and the queue push. The order table gains one 15-bit
+The check is the longest walker path: the registered walker-view entry, the forwarding multiplexers over five
+writes, two 35-bit key compares and the account kill lookup feed the set register and the queue push. The order table gains one 15-bit
 pointer compare at each forwarding point for the walker set. Neither has been through synthesis yet.

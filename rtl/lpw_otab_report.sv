@@ -280,20 +280,22 @@ module lpw_otab_report (
   // STAGE 7 FREE GUESS AND WALKER SETS
   // The walker leaves alone only the keys in stages 8 and 9, so its set can
   // land on the record of a report in stages 7 and 8, after the report
-  // guessed a free without it. A set lands two cycles after its walker-view
-  // read, so in stage 7 every set that can still reach the record is landing
-  // or has been read. The guess is dropped there when one of them names the
-  // record.
-  logic               walker_read_q;
-  logic [RecPtrW-1:0] walker_raddr_q;
+  // guessed a free without it. A set lands in the cycle after the walker's
+  // check, SetDelay cycles after its walker-view read, so in stage 7 every
+  // set that can still reach the record is landing or has been read. The
+  // guess is dropped there when one of them names the record.
+  localparam int unsigned SetDelay = ram_read_latency(WalkerBanks) + 1;
+
+  logic [SetDelay-1:1]              walker_read_q;  // walker reads 1 to SetDelay-1 cycles ago
+  logic [SetDelay-1:1][RecPtrW-1:0] walker_raddr_q;
 
   always_comb begin
     logic [RecPtrW-1:0] ptr;
     logic named;
     ptr = view7_i.ptr;
     named = (walker_set_i.valid && (walker_set_i.ptr == ptr)) ||
-            (walker_read_q && (walker_raddr_q == ptr)) ||
-            (walker_re_i && (walker_raddr_i == ptr));
+            (walker_read_q[SetDelay-1] && (walker_raddr_q[SetDelay-1] == ptr)) ||
+            (walker_read_q[SetDelay-2] && (walker_raddr_q[SetDelay-2] == ptr));
     mod_seen = mod_next;
     if (named && view7_i.hit && !mod_next.clear_cancel) begin
       mod_seen.free = 1'b0;
@@ -306,14 +308,14 @@ module lpw_otab_report (
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       mod_q           <= '0;
-      walker_read_q   <= 1'b0;
+      walker_read_q   <= '0;
       effect_valid_q  <= 1'b0;
       effect_valid2_q <= 1'b0;
     end else begin
       mod_q[8]        <= mod_seen;
       mod_q[9]        <= mod_q[8];
       mod_q[10]       <= mod_exact;
-      walker_read_q   <= walker_re_i;
+      walker_read_q   <= {walker_read_q[SetDelay-2:1], walker_re_i};
       effect_valid_q  <= info6_i.report && (info6_i.valid || info6_i.replayed);
       effect_valid2_q <= effect_valid_q;
     end
@@ -325,7 +327,7 @@ module lpw_otab_report (
     effect_q       <= effect_next;
     effect2_q      <= effect_q;
     amount_q       <= amount_next;
-    walker_raddr_q <= walker_raddr_i;
+    walker_raddr_q <= {walker_raddr_q[SetDelay-2:1], walker_raddr_i};
   end
 
   assign mod_o              = mod_q;

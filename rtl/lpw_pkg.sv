@@ -22,6 +22,7 @@ package lpw_pkg;
   localparam int unsigned ReleaseDepth = 4;  // internal releases waiting for a report cycle
   localparam int unsigned CancelQueueDepth = 16;  // walker cancels per lane
   localparam int unsigned WalkerQueueDepth = 4;  // walker cancels per lane ahead of egress
+  localparam int unsigned WalkerBanks = 8;  // walker view banks, one macro group each
 
   // Index widths are fixed at full size. Small builds use the low bits.
   localparam int unsigned PortW = 3;

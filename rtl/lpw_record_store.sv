@@ -36,7 +36,7 @@ module lpw_record_store #(
 
   import lpw_pkg::*;
 
-  localparam int unsigned Banks = 8;
+  localparam int unsigned Banks = WalkerBanks;
   localparam int unsigned BankDepth = NumRecords / Banks;
   localparam int unsigned BankAddrW = (BankDepth > 1) ? $clog2(BankDepth) : 1;
   localparam int unsigned RecordW = $bits(order_record_t);
@@ -46,6 +46,7 @@ module lpw_record_store #(
   localparam int unsigned RecordGroups = 32;
   localparam int unsigned RecordLatency = ram_read_latency(RecordGroups);
   localparam int unsigned BitsLatency = ram_read_latency(1);
+  localparam int unsigned ViewLatency = ram_read_latency(Banks);  // bank groups and their select
 
   // The cancel pending bit of a record is the XOR of an order bit and a walker
   // bit. The order table writes the order bit with every record write and the
@@ -54,13 +55,15 @@ module lpw_record_store #(
   logic readback_pending_q;
   logic [PtrW-1:0] readback_ptr_q;
   logic readback_issue;
-  logic [RecordLatency:1] readback_q;  // readback read in flight
+  logic [RecordLatency+1:1] readback_q;  // readback read in flight
   logic readback_error_q;
   logic [RecordLatency:1][2:0] read_sel_q;
   logic bits_re_q;
   logic [PtrW-1:0] bits_raddr_q;
-  logic [2:0] walker_sel_q;
-  logic [2:0] view_sel_q;
+  logic [ViewLatency-1:1][2:0] view_sel_q;  // bank of each view read in flight
+  walker_entry_t view_entry_q;  // selected across the banks
+  logic [7:0] walker_word_q;
+  order_record_t readback_record_q;
   logic [Banks-1:0][EntryW-1:0] view_rdata;
   walker_entry_t view_wdata;
   order_record_t rec_rdata;
@@ -158,19 +161,29 @@ module lpw_record_store #(
   );
 
   lpw_ram_1r1w #(
-      .Depth(BankDepth),
-      .Width(8)
+      .Depth      (BankDepth),
+      .Width      (8),
+      .Pipelined  (1'b1),
+      .MacroGroups(1)
   ) u_bits_walker (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .re_i   (walker_re_i),
-      .raddr_i(BankAddrW'(walker_raddr_i >> 3)),
-      .rdata_o(bits_walker_rdata),
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .re_i    (walker_re_i),
+      .raddr_i (BankAddrW'(walker_raddr_i >> 3)),
+      .rdata_o (bits_walker_rdata),
       .rvalid_o(bits_walker_rvalid),
-      .we_i   (bits_we),
-      .waddr_i(bits_waddr),
-      .wdata_i(bits_wdata)
+      .we_i    (bits_we),
+      .waddr_i (bits_waddr),
+      .wdata_i (bits_wdata)
   );
+
+  // The walker's copy takes one more register, so its word arrives with the
+  // view entry.
+  always_ff @(posedge clk_i) begin
+    if (bits_walker_rvalid) begin
+      walker_word_q <= bits_walker_rdata;
+    end
+  end
 
   always_comb begin
     rdata_o                = rec_rdata;
@@ -178,19 +191,21 @@ module lpw_record_store #(
     rdata_o.cancel_pending = rec_rdata.cancel_pending ^ walker_bit_o;
   end
 
-  assign walker_word_o        = bits_walker_rdata;
+  assign walker_word_o        = walker_word_q;
 
   // WALKER VIEW
   // Eight banks of one entry a word, so an entry is written without a read and
-  // the sweep clears the view in NumRecords / 8 cycles. Readback takes the read
-  // port one cycle before its record data arrives, and the walker holds off then.
+  // the sweep clears the view in NumRecords / 8 cycles. Each bank is a macro
+  // group and the entry is selected across them in a register of its own.
+  // Readback takes the read port in the cycle after its record read, and the
+  // walker holds off then.
   assign view_wdata.live      = (wdata_i.state == REC_LIVE);
   assign view_wdata.order_bit = rec_wdata.cancel_pending;
   assign view_wdata.session   = wdata_i.session;
   assign view_wdata.account   = wdata_i.account;
   assign view_wdata.token     = wdata_i.token;
 
-  assign readback_view        = readback_q[RecordLatency-1];
+  assign readback_view        = readback_q[1];
   assign walker_hold_o        = readback_view;
   assign view_re              = walker_re_i || readback_view;
   assign view_raddr           = readback_view ? readback_ptr_q : walker_raddr_i;
@@ -212,8 +227,10 @@ module lpw_record_store #(
     end
 
     lpw_ram_1r1w #(
-        .Depth(BankDepth),
-        .Width(EntryW)
+        .Depth      (BankDepth),
+        .Width      (EntryW),
+        .Pipelined  (1'b1),
+        .MacroGroups(1)
     ) u_bank (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
@@ -227,20 +244,24 @@ module lpw_record_store #(
     );
   end
 
-  assign walker_entry_o = view_rdata[walker_sel_q];
-
   always_ff @(posedge clk_i) begin
     read_sel_q[1] <= 3'(ram_raddr);
     for (int i = 2; i <= RecordLatency; i++) begin
       read_sel_q[i] <= read_sel_q[i-1];
     end
-    if (view_re) begin
-      view_sel_q <= 3'(view_raddr);
+    view_sel_q[1] <= 3'(view_raddr);
+    for (int i = 2; i < ViewLatency; i++) begin
+      view_sel_q[i] <= view_sel_q[i-1];
     end
-    if (walker_re_i) begin
-      walker_sel_q <= 3'(walker_raddr_i);
+    if (view_rvalid[0]) begin
+      view_entry_q <= view_rdata[view_sel_q[ViewLatency-1]];
+    end
+    if (readback_q[RecordLatency]) begin
+      readback_record_q <= rdata_o;
     end
   end
+
+  assign walker_entry_o = view_entry_q;
 
   // TABLE ACCESS
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -250,7 +271,7 @@ module lpw_record_store #(
       readback_q         <= '0;
       readback_error_q   <= 1'b0;
     end else begin
-      readback_q       <= {readback_q[RecordLatency-1:1], readback_issue};
+      readback_q       <= {readback_q[RecordLatency:1], readback_issue};
       readback_error_q <= 1'b0;
       if (readback_issue) begin
         readback_pending_q <= 1'b0;
@@ -267,7 +288,7 @@ module lpw_record_store #(
   end
 
   walker_entry_t readback_entry;
-  assign readback_entry = view_rdata[view_sel_q];
+  assign readback_entry = view_entry_q;
 
   // The response is registered, because the walker view's row multiplexer
   // leaves too little of the cycle for the control block behind the port.
@@ -277,15 +298,15 @@ module lpw_record_store #(
   tbl_rsp_t rsp_q;
 
   always_comb begin
-    rsp_valid_next = readback_q[RecordLatency] || readback_error_q;
+    rsp_valid_next = readback_q[RecordLatency+1] || readback_error_q;
     rsp_next       = '0;
     rsp_next.error = readback_error_q;
     // The record RAM is not swept, so a pointer whose walker entry is not live reads as zero
-    if (readback_q[RecordLatency] && readback_entry.live) begin
-      rsp_next.rdata[RecordW-1:0]                  = rdata_o;
+    if (readback_q[RecordLatency+1] && readback_entry.live) begin
+      rsp_next.rdata[RecordW-1:0]                  = readback_record_q;
       rsp_next.rdata[EntryBit+:AccountW]           = readback_entry.account;
       rsp_next.rdata[EntryBit+AccountW+:SessionW]  = readback_entry.session;
-      rsp_next.rdata[EntryBit+AccountW+SessionW]   = rdata_o.cancel_pending;
+      rsp_next.rdata[EntryBit+AccountW+SessionW]   = readback_record_q.cancel_pending;
       rsp_next.rdata[EntryBit+AccountW+SessionW+1] = 1'b1;
     end
   end
@@ -311,7 +332,7 @@ module lpw_record_store #(
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
   assign unused_inputs = ^{tbl_req_i.wdata, tbl_req_i.index, readback_entry.token,
-                           readback_entry.order_bit, bits_walker_rvalid, view_rvalid};
+                           readback_entry.order_bit, view_rvalid[Banks-1:1]};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ASSERTIONS
@@ -322,6 +343,7 @@ module lpw_record_store #(
   `LPW_ASSERT_IMPL(WalkerYieldsToReadback_A, readback_view, !walker_re_i)
   `LPW_ASSERT(RecordAndBitsTogether_A, rec_rvalid == bits_rvalid)
   `LPW_ASSERT_STATIC(BitsAlignWithRecord_A, BitsLatency + 1 == RecordLatency)
+  `LPW_ASSERT_STATIC(ViewMeetsHeldRecord_A, ViewLatency == RecordLatency)
   `LPW_ASSERT_KNOWN(ControlKnown_A, {re_i, we_i, walker_re_i, walker_set_i.valid})
 
 endmodule

@@ -52,6 +52,9 @@ module lpw_walker #(
   localparam int unsigned LaneW = $clog2(Lanes);
   localparam int unsigned KeyW = SessionW + TokenW;
   localparam int unsigned AcctAW = (NumAccounts > 1) ? $clog2(NumAccounts) : 1;
+  // The walker view is eight bank groups and a registered select across them
+  localparam int unsigned ViewLatency = ram_read_latency(WalkerBanks);
+  localparam int unsigned FlightW = $clog2(ViewLatency + 1);
 
   // KILL STATE
   // The event and the kill state leave in two registered stages, rises and
@@ -209,7 +212,7 @@ module lpw_walker #(
   logic [Lanes-1:0][  IndexW-1:0] base_q;  // word of the bits held
   logic [Lanes-1:0][WordBits-1:0] bits_q;  // set bits not yet offered
   logic [Lanes-1:0]               fetch_q;
-  logic [Lanes-1:0][         1:0] inflight_q;  // entries read and not yet checked
+  logic [Lanes-1:0][ FlightW-1:0] inflight_q;  // entries read and not yet checked
   logic [Lanes-1:0][  LevelW-1:0] queue_level;
   logic [Lanes-1:0]               offer;
   logic [Lanes-1:0][    PtrW-1:0] offer_ptr;
@@ -259,7 +262,7 @@ module lpw_walker #(
         inflight_q[l] <= '0;
       end else begin
         fetch_q[l]    <= fetch[l];
-        inflight_q[l] <= inflight_q[l] + 2'(grant[l]) - 2'(check_done[l]);
+        inflight_q[l] <= inflight_q[l] + FlightW'(grant[l]) - FlightW'(check_done[l]);
 
         if (event_first && affect_first[l]) begin
           wait_q[l] <= SettleW'(Settle - 1);
@@ -309,17 +312,18 @@ module lpw_walker #(
     );
 
     `LPW_ASSERT_IMPL(FetchOnEmptyBits_A, fetch_q[l], bits_q[l] == '0)
-    `LPW_ASSERT(InflightBound_A, inflight_q[l] <= 2'd2)
+    `LPW_ASSERT(InflightBound_A, 32'(inflight_q[l]) <= ViewLatency)
     `LPW_ASSERT_IMPL(LeftBound_A, busy_q[l], 32'(left_q[l]) <= NumWords)
     `LPW_ASSERT_IMPL(IdleHoldsNothing_A, !busy_q[l], (bits_q[l] == '0) && !fetch_q[l])
   end
 
   // READ ARBITER
   // The walker view read port serves the offering cursors round robin
-  logic  [LaneW-1:0] rr_q;
-  logic              pick_valid;
-  logic  [LaneW-1:0] pick;
-  read_t             check_q;
+  logic  [    LaneW-1:0] rr_q;
+  logic                  pick_valid;
+  logic  [    LaneW-1:0] pick;
+  read_t [ViewLatency:1] read_q;  // reads in flight, by cycles since the read
+  read_t                 check_q;
 
   always_comb begin
     logic [LaneW-1:0] index;
@@ -347,17 +351,22 @@ module lpw_walker #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rr_q    <= '0;
-      check_q <= '0;
+      rr_q   <= '0;
+      read_q <= '0;
     end else begin
       if (pick_valid) begin
         rr_q <= pick + 1'b1;
       end
-      check_q.valid <= pick_valid;
-      check_q.lane  <= pick;
-      check_q.ptr   <= offer_ptr[pick];
+      read_q[1].valid <= pick_valid;
+      read_q[1].lane  <= pick;
+      read_q[1].ptr   <= offer_ptr[pick];
+      for (int i = 2; i <= ViewLatency; i++) begin
+        read_q[i] <= read_q[i-1];
+      end
     end
   end
+
+  assign check_q = read_q[ViewLatency];
 
   // READ BOUND
   // Consecutive grants to other cursors while a cursor offers. Round robin
@@ -379,24 +388,28 @@ module lpw_walker #(
   end
 
   // CHECK
-  // The entry read in r is checked in r + 1 against every record write up to
-  // r + 1, and a set lands in r + 2. An op of the same key in its last two
+  // The entry read in r is checked in r + ViewLatency against every record
+  // write and walker set issued from r on, which the read misses, and a set
+  // lands in the cycle after the check. An op of the same key in its last two
   // pipeline cycles is decided without the set, so the entry is left to
   // another pass instead.
-  walker_write_t              write_prev_q;
-  walker_set_t                set_q;
-  walker_set_t                set_prev_q;
-  logic          [TokenW-1:0] token;
-  logic          [       2:0] source;  // write, previous write, view
-  logic          [       7:0] bits_word;
-  logic                       bit_pending;
-  logic          [       2:0] source_eligible;
-  logic          [       2:0] source_hazard;
-  logic                       hazard;
-  logic                       eligible;
-  logic                       do_set;
-  logic                       leave;
-  logic                       cancel_q;
+  localparam int unsigned Sources = ViewLatency + 2;  // view, held writes, write of this cycle
+
+  walker_write_t [ViewLatency:1] write_hist_q;  // writes 1 to ViewLatency cycles ago
+  walker_set_t [ViewLatency:1] set_hist_q;  // sets landed 1 to ViewLatency cycles ago
+  walker_set_t set_q;
+  walker_write_t [Sources-1:1] source_write;
+  logic [TokenW-1:0] token;
+  logic [Sources-1:0] source;  // one-hot: the view or the newest write of the pointer
+  logic [7:0] bits_word;
+  logic bit_pending;
+  logic [Sources-1:0] source_eligible;
+  logic [Sources-1:0] source_hazard;
+  logic hazard;
+  logic eligible;
+  logic do_set;
+  logic leave;
+  logic cancel_q;
 
   // Each source of the entry is judged on its own, and the pointer compares
   // only pick the result. Judging the selected entry put the account decode
@@ -414,20 +427,28 @@ module lpw_walker #(
     return (key_valid_i[0] && (key_i[0] == key)) || (key_valid_i[1] && (key_i[1] == key));
   endfunction
 
+  // Source 1 is the write of this cycle and source k the write k - 1 cycles ago
   always_comb begin
-    token = view_entry_i.token;
-    source = 3'b001;
+    source_write[1] = write_i;
+    for (int k = 2; k < Sources; k++) begin
+      source_write[k] = write_hist_q[k-1];
+    end
+  end
+
+  always_comb begin
+    token  = view_entry_i.token;
+    source = Sources'(1);
+    for (int k = Sources - 1; k >= 1; k--) begin
+      if (source_write[k].valid && (source_write[k].ptr[PtrW-1:0] == check_q.ptr)) begin
+        token  = source_write[k].token;
+        source = Sources'(1) << k;
+      end
+    end
     bits_word = view_word_i;
-    if (write_prev_q.valid && (write_prev_q.ptr[PtrW-1:0] == check_q.ptr)) begin
-      token  = write_prev_q.token;
-      source = 3'b010;
-    end
-    if (write_i.valid && (write_i.ptr[PtrW-1:0] == check_q.ptr)) begin
-      token  = write_i.token;
-      source = 3'b100;
-    end
-    if (set_prev_q.valid && (set_prev_q.ptr[PtrW-1:3] == check_q.ptr[PtrW-1:3])) begin
-      bits_word = set_prev_q.word;
+    for (int k = ViewLatency; k >= 1; k--) begin
+      if (set_hist_q[k].valid && (set_hist_q[k].ptr[PtrW-1:3] == check_q.ptr[PtrW-1:3])) begin
+        bits_word = set_hist_q[k].word;
+      end
     end
     if (set_q.valid && (set_q.ptr[PtrW-1:3] == check_q.ptr[PtrW-1:3])) begin
       bits_word = set_q.word;
@@ -436,16 +457,6 @@ module lpw_walker #(
   end
 
   always_comb begin
-    source_eligible[2] = judge_eligible(write_i.live, write_i.order_bit, write_i.session,
-                                        write_i.account, check_q.lane, bit_pending);
-    source_eligible[1] = judge_eligible(
-      write_prev_q.live,
-      write_prev_q.order_bit,
-      write_prev_q.session,
-      write_prev_q.account,
-      check_q.lane,
-      bit_pending
-    );
     source_eligible[0] = judge_eligible(
       view_entry_i.live,
       view_entry_i.order_bit,
@@ -454,9 +465,18 @@ module lpw_walker #(
       check_q.lane,
       bit_pending
     );
-    source_hazard[2] = judge_hazard(write_i.session, write_i.token);
-    source_hazard[1] = judge_hazard(write_prev_q.session, write_prev_q.token);
     source_hazard[0] = judge_hazard(view_entry_i.session, view_entry_i.token);
+    for (int k = 1; k < Sources; k++) begin
+      source_eligible[k] = judge_eligible(
+        source_write[k].live,
+        source_write[k].order_bit,
+        source_write[k].session,
+        source_write[k].account,
+        check_q.lane,
+        bit_pending
+      );
+      source_hazard[k] = judge_hazard(source_write[k].session, source_write[k].token);
+    end
 
     eligible = check_q.valid && ((source & source_eligible) != '0);
     hazard = (source & source_hazard) != '0;
@@ -466,14 +486,14 @@ module lpw_walker #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      write_prev_q <= '0;
+      write_hist_q <= '0;
       set_q        <= '0;
-      set_prev_q   <= '0;
+      set_hist_q   <= '0;
       cancel_q     <= 1'b0;
     end else begin
-      write_prev_q        <= write_i;
+      write_hist_q        <= {write_hist_q[ViewLatency-1:1], write_i};
       cancel_q            <= do_set;
-      set_prev_q          <= set_q;
+      set_hist_q          <= {set_hist_q[ViewLatency-1:1], set_q};
       set_q.valid         <= do_set;
       set_q.ptr           <= '0;
       set_q.ptr[PtrW-1:0] <= check_q.ptr;
@@ -537,14 +557,20 @@ module lpw_walker #(
     end
   end
 
-  assign busy_o     = (lane_busy_o != '0) || check_q.valid || !queues_empty;
+  always_comb begin
+    busy_o = (lane_busy_o != '0) || !queues_empty;
+    for (int i = 1; i <= ViewLatency; i++) begin
+      busy_o |= read_q[i].valid;
+    end
+  end
+
   assign pass_end_o = pass_end;
   assign cancel_o   = cancel_q;
 
-  // The previous write is forwarded for its entry fields only
+  // The held writes are forwarded for their entry fields only
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_write;
-  assign unused_write = ^{write_prev_q.alloc, write_prev_q.cancel_cleared};
+  assign unused_write = ^{source_write};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ASSERTIONS

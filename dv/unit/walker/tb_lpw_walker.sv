@@ -285,17 +285,31 @@ module tb_lpw_walker #(
 
   // STATE UPDATE AND CHECKS
   // The view read comes first, since the RAMs return the state before the
-  // writes of the read cycle.
+  // writes of the read cycle. The entry and the walker bits arrive after the
+  // read latency of the walker view.
+  localparam int unsigned ViewLatency = ram_read_latency(WalkerBanks);
+  walker_entry_t view_pipe[ViewLatency];
+  logic [7:0] word_pipe[ViewLatency];
+
+  assign view_entry = view_pipe[ViewLatency-1];
+  assign view_word  = word_pipe[ViewLatency-1];
+
   always @(posedge clk) begin
+    for (int i = ViewLatency - 1; i > 0; i--) begin
+      view_pipe[i] <= view_pipe[i-1];
+      word_pipe[i] <= word_pipe[i-1];
+    end
+    view_pipe[0] <= '0;
+    word_pipe[0] <= '0;
     if (view_re) begin
       int p;
       p = int'(view_raddr);
-      view_entry.live <= records[p].live;
-      view_entry.order_bit <= records[p].cancel_pending ^ records[p].walker_bit;
-      view_entry.session <= SessionW'(records[p].session);
-      view_entry.account <= AccountW'(records[p].account);
-      view_entry.token <= records[p].token;
-      view_word <= bits_word(p);
+      view_pipe[0].live <= records[p].live;
+      view_pipe[0].order_bit <= records[p].cancel_pending ^ records[p].walker_bit;
+      view_pipe[0].session <= SessionW'(records[p].session);
+      view_pipe[0].account <= AccountW'(records[p].account);
+      view_pipe[0].token <= records[p].token;
+      word_pipe[0] <= bits_word(p);
     end
     if (rst_n && !init) begin
       cycle <= cycle + 1;
@@ -894,8 +908,10 @@ module tb_lpw_walker #(
     kill_global_prev = 0;
     kill_session_prev = '0;
     killed_prev = '0;
-    view_entry = '0;
-    view_word = '0;
+    foreach (view_pipe[i]) begin
+      view_pipe[i] = '0;
+      word_pipe[i] = '0;
+    end
     write = '0;
     key_valid = '0;
     key = '0;
