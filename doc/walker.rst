@@ -20,7 +20,8 @@ Structure
        egress: the rises and the kill state with the accounts ORed in groups of 32, then the event and the
        kill state themselves
    * - bitmaps
-     - one 1R1W RAM per session of ``NumRecords / 64`` words of 64 bits, updated by read-modify-write
+     - one 1R1W RAM per session of ``NumRecords / 64`` words of 64 bits (one macro group), updated by
+       read-modify-write
    * - cursors
      - per lane: words left in the pass, next word, the bits of the word held, a fetch flag, entries in
        flight, the settle count and the repass flag
@@ -36,18 +37,19 @@ Bitmaps
 -------
 
 Every record write that accepts a new order sets its bit, and every write that leaves an order not live clears
-it. The word is read in the cycle the write lands and written back in the next, and the word written in the
-previous cycle is forwarded over the RAM data. Updates come at most one a cycle, because the order table lands
-one record write a cycle, and they take the bitmap's read port ahead of the cursor. A cursor reads a word only
-when its bits are used up, so a fetch costs it two cycles and an empty word the same. A full-size pass over an
-empty bitmap takes about 1,000 cycles.
+it. The bitmaps follow the memory timing rule. The word is read in the cycle the write lands and written back
+three cycles later, when its data is usable, and the words written in the cycles between are forwarded over the
+RAM data, newest first. Updates come at most one a cycle, because the order table lands one record write a
+cycle, and they take the bitmap's read port ahead of the cursor. A cursor reads a word only when its bits are
+used up, so a fetch costs it four cycles and an empty word the same. A full-size pass over an empty bitmap takes
+about 2,000 cycles.
 
 Cursors
 -------
 
 A pass loads every word once, in a ring from the cursor's next word. A kill event starts a pass, or extends one
 that runs, 16 cycles later. By then every order accepted before the kill has landed its record write (at most
-ten cycles after its grant) and its bitmap bit, so the words loaded from then on hold it. The word held when a
+ten cycles after its grant) and its bitmap bit (three cycles after that), so the words loaded from then on hold it. The word held when a
 pass is extended is loaded again as the last word of the pass.
 
 A cursor offers the lowest set bit of its word while its walker queue has room for it after every entry it has
@@ -93,13 +95,13 @@ empty words or waits for its lane leaves the read port to the others.
      - Kill to the last beat of the last cancel
      - Measured by
    * - sessions interleaved order by order
-     - 32,797 cycles
+     - 32,799 cycles
      - ``make test-walker_sweep_interleaved``
    * - sessions in blocks of 4,096
-     - 33,209 cycles
+     - 33,680 cycles
      - ``make test-walker_sweep_blocks``
    * - runs of 512 orders per session, eight times
-     - 32,871 cycles
+     - 32,972 cycles
      - ``make test-walker_sweep_runs``
 
 The requirement is 36,000 cycles. These runs use the walker unit at full size with a lane model of the egress

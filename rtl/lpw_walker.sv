@@ -135,8 +135,11 @@ module lpw_walker #(
 
   // BITMAP UPDATES
   // An accept sets the order's bit and a write that leaves the order not live
-  // clears it. The word is read in the write cycle and written in the next, and
-  // the word written in the previous cycle is forwarded over the RAM data.
+  // clears it. The word is read in the write cycle and written when its data
+  // is usable, MapLatency cycles later. The words written in the cycles the
+  // read missed are merged over the RAM data, newest first.
+  localparam int unsigned MapLatency = ram_read_latency(1);
+
   typedef struct packed {
     logic                valid;
     logic                set;
@@ -152,12 +155,14 @@ module lpw_walker #(
     logic [WordBits-1:0] data;
   } bitmap_write_t;
 
-  update_t                                 update_in;
-  update_t                                 update_q;
-  bitmap_write_t                           bitmap_write;
-  bitmap_write_t                           bitmap_prev_q;
-  logic          [Lanes-1:0][WordBits-1:0] bitmap_rdata;
-  logic          [Lanes-1:0]               fetch;
+  update_t update_in;
+  update_t [MapLatency:1] update_q;  // updates read 1 to MapLatency cycles ago
+  update_t update_due;
+  bitmap_write_t bitmap_write;
+  bitmap_write_t [MapLatency:1] bitmap_hist_q;  // words written 1 to MapLatency cycles ago
+  logic [Lanes-1:0][WordBits-1:0] bitmap_rdata;
+  logic [Lanes-1:0] bitmap_rvalid;  // reads are counted by their issuers
+  logic [Lanes-1:0] fetch;
 
   always_comb begin
     update_in           = '0;
@@ -169,31 +174,39 @@ module lpw_walker #(
   end
 
   function automatic logic [WordBits-1:0] forward_word(
-      logic [SessionW-1:0] session, logic [IndexW-1:0] word, logic [WordBits-1:0] data);
-    if (bitmap_prev_q.valid && (bitmap_prev_q.session == session) && (bitmap_prev_q.word == word)) begin
-      return bitmap_prev_q.data;
+      bitmap_write_t [MapLatency:1] hist, logic [SessionW-1:0] session, logic [IndexW-1:0] word,
+      logic [WordBits-1:0] data);
+    logic [WordBits-1:0] result;
+    result = data;
+    for (int k = MapLatency; k >= 1; k--) begin
+      if (hist[k].valid && (hist[k].session == session) && (hist[k].word == word)) begin
+        result = hist[k].data;
+      end
     end
-    return data;
+    return result;
   endfunction
+
+  assign update_due = update_q[MapLatency];
 
   always_comb begin
     logic [WordBits-1:0] data;
-    data = forward_word(update_q.session, update_q.word, bitmap_rdata[update_q.session]);
-    data[update_q.bit_index] = update_q.set;
+    data = forward_word(bitmap_hist_q, update_due.session, update_due.word,
+                        bitmap_rdata[update_due.session]);
+    data[update_due.bit_index] = update_due.set;
     bitmap_write = '0;
-    bitmap_write.valid = update_q.valid;
-    bitmap_write.session = update_q.session;
-    bitmap_write.word = update_q.word;
+    bitmap_write.valid = update_due.valid;
+    bitmap_write.session = update_due.session;
+    bitmap_write.word = update_due.word;
     bitmap_write.data = data;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       update_q      <= '0;
-      bitmap_prev_q <= '0;
+      bitmap_hist_q <= '0;
     end else begin
-      update_q      <= update_in;
-      bitmap_prev_q <= bitmap_write;
+      update_q      <= {update_q[MapLatency-1:1], update_in};
+      bitmap_hist_q <= {bitmap_hist_q[MapLatency-1:1], bitmap_write};
     end
   end
 
@@ -211,7 +224,7 @@ module lpw_walker #(
   logic [Lanes-1:0][  IndexW-1:0] next_q;  // next word to load
   logic [Lanes-1:0][  IndexW-1:0] base_q;  // word of the bits held
   logic [Lanes-1:0][WordBits-1:0] bits_q;  // set bits not yet offered
-  logic [Lanes-1:0]               fetch_q;
+  logic [Lanes-1:0][MapLatency:1] fetch_q;  // word reads in flight
   logic [Lanes-1:0][ FlightW-1:0] inflight_q;  // entries read and not yet checked
   logic [Lanes-1:0][  LevelW-1:0] queue_level;
   logic [Lanes-1:0]               offer;
@@ -223,6 +236,7 @@ module lpw_walker #(
   logic [Lanes-1:0]               pass_end;
 
   for (genvar l = 0; l < Lanes; l++) begin : g_cursor
+    logic                fetching;
     logic [    BitW-1:0] low;
     logic [WordBits-1:0] bits_left;
     logic                port_taken;
@@ -234,16 +248,17 @@ module lpw_walker #(
       end
     end
 
+    assign fetching = (fetch_q[l] != '0);
     assign offer[l] = (bits_q[l] != '0) && (32'(queue_level[l]) + 32'(inflight_q[l]) < QueueDepth);
     assign offer_ptr[l] = {base_q[l], low};
     assign bits_left = grant[l] ? (bits_q[l] & (bits_q[l] - 1'b1)) : bits_q[l];
 
     // Bitmap updates take the read port first
     assign port_taken = update_in.valid && (update_in.session == SessionW'(l));
-    assign fetch[l] = busy_q[l] && (left_q[l] != '0) && !fetch_q[l] && (bits_left == '0) &&
+    assign fetch[l] = busy_q[l] && (left_q[l] != '0) && !fetching && (bits_left == '0) &&
                       !port_taken && !init_i;
 
-    assign pass_end[l] = busy_q[l] && (left_q[l] == '0) && !fetch_q[l] && (bits_q[l] == '0) &&
+    assign pass_end[l] = busy_q[l] && (left_q[l] == '0) && !fetching && (bits_q[l] == '0) &&
                          (inflight_q[l] == '0);
     assign start[l] = (wait_q[l] == SettleW'(1)) ||
                       (!busy_q[l] && (wait_q[l] == '0) && repass_req[l]) ||
@@ -258,10 +273,10 @@ module lpw_walker #(
         next_q[l]     <= '0;
         base_q[l]     <= '0;
         bits_q[l]     <= '0;
-        fetch_q[l]    <= 1'b0;
+        fetch_q[l]    <= '0;
         inflight_q[l] <= '0;
       end else begin
-        fetch_q[l]    <= fetch[l];
+        fetch_q[l]    <= {fetch_q[l][MapLatency-1:1], fetch[l]};
         inflight_q[l] <= inflight_q[l] + FlightW'(grant[l]) - FlightW'(check_done[l]);
 
         if (event_first && affect_first[l]) begin
@@ -274,9 +289,9 @@ module lpw_walker #(
           next_q[l] <= next_q[l] + 1'b1;
           left_q[l] <= left_q[l] - 1'b1;
         end
-        if (fetch_q[l]) begin
+        if (fetch_q[l][MapLatency]) begin
           base_q[l] <= next_q[l] - 1'b1;
-          bits_q[l] <= forward_word(SessionW'(l), next_q[l] - 1'b1, bitmap_rdata[l]);
+          bits_q[l] <= forward_word(bitmap_hist_q, SessionW'(l), next_q[l] - 1'b1, bitmap_rdata[l]);
         end else begin
           bits_q[l] <= bits_left;
         end
@@ -297,24 +312,27 @@ module lpw_walker #(
     end
 
     lpw_ram_1r1w #(
-        .Depth(NumWords),
-        .Width(WordBits)
+        .Depth      (NumWords),
+        .Width      (WordBits),
+        .Pipelined  (1'b1),
+        .MacroGroups(1)
     ) u_bitmap (
         .clk_i(clk_i),
         .rst_ni(rst_ni),
         .re_i(port_taken || fetch[l]),
         .raddr_i(port_taken ? update_in.word : next_q[l]),
         .rdata_o(bitmap_rdata[l]),
+        .rvalid_o(bitmap_rvalid[l]),
         .we_i   (init_i ? (32'(init_addr_i) < NumWords) :
                (bitmap_write.valid && (bitmap_write.session == SessionW'(l)))),
         .waddr_i(init_i ? IndexW'(init_addr_i) : bitmap_write.word),
         .wdata_i(init_i ? '0 : bitmap_write.data)
     );
 
-    `LPW_ASSERT_IMPL(FetchOnEmptyBits_A, fetch_q[l], bits_q[l] == '0)
+    `LPW_ASSERT_IMPL(FetchOnEmptyBits_A, fetch_q[l][MapLatency], bits_q[l] == '0)
     `LPW_ASSERT(InflightBound_A, 32'(inflight_q[l]) <= ViewLatency)
     `LPW_ASSERT_IMPL(LeftBound_A, busy_q[l], 32'(left_q[l]) <= NumWords)
-    `LPW_ASSERT_IMPL(IdleHoldsNothing_A, !busy_q[l], (bits_q[l] == '0) && !fetch_q[l])
+    `LPW_ASSERT_IMPL(IdleHoldsNothing_A, !busy_q[l], (bits_q[l] == '0) && !fetching)
   end
 
   // READ ARBITER
@@ -570,7 +588,7 @@ module lpw_walker #(
   // The held writes are forwarded for their entry fields only
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_write;
-  assign unused_write = ^{source_write};
+  assign unused_write = ^{source_write, bitmap_rvalid};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ASSERTIONS
