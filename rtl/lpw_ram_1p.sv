@@ -257,6 +257,9 @@ module lpw_ram_1p #(
         logic [         Width-1:0] own_rdata   [NumRows];
 
         // GROUP REGISTERS
+        // The copies of all groups have the same inputs, so they carry keep to
+        // stop synthesis from merging them back into one register set.
+        (* keep *)
         always_ff @(posedge clk_i or negedge rst_ni) begin
           if (!rst_ni) begin
             req_q <= 1'b0;
@@ -269,6 +272,7 @@ module lpw_ram_1p #(
 
         // Address and write data load every cycle, so the caller's enables
         // do not fan out to every register of every group
+        (* keep *)
         always_ff @(posedge clk_i) begin
           addr_q  <= addr_i;
           wdata_q <= wdata_i;

@@ -288,6 +288,9 @@ module lpw_ram_1r1w #(
         logic [         Width-1:0] own_rdata   [NumRows];
 
         // GROUP REGISTERS
+        // The copies of all groups have the same inputs, so they carry keep to
+        // stop synthesis from merging them back into one register set.
+        (* keep *)
         always_ff @(posedge clk_i or negedge rst_ni) begin
           if (!rst_ni) begin
             re_q <= 1'b0;
@@ -300,6 +303,7 @@ module lpw_ram_1r1w #(
 
         // Addresses and write data load every cycle, so the caller's enables
         // do not fan out to every register of every group
+        (* keep *)
         always_ff @(posedge clk_i) begin
           raddr_q <= raddr_i[0];
           waddr_q <= waddr_i;
