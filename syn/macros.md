@@ -71,3 +71,13 @@ Reset clears the enables in flight and `rvalid_o`. A write that is still in the 
 With `Pipelined = 0` the wrappers work as before, `ReadStage` and `ReadGroups` included, and `rvalid_o` follows the read by one cycle, or two with `ReadStage`. A pipelined `lpw_ram_1r1w` takes `ReadGroups = 1` and `ReadStage = 0`. Callers that count the latency themselves may leave `rvalid_o` open.
 
 Each wrapper asserts one read and one write per cycle at the rows of tiles and at the group read data, `rvalid_o` exactly the read latency after each read, known enables and addresses, and addresses in range. The prim tests (`dv/prims/tests.mk`) run random reads and writes against a reference array in the testbench, with the latency and `rvalid_o` checked on every read, for one group and several groups, in the flop model and with the macro models.
+
+We synthesized one pipelined shape at full size, the record array of 32,768 x 323 bits in 24 groups (`make synth SYN_DESIGN=lpw_ram_1r1w SYN_PARAMS="Depth 32768 Width 323 Pipelined 1 MacroGroups 24"`, two cores, under nine minutes). It maps to 1,536 `fakeregfile_128x64` macros in 256 rows of six, so 16 groups hold 11 rows (66 tiles) and eight hold 10 rows (60 tiles), and to 183,601 cells. The paths below are from the synthesized netlist at the slow corner, without placement, wires or buffering, so they show the logic of each stage and not its placed delay.
+
+| path | arrival (ps) | slack (ps) | logic |
+|---|---|---|---|
+| group address register to macro address pin | 632.8 | 983.2 | none, one unbuffered net to 66 macros |
+| macro read data to group read data register | 385.3 | 1,260.8 | 218 ps macro access, five gates of row select |
+| group read data register to select register | 284.5 | 1,372.9 | four gates of group select |
+
+The copies of the group registers have the same inputs, so synthesis would merge them back into one register set that drives every macro. They carry the `keep` attribute to prevent that, and a first run without it showed that merge, with one address register driving all 1,536 macros. The worst hold slack inside the array is 24.9 ps at the fast corner. Placement and routing of this shape were not run.
