@@ -70,7 +70,7 @@ Reset clears the enables in flight and `rvalid_o`. A write that is still in the 
 
 With `Pipelined = 0` the wrappers work as before, `ReadStage` and `ReadGroups` included, and `rvalid_o` follows the read by one cycle, or two with `ReadStage`. A pipelined `lpw_ram_1r1w` takes `ReadGroups = 1` and `ReadStage = 0`. Callers that count the latency themselves may leave `rvalid_o` open.
 
-Each wrapper asserts one read and one write per cycle at the rows of tiles and at the group read data, `rvalid_o` exactly the read latency after each read, known enables and addresses, and addresses in range. The prim tests (`dv/prims/tests.mk`) run random reads and writes against a reference array in the testbench, with the latency and `rvalid_o` checked on every read, for one group and several groups, in the flop model and with the macro models.
+Each wrapper asserts at most one read and one write per cycle (one access on `lpw_ram_1p`) at the rows of tiles and at the group read data, `rvalid_o` exactly the read latency after each read, known enables and addresses, and addresses in range. The prim tests (`dv/prims/tests.mk`) run random reads and writes against a reference array in the testbench, with the latency and `rvalid_o` checked on every read, for one group and several groups, in the flop model and with the macro models.
 
 We synthesized one pipelined shape at full size, the record array of 32,768 x 323 bits in 24 groups (`make synth SYN_DESIGN=lpw_ram_1r1w SYN_PARAMS="Depth 32768 Width 323 Pipelined 1 MacroGroups 24"`, two cores, under nine minutes). It maps to 1,536 `fakeregfile_128x64` macros in 256 rows of six, so 16 groups hold 11 rows (66 tiles) and eight hold 10 rows (60 tiles), and to 183,601 cells. The paths below are from the synthesized netlist at the slow corner, without placement, wires or buffering, so they show the logic of each stage and not its placed delay.
 
