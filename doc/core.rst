@@ -19,13 +19,13 @@ Structure
    * - ``lpw_core``
      - wiring, table responses, events
    * - ``lpw_lookup``
-     - instrument hash, two-way cuckoo lookup (one single-port RAM per way and
-       slot, four in all), reference prices (four RAMs of the same shape),
-       position set hash, instrument table access and the move command
+     - two-way cuckoo lookup (one single-port RAM per way and slot, four in
+       all), reference prices (four RAMs of the same shape), instrument table
+       access and the move command, and the session configuration and position
+       set of ``op.pre`` delayed to the checks
    * - ``lpw_limits``
-     - session configuration, account limits and session rate parameters in two
-       banks of single-port RAMs, firm limit registers, account modes, commit
-       and background copy
+     - account limits and session rate parameters in two banks of single-port
+       RAMs, firm limit registers, account modes, commit and background copy
    * - ``lpw_order_check``
      - stage registers G+2 to G+9, static checks, kill and mode, deltas
    * - ``lpw_notional``
@@ -62,10 +62,14 @@ Ports
      - in
      -
      - init sweep and phase from the top
+   * - ``pre_valid_i``, ``pre_i``
+     - in
+     - G
+     - precomputed addresses of the granted header (see the message path)
    * - ``op_valid_i``, ``op_i``
      - in
      - G+1
-     - order op from ingress
+     - order op from ingress, ``op_i.pre`` equal to ``pre_i`` of G
    * - ``rpt_valid_i``, ``rpt_i``
      - in
      - R+1
@@ -142,23 +146,23 @@ Stages
      - Order op
      - Report op (R = G+1)
    * - G+1
-     - instrument hash, header decode, notional partial products from the
-       header
+     - instrument buckets registered from ``op.pre``, header decode, notional
+       partial products from the header
      -
    * - G+2
-     - instrument and reference price reads, session configuration read from
-       bank ``op.bank``, notional carry-save reduction
+     - instrument and reference price reads, notional carry-save reduction
      -
    * - G+3
-     - instrument key compare and slot select, account from the session
-       configuration, notional add of bits 31:0
+     - instrument key compare and slot select, account and enable of the
+       session configuration from ``op.pre``, notional add of bits 31:0
      -
    * - G+4
-     - account select, account limit read, mode read, position set hash, lot
-       shift, collar partial products, notional add of bits 63:32
+     - account select, account limit read, mode read, lot shift, collar
+       partial products, notional add of bits 63:32
      -
    * - G+5
-     - maximum quantity, side and type permissions from the limit word, lot
+     - position set from ``op.pre``, maximum quantity, side and type
+       permissions from the limit word, lot
        partial products, collar carry-save form, notional add of bits 95:64
      -
    * - G+6

@@ -496,7 +496,9 @@ makes live is counted as a report for a key that is not live and changes nothing
 that early, because the order's final beat is held until its verdict.
 
 Control state is sampled by an order at fixed offsets from its grant. The timing of each control action is given
-under control timing.
+under control timing. Software writes only the shadow bank, and the commit copy starts after every order granted
+before the flip has read the old bank, so the active bank does not change while it is active. Its entries are
+therefore the same in *G* and at any later read of the order.
 
 .. list-table::
    :header-rows: 1
@@ -506,7 +508,7 @@ under control timing.
      - Sampled by an order granted in *G*
    * - Kill registers and synchronized kill pins
      - in *G*
-   * - Active bank (session configuration, account limits, session rates, firm limit)
+   * - Active bank, and the entries it holds (session configuration, account limits, session rates, firm limit)
      - in *G*
    * - ``time_i`` for the rate check
      - in *G*

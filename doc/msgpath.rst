@@ -16,7 +16,11 @@ framing fault, and returns rejects to the strategies.
    * - ``lpw_ingress``
      - Eight ``lpw_ingress_port`` instances, the header arbiter and the op register
    * - ``lpw_ingress_port``
-     - Beat count, header assembly and staging, header checks, input register and the route of its beat
+     - Beat count, header assembly and staging, header checks, precomputed addresses of the staged header,
+       input register and the route of its beat
+   * - ``lpw_session_cfg``
+     - Session configuration of both banks in flops, shadow-bank table access and the commit copy (placed in
+       ``lpw_top`` beside the ingress)
    * - ``lpw_hdr_arbiter``
      - Round-robin pointer and the grant of the even cycle
    * - ``lpw_egress``
@@ -60,6 +64,60 @@ short message never sent read as zero.
 ``pay_ready_i`` comes from egress and depends on the route in the input register and registered queue levels
 only. A port is first ready in cycle 0 after the init sweep.
 
+Precomputed addresses
+~~~~~~~~~~~~~~~~~~~~~
+
+Everything that depends on the header alone is computed while its beats arrive, so the grant only selects
+registers. Beside its staging register every port keeps the table addresses of its staged header, for both banks
+where the session configuration takes part. All fields are full width (12-bit buckets and sets, 9-bit account),
+and each consumer masks them to its table size.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 46 30
+
+   * - Field of ``op_pre_t``
+     - Value
+     - Formed
+   * - ``idx_bucket[0]``, ``idx_bucket[1]``
+     - token hash of (token, session) bits 11:0 and 27:16
+     - in the cycle after beat 0 enters assembly
+   * - ``inst_bucket[0]``, ``inst_bucket[1]``
+     - instrument hash bits 11:0 and 27:16
+     - in the cycle after beat 1 enters assembly
+   * - ``cfg_enable``, ``account``
+     - session configuration entry (port, session bits 2:0), one copy per bank
+     - when the header is staged, then every cycle
+   * - ``pos_set``
+     - position hash of (instrument, account of that bank) bits 11:0, one copy per bank
+     - when the header is staged, then every cycle
+
+Each hash is a single register stage behind the assembly register of its beat. With beats back to back from
+*F*, the token hash is registered at the end of *F* + 1 and the instrument hash at the end of *F* + 2, both
+before the header completes in *H* = *F* + 3. The position hash is a CRC over six bytes and would not fit one
+stage together with the account select, so it is split. CRC-32C is affine in its input, which gives
+
+   pos_hash(*i*, *a*) = pos_hash(*i*, 0) ⊕ pos_hash(0, *a*) ⊕ pos_hash(0, 0).
+
+The instrument term is registered with the instrument hash. The account term of each bank is a 9-input XOR per
+bit, added to the instrument term when the header is staged.
+
+The session configuration lives in ``lpw_session_cfg`` as 64 flop entries per bank. The module gives the value
+each entry will hold in the next cycle, and the staging copies of both banks load from it every cycle, together
+with the position set recomputed from the new account. A staged copy therefore equals its entry in every cycle,
+whatever shadow writes and commit copies happen while the header waits, and a header parked behind the staging
+register needs no copy of its own. A commit flips ``bank_o`` in the limits, and in the next cycle
+``lpw_session_cfg`` copies the whole new active bank into the shadow. Shadow-bank table commands wait for the
+limits copy to end, so the early copy cannot be observed.
+
+The grant multiplexer is the only logic between these registers and ``pre_o``. It selects the granted port and
+the bank of ``bank_i`` in *G*, and drives ``pre_valid_o`` and ``pre_o`` in *G*. The op register takes the same
+value into ``op.pre``, valid from *G* + 1.
+
+A header cut short by ``tlast`` before beat 3 keeps the hashes of an earlier header, because its own beats
+never arrived. It is rejected with FRAMING, which ranks above every reason that a table read can give, so no
+check uses them.
+
 Header checks
 ~~~~~~~~~~~~~
 
@@ -102,7 +160,8 @@ Arbiter
 The arbiter follows the rule of the interface specification. In an even cycle after the sweep the candidates are
 the ports with a staged header whose reject credit (``rej_credit_ok_i``) and audit space (``audit_ok_i``) are both
 high. The 3-bit pointer ``rr_q`` picks the first candidate from itself upward and then moves to the granted port
-plus 1. ``grant_o`` is a combinational pulse in *G* for the audit. The op register is loaded in *G* and valid in
+plus 1. ``grant_o`` is a combinational pulse in *G* for the audit, and ``pre_valid_o`` is the same pulse for
+the table reads that start in *G*. The op register is loaded in *G* and valid in
 *G* + 1, with ``hold`` set when *H* was odd, and ``kill_global``, ``kill_session`` and ``bank`` sampled in *G*.
 Egress gets the grant from a register of its own, loaded in *G* beside the op register, so the arbiter's select
 ends at flops in the ingress. A port that stays a candidate is passed over in at most seven consecutive slots,
@@ -485,7 +544,12 @@ until *V* + 1, beat 0 not before *G* + 3, grant order on each session port, verd
 their times, every release and LATE_ABORT reject, the reject credit in every even cycle, and that no cancel
 overtakes a message granted before its kill, taking the messages whose registered grant has arrived by the cycle
 of ``kill_event_i``. ``tb_lpw_ingress`` checks the egress grant register in *G* + 1 against the grant it predicted
-for *G*. The reject credit check models the late-abort queue of each port from ``late_abort_o`` and
+for *G*. It also checks ``pre_o`` in *G* and ``op.pre`` in *G* + 1 for every header that reached beat 3,
+computing the hashes with the package functions on the header as staged, independently of the split position
+hash in the RTL. The session configuration input changes at random, about half of the changes on the entry of a
+waiting header, with a whole bank copied into the other once in about 50 cycles, and each run fails if none of
+these happened. Assertions in ``lpw_ingress_port`` compare every staged field with the package functions while a
+header without a framing fault is staged. The reject credit check models the late-abort queue of each port from ``late_abort_o`` and
 ``late_abort_port_o`` and the push rule above. Both run random traffic on fixed seeds with random backpressure on
 every output, and stop on a cycle watchdog.
 

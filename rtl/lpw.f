@@ -24,6 +24,7 @@ rtl/lpw_hdr_arbiter.sv
 rtl/lpw_ingress.sv
 rtl/lpw_ingress_port.sv
 rtl/lpw_limits.sv
+rtl/lpw_session_cfg.sv
 rtl/lpw_lookup.sv
 rtl/lpw_refprice.sv
 rtl/lpw_lot_check.sv

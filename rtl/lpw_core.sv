@@ -13,6 +13,8 @@ module lpw_core #(
   input  logic                                           phase_i,
   input  logic                  [    lpw_pkg::TimeW-1:0] time_i,
   // ops
+  input  logic                                           pre_valid_i,  // G
+  input  lpw_pkg::op_pre_t                               pre_i,
   input  logic                                           op_valid_i,
   input  lpw_pkg::op_t                                   op_i,
   input  logic                                           rpt_valid_i,
@@ -59,11 +61,7 @@ module lpw_core #(
 
   import lpw_pkg::*;
 
-  // SESSION CONFIGURATION, LIMITS AND MODES
-  logic                                      cfg_req;
-  logic                                      cfg_bank;
-  logic            [         5:0]            cfg_index;
-  session_cfg_t                              cfg;
+  // LIMITS AND MODES
   logic                                      lim_req;
   logic                                      lim_bank;
   logic            [AccountW-1:0]            lim_account;
@@ -85,10 +83,6 @@ module lpw_core #(
     .init_i         (init_i),
     .init_addr_i    (init_addr_i),
     .phase_i        (phase_i),
-    .cfg_req_i      (cfg_req),
-    .cfg_bank_i     (cfg_bank),
-    .cfg_index_i    (cfg_index),
-    .cfg_o          (cfg),
     .rate_req_i     (rate_req),
     .rate_bank_i    (rate_bank),
     .rate_index_i   (rate_index),
@@ -116,6 +110,7 @@ module lpw_core #(
   );
 
   // LOOKUP
+  session_cfg_t                  cfg;
   logic                          inst_found;
   inst_entry_t                   inst;
   refprice_entry_t               ref_price;
@@ -134,9 +129,11 @@ module lpw_core #(
     .init_i         (init_i),
     .init_addr_i    (init_addr_i),
     .phase_i        (phase_i),
+    .pre_valid_i    (pre_valid_i),
+    .pre_i          (pre_i),
     .op_valid_i     (op_valid_i),
     .op_i           (op_i),
-    .account_i      (cfg.account),
+    .cfg_o          (cfg),
     .inst_found_o   (inst_found),
     .inst_o         (inst),
     .ref_o          (ref_price),
@@ -154,6 +151,9 @@ module lpw_core #(
   );
 
   // ORDER CHECKS
+  logic                         cfg_req;
+  logic                         cfg_bank;
+  logic          [         5:0] cfg_index;
   logic                         res_valid;
   logic                         res_accept;
   logic                         ser_rd_valid;
@@ -406,10 +406,12 @@ module lpw_core #(
   end
 
   // UNUSED INPUTS
-  // The report op itself is not needed, because its effect comes from the order table
+  // The report op itself is not needed, because its effect comes from the order
+  // table. The session configuration comes with the op, so the order checks'
+  // own read request goes nowhere.
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
-  assign unused_inputs = ^{rpt_i};
+  assign unused_inputs = ^{rpt_i, cfg_req, cfg_bank, cfg_index};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ASSERTIONS

@@ -348,7 +348,7 @@ module lpw_exec_path
                            op_i.kill_global, op_i.kill_session, op_i.hdr.client_data,
                            op_i.hdr.price, op_i.hdr.quantity, op_i.hdr.instrument,
                            op_i.hdr.order_type, op_i.hdr.side, op_i.hdr.session[7:SessionW],
-                           op_i.hdr.msg_type, staged_unused};
+                           op_i.hdr.msg_type, op_i.pre, staged_unused};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ASSERTIONS

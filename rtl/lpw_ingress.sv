@@ -19,8 +19,13 @@ module lpw_ingress (
     input  logic                                                           kill_global_i,
     input  logic         [lpw_pkg::NumSessions-1:0]                        kill_session_i,
     input  logic                                                           bank_i,
+    // session configuration, both banks, as it stands next cycle
+    input  lpw_pkg::session_cfg_t [1:0][lpw_pkg::NumPorts*lpw_pkg::NumSessions-1:0] cfg_next_i,
     // grant toward audit, in G
     output logic                                                           grant_o,
+    // precomputed addresses of the granted header, in G
+    output logic                                                           pre_valid_o,
+    output lpw_pkg::op_pre_t                                               pre_o,
     // grant toward egress, in G+1
     output logic                                                           egress_grant_o,
     output logic         [      lpw_pkg::PortW-1:0]                        egress_port_o,
@@ -50,9 +55,18 @@ module lpw_ingress (
   logic                      grant_queued;
   logic                      grant_forward;
   logic       [SessionW-1:0] grant_session;
+  logic       [NumPorts-1:0][1:0][InstBucketW-1:0] staged_inst_bucket;
+  logic       [NumPorts-1:0][1:0][ IdxBucketW-1:0] staged_idx_bucket;
+  session_cfg_t [NumPorts-1:0][1:0]                staged_cfg;
+  logic       [NumPorts-1:0][1:0][    PosSetW-1:0] staged_pos_set;
 
   // STRATEGY PORTS
   for (genvar p = 0; p < NumPorts; p++) begin : g_port
+    session_cfg_t [1:0][NumSessions-1:0] port_cfg_next;
+
+    assign port_cfg_next[0] = cfg_next_i[0][p*NumSessions+:NumSessions];
+    assign port_cfg_next[1] = cfg_next_i[1][p*NumSessions+:NumSessions];
+
     lpw_ingress_port u_port (
         .clk_i          (clk_i),
         .rst_ni         (rst_ni),
@@ -67,6 +81,11 @@ module lpw_ingress (
         .staged_reason_o(staged_reason[p]),
         .staged_hold_o  (staged_hold[p]),
         .grant_i        (grant_onehot[p]),
+        .cfg_next_i          (port_cfg_next),
+        .staged_inst_bucket_o(staged_inst_bucket[p]),
+        .staged_idx_bucket_o (staged_idx_bucket[p]),
+        .staged_cfg_o        (staged_cfg[p]),
+        .staged_pos_set_o    (staged_pos_set[p]),
         .pay_valid_o    (pay_valid_o[p]),
         .pay_ready_i    (pay_ready_i[p]),
         .pay_data_o     (pay_data_o[p]),
@@ -107,6 +126,21 @@ module lpw_ingress (
   assign grant_forward = (grant_reason == RSN_ACCEPT);
   assign grant_session = grant_hdr.session[SessionW-1:0];
 
+  // PRECOMPUTED ADDRESSES
+  // Only the grant select lies between the staging registers and pre_o.
+  op_pre_t grant_pre;
+
+  always_comb begin
+    grant_pre.inst_bucket = staged_inst_bucket[grant_port];
+    grant_pre.idx_bucket  = staged_idx_bucket[grant_port];
+    grant_pre.cfg_enable  = staged_cfg[grant_port][bank_i].enable;
+    grant_pre.account     = staged_cfg[grant_port][bank_i].account;
+    grant_pre.pos_set     = staged_pos_set[grant_port][bank_i];
+  end
+
+  assign pre_valid_o = grant_o;
+  assign pre_o = grant_pre;
+
   always_comb begin
     op_d                = '0;
     op_d.op_class       = OP_ORDER;
@@ -118,6 +152,7 @@ module lpw_ingress (
     op_d.kill_session   = session_valid && kill_session_i[grant_hdr.session[SessionW-1:0]];
     op_d.framing_reason = grant_reason;
     op_d.hdr            = grant_hdr;
+    op_d.pre            = grant_pre;
   end
 
   // OP REGISTER
@@ -173,6 +208,10 @@ module lpw_ingress (
   `LPW_ASSERT(OpOnlyInOddCycle_A, !op_valid_q || phase_i)
   `LPW_ASSERT_KNOWN(OpValidKnown_A, op_valid_o)
   `LPW_ASSERT_KNOWN(OpKnown_A, op_valid_o ? op_o : '0)
+  `LPW_ASSERT_KNOWN(PreValidKnown_A, pre_valid_o)
+  `LPW_ASSERT_KNOWN(PreKnown_A, pre_valid_o ? pre_o : '0)
+  `LPW_ASSERT(PreEvenOnly_A, !pre_valid_o || !phase_i)
+  `LPW_ASSERT_NEXT(PreCarriedByOp_A, pre_valid_o, op_valid_o && op_o.pre == $past(pre_o))
   `LPW_ASSERT(ForwardHasSession_A, !grant_o || !grant_forward || session_valid)
   `LPW_ASSERT(EgressGrantIsOp_A, egress_grant_q == op_valid_q)
   `LPW_ASSERT(EgressGrantOddOnly_A, !egress_grant_q || phase_i)

@@ -17,6 +17,13 @@ module lpw_ingress_port (
     output lpw_pkg::reason_e                            staged_reason_o,
     output logic                                        staged_hold_o,
     input  logic                                        grant_i,
+    // session configuration of this port, both banks, as it stands next cycle
+    input  lpw_pkg::session_cfg_t [1:0][lpw_pkg::NumSessions-1:0] cfg_next_i,
+    // addresses precomputed for the staged header
+    output logic                  [1:0][lpw_pkg::InstBucketW-1:0] staged_inst_bucket_o,
+    output logic                  [1:0][ lpw_pkg::IdxBucketW-1:0] staged_idx_bucket_o,
+    output lpw_pkg::session_cfg_t [1:0]                           staged_cfg_o,
+    output logic                  [1:0][    lpw_pkg::PosSetW-1:0] staged_pos_set_o,
     // payload toward the egress queue of its session
     output logic                                        pay_valid_o,
     input  logic                                        pay_ready_i,
@@ -30,6 +37,18 @@ module lpw_ingress_port (
   import lpw_pkg::*;
 
   localparam logic [2:0] PastHeader = 3'd4;
+
+  // POSITION HASH TERMS
+  // CRC-32C is affine in its input bytes, so the position hash splits into an
+  // instrument term and an account term: pos_hash(i, a) = pos_hash(i, 0) ^
+  // pos_hash(0, a) ^ pos_hash(0, 0).
+  function automatic logic [PosSetW-1:0] pos_inst_term(input logic [InstIdW-1:0] instrument);
+    return PosSetW'(pos_hash(instrument, '0));
+  endfunction
+
+  function automatic logic [PosSetW-1:0] pos_account_term(input logic [AccountW-1:0] account);
+    return PosSetW'(pos_hash('0, account) ^ pos_hash('0, '0));
+  endfunction
 
   logic enable_q;
   logic transfer;
@@ -182,6 +201,96 @@ module lpw_ingress_port (
   assign staged_reason_o = staged_reason_q;
   assign staged_hold_o = staged_hold_q;
 
+  // HEADER HASHES
+  // Each hash is one register stage after the assembly register of its beat,
+  // so it is ready before the header completes. A header cut short keeps the
+  // hashes of an earlier one, which no check uses behind a framing fault.
+  logic [1:0] beat_taken_q;  // beat 0 or 1 went into assembly in the last cycle
+  logic [1:0][IdxBucketW-1:0] idx_bucket_q;
+  logic [1:0][InstBucketW-1:0] inst_bucket_q;
+  logic [PosSetW-1:0] inst_term_q;
+  order_hdr_t assembled_hdr;
+  logic [31:0] token_h;
+  logic [31:0] inst_h;
+
+  assign assembled_hdr = order_hdr_t'({assembly_q[3], assembly_q[2], assembly_q[1], assembly_q[0]});
+  assign token_h = token_hash(assembled_hdr.token, assembled_hdr.session[SessionW-1:0]);
+  assign inst_h = inst_hash(assembled_hdr.instrument);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_taken_q  <= '0;
+      idx_bucket_q  <= '0;
+      inst_bucket_q <= '0;
+      inst_term_q   <= '0;
+    end else begin
+      beat_taken_q[0] <= header_beat && (beat_q == 3'd0);
+      beat_taken_q[1] <= header_beat && (beat_q == 3'd1);
+      if (beat_taken_q[0]) begin
+        idx_bucket_q[0] <= token_h[0+:IdxBucketW];
+        idx_bucket_q[1] <= token_h[16+:IdxBucketW];
+      end
+      if (beat_taken_q[1]) begin
+        inst_bucket_q[0] <= inst_h[0+:InstBucketW];
+        inst_bucket_q[1] <= inst_h[16+:InstBucketW];
+        inst_term_q      <= pos_inst_term(assembled_hdr.instrument);
+      end
+    end
+  end
+
+  // STAGED ADDRESSES
+  // The session configuration of both banks follows every write to the
+  // staged header's entry, and the position set of each bank follows its
+  // account, so the grant only selects.
+  logic                                        stage_load;
+  logic                                        stage_from_beat;
+  logic       [SessionW-1:0]                   session_d;
+  logic       [ PosSetW-1:0]                   inst_term_d;
+  logic       [         1:0][IdxBucketW-1:0]   staged_idx_bucket_q;
+  logic       [         1:0][InstBucketW-1:0]  staged_inst_bucket_q;
+  logic       [ PosSetW-1:0]                   staged_inst_term_q;
+  session_cfg_t [       1:0]                   staged_cfg_q;
+  logic       [         1:0][PosSetW-1:0]      staged_pos_set_q;
+
+  assign stage_from_beat = complete && stage_free;
+  assign stage_load = stage_from_beat || (pending_q && stage_free);
+
+  always_comb begin
+    if (stage_from_beat) begin
+      session_d = hdr_now.session[SessionW-1:0];
+    end else if (stage_load) begin
+      session_d = assembled_hdr.session[SessionW-1:0];
+    end else begin
+      session_d = staged_hdr_q.session[SessionW-1:0];
+    end
+    inst_term_d = stage_load ? inst_term_q : staged_inst_term_q;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      staged_idx_bucket_q  <= '0;
+      staged_inst_bucket_q <= '0;
+      staged_inst_term_q   <= '0;
+      staged_cfg_q         <= '0;
+      staged_pos_set_q     <= '0;
+    end else begin
+      if (stage_load) begin
+        staged_idx_bucket_q  <= idx_bucket_q;
+        staged_inst_bucket_q <= inst_bucket_q;
+      end
+      staged_inst_term_q <= inst_term_d;
+      for (int b = 0; b < 2; b++) begin
+        staged_cfg_q[b]     <= cfg_next_i[b][session_d];
+        staged_pos_set_q[b] <= inst_term_d ^ pos_account_term(cfg_next_i[b][session_d].account);
+      end
+    end
+  end
+
+  assign staged_inst_bucket_o = staged_inst_bucket_q;
+  assign staged_idx_bucket_o  = staged_idx_bucket_q;
+  assign staged_cfg_o         = staged_cfg_q;
+  assign staged_pos_set_o     = staged_pos_set_q;
+
   // INPUT REGISTER
   logic                first_now;
   logic                queued_now;
@@ -226,13 +335,51 @@ module lpw_ingress_port (
   assign pay_queued_o  = in_queued_q;
   assign pay_session_o = in_session_q;
 
+  // UNUSED BITS
+  // The hashes use the token, session and instrument of the assembled header
+  // and two 12-bit fields of each result
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_bits;
+  assign unused_bits = ^{assembled_hdr.client_data, assembled_hdr.price, assembled_hdr.quantity,
+                         assembled_hdr.order_type, assembled_hdr.side, assembled_hdr.msg_type,
+                         assembled_hdr.session[7:SessionW], token_h[31:28], token_h[15:12],
+                         inst_h[31:28], inst_h[15:12]};
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // ASSERTIONS
+  // Staged addresses against the package hashes of the staged header
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [31:0] staged_token_h;
+  logic [31:0] staged_inst_h;
+  logic [1:0][31:0] staged_pos_h;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign staged_token_h = token_hash(staged_hdr_q.token, staged_hdr_q.session[SessionW-1:0]);
+  assign staged_inst_h = inst_hash(staged_hdr_q.instrument);
+  assign staged_pos_h[0] = pos_hash(staged_hdr_q.instrument, staged_cfg_q[0].account);
+  assign staged_pos_h[1] = pos_hash(staged_hdr_q.instrument, staged_cfg_q[1].account);
+
   `LPW_ASSERT(NoReadyInInit_A, !(init_i && tready_o))
   `LPW_ASSERT(TakeOnlyWhenMoving_A, !(transfer && in_valid_q) || pay_ready_i)
   `LPW_ASSERT(NoGrantUnstaged_A, !grant_i || staged_q)
   `LPW_ASSERT_NEXT(InputStable_A, tvalid_i && !tready_o, tvalid_i && (tdata_i == $past(tdata_i)
                    ) && (tlast_i == $past(tlast_i)))
   `LPW_ASSERT_KNOWN(InputValidKnown_A, tvalid_i)
+  `LPW_ASSERT_STATIC(SessionsFillIndex_A, NumSessions == 2 ** SessionW)
+  `LPW_ASSERT(StagedIdxBucket_A,
+              !staged_q || staged_reason_q != RSN_ACCEPT ||
+              staged_idx_bucket_q == {staged_token_h[16+:IdxBucketW], staged_token_h[0+:IdxBucketW]})
+  `LPW_ASSERT(StagedInstBucket_A,
+              !staged_q || staged_reason_q != RSN_ACCEPT ||
+              staged_inst_bucket_q == {staged_inst_h[16+:InstBucketW], staged_inst_h[0+:InstBucketW]})
+  `LPW_ASSERT(StagedPosSet0_A, !staged_q || staged_reason_q != RSN_ACCEPT ||
+              staged_pos_set_q[0] == staged_pos_h[0][PosSetW-1:0])
+  `LPW_ASSERT(StagedPosSet1_A, !staged_q || staged_reason_q != RSN_ACCEPT ||
+              staged_pos_set_q[1] == staged_pos_h[1][PosSetW-1:0])
+  `LPW_ASSERT_KNOWN(StagedPreKnown_A, staged_q ? {staged_idx_bucket_q, staged_inst_bucket_q,
+                                                  staged_cfg_q, staged_pos_set_q} : '0)
   `LPW_COVER(HeaderParked_C, complete && !stage_free)
+  `LPW_COVER(StagedCfgChanged_C, staged_q && !stage_load && (cfg_next_i[0][session_d] != staged_cfg_q[0] ||
+                                                            cfg_next_i[1][session_d] != staged_cfg_q[1]))
 
 endmodule

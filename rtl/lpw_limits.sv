@@ -1,4 +1,4 @@
-// Banked session configuration and limits, account modes and the commit copy.
+// Banked limits, account modes and the commit copy.
 `include "lpw_assert.svh"
 
 module lpw_limits #(
@@ -10,11 +10,6 @@ module lpw_limits #(
   input  logic                                                                 init_i,
   input  logic                     [                 11:0]                     init_addr_i,
   input  logic                                                                 phase_i,
-  // session configuration read (G+2, data in G+3)
-  input  logic                                                                 cfg_req_i,
-  input  logic                                                                 cfg_bank_i,
-  input  logic                     [                  5:0]                     cfg_index_i,
-  output lpw_pkg::session_cfg_t                                                cfg_o,
   // session rate read (G+2, data in G+3)
   input  logic                                                                 rate_req_i,
   input  logic                                                                 rate_bank_i,
@@ -50,9 +45,10 @@ module lpw_limits #(
 
   localparam int unsigned CfgDepth = NumPorts * NumSessions;
   localparam int unsigned RateDepth = NumSessions;
+  // The copy keeps its length over the session configuration entries, which
+  // lpw_session_cfg copies at once, so commit busy does not change.
   localparam int unsigned CopyLen = (NumAccounts > CfgDepth) ? NumAccounts : CfgDepth;
   localparam int unsigned CopyW = $clog2(CopyLen + 1);
-  localparam int unsigned CfgW = $bits(session_cfg_t);
   localparam int unsigned LimW = $bits(account_limits_t);
   localparam int unsigned RateW = $bits(session_rate_t);
   // Ops granted before a bank flip read the old bank up to their G+8.
@@ -129,13 +125,11 @@ module lpw_limits #(
   logic     shadow;
 
   assign shadow = !bank_q;
-  assign banked = host_req_q.table_id inside {TBL_SESSION_CFG, TBL_ACCOUNT_LIM,
-                                               TBL_SESSION_RATE, TBL_FIRM_LIM};
+  assign banked = host_req_q.table_id inside {TBL_ACCOUNT_LIM, TBL_SESSION_RATE, TBL_FIRM_LIM};
   assign host_go = host_pend_q && !(banked && commit_busy_o) && !init_i;
 
   always_comb begin
     case (tbl_req_i.table_id)
-      TBL_SESSION_CFG:  req_bad = 32'(tbl_req_i.index) >= CfgDepth;
       TBL_ACCOUNT_LIM:  req_bad = 32'(tbl_req_i.index) >= NumAccounts;
       TBL_SESSION_RATE: req_bad = 32'(tbl_req_i.index) >= RateDepth;
       TBL_MODE:         req_bad = 32'(tbl_req_i.index) >= NumAccounts;
@@ -144,21 +138,15 @@ module lpw_limits #(
   end
 
   // RAMS
-  logic [1:0] cfg_req, cfg_we, lim_req, lim_we, rate_req, rate_we;
-  logic [1:0][       5:0] cfg_addr;
+  logic [1:0] lim_req, lim_we, rate_req, rate_we;
   logic [1:0][AcctAW-1:0] lim_addr;
   logic [1:0][       2:0] rate_addr;
-  session_cfg_t [1:0] cfg_wdata, cfg_rdata;
   account_limits_t [1:0] lim_wdata, lim_rdata;
   session_rate_t [1:0] rate_wdata, rate_rdata;
   logic [1:0][WordW-1:0] firm_lim_q;
 
   always_comb begin
     for (int b = 0; b < 2; b++) begin
-      cfg_req[b]    = 1'b0;
-      cfg_we[b]     = 1'b0;
-      cfg_addr[b]   = cfg_index_i;
-      cfg_wdata[b]  = '0;
       lim_req[b]    = 1'b0;
       lim_we[b]     = 1'b0;
       lim_addr[b]   = lim_account_i[AcctAW-1:0];
@@ -168,9 +156,6 @@ module lpw_limits #(
       rate_addr[b]  = rate_index_i;
       rate_wdata[b] = '0;
       if (init_i) begin
-        cfg_req[b]   = 32'(init_addr_i) < CfgDepth;
-        cfg_we[b]    = 1'b1;
-        cfg_addr[b]  = 6'(init_addr_i);
         lim_req[b]   = 32'(init_addr_i) < NumAccounts;
         lim_we[b]    = 1'b1;
         lim_addr[b]  = AcctAW'(init_addr_i);
@@ -179,23 +164,16 @@ module lpw_limits #(
         rate_addr[b] = 3'(init_addr_i);
       end else begin
         // orders
-        cfg_req[b]  = cfg_req_i && cfg_bank_i == b[0];
         lim_req[b]  = lim_req_i && lim_bank_i == b[0];
         rate_req[b] = rate_req_i && rate_bank_i == b[0];
         // copy from the active bank into the shadow
         if (copy_read && b[0] == bank_q) begin
-          cfg_req[b]   = 32'(copy_q) < CfgDepth;
-          cfg_addr[b]  = 6'(copy_q);
           lim_req[b]   = 32'(copy_q) < NumAccounts;
           lim_addr[b]  = AcctAW'(copy_q);
           rate_req[b]  = 32'(copy_q) < RateDepth;
           rate_addr[b] = 3'(copy_q);
         end
         if (copy_write_q && b[0] == shadow) begin
-          cfg_req[b]    = 32'(copy_addr_q) < CfgDepth;
-          cfg_we[b]     = 1'b1;
-          cfg_addr[b]   = 6'(copy_addr_q);
-          cfg_wdata[b]  = cfg_rdata[!b[0]];
           lim_req[b]    = 32'(copy_addr_q) < NumAccounts;
           lim_we[b]     = 1'b1;
           lim_addr[b]   = AcctAW'(copy_addr_q);
@@ -208,12 +186,6 @@ module lpw_limits #(
         // host, shadow bank only
         if (host_go && b[0] == shadow) begin
           case (host_req_q.table_id)
-            TBL_SESSION_CFG: begin
-              cfg_req[b]   = 1'b1;
-              cfg_we[b]    = host_req_q.write;
-              cfg_addr[b]  = 6'(host_req_q.index);
-              cfg_wdata[b] = host_req_q.wdata[CfgW-1:0];
-            end
             TBL_ACCOUNT_LIM: begin
               lim_req[b]   = 1'b1;
               lim_we[b]    = host_req_q.write;
@@ -234,19 +206,6 @@ module lpw_limits #(
   end
 
   for (genvar b = 0; b < 2; b++) begin : g_bank
-    lpw_ram_1p #(
-      .Depth(CfgDepth),
-      .Width(CfgW)
-    ) u_cfg_ram (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .req_i  (cfg_req[b]),
-      .we_i   (cfg_we[b]),
-      .addr_i (cfg_addr[b]),
-      .wdata_i(cfg_wdata[b]),
-      .rdata_o(cfg_rdata[b])
-    );
-
     lpw_ram_1p #(
       .Depth(NumAccounts),
       .Width(LimW)
@@ -275,17 +234,14 @@ module lpw_limits #(
   end
 
   // ORDER READ DATA
-  logic cfg_bank_q;
   logic lim_bank_q;
   logic rate_bank_q;
 
   always_ff @(posedge clk_i) begin
-    cfg_bank_q  <= cfg_bank_i;
     lim_bank_q  <= lim_bank_i;
     rate_bank_q <= rate_bank_i;
   end
 
-  assign cfg_o  = cfg_rdata[cfg_bank_q];
   assign lim_o  = lim_rdata[lim_bank_q];
   assign rate_o = rate_rdata[rate_bank_q];
   assign firm_limit_o = firm_lim_q;
@@ -334,9 +290,8 @@ module lpw_limits #(
     end else begin
       tbl_rsp_valid_o <= 1'b0;
       host_read_q     <= 1'b0;
-      if (tbl_req_valid_i && tbl_req_i.table_id inside {TBL_SESSION_CFG, TBL_ACCOUNT_LIM,
-                                                       TBL_SESSION_RATE, TBL_FIRM_LIM,
-                                                       TBL_MODE}) begin
+      if (tbl_req_valid_i && tbl_req_i.table_id inside {TBL_ACCOUNT_LIM, TBL_SESSION_RATE,
+                                                       TBL_FIRM_LIM, TBL_MODE}) begin
         if (req_bad) begin
           tbl_rsp_valid_o <= 1'b1;
           tbl_rsp_o       <= '{error: 1'b1, rdata: '0};
@@ -367,7 +322,6 @@ module lpw_limits #(
         tbl_rsp_valid_o <= 1'b1;
         tbl_rsp_o       <= '0;
         case (host_table_q)
-          TBL_SESSION_CFG: tbl_rsp_o.rdata[CfgW-1:0] <= cfg_rdata[shadow];
           TBL_ACCOUNT_LIM: tbl_rsp_o.rdata[LimW-1:0] <= lim_rdata[shadow];
           default:         tbl_rsp_o.rdata[RateW-1:0] <= rate_rdata[shadow];
         endcase
@@ -383,18 +337,15 @@ module lpw_limits #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ASSERTIONS
-  `LPW_ASSERT(OrderCfgEven_A, !cfg_req_i || !phase_i)
   `LPW_ASSERT(OrderLimEven_A, !lim_req_i || !phase_i)
   `LPW_ASSERT(OrderRateEven_A, !rate_req_i || !phase_i)
   `LPW_ASSERT(CopyReadOdd_A, !copy_read || phase_i)
   `LPW_ASSERT(
     NoOrderReadOfShadowDuringCopy_A,
-    !(commit_q == COMMIT_COPY && (cfg_req_i && cfg_bank_i == shadow || lim_req_i && lim_bank_i == shadow ||
-      rate_req_i && rate_bank_i == shadow)))
+    !(commit_q == COMMIT_COPY && (lim_req_i && lim_bank_i == shadow || rate_req_i && rate_bank_i == shadow)))
   `LPW_ASSERT(
     HostNotOnOrderRead_A,
-    !(host_go && (cfg_req_i && cfg_bank_i == shadow || lim_req_i && lim_bank_i == shadow ||
-      rate_req_i && rate_bank_i == shadow)))
+    !(host_go && (lim_req_i && lim_bank_i == shadow || rate_req_i && rate_bank_i == shadow)))
   `LPW_COVER(CommitWhileBusy_C, commit_req_i && commit_busy_o)
 
 endmodule

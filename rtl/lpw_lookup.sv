@@ -1,4 +1,4 @@
-// Instrument cuckoo lookup, reference prices and the position set hash.
+// Instrument cuckoo lookup, reference prices, and the session configuration and position set of an order.
 `include "lpw_assert.svh"
 
 module lpw_lookup #(
@@ -11,12 +11,14 @@ module lpw_lookup #(
   input  logic                                             init_i,
   input  logic                     [                 11:0] init_addr_i,
   input  logic                                             phase_i,
+  // precomputed addresses (G)
+  input  logic                                             pre_valid_i,
+  input  lpw_pkg::op_pre_t                                 pre_i,
   // order op (G+1)
   input  logic                                             op_valid_i,
   input  lpw_pkg::op_t                                     op_i,
-  // session configuration account (G+3)
-  input  logic                     [lpw_pkg::AccountW-1:0] account_i,
   // results
+  output lpw_pkg::session_cfg_t                            cfg_o,             // G+3
   output logic                                             inst_found_o,      // G+4
   output lpw_pkg::inst_entry_t                             inst_o,
   output lpw_pkg::refprice_entry_t                         ref_o,
@@ -44,15 +46,11 @@ module lpw_lookup #(
   localparam int unsigned InstW = $bits(inst_entry_t);
   localparam int unsigned RefW = $bits(refprice_entry_t);
 
-  // HASHES
-  logic [       31:0]               inst_h;
+  // BUCKETS
   logic [NumWays-1:0][BucketAW-1:0] bucket_q;
   logic [InstIdW-1:0]               inst_id2_q;
   logic [InstIdW-1:0]               inst_id3_q;
-  logic [InstIdW-1:0]               inst_id4_q;
   logic                             valid2_q;
-
-  assign inst_h = inst_hash(op_i.hdr.instrument);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -63,11 +61,10 @@ module lpw_lookup #(
   end
 
   always_ff @(posedge clk_i) begin
-    bucket_q[0] <= inst_h[BucketAW-1:0];
-    bucket_q[1] <= inst_h[16+:BucketAW];
+    bucket_q[0] <= op_i.pre.inst_bucket[0][BucketAW-1:0];
+    bucket_q[1] <= op_i.pre.inst_bucket[1][BucketAW-1:0];
     inst_id2_q  <= op_i.hdr.instrument;
     inst_id3_q  <= inst_id2_q;
-    inst_id4_q  <= inst_id3_q;
   end
 
   // TABLE ACCESS
@@ -337,28 +334,37 @@ module lpw_lookup #(
     ref_o        <= ref_d;
   end
 
-  // POSITION SET
-  logic [AccountW-1:0] account_q;
-  logic [        31:0] pos_h;
-
-  assign pos_h = pos_hash(inst_id4_q, account_q);
+  // SESSION CONFIGURATION AND POSITION SET
+  // Both were formed in the header staging, so they are only delayed to the
+  // cycles in which the checks take them.
+  op_pre_t pre1_q;
+  op_pre_t pre2_q;
+  op_pre_t pre3_q;
+  op_pre_t pre4_q;
 
   always_ff @(posedge clk_i) begin
-    account_q <= account_i;
-    pos_set_o <= pos_h[PosSetW-1:0] & PosSetW'(PosSets - 1);
+    pre1_q    <= pre_i;
+    pre2_q    <= pre1_q;
+    pre3_q    <= pre2_q;
+    pre4_q    <= pre3_q;
+    pos_set_o <= pre4_q.pos_set & PosSetW'(PosSets - 1);
   end
+
+  assign cfg_o = '{enable: pre3_q.cfg_enable, account: pre3_q.account};
 
   // UNUSED INPUTS
   // The lookup takes the instrument of an op only
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
-  assign unused_inputs = ^{op_i, inst_h, pos_h, host_index, req_q.index};
+  assign unused_inputs = ^{op_i, host_index, req_q.index, pre4_q};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ASSERTIONS
   `LPW_ASSERT_STATIC(TwoBucketsOrMore_A, InstBuckets >= 2)
   `LPW_ASSERT_STATIC(BucketsPowerOfTwo_A, (InstBuckets & (InstBuckets - 1)) == 0)
   `LPW_ASSERT(HostOddCycles_A, !(|(inst_we | ref_we)) || phase_i || init_i)
+  `LPW_ASSERT(PreThenOp_A, !op_valid_i || op_i.pre == pre1_q)
+  `LPW_ASSERT_NEXT(PreValidThenOp_A, pre_valid_i && !init_i, op_valid_i)
   `LPW_ASSERT(OrderReadEven_A, !(valid2_q && !init_i) || !phase_i)
   `LPW_ASSERT(HostNotDuringRead_A, !(valid2_q && host_slot))
   `LPW_ASSERT(FeedNotDuringHost_A, !((feed_lookup || feed_write) && host_slot))

@@ -553,7 +553,7 @@ module lpw_order_table #(
   logic unused_inputs;
   assign unused_inputs = ^{hash_order[31:28], hash_order[15:12], hash_report[31:28],
                            hash_report[15:12], op_in.hold,
-                           op_in.bank, op_in.kill_global, op_in.kill_session};
+                           op_in.bank, op_in.kill_global, op_in.kill_session, op_in.pre};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ASSERTIONS

@@ -379,6 +379,7 @@ package lpw_pkg;
     logic kill_session;  // kill of this op's session, sampled at grant
     reason_e framing_reason;  // RSN_ACCEPT or a framing-group reason found at ingress
     order_hdr_t hdr;  // for reports: token, session and fill qty are mapped into hdr
+    op_pre_t pre;  // orders only, as given by the grant in G
   } op_t;
 
   // Verdict, visible to egress, reject path and audit in cycle V

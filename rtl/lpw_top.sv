@@ -144,6 +144,8 @@ module lpw_top #(
   logic                                      egress_queued;
   logic                                      egress_forward;
   logic         [   SessionW-1:0]            egress_session;
+  logic                                      pre_valid;
+  op_pre_t                                   pre;
   logic                                      op_valid;
   op_t                                       op;
   logic         [   NumPorts-1:0]            pay_valid;
@@ -185,6 +187,9 @@ module lpw_top #(
   tbl_rsp_t                                  core_tbl_rsp;
   logic                                      otab_tbl_rsp_valid;
   tbl_rsp_t                                  otab_tbl_rsp;
+  logic                                      cfg_tbl_rsp_valid;
+  tbl_rsp_t                                  cfg_tbl_rsp;
+  session_cfg_t [1:0][NumPorts*NumSessions-1:0] cfg_next;
   logic                                      tbl_rsp_valid;
   tbl_rsp_t                                  tbl_rsp;
   logic         [      RecPtrW:0]            live_count;
@@ -229,6 +234,20 @@ module lpw_top #(
   assign readback = tbl_req_valid &&
       (tbl_req.table_id inside {TBL_ACCOUNT_ST, TBL_POSITION, TBL_FIRM_ST, TBL_SESSION_ST, TBL_RECORD});
 
+  // SESSION CONFIGURATION
+  lpw_session_cfg u_session_cfg (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_n),
+    .init_i         (init_q),
+    .bank_i         (bank),
+    .commit_busy_i  (commit_busy),
+    .tbl_req_valid_i(tbl_req_valid),
+    .tbl_req_i      (tbl_req),
+    .tbl_rsp_valid_o(cfg_tbl_rsp_valid),
+    .tbl_rsp_o      (cfg_tbl_rsp),
+    .cfg_next_o     (cfg_next)
+  );
+
   // INGRESS
   lpw_ingress u_ingress (
     .clk_i          (clk_i),
@@ -245,7 +264,10 @@ module lpw_top #(
     .kill_global_i  (kill_global),
     .kill_session_i (kill_session),
     .bank_i         (bank),
+    .cfg_next_i     (cfg_next),
     .grant_o        (grant),
+    .pre_valid_o    (pre_valid),
+    .pre_o          (pre),
     .egress_grant_o  (egress_grant),
     .egress_port_o   (egress_port),
     .egress_queued_o (egress_queued),
@@ -340,6 +362,8 @@ module lpw_top #(
     .init_addr_i        (init_addr_q),
     .phase_i            (phase_q),
     .time_i             (time_i),
+    .pre_valid_i        (pre_valid),
+    .pre_i              (pre),
     .op_valid_i         (op_valid),
     .op_i               (op),
     .rpt_valid_i        (rpt_valid),
@@ -484,8 +508,8 @@ module lpw_top #(
   );
 
   // CONTROL
-  assign tbl_rsp_valid = core_tbl_rsp_valid || otab_tbl_rsp_valid;
-  assign tbl_rsp = otab_tbl_rsp_valid ? otab_tbl_rsp : core_tbl_rsp;
+  assign tbl_rsp_valid = core_tbl_rsp_valid || otab_tbl_rsp_valid || cfg_tbl_rsp_valid;
+  assign tbl_rsp = otab_tbl_rsp_valid ? otab_tbl_rsp : (cfg_tbl_rsp_valid ? cfg_tbl_rsp : core_tbl_rsp);
 
   lpw_ctrl #(
     .NumAccounts    (NumAccounts),
@@ -547,7 +571,7 @@ module lpw_top #(
   `LPW_ASSERT_STATIC(InitFitsAddress_A, SweepCycles <= (1 << InitAddrW))
   `LPW_ASSERT_STATIC(InitPositive_A, SweepCycles > 0)
   `LPW_ASSERT_STATIC(SweepWithinFullSize_A, SweepCycles <= InitCycles)
-  `LPW_ASSERT(OneTableAnswer_A, !(core_tbl_rsp_valid && otab_tbl_rsp_valid))
+  `LPW_ASSERT(OneTableAnswer_A, $countones({core_tbl_rsp_valid, otab_tbl_rsp_valid, cfg_tbl_rsp_valid}) <= 1)
 
   // Readback bound
   localparam int unsigned ReadbackBound = 28;

@@ -24,6 +24,8 @@ module tb_lpw_core #(
   logic                         init_i;
   logic         [         11:0] init_addr_i;
   logic                         phase_i;
+  logic                         pre_valid_i;
+  op_pre_t                      pre_i;
   logic                         op_valid_i;
   op_t                          op_i;
   logic                         rpt_valid_i;
@@ -68,6 +70,8 @@ module tb_lpw_core #(
     .init_addr_i        (init_addr_i),
     .phase_i            (phase_i),
     .time_i             (TimeW'(cyc)),
+    .pre_valid_i        (pre_valid_i),
+    .pre_i              (pre_i),
     .op_valid_i         (op_valid_i),
     .op_i               (op_i),
     .rpt_valid_i        (rpt_valid_i),
@@ -329,6 +333,25 @@ module tb_lpw_core #(
     logic [31:0] h;
     h = crc32c({16'd0, 16'(account), inst}, 6);
     return int'(h & 32'(PosSets - 1));
+  endfunction
+
+  // Addresses that the header staging gives with the grant: hashes of the
+  // header and the session configuration entry of the bank at the grant
+  function automatic op_pre_t header_pre(input slot_order_t o, input session_cfg_t cfg);
+    op_pre_t     pre;
+    logic [31:0] h;
+    pre = '0;
+    h = crc32c({32'd0, o.instrument}, 4);
+    pre.inst_bucket[0] = h[11:0];
+    pre.inst_bucket[1] = h[27:16];
+    h = crc32c({24'd0, 5'd0, 3'(o.session), o.token}, 5);
+    pre.idx_bucket[0] = h[11:0];
+    pre.idx_bucket[1] = h[27:16];
+    pre.cfg_enable = cfg.enable;
+    pre.account = cfg.account;
+    h = crc32c({16'd0, 16'(cfg.account), o.instrument}, 6);
+    pre.pos_set = h[PosSetW-1:0];
+    return pre;
   endfunction
 
   task automatic model_order(input slot_order_t o, input int g, input bit bank);
@@ -596,6 +619,7 @@ module tb_lpw_core #(
     op.hdr.quantity = 32'(o.qty);
     op.hdr.price = o.price;
     op.hdr.client_data = {$urandom, $urandom};
+    op.pre = header_pre(o, cfg);
     ring[at(g+1)].op_v = 1'b1;
     ring[at(g+1)].op = op;
 
@@ -934,6 +958,8 @@ module tb_lpw_core #(
     end
 
     // inputs of this cycle
+    pre_valid_i = ring[at(cyc+1)].op_v;
+    pre_i = ring[at(cyc+1)].op_v ? ring[at(cyc+1)].op.pre : op_pre_t'({$urandom, $urandom, $urandom});
     op_valid_i = s.op_v;
     op_i = s.op_v ? s.op : op_t'({$urandom, $urandom, $urandom, $urandom, $urandom,
                                   $urandom, $urandom, $urandom, $urandom, $urandom});
@@ -1133,13 +1159,13 @@ module tb_lpw_core #(
     account_limits_t lim;
     session_cfg_t    cfg;
     refprice_entry_t re;
+    // The session configuration sits outside the core and reaches it with the op
     for (int p = 0; p < NumPorts; p++) begin
       for (int s = 0; s < NumSessions; s++) begin
         cfg.enable  = !(p == 7 && s == 7);
         cfg.account = AccountW'((p + s) % NumAccounts);
         if (p == 6 && s == 6) cfg.account = AccountW'(NumAccounts);  // beyond the table
         mcfg[1-mbank][p*NumSessions+s] = cfg;
-        table_write(TBL_SESSION_CFG, p * NumSessions + s, 512'(cfg));
       end
     end
     for (int a = 0; a < NumAccounts; a++) begin
@@ -1607,7 +1633,6 @@ module tb_lpw_core #(
         e = $urandom_range(0, NumPorts * NumSessions - 1);
         cfg = mcfg[1-mbank][e];
         cfg.account = AccountW'((int'(cfg.account) + 1) % NumAccounts);
-        table_write(TBL_SESSION_CFG, e, 512'(cfg));
         mcfg[1-mbank][e] = cfg;
       end
       // commit requested in the middle of traffic
@@ -1697,6 +1722,8 @@ module tb_lpw_core #(
     init_i = 1'b0;
     init_addr_i = '0;
     phase_i = 1'b0;
+    pre_valid_i = 1'b0;
+    pre_i = '0;
     op_valid_i = 1'b0;
     op_i = '0;
     rpt_valid_i = 1'b0;

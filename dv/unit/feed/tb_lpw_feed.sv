@@ -21,9 +21,10 @@ module tb_lpw_feed #(
   logic                          init_i;
   logic             [      11:0] init_addr_i;
   logic                          phase_i;
+  logic                          pre_valid_i;
+  op_pre_t                       pre_i;
   logic                          op_valid_i;
   op_t                           op_i;
-  logic             [AccountW-1:0] account_i;
   logic                          inst_found_o;
   inst_entry_t                   inst_o;
   refprice_entry_t               ref_o;
@@ -48,9 +49,11 @@ module tb_lpw_feed #(
     .init_i          (init_i),
     .init_addr_i     (init_addr_i),
     .phase_i         (phase_i),
+    .pre_valid_i     (pre_valid_i),
+    .pre_i           (pre_i),
     .op_valid_i      (op_valid_i),
     .op_i            (op_i),
-    .account_i       (account_i),
+    .cfg_o           (),
     .inst_found_o    (inst_found_o),
     .inst_o          (inst_o),
     .ref_o           (ref_o),
@@ -264,6 +267,8 @@ module tb_lpw_feed #(
   logic [31:0] ids[12];
   logic [63:0] feed_q[$];
   bit          feed_last_q[$];
+  bit          next_op_valid;  // order op of the next cycle, G + 1
+  op_t         next_op;
   int          valid_pct;
   int          host_pct;
   int          order_pct;
@@ -421,17 +426,24 @@ module tb_lpw_feed #(
     ref_tdata_i  = feed_q[0];
     ref_tlast_i  = feed_last_q[0];
 
-    // orders in G + 1
-    op_valid_i = 0;
-    op_i = '0;
-    if (!in_init && phase_i && $urandom_range(0, 99) < order_pct) begin
+    // orders: addresses in G, op in G + 1
+    op_valid_i = next_op_valid;
+    op_i = next_op;
+    next_op_valid = 0;
+    next_op = '0;
+    pre_valid_i = 0;
+    pre_i = op_pre_t'({$urandom, $urandom, $urandom});
+    if (!in_init && !phase_i && $urandom_range(0, 99) < order_pct) begin
       oid = ($urandom_range(0, 9) == 0) ? $urandom : ids[$urandom_range(0, 11)];
-      op_valid_i = 1;
-      op_i.hdr.instrument = oid;
-      order_cycle.push_back(t - 1);
+      pre_valid_i = 1;
+      pre_i.inst_bucket[0] = InstBucketW'(bucket_of(oid, 0));
+      pre_i.inst_bucket[1] = InstBucketW'(bucket_of(oid, 1));
+      next_op_valid = 1;
+      next_op.hdr.instrument = oid;
+      next_op.pre = pre_i;
+      order_cycle.push_back(t);
       order_id.push_back(oid);
     end
-    account_i = AccountW'($urandom);
 
     // host command, passed in W + 1
     tbl_req_valid_i = 0;
@@ -511,7 +523,9 @@ module tb_lpw_feed #(
     init_addr_i = '0;
     phase_i = 1'b0;
     ref_tvalid_i = 1'b0;
+    pre_valid_i = 1'b0;
     op_valid_i = 1'b0;
+    next_op_valid = 1'b0;
     tbl_req_valid_i = 1'b0;
     repeat (3) @(negedge clk_i);
     if (ref_tready_o !== 1'b0) error("tready high in reset");

@@ -9,6 +9,7 @@ module tb_lpw_ingress;
   parameter int unsigned PayReadyPercent = 75;
 
   localparam int InitLength = 12;
+  localparam int CfgDepth = NumPorts * NumSessions;
   localparam longint Watchdog = 400000;
 
   // CLOCK AND DUT
@@ -28,7 +29,10 @@ module tb_lpw_ingress;
   logic                              kill_global;
   logic [NumSessions-1:0]            kill_session;
   logic                              bank;
+  session_cfg_t [1:0][CfgDepth-1:0]  cfg_next;
   logic                              grant;
+  logic                              pre_valid;
+  op_pre_t                           pre;
   logic [      PortW-1:0]            grant_port;
   logic                              grant_queued;
   logic                              grant_forward;
@@ -63,7 +67,10 @@ module tb_lpw_ingress;
       .kill_global_i  (kill_global),
       .kill_session_i (kill_session),
       .bank_i         (bank),
+      .cfg_next_i     (cfg_next),
       .grant_o        (grant),
+      .pre_valid_o    (pre_valid),
+      .pre_o          (pre),
       .egress_grant_o  (egress_grant),
       .egress_port_o   (egress_port),
       .egress_queued_o (egress_queued),
@@ -119,6 +126,10 @@ module tb_lpw_ingress;
   bit readback_wait;  // readback slot model
   int readback_count;
   int readback_slots;
+  session_cfg_t cfg_now[2][CfgDepth];  // entries as the DUT holds them in this cycle
+  int cfg_changes_staged;  // entry changes while a header of that entry waits
+  int cfg_copies;
+  int pre_checked;
 
   function automatic void fail(string what);
     errors++;
@@ -177,7 +188,65 @@ module tb_lpw_ingress;
     kill_global = ($urandom_range(0, 9) == 0);
     kill_session = 8'($urandom);
     bank = 1'($urandom);
+    drive_cfg();
   endtask
+
+  // Session configuration entries change at random, often on the entry of a
+  // waiting header, and a whole bank is sometimes copied into the other.
+  task automatic drive_cfg();
+    for (int b = 0; b < 2; b++) begin
+      for (int e = 0; e < CfgDepth; e++) cfg_now[b][e] = cfg_next[b][e];
+    end
+    if (in_reset) begin
+      cfg_next = '0;
+      return;
+    end
+    if ($urandom_range(0, 49) == 0) begin
+      int from = int'($urandom_range(0, 1));
+      cfg_next[1-from] = cfg_next[from];
+      cfg_copies++;
+    end else if ($urandom_range(0, 1) == 0) begin
+      int b = int'($urandom_range(0, 1));
+      int p = int'($urandom_range(0, NumPorts - 1));
+      int e = p * NumSessions + int'($urandom_range(0, NumSessions - 1));
+      if (headers[p].size() != 0 && $urandom_range(0, 1) == 0) begin
+        e = p * NumSessions + int'(headers[p][0].session_byte()[SessionW-1:0]);
+      end
+      cfg_next[b][e] = session_cfg_t'(10'($urandom));
+      foreach (headers[p][i]) begin
+        if (int'(headers[p][i].session_byte()[SessionW-1:0]) == e % NumSessions) begin
+          cfg_changes_staged++;
+          break;
+        end
+      end
+    end
+  endtask
+
+  // PRECOMPUTED ADDRESSES
+  // From the package hash functions on the header as staged and the entry of
+  // the bank at the grant, as the DUT holds it in that cycle
+  function automatic op_pre_t expected_pre(tb_msg m);
+    op_pre_t      e = '0;
+    order_hdr_t   hdr = staged_header(m);
+    session_cfg_t cfg = cfg_now[bank][m.port*NumSessions+int'(hdr.session[SessionW-1:0])];
+    logic [31:0]  h;
+    h = inst_hash(hdr.instrument);
+    e.inst_bucket[0] = h[11:0];
+    e.inst_bucket[1] = h[27:16];
+    h = token_hash(hdr.token, hdr.session[SessionW-1:0]);
+    e.idx_bucket[0] = h[11:0];
+    e.idx_bucket[1] = h[27:16];
+    e.cfg_enable = cfg.enable;
+    e.account = cfg.account;
+    h = pos_hash(hdr.instrument, cfg.account);
+    e.pos_set = h[PosSetW-1:0];
+    return e;
+  endfunction
+
+  // A header cut before beat 3 gives addresses that no check uses
+  function automatic bit pre_defined(tb_msg m);
+    return m.len >= 4;
+  endfunction
 
   // ARBITER MODEL
   function automatic op_t expected_op(tb_msg m);
@@ -192,6 +261,7 @@ module tb_lpw_ingress;
     e.kill_session = (hdr.session < 8) && kill_session[hdr.session[2:0]];
     e.framing_reason = ingress_reason(m);
     e.hdr = hdr;
+    e.pre = expected_pre(m);
     return e;
   endfunction
 
@@ -220,6 +290,7 @@ module tb_lpw_ingress;
         fail($sformatf("egress grant in G+1: %b port %0d forward %b queued %b session %0d",
                        egress_grant, egress_port, egress_forward, egress_queued, egress_session));
       end
+      if (!pre_defined(op_msg)) op_expected.pre = op.pre;
       if (!op_valid) fail("op_valid missing in G+1");
       else if (op !== op_expected) begin
         fail($sformatf(
@@ -234,6 +305,8 @@ module tb_lpw_ingress;
       fail("op_valid or egress grant without a grant");
     end
     op_due = 1'b0;
+
+    if (pre_valid !== grant) fail("pre_valid differs from the grant");
 
     if (expect_port < 0) begin
       if (grant !== 1'b0) fail($sformatf("unexpected grant to port %0d", grant_port));
@@ -254,6 +327,13 @@ module tb_lpw_ingress;
       op_due = 1'b1;
       op_msg = m;
       op_expected = expected_op(m);
+      if (pre_defined(m)) begin
+        pre_checked++;
+        if (pre !== op_expected.pre) begin
+          fail($sformatf("pre port %0d seq %0d bank %0d: got %h expected %h", m.port, m.seq, bank,
+                         pre, op_expected.pre));
+        end
+      end
       grants[expect_port]++;
       rr = (expect_port + 1) % NumPorts;
     end
@@ -344,6 +424,10 @@ module tb_lpw_ingress;
     ready_percent = (test_name inside {"fair", "readback"}) ? 100 : PayReadyPercent;
     readback_wait = 0;
     readback_slots = 0;
+    cfg_next = '0;
+    cfg_changes_staged = 0;
+    cfg_copies = 0;
+    pre_checked = 0;
     starve_port = (test_name == "starve") ? 2 : -1;
     starve_from = 2000;
     starve_to = 6000;
@@ -407,6 +491,10 @@ module tb_lpw_ingress;
         fail($sformatf("saturated ports waited at most %0d slots, not 7", max_wait));
     end
     if (test_name == "reset" && reset_count == 0) fail("no reset happened");
+    $display("precomputed addresses: %0d checked, %0d entry changes behind a waiting header, %0d copies",
+             pre_checked, cfg_changes_staged, cfg_copies);
+    if (pre_checked == 0 || cfg_changes_staged == 0 || cfg_copies == 0)
+      fail("precomputed addresses or their session configuration updates not exercised");
     if (test_name == "readback") $display("readback: %0d order slots left empty", readback_slots);
     if (test_name == "readback" && readback_slots < 10)
       fail($sformatf("only %0d order slots left empty for a readback", readback_slots));
