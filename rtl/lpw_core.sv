@@ -13,6 +13,8 @@ module lpw_core #(
   input  logic                                           phase_i,
   input  logic                  [    lpw_pkg::TimeW-1:0] time_i,
   // ops
+  input  logic                                           pre_valid_i,
+  input  lpw_pkg::op_pre_t                               pre_i,
   input  logic                                           op_valid_i,
   input  lpw_pkg::op_t                                   op_i,
   input  logic                                           rpt_valid_i,
@@ -30,6 +32,10 @@ module lpw_core #(
   input  logic                                           rpt_effect_valid_i,
   input  lpw_pkg::rpt_effect_t                           rpt_effect_i,
   input  lpw_pkg::rpt_amount_t                           rpt_amount_i,
+  input  logic                                           rpt_state_valid_i,
+  input  logic                  [ lpw_pkg::AccountW-1:0] rpt_state_account_i,
+  input  logic                  [  lpw_pkg::PosSetW-1:0] rpt_state_pos_set_i,
+  input  logic                  [  lpw_pkg::PosWayW-1:0] rpt_state_pos_way_i,
   // audit
   input  logic                                           fail_closed_i,
   // control
@@ -41,7 +47,7 @@ module lpw_core #(
   input  lpw_pkg::mode_e                                 mode_wdata_i,
   input  logic                  [ lpw_pkg::AccountW-1:0] mode_raddr_i,
   output lpw_pkg::mode_e                                 mode_rdata_o,
-    output logic                  [       NumAccounts-1:0] account_killed_o,
+  output logic                  [       NumAccounts-1:0] account_killed_o,
   input  logic                                           tbl_req_valid_i,
   input  lpw_pkg::tbl_req_t                              tbl_req_i,
   output logic                                           tbl_rsp_valid_o,
@@ -70,6 +76,7 @@ module lpw_core #(
   account_limits_t                           lim;
   logic            [         1:0][WordW-1:0] firm_limit;
   mode_e                                     mode;
+  logic            [AccountW-1:0]            mode_account;
   logic                                      rate_req;
   logic                                      rate_bank;
   logic            [SessionW-1:0]            rate_index;
@@ -98,14 +105,14 @@ module lpw_core #(
     .lim_account_i  (lim_account),
     .lim_o          (lim),
     .firm_limit_o   (firm_limit),
-    .mode_account_i (lim_account),
+    .mode_account_i (mode_account),
     .mode_o         (mode),
     .mode_we_i      (mode_we_i),
     .mode_addr_i    (mode_addr_i),
     .mode_wdata_i   (mode_wdata_i),
     .mode_raddr_i   (mode_raddr_i),
     .mode_rdata_o   (mode_rdata_o),
-      .killed_o       (account_killed_o),
+    .killed_o       (account_killed_o),
     .commit_req_i   (commit_req_i),
     .commit_busy_o  (commit_busy_o),
     .bank_o         (bank_o),
@@ -119,7 +126,7 @@ module lpw_core #(
   logic                          inst_found;
   inst_entry_t                   inst;
   refprice_entry_t               ref_price;
-  logic            [PosSetW-1:0] pos_set;
+  logic            [PosSetW-1:0] lookup_pos_set;
   logic                          lookup_rsp_valid;
   tbl_rsp_t                      lookup_rsp;
   logic                          feed_malformed;
@@ -136,11 +143,11 @@ module lpw_core #(
     .phase_i        (phase_i),
     .op_valid_i     (op_valid_i),
     .op_i           (op_i),
-    .account_i      (cfg.account),
+    .account_i      (pre_i.account),
     .inst_found_o   (inst_found),
     .inst_o         (inst),
     .ref_o          (ref_price),
-    .pos_set_o      (pos_set),
+    .pos_set_o      (lookup_pos_set),
     .tbl_req_valid_i(tbl_req_valid_i),
     .tbl_req_i      (tbl_req_i),
     .tbl_rsp_valid_o (lookup_rsp_valid),
@@ -154,8 +161,6 @@ module lpw_core #(
   );
 
   // ORDER CHECKS
-  logic                         res_valid;
-  logic                         res_accept;
   logic                         ser_rd_valid;
   logic                         ser_rd_new;
   logic                         ser_rd_pos;
@@ -166,17 +171,15 @@ module lpw_core #(
   logic          [AccountW-1:0] ser_rd_account;
   logic                         ser_acct;
   logic                         ser_apply;
+  logic                         ser_replace;
   logic                         ser_side;
-  logic          [    QtyW-1:0] ser_dq;
-  logic          [        31:0] ser_dn_lo;
-  logic          [        31:0] ser_own_lim_lo;
-  logic          [        31:0] ser_credit_lim_lo;
-  logic          [        31:0] ser_firm_lim_lo;
-  logic          [        31:0] ser_dn_hi;
-  logic                         ser_use_d0;
-  logic          [        31:0] ser_own_lim_hi;
-  logic          [        31:0] ser_credit_lim_hi;
-  logic          [        31:0] ser_firm_lim_hi;
+  logic          [    QtyW-1:0] ser_qty;
+  logic          [    QtyW-1:0] ser_rec_qty;
+  logic          [   WordW-2:0] ser_notional;
+  logic          [   WordW-2:0] ser_rec_notional;
+  logic          [   WordW-1:0] ser_own_lim;
+  logic          [   WordW-1:0] ser_credit_lim;
+  logic          [   WordW-1:0] ser_firm_lim;
   logic                         ser_pass;
   logic                         ser_waive;
   logic                         vd_valid;
@@ -188,22 +191,24 @@ module lpw_core #(
   logic          [AccountW-1:0] vd_account;
   logic          [   WordW-2:0] vd_notional;
 
+  // The session configuration comes with the precomputed header addresses
+  assign cfg_req   = 1'b0;
+  assign cfg_bank  = 1'b0;
+  assign cfg_index = '0;
+
   lpw_order_check #(
     .NumAccounts(NumAccounts)
   ) u_order_check (
     .clk_i              (clk_i),
     .rst_ni             (rst_ni),
     .init_i             (init_i),
+    .pre_valid_i        (pre_valid_i),
+    .pre_i              (pre_i),
     .op_valid_i         (op_valid_i),
     .op_i               (op_i),
-    .cfg_req_o          (cfg_req),
-    .cfg_bank_o         (cfg_bank),
-    .cfg_index_o        (cfg_index),
-    .cfg_i              (cfg),
     .inst_found_i       (inst_found),
     .inst_i             (inst),
     .ref_i              (ref_price),
-    .pos_set_i          (pos_set),
     .ord_cfg_ok_o       (ord_cfg_ok_o),
     .ord_account_i      (ord_account_i),
     .ord_pos_set_i      (ord_pos_set_i),
@@ -216,6 +221,7 @@ module lpw_core #(
     .lim_bank_o         (lim_bank),
     .lim_account_o      (lim_account),
     .lim_i              (lim),
+    .mode_account_o     (mode_account),
     .mode_i             (mode),
     .firm_limit_i       (firm_limit),
     .ser_rd_valid_o     (ser_rd_valid),
@@ -228,17 +234,15 @@ module lpw_core #(
     .ser_rd_account_o   (ser_rd_account),
     .ser_acct_o         (ser_acct),
     .ser_apply_o        (ser_apply),
+    .ser_replace_o      (ser_replace),
     .ser_side_o         (ser_side),
-    .ser_dq_o           (ser_dq),
-    .ser_dn_lo_o        (ser_dn_lo),
-    .ser_own_lim_lo_o   (ser_own_lim_lo),
-    .ser_credit_lim_lo_o(ser_credit_lim_lo),
-    .ser_firm_lim_lo_o  (ser_firm_lim_lo),
-    .ser_dn_hi_o        (ser_dn_hi),
-    .ser_use_d0_o       (ser_use_d0),
-    .ser_own_lim_hi_o   (ser_own_lim_hi),
-    .ser_credit_lim_hi_o(ser_credit_lim_hi),
-    .ser_firm_lim_hi_o  (ser_firm_lim_hi),
+    .ser_qty_o          (ser_qty),
+    .ser_rec_qty_o      (ser_rec_qty),
+    .ser_notional_o     (ser_notional),
+    .ser_rec_notional_o (ser_rec_notional),
+    .ser_own_lim_o      (ser_own_lim),
+    .ser_credit_lim_o   (ser_credit_lim),
+    .ser_firm_lim_o     (ser_firm_lim),
     .ser_pass_o         (ser_pass),
     .ser_waive_o        (ser_waive),
     .vd_valid_o         (vd_valid),
@@ -259,7 +263,6 @@ module lpw_core #(
   logic     [           TimeW-1:0]       rate_acct_tat;
   logic     [           TimeW-1:0]       rate_acct_base;
   logic     [NumSessions-1:0][TimeW-1:0] rate_sess_tat;
-  logic                                  ser_accept;
 
   lpw_rate_limiter u_rate_limiter (
     .clk_i       (clk_i),
@@ -274,7 +277,7 @@ module lpw_core #(
     .lim_i       (lim),
     .check_i     (ser_apply),
     .acct_tat_i  (rate_acct_base),
-    .accept_i    (ser_accept),
+    .accept_i    (res_accept),
     .valid_o     (rate_valid),
     .sess_fail_o (rate_sess_fail),
     .acct_fail_o (rate_acct_fail),
@@ -284,6 +287,8 @@ module lpw_core #(
   );
 
   // EXPOSURE STORE
+  logic                   res_valid;
+  logic                   res_accept;
   logic                   res_set_full;
   logic                   res_rate_session;
   logic                   res_rate_account;
@@ -308,6 +313,8 @@ module lpw_core #(
     .init_i             (init_i),
     .init_addr_i        (init_addr_i),
     .phase_i            (phase_i),
+    .tag_rd_valid_i     (pre_valid_i && !init_i),
+    .tag_rd_set_i       (pre_i.pos_set),
     .ord_rd_valid_i     (ser_rd_valid),
     .ord_rd_new_i       (ser_rd_new),
     .ord_rd_pos_i       (ser_rd_pos),
@@ -316,19 +323,21 @@ module lpw_core #(
     .ord_rd_tag_i       (ser_rd_tag),
     .ord_rd_acct_i      (ser_rd_acct),
     .ord_rd_account_i   (ser_rd_account),
+    .rpt_rd_valid_i     (rpt_state_valid_i && !init_i),
+    .rpt_rd_account_i   (rpt_state_account_i),
+    .rpt_rd_set_i       (rpt_state_pos_set_i),
+    .rpt_rd_way_i       (rpt_state_pos_way_i),
     .ord_acct_i         (ser_acct),
     .ord_apply_i        (ser_apply),
+    .ord_replace_i      (ser_replace),
     .ord_side_i         (ser_side),
-    .ord_dq_i           (ser_dq),
-    .ord_dn_lo_i        (ser_dn_lo),
-    .ord_own_lim_lo_i   (ser_own_lim_lo),
-    .ord_credit_lim_lo_i(ser_credit_lim_lo),
-    .ord_firm_lim_lo_i  (ser_firm_lim_lo),
-    .ord_dn_hi_i        (ser_dn_hi),
-    .ord_use_d0_i       (ser_use_d0),
-    .ord_own_lim_hi_i   (ser_own_lim_hi),
-    .ord_credit_lim_hi_i(ser_credit_lim_hi),
-    .ord_firm_lim_hi_i  (ser_firm_lim_hi),
+    .ord_qty_i          (ser_qty),
+    .ord_rec_qty_i      (ser_rec_qty),
+    .ord_notional_i     (ser_notional),
+    .ord_rec_notional_i (ser_rec_notional),
+    .ord_own_lim_i      (ser_own_lim),
+    .ord_credit_lim_i   (ser_credit_lim),
+    .ord_firm_lim_i     (ser_firm_lim),
     .ord_pass_i         (ser_pass),
     .ord_waive_i        (ser_waive),
     .rate_acct_tat_o    (rate_acct_base),
@@ -338,7 +347,6 @@ module lpw_core #(
     .rate_acct_move_i   (rate_acct_move),
     .rate_acct_tat_i    (rate_acct_tat),
     .rate_sess_tat_i    (rate_sess_tat),
-    .ord_accept_next_o  (ser_accept),
     .ord_res_valid_o    (res_valid),
     .ord_accept_o       (res_accept),
     .ord_set_full_o     (res_set_full),
@@ -409,7 +417,7 @@ module lpw_core #(
   // The report op itself is not needed, because its effect comes from the order table
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
-  assign unused_inputs = ^{rpt_i};
+  assign unused_inputs = ^{rpt_i, cfg, lookup_pos_set};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ASSERTIONS
@@ -418,5 +426,7 @@ module lpw_core #(
     !(lim_rsp_valid && lookup_rsp_valid || lim_rsp_valid && store_rsp_valid || lookup_rsp_valid && store_rsp_valid))
   `LPW_ASSERT(ReportOpsInOddCycles_A, !rpt_valid_i || !phase_i)
   `LPW_ASSERT(OrderOpsInOddCycles_A, !op_valid_i || phase_i)
+  `LPW_ASSERT(PreInEvenCycles_A, !pre_valid_i || !phase_i)
+  `LPW_ASSERT(ReportStateInOddCycles_A, !rpt_state_valid_i || phase_i)
 
 endmodule

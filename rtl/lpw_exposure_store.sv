@@ -7,71 +7,76 @@ module lpw_exposure_store #(
   localparam int unsigned SetAW       = (PosSets > 1) ? $clog2(PosSets) : 1,
   localparam int unsigned AcctAW      = (NumAccounts > 1) ? $clog2(NumAccounts) : 1
 ) (
-  input  logic                                           clk_i,
-  input  logic                                           rst_ni,
-  input  logic                                           init_i,
-  input  logic                   [                 11:0] init_addr_i,
-  input  logic                                           phase_i,
-  // order, state read (G+6)
-  input  logic                                           ord_rd_valid_i,
-  input  logic                                           ord_rd_new_i,
-  input  logic                                           ord_rd_pos_i,
-  input  logic                   [ lpw_pkg::PosSetW-1:0] ord_rd_set_i,
-  input  logic                   [ lpw_pkg::PosWayW-1:0] ord_rd_way_i,
-  input  lpw_pkg::position_tag_t                         ord_rd_tag_i,
-  input  logic                                           ord_rd_acct_i,
-  input  logic                   [lpw_pkg::AccountW-1:0] ord_rd_account_i,
-  // order, serializer cycle 1 (G+7)
-  input  logic                                           ord_acct_i,
-  input  logic                                           ord_apply_i,
-  input  logic                                           ord_side_i,
-  input  logic                   [    lpw_pkg::QtyW-1:0] ord_dq_i,
-  input  logic                   [                 31:0] ord_dn_lo_i,
-  input  logic                   [                 31:0] ord_own_lim_lo_i,
-  input  logic                   [                 31:0] ord_credit_lim_lo_i,
-  input  logic                   [                 31:0] ord_firm_lim_lo_i,
-  // order, serializer cycle 2 (G+8)
-  input  logic                   [                 31:0] ord_dn_hi_i,
-  input  logic                                           ord_use_d0_i,
-  input  logic                   [                 31:0] ord_own_lim_hi_i,
-  input  logic                   [                 31:0] ord_credit_lim_hi_i,
-  input  logic                   [                 31:0] ord_firm_lim_hi_i,
-  input  logic                                           ord_pass_i,
-  input  logic                                           ord_waive_i,
+  input  logic                                                     clk_i,
+  input  logic                                                     rst_ni,
+  input  logic                                                     init_i,
+  input  logic                   [                           11:0] init_addr_i,
+  input  logic                                                     phase_i,
+  // position tags of a new order (G)
+  input  logic                                                     tag_rd_valid_i,
+  input  logic                   [           lpw_pkg::PosSetW-1:0] tag_rd_set_i,
+  // order, state request (G+4)
+  input  logic                                                     ord_rd_valid_i,
+  input  logic                                                     ord_rd_new_i,
+  input  logic                                                     ord_rd_pos_i,
+  input  logic                   [           lpw_pkg::PosSetW-1:0] ord_rd_set_i,
+  input  logic                   [           lpw_pkg::PosWayW-1:0] ord_rd_way_i,
+  input  lpw_pkg::position_tag_t                                   ord_rd_tag_i,
+  input  logic                                                     ord_rd_acct_i,
+  input  logic                   [          lpw_pkg::AccountW-1:0] ord_rd_account_i,
+  // report, state request (R+4)
+  input  logic                                                     rpt_rd_valid_i,
+  input  logic                   [          lpw_pkg::AccountW-1:0] rpt_rd_account_i,
+  input  logic                   [           lpw_pkg::PosSetW-1:0] rpt_rd_set_i,
+  input  logic                   [           lpw_pkg::PosWayW-1:0] rpt_rd_way_i,
+  // order, serializer cycle 1 (G+8)
+  input  logic                                                     ord_acct_i,
+  input  logic                                                     ord_apply_i,
+  input  logic                                                     ord_replace_i,
+  input  logic                                                     ord_side_i,
+  input  logic                   [              lpw_pkg::QtyW-1:0] ord_qty_i,
+  input  logic                   [              lpw_pkg::QtyW-1:0] ord_rec_qty_i,
+  input  logic                   [             lpw_pkg::WordW-2:0] ord_notional_i,
+  input  logic                   [             lpw_pkg::WordW-2:0] ord_rec_notional_i,
+  input  logic                   [             lpw_pkg::WordW-1:0] ord_own_lim_i,
+  input  logic                   [             lpw_pkg::WordW-1:0] ord_credit_lim_i,
+  input  logic                   [             lpw_pkg::WordW-1:0] ord_firm_lim_i,
+  // order, serializer cycle 2 (G+9)
+  input  logic                                                     ord_pass_i,
+  input  logic                                                     ord_waive_i,
   // rate limiter, account bucket in cycle 1 and results in cycle 2
-  output logic                   [   lpw_pkg::TimeW-1:0] rate_acct_tat_o,
-  input  logic                                           rate_valid_i,
-  input  logic                                           rate_sess_fail_i,
-  input  logic                                           rate_acct_fail_i,
-  input  logic                                           rate_acct_move_i,
-  input  logic                   [   lpw_pkg::TimeW-1:0] rate_acct_tat_i,
-  input  logic [lpw_pkg::NumSessions-1:0][lpw_pkg::TimeW-1:0] rate_sess_tat_i,
-  output logic                                           ord_accept_next_o,
-  // order result (G+9)
-  output logic                                           ord_res_valid_o,
-  output logic                                           ord_accept_o,
-  output logic                                           ord_set_full_o,
-  output logic                                           ord_overflow_o,
-  output logic                                           ord_pos_limit_o,
-  output logic                                           ord_credit_limit_o,
-  output logic                                           ord_firm_limit_o,
-  output logic                                           ord_rate_session_o,
-  output logic                                           ord_rate_account_o,
-  output logic                   [ lpw_pkg::PosSetW-1:0] ord_pos_set_o,
-  output logic                   [ lpw_pkg::PosWayW-1:0] ord_pos_way_o,
-  output logic                   [   lpw_pkg::WordW-2:0] ord_credit_used_o,
-  // report record (R+6) and its exposure change (R+7)
-  input  logic                                           rpt_effect_valid_i,
-  input  lpw_pkg::rpt_effect_t                           rpt_effect_i,
-  input  lpw_pkg::rpt_amount_t                           rpt_amount_i,
+  output logic                   [             lpw_pkg::TimeW-1:0] rate_acct_tat_o,
+  input  logic                                                     rate_valid_i,
+  input  logic                                                     rate_sess_fail_i,
+  input  logic                                                     rate_acct_fail_i,
+  input  logic                                                     rate_acct_move_i,
+  input  logic                   [             lpw_pkg::TimeW-1:0] rate_acct_tat_i,
+  input  logic                   [lpw_pkg::NumSessions-1:0][lpw_pkg::TimeW-1:0] rate_sess_tat_i,
+  // order result in serializer cycle 2 (G+9)
+  output logic                                                     ord_res_valid_o,
+  output logic                                                     ord_accept_o,
+  output logic                                                     ord_set_full_o,
+  output logic                                                     ord_overflow_o,
+  output logic                                                     ord_pos_limit_o,
+  output logic                                                     ord_credit_limit_o,
+  output logic                                                     ord_firm_limit_o,
+  output logic                                                     ord_rate_session_o,
+  output logic                                                     ord_rate_account_o,
+  output logic                   [           lpw_pkg::PosSetW-1:0] ord_pos_set_o,
+  output logic                   [           lpw_pkg::PosWayW-1:0] ord_pos_way_o,
+  output logic                   [             lpw_pkg::WordW-2:0] ord_credit_used_o,
+  // report effect and amounts, serializer cycle 1 (R+8)
+  input  logic                                                     rpt_effect_valid_i,
+  input  lpw_pkg::rpt_effect_t                                     rpt_effect_i,
+  input  lpw_pkg::rpt_amount_t                                     rpt_amount_i,
   // table access
-  input  logic                                           tbl_req_valid_i,
-  input  lpw_pkg::tbl_req_t                              tbl_req_i,
-  output logic                                           tbl_rsp_valid_o,
-  output lpw_pkg::tbl_rsp_t                              tbl_rsp_o,
+  input  logic                                                     tbl_req_valid_i,
+  input  lpw_pkg::tbl_req_t                                        tbl_req_i,
+  output logic                                                     tbl_rsp_valid_o,
+  output lpw_pkg::tbl_rsp_t                                        tbl_rsp_o,
   // events
-  output logic                                           saturation_o,
-  output logic                                           position_free_o
+  output logic                                                     saturation_o,
+  output logic                                                     position_free_o
 );
 
   import lpw_pkg::*;
@@ -83,25 +88,26 @@ module lpw_exposure_store #(
   localparam int unsigned WCredit = 2;
   localparam int unsigned WFirm = 3;
 
+  // Macro groups of the full-size tables. They fix the read latency in every build.
+  localparam int unsigned TagGroups = 2;
+  localparam int unsigned StateGroups = 8;
+  localparam int unsigned TagLatency = ram_read_latency(TagGroups);
+  localparam int unsigned StateLatency = ram_read_latency(StateGroups);
+  localparam int unsigned AcctLatency = ram_read_latency(1);
+
   typedef enum logic [1:0] {
     CLS_ORDER  = 2'd0,
     CLS_REPORT = 2'd1,
     CLS_READ   = 2'd2
   } cls_e;
 
+  // The valid bits of a set live in its state word, so the tag RAMs hold
+  // keys only and are written one way at a time.
   typedef struct packed {
     logic [PosWays-1:0] valid;
-    position_tag_t [PosWays-1:0] tag;
-  } tag_set_t;
+    position_state_t [PosWays-1:0] pos;
+  } state_set_t;
 
-  typedef position_state_t [PosWays-1:0] state_set_t;
-
-  typedef struct packed {
-    tag_set_t   tags;
-    state_set_t state;
-  } pos_set_t;
-
-  // rate bucket arrival time is kept here for the rate limiter
   typedef struct packed {
     logic [63:0] rate_tat;
     logic signed [WordW-1:0] credit;
@@ -127,19 +133,40 @@ module lpw_exposure_store #(
     logic [SessionW-1:0] rb_session;
   } op_id_t;
 
+  // Tag write of an accepted new order
+  typedef struct packed {
+    logic valid;
+    logic [SetAW-1:0] set;
+    logic [PosWayW-1:0] way;
+    position_tag_t tag;
+  } tag_write_t;
+
+  // Op between its state request and serializer cycle 1
+  typedef struct packed {
+    op_id_t id;
+    logic [PosWays-1:0] match;  // ways whose tag equals the key, with every tag write merged
+    logic [5:1] state_hit;  // key compares against the result registers, made a cycle early
+    logic [4:1] acct_hit;
+  } rd_stage_t;
+
   // Serializer cycle 2 entry
   typedef struct packed {
     op_id_t id;
     logic way_ok;
     logic [PosWayW-1:0] way;
-    pos_set_t base_set;
+    logic use_d0_own;  // a replace that does not raise its quantity
+    logic [31:0] dn_hi;  // N' - N, high half without the borrow
+    logic dn_borrow;
+    state_set_t base_set;
     acct_state_t base_acct;
     logic signed [WordW-1:0] base_firm;
     logic [1:0][NumWords-1:0][31:0] base_lo;  // [candidate][word]
-    logic [1:0][NumWords-1:0][32:0] sum1;
-    logic [1:0][NumWords-1:0][33:0] chk1;
+    logic [1:0][NumWords-1:0][33:0] sum1;
+    logic [1:0][NumWords-1:0][34:0] chk1;
     logic [1:0][NumWords-1:0][32:0] chk0;
-    logic [NumWords-1:0][31:0] d1_hi;
+    logic [NumWords-1:0][31:0] da_hi;
+    logic [NumWords-1:0][31:0] db_hi;
+    logic [NumWords-1:0][31:0] lim_hi;
     logic [NumWords-1:0] chk_en;
   } s2_t;
 
@@ -149,65 +176,79 @@ module lpw_exposure_store #(
     logic accept;
     logic writes;
     logic [NumWords-1:0] sel;  // the op took its computed value, not the alternative
-    pos_set_t pset;
+    state_set_t pset;
     acct_state_t acct;
     logic signed [WordW-1:0] firm;
-    logic set_full;
-    logic overflow;
-    logic pos_limit;
-    logic credit_limit;
-    logic firm_limit;
-    logic rate_session;
-    logic rate_account;
     logic [PosWayW-1:0] way;
   } res_t;
 
   // STATE RAMS
-  logic                              pos_re;
-  logic        [          SetAW-1:0] pos_raddr;
-  tag_set_t                          tag_rdata;
-  state_set_t                        state_rdata;
-  logic                              acct_re;
-  logic        [         AcctAW-1:0] acct_raddr;
-  acct_state_t                       acct_rdata;
-  logic signed [          WordW-1:0] firm_rdata;
-  logic                              rb_pending;
-  tbl_req_t                          rb_req;
-  logic                              rb_issue;
-  res_t                              w2_q;
-  logic        [TblDataWords*32-1:0] rb_rdata;
-  logic                              rb_done;
+  logic                                          tag_re;
+  logic        [          SetAW-1:0]             tag_raddr;
+  position_tag_t [PosWays-1:0]                   tag_rdata;
+  logic                                          state_re;
+  logic        [          SetAW-1:0]             state_raddr;
+  state_set_t                                    state_rdata;
+  logic                                          acct_re;
+  logic        [         AcctAW-1:0]             acct_raddr;
+  acct_state_t                                   acct_rdata;
+  logic signed [          WordW-1:0]             firm_q;
+  logic                                          rb_pending;
+  tbl_req_t                                      rb_req;
+  logic                                          rb_issue;
+  res_t                                          w1_q;
+  res_t                                          w2_q;
+  res_t                                          w3_q;
+  res_t                                          w4_q;
+  res_t                                          w5_q;
+  tag_write_t                                    tag_write;
+  logic                                          rb_done_q;
+  logic        [TblDataWords*32-1:0]             rb_data_q;
 
-  // Every write comes from the second result register, so order writes land
-  // in even cycles and report writes in odd cycles.
+  // Every write comes from the result register, so order writes land in even
+  // cycles and report writes in odd cycles.
+  assign tag_write = '{
+      valid: w1_q.id.valid && w1_q.writes && w1_q.id.cls == CLS_ORDER && w1_q.id.new_pos,
+      set: w1_q.id.set,
+      way: w1_q.way,
+      tag: w1_q.id.tag
+  };
+
   lpw_exposure_rams #(
     .NumAccounts(NumAccounts),
     .PosSets    (PosSets),
-    .TagW       ($bits(tag_set_t)),
+    .TagW       ($bits(position_tag_t)),
     .StateW     ($bits(state_set_t)),
-    .AcctW      ($bits(acct_state_t))
+    .AcctW      ($bits(acct_state_t)),
+    .TagGroups  (TagGroups),
+    .StateGroups(StateGroups)
   ) u_rams (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
     .init_i         (init_i),
     .init_addr_i    (init_addr_i),
-    .pos_re_i       (pos_re),
-    .pos_raddr_i    (pos_raddr),
+    .tag_re_i       (tag_re),
+    .tag_raddr_i    (tag_raddr),
     .tag_rdata_o    (tag_rdata),
+    .state_re_i     (state_re),
+    .state_raddr_i  (state_raddr),
     .state_rdata_o  (state_rdata),
     .acct_re_i      (acct_re),
     .acct_raddr_i   (acct_raddr),
     .acct_rdata_o   (acct_rdata),
-    .firm_rdata_o   (firm_rdata),
-    .pos_we_i       (w2_q.id.valid && w2_q.writes && w2_q.id.pos && !init_i),
-    .pos_waddr_i    (w2_q.id.set),
-    .tag_wdata_i    (w2_q.pset.tags),
-    .state_wdata_i  (w2_q.pset.state),
-    .acct_we_i      (w2_q.id.valid && w2_q.writes && w2_q.id.acct && !init_i),
-    .acct_waddr_i   (w2_q.id.account),
-    .acct_wdata_i   (w2_q.acct),
-    .firm_we_i      (w2_q.id.valid && w2_q.writes && !init_i),
-    .firm_wdata_i   (w2_q.firm),
+    .firm_q_o       (firm_q),
+    .tag_we_i       (tag_write.valid && !init_i),
+    .tag_waddr_i    (tag_write.set),
+    .tag_wway_i     (tag_write.way),
+    .tag_wdata_i    (tag_write.tag),
+    .state_we_i     (w1_q.id.valid && w1_q.writes && w1_q.id.pos && !init_i),
+    .state_waddr_i  (w1_q.id.set),
+    .state_wdata_i  (w1_q.pset),
+    .acct_we_i      (w1_q.id.valid && w1_q.writes && w1_q.id.acct && !init_i),
+    .acct_waddr_i   (w1_q.id.account),
+    .acct_wdata_i   (w1_q.acct),
+    .firm_we_i      (w1_q.id.valid && w1_q.writes && !init_i),
+    .firm_wdata_i   (w1_q.firm),
     .tbl_req_valid_i(tbl_req_valid_i),
     .tbl_req_i      (tbl_req_i),
     .tbl_rsp_valid_o(tbl_rsp_valid_o),
@@ -215,18 +256,46 @@ module lpw_exposure_store #(
     .rb_pending_o   (rb_pending),
     .rb_req_o       (rb_req),
     .rb_issue_i     (rb_issue),
-    .rb_done_i      (rb_done),
-    .rb_rdata_i     (rb_rdata)
+    .rb_done_i      (rb_done_q),
+    .rb_rdata_i     (rb_data_q)
   );
 
-  // READ CYCLE
-  // Orders read in even cycles and reports in odd cycles. A readback takes a
-  // cycle that neither uses.
-  op_id_t rd_id;
-  logic   rpt_live;
+  // TAG WRITE HISTORY
+  // A tag read returns none of the writes issued from its own cycle on, so
+  // the last TagLatency writes are kept for the ops whose tag data is still
+  // in the RAM pipeline.
+  tag_write_t [TagLatency-1:0] tag_hist_q;  // [0] issued one cycle ago
 
-  assign rpt_live = rpt_effect_valid_i && rpt_effect_i.live && !rpt_effect_i.unexpected;
-  assign rb_issue = rb_pending && !ord_rd_valid_i && !rpt_live;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag_hist_q <= '0;
+    end else begin
+      tag_hist_q <= {tag_hist_q[TagLatency-2:0], tag_write};
+    end
+  end
+
+  // Applies one tag write to the match vector of a key
+  function automatic logic [PosWays-1:0] tag_merge(input logic [PosWays-1:0] match,
+                                                    input tag_write_t write,
+                                                    input logic [SetAW-1:0] set,
+                                                    input position_tag_t key);
+    logic [PosWays-1:0] m;
+    m = match;
+    if (write.valid && write.set == set) m[write.way] = write.tag == key;
+    return m;
+  endfunction
+
+  // STATE REQUEST
+  // Orders request in even cycles and reports in odd cycles. A readback takes
+  // an even cycle without an order, and reads its tag one cycle later.
+  op_id_t    rd_id;
+  rd_stage_t rd;
+  rd_stage_t q1_q;
+  rd_stage_t q2_q;
+  rd_stage_t q3_q;
+  s2_t       s2_q;
+
+  assign rb_issue = rb_pending && !phase_i && !ord_rd_valid_i && !init_i;
 
   always_comb begin
     rd_id = '0;
@@ -241,70 +310,147 @@ module lpw_exposure_store #(
       rd_id.tag     = ord_rd_tag_i;
       rd_id.acct    = ord_rd_acct_i;
       rd_id.account = ord_rd_account_i[AcctAW-1:0];
-    end else if (rpt_live) begin
-      rd_id.valid      = 1'b1;
-      rd_id.cls        = CLS_REPORT;
-      rd_id.pos        = 1'b1;
-      rd_id.set        = rpt_effect_i.pos_set[SetAW-1:0];
-      rd_id.way        = rpt_effect_i.pos_way;
-      rd_id.acct       = 1'b1;
-      rd_id.account    = rpt_effect_i.account[AcctAW-1:0];
-      rd_id.side       = rpt_effect_i.side;
+    end else if (rpt_rd_valid_i) begin
+      rd_id.valid   = 1'b1;
+      rd_id.cls     = CLS_REPORT;
+      rd_id.pos     = 1'b1;
+      rd_id.set     = rpt_rd_set_i[SetAW-1:0];
+      rd_id.way     = rpt_rd_way_i;
+      rd_id.acct    = 1'b1;
+      rd_id.account = rpt_rd_account_i[AcctAW-1:0];
     end else if (rb_issue) begin
-      rd_id.valid    = 1'b1;
-      rd_id.cls      = CLS_READ;
-      rd_id.rb_table = rb_req.table_id;
-      rd_id.pos      = rb_req.table_id == TBL_POSITION;
-      rd_id.set      = SetAW'(rb_req.index >> PosWayW);
-      rd_id.way      = rb_req.index[PosWayW-1:0];
-      rd_id.acct     = rb_req.table_id == TBL_ACCOUNT_ST;
-      rd_id.account  = AcctAW'(rb_req.index);
+      rd_id.valid      = 1'b1;
+      rd_id.cls        = CLS_READ;
+      rd_id.rb_table   = rb_req.table_id;
+      rd_id.pos        = rb_req.table_id == TBL_POSITION;
+      rd_id.set        = SetAW'(rb_req.index >> PosWayW);
+      rd_id.way        = rb_req.index[PosWayW-1:0];
+      rd_id.acct       = rb_req.table_id == TBL_ACCOUNT_ST;
+      rd_id.account    = AcctAW'(rb_req.index);
       rd_id.rb_session = SessionW'(rb_req.index);
     end
   end
 
-  assign pos_re     = rd_id.valid && rd_id.pos;
-  assign pos_raddr  = rd_id.set;
-  assign acct_re    = rd_id.valid && rd_id.acct;
-  assign acct_raddr = rd_id.account;
+  // tags of a new order, read in G, merged with the writes held since then
+  always_comb begin
+    rd    = '0;
+    rd.id = rd_id;
+    for (int w = 0; w < PosWays; w++) rd.match[w] = tag_rdata[w] == rd_id.tag;
+    for (int k = TagLatency - 1; k >= 0; k--) begin
+      rd.match = tag_merge(rd.match, tag_hist_q[k], rd_id.set, rd_id.tag);
+    end
+    rd.match = tag_merge(rd.match, tag_write, rd_id.set, rd_id.tag);
+  end
 
-  // PIPELINE REGISTERS
-  logic                                           ord_side_i_q;  // own word of the order in cycle 2
-  logic                                           pos_free_q;
-  op_id_t                                         s1_q;
-  s2_t                                            s2_q;
-  res_t                                           w1_q;
-  res_t                                           w3_q;
+  assign tag_re      = tag_rd_valid_i || (q1_q.id.valid && q1_q.id.cls == CLS_READ &&
+                                          q1_q.id.rb_table == TBL_POSITION);
+  assign tag_raddr   = tag_rd_valid_i ? tag_rd_set_i[SetAW-1:0] : q1_q.id.set;
+  assign state_re    = rd_id.valid && rd_id.pos;
+  assign state_raddr = rd_id.set;
+  assign acct_re     = rd_id.valid && rd_id.acct;
+  assign acct_raddr  = rd_id.account;
+
+  // READ PIPELINE
+  // Each stage takes the tag write of its own cycle, and the key compares
+  // against the result registers are registered a cycle before the words
+  // they select arrive.
+  rd_stage_t   q1_d;
+  rd_stage_t   q2_d;
+  rd_stage_t   q3_d;
+  acct_state_t acct_q3;
+  acct_state_t acct_s1_q;
+
+  function automatic logic same_set(input res_t w, input op_id_t id);
+    return w.id.valid && w.id.pos && id.pos && w.id.set == id.set;
+  endfunction
+
+  function automatic logic same_acct(input res_t w, input op_id_t id);
+    return w.id.valid && w.id.acct && id.acct && w.id.account == id.account;
+  endfunction
+
+  always_comb begin
+    q1_d       = rd;
+    q2_d       = q1_q;
+    q2_d.match = tag_merge(q1_q.match, tag_write, q1_q.id.set, q1_q.id.tag);
+    q3_d       = q2_q;
+    q3_d.match = tag_merge(q2_q.match, tag_write, q2_q.id.set, q2_q.id.tag);
+
+    // account compares for the merge in q3
+    q3_d.acct_hit[1] = s2_q.id.valid && s2_q.id.acct && q2_q.id.acct &&
+                       s2_q.id.account == q2_q.id.account;
+    q3_d.acct_hit[2] = same_acct(w1_q, q2_q.id);
+    q3_d.acct_hit[3] = same_acct(w2_q, q2_q.id);
+    q3_d.acct_hit[4] = same_acct(w3_q, q2_q.id);
+  end
+
+  // The account word is usable in q3 and takes the writes held since its request
+  always_comb begin
+    acct_q3 = acct_rdata;
+    if (q3_q.acct_hit[4] && w4_q.writes) acct_q3 = w4_q.acct;
+    if (q3_q.acct_hit[3] && w3_q.writes) acct_q3 = w3_q.acct;
+    if (q3_q.acct_hit[2] && w2_q.writes) acct_q3 = w2_q.acct;
+    if (q3_q.acct_hit[1] && w1_q.writes) acct_q3 = w1_q.acct;
+  end
+
+  // compares for the merges in serializer cycle 1
+  rd_stage_t s1_d;
+  logic      s1_tag_key;  // the order in cycle 2 writes this op's key
+  logic      s1_tag_key_q;
+
+  always_comb begin
+    s1_d       = q3_q;
+    s1_d.match = tag_merge(q3_q.match, tag_write, q3_q.id.set, q3_q.id.tag);
+    s1_d.state_hit[1] = s2_q.id.valid && s2_q.id.pos && q3_q.id.pos && s2_q.id.set == q3_q.id.set;
+    s1_d.state_hit[2] = same_set(w1_q, q3_q.id);
+    s1_d.state_hit[3] = same_set(w2_q, q3_q.id);
+    s1_d.state_hit[4] = same_set(w3_q, q3_q.id);
+    s1_d.state_hit[5] = same_set(w4_q, q3_q.id);
+    s1_tag_key = s2_q.id.cls == CLS_ORDER && s2_q.id.new_pos && s2_q.id.tag == q3_q.id.tag;
+  end
 
   // SERIALIZER CYCLE 1
+  rd_stage_t                                      s1_q;
   op_id_t                                         s1;
-  pos_set_t                                       base_set;
+  state_set_t                                     base_set;
   acct_state_t                                    base_acct;
   logic signed [   WordW-1:0]                     base_firm;
+  logic        [ PosWays-1:0]                     match_s1;
   logic        [ PosWays-1:0]                     tag_match;
   logic                                           hit_s1;
   logic        [ PosWayW-1:0]                     way_s1;
   logic                                           way_ok_s1;
   logic        [         1:0][NumWords-1:0][31:0] cand_lo;
-  logic        [NumWords-1:0][        31:0]       d1_lo;
-  logic        [NumWords-1:0][        31:0]       d1_hi;
+  logic        [NumWords-1:0][        31:0]       da_lo;
+  logic        [NumWords-1:0][        31:0]       db_lo;
+  logic        [NumWords-1:0][        31:0]       da_hi;
+  logic        [NumWords-1:0][        31:0]       db_hi;
+  logic        [NumWords-1:0]                     cin;
   logic        [NumWords-1:0][        31:0]       nlim_lo;
+  logic        [NumWords-1:0][        31:0]       nlim_hi;
   logic        [NumWords-1:0]                     chk_en;
-  logic                                           cin;
   logic        [NumWords-1:0]                     x_sel;
   logic                                           x_same_set;
   logic                                           x_same_way;
   logic                                           x_same_acct;
+  logic                                           rpt_live;
+  logic        [        32:0]                     dn_lo_full;
   s2_t                                            s2_d;
 
-  // The amounts of a report arrive in its cycle 1, as the deltas of an order do
+  // A report whose record is not live at R+8 leaves the loop here
+  assign rpt_live = rpt_effect_valid_i && rpt_effect_i.live && !rpt_effect_i.unexpected;
+
   always_comb begin
-    s1 = s1_q;
-    if (s1_q.cls == CLS_ORDER && !ord_acct_i) begin
-      s1.pos  = 1'b0;
-      s1.acct = 1'b0;
+    s1 = s1_q.id;
+    if (s1_q.id.cls == CLS_ORDER) begin
+      s1.side = ord_side_i;
+      if (!ord_acct_i) begin
+        s1.pos  = 1'b0;
+        s1.acct = 1'b0;
+      end
     end
-    if (s1_q.cls == CLS_REPORT) begin
+    if (s1_q.id.cls == CLS_REPORT) begin
+      if (!rpt_live) s1.valid = 1'b0;
+      s1.side       = rpt_effect_i.side;
       s1.ends       = rpt_amount_i.ends;
       s1.own_dec    = rpt_amount_i.own_dec;
       s1.other_dec  = rpt_amount_i.other_dec;
@@ -312,31 +458,32 @@ module lpw_exposure_store #(
     end
   end
 
-  // newest resolved copy of each keyed word
+  // state words merged newest first: the write of this cycle, then the ones
+  // held since the request
   always_comb begin
-    base_set = pos_set_t'{tags: tag_rdata, state: state_rdata};
-    if (w3_q.id.valid && w3_q.id.pos && w3_q.id.set == s1.set) base_set = w3_q.pset;
-    if (w2_q.id.valid && w2_q.id.pos && w2_q.id.set == s1.set) base_set = w2_q.pset;
-    if (w1_q.id.valid && w1_q.id.pos && w1_q.id.set == s1.set) base_set = w1_q.pset;
+    base_set = state_rdata;
+    if (s1_q.state_hit[5] && w5_q.writes) base_set = w5_q.pset;
+    if (s1_q.state_hit[4] && w4_q.writes) base_set = w4_q.pset;
+    if (s1_q.state_hit[3] && w3_q.writes) base_set = w3_q.pset;
+    if (s1_q.state_hit[2] && w2_q.writes) base_set = w2_q.pset;
+    if (s1_q.state_hit[1] && w1_q.writes) base_set = w1_q.pset;
 
-    base_acct = acct_rdata;
-    if (w3_q.id.valid && w3_q.id.acct && w3_q.id.account == s1.account) base_acct = w3_q.acct;
-    if (w2_q.id.valid && w2_q.id.acct && w2_q.id.account == s1.account) base_acct = w2_q.acct;
-    if (w1_q.id.valid && w1_q.id.acct && w1_q.id.account == s1.account) base_acct = w1_q.acct;
+    base_acct = acct_s1_q;
+    if (w1_q.id.valid && w1_q.writes && w1_q.id.acct && s1_q.id.acct &&
+        w1_q.id.account == s1_q.id.account) begin
+      base_acct = w1_q.acct;
+    end
 
     rate_acct_tat_o = base_acct.rate_tat;
 
-    base_firm = firm_rdata;
-    if (w3_q.id.valid) base_firm = w3_q.firm;
-    if (w2_q.id.valid) base_firm = w2_q.firm;
-    if (w1_q.id.valid) base_firm = w1_q.firm;
+    base_firm = (w1_q.id.valid && w1_q.writes) ? w1_q.firm : firm_q;
   end
 
-  // position way as known in cycle 1
+  // position way as known in cycle 1, from the match vector and the valid bits
   always_comb begin
-    for (int w = 0; w < PosWays; w++) begin
-      tag_match[w] = base_set.tags.valid[w] && base_set.tags.tag[w] == s1.tag;
-    end
+    match_s1 = s1_q.match;
+    if (tag_write.valid && s1_q.state_hit[1]) match_s1[tag_write.way] = s1_tag_key_q;
+    tag_match = match_s1 & base_set.valid;
     hit_s1 = |tag_match;
     way_s1 = s1.way;
     if (s1.new_pos) begin
@@ -349,17 +496,16 @@ module lpw_exposure_store #(
   end
 
   // The op in cycle 2 has not resolved yet. Its candidates are taken both
-  // ways and this op resolves them in its own cycle 2. A position readback is
-  // never a source here, because its low halves miss a way that the order
-  // ahead of it allocated, and it writes nothing, so the op behind takes the
-  // set from the older ops instead.
+  // ways and this op resolves them in its own cycle 2. A readback is never a
+  // source here, because it writes nothing.
   always_comb begin
     x_sel = '1;
     if (w1_q.id.valid) x_sel = w1_q.sel;
     x_same_set  = s2_q.id.valid && s2_q.id.cls != CLS_READ && s2_q.id.pos && s2_q.way_ok && s1.pos &&
                   s2_q.id.set == s1.set;
     x_same_way  = x_same_set && way_ok_s1 && s2_q.way == way_s1;
-    x_same_acct = s2_q.id.valid && s2_q.id.acct && s1.acct && s2_q.id.account == s1.account;
+    x_same_acct = s2_q.id.valid && s2_q.id.cls != CLS_READ && s2_q.id.acct && s1.acct &&
+                  s2_q.id.account == s1.account;
 
     for (int k = 0; k < NumWords; k++) begin
       logic [31:0] x_new;
@@ -371,18 +517,18 @@ module lpw_exposure_store #(
       case (k)
         WLong: begin
           from_x   = x_same_way;
-          own_base = way_ok_s1 ? base_set.state[way_s1].long_q[31:0] : 32'd0;
+          own_base = way_ok_s1 ? base_set.pos[way_s1].long_q[31:0] : 32'd0;
         end
         WShort: begin
           from_x   = x_same_way;
-          own_base = way_ok_s1 ? base_set.state[way_s1].short_q[31:0] : 32'd0;
+          own_base = way_ok_s1 ? base_set.pos[way_s1].short_q[31:0] : 32'd0;
         end
         WCredit: begin
           from_x   = x_same_acct;
           own_base = base_acct.credit[31:0];
         end
         default: begin
-          from_x   = s2_q.id.valid;
+          from_x   = s2_q.id.valid && s2_q.id.cls != CLS_READ;
           own_base = base_firm[31:0];
         end
       endcase
@@ -391,22 +537,44 @@ module lpw_exposure_store #(
     end
   end
 
-  // deltas and limits, low halves
+  // Deltas are A + ~B + 1 with both terms from registers: the new terms and
+  // the record's terms of a replace, or the inverted decrements of a report.
   always_comb begin
-    d1_lo   = '0;
-    d1_hi   = '0;
+    da_lo   = '0;
+    db_lo   = '0;
+    da_hi   = '0;
+    db_hi   = '0;
+    cin     = '0;
     nlim_lo = '0;
+    nlim_hi = '0;
     chk_en  = '0;
-    cin     = 1'b0;
-    case (s1.cls)
+    case (s1_q.id.cls)
       CLS_ORDER: begin
         if (ord_apply_i) begin
-          d1_lo[ord_side_i?WShort : WLong] = ord_dq_i;
-          d1_lo[WCredit] = ord_dn_lo_i;
-          d1_lo[WFirm] = ord_dn_lo_i;
-          nlim_lo[ord_side_i?WShort : WLong] = ~ord_own_lim_lo_i;
-          nlim_lo[WCredit] = ~ord_credit_lim_lo_i;
-          nlim_lo[WFirm] = ~ord_firm_lim_lo_i;
+          for (int k = 0; k < NumWords; k++) begin
+            if (k == WCredit || k == WFirm) begin
+              da_lo[k] = ord_notional_i[31:0];
+              da_hi[k] = {1'b0, ord_notional_i[WordW-2:32]};
+              if (ord_replace_i) begin
+                db_lo[k] = ~ord_rec_notional_i[31:0];
+                db_hi[k] = ~{1'b0, ord_rec_notional_i[WordW-2:32]};
+                cin[k]   = 1'b1;
+              end
+            end else if (k == (ord_side_i ? WShort : WLong)) begin
+              da_lo[k] = ord_qty_i;
+              if (ord_replace_i) begin
+                db_lo[k] = ~ord_rec_qty_i;
+                db_hi[k] = '1;
+                cin[k]   = 1'b1;
+              end
+            end
+          end
+          nlim_lo[ord_side_i?WShort : WLong] = ~ord_own_lim_i[31:0];
+          nlim_hi[ord_side_i?WShort : WLong] = ~ord_own_lim_i[63:32];
+          nlim_lo[WCredit] = ~ord_credit_lim_i[31:0];
+          nlim_hi[WCredit] = ~ord_credit_lim_i[63:32];
+          nlim_lo[WFirm] = ~ord_firm_lim_i[31:0];
+          nlim_hi[WFirm] = ~ord_firm_lim_i[63:32];
           chk_en[ord_side_i?WShort : WLong] = s1.pos;
           chk_en[WCredit] = s1.acct;
           chk_en[WFirm] = 1'b1;
@@ -420,47 +588,55 @@ module lpw_exposure_store #(
         long_dec = WordW'(s1.side ? s1.other_dec : s1.own_dec);
         short_dec = WordW'(s1.side ? s1.own_dec : s1.other_dec);
         credit_dec = WordW'(s1.credit_dec);
-        cin = 1'b1;
-        {d1_hi[WLong], d1_lo[WLong]} = ~long_dec;
-        {d1_hi[WShort], d1_lo[WShort]} = ~short_dec;
-        {d1_hi[WCredit], d1_lo[WCredit]} = ~credit_dec;
-        {d1_hi[WFirm], d1_lo[WFirm]} = ~credit_dec;
+        cin = '1;
+        {da_hi[WLong], da_lo[WLong]} = ~long_dec;
+        {da_hi[WShort], da_lo[WShort]} = ~short_dec;
+        {da_hi[WCredit], da_lo[WCredit]} = ~credit_dec;
+        {da_hi[WFirm], da_lo[WFirm]} = ~credit_dec;
       end
       default: ;
     endcase
   end
 
+  // sign of N' - N, low half
+  assign dn_lo_full = {1'b0, ord_notional_i[31:0]} + {1'b0, ~ord_rec_notional_i[31:0]} + 33'd1;
+
   always_comb begin
-    s2_d           = '0;
-    s2_d.id        = s1;
-    s2_d.way_ok    = way_ok_s1;
-    s2_d.way       = way_s1;
-    s2_d.base_set  = base_set;
-    s2_d.base_acct = base_acct;
-    s2_d.base_firm = base_firm;
-    s2_d.d1_hi     = d1_hi;
-    s2_d.chk_en    = chk_en;
+    s2_d            = '0;
+    s2_d.id         = s1;
+    s2_d.way_ok     = way_ok_s1;
+    s2_d.way        = way_s1;
+    s2_d.use_d0_own = ord_replace_i && ord_qty_i <= ord_rec_qty_i;
+    s2_d.dn_hi      = {1'b0, ord_notional_i[WordW-2:32]} + ~{1'b0, ord_rec_notional_i[WordW-2:32]};
+    s2_d.dn_borrow  = !dn_lo_full[32];
+    s2_d.base_set   = base_set;
+    s2_d.base_acct  = base_acct;
+    s2_d.base_firm  = base_firm;
+    s2_d.da_hi      = da_hi;
+    s2_d.db_hi      = db_hi;
+    s2_d.lim_hi     = nlim_hi;
+    s2_d.chk_en     = chk_en;
     for (int c = 0; c < 2; c++) begin
       for (int k = 0; k < NumWords; k++) begin
         s2_d.base_lo[c][k] = cand_lo[c][k];
-        s2_d.sum1[c][k] = {1'b0, cand_lo[c][k]} + {1'b0, d1_lo[k]} + 33'(cin);
-        s2_d.chk1[c][k] = {2'b0, cand_lo[c][k]} + {2'b0, d1_lo[k]} + {2'b0, nlim_lo[k]};
+        s2_d.sum1[c][k] = {2'b0, cand_lo[c][k]} + {2'b0, da_lo[k]} + {2'b0, db_lo[k]} + 34'(cin[k]);
+        s2_d.chk1[c][k] = {3'b0, cand_lo[c][k]} + {3'b0, da_lo[k]} + {3'b0, db_lo[k]} +
+                          {3'b0, nlim_lo[k]} + 35'(cin[k]);
         s2_d.chk0[c][k] = {1'b0, cand_lo[c][k]} + {1'b0, nlim_lo[k]};
       end
     end
-    if (!s1_q.valid) s2_d.id = '0;
+    if (!s1.valid) s2_d.id = '0;
   end
 
   // SERIALIZER CYCLE 2
-  pos_set_t                              set2;
+  state_set_t                            set2;
   acct_state_t                           acct2;
   logic signed [   WordW-1:0]            firm2;
   logic        [NumWords-1:0]            y_sel;
   logic        [NumWords-1:0][     31:0] base_hi;
-  logic        [NumWords-1:0][     31:0] lim_hi;
   logic        [NumWords-1:0][WordW-1:0] base64;
-  logic        [NumWords-1:0][  WordW:0] sum65;
-  logic        [NumWords-1:0][     33:0] chk1_hi;
+  logic        [NumWords-1:0][WordW+1:0] sum66;
+  logic        [NumWords-1:0][     34:0] chk1_hi;
   logic        [NumWords-1:0][     33:0] chk0_hi;
   logic        [NumWords-1:0]            fail1;
   logic        [NumWords-1:0]            fail0;
@@ -469,6 +645,7 @@ module lpw_exposure_store #(
   logic        [NumWords-1:0]            lim_fail;
   logic        [NumWords-1:0]            sat;
   logic        [NumWords-1:0][WordW-1:0] new64;
+  logic        [        31:0]            dn_hi;
   logic                                  hit_s2;
   logic                                  set_full;
   logic        [ PosWayW-1:0]            alloc_way;
@@ -478,92 +655,90 @@ module lpw_exposure_store #(
   logic                                  pos_free;
   res_t                                  w1_d;
 
+  function automatic logic [33:0] sext34(input logic [31:0] value);
+    return {{2{value[31]}}, value};
+  endfunction
+
   always_comb begin
     y_sel = '1;
     if (w1_q.id.valid) y_sel = w1_q.sel;
 
     set2 = s2_q.base_set;
-    if (w1_q.id.valid && w1_q.id.pos && s2_q.id.pos && w1_q.id.set == s2_q.id.set) begin
+    if (w1_q.id.valid && w1_q.writes && w1_q.id.pos && s2_q.id.pos && w1_q.id.set == s2_q.id.set) begin
       set2 = w1_q.pset;
     end
     acct2 = s2_q.base_acct;
-    if (w1_q.id.valid && w1_q.id.acct && s2_q.id.acct && w1_q.id.account == s2_q.id.account) begin
+    if (w1_q.id.valid && w1_q.writes && w1_q.id.acct && s2_q.id.acct &&
+        w1_q.id.account == s2_q.id.account) begin
       acct2 = w1_q.acct;
     end
-    firm2 = w1_q.id.valid ? w1_q.firm : s2_q.base_firm;
+    firm2 = (w1_q.id.valid && w1_q.writes) ? w1_q.firm : s2_q.base_firm;
 
-    base_hi[WLong] = s2_q.way_ok ? set2.state[s2_q.way].long_q[63:32] : 32'd0;
-    base_hi[WShort] = s2_q.way_ok ? set2.state[s2_q.way].short_q[63:32] : 32'd0;
+    base_hi[WLong] = s2_q.way_ok ? set2.pos[s2_q.way].long_q[63:32] : 32'd0;
+    base_hi[WShort] = s2_q.way_ok ? set2.pos[s2_q.way].short_q[63:32] : 32'd0;
     base_hi[WCredit] = acct2.credit[63:32];
     base_hi[WFirm] = firm2[63:32];
 
-    lim_hi = '0;
-    lim_hi[ord_side_i_q?WShort : WLong] = ~ord_own_lim_hi_i;
-    lim_hi[WCredit] = ~ord_credit_lim_hi_i;
-    lim_hi[WFirm] = ~ord_firm_lim_hi_i;
-
+    // a replace reserves the larger of its old and new terms
+    dn_hi = s2_q.dn_hi + 32'(!s2_q.dn_borrow);
     use_d0 = '0;
-    if (s2_q.id.cls == CLS_ORDER && ord_use_d0_i) begin
-      use_d0[WCredit] = 1'b1;
-      use_d0[WFirm]   = 1'b1;
+    if (s2_q.id.cls == CLS_ORDER) begin
+      use_d0[s2_q.id.side ? WShort : WLong] = s2_q.use_d0_own;
+      use_d0[WCredit] = dn_hi[31];
+      use_d0[WFirm]   = dn_hi[31];
     end
 
     for (int k = 0; k < NumWords; k++) begin
       int unsigned c;
-      logic [31:0] dhi;
-      c   = y_sel[k] ? 0 : 1;
-      dhi = s2_q.d1_hi[k];
-      if (s2_q.id.cls == CLS_ORDER) begin
-        dhi = (k == WCredit || k == WFirm) && s2_q.chk_en[k] ? ord_dn_hi_i : 32'd0;
-      end
+      c = y_sel[k] ? 0 : 1;
       base64[k] = {base_hi[k], s2_q.base_lo[c][k]};
-      sum65[k][31:0] = s2_q.sum1[c][k][31:0];
-      sum65[k][WordW:32] = {base_hi[k][31], base_hi[k]} + {dhi[31], dhi} + 33'(s2_q.sum1[c][k][32]);
-      chk1_hi[k] = {{2{base_hi[k][31]}}, base_hi[k]} + {{2{dhi[31]}}, dhi} +
-                {{2{lim_hi[k][31]}}, lim_hi[k]} + 34'(s2_q.chk1[c][k][33:32]);
-      chk0_hi[k] = {{2{base_hi[k][31]}}, base_hi[k]} + {{2{lim_hi[k][31]}}, lim_hi[k]} +
-                34'(s2_q.chk0[c][k][32]);
-      fail1[k] = !chk1_hi[k][33];
+      sum66[k][31:0] = s2_q.sum1[c][k][31:0];
+      sum66[k][WordW+1:32] = sext34(base_hi[k]) + sext34(s2_q.da_hi[k]) + sext34(s2_q.db_hi[k]) +
+                             34'(s2_q.sum1[c][k][33:32]);
+      chk1_hi[k] = 35'(signed'(sext34(base_hi[k]))) + 35'(signed'(sext34(s2_q.da_hi[k]))) +
+                   35'(signed'(sext34(s2_q.db_hi[k]))) + 35'(signed'(sext34(s2_q.lim_hi[k]))) +
+                   35'(s2_q.chk1[c][k][34:32]);
+      chk0_hi[k] = sext34(base_hi[k]) + sext34(s2_q.lim_hi[k]) + 34'(s2_q.chk0[c][k][32]);
+      fail1[k] = !chk1_hi[k][34];
       fail0[k] = !chk0_hi[k][33];
-      ovf[k] = s2_q.chk_en[k] && !use_d0[k] && sum65[k][WordW:WordW-1] == 2'b01;
+      ovf[k] = s2_q.chk_en[k] && !use_d0[k] && !sum66[k][WordW+1] &&
+               (sum66[k][WordW] || sum66[k][WordW-1]);
       lim_fail[k] = s2_q.chk_en[k] && (use_d0[k] ? fail0[k] : fail1[k]);
-      sat[k] = s2_q.id.cls == CLS_REPORT && sum65[k][WordW:WordW-1] == 2'b10;
+      sat[k] = s2_q.id.cls == CLS_REPORT && sum66[k][WordW+1] && !(sum66[k][WordW] && sum66[k][WordW-1]);
     end
   end
 
   // position way, allocation and set full
   always_comb begin
-    hit_s2 = s2_q.way_ok && set2.tags.valid[s2_q.way];
+    hit_s2 = s2_q.way_ok && set2.valid[s2_q.way];
     alloc_way = '0;
     for (int w = PosWays - 1; w >= 0; w--) begin
-      if (!set2.tags.valid[w]) alloc_way = PosWayW'(w);
+      if (!set2.valid[w]) alloc_way = PosWayW'(w);
     end
-    set_full = s2_q.id.new_pos && !hit_s2 && (&set2.tags.valid);
+    set_full = s2_q.id.new_pos && !hit_s2 && (&set2.valid);
     way_s2   = (s2_q.id.new_pos && !hit_s2) ? alloc_way : s2_q.way;
     if (!s2_q.id.new_pos) hit_s2 = 1'b1;
   end
 
-  assign ord_accept_next_o = accept;
-
   // RATE_SESSION is never waived
-  assign accept = s2_q.id.cls == CLS_ORDER && ord_pass_i && !set_full && !(|ovf) && !rate_sess_fail_i &&
-                  (ord_waive_i || (!(|lim_fail) && !rate_acct_fail_i));
+  assign accept = s2_q.id.valid && s2_q.id.cls == CLS_ORDER && ord_pass_i && !set_full && !(|ovf) &&
+                  !rate_sess_fail_i && (ord_waive_i || (!(|lim_fail) && !rate_acct_fail_i));
 
   always_comb begin
     for (int k = 0; k < NumWords; k++) begin
       new64[k] = base64[k];
       case (s2_q.id.cls)
-        CLS_ORDER: if (accept && !use_d0[k]) new64[k] = sum65[k][WordW-1:0];
-        CLS_REPORT: new64[k] = sat[k] ? WordMin : sum65[k][WordW-1:0];
+        CLS_ORDER: if (accept && !use_d0[k]) new64[k] = sum66[k][WordW-1:0];
+        CLS_REPORT: new64[k] = sat[k] ? WordMin : sum66[k][WordW-1:0];
         default: ;
       endcase
     end
   end
 
   always_comb begin
-    live_new = set2.state[way_s2].live;
+    live_new = set2.pos[way_s2].live;
     if (s2_q.id.cls == CLS_ORDER && s2_q.id.new_pos) begin
-      live_new = (hit_s2 ? set2.state[way_s2].live : 16'd0) + 16'd1;
+      live_new = (hit_s2 ? set2.pos[way_s2].live : 16'd0) + 16'd1;
     end else if (s2_q.id.cls == CLS_REPORT && s2_q.id.ends && live_new != 16'd0) begin
       live_new = live_new - 16'd1;
     end
@@ -586,26 +761,18 @@ module lpw_exposure_store #(
         default: w1_d.sel[k] = 1'b1;
       endcase
     end
-    w1_d.set_full     = set_full;
-    w1_d.overflow     = |ovf;
-    w1_d.pos_limit    = lim_fail[WLong] || lim_fail[WShort];
-    w1_d.credit_limit = lim_fail[WCredit];
-    w1_d.firm_limit   = lim_fail[WFirm];
-    w1_d.rate_session = s2_q.id.cls == CLS_ORDER && rate_sess_fail_i;
-    w1_d.rate_account = s2_q.id.cls == CLS_ORDER && rate_acct_fail_i;
-    w1_d.writes       = (s2_q.id.cls == CLS_REPORT) || (s2_q.id.cls == CLS_ORDER && accept);
+    w1_d.writes = (s2_q.id.cls == CLS_REPORT) || (s2_q.id.cls == CLS_ORDER && accept);
 
     if (w1_d.writes) begin
       if (s2_q.id.pos && (s2_q.id.cls == CLS_REPORT || s2_q.way_ok || s2_q.id.new_pos)) begin
-        w1_d.pset.state[way_s2].long_q = new64[WLong];
-        w1_d.pset.state[way_s2].short_q = new64[WShort];
-        w1_d.pset.state[way_s2].live = live_new;
+        w1_d.pset.pos[way_s2].long_q = new64[WLong];
+        w1_d.pset.pos[way_s2].short_q = new64[WShort];
+        w1_d.pset.pos[way_s2].live = live_new;
         if (s2_q.id.cls == CLS_ORDER) begin
           // an accepted order always marks its way valid
-          w1_d.pset.tags.valid[way_s2] = 1'b1;
-          w1_d.pset.tags.tag[way_s2]   = s2_q.id.tag;
+          w1_d.pset.valid[way_s2] = 1'b1;
         end else if (pos_free) begin
-          w1_d.pset.tags.valid[way_s2] = 1'b0;
+          w1_d.pset.valid[way_s2] = 1'b0;
         end
       end
       if (s2_q.id.acct) w1_d.acct.credit = new64[WCredit];
@@ -617,107 +784,148 @@ module lpw_exposure_store #(
     if (!s2_q.id.valid) w1_d = '0;
   end
 
-  // REGISTERS
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s1_q <= '0;
-      s2_q <= '0;
-      w1_q <= '0;
-      w2_q <= '0;
-      w3_q <= '0;
-      ord_side_i_q <= 1'b0;
-    end else begin
-      s1_q <= rd_id;
-      s2_q <= s2_d;
-      w1_q <= w1_d;
-      w2_q <= w1_q;
-      w3_q <= w2_q;
-      ord_side_i_q <= ord_side_i;
-    end
-  end
-
   // ORDER RESULT
-  assign ord_res_valid_o    = w1_q.id.valid && w1_q.id.cls == CLS_ORDER;
-  assign ord_accept_o       = w1_q.accept;
-  assign ord_set_full_o     = w1_q.set_full;
-  assign ord_overflow_o     = w1_q.overflow;
-  assign ord_pos_limit_o    = w1_q.pos_limit;
-  assign ord_credit_limit_o = w1_q.credit_limit;
-  assign ord_firm_limit_o   = w1_q.firm_limit;
-  assign ord_rate_session_o = w1_q.rate_session;
-  assign ord_rate_account_o = w1_q.rate_account;
-  assign ord_pos_way_o      = w1_q.way;
+  assign ord_res_valid_o    = s2_q.id.valid && s2_q.id.cls == CLS_ORDER;
+  assign ord_accept_o       = accept;
+  assign ord_set_full_o     = set_full;
+  assign ord_overflow_o     = |ovf;
+  assign ord_pos_limit_o    = lim_fail[WLong] || lim_fail[WShort];
+  assign ord_credit_limit_o = lim_fail[WCredit];
+  assign ord_firm_limit_o   = lim_fail[WFirm];
+  assign ord_rate_session_o = rate_sess_fail_i;
+  assign ord_rate_account_o = rate_acct_fail_i;
+  assign ord_pos_way_o      = way_s2;
 
   always_comb begin
     ord_pos_set_o = '0;
-    ord_pos_set_o[SetAW-1:0] = w1_q.id.set;
+    ord_pos_set_o[SetAW-1:0] = s2_q.id.set;
   end
-  assign ord_credit_used_o = w1_q.id.acct ? w1_q.acct.credit[WordW-2:0] : '0;
+  assign ord_credit_used_o = s2_q.id.acct ? new64[WCredit][WordW-2:0] : '0;
 
-  // TABLE RESPONSE
+  // READBACK DATA
+  // The tag of a position readback is read one cycle after its state request
+  // and arrives in its cycle 2, where the tag writes held since then are merged.
+  logic [TblDataWords*32-1:0] rb_data_d;
+  position_tag_t              rb_tag;
+
   always_comb begin
-    rb_rdata = '0;
-    case (w1_q.id.rb_table)
+    rb_tag = tag_rdata[s2_q.id.way];
+    for (int k = TagLatency - 1; k >= 0; k--) begin
+      if (tag_hist_q[k].valid && tag_hist_q[k].set == s2_q.id.set && tag_hist_q[k].way == s2_q.id.way) begin
+        rb_tag = tag_hist_q[k].tag;
+      end
+    end
+    if (tag_write.valid && tag_write.set == s2_q.id.set && tag_write.way == s2_q.id.way) begin
+      rb_tag = tag_write.tag;
+    end
+  end
+
+  always_comb begin
+    rb_data_d = '0;
+    case (s2_q.id.rb_table)
       TBL_POSITION: begin
         position_state_t st;
-        st = w1_q.pset.state[w1_q.id.way];
-        rb_rdata[63:0] = st.long_q;
-        rb_rdata[127:64] = st.short_q;
-        rb_rdata[143:128] = st.live;
-        rb_rdata[191:160] = w1_q.pset.tags.tag[w1_q.id.way].instrument;
-        rb_rdata[192+:AccountW] = w1_q.pset.tags.tag[w1_q.id.way].account;
-        rb_rdata[224] = w1_q.pset.tags.valid[w1_q.id.way];
+        st = set2.pos[s2_q.id.way];
+        rb_data_d[63:0] = st.long_q;
+        rb_data_d[127:64] = st.short_q;
+        rb_data_d[143:128] = st.live;
+        rb_data_d[191:160] = rb_tag.instrument;
+        rb_data_d[192+:AccountW] = rb_tag.account;
+        rb_data_d[224] = set2.valid[s2_q.id.way];
       end
       TBL_ACCOUNT_ST: begin
-        rb_rdata[63:0]   = w1_q.acct.credit;
-        rb_rdata[127:64] = w1_q.acct.rate_tat;
+        rb_data_d[63:0]   = acct2.credit;
+        rb_data_d[127:64] = acct2.rate_tat;
       end
-      TBL_SESSION_ST: rb_rdata[63:0] = rate_sess_tat_i[w1_q.id.rb_session];
-      default: rb_rdata[63:0] = w1_q.firm;
+      TBL_SESSION_ST: rb_data_d[63:0] = rate_sess_tat_i[s2_q.id.rb_session];
+      default: rb_data_d[63:0] = firm2;
     endcase
   end
 
-  assign rb_done = w1_q.id.valid && w1_q.id.cls == CLS_READ;
+  // REGISTERS
+  logic saturation_q;
+  logic pos_free_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      q1_q         <= '0;
+      q2_q         <= '0;
+      q3_q         <= '0;
+      s1_q         <= '0;
+      s2_q         <= '0;
+      w1_q         <= '0;
+      w2_q         <= '0;
+      w3_q         <= '0;
+      w4_q         <= '0;
+      w5_q         <= '0;
+      s1_tag_key_q <= 1'b0;
+      rb_done_q    <= 1'b0;
+      saturation_q <= 1'b0;
+      pos_free_q   <= 1'b0;
+    end else begin
+      q1_q         <= q1_d;
+      q2_q         <= q2_d;
+      q3_q         <= q3_d;
+      s1_q         <= s1_d;
+      s2_q         <= s2_d;
+      w1_q         <= w1_d;
+      w2_q         <= w1_q;
+      w3_q         <= w2_q;
+      w4_q         <= w3_q;
+      w5_q         <= w4_q;
+      s1_tag_key_q <= s1_tag_key;
+      rb_done_q    <= s2_q.id.valid && s2_q.id.cls == CLS_READ;
+      saturation_q <= s2_q.id.valid && s2_q.id.cls == CLS_REPORT && (|sat);
+      pos_free_q   <= pos_free && s2_q.id.valid && s2_q.id.pos;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    acct_s1_q <= acct_q3;
+    rb_data_q <= rb_data_d;
+  end
+
+  // EVENTS
+  assign saturation_o    = saturation_q;
+  assign position_free_o = pos_free_q;
 
   // UNUSED BITS
   // The over-fill flag of a report is counted by the order table, and small
   // builds use the low bits of each index only.
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_bits;
-  assign unused_bits = ^{rpt_effect_i, rpt_amount_i.overfill, rb_req, w3_q, chk1_hi, chk0_hi, ord_rd_set_i,
-                        ord_rd_account_i, rate_valid_i};
+  assign unused_bits = ^{rpt_effect_i, rpt_amount_i.overfill, rb_req, chk1_hi, chk0_hi, sum66, ord_rd_set_i,
+                        ord_rd_account_i, rpt_rd_set_i, rpt_rd_account_i, tag_rd_set_i, rate_valid_i,
+                        dn_lo_full};
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // EVENTS
-  assign saturation_o = w1_q.id.valid && w1_q.id.cls == CLS_REPORT && !(&w1_q.sel);
-  assign position_free_o = pos_free_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pos_free_q <= 1'b0;
-    end else begin
-      pos_free_q <= pos_free && s2_q.id.valid && s2_q.id.pos;
-    end
-  end
-
   // ASSERTIONS
+  `LPW_ASSERT_STATIC(StateUsableInCycle1_A, StateLatency == 4)
+  `LPW_ASSERT_STATIC(AccountUsableInQ3_A, AcctLatency == 3)
+  `LPW_ASSERT_STATIC(TagsUsableAtStateRequest_A, TagLatency == 4)
   `LPW_ASSERT(OrderWriteEven_A,
-              !(w2_q.id.valid && w2_q.writes && w2_q.id.cls == CLS_ORDER) || !phase_i)
+              !(w1_q.id.valid && w1_q.writes && w1_q.id.cls == CLS_ORDER) || !phase_i)
   `LPW_ASSERT(ReportWriteOdd_A,
-              !(w2_q.id.valid && w2_q.writes && w2_q.id.cls == CLS_REPORT) || phase_i)
-  `LPW_ASSERT(ReadbackNeverWrites_A, !(w2_q.id.valid && w2_q.id.cls == CLS_READ && w2_q.writes))
-  `LPW_ASSERT(OrderReadEven_A, !ord_rd_valid_i || !phase_i)
+              !(w1_q.id.valid && w1_q.writes && w1_q.id.cls == CLS_REPORT) || phase_i)
+  `LPW_ASSERT(ReadbackNeverWrites_A, !(w1_q.id.valid && w1_q.id.cls == CLS_READ && w1_q.writes))
+  `LPW_ASSERT(OrderRequestEven_A, !ord_rd_valid_i || !phase_i)
+  `LPW_ASSERT(ReportRequestOdd_A, !rpt_rd_valid_i || phase_i)
+  `LPW_ASSERT(TagRequestEven_A, !tag_rd_valid_i || !phase_i)
+  `LPW_ASSERT(OneTagRead_A, !(tag_rd_valid_i && q1_q.id.valid && q1_q.id.cls == CLS_READ &&
+                                q1_q.id.rb_table == TBL_POSITION))
   `LPW_ASSERT(RateAligned_A, rate_valid_i == (s2_q.id.valid && s2_q.id.cls == CLS_ORDER))
-  `LPW_ASSERT(ReportReadOdd_A, !rpt_effect_valid_i || phase_i)
-  `LPW_ASSERT(OneReadPerCycle_A, !(ord_rd_valid_i && rpt_live))
+  `LPW_ASSERT(ReportEffectAligned_A, !rpt_live || (s1_q.id.valid && s1_q.id.cls == CLS_REPORT))
   `LPW_ASSERT(ReportWayValid_A,
-              !(s2_q.id.valid && s2_q.id.cls == CLS_REPORT) || set2.tags.valid[s2_q.way])
+              !(s2_q.id.valid && s2_q.id.cls == CLS_REPORT) || set2.valid[s2_q.way])
   `LPW_ASSERT(
     NoAllocOnHit_A,
-    !(s2_q.id.valid && s2_q.id.new_pos && !hit_s2 && !set_full) || !set2.tags.valid[alloc_way])
+    !(s2_q.id.valid && s2_q.id.new_pos && !hit_s2 && !set_full) || !set2.valid[alloc_way])
   `LPW_ASSERT_KNOWN(ResultKnown_A, {ord_res_valid_o, tbl_rsp_valid_o})
   `LPW_COVER(SetFull_C, s2_q.id.valid && set_full)
   `LPW_COVER(FreeRacingHit_C, s2_q.id.valid && s2_q.id.new_pos && s2_q.way_ok && !hit_s2)
-  `LPW_COVER(ReportAfterOrderSameWay_C, s1_q.valid && s1_q.cls == CLS_REPORT && x_same_way)
+  `LPW_COVER(ReportAfterOrderSameWay_C, s1_q.id.valid && s1_q.id.cls == CLS_REPORT && x_same_way)
+  `LPW_COVER(HeldStateWrite_C, s1_q.id.valid && s1_q.state_hit[5] && w5_q.writes)
+  `LPW_COVER(HeldTagWrite_C, rd_id.valid && rd_id.new_pos && tag_hist_q[TagLatency-1].valid &&
+                             tag_hist_q[TagLatency-1].set == rd_id.set)
 
 endmodule

@@ -15,12 +15,12 @@ module lpw_limits #(
   input  logic                                                                 cfg_bank_i,
   input  logic                     [                  5:0]                     cfg_index_i,
   output lpw_pkg::session_cfg_t                                                cfg_o,
-  // session rate read (G+2, data in G+3)
+  // session rate read (G+2, data in G+5)
   input  logic                                                                 rate_req_i,
   input  logic                                                                 rate_bank_i,
   input  logic                     [ lpw_pkg::SessionW-1:0]                     rate_index_i,
   output lpw_pkg::session_rate_t                                               rate_o,
-  // account limits read (G+4, data in G+5)
+  // account limits read (G+4, data in G+7)
   input  logic                                                                 lim_req_i,
   input  logic                                                                 lim_bank_i,
   input  logic                     [lpw_pkg::AccountW-1:0]                     lim_account_i,
@@ -55,8 +55,9 @@ module lpw_limits #(
   localparam int unsigned CfgW = $bits(session_cfg_t);
   localparam int unsigned LimW = $bits(account_limits_t);
   localparam int unsigned RateW = $bits(session_rate_t);
-  // Ops granted before a bank flip read the old bank up to their G+8.
+  // Ops granted before a bank flip read the old bank up to their G+5.
   localparam int unsigned FlipSettle = 8;
+  localparam int unsigned LimLatency = ram_read_latency(1);
 
   // COMMIT AND BACKGROUND COPY
   typedef enum logic [1:0] {
@@ -72,6 +73,8 @@ module lpw_limits #(
   logic                      copy_read;
   logic                      copy_write_q;
   logic          [CopyW-1:0] copy_addr_q;
+  logic          [LimLatency:1]            copy_pipe_q;  // copy reads of limits and rates in flight
+  logic          [LimLatency:1][CopyW-1:0] copy_pipe_addr_q;
   logic                      flip;
 
   assign flip = commit_q == COMMIT_IDLE && phase_i && (commit_req_i || commit_pend_q) && !init_i;
@@ -85,9 +88,13 @@ module lpw_limits #(
       copy_q        <= '0;
       copy_write_q  <= 1'b0;
       copy_addr_q   <= '0;
+      copy_pipe_q   <= '0;
+      copy_pipe_addr_q <= '0;
     end else begin
       copy_write_q <= copy_read;
       copy_addr_q  <= copy_q;
+      copy_pipe_q  <= {copy_pipe_q[LimLatency-1:1], copy_read};
+      copy_pipe_addr_q <= {copy_pipe_addr_q[LimLatency-1:1], copy_q};
       if (commit_req_i && !flip) commit_pend_q <= 1'b1;
       case (commit_q)
         COMMIT_IDLE: begin
@@ -107,7 +114,7 @@ module lpw_limits #(
         end
         default: begin
           if (copy_read) copy_q <= copy_q + 1'b1;
-          if (32'(copy_q) == CopyLen && !copy_write_q) commit_q <= COMMIT_IDLE;
+          if (32'(copy_q) == CopyLen && !copy_write_q && copy_pipe_q == '0) commit_q <= COMMIT_IDLE;
         end
       endcase
     end
@@ -123,6 +130,7 @@ module lpw_limits #(
   tbl_req_t host_req_q;
   logic     host_go;
   logic     host_read_q;
+  logic     [LimLatency:1] host_pipe_q;  // host reads of limits and rates in flight
   tbl_id_e  host_table_q;
   logic     banked;
   logic     req_bad;
@@ -144,6 +152,10 @@ module lpw_limits #(
   end
 
   // RAMS
+  logic                       copy_lim_valid_q;
+  logic [CopyW-1:0]           copy_lim_addr_q;
+  account_limits_t            copy_lim_q;
+  session_rate_t              copy_rate_q;
   logic [1:0] cfg_req, cfg_we, lim_req, lim_we, rate_req, rate_we;
   logic [1:0][       5:0] cfg_addr;
   logic [1:0][AcctAW-1:0] lim_addr;
@@ -196,14 +208,18 @@ module lpw_limits #(
           cfg_we[b]     = 1'b1;
           cfg_addr[b]   = 6'(copy_addr_q);
           cfg_wdata[b]  = cfg_rdata[!b[0]];
-          lim_req[b]    = 32'(copy_addr_q) < NumAccounts;
+        end
+        // limits and rates are written from the copy register, one cycle
+        // after their read data arrives
+        if (copy_lim_valid_q && b[0] == shadow) begin
+          lim_req[b]    = 32'(copy_lim_addr_q) < NumAccounts;
           lim_we[b]     = 1'b1;
-          lim_addr[b]   = AcctAW'(copy_addr_q);
-          lim_wdata[b]  = lim_rdata[!b[0]];
-          rate_req[b]   = 32'(copy_addr_q) < RateDepth;
+          lim_addr[b]   = AcctAW'(copy_lim_addr_q);
+          lim_wdata[b]  = copy_lim_q;
+          rate_req[b]   = 32'(copy_lim_addr_q) < RateDepth;
           rate_we[b]    = 1'b1;
-          rate_addr[b]  = 3'(copy_addr_q);
-          rate_wdata[b] = rate_rdata[!b[0]];
+          rate_addr[b]  = 3'(copy_lim_addr_q);
+          rate_wdata[b] = copy_rate_q;
         end
         // host, shadow bank only
         if (host_go && b[0] == shadow) begin
@@ -248,46 +264,72 @@ module lpw_limits #(
     );
 
     lpw_ram_1p #(
-      .Depth(NumAccounts),
-      .Width(LimW)
+      .Depth      (NumAccounts),
+      .Width      (LimW),
+      .Pipelined  (1'b1),
+      .MacroGroups(1)
     ) u_lim_ram (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .req_i  (lim_req[b]),
-      .we_i   (lim_we[b]),
-      .addr_i (lim_addr[b]),
-      .wdata_i(lim_wdata[b]),
-      .rdata_o(lim_rdata[b])
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .req_i   (lim_req[b]),
+      .we_i    (lim_we[b]),
+      .addr_i  (lim_addr[b]),
+      .wdata_i (lim_wdata[b]),
+      .rdata_o (lim_rdata[b]),
+      .rvalid_o(lim_rvalid[b])
     );
 
     lpw_ram_1p #(
-      .Depth(RateDepth),
-      .Width(RateW)
+      .Depth      (RateDepth),
+      .Width      (RateW),
+      .Pipelined  (1'b1),
+      .MacroGroups(1)
     ) u_rate_ram (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .req_i  (rate_req[b]),
-      .we_i   (rate_we[b]),
-      .addr_i (rate_addr[b]),
-      .wdata_i(rate_wdata[b]),
-      .rdata_o(rate_rdata[b])
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .req_i   (rate_req[b]),
+      .we_i    (rate_we[b]),
+      .addr_i  (rate_addr[b]),
+      .wdata_i (rate_wdata[b]),
+      .rdata_o (rate_rdata[b]),
+      .rvalid_o(rate_rvalid[b])
     );
   end
 
+  // copy register between the banks
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      copy_lim_valid_q <= 1'b0;
+      copy_lim_addr_q  <= '0;
+    end else begin
+      copy_lim_valid_q <= copy_pipe_q[LimLatency];
+      copy_lim_addr_q  <= copy_pipe_addr_q[LimLatency];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (copy_pipe_q[LimLatency]) begin
+      copy_lim_q  <= lim_rdata[bank_q];
+      copy_rate_q <= rate_rdata[bank_q];
+    end
+  end
+
   // ORDER READ DATA
-  logic cfg_bank_q;
-  logic lim_bank_q;
-  logic rate_bank_q;
+  logic                 cfg_bank_q;
+  logic [LimLatency:1]  lim_bank_q;
+  logic [LimLatency:1]  rate_bank_q;
+  logic [1:0]           lim_rvalid;
+  logic [1:0]           rate_rvalid;
 
   always_ff @(posedge clk_i) begin
     cfg_bank_q  <= cfg_bank_i;
-    lim_bank_q  <= lim_bank_i;
-    rate_bank_q <= rate_bank_i;
+    lim_bank_q  <= {lim_bank_q[LimLatency-1:1], lim_bank_i};
+    rate_bank_q <= {rate_bank_q[LimLatency-1:1], rate_bank_i};
   end
 
   assign cfg_o  = cfg_rdata[cfg_bank_q];
-  assign lim_o  = lim_rdata[lim_bank_q];
-  assign rate_o = rate_rdata[rate_bank_q];
+  assign lim_o  = lim_rdata[lim_bank_q[LimLatency]];
+  assign rate_o = rate_rdata[rate_bank_q[LimLatency]];
   assign firm_limit_o = firm_lim_q;
 
   // MODES AND FIRM LIMIT
@@ -328,6 +370,7 @@ module lpw_limits #(
       host_pend_q     <= 1'b0;
       host_req_q      <= '0;
       host_read_q     <= 1'b0;
+      host_pipe_q     <= '0;
       host_table_q    <= TBL_NONE;
       tbl_rsp_valid_o <= 1'b0;
       tbl_rsp_o       <= '0;
@@ -363,14 +406,18 @@ module lpw_limits #(
           host_read_q <= 1'b1;
         end
       end
-      if (host_read_q) begin
+      host_pipe_q <= {host_pipe_q[LimLatency-1:1], host_go && !host_req_q.write &&
+                      host_req_q.table_id inside {TBL_ACCOUNT_LIM, TBL_SESSION_RATE}};
+      if (host_read_q && host_table_q == TBL_SESSION_CFG) begin
         tbl_rsp_valid_o <= 1'b1;
         tbl_rsp_o       <= '0;
-        case (host_table_q)
-          TBL_SESSION_CFG: tbl_rsp_o.rdata[CfgW-1:0] <= cfg_rdata[shadow];
-          TBL_ACCOUNT_LIM: tbl_rsp_o.rdata[LimW-1:0] <= lim_rdata[shadow];
-          default:         tbl_rsp_o.rdata[RateW-1:0] <= rate_rdata[shadow];
-        endcase
+        tbl_rsp_o.rdata[CfgW-1:0] <= cfg_rdata[shadow];
+      end
+      if (host_pipe_q[LimLatency]) begin
+        tbl_rsp_valid_o <= 1'b1;
+        tbl_rsp_o       <= '0;
+        if (host_table_q == TBL_ACCOUNT_LIM) tbl_rsp_o.rdata[LimW-1:0] <= lim_rdata[shadow];
+        else tbl_rsp_o.rdata[RateW-1:0] <= rate_rdata[shadow];
       end
     end
   end
@@ -379,7 +426,7 @@ module lpw_limits #(
   // Small builds use the low bits of each account number only
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_bits;
-  assign unused_bits = ^{lim_account_i, mode_account_i, mode_raddr_i, mode_addr_i};
+  assign unused_bits = ^{lim_account_i, mode_account_i, mode_raddr_i, mode_addr_i, lim_rvalid, rate_rvalid};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ASSERTIONS

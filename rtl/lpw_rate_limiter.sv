@@ -10,17 +10,17 @@ module lpw_rate_limiter #(
   // order op (G+1)
   input  logic                                                                 op_valid_i,
   input  lpw_pkg::op_t                                                         op_i,
-  // session rate read (request in G+2, data in G+3)
+  // session rate read (request in G+2, data in G+5)
   output logic                                                                 rate_req_o,
   output logic                                                                 rate_bank_o,
   output logic                     [lpw_pkg::SessionW-1:0]                     rate_index_o,
   input  lpw_pkg::session_rate_t                                               rate_i,
-  // account limits of the op (G+5)
+  // account limits of the op (G+7)
   input  lpw_pkg::account_limits_t                                             lim_i,
-  // serializer cycle 1 (G+7)
+  // serializer cycle 1 (G+8)
   input  logic                                                                 check_i,
   input  logic                     [   lpw_pkg::TimeW-1:0]                     acct_tat_i,
-  // serializer cycle 2 (G+8)
+  // serializer cycle 2 (G+9)
   input  logic                                                                 accept_i,
   output logic                                                                 valid_o,
   output logic                                                                 sess_fail_o,
@@ -118,8 +118,8 @@ module lpw_rate_limiter #(
   end
 
   // PARAMETER PIPELINE
-  stage_t p2_q, p3_q, p4_q, p5_q, p6_q, p7_q;
-  stage_t p2_d, p3_d, p4_d, p5_d, p6_d;
+  stage_t p2_q, p3_q, p4_q, p5_q, p6_q, p7_q, p8_q;
+  stage_t p2_d, p5_d, p6_d, p7_d;
 
   always_comb begin
     p2_d         = '0;
@@ -135,34 +135,27 @@ module lpw_rate_limiter #(
 
   // session parameters, low half
   always_comb begin
-    p3_d                    = p3_q;
-    p3_d.sess.on            = rate_i.rate_interval != '0;
-    p3_d.sess.interval      = rate_i.rate_interval;
-    p3_d.sess.time_burst.lo = {1'b0, p3_q.t[31:0]} + {1'b0, rate_i.rate_burst};
-    p3_d.sess.time_step.lo  = {1'b0, p3_q.t[31:0]} + {1'b0, rate_i.rate_interval};
+    p5_d                    = p5_q;
+    p5_d.sess.on            = rate_i.rate_interval != '0;
+    p5_d.sess.interval      = rate_i.rate_interval;
+    p5_d.sess.time_burst.lo = {1'b0, p5_q.t[31:0]} + {1'b0, rate_i.rate_burst};
+    p5_d.sess.time_step.lo  = {1'b0, p5_q.t[31:0]} + {1'b0, rate_i.rate_interval};
   end
 
   // session parameters, high half
   always_comb begin
-    p4_d                    = p4_q;
-    p4_d.sess.time_burst.hi = {1'b0, p4_q.t[63:32]} + 33'(p4_q.sess.time_burst.lo[32]);
-    p4_d.sess.time_step.hi  = {1'b0, p4_q.t[63:32]} + 33'(p4_q.sess.time_step.lo[32]);
+    p6_d                    = p6_q;
+    p6_d.sess.time_burst.hi = {1'b0, p6_q.t[63:32]} + 33'(p6_q.sess.time_burst.lo[32]);
+    p6_d.sess.time_step.hi  = {1'b0, p6_q.t[63:32]} + 33'(p6_q.sess.time_step.lo[32]);
   end
 
   // account parameters, low half
   always_comb begin
-    p5_d                    = p5_q;
-    p5_d.acct.on            = lim_i.rate_interval != '0;
-    p5_d.acct.interval      = lim_i.rate_interval;
-    p5_d.acct.time_burst.lo = {1'b0, p5_q.t[31:0]} + {1'b0, lim_i.rate_burst};
-    p5_d.acct.time_step.lo  = {1'b0, p5_q.t[31:0]} + {1'b0, lim_i.rate_interval};
-  end
-
-  // account parameters, high half
-  always_comb begin
-    p6_d                    = p6_q;
-    p6_d.acct.time_burst.hi = {1'b0, p6_q.t[63:32]} + 33'(p6_q.acct.time_burst.lo[32]);
-    p6_d.acct.time_step.hi  = {1'b0, p6_q.t[63:32]} + 33'(p6_q.acct.time_step.lo[32]);
+    p7_d                    = p7_q;
+    p7_d.acct.on            = lim_i.rate_interval != '0;
+    p7_d.acct.interval      = lim_i.rate_interval;
+    p7_d.acct.time_burst.lo = {1'b0, p7_q.t[31:0]} + {1'b0, lim_i.rate_burst};
+    p7_d.acct.time_step.lo  = {1'b0, p7_q.t[31:0]} + {1'b0, lim_i.rate_interval};
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -173,30 +166,37 @@ module lpw_rate_limiter #(
       p5_q <= '0;
       p6_q <= '0;
       p7_q <= '0;
+      p8_q <= '0;
     end else begin
       p2_q <= p2_d;
       p3_q <= p2_q;
-      p4_q <= p3_d;
-      p5_q <= p4_d;
+      p4_q <= p3_q;
+      p5_q <= p4_q;
       p6_q <= p5_d;
       p7_q <= p6_d;
+      p8_q <= p7_d;
     end
   end
 
   // SERIALIZER CYCLE 1
   // Orders are two cycles apart, so the bucket written by the order ahead is
-  // already in its register or in the account word of the loop.
-  logic  [NumSessions-1:0][TimeW-1:0] sess_tat_q;
-  loop_t                              l1_d;
-  loop_t                              l2_q;
+  // already in its register or in the account word of the loop. The high
+  // halves of the account sums are formed beside the loop in this cycle.
+  logic          [NumSessions-1:0][TimeW-1:0] sess_tat_q;
+  bucket_param_t                              acct_param;
+  loop_t                                      l1_d;
+  loop_t                                      l2_q;
 
   always_comb begin
+    acct_param                 = p8_q.acct;
+    acct_param.time_burst.hi   = {1'b0, p8_q.t[63:32]} + 33'(p8_q.acct.time_burst.lo[32]);
+    acct_param.time_step.hi    = {1'b0, p8_q.t[63:32]} + 33'(p8_q.acct.time_step.lo[32]);
     l1_d         = '0;
-    l1_d.valid   = p7_q.valid;
-    l1_d.check   = p7_q.valid && check_i;
-    l1_d.session = p7_q.session;
-    l1_d.sess    = loop_low(p7_q.sess, p7_q.t, sess_tat_q[p7_q.session]);
-    l1_d.acct    = loop_low(p7_q.acct, p7_q.t, acct_tat_i);
+    l1_d.valid   = p8_q.valid;
+    l1_d.check   = p8_q.valid && check_i;
+    l1_d.session = p8_q.session;
+    l1_d.sess    = loop_low(p8_q.sess, p8_q.t, sess_tat_q[p8_q.session]);
+    l1_d.acct    = loop_low(acct_param, p8_q.t, acct_tat_i);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -251,12 +251,12 @@ module lpw_rate_limiter #(
   // UNUSED BITS
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_bits;
-  assign unused_bits = ^{op_i, lim_i, p7_q.bank};
+  assign unused_bits = ^{op_i, lim_i, p8_q.bank};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ASSERTIONS
   `LPW_ASSERT_STATIC(SessionsFitIndex_A, NumSessions <= 2 ** SessionW)
-  `LPW_ASSERT(OrdersTwoApart_A, !(l2_q.valid && p7_q.valid))
+  `LPW_ASSERT(OrdersTwoApart_A, !(l2_q.valid && p8_q.valid))
   `LPW_ASSERT_IMPL(AcceptOnlyConforming_A, l2_q.check && accept_i, !sess_fail_o)
   `LPW_ASSERT_KNOWN(ResultKnown_A, {valid_o, sess_fail_o, acct_fail_o})
   `LPW_COVER(SessionReject_C, sess_fail_o)

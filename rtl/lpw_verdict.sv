@@ -4,7 +4,7 @@
 module lpw_verdict (
   input  logic                                          clk_i,
   input  logic                                          rst_ni,
-  // order checks (G+9)
+  // order checks and serializer cycle 2 (G+9)
   input  logic                                          vd_valid_i,
   input  lpw_pkg::op_t                                  vd_op_i,
   input  lpw_pkg::reason_e                              vd_nonwaivable_i,
@@ -13,7 +13,6 @@ module lpw_verdict (
   input  logic                                          vd_acct_void_i,
   input  logic                  [lpw_pkg::AccountW-1:0] vd_account_i,
   input  logic                  [   lpw_pkg::WordW-2:0] vd_notional_i,
-  // serializer result (G+9)
   input  logic                                          ser_valid_i,
   input  logic                                          ser_accept_i,
   input  logic                                          ser_set_full_i,
@@ -26,7 +25,7 @@ module lpw_verdict (
   input  logic                  [ lpw_pkg::PosSetW-1:0] ser_pos_set_i,
   input  logic                  [ lpw_pkg::PosWayW-1:0] ser_pos_way_i,
   input  logic                  [   lpw_pkg::WordW-2:0] ser_credit_used_i,
-  // order table commit (G+9)
+  // order table commit (G+10)
   output logic                                          ord_commit_valid_o,
   output lpw_pkg::otab_commit_t                         ord_commit_o,
   // verdict (V)
@@ -79,16 +78,26 @@ module lpw_verdict (
   end
 
   // COMMIT
-  assign ord_commit_valid_o = vd_valid_i;
+  otab_commit_t commit_d;
 
   always_comb begin
-    ord_commit_o              = '0;
-    ord_commit_o.accept       = ser_accept_i;
-    ord_commit_o.kind         = vd_op_i.kind;
-    ord_commit_o.account      = vd_account_i;
-    ord_commit_o.pos_set      = ser_pos_set_i;
-    ord_commit_o.pos_way      = ser_pos_way_i;
-    ord_commit_o.notional_res = vd_notional_i;
+    commit_d              = '0;
+    commit_d.accept       = ser_accept_i;
+    commit_d.kind         = vd_op_i.kind;
+    commit_d.account      = vd_account_i;
+    commit_d.pos_set      = ser_pos_set_i;
+    commit_d.pos_way      = ser_pos_way_i;
+    commit_d.notional_res = vd_notional_i;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ord_commit_valid_o <= 1'b0;
+      ord_commit_o       <= '0;
+    end else begin
+      ord_commit_valid_o <= vd_valid_i;
+      ord_commit_o       <= commit_d;
+    end
   end
 
   // VERDICT, HELD ONE CYCLE WHEN THE HEADER CAME ON THE OTHER PHASE

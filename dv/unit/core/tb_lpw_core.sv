@@ -24,6 +24,8 @@ module tb_lpw_core #(
   logic                         init_i;
   logic         [         11:0] init_addr_i;
   logic                         phase_i;
+  logic                         pre_valid_i;
+  op_pre_t                      pre_i;
   logic                         op_valid_i;
   op_t                          op_i;
   logic                         rpt_valid_i;
@@ -39,6 +41,10 @@ module tb_lpw_core #(
   logic                         rpt_effect_valid_i;
   rpt_effect_t                  rpt_effect_i;
   rpt_amount_t                  rpt_amount_i;
+  logic                         rpt_state_valid_i;
+  logic         [ AccountW-1:0] rpt_state_account_i;
+  logic         [  PosSetW-1:0] rpt_state_pos_set_i;
+  logic         [  PosWayW-1:0] rpt_state_pos_way_i;
   logic                         fail_closed_i;
   logic                         commit_req_i;
   logic                         commit_busy_o;
@@ -68,6 +74,8 @@ module tb_lpw_core #(
     .init_addr_i        (init_addr_i),
     .phase_i            (phase_i),
     .time_i             (TimeW'(cyc)),
+    .pre_valid_i        (pre_valid_i),
+    .pre_i              (pre_i),
     .op_valid_i         (op_valid_i),
     .op_i               (op_i),
     .rpt_valid_i        (rpt_valid_i),
@@ -84,6 +92,10 @@ module tb_lpw_core #(
     .rpt_effect_valid_i (rpt_effect_valid_i),
     .rpt_effect_i       (rpt_effect_i),
     .rpt_amount_i       (rpt_amount_i),
+    .rpt_state_valid_i  (rpt_state_valid_i),
+    .rpt_state_account_i(rpt_state_account_i),
+    .rpt_state_pos_set_i(rpt_state_pos_set_i),
+    .rpt_state_pos_way_i(rpt_state_pos_way_i),
     .fail_closed_i      (fail_closed_i),
     .commit_req_i       (commit_req_i),
     .commit_busy_o      (commit_busy_o),
@@ -196,8 +208,8 @@ module tb_lpw_core #(
   int unsigned            live_tokens    [          $];
   int unsigned            next_token = 1;
 
-  // Report effect as the model forms it. The order table sends the record part
-  // in R+6 and the amounts in R+7.
+  // Report effect as the model forms it. The order table sends the record's
+  // position in R+4 and the effect with its amounts in R+8.
   typedef struct packed {
     logic live;
     logic unexpected;
@@ -214,8 +226,14 @@ module tb_lpw_core #(
 
   // INPUT SCHEDULE
   typedef struct packed {
+    bit           pre_v;
+    op_pre_t      pre;
     bit           op_v;
     op_t          op;
+    bit           rst_v;
+    logic [AccountW-1:0] rst_account;
+    logic [PosSetW-1:0] rst_set;
+    logic [PosWayW-1:0] rst_way;
     bit           rpt_v;
     bit           acct_v;
     logic [8:0]   acct;
@@ -559,7 +577,7 @@ module tb_lpw_core #(
     reason_seen[reason]++;
     if (debug)
       $display(
-        "%0d order tok %0d kind %0d acct %0d/%0b set %0d way %0d side %0d q %0d dq %0d dn %0d acc %0b rsn %0d own %0d credit %0d",
+        "%0d order tok %0d kind %0d acct %0d/%0b set %0d way %0d side %0d q %0d dq %0d dn %0d acc %0b rsn %0d own %0d credit %0d lim %0d bank %0d",
         g,
         o.token,
         o.kind,
@@ -574,7 +592,9 @@ module tb_lpw_core #(
         accept,
         reason,
         own,
-        mcredit[acct]
+        mcredit[acct],
+        lim.long_limit,
+        bank
       );
 
     // inputs of the op as ingress and the order table give them
@@ -598,9 +618,17 @@ module tb_lpw_core #(
     op.hdr.client_data = {$urandom, $urandom};
     ring[at(g+1)].op_v = 1'b1;
     ring[at(g+1)].op = op;
+    ring[at(g)].pre_v = 1'b1;
+    ring[at(g)].pre = '{
+        inst_bucket: '0,
+        idx_bucket: '0,
+        cfg_enable: cfg.enable,
+        account: cfg.account,
+        pos_set: PosSetW'(pos_set_of(o.instrument, int'(cfg.account)))
+    };
 
     // The order table has not written a new order granted two or four
-    // cycles before. It shows the key live with account 0 at G+4, and at G+6
+    // cycles before. It shows the key live with account 0 at G+4, and at G+8
     // with the header fields only if the new order was granted at G-2.
     gap = 0;
     if ((is_rep || is_cxl) && last_new.exists(
@@ -639,15 +667,15 @@ module tb_lpw_core #(
       view.rec.notional_res = 63'(rec.notional);
       view.rec.filled = 32'(rec.filled);
     end
-    ring[at(g+6)].view_v = 1'b1;
-    ring[at(g+6)].view   = view;
+    ring[at(g+8)].view_v = 1'b1;
+    ring[at(g+8)].view   = view;
     if (is_new && o.framing == RSN_ACCEPT) begin
       last_new[o.token] = o;
       last_new_at[o.token] = g;
       if (cfg_ok) last_open_at[o.token] = g;
     end
-    ring[at(g+8)].st_v = 1'b1;
-    ring[at(g+8)].st = o.struct_reason;
+    ring[at(g+9)].st_v = 1'b1;
+    ring[at(g+9)].st = o.struct_reason;
     ring[at(g+8)].fc_v = 1'b1;
     ring[at(g+8)].fc = o.fail_closed;
 
@@ -658,10 +686,10 @@ module tb_lpw_core #(
     cm.pos_set = PosSetW'(set);
     cm.pos_way = PosWayW'(way);
     cm.notional_res = 63'(n_new);
-    ring[at(g+9)].exp_commit_v = 1'b1;
-    ring[at(g+9)].exp_commit = cm;
-    ring[at(g+9)].check_pos = accept && acct_ok && (is_new || is_rep);
-    ring[at(g+9)].check_notional = accept && (is_new || is_rep);
+    ring[at(g+10)].exp_commit_v = 1'b1;
+    ring[at(g+10)].exp_commit = cm;
+    ring[at(g+10)].check_pos = accept && acct_ok && (is_new || is_rep);
+    ring[at(g+10)].check_notional = accept && (is_new || is_rep);
 
     v = '0;
     v.port = PortW'(o.port);
@@ -719,8 +747,9 @@ module tb_lpw_core #(
     e = '0;
     sat = 1'b0;
     if (what == RPT_DO_DEAD) begin
-      ring[at(g+7)].eff_v = 1'b1;
-      ring[at(g+7)].eff   = e;
+      ring[at(g+5)].rst_v = 1'($urandom);
+      ring[at(g+9)].eff_v = 1'b1;
+      ring[at(g+9)].eff   = e;
       return;
     end
     if (what == RPT_DO_BOGUS_CREDIT) begin
@@ -733,9 +762,13 @@ module tb_lpw_core #(
       e.credit_dec = 63'(MaxWord);
       mcredit[mrecs[token].account] = sat_sub(mcredit[mrecs[token].account], MaxWord, sat);
       mfirm = sat_sub(mfirm, MaxWord, sat);
-      ring[at(g+7)].eff_v = 1'b1;
-      ring[at(g+7)].eff = e;
-      ring[at(g+10)].exp_sat = sat;
+      ring[at(g+5)].rst_v = 1'b1;
+      ring[at(g+5)].rst_account = e.account;
+      ring[at(g+5)].rst_set = e.pos_set;
+      ring[at(g+5)].rst_way = e.pos_way;
+      ring[at(g+9)].eff_v = 1'b1;
+      ring[at(g+9)].eff = e;
+      ring[at(g+11)].exp_sat = sat;
       reports++;
       return;
     end
@@ -808,9 +841,13 @@ module tb_lpw_core #(
       if (mpos[r.set][r.way].valid) frees++;
       mpos[r.set][r.way].valid = 1'b0;
     end
-    ring[at(g+7)].eff_v = 1'b1;
-    ring[at(g+7)].eff = e;
-    ring[at(g+10)].exp_sat = sat;
+    ring[at(g+5)].rst_v = 1'b1;
+    ring[at(g+5)].rst_account = e.account;
+    ring[at(g+5)].rst_set = e.pos_set;
+    ring[at(g+5)].rst_way = e.pos_way;
+    ring[at(g+9)].eff_v = 1'b1;
+    ring[at(g+9)].eff = e;
+    ring[at(g+11)].exp_sat = sat;
     reports++;
     if (debug)
       $display(
@@ -902,17 +939,19 @@ module tb_lpw_core #(
     if (events_o[EVT_SATURATION]) saturations++;
 
     // slot of this order cycle
+    // The model follows the bank in every order cycle, also one without an
+    // order, because a commit can flip it after the last order of a batch.
+    if (cyc[0] == 1'b0 && bank_o != mbank[0]) begin
+      mbank = 1 - mbank;
+      mcfg[1-mbank] = mcfg[mbank];
+      mlim[1-mbank] = mlim[mbank];
+      mfirm_lim[1-mbank] = mfirm_lim[mbank];
+      msrate[1-mbank] = msrate[mbank];
+    end
     if (cyc[0] == 1'b0 && (directed.size() > 0 || random_left > 0)) begin
       slot_order_t o;
       rpt_do_e     rpt;
       int unsigned rtoken;
-      if (bank_o != mbank[0]) begin
-        mbank = 1 - mbank;
-        mcfg[1-mbank] = mcfg[mbank];
-        mlim[1-mbank] = mlim[mbank];
-        mfirm_lim[1-mbank] = mfirm_lim[mbank];
-        msrate[1-mbank] = msrate[mbank];
-      end
       rpt = RPT_NONE;
       rtoken = 0;
       if (directed.size() > 0) begin
@@ -931,9 +970,15 @@ module tb_lpw_core #(
       if (rpt == RPT_NONE) random_report(cyc);
       else model_report(rpt, rtoken, 0, cyc);
       slots_done++;
+      // the precomputed addresses of this slot's order go out in its grant cycle
+      s.pre_v = ring[at(cyc)].pre_v;
+      s.pre = ring[at(cyc)].pre;
+      ring[at(cyc)] = '0;
     end
 
     // inputs of this cycle
+    pre_valid_i = s.pre_v;
+    pre_i = s.pre_v ? s.pre : op_pre_t'({$urandom, $urandom, $urandom});
     op_valid_i = s.op_v;
     op_i = s.op_v ? s.op : op_t'({$urandom, $urandom, $urandom, $urandom, $urandom,
                                   $urandom, $urandom, $urandom, $urandom, $urandom});
@@ -942,8 +987,8 @@ module tb_lpw_core #(
     rpt_i.op_class = OP_REPORT;
     ord_hit_i = s.acct_v ? s.hit : 1'($urandom);
     ord_account_i = s.acct_v ? s.acct : AccountW'($urandom);
-    ord_pos_set_i = s_prev.acct_v ? s_prev.pset : PosSetW'($urandom);
-    ord_pos_way_i = s_prev.acct_v ? s_prev.pway : PosWayW'($urandom);
+    ord_pos_set_i = s.acct_v ? s.pset : PosSetW'($urandom);
+    ord_pos_way_i = s.acct_v ? s.pway : PosWayW'($urandom);
     ord_view_i = s.view_v ? s.view :
                  otab_view_t'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom,
                                $urandom, $urandom, $urandom, $urandom, $urandom});
@@ -960,12 +1005,16 @@ module tb_lpw_core #(
         side: s.eff.side
     };
     rpt_amount_i = '{
-        ends: s_prev.eff.ends,
-        overfill: s_prev.eff.overfill,
-        own_dec: s_prev.eff.own_dec,
-        other_dec: s_prev.eff.other_dec,
-        credit_dec: s_prev.eff.credit_dec
+        ends: s.eff.ends,
+        overfill: s.eff.overfill,
+        own_dec: s.eff.own_dec,
+        other_dec: s.eff.other_dec,
+        credit_dec: s.eff.credit_dec
     };
+    rpt_state_valid_i = s.rst_v;
+    rpt_state_account_i = s.rst_v ? s.rst_account : AccountW'($urandom);
+    rpt_state_pos_set_i = s.rst_v ? s.rst_set : PosSetW'($urandom);
+    rpt_state_pos_way_i = s.rst_v ? s.rst_way : PosWayW'($urandom);
     s_prev = s;
     mode_we_i = s.mode_v;
     mode_addr_i = AccountW'(s.mode_acct);
@@ -978,9 +1027,9 @@ module tb_lpw_core #(
         "%0d   rtl w1 cls %0d set %0d way %0d acc %0b long %0d short %0d live %0d credit %0d sel %b",
         cyc, dut.u_exposure_store.w1_q.id.cls, dut.u_exposure_store.w1_q.id.set,
         dut.u_exposure_store.w1_q.way, dut.u_exposure_store.w1_q.accept,
-        $signed(dut.u_exposure_store.w1_q.pset.state[dut.u_exposure_store.w1_q.way].long_q),
-        $signed(dut.u_exposure_store.w1_q.pset.state[dut.u_exposure_store.w1_q.way].short_q),
-        dut.u_exposure_store.w1_q.pset.state[dut.u_exposure_store.w1_q.way].live,
+        $signed(dut.u_exposure_store.w1_q.pset.pos[dut.u_exposure_store.w1_q.way].long_q),
+        $signed(dut.u_exposure_store.w1_q.pset.pos[dut.u_exposure_store.w1_q.way].short_q),
+        dut.u_exposure_store.w1_q.pset.pos[dut.u_exposure_store.w1_q.way].live,
         $signed(dut.u_exposure_store.w1_q.acct.credit), dut.u_exposure_store.w1_q.sel);
     end
   end
@@ -1010,8 +1059,7 @@ module tb_lpw_core #(
       free_racing_hit++;
     if (dut.u_exposure_store.s2_q.id.valid && dut.u_exposure_store.s2_q.id.new_pos &&
         !dut.u_exposure_store.s2_q.way_ok && dut.u_exposure_store.w2_q.id.valid &&
-        dut.u_exposure_store.w2_q.id.new_pos && !dut.u_exposure_store.w2_q.set_full &&
-        dut.u_exposure_store.w2_q.accept &&
+        dut.u_exposure_store.w2_q.id.new_pos && dut.u_exposure_store.w2_q.accept &&
         dut.u_exposure_store.w2_q.id.set == dut.u_exposure_store.s2_q.id.set &&
         dut.u_exposure_store.w2_q.id.tag != dut.u_exposure_store.s2_q.id.tag)
       miss_after_alloc++;
@@ -1024,10 +1072,10 @@ module tb_lpw_core #(
         !dut.u_exposure_store.hit_s2 && !dut.u_exposure_store.set_full &&
         dut.u_exposure_store.w1_q.id.valid && dut.u_exposure_store.w1_q.id.cls == 1 &&
         dut.u_exposure_store.w1_q.id.set == dut.u_exposure_store.s2_q.id.set &&
-        dut.u_exposure_store.s2_q.base_set.tags.valid[dut.u_exposure_store.alloc_way])
+        dut.u_exposure_store.s2_q.base_set.valid[dut.u_exposure_store.alloc_way])
       alloc_freed_ahead++;
-    if (dut.u_exposure_store.s1_q.valid && dut.u_exposure_store.x_same_way &&
-        dut.u_exposure_store.s1_q.cls == 1)
+    if (dut.u_exposure_store.s1_q.id.valid && dut.u_exposure_store.x_same_way &&
+        dut.u_exposure_store.s1_q.id.cls == 1)
       report_after_order++;
   end
 
@@ -1064,11 +1112,6 @@ module tb_lpw_core #(
     commit_req_i = 1'b1;
     step();
     commit_req_i = 1'b0;
-    mbank = 1 - mbank;
-    mcfg[1-mbank] = mcfg[mbank];
-    mlim[1-mbank] = mlim[mbank];
-    mfirm_lim[1-mbank] = mfirm_lim[mbank];
-    msrate[1-mbank] = msrate[mbank];
     do step(); while (commit_busy_o);
   endtask
 
@@ -1280,11 +1323,11 @@ module tb_lpw_core #(
       m = mode_e'($urandom_range(0, 3));
       if ($urandom_range(0, 1)) m = MODE_ENFORCE;
     end
-    // driven in G-1 so that this slot's order reads it in G+4 and the one
+    // driven in G+4 so that this slot's order reads it in G+5 and the one
     // before does not
-    ring[at(g+3)].mode_v = 1'b1;
-    ring[at(g+3)].mode_acct = a;
-    ring[at(g+3)].mode_val = m;
+    ring[at(g+4)].mode_v = 1'b1;
+    ring[at(g+4)].mode_acct = a;
+    ring[at(g+4)].mode_val = m;
     mmode[a] = m;
   endtask
 
@@ -1697,6 +1740,8 @@ module tb_lpw_core #(
     init_i = 1'b0;
     init_addr_i = '0;
     phase_i = 1'b0;
+    pre_valid_i = 1'b0;
+    pre_i = '0;
     op_valid_i = 1'b0;
     op_i = '0;
     rpt_valid_i = 1'b0;
@@ -1708,6 +1753,10 @@ module tb_lpw_core #(
     ord_view_i = '0;
     ord_struct_reason_i = RSN_ACCEPT;
     rpt_effect_valid_i = 1'b0;
+    rpt_state_valid_i = 1'b0;
+    rpt_state_account_i = '0;
+    rpt_state_pos_set_i = '0;
+    rpt_state_pos_way_i = '0;
     rpt_effect_i = '0;
     rpt_amount_i = '0;
     fail_closed_i = 1'b0;
