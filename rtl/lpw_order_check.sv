@@ -193,7 +193,7 @@ module lpw_order_check #(
   assign ser_rd_pos_o     = p4_d.acct_known && (p4_q.is_new || p4_q.is_replace);
   assign ser_rd_set_o     = p4_d.pos_set;
   assign ser_rd_way_o     = ord_pos_way_i;
-  assign ser_rd_tag_o     = '{account: p4_q.account, instrument: p4_q.op.hdr.instrument};
+  assign ser_rd_tag_o     = '{account: p4_d.account, instrument: p4_q.op.hdr.instrument};
   assign ser_rd_acct_o    = p4_d.acct_known;
   assign ser_rd_account_o = p4_d.account;
 

@@ -8,13 +8,16 @@ module lpw_exposure_check #(
   localparam int unsigned SetAW = (PosSets > 1) ? $clog2(PosSets) : 1,
   localparam int unsigned AcctAW = (NumAccounts > 1) ? $clog2(NumAccounts) : 1,
   localparam int unsigned PosWays = lpw_pkg::PosWays,
-  localparam int unsigned TagSetW = PosWays + PosWays * $bits(lpw_pkg::position_tag_t),
-  localparam int unsigned StateSetW = PosWays * $bits(lpw_pkg::position_state_t)
+  localparam int unsigned TagW = $bits(lpw_pkg::position_tag_t),
+  localparam int unsigned StateSetW = PosWays + PosWays * $bits(lpw_pkg::position_state_t)
 ) (
   input  logic                                           clk_i,
   input  logic                                           rst_ni,
   input  logic                                           init_i,
-  // order op (store inputs)
+  input  logic                                           phase_i,
+  // tag read of a new order (G) and state requests (G+4, R+4)
+  input  logic                                           tag_rd_valid_i,
+  input  logic                   [ lpw_pkg::PosSetW-1:0] tag_rd_set_i,
   input  logic                                           ord_rd_valid_i,
   input  logic                                           ord_rd_new_i,
   input  logic                                           ord_rd_pos_i,
@@ -23,34 +26,37 @@ module lpw_exposure_check #(
   input  lpw_pkg::position_tag_t                         ord_rd_tag_i,
   input  logic                                           ord_rd_acct_i,
   input  logic                   [lpw_pkg::AccountW-1:0] ord_rd_account_i,
+  input  logic                                           rpt_rd_valid_i,
+  input  logic                   [lpw_pkg::AccountW-1:0] rpt_rd_account_i,
+  input  logic                   [ lpw_pkg::PosSetW-1:0] rpt_rd_set_i,
+  input  logic                   [ lpw_pkg::PosWayW-1:0] rpt_rd_way_i,
+  // serializer cycle 1
   input  logic                                           ord_acct_i,
   input  logic                                           ord_apply_i,
+  input  logic                                           ord_replace_i,
   input  logic                                           ord_side_i,
-  input  logic                   [    lpw_pkg::QtyW-1:0] ord_dq_i,
-  input  logic                   [                 31:0] ord_dn_lo_i,
-  input  logic                   [                 31:0] ord_own_lim_lo_i,
-  input  logic                   [                 31:0] ord_credit_lim_lo_i,
-  input  logic                   [                 31:0] ord_firm_lim_lo_i,
-  input  logic                   [                 31:0] ord_dn_hi_i,
-  input  logic                                           ord_use_d0_i,
-  input  logic                   [                 31:0] ord_own_lim_hi_i,
-  input  logic                   [                 31:0] ord_credit_lim_hi_i,
-  input  logic                   [                 31:0] ord_firm_lim_hi_i,
+  input  logic                   [    lpw_pkg::QtyW-1:0] ord_qty_i,
+  input  logic                   [    lpw_pkg::QtyW-1:0] ord_rec_qty_i,
+  input  logic                   [   lpw_pkg::WordW-2:0] ord_notional_i,
+  input  logic                   [   lpw_pkg::WordW-2:0] ord_rec_notional_i,
+  input  logic                   [   lpw_pkg::WordW-1:0] ord_own_lim_i,
+  input  logic                   [   lpw_pkg::WordW-1:0] ord_credit_lim_i,
+  input  logic                   [   lpw_pkg::WordW-1:0] ord_firm_lim_i,
+  input  logic                                           rpt_effect_valid_i,
+  input  lpw_pkg::rpt_effect_t                           rpt_effect_i,
+  input  lpw_pkg::rpt_amount_t                           rpt_amount_i,
+  // serializer cycle 2
   input  logic                                           ord_pass_i,
   input  logic                                           ord_waive_i,
   input  logic                                           rate_sess_fail_i,
   input  logic                                           rate_acct_fail_i,
   input  logic                                           rate_acct_move_i,
   input  logic                   [   lpw_pkg::TimeW-1:0] rate_acct_tat_i,
-  // report op and table requests (store inputs)
-  input  logic                                           rpt_effect_valid_i,
-  input  lpw_pkg::rpt_effect_t                           rpt_effect_i,
-  input  lpw_pkg::rpt_amount_t                           rpt_amount_i,
+  // table requests
   input  logic                                           tbl_req_valid_i,
   input  lpw_pkg::tbl_req_t                              tbl_req_i,
   // store outputs
   input  logic                   [   lpw_pkg::TimeW-1:0] rate_acct_tat_o_i,
-  input  logic                                           ord_accept_next_o_i,
   input  logic                                           ord_res_valid_o_i,
   input  logic                                           ord_accept_o_i,
   input  logic                                           ord_set_full_o_i,
@@ -67,21 +73,25 @@ module lpw_exposure_check #(
   input  lpw_pkg::tbl_rsp_t                              tbl_rsp_o_i,
   input  logic                                           saturation_o_i,
   input  logic                                           position_free_o_i,
-  // state RAM contents and write ports
-  input  logic                   [          TagSetW-1:0] tag_mem_i           [    PosSets],
+  // RAM arrays, firm register and write ports
+  input  logic                   [             TagW-1:0] tag_mem_i           [PosWays][PosSets],
   input  logic                   [        StateSetW-1:0] state_mem_i         [    PosSets],
   input  logic                   [                127:0] acct_mem_i          [NumAccounts],
   input  logic                   [   lpw_pkg::WordW-1:0] firm_reg_i,
-  input  logic                                           pos_we_i,
-  input  logic                   [            SetAW-1:0] pos_waddr_i,
-  input  logic                   [          TagSetW-1:0] tag_wdata_i,
+  input  logic                                           tag_we_i,
+  input  logic                   [            SetAW-1:0] tag_waddr_i,
+  input  logic                   [ lpw_pkg::PosWayW-1:0] tag_wway_i,
+  input  logic                   [             TagW-1:0] tag_wdata_i,
+  input  logic                                           state_we_i,
+  input  logic                   [            SetAW-1:0] state_waddr_i,
   input  logic                   [        StateSetW-1:0] state_wdata_i,
   input  logic                                           acct_we_i,
   input  logic                   [           AcctAW-1:0] acct_waddr_i,
   input  logic                   [                127:0] acct_wdata_i,
   input  logic                                           firm_we_i,
   input  logic                   [   lpw_pkg::WordW-1:0] firm_wdata_i,
-  // environment conditions at serializer cycle 2
+  // conditions on the environment
+  output logic                                           tag_read_ok_o,
   output logic                                           report_target_ok_o,
   output logic                                           replace_target_ok_o,
   output logic                                           new_count_ok_o,
@@ -110,7 +120,7 @@ module lpw_exposure_check #(
     OP_READ = 2'd3
   } op_kind_e;
 
-  // Op as it moves from the state read to serializer cycle 2
+  // Op as it moves from its state request to serializer cycle 2
   typedef struct packed {
     op_kind_e kind;
     logic is_new;
@@ -126,18 +136,22 @@ module lpw_exposure_check #(
     // taken in cycle 1
     logic acct_ok;
     logic apply;
+    logic replace;
     logic side;
-    logic [QtyW-1:0] dq;
-    logic [31:0] dn_lo;
-    logic [31:0] own_lim_lo;
-    logic [31:0] credit_lim_lo;
-    logic [31:0] firm_lim_lo;
+    logic [QtyW-1:0] qty;
+    logic [QtyW-1:0] rec_qty;
+    logic [WordW-2:0] notional;
+    logic [WordW-2:0] rec_notional;
+    logic [WordW-1:0] own_lim;
+    logic [WordW-1:0] credit_lim;
+    logic [WordW-1:0] firm_lim;
     rpt_amount_t amount;
   } op_rec_t;
 
   // Expected outcome of an op after cycle 2
   typedef struct packed {
     op_kind_e kind;
+    logic is_new;
     logic accept;
     logic writes;
     logic pos;
@@ -193,13 +207,10 @@ module lpw_exposure_check #(
     endcase
   end
 
-  // READ CYCLE
-  // An order reads in its even cycle, a report that changes state in its odd
-  // cycle, and a readback in the first cycle that neither uses.
+  // STATE REQUEST
+  // An order requests in its even cycle, a report in its odd cycle, and a
+  // readback in an even cycle without an order.
   op_rec_t rd;
-  logic    rpt_op;
-
-  assign rpt_op = rpt_effect_valid_i && rpt_effect_i.live && !rpt_effect_i.unexpected;
 
   always_comb begin
     rd = '0;
@@ -213,15 +224,14 @@ module lpw_exposure_check #(
       rd.tag     = ord_rd_tag_i;
       rd.acct    = ord_rd_acct_i;
       rd.account = ord_rd_account_i[AcctAW-1:0];
-    end else if (rpt_op) begin
+    end else if (rpt_rd_valid_i) begin
       rd.kind     = OP_RPT;
       rd.pos      = 1'b1;
-      rd.set      = rpt_effect_i.pos_set[SetAW-1:0];
-      rd.way      = rpt_effect_i.pos_way;
+      rd.set      = rpt_rd_set_i[SetAW-1:0];
+      rd.way      = rpt_rd_way_i;
       rd.acct     = 1'b1;
-      rd.account  = rpt_effect_i.account[AcctAW-1:0];
-      rd.rpt_side = rpt_effect_i.side;
-    end else if (rb_pend_q) begin
+      rd.account  = rpt_rd_account_i[AcctAW-1:0];
+    end else if (rb_pend_q && !phase_i && !init_i) begin
       rd.kind     = OP_READ;
       rd.set      = SetAW'(rb_index_q >> PosWayW);
       rd.way      = rb_index_q[PosWayW-1:0];
@@ -250,6 +260,9 @@ module lpw_exposure_check #(
   end
 
   // SERIALIZER CYCLE 1
+  // The state data is usable four cycles after the request. A report whose
+  // record is not live then leaves the loop.
+  op_rec_t [3:1] r_q;
   op_rec_t c1_q;
   op_rec_t c2_d;
   op_rec_t c2_q;
@@ -258,16 +271,23 @@ module lpw_exposure_check #(
     c2_d = c1_q;
     c2_d.acct_ok = 1'b1;
     if (c1_q.kind == OP_ORD) begin
-      c2_d.acct_ok       = ord_acct_i;
-      c2_d.apply         = ord_apply_i;
-      c2_d.side          = ord_side_i;
-      c2_d.dq            = ord_dq_i;
-      c2_d.dn_lo         = ord_dn_lo_i;
-      c2_d.own_lim_lo    = ord_own_lim_lo_i;
-      c2_d.credit_lim_lo = ord_credit_lim_lo_i;
-      c2_d.firm_lim_lo   = ord_firm_lim_lo_i;
+      c2_d.acct_ok      = ord_acct_i;
+      c2_d.apply        = ord_apply_i;
+      c2_d.replace      = ord_replace_i;
+      c2_d.side         = ord_side_i;
+      c2_d.qty          = ord_qty_i;
+      c2_d.rec_qty      = ord_rec_qty_i;
+      c2_d.notional     = ord_notional_i;
+      c2_d.rec_notional = ord_rec_notional_i;
+      c2_d.own_lim      = ord_own_lim_i;
+      c2_d.credit_lim   = ord_credit_lim_i;
+      c2_d.firm_lim     = ord_firm_lim_i;
     end
-    if (c1_q.kind == OP_RPT) c2_d.amount = rpt_amount_i;
+    if (c1_q.kind == OP_RPT) begin
+      c2_d.amount   = rpt_amount_i;
+      c2_d.rpt_side = rpt_effect_i.side;
+      if (!(rpt_effect_valid_i && rpt_effect_i.live && !rpt_effect_i.unexpected)) c2_d = '0;
+    end
   end
 
   // SERIALIZER CYCLE 2
@@ -293,7 +313,6 @@ module lpw_exposure_check #(
   logic signed [      WordW-1:0] own_limit;
   logic signed [      WordW-1:0] credit_limit;
   logic signed [      WordW-1:0] firm_limit;
-  logic        [      WordW-1:0] dn;
   logic                          checked;
   logic                          limit_ok;
   logic signed [      WordW+1:0] long_dec;
@@ -344,18 +363,26 @@ module lpw_exposure_check #(
     way  = c2_q.way;
     if (c2_q.is_new) way = hit ? hit_way : free_way;
 
-    // order sums on exact integers
-    own_limit    = {ord_own_lim_hi_i, c2_q.own_lim_lo};
-    credit_limit = {ord_credit_lim_hi_i, c2_q.credit_lim_lo};
-    firm_limit   = {ord_firm_lim_hi_i, c2_q.firm_lim_lo};
-    dn           = {ord_dn_hi_i, c2_q.dn_lo};
+    // order sums on exact integers, a replace reserving the larger terms
+    own_limit    = c2_q.own_lim;
+    credit_limit = c2_q.credit_lim;
+    firm_limit   = c2_q.firm_lim;
     checked      = c2_q.kind == OP_ORD && c2_q.apply;
     own_old      = '0;
     if (pos_on && !full) begin
       own_old = c2_q.side ? wide(old_state[way].short_q) : wide(old_state[way].long_q);
     end
-    delta_q       = checked ? (WordW + 2)'(c2_q.dq) : '0;
-    delta_n       = (checked && !ord_use_d0_i) ? (WordW + 2)'(dn) : '0;
+    delta_q = '0;
+    delta_n = '0;
+    if (checked && !c2_q.replace) begin
+      delta_q = (WordW + 2)'(c2_q.qty);
+      delta_n = (WordW + 2)'(c2_q.notional);
+    end else if (checked) begin
+      if (c2_q.qty > c2_q.rec_qty) delta_q = (WordW + 2)'(c2_q.qty) - (WordW + 2)'(c2_q.rec_qty);
+      if (c2_q.notional > c2_q.rec_notional) begin
+        delta_n = (WordW + 2)'(c2_q.notional) - (WordW + 2)'(c2_q.rec_notional);
+      end
+    end
     own_sum       = own_old + delta_q;
     credit_sum    = wide(old_acct.credit) + delta_n;
     firm_sum      = wide(sh_firm_q) + delta_n;
@@ -371,6 +398,7 @@ module lpw_exposure_check #(
 
     res           = '0;
     res.kind      = c2_q.kind;
+    res.is_new    = c2_q.is_new;
     res.pos       = pos_on;
     res.acct      = acct_on;
     res.set       = c2_q.set;
@@ -403,7 +431,7 @@ module lpw_exposure_check #(
             else res.state[way].long_q = own_sum[WordW-1:0];
             if (c2_q.is_new) res.state[way].live = res.state[way].live + 16'd1;
             res.tags.valid[way] = 1'b1;
-            res.tags.tag[way]   = c2_q.tag;
+            if (c2_q.is_new) res.tags.tag[way] = c2_q.tag;
           end
           if (acct_on) begin
             res.acct_word.credit = credit_sum[WordW-1:0];
@@ -444,22 +472,23 @@ module lpw_exposure_check #(
   end
 
   // ENVIRONMENT CONDITIONS
-  // The order table sends a report only for a live order whose new order is at
-  // least three slots ahead. Its position is valid with its account once the ops
-  // ahead of its read have applied, and stays so, counting the order, until the
-  // report applies. A replace passes only while its order is live on the
-  // position of its record.
-  tag_set_t rd_tags;
+  // A new order's tags are read four cycles before its state request, at the
+  // same set. A report that is live in its cycle 1 acts on a live order, whose
+  // position is valid with its account and counts it. A replace passes only
+  // while its order is live on the position of its record.
+  typedef struct packed {
+    logic valid;
+    logic [SetAW-1:0] set;
+  } tag_read_t;
 
-  assign rd_tags = sh_tags_d[rd.set];
+  tag_read_t [4:1] tag_rd_q;
 
-  assign report_target_ok_o = (rd.kind != OP_RPT ||
-                               (rd_tags.valid[rd.way] &&
-                                rd_tags.tag[rd.way].account == AccountW'(rd.account))) &&
-                              (c2_q.kind != OP_RPT ||
-                               (old_tags.valid[c2_q.way] &&
-                                old_tags.tag[c2_q.way].account == AccountW'(c2_q.account) &&
-                                old_state[c2_q.way].live != '0));
+  assign tag_read_ok_o = !(rd.kind == OP_ORD && rd.is_new && rd.pos) ||
+                         (tag_rd_q[4].valid && tag_rd_q[4].set == rd.set);
+  assign report_target_ok_o = c2_q.kind != OP_RPT ||
+                              (old_tags.valid[c2_q.way] &&
+                               old_tags.tag[c2_q.way].account == AccountW'(c2_q.account) &&
+                               old_state[c2_q.way].live != '0);
   assign replace_target_ok_o = !(c2_q.kind == OP_ORD && !c2_q.is_new && c2_q.pos && ord_pass_i) ||
                                (old_tags.valid[c2_q.way] && old_tags.tag[c2_q.way] == c2_q.tag);
   assign new_count_ok_o = !(c2_q.kind == OP_ORD && c2_q.is_new && ord_pass_i && hit) ||
@@ -467,14 +496,14 @@ module lpw_exposure_check #(
   assign rb_busy_o = rb_out_q;
 
   if (EnvChecks) begin : g_env
+    `LPW_ASSERT(EnvTagRead_A, tag_read_ok_o)
     `LPW_ASSERT(EnvReportTarget_A, report_target_ok_o)
     `LPW_ASSERT(EnvReplaceTarget_A, replace_target_ok_o)
     `LPW_ASSERT(EnvLiveCount_A, new_count_ok_o)
     `LPW_ASSERT(EnvOneReadback_A, !(tbl_req_valid_i && rb_own && rb_out_q))
     `LPW_ASSERT_IMPL(EnvNewAccount_A, c1_q.kind == OP_ORD && c1_q.is_new, ord_acct_i == c1_q.acct)
-    `LPW_ASSERT_IMPL(
-      EnvCreditSign_A, c2_q.kind == OP_ORD && c2_q.apply,
-      ord_use_d0_i == (!c2_q.is_new && ord_dn_hi_i[31]) && !(c2_q.is_new && ord_dn_hi_i[31]))
+    `LPW_ASSERT_IMPL(EnvNewTerms_A, c1_q.kind == OP_ORD && c1_q.is_new,
+                     !ord_replace_i && ord_rec_qty_i == '0 && ord_rec_notional_i == '0)
   end
 
   // REGISTERS
@@ -483,10 +512,12 @@ module lpw_exposure_check #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      r_q        <= '0;
       c1_q       <= '0;
       c2_q       <= '0;
       e1_q       <= '0;
       e2_q       <= '0;
+      tag_rd_q   <= '0;
       sh_tags_q  <= '0;
       sh_state_q <= '0;
       sh_acct_q  <= '0;
@@ -494,10 +525,12 @@ module lpw_exposure_check #(
       swept_q    <= 1'b0;
       rb_out_q   <= 1'b0;
     end else begin
-      c1_q <= rd;
-      c2_q <= c2_d;
-      e1_q <= res;
-      e2_q <= e1_q;
+      r_q      <= {r_q[2:1], rd};
+      c1_q     <= r_q[3];
+      c2_q     <= c2_d;
+      e1_q     <= res;
+      e2_q     <= e1_q;
+      tag_rd_q <= {tag_rd_q[3:1], tag_read_t'{valid: tag_rd_valid_i, set: tag_rd_set_i[SetAW-1:0]}};
       if (init_i) begin
         sh_tags_q  <= '0;
         sh_state_q <= '0;
@@ -516,26 +549,26 @@ module lpw_exposure_check #(
   end
 
   // ORDER RESULTS
-  logic order_w1;
-  logic placed_w1;
+  // The results leave the store in serializer cycle 2, where the verdict is formed.
+  logic order_c2;
+  logic placed_c2;
 
-  assign order_w1  = e1_q.kind == OP_ORD;
-  assign placed_w1 = order_w1 && e1_q.accept && e1_q.pos;
+  assign order_c2  = c2_q.kind == OP_ORD;
+  assign placed_c2 = order_c2 && res.accept && res.pos;
 
-  `LPW_ASSERT(ExpAcceptNext_A, c2_q.kind != OP_ORD || ord_accept_next_o_i == res.accept)
-  `LPW_ASSERT(ExpResultValid_A, ord_res_valid_o_i == order_w1)
-  `LPW_ASSERT_IMPL(ExpAccept_A, order_w1, ord_accept_o_i == e1_q.accept)
-  `LPW_ASSERT_IMPL(ExpSetFull_A, order_w1, ord_set_full_o_i == e1_q.set_full)
-  `LPW_ASSERT_IMPL(ExpOverflow_A, order_w1, ord_overflow_o_i == e1_q.overflow)
-  `LPW_ASSERT_IMPL(ExpPosLimit_A, order_w1, ord_pos_limit_o_i == e1_q.pos_limit)
-  `LPW_ASSERT_IMPL(ExpCreditLimit_A, order_w1, ord_credit_limit_o_i == e1_q.credit_limit)
-  `LPW_ASSERT_IMPL(ExpFirmLimit_A, order_w1, ord_firm_limit_o_i == e1_q.firm_limit)
-  `LPW_ASSERT_IMPL(ExpRateSession_A, order_w1, ord_rate_session_o_i == e1_q.rate_session)
-  `LPW_ASSERT_IMPL(ExpRateAccount_A, order_w1, ord_rate_account_o_i == e1_q.rate_account)
-  `LPW_ASSERT_IMPL(ExpCreditUsed_A, order_w1,
-                   ord_credit_used_o_i == (e1_q.acct ? e1_q.acct_word.credit[WordW-2:0] : '0))
-  `LPW_ASSERT_IMPL(ExpPlacement_A, placed_w1,
-                   ord_pos_set_o_i == PosSetW'(e1_q.set) && ord_pos_way_o_i == e1_q.way)
+  `LPW_ASSERT(ExpResultValid_A, ord_res_valid_o_i == order_c2)
+  `LPW_ASSERT_IMPL(ExpAccept_A, order_c2, ord_accept_o_i == res.accept)
+  `LPW_ASSERT_IMPL(ExpSetFull_A, order_c2, ord_set_full_o_i == res.set_full)
+  `LPW_ASSERT_IMPL(ExpOverflow_A, order_c2, ord_overflow_o_i == res.overflow)
+  `LPW_ASSERT_IMPL(ExpPosLimit_A, order_c2, ord_pos_limit_o_i == res.pos_limit)
+  `LPW_ASSERT_IMPL(ExpCreditLimit_A, order_c2, ord_credit_limit_o_i == res.credit_limit)
+  `LPW_ASSERT_IMPL(ExpFirmLimit_A, order_c2, ord_firm_limit_o_i == res.firm_limit)
+  `LPW_ASSERT_IMPL(ExpRateSession_A, order_c2, ord_rate_session_o_i == res.rate_session)
+  `LPW_ASSERT_IMPL(ExpRateAccount_A, order_c2, ord_rate_account_o_i == res.rate_account)
+  `LPW_ASSERT_IMPL(ExpCreditUsed_A, order_c2,
+                   ord_credit_used_o_i == (res.acct ? res.acct_word.credit[WordW-2:0] : '0))
+  `LPW_ASSERT_IMPL(ExpPlacement_A, placed_c2,
+                   ord_pos_set_o_i == PosSetW'(res.set) && ord_pos_way_o_i == res.way)
 
   // REPORT EVENTS
   `LPW_ASSERT(ExpSaturation_A, saturation_o_i == (e1_q.kind == OP_RPT && e1_q.saturation))
@@ -548,49 +581,59 @@ module lpw_exposure_check #(
                    rate_acct_tat_o_i == sh_acct_q[c1_q.account].rate_tat)
 
   // STATE WRITES
-  // The op in the second result register writes, so its set, account and firm
-  // words are compared as they enter the RAMs.
-  logic pos_write_w2;
-  logic acct_write_w2;
+  // The op in the result register writes, so its set, account and firm words
+  // are compared as they enter the RAMs. The tag RAMs take one way, written
+  // by a new order only.
+  logic pos_write_w1;
+  logic acct_write_w1;
+  logic tag_write_w1;
 
-  assign pos_write_w2  = e2_q.writes && e2_q.pos;
-  assign acct_write_w2 = e2_q.writes && e2_q.acct;
+  assign pos_write_w1  = e1_q.writes && e1_q.pos;
+  assign acct_write_w1 = e1_q.writes && e1_q.acct;
+  assign tag_write_w1  = pos_write_w1 && e1_q.kind == OP_ORD && e1_q.is_new;
 
-  `LPW_ASSERT(ExpPosWrite_A, pos_we_i == pos_write_w2)
-  `LPW_ASSERT(ExpAcctWrite_A, acct_we_i == acct_write_w2)
-  `LPW_ASSERT(ExpFirmWrite_A, firm_we_i == e2_q.writes)
-  `LPW_ASSERT_IMPL(ExpPosWriteSet_A, pos_write_w2, pos_waddr_i == e2_q.set)
-  `LPW_ASSERT_IMPL(ExpAcctWriteWord_A, acct_write_w2,
-                   acct_waddr_i == e2_q.account && acct_wdata_i == e2_q.acct_word)
-  `LPW_ASSERT_IMPL(ExpFirmWriteWord_A, e2_q.writes, firm_wdata_i == e2_q.firm)
+  `LPW_ASSERT(ExpPosWrite_A, state_we_i == pos_write_w1)
+  `LPW_ASSERT(ExpTagWrite_A, tag_we_i == tag_write_w1)
+  `LPW_ASSERT(ExpAcctWrite_A, acct_we_i == acct_write_w1)
+  `LPW_ASSERT(ExpFirmWrite_A, firm_we_i == e1_q.writes)
+  `LPW_ASSERT_IMPL(ExpPosWriteSet_A, pos_write_w1, state_waddr_i == e1_q.set)
+  `LPW_ASSERT_IMPL(ExpTagWriteWord_A, tag_write_w1,
+                   tag_waddr_i == e1_q.set && tag_wway_i == e1_q.way &&
+                   tag_wdata_i == e1_q.tags.tag[e1_q.way])
+  `LPW_ASSERT_IMPL(ExpAcctWriteWord_A, acct_write_w1,
+                   acct_waddr_i == e1_q.account && acct_wdata_i == e1_q.acct_word)
+  `LPW_ASSERT_IMPL(ExpFirmWriteWord_A, e1_q.writes, firm_wdata_i == e1_q.firm)
+
+  // The state word holds the valid bits of its set ahead of the ways
+  function automatic logic way_valid(input logic [StateSetW-1:0] word, input int unsigned w);
+    return word[StateSetW-PosWays+w];
+  endfunction
+
+  function automatic position_state_t way_state(input logic [StateSetW-1:0] word, input int unsigned w);
+    return word[w*$bits(position_state_t)+:$bits(position_state_t)];
+  endfunction
 
   for (genvar w = 0; w < PosWays; w++) begin : g_write_way
-    tag_set_t   wtags;
-    state_set_t wstate;
-    assign wtags  = tag_wdata_i;
-    assign wstate = state_wdata_i;
-    `LPW_ASSERT_IMPL(ExpWriteWay_A, pos_write_w2,
-                     wtags.valid[w] == e2_q.tags.valid[w] && wstate[w] == e2_q.state[w] &&
-                     (!e2_q.tags.valid[w] || wtags.tag[w] == e2_q.tags.tag[w]))
+    `LPW_ASSERT_IMPL(ExpWriteWay_A, pos_write_w1,
+                     way_valid(state_wdata_i, w) == e1_q.tags.valid[w] &&
+                     way_state(state_wdata_i, w) == e1_q.state[w])
   end
 
   // STATE WORDS
-  // Every word without a write in flight equals the shadow after every op ahead.
+  // Every word without a write in flight equals the shadow after every op
+  // ahead. A write issued in one cycle reaches the array at the end of the next.
   logic check_state;
   assign check_state = swept_q && !init_i;
 
   for (genvar s = 0; s < PosSets; s++) begin : g_set
-    logic       busy;
-    tag_set_t   mtags;
-    state_set_t mstate;
+    logic busy;
     assign busy = (e1_q.writes && e1_q.pos && e1_q.set == SetAW'(s)) ||
                   (e2_q.writes && e2_q.pos && e2_q.set == SetAW'(s));
-    assign mtags = tag_mem_i[s];
-    assign mstate = state_mem_i[s];
     for (genvar w = 0; w < PosWays; w++) begin : g_way
       `LPW_ASSERT_IMPL(ExpPosition_A, check_state && !busy,
-                       mtags.valid[w] == sh_tags_q[s].valid[w] && mstate[w] == sh_state_q[s][w] &&
-                       (!sh_tags_q[s].valid[w] || mtags.tag[w] == sh_tags_q[s].tag[w]))
+                       way_valid(state_mem_i[s], w) == sh_tags_q[s].valid[w] &&
+                       way_state(state_mem_i[s], w) == sh_state_q[s][w] &&
+                       (!sh_tags_q[s].valid[w] || tag_mem_i[w][s] == sh_tags_q[s].tag[w]))
       // a free way holds nothing
       `LPW_ASSERT(FreeWayEmpty_A, sh_tags_q[s].valid[w] || sh_state_q[s][w] == '0)
       for (genvar v = 0; v < w; v++) begin : g_pair
@@ -608,7 +651,7 @@ module lpw_exposure_check #(
     `LPW_ASSERT_IMPL(ExpAccount_A, check_state && !busy, acct_mem_i[a] == sh_acct_q[a])
   end
 
-  `LPW_ASSERT_IMPL(ExpFirm_A, check_state && !e1_q.writes && !e2_q.writes, firm_reg_i == sh_firm_q)
+  `LPW_ASSERT_IMPL(ExpFirm_A, check_state && !e1_q.writes, firm_reg_i == sh_firm_q)
 
   // READBACK
   // A readback returns the words as the shadow held them in its cycle 2.
