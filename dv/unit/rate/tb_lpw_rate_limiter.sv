@@ -189,11 +189,11 @@ module tb_lpw_rate_limiter;
     // a bank flip between orders, with the new shadow rewritten once no order uses it
     if (may_grant && rewrite_at < cyc && $urandom_range(0, 299) == 0) begin
       active_bank = !active_bank;
-      rewrite_at  = cyc + 10;
+      rewrite_at  = cyc + 12;
     end
     if (cyc == rewrite_at) write_bank(!active_bank);
 
-    if (valid_o === 1'b1 && (inflight.size() == 0 || inflight[0].grant + 8 != cyc)) begin
+    if (valid_o === 1'b1 && (inflight.size() == 0 || inflight[0].grant + 9 != cyc)) begin
       fail("result without an order in serializer cycle 2");
     end
 
@@ -224,23 +224,23 @@ module tb_lpw_rate_limiter;
                  ));
           end
         end
-        3: begin
+        5: begin
           rate_i.rate_interval = 32'(sess_param[o.bank][o.session].interval);
           rate_i.rate_burst    = 32'(sess_param[o.bank][o.session].burst);
         end
-        5: begin
+        7: begin
           lim_i.rate_interval = 32'(acct_param[o.bank][o.account].interval);
           lim_i.rate_burst    = 32'(acct_param[o.bank][o.account].burst);
         end
-        7: begin
+        8: begin
           check_i    = o.check;
           acct_tat_i = acct_tat[o.account];
         end
-        8: check_result(o);
+        9: check_result(o);
         default: ;
       endcase
     end
-    while (inflight.size() != 0 && cyc - inflight[0].grant >= 8) void'(inflight.pop_front());
+    while (inflight.size() != 0 && cyc - inflight[0].grant >= 9) void'(inflight.pop_front());
 
     if (rate_req_o === 1'b1) begin
       bit expected;
