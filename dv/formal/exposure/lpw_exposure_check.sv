@@ -623,7 +623,14 @@ module lpw_exposure_check #(
   // Every word without a write in flight equals the shadow after every op
   // ahead. A write issued in one cycle reaches the array at the end of the next.
   logic check_state;
-  assign check_state = swept_q && !init_i;
+  logic init_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) init_q <= 1'b0;
+    else init_q <= init_i;
+  end
+
+  assign check_state = swept_q && !init_i && !init_q;
 
   for (genvar s = 0; s < PosSets; s++) begin : g_set
     logic busy;

@@ -13,7 +13,10 @@ module lpw_exposure_fv #(
   localparam int unsigned HiShapeW    = 3
 ) (
   input logic                                      clk_i,
-  // order op, read cycle
+  // tag read of a new order (G)
+  input logic                                      tag_valid_i,
+  input logic               [           SetAW-1:0] tag_set_i,
+  // order op, state request (G+4)
   input logic                                      ord_valid_i,
   input lpw_pkg::msg_kind_e                        ord_kind_i,
   input logic                                      ord_known_i,
@@ -24,29 +27,33 @@ module lpw_exposure_fv #(
   // order op, cycle 1
   input logic                                      ord_live_i,
   input logic                                      ord_side_i,
-  input logic               [       QtyShapeW-1:0] ord_dq_i,
-  input logic               [        LoShapeW-1:0] ord_dn_lo_i,
+  input logic               [       QtyShapeW-1:0] ord_qty_i,
+  input logic               [       QtyShapeW-1:0] ord_rec_qty_i,
+  input logic               [        LoShapeW-1:0] ord_notional_lo_i,
+  input logic               [        HiShapeW-1:0] ord_notional_hi_i,
+  input logic               [        LoShapeW-1:0] ord_rec_notional_lo_i,
+  input logic               [        HiShapeW-1:0] ord_rec_notional_hi_i,
   input logic               [        LoShapeW-1:0] ord_own_lim_lo_i,
   input logic               [        LoShapeW-1:0] ord_credit_lim_lo_i,
   input logic               [        LoShapeW-1:0] ord_firm_lim_lo_i,
-  // order op, cycle 2
-  input logic               [        HiShapeW-1:0] ord_dn_hi_i,
   input logic               [        HiShapeW-1:0] ord_own_lim_hi_i,
   input logic               [        HiShapeW-1:0] ord_credit_lim_hi_i,
   input logic               [        HiShapeW-1:0] ord_firm_lim_hi_i,
+  // order op, cycle 2
   input logic                                      ord_pass_i,
   input logic                                      ord_waive_i,
   input logic                                      rate_sess_fail_i,
   input logic                                      rate_acct_fail_i,
   input logic                                      rate_acct_move_i,
   input logic               [  lpw_pkg::TimeW-1:0] rate_acct_tat_i,
-  // report op
+  // report op, state request (R+4)
   input logic                                      rpt_valid_i,
-  input logic                                      rpt_live_i,
-  input logic                                      rpt_unexpected_i,
   input logic               [          AcctAW-1:0] rpt_account_i,
   input logic               [           SetAW-1:0] rpt_set_i,
   input logic               [lpw_pkg::PosWayW-1:0] rpt_way_i,
+  // report op, cycle 1 (R+8)
+  input logic                                      rpt_live_i,
+  input logic                                      rpt_unexpected_i,
   input logic                                      rpt_side_i,
   input logic                                      rpt_ends_i,
   input logic               [       QtyShapeW-1:0] rpt_own_dec_i,
@@ -107,6 +114,19 @@ module lpw_exposure_fv #(
     end
   end
 
+  // ORDERS IN FLIGHT
+  // kind and account of the orders between the state request and cycle 1
+  logic      [4:1] ord_q;
+  msg_kind_e [4:1] kind_q;
+  logic      [4:1] known_q;
+  logic      c1_order_q;
+  msg_kind_e c1_kind_q;
+  logic      c1_known_q;
+  logic      c2_order_q;
+  logic      ord_acct;
+  logic      ord_apply;
+  logic      ord_replace;
+
   // DATA VALUES
   // Each free 32-bit half is built from a few free bits: the top bit, one run
   // through the middle and the low bits (the low half also frees bit 31). A run
@@ -125,34 +145,32 @@ module lpw_exposure_fv #(
     return {f[4], {28{f[3]}}, f[2:0]};
   endfunction
 
-  logic        [QtyW-1:0] ord_dq;
-  logic        [    31:0] ord_dn_lo;
-  logic        [    31:0] ord_dn_hi;
-  logic        [    31:0] ord_own_lim_lo;
-  logic        [    31:0] ord_own_lim_hi;
-  logic        [    31:0] ord_credit_lim_lo;
-  logic        [    31:0] ord_credit_lim_hi;
-  logic        [    31:0] ord_firm_lim_lo;
-  logic        [    31:0] ord_firm_lim_hi;
-  rpt_amount_t            rpt_amount;
+  logic        [ QtyW-1:0] ord_qty;
+  logic        [ QtyW-1:0] ord_rec_qty;
+  logic        [WordW-2:0] ord_notional;
+  logic        [WordW-2:0] ord_rec_notional;
+  logic        [WordW-1:0] ord_own_lim;
+  logic        [WordW-1:0] ord_credit_lim;
+  logic        [WordW-1:0] ord_firm_lim;
+  rpt_amount_t             rpt_amount;
 
-  // The store and the checker take the same shaped values
-  assign ord_dq            = qty(ord_dq_i);
-  assign ord_dn_lo         = lo_half(ord_dn_lo_i);
-  assign ord_dn_hi         = hi_half(ord_dn_hi_i);
-  assign ord_own_lim_lo    = lo_half(ord_own_lim_lo_i);
-  assign ord_own_lim_hi    = hi_half(ord_own_lim_hi_i);
-  assign ord_credit_lim_lo = lo_half(ord_credit_lim_lo_i);
-  assign ord_credit_lim_hi = hi_half(ord_credit_lim_hi_i);
-  assign ord_firm_lim_lo   = lo_half(ord_firm_lim_lo_i);
-  assign ord_firm_lim_hi   = hi_half(ord_firm_lim_hi_i);
+  // The store and the checker take the same shaped values. A notional is
+  // below 2^63, so its top bit is left out.
+  assign ord_qty          = qty(ord_qty_i);
+  assign ord_rec_qty      = c1_kind_q == KIND_REPLACE ? qty(ord_rec_qty_i) : '0;
+  assign ord_notional     = {hi_half(ord_notional_hi_i)[30:0], lo_half(ord_notional_lo_i)};
+  assign ord_rec_notional = c1_kind_q == KIND_REPLACE ?
+                            {hi_half(ord_rec_notional_hi_i)[30:0], lo_half(ord_rec_notional_lo_i)} : '0;
+  assign ord_own_lim      = {hi_half(ord_own_lim_hi_i), lo_half(ord_own_lim_lo_i)};
+  assign ord_credit_lim   = {hi_half(ord_credit_lim_hi_i), lo_half(ord_credit_lim_lo_i)};
+  assign ord_firm_lim     = {hi_half(ord_firm_lim_hi_i), lo_half(ord_firm_lim_lo_i)};
 
   always_comb begin
     rpt_amount            = '0;
     rpt_amount.ends       = rpt_ends_i;
     rpt_amount.own_dec    = qty(rpt_own_dec_i);
     rpt_amount.other_dec  = qty(rpt_other_dec_i);
-    rpt_amount.credit_dec = {hi_half(rpt_credit_dec_hi_i), lo_half(rpt_credit_dec_lo_i)};
+    rpt_amount.credit_dec = {hi_half(rpt_credit_dec_hi_i)[30:0], lo_half(rpt_credit_dec_lo_i)};
   end
 
   // ORDER OP
@@ -175,55 +193,58 @@ module lpw_exposure_fv #(
   assign rd_tag       = '{account: rd_account, instrument: inst_id_q[ord_inst_i]};
   assign rd_set       = PosSetW'(is_new ? set_map_q[ord_account_i][ord_inst_i] : ord_rec_set_i);
 
-  // kind and account of the orders in cycles 1 and 2
-  logic      c1_order_q;
-  msg_kind_e c1_kind_q;
-  logic      c1_known_q;
-  logic      c2_order_q;
-  msg_kind_e c2_kind_q;
-  logic      ord_acct;
-  logic      ord_apply;
-  logic      ord_use_d0;
+  // Tags are read in even cycles, four cycles ahead of the state request
+  logic tag_rd_valid;
+
+  assign tag_rd_valid = tag_valid_i && !init_q && !phase_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      c1_order_q <= 1'b0;
-      c1_kind_q  <= KIND_INVALID;
-      c1_known_q <= 1'b0;
+      ord_q      <= '0;
+      kind_q     <= {4{KIND_INVALID}};
+      known_q    <= '0;
       c2_order_q <= 1'b0;
-      c2_kind_q  <= KIND_INVALID;
     end else begin
-      c1_order_q <= ord_rd_valid;
-      c1_kind_q  <= ord_kind_i;
-      c1_known_q <= ord_known_i;
+      ord_q      <= {ord_q[3:1], ord_rd_valid};
+      kind_q     <= {kind_q[3:1], ord_kind_i};
+      known_q    <= {known_q[3:1], ord_known_i};
       c2_order_q <= c1_order_q;
-      c2_kind_q  <= c1_kind_q;
     end
   end
 
+  assign c1_order_q = ord_q[4];
+  assign c1_kind_q  = kind_q[4];
+  assign c1_known_q = known_q[4];
+
   // A new order's account comes from the session configuration and cannot be
   // lost after G+4. A cancel or replace loses it when its record closed.
-  assign ord_acct   = c1_known_q && (c1_kind_q == KIND_NEW || ord_live_i);
-  assign ord_apply  = ord_acct && (c1_kind_q == KIND_NEW || c1_kind_q == KIND_REPLACE);
-  assign ord_use_d0 = c2_kind_q == KIND_REPLACE && ord_dn_hi[31];
-
-  // The credit delta of a new order is its notional, below 2^63
-  `LPW_ASSUME_AT(NewDeltaPositive_M, !(c2_order_q && c2_kind_q == KIND_NEW) || !ord_dn_hi[31],
-                 clk_i, rst_ni)
+  assign ord_acct    = c1_known_q && (c1_kind_q == KIND_NEW || ord_live_i);
+  assign ord_apply   = ord_acct && (c1_kind_q == KIND_NEW || c1_kind_q == KIND_REPLACE);
+  assign ord_replace = c1_kind_q == KIND_REPLACE;
 
   // REPORT OP
+  // The state request comes in an odd cycle and the effect four cycles later
+  logic        rpt_rd_valid;
+  logic  [4:1] rpt_q;
   logic        rpt_effect_valid;
   rpt_effect_t rpt_effect;
 
-  assign rpt_effect_valid = rpt_valid_i && !init_q && phase_q;
+  assign rpt_rd_valid = rpt_valid_i && !init_q && phase_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rpt_q <= '0;
+    end else begin
+      rpt_q <= {rpt_q[3:1], rpt_rd_valid};
+    end
+  end
+
+  assign rpt_effect_valid = rpt_q[4];
 
   always_comb begin
     rpt_effect            = '0;
     rpt_effect.live       = rpt_live_i;
     rpt_effect.unexpected = rpt_unexpected_i;
-    rpt_effect.account    = AccountW'(rpt_account_i);
-    rpt_effect.pos_set    = PosSetW'(rpt_set_i);
-    rpt_effect.pos_way    = rpt_way_i;
     rpt_effect.side       = rpt_side_i;
   end
 
@@ -255,7 +276,6 @@ module lpw_exposure_fv #(
   // STORE
   logic                   rate_valid;
   logic     [  TimeW-1:0] rate_acct_base;
-  logic                   ord_accept_next;
   logic                   ord_res_valid;
   logic                   ord_accept;
   logic                   ord_set_full;
@@ -279,81 +299,88 @@ module lpw_exposure_fv #(
     .NumAccounts(NumAccounts),
     .PosSets    (PosSets)
   ) u_store (
-    .clk_i              (clk_i),
-    .rst_ni             (rst_ni),
-    .init_i             (init_q),
-    .init_addr_i        (init_addr_q),
-    .phase_i            (phase_q),
-    .ord_rd_valid_i     (ord_rd_valid),
-    .ord_rd_new_i       (is_new),
-    .ord_rd_pos_i       (rd_pos),
-    .ord_rd_set_i       (rd_set),
-    .ord_rd_way_i       (ord_rec_way_i),
-    .ord_rd_tag_i       (rd_tag),
-    .ord_rd_acct_i      (ord_known_i),
-    .ord_rd_account_i   (rd_account),
-    .ord_acct_i         (ord_acct),
-    .ord_apply_i        (ord_apply),
-    .ord_side_i         (ord_side_i),
-    .ord_dq_i           (ord_dq),
-    .ord_dn_lo_i        (ord_dn_lo),
-    .ord_own_lim_lo_i   (ord_own_lim_lo),
-    .ord_credit_lim_lo_i(ord_credit_lim_lo),
-    .ord_firm_lim_lo_i  (ord_firm_lim_lo),
-    .ord_dn_hi_i        (ord_dn_hi),
-    .ord_use_d0_i       (ord_use_d0),
-    .ord_own_lim_hi_i   (ord_own_lim_hi),
-    .ord_credit_lim_hi_i(ord_credit_lim_hi),
-    .ord_firm_lim_hi_i  (ord_firm_lim_hi),
-    .ord_pass_i         (ord_pass_i),
-    .ord_waive_i        (ord_waive_i),
-    .rate_acct_tat_o    (rate_acct_base),
-    .rate_valid_i       (rate_valid),
-    .rate_sess_fail_i   (rate_sess_fail_i),
-    .rate_acct_fail_i   (rate_acct_fail_i),
-    .rate_acct_move_i   (rate_acct_move_i),
-    .rate_acct_tat_i    (rate_acct_tat_i),
-    .rate_sess_tat_i    ('0),
-    .ord_accept_next_o  (ord_accept_next),
-    .ord_res_valid_o    (ord_res_valid),
-    .ord_accept_o       (ord_accept),
-    .ord_set_full_o     (ord_set_full),
-    .ord_overflow_o     (ord_overflow),
-    .ord_pos_limit_o    (ord_pos_limit),
-    .ord_credit_limit_o (ord_credit_limit),
-    .ord_firm_limit_o   (ord_firm_limit),
-    .ord_rate_session_o (ord_rate_session),
-    .ord_rate_account_o (ord_rate_account),
-    .ord_pos_set_o      (ord_pos_set),
-    .ord_pos_way_o      (ord_pos_way),
-    .ord_credit_used_o  (ord_credit_used),
-    .rpt_effect_valid_i (rpt_effect_valid),
-    .rpt_effect_i       (rpt_effect),
-    .rpt_amount_i       (rpt_amount),
-    .tbl_req_valid_i    (tbl_req_valid),
-    .tbl_req_i          (tbl_req),
-    .tbl_rsp_valid_o    (tbl_rsp_valid),
-    .tbl_rsp_o          (tbl_rsp),
-    .saturation_o       (saturation),
-    .position_free_o    (position_free)
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .init_i            (init_q),
+    .init_addr_i       (init_addr_q),
+    .phase_i           (phase_q),
+    .tag_rd_valid_i    (tag_rd_valid),
+    .tag_rd_set_i      (PosSetW'(tag_set_i)),
+    .ord_rd_valid_i    (ord_rd_valid),
+    .ord_rd_new_i      (is_new),
+    .ord_rd_pos_i      (rd_pos),
+    .ord_rd_set_i      (rd_set),
+    .ord_rd_way_i      (ord_rec_way_i),
+    .ord_rd_tag_i      (rd_tag),
+    .ord_rd_acct_i     (ord_known_i),
+    .ord_rd_account_i  (rd_account),
+    .rpt_rd_valid_i    (rpt_rd_valid),
+    .rpt_rd_account_i  (AccountW'(rpt_account_i)),
+    .rpt_rd_set_i      (PosSetW'(rpt_set_i)),
+    .rpt_rd_way_i      (rpt_way_i),
+    .ord_acct_i        (ord_acct),
+    .ord_apply_i       (ord_apply),
+    .ord_replace_i     (ord_replace),
+    .ord_side_i        (ord_side_i),
+    .ord_qty_i         (ord_qty),
+    .ord_rec_qty_i     (ord_rec_qty),
+    .ord_notional_i    (ord_notional),
+    .ord_rec_notional_i(ord_rec_notional),
+    .ord_own_lim_i     (ord_own_lim),
+    .ord_credit_lim_i  (ord_credit_lim),
+    .ord_firm_lim_i    (ord_firm_lim),
+    .ord_pass_i        (ord_pass_i),
+    .ord_waive_i       (ord_waive_i),
+    .rate_acct_tat_o   (rate_acct_base),
+    .rate_valid_i      (rate_valid),
+    .rate_sess_fail_i  (rate_sess_fail_i),
+    .rate_acct_fail_i  (rate_acct_fail_i),
+    .rate_acct_move_i  (rate_acct_move_i),
+    .rate_acct_tat_i   (rate_acct_tat_i),
+    .rate_sess_tat_i   ('0),
+    .ord_res_valid_o   (ord_res_valid),
+    .ord_accept_o      (ord_accept),
+    .ord_set_full_o    (ord_set_full),
+    .ord_overflow_o    (ord_overflow),
+    .ord_pos_limit_o   (ord_pos_limit),
+    .ord_credit_limit_o(ord_credit_limit),
+    .ord_firm_limit_o  (ord_firm_limit),
+    .ord_rate_session_o(ord_rate_session),
+    .ord_rate_account_o(ord_rate_account),
+    .ord_pos_set_o     (ord_pos_set),
+    .ord_pos_way_o     (ord_pos_way),
+    .ord_credit_used_o (ord_credit_used),
+    .rpt_effect_valid_i(rpt_effect_valid),
+    .rpt_effect_i      (rpt_effect),
+    .rpt_amount_i      (rpt_amount),
+    .tbl_req_valid_i   (tbl_req_valid),
+    .tbl_req_i         (tbl_req),
+    .tbl_rsp_valid_o   (tbl_rsp_valid),
+    .tbl_rsp_o         (tbl_rsp),
+    .saturation_o      (saturation),
+    .position_free_o   (position_free)
   );
 
   // SHADOW
   // The RAM arrays, the firm register and the RAM write ports are taken by
   // hierarchical reference.
-  localparam int unsigned TagSetW = PosWays + PosWays * $bits(position_tag_t);
-  localparam int unsigned StateSetW = PosWays * $bits(position_state_t);
+  localparam int unsigned TagW = $bits(position_tag_t);
+  localparam int unsigned StateSetW = PosWays + PosWays * $bits(position_state_t);
 
-  logic [  TagSetW-1:0] tag_mem           [    PosSets];
+  logic [     TagW-1:0] tag_mem           [PosWays][PosSets];
   logic [StateSetW-1:0] state_mem         [    PosSets];
   logic [        127:0] acct_mem          [NumAccounts];
+  logic                 tag_read_ok;
   logic                 report_target_ok;
   logic                 replace_target_ok;
   logic                 new_count_ok;
 
   for (genvar s = 0; s < PosSets; s++) begin : g_set_mem
-    assign tag_mem[s]   = u_store.u_rams.u_tag_ram.g_flops.mem_q[s];
-    assign state_mem[s] = u_store.u_rams.u_state_ram.g_flops.mem_q[s];
+    assign tag_mem[0][s] = u_store.u_rams.g_tag_way[0].u_tag_ram.g_flops.mem_q[s];
+    assign tag_mem[1][s] = u_store.u_rams.g_tag_way[1].u_tag_ram.g_flops.mem_q[s];
+    assign tag_mem[2][s] = u_store.u_rams.g_tag_way[2].u_tag_ram.g_flops.mem_q[s];
+    assign tag_mem[3][s] = u_store.u_rams.g_tag_way[3].u_tag_ram.g_flops.mem_q[s];
+    assign state_mem[s]  = u_store.u_rams.u_state_ram.g_flops.mem_q[s];
   end
 
   for (genvar a = 0; a < NumAccounts; a++) begin : g_acct_mem
@@ -367,6 +394,9 @@ module lpw_exposure_fv #(
     .clk_i               (clk_i),
     .rst_ni              (rst_ni),
     .init_i              (init_q),
+    .phase_i             (phase_q),
+    .tag_rd_valid_i      (tag_rd_valid),
+    .tag_rd_set_i        (PosSetW'(tag_set_i)),
     .ord_rd_valid_i      (ord_rd_valid),
     .ord_rd_new_i        (is_new),
     .ord_rd_pos_i        (rd_pos),
@@ -375,32 +405,33 @@ module lpw_exposure_fv #(
     .ord_rd_tag_i        (rd_tag),
     .ord_rd_acct_i       (ord_known_i),
     .ord_rd_account_i    (rd_account),
+    .rpt_rd_valid_i      (rpt_rd_valid),
+    .rpt_rd_account_i    (AccountW'(rpt_account_i)),
+    .rpt_rd_set_i        (PosSetW'(rpt_set_i)),
+    .rpt_rd_way_i        (rpt_way_i),
     .ord_acct_i          (ord_acct),
     .ord_apply_i         (ord_apply),
+    .ord_replace_i       (ord_replace),
     .ord_side_i          (ord_side_i),
-    .ord_dq_i            (ord_dq),
-    .ord_dn_lo_i         (ord_dn_lo),
-    .ord_own_lim_lo_i    (ord_own_lim_lo),
-    .ord_credit_lim_lo_i (ord_credit_lim_lo),
-    .ord_firm_lim_lo_i   (ord_firm_lim_lo),
-    .ord_dn_hi_i         (ord_dn_hi),
-    .ord_use_d0_i        (ord_use_d0),
-    .ord_own_lim_hi_i    (ord_own_lim_hi),
-    .ord_credit_lim_hi_i (ord_credit_lim_hi),
-    .ord_firm_lim_hi_i   (ord_firm_lim_hi),
+    .ord_qty_i           (ord_qty),
+    .ord_rec_qty_i       (ord_rec_qty),
+    .ord_notional_i      (ord_notional),
+    .ord_rec_notional_i  (ord_rec_notional),
+    .ord_own_lim_i       (ord_own_lim),
+    .ord_credit_lim_i    (ord_credit_lim),
+    .ord_firm_lim_i      (ord_firm_lim),
+    .rpt_effect_valid_i  (rpt_effect_valid),
+    .rpt_effect_i        (rpt_effect),
+    .rpt_amount_i        (rpt_amount),
     .ord_pass_i          (ord_pass_i),
     .ord_waive_i         (ord_waive_i),
     .rate_sess_fail_i    (rate_sess_fail_i),
     .rate_acct_fail_i    (rate_acct_fail_i),
     .rate_acct_move_i    (rate_acct_move_i),
     .rate_acct_tat_i     (rate_acct_tat_i),
-    .rpt_effect_valid_i  (rpt_effect_valid),
-    .rpt_effect_i        (rpt_effect),
-    .rpt_amount_i        (rpt_amount),
     .tbl_req_valid_i     (tbl_req_valid),
     .tbl_req_i           (tbl_req),
     .rate_acct_tat_o_i   (rate_acct_base),
-    .ord_accept_next_o_i (ord_accept_next),
     .ord_res_valid_o_i   (ord_res_valid),
     .ord_accept_o_i      (ord_accept),
     .ord_set_full_o_i    (ord_set_full),
@@ -420,27 +451,33 @@ module lpw_exposure_fv #(
     .tag_mem_i           (tag_mem),
     .state_mem_i         (state_mem),
     .acct_mem_i          (acct_mem),
-    .firm_reg_i          (u_store.u_rams.firm_q),
-    .pos_we_i            (u_store.u_rams.pos_we_i),
-    .pos_waddr_i         (u_store.u_rams.pos_waddr_i),
+    .firm_reg_i          (u_store.u_rams.firm_q_o),
+    .tag_we_i            (u_store.u_rams.tag_we_i),
+    .tag_waddr_i         (u_store.u_rams.tag_waddr_i),
+    .tag_wway_i          (u_store.u_rams.tag_wway_i),
     .tag_wdata_i         (u_store.u_rams.tag_wdata_i),
+    .state_we_i          (u_store.u_rams.state_we_i),
+    .state_waddr_i       (u_store.u_rams.state_waddr_i),
     .state_wdata_i       (u_store.u_rams.state_wdata_i),
     .acct_we_i           (u_store.u_rams.acct_we_i),
     .acct_waddr_i        (u_store.u_rams.acct_waddr_i),
     .acct_wdata_i        (u_store.u_rams.acct_wdata_i),
     .firm_we_i           (u_store.u_rams.firm_we_i),
     .firm_wdata_i        (u_store.u_rams.firm_wdata_i),
+    .tag_read_ok_o       (tag_read_ok),
     .report_target_ok_o  (report_target_ok),
     .replace_target_ok_o (replace_target_ok),
     .new_count_ok_o      (new_count_ok),
     .rb_busy_o           (rb_busy)
   );
 
-  // ENVIRONMENT AT SERIALIZER CYCLE 2
-  // A report acts on a live order, whose position stays allocated with its
-  // account and counts it. A replace passes only while its order is live on
-  // the position of its record, with the same instrument. No position holds
-  // more live orders than there are records.
+  // ENVIRONMENT
+  // A new order's tags are read four cycles ahead at its set. A report that
+  // is live in its cycle 1 acts on a live order, whose position stays
+  // allocated with its account and counts it. A replace passes only while its
+  // order is live on the position of its record, with the same instrument. No
+  // position holds more live orders than there are records.
+  `LPW_ASSUME_AT(TagRead_M, tag_read_ok, clk_i, rst_ni)
   `LPW_ASSUME_AT(ReportTarget_M, report_target_ok, clk_i, rst_ni)
   `LPW_ASSUME_AT(ReplaceTarget_M, replace_target_ok, clk_i, rst_ni)
   `LPW_ASSUME_AT(LiveCount_M, new_count_ok, clk_i, rst_ni)
