@@ -263,6 +263,7 @@ module lpw_core #(
   logic     [           TimeW-1:0]       rate_acct_tat;
   logic     [           TimeW-1:0]       rate_acct_base;
   logic     [NumSessions-1:0][TimeW-1:0] rate_sess_tat;
+  logic                                  res_accept;
 
   lpw_rate_limiter u_rate_limiter (
     .clk_i       (clk_i),
@@ -288,7 +289,6 @@ module lpw_core #(
 
   // EXPOSURE STORE
   logic                   res_valid;
-  logic                   res_accept;
   logic                   res_set_full;
   logic                   res_rate_session;
   logic                   res_rate_account;

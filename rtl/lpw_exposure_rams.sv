@@ -92,10 +92,6 @@ module lpw_exposure_rams #(
   end
 
   // RAMS
-  logic [PosWays-1:0] tag_rvalid;
-  logic               state_rvalid;
-  logic               acct_rvalid;
-
   for (genvar w = 0; w < PosWays; w++) begin : g_tag_way
     lpw_ram_1r1w #(
       .Depth      (PosSets),
@@ -108,7 +104,6 @@ module lpw_exposure_rams #(
       .re_i    (tag_re_i),
       .raddr_i (tag_raddr_i),
       .rdata_o (tag_rdata_o[w]),
-      .rvalid_o(tag_rvalid[w]),
       .we_i    (tag_we[w]),
       .waddr_i (tag_waddr),
       .wdata_i (tag_wdata)
@@ -126,7 +121,6 @@ module lpw_exposure_rams #(
     .re_i    (state_re_i),
     .raddr_i (state_raddr_i),
     .rdata_o (state_rdata_o),
-    .rvalid_o(state_rvalid),
     .we_i    (state_we),
     .waddr_i (state_waddr),
     .wdata_i (state_wdata)
@@ -143,7 +137,6 @@ module lpw_exposure_rams #(
     .re_i    (acct_re_i),
     .raddr_i (acct_raddr_i),
     .rdata_o (acct_rdata_o),
-    .rvalid_o(acct_rvalid),
     .we_i    (acct_we),
     .waddr_i (acct_waddr),
     .wdata_i (acct_wdata)

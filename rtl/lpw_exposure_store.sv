@@ -360,6 +360,8 @@ module lpw_exposure_store #(
   acct_state_t acct_q3;
   acct_state_t acct_s1_q;
 
+  // The helpers read a few fields of the result and the op
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic same_set(input res_t w, input op_id_t id);
     return w.id.valid && w.id.pos && id.pos && w.id.set == id.set;
   endfunction
@@ -367,6 +369,7 @@ module lpw_exposure_store #(
   function automatic logic same_acct(input res_t w, input op_id_t id);
     return w.id.valid && w.id.acct && id.acct && w.id.account == id.account;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
     q1_d       = rd;
@@ -896,7 +899,7 @@ module lpw_exposure_store #(
   logic unused_bits;
   assign unused_bits = ^{rpt_effect_i, rpt_amount_i.overfill, rb_req, chk1_hi, chk0_hi, sum66, ord_rd_set_i,
                         ord_rd_account_i, rpt_rd_set_i, rpt_rd_account_i, tag_rd_set_i, rate_valid_i,
-                        dn_lo_full};
+                        dn_lo_full, dn_hi, w5_q, s1_q.acct_hit};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ASSERTIONS

@@ -76,6 +76,10 @@ module lpw_limits #(
   logic          [LimLatency:1]            copy_pipe_q;  // copy reads of limits and rates in flight
   logic          [LimLatency:1][CopyW-1:0] copy_pipe_addr_q;
   logic                      flip;
+  logic                      copy_lim_valid_q;  // copy register of limits and rates holds an entry
+  logic          [CopyW-1:0] copy_lim_addr_q;
+  account_limits_t           copy_lim_q;
+  session_rate_t             copy_rate_q;
 
   assign flip = commit_q == COMMIT_IDLE && phase_i && (commit_req_i || commit_pend_q) && !init_i;
   assign copy_read = commit_q == COMMIT_COPY && phase_i && 32'(copy_q) < CopyLen;
@@ -114,7 +118,9 @@ module lpw_limits #(
         end
         default: begin
           if (copy_read) copy_q <= copy_q + 1'b1;
-          if (32'(copy_q) == CopyLen && !copy_write_q && copy_pipe_q == '0) commit_q <= COMMIT_IDLE;
+          if (32'(copy_q) == CopyLen && !copy_write_q && copy_pipe_q == '0 && !copy_lim_valid_q) begin
+            commit_q <= COMMIT_IDLE;
+          end
         end
       endcase
     end
@@ -152,10 +158,6 @@ module lpw_limits #(
   end
 
   // RAMS
-  logic                       copy_lim_valid_q;
-  logic [CopyW-1:0]           copy_lim_addr_q;
-  account_limits_t            copy_lim_q;
-  session_rate_t              copy_rate_q;
   logic [1:0] cfg_req, cfg_we, lim_req, lim_we, rate_req, rate_we;
   logic [1:0][       5:0] cfg_addr;
   logic [1:0][AcctAW-1:0] lim_addr;
@@ -275,8 +277,7 @@ module lpw_limits #(
       .we_i    (lim_we[b]),
       .addr_i  (lim_addr[b]),
       .wdata_i (lim_wdata[b]),
-      .rdata_o (lim_rdata[b]),
-      .rvalid_o(lim_rvalid[b])
+      .rdata_o (lim_rdata[b])
     );
 
     lpw_ram_1p #(
@@ -291,8 +292,7 @@ module lpw_limits #(
       .we_i    (rate_we[b]),
       .addr_i  (rate_addr[b]),
       .wdata_i (rate_wdata[b]),
-      .rdata_o (rate_rdata[b]),
-      .rvalid_o(rate_rvalid[b])
+      .rdata_o (rate_rdata[b])
     );
   end
 
@@ -318,8 +318,6 @@ module lpw_limits #(
   logic                 cfg_bank_q;
   logic [LimLatency:1]  lim_bank_q;
   logic [LimLatency:1]  rate_bank_q;
-  logic [1:0]           lim_rvalid;
-  logic [1:0]           rate_rvalid;
 
   always_ff @(posedge clk_i) begin
     cfg_bank_q  <= cfg_bank_i;
@@ -426,7 +424,7 @@ module lpw_limits #(
   // Small builds use the low bits of each account number only
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_bits;
-  assign unused_bits = ^{lim_account_i, mode_account_i, mode_raddr_i, mode_addr_i, lim_rvalid, rate_rvalid};
+  assign unused_bits = ^{lim_account_i, mode_account_i, mode_raddr_i, mode_addr_i};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ASSERTIONS

@@ -446,7 +446,7 @@ module lpw_order_check #(
   // Only the risk fields of the table entries are read here
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
-  assign unused_inputs = ^{inst_i, ord_view_i, lim_i, pre_q, gt_lo, lt_lo, gt_hi_sum, lt_hi_sum, n_lo,
+  assign unused_inputs = ^{inst_i, ord_view_i, lim_i, pre_q, p9_q, gt_lo, lt_lo, gt_hi_sum, lt_hi_sum, n_lo,
                           ord_pos_way_i};
   /* verilator lint_on UNUSEDSIGNAL */
 
