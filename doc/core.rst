@@ -2,11 +2,20 @@ Risk core
 =========
 
 The risk core checks every order op and applies every report op at one
-serialization point. It is a fixed pipeline from the grant to the verdict. Order
-ops enter in odd cycles (G+1) and report ops one cycle later, so each stage holds
-an order in one cycle and a report in the next. All exposure state goes through
-the serializer, a two-cycle loop that takes one op per cycle, and every in-flight
-update is forwarded to the ops behind it. Nothing in the core stalls.
+serialization point. It is a fixed pipeline from the grant to the verdict. An
+order arrives as its precomputed header addresses in its grant cycle G and as
+an op in G+1, and a report reaches the core through the order table, so each
+stage holds an order in one cycle and a report in the next. All exposure state
+goes through the serializer, a two-cycle loop that takes one op per cycle, and
+every in-flight update is forwarded to the ops behind it. Nothing in the core
+stalls.
+
+Every table follows the memory timing rule of the architecture. A read request
+is registered in the group registers of its RAM, the macros are accessed in the
+next cycle, and the read data is registered beside each group and, for a table
+of several groups, once more after the select across groups. The core never
+compares, adds or selects on read data before that last register, and every
+stage holds at most one 32-bit add or one 16x16 multiply.
 
 Structure
 ---------
@@ -21,13 +30,13 @@ Structure
    * - ``lpw_lookup``
      - instrument hash, two-way cuckoo lookup (one single-port RAM per way and
        slot, four in all), reference prices (four RAMs of the same shape),
-       position set hash, instrument table access and the move command
+       instrument table access and the move command
    * - ``lpw_limits``
-     - session configuration, account limits and session rate parameters in two
-       banks of single-port RAMs, firm limit registers, account modes, commit
-       and background copy
+     - account limits and session rate parameters in two banks of single-port
+       RAMs, firm limit registers, account modes, commit and background copy
    * - ``lpw_order_check``
-     - stage registers G+2 to G+9, static checks, kill and mode, deltas
+     - stage registers G+2 to G+9, static checks, kill and mode, the reasons
+       known before the serializer and the reason pick
    * - ``lpw_notional``
      - \|price\| x quantity from eight 16x16 partial products
    * - ``lpw_lot_check``
@@ -35,15 +44,16 @@ Structure
    * - ``lpw_collar``
      - price collar in ticks or as a fraction of the reference price
    * - ``lpw_exposure_store``
-     - the serializer, its forwarding and result registers, readback data
+     - the serializer, the forwarding over the read latency, result register,
+       readback data
    * - ``lpw_exposure_rams``
-     - position tag and state RAMs, account state RAM, firm register, init
-       sweep, readback requests and responses
+     - position tag RAMs (one per way), position state and account state RAMs,
+       firm register, init sweep, readback requests and responses
    * - ``lpw_rate_limiter``
      - time at grant, rate parameter sums, session bucket registers, the rate
        compares and next arrival times of both buckets in the serializer
    * - ``lpw_verdict``
-     - reason selection, order table commit, verdict register and hold
+     - reason selection, order table commit register, verdict register and hold
 
 Ports
 -----
@@ -62,6 +72,11 @@ Ports
      - in
      -
      - init sweep and phase from the top
+   * - ``pre_valid_i``, ``pre_i``
+     - in
+     - G
+     - precomputed header addresses of the granted order (session
+       configuration, account and position set of bank ``op.bank``)
    * - ``op_valid_i``, ``op_i``
      - in
      - G+1
@@ -73,39 +88,39 @@ Ports
    * - ``ord_cfg_ok_o``
      - out
      - G+4
-     - the session configuration check passed (to the order table)
-   * - ``ord_account_i``, ``ord_hit_i``
+     - the session configuration check passed
+   * - ``ord_hit_i``, ``ord_account_i``, ``ord_pos_set_i``, ``ord_pos_way_i``
      - in
      - G+4
-     - record account of a cancel or replace, and whether the key is live
-   * - ``ord_pos_set_i``, ``ord_pos_way_i``
-     - in
-     - G+5
-     - record position of a cancel or replace
+     - whether the key of a cancel or replace is live, and the account and
+       position of its record, from the index slot of the hit
    * - ``ord_view_i``
      - in
-     - G+6
-     - forwarded record view
-   * - ``ord_struct_reason_i``
-     - in
      - G+8
-     - lowest structural reason from the order table
+     - forwarded record view, whose amounts go straight into serializer cycle 1
    * - ``fail_closed_i``
      - in
      - G+8
      - fail closed, sampled by each order in its G+8
+   * - ``ord_struct_reason_i``
+     - in
+     - G+9
+     - lowest table reason from the order table, registered
    * - ``ord_commit_valid_o``, ``ord_commit_o``
      - out
-     - G+9
-     - accept, kind, account, position set and way, reservation of the new terms
-   * - ``rpt_effect_valid_i``, ``rpt_effect_i``
+     - G+10
+     - accept, kind, account, position set and way, reservation of the new
+       terms, registered
+   * - ``rpt_state_valid_i``, ``rpt_state_account_i``, ``rpt_state_pos_set_i``,
+       ``rpt_state_pos_way_i``
      - in
-     - R+6
-     - record of a report, applied when ``live`` is set and ``unexpected`` is clear
-   * - ``rpt_amount_i``
+     - R+4
+     - account and position of a report's record, for the state request
+   * - ``rpt_effect_valid_i``, ``rpt_effect_i``, ``rpt_amount_i``
      - in
-     - R+7
-     - exposure change of the same report
+     - R+8
+     - effect of the same report and its exposure change, applied when
+       ``live`` is set and ``unexpected`` is clear
    * - ``commit_req_i``, ``commit_busy_o``, ``bank_o``
      - in, out, out
      - W
@@ -141,90 +156,116 @@ Stages
    * - Cycle
      - Order op
      - Report op (R = G+1)
+   * - G
+     - position tag request from ``pre_i.pos_set`` (four way RAMs, two
+       groups)
+     -
    * - G+1
-     - instrument hash, header decode, notional partial products from the
-       header
+     - header decode, notional partial products from the header
      -
    * - G+2
-     - instrument and reference price reads, session configuration read from
-       bank ``op.bank``, notional carry-save reduction
+     - session rate request, notional carry-save reduction
      -
    * - G+3
-     - instrument key compare and slot select, account from the session
-       configuration, notional add of bits 31:0
+     - unsettled account (key compare with the new orders two and four
+       cycles ahead), notional add of bits 31:0
      -
    * - G+4
-     - account select, account limit read, mode read, position set hash, lot
-       shift, collar partial products, notional add of bits 63:32
-     -
+     - account and position of the op (from ``pre_i`` or the order table),
+       requests of account limits, account state and position state set
+       word, tag words usable and merged with the tag writes held since G,
+       lot shift, collar partial products, notional add of bits 63:32
+     - R+4: account state and position state set word requested
    * - G+5
-     - maximum quantity, side and type permissions from the limit word, lot
-       partial products, collar carry-save form, notional add of bits 95:64
+     - account mode read, firm limit, session rate data, notional add of
+       bits 95:64
      -
    * - G+6
-     - credit delta low half, quantity delta, notional limit compare low half,
-       lot product, collar compare low half, state read (position set, account)
-     - R+6: report record arrives, state read
+     - notional, session rate sums (high half)
+     -
    * - G+7
-     - serializer cycle 1, credit delta high half, notional, lot and collar
-       results, reasons known before the serializer
-     - R+7: report amounts arrive, serializer cycle 1
+     - account limits and account state usable, account state merged with the
+       writes held since G+4, maximum quantity, permissions, notional limit
+       compare and account rate sums (low halves)
+     - R+7: account state usable and merged
    * - G+8
-     - serializer cycle 2, ``fail_closed_i`` and ``ord_struct_reason_i``
-       sampled, accept
-     - R+8: serializer cycle 2
+     - serializer cycle 1: position state usable and merged with the writes
+       held since G+4, record amounts, new terms and limits in carry-save,
+       low halves; notional compare high half, lot and collar results, fail
+       closed sampled, reasons known before the serializer registered
+     - R+8: effect and amounts arrive, serializer cycle 1
    * - G+9
-     - result registered, ``ord_commit_o``, reason selected
-     - R+9: result registered
+     - serializer cycle 2: high halves, hit, allocation and set full, accept,
+       ``ord_struct_reason_i`` taken, reason pick, verdict and commit
+       registers loaded
+     - R+9: serializer cycle 2
    * - G+10
-     - verdict visible (G+11 with the hold bit), position and account writes
-     - R+10: position and account writes
+     - verdict visible (G+11 with the hold bit), ``ord_commit_o``, position,
+       tag, account and firm writes
+     - R+10: position, account and firm writes
 
-Every stage holds at most one 32-bit add or one 16x16 multiply on its longest
-path. The three-input compares (limit, notional and collar) are a carry-save
-layer followed by one 32-bit add, low half first. No multiply starts on a RAM
-output: the reference price and the instrument fields are registered at G+3
-before the collar and lot products start at G+4. The record stores the credit
-reservation of its terms, so a replace needs no multiply on record fields.
-The timing has not been run through synthesis yet.
+The three-input compares (limit, notional and collar) are a carry-save layer
+followed by one 32-bit add, low half first. No multiply starts on a RAM output:
+the reference price and the instrument fields are registered before the collar
+and lot products start at G+4. The record stores the credit reservation of its
+terms, so a replace needs no multiply on record fields. The timing of this
+schedule has not been run through synthesis yet.
 
 Serializer
 ----------
 
 The state words are the long and short quantity and live count of each position
-way, the credit used of each account, and the firm total. The position tags,
-valid bits and state of a set are one RAM word each (two 1R1W RAMs of
-``PosSets`` words), the account word holds credit used and the rate bucket
-arrival time, and the firm total is a register that is written and read like a
-one-word RAM.
+way, the credit used of each account, and the firm total. The position tags of
+a set are four 1R1W RAMs, one per way, each word a tag (account, instrument).
+The valid bits and state of a set are one word of the position state RAM, the
+account word holds credit used and the rate bucket arrival time, and the firm
+total is a register.
 
-An op reads its position set and account in the cycle before its cycle 1. In
-cycle 1 it forms the low halves of every sum and compare. In cycle 2 it forms the
-high halves, decides accept and selects its result. The result is registered
-(W1), written from the next register (W2) and kept one more cycle (W3). So order
-writes land in even cycles and report writes in odd cycles, which is asserted.
+Forwarding covers the whole read latency. Every write comes from the result
+register W1 in the cycle after the op's cycle 2, so order writes land in even
+cycles and report writes in odd cycles, which is asserted. A read issued in the
+cycle of a write returns the old word, so each table keeps the writes issued
+from the cycle of its request on:
 
-Forwarding, in cycle 1, takes each word from the newest of:
+- The tag words of a new order are requested in G and are usable in G+4. The
+  key compare against the four ways is made there, and the four tag writes
+  issued from G to G+3 and the one of G+4 are merged into the match vector,
+  oldest first. From G+5 to G+7 each stage takes the tag write of its own
+  cycle. The tag write of G+8 comes from the order in cycle 2 when the op is
+  in G+7, so its key compare is made then and cycle 1 holds no tag compare.
+- The account word is requested in G+4 (R+4) and usable in G+7 (R+7), where it
+  takes the writes of W1 to W4, newest first. The position state word is
+  requested at the same time and usable in cycle 1, where it takes the writes
+  of W1 to W5. The key compares for both are registered a cycle earlier.
+- In cycle 1 the op in cycle 2 has not resolved. Its candidates are taken both
+  ways, and cycle 2 picks one by the registered outcome of that op, whose
+  result is in W1 by then and replaces the base words when its key matches.
 
-- the op in cycle 2, with the same position set and way, account, or for the
-  firm total any op,
-- W1, W2 and W3, by position set or account,
-- the RAM output.
+The op in cycle 2 is the report of the slot ahead when an order is in cycle 1,
+and the order of the same slot when a report is in cycle 1. So every low-half
+sum is formed twice: on the value that op produces when it takes its computed
+result, and on its alternative. For an order the alternative is its old value
+(rejected, or the zero delta candidate taken). For a report it is the
+saturated value -2^63, whose low half is zero. A readback is never a source,
+because it writes nothing.
 
-W3 is needed because a RAM read issued in the cycle of a write returns the old
-word. In cycle 2 the base words are replaced by W1 (the op that was in cycle 2)
-when its key matches.
+Each delta is A + ~B + 1 with both terms from registers. For a new order A is
+the quantity on its own word and the notional on credit and firm, and B is
+zero. For a replace B is the record's quantity or reservation from the view of
+G+8, so the record amounts go straight into the carry-save sums of cycle 1. A
+replace reserves the larger of its old and new terms: cycle 1 registers
+whether q' > q and the low-half borrow of N' - N, and cycle 2 picks by sign
+between the sum with the delta and the word unchanged. For a report A is the
+inverted decrement.
 
-The op in cycle 2 has not resolved when the op behind it is in cycle 1, so every
-low-half sum is formed twice: on the value that op produces when it takes its
-computed result, and on its alternative. For an order the alternative is its
-old value (rejected, or the zero credit candidate taken). For a report it is the
-saturated value -2^63, whose low half is zero. Cycle 2 picks one by the
-registered outcome of the op ahead.
-
-A replace adds max(q' - q, 0) to its own word, which is exact at G+6, and
-max(N' - N, 0) to credit and firm. The serializer gets both credit candidates
-(N' - N and zero) and picks by the sign of N' - N in cycle 2.
+The reason pick is in cycle 2. Every reason known before the serializer is
+resolved in G+8 and registered, in two sets (with and without the account
+checks). In G+9 the pick takes the table reason, the set without the account
+when the key is no longer live (UNKNOWN_TOKEN), DRAIN for a replace that adds
+quantity or credit, and the serializer's own reasons, and the verdict register
+is loaded. The result register W1 feeds only the state writes and the
+forwarding. Events, the readback data and the session rate registers have
+registers of their own, loaded from cycle 2.
 
 Rules
 -----
@@ -238,40 +279,41 @@ with ``EVT_SATURATION``. A report is never rejected.
 Positions:
 
 - A new order hits the valid way whose tag (account, instrument) equals its
-  key, found in cycle 1 on the forwarded set. Cycle 2 confirms the hit against
-  the valid bits left by the op ahead.
+  key. The match vector comes from the tag read of G with every tag write
+  merged, and cycle 1 masks it with the valid bits of the forwarded state
+  word. Cycle 2 confirms the hit against the valid bits left by the op ahead.
 - With no hit, the order takes the lowest invalid way of the set, and with none
   it is rejected with POSITION_SET_FULL.
-- An accepted order always writes its tag and sets its way valid, a replace
-  included.
-- A report frees its way when it leaves live = 0, long = 0 and short = 0. The
-  way is free for the order of the next slot: a report granted in R frees the
-  way in its cycle 2 (R+8), and the order granted in R+1 allocates in its own
-  cycle 2 (R+9) from the set in W1. The order granted in R-1 still finds the
-  way taken. An invalid way always holds zero, so an order that hit a way freed
-  just ahead of it computes the same sums.
+- An accepted order always sets its way valid, a replace included, and an
+  accepted new order writes its tag into the way RAM. A replace needs no tag
+  write, because its order is live on the way and keeps it valid.
+- A report frees its way when it leaves live = 0, long = 0 and short = 0, by
+  clearing its valid bit. The tag stays in the way RAM. The way is free for
+  the order of the next slot: a report placed in R frees the way in its cycle 2
+  (R+9), and the order granted in R+1 allocates in its own cycle 2 (R+10) from
+  the set in W1. The order granted in R-1 still finds the way taken. An
+  invalid way always holds zero, so an order that hit a way freed just ahead of
+  it computes the same sums.
 
 Account and mode:
 
-- A new order takes the account of the session configuration entry (port,
-  session) of bank ``op.bank``. A disabled entry, or an account at or above
-  ``NumAccounts``, gives SESSION_DISABLED. A cancel is not checked against the
-  entry at all.
+- A new order takes the account and the enable bit of the session
+  configuration entry (port, session) of bank ``op.bank`` from ``pre_i``. A
+  disabled entry, or an account at or above ``NumAccounts``, gives
+  SESSION_DISABLED. A cancel is not checked against the entry at all.
 - A cancel or replace takes ``ord_account_i`` at G+4 and is known only when
   ``ord_hit_i`` and ``ord_view_i.hit`` are both set. The limits, mode and state
   of that account are used, so a change of session configuration never moves
   a live order to another account.
 - A cancel or replace with a framing reason has no known account. The order
-  table takes no part for it and reads no record, so the position at G+5 is
-  not the record's, while a write of the key from the order two slots ahead
-  still reaches the view at G+6.
+  table takes no part for it and reads no record.
 - Without a known account the account checks (kill account, drain, maximum
   quantity, notional, permissions, overflow, limits) are not made, no code is
   waived and the verdict carries zero credit used.
-- Every reason is formed twice from G+7, with and without the account checks.
-  At G+8 the table reason is exact, and a cancel or replace that finds its key
+- Every reason is formed twice in G+8, with and without the account checks.
+  At G+9 the table reason is exact, and a cancel or replace that finds its key
   no longer live (UNKNOWN_TOKEN) takes the second set. This covers a record
-  that a report frees after the early views showed it closed.
+  that a report frees after the index slot showed it live.
 
 Unsettled account:
 
@@ -293,38 +335,39 @@ guess:
 So the serializer never works on a record that a new order ahead has not
 written, and no forwarding from the order of the slot ahead is needed.
 
-The order table shows an undecided new order of the key as live in its early
-views, so it must agree with the core on which new orders count. The core
-therefore gives the table the result of its session configuration check at
-G+4 (``ord_cfg_ok_o``), and the table leaves out a new order that failed it.
-Without this, a new order rejected with SESSION_DISABLED one slot ahead would
-stand in at G+6 for an older record of the key freed by a report after G+4,
-and the account and position taken at G+4 and G+5 would belong to a record
-that is gone.
+The core gives the order table the result of its session configuration check
+at G+4 (``ord_cfg_ok_o``), for a table that leaves a new order that failed it
+out of its early views.
 
-State read address:
+State request address:
 
-The state read at G+6 is addressed from registers only. The record's position
-set and way come a cycle after its account, at G+5 (``ord_pos_set_i``,
-``ord_pos_way_i``), and are final for a cancel or replace whose account is known, because a
-record's position and account are written once, at its creation, and a
-creation in the last two slots makes the account unsettled. Whether the key
-is still live at G+6 only masks the op in serializer cycle 1 (``ser_acct_o``),
-so the forwarded record view never reaches a RAM address.
+The state request of G+4 takes the record's account, position set and way from
+the index slot of the hit (``ord_*_i``), through one multiplexer with the new
+order's addresses from ``pre_i``, into the group registers of the RAMs. They
+are final for a cancel or replace whose account is known, because a record's
+position and account are written once, at its creation, and a creation in the
+last two slots makes the account unsettled. Whether the key is still live at
+G+8 only masks the op in serializer cycle 1, so the forwarded record view never
+reaches a RAM address.
 
 Sampling:
 
 - Kill flags come with the op (captured at grant), and the bank is ``op.bank``.
-- The mode array is read combinationally at G+4, so a mode write in cycle W is
-  seen by ops with G+4 >= W+1.
-- ``fail_closed_i`` and ``ord_struct_reason_i`` are sampled at G+8.
+- The mode array is read combinationally at G+5 with the registered account,
+  so a mode write in cycle W is seen by ops with G+5 >= W+1.
+- ``fail_closed_i`` is sampled at G+8 and ``ord_struct_reason_i`` at G+9.
 - A commit in cycle W flips ``bank_o`` at the end of the first odd cycle at or
   after W, so the first even cycle E >= W+1 grants with the new bank. Eight
-  cycles later the copy of the new active bank into the shadow starts. It reads
-  one entry of every banked RAM in each odd cycle and writes it in the next
-  cycle, for max(``NumAccounts``, 64) entries. ``commit_busy_o`` covers the
-  wait, the copy and a commit that arrived while busy, which flips after the
-  copy. Table requests to banked tables wait until the copy is done.
+  cycles later the copy of the new active bank into the shadow starts. It
+  requests one entry of every banked RAM in each odd cycle, for
+  max(``NumAccounts``, 64) entries. Limits and session rates arrive three
+  cycles later, wait one cycle in the copy register between the banks and are
+  written in the next odd cycle. ``commit_busy_o`` covers the wait, the copy
+  up to its last write and a commit that arrived while busy, which flips after
+  the copy. Table requests to banked tables wait until the copy is done.
+- Orders request limits in even cycles (G+4) and session rates in G+2, so the
+  macros of the active bank are read in odd cycles. The copy takes the other
+  cycles of the active bank and host accesses go to the shadow bank only.
 
 Reasons:
 
@@ -358,13 +401,16 @@ Table access
 ------------
 
 Host accesses to the instrument and reference price RAMs use odd cycles, since
-orders read them in even cycles. A readback of position, account or firm state
-enters the serializer as a read-only op in the first cycle whose state read port
-is free (no order in an even cycle, no live report effect in an odd cycle), so
-it sees every update ahead of it. A record readback likewise takes the first
-cycle in which the record RAM is not read.
+orders read them in even cycles. A readback of position, account, session or firm
+state enters the serializer as a read-only op. It takes the first even cycle
+in which no order requests its state, which is G+4 of an even cycle G without
+a grant, so it passes the serializer at the place of that missing order and
+sees every update ahead of it. Its position tag is read in the next cycle,
+which no order uses, and is merged with the tag writes held since then in its
+cycle 2. A record readback likewise takes the first cycle in which the record
+RAM is not read.
 
-Under full load neither port is ever free, so the header arbiter bounds the
+Under full load no even cycle is free, so the header arbiter bounds the
 wait. ``lpw_top`` flags every command of ``TBL_ACCOUNT_ST``, ``TBL_POSITION``,
 ``TBL_FIRM_ST``, ``TBL_SESSION_ST`` and ``TBL_RECORD`` to the arbiter, which counts the order slots
 granted after it. After four granted slots in a row the arbiter grants nothing
@@ -419,15 +465,15 @@ account word of the serializer and are forwarded with credit used, and the
 eight session buckets are registers in ``lpw_rate_limiter``. Reports never
 change a bucket, and two orders are always two cycles apart, so when an order
 is in cycle 1 the order ahead of it has resolved. Its account bucket is then in
-W1, W2, W3 or the RAM, and its session bucket in the register, which is written
-at the end of cycle 2. No bucket needs the two-candidate forwarding of the
+the account word as forwarded to cycle 1, and its session bucket in the
+register, which is written at the end of cycle 2. No bucket needs the two-candidate forwarding of the
 exposure words.
 
 ``time_i`` is registered every cycle, so the order takes the value of its grant
 cycle at G+1. The sums that do not depend on *T* are formed ahead of the loop,
-low half then high half: *t* + *B* and *t* + *I* for the session bucket at G+3
-and G+4, after the session rate read at G+2, and for the account bucket at G+5
-and G+6, from the account limits. In cycle 1 the loop compares the low halves
+low half then high half: *t* + *B* and *t* + *I* for the session bucket at G+5
+and G+6, after the session rate request at G+2, and for the account bucket at
+G+7, from the account limits, and in cycle 1 beside the loop. In cycle 1 the loop compares the low halves
 of *t* + *B* against *T* and of *T* against *t*, and adds *I* to the low half
 of *T*. In cycle 2 it finishes each compare and the high half of *T* + *I*, and
 selects max(*T*, *t*) + *I* as *T* + *I* or *t* + *I*. Each step is one 32-bit
@@ -443,7 +489,7 @@ waived, and RATE_ACCOUNT after FIRM_LIMIT among the waivable codes.
 ``TBL_ACCOUNT_ST`` returns the account bucket in data words 2 and 3, and
 ``TBL_SESSION_ST`` (read only, index session) the session bucket in words 0 and
 1. Both pass the serializer as a read-only op, and the session register is
-sampled when that op is in W1.
+sampled in that op's cycle 2.
 
 Reference price feed
 --------------------
@@ -482,19 +528,24 @@ the cycle, reason and credit used), the saturation event and, at quiescent
 points, every account, position and the firm total through table readback. Its
 expected values come from a behavioural model of the rules above, written in
 the testbench with 128-bit arithmetic, a bit-serial CRC and plain modulo for the
-lot. The testbench gives ``ord_account_i``, the record position and
-``ord_view_i`` as the order table does, with account, position and reservation
-zero for a record that a new order granted two (for the account also four)
-cycles before has not written yet. Reports are issued at least 14 cycles after
-the order or replace they answer, as an exchange would. Assertions are on in
+lot. The testbench gives ``pre_i`` in G, ``ord_account_i`` and the record
+position in G+4 and ``ord_view_i`` in G+8 as ingress and the order table do,
+with account, position and reservation zero for a record that a new order
+granted two (for the account also four) cycles before has not written yet. A
+report's state request comes in R+4 and its effect in R+8, and a report that
+finds no record sometimes requests state all the same. Reports are issued at
+least 14 cycles after the order or replace they answer, as an exchange would.
+The model follows the active bank in every order cycle. Assertions are on in
 every run, every table response must answer a request from the first cycle
 after reset, and every test also fails if the case it is named after never
-occurred. All nine tests pass with the seeds in ``dv/unit/core/tests.mk``. Two
-faults planted by hand in a copy of the serializer (the W3 forwarding path
-removed, and the outcome of the op ahead ignored) were both caught. Every core
-test also binds ``lpw_exposure_check``, the shadow of the exposure proof (see
-the test plan), into the store, which checks the results of every op and every
-state word against its shadow.
+occurred. All ten tests pass with the seeds in ``dv/unit/core/tests.mk``. Three
+faults planted by hand in a copy of the store were caught: the state write
+held since the request (W5) left out of the merge (``core_random`` and
+``core_one_position``), the tag writes held between the tag read and G+4 left
+out, and the tag write of the order in cycle 2 left out of cycle 1 (both by
+``core_set_full``). Every core test also binds ``lpw_exposure_check``, the
+shadow of the exposure proof (see the test plan), into the store, which checks
+the results of every op and every state word against its shadow.
 
 .. list-table::
    :header-rows: 1

@@ -513,7 +513,7 @@ under control timing.
    * - Instrument slots and reference prices
      - in *G* + 2
    * - Account mode
-     - in *G* + 4
+     - in *G* + 5
    * - Fail closed
      - in *G* + 8
    * - ``time_i`` for the audit record and the reject
@@ -1560,17 +1560,43 @@ to the banked tables (session configuration, account limits, session rates, firm
 reads included, and wait while ``STATUS[1]`` is set.
 
 Readbacks of exposure, rate state and records (``ACCOUNT_ST``, ``POSITION``, ``FIRM_ST``, ``SESSION_ST``,
-``RECORD``) pass the serialization point in a cycle that no order or report uses, and return the state after
-every op ahead of them. Under full load every cycle is used, so the header arbiter makes room. For a command of one of these five tables written in *W*,
-whatever its index and whether it is a read or a write, the arbiter looks at the even cycles from the first even
-cycle ≥ *W* + 2.
+``RECORD``) read state that orders and reports change, so each one takes a read cycle that no op uses and returns
+the state at one point of the serialization order. We name these points by cycle. Position *t* is the order
+granted in *t* when *t* is even, and the report placed in report cycle *t* when *t* is odd (a session report or
+an internal release). A command of one of these tables written in *W* reaches its table in *W* + 2.
 
-* An even cycle without a grant ends the wait, because that slot leaves a read cycle free.
-* If four consecutive even cycles have a grant, the arbiter grants nothing in the fifth, whatever the candidates,
-  and the readback takes that slot's read cycle.
+The four exposure and rate tables are read by the serializer, which requests the state of the op at position *t*
+in *t* + 4. A readback of one of them takes the first even position *t* ≥ *W* - 2 that carries no granted order,
+and passes the serializer in that order's place. Report positions are never taken, because a report's state is
+requested before it is known whether the report is live. The readback returns the state after every op at a
+position before *t* and after none at *t* or later.
 
-A command of one of these tables written while an earlier one is still counted starts the count again. A
-readback therefore waits at most four slots, and busy reads 0 by *W* + 30 in every case.
+A ``RECORD`` readback uses the read port of the record RAM, which the op at position *t* uses in *t* + 3 when
+all of the following hold.
+
+* The op is a cancel, a replace, a session report or an internal release.
+* Its key is live in the token index as the ops at positions up to *t* - 10 left it.
+* No op at position *t* - 9 or *t* - 8 wrote the record of its key.
+
+The readback takes the first position *u* ≥ *W* - 1 whose op does not use the port. It returns the record as the
+ops at positions up to *u* - 8 left it. The live bit, session and account come from the walker view as the ops
+at positions up to *u* - 7 left it, and cancel pending includes every walker set written before *u* + 3. The two
+differ only when the op at *u* - 7 allocates or frees the record that is read.
+
+The offset 2 follows from the state request in *t* + 4, and the offsets 1, 8 and 7 from the record read in
+*t* + 3 and the record write in *t* + 10. They move with these cycles when the pipeline behind the grant is
+retimed. The slot rule below does not.
+
+Under full load every position is used, so the header arbiter makes room. For a command of one of these five
+tables written in *W*, whatever its index and whether it is a read or a write, the arbiter looks at the even
+cycles from the first even cycle ≥ *W* + 2.
+
+* An even cycle without a grant ends the wait, because that position is free for every table.
+* If four consecutive even cycles have a grant, the arbiter grants nothing in the fifth, whatever the candidates.
+
+A command of one of these tables written while an earlier one is still counted starts the count again. The
+even cycle that ends the wait is at most *W* + 11 and is a free position, so every readback takes a position
+at most *W* + 11, possibly an earlier one, and busy reads 0 by *W* + 30 in every case.
 
 Entry layouts are given as bit ranges of the 512-bit data vector, where bit *b* is bit *b* mod 32 of data word
 floor(*b* / 32). In every writable table a field lies within one data word, and a 64-bit field takes two whole
@@ -1736,9 +1762,9 @@ Control timing
      - the active bank flips in the first even cycle *E* ≥ *W* + 1, and orders with *G* ≥ *E* use the new bank
        for every banked read
    * - Mode write in *W* (MODE\ *a*)
-     - orders with *G* + 4 ≥ *W* + 1, that is *G* ≥ *W* - 3
+     - orders with *G* + 5 ≥ *W* + 1, that is *G* ≥ *W* - 4
    * - Mode write through ``TBL_MODE``, command in *W*
-     - orders with *G* ≥ *W* - 1
+     - orders with *G* ≥ *W* - 2
    * - Instrument or reference price write, command in *W*
      - orders with *G* ≥ *X* - 1, where *X* is the first odd cycle ≥ *W* + 2 in which no feed update writes
    * - Reference price update from the feed, lookup in *X*
@@ -1747,13 +1773,15 @@ Control timing
      - from *W* + 1
 
 A kill or mode change reaches only messages granted from the stated cycle. Orders granted earlier complete under
-the old state. Note that a mode write can reach an order granted up to three cycles before the write, because the
-mode is read four cycles after the grant.
+the old state. Note that a mode write can reach an order granted up to four cycles before the write, because the
+mode is read five cycles after the grant.
 
 After a commit flips the bank, the gate copies the new active bank into the new shadow bank in the background.
-The copy starts nine cycles after the flip, once every order granted before *E* has passed *G* + 8, and copies
-one entry every two cycles (512 entries at full size). Shadow-bank table commands and further commits wait until
-it is done. ``STATUS[1]`` is set from the commit write until the copy is done. A commit written while a copy runs
+The copy starts nine cycles after the flip, once every order granted before *E* has read its limits, and copies
+one entry every two cycles (512 entries at full size). The copy reads entry *i* in *C* + 2\ *i*, where *C* is the
+first cycle of the copy, and writes its account limits and session rates in *C* + 2\ *i* + 4. It is done in
+*C* + 2\ *L* + 4, where *L* is the number of entries, and a commit that waited for it flips the bank in that cycle.
+Shadow-bank table commands and further commits wait until it is done. ``STATUS[1]`` is set from the commit write until the copy is done. A commit written while a copy runs
 is not lost. It waits and flips the bank at the first slot boundary after the copy ends.
 
 Reports use no banked table, so a commit never changes the effect of a report.
@@ -1815,10 +1843,11 @@ Requests that meet
    * - Host table write against an order
      - The write lands in a report cycle, so an order reads the whole old or the whole new entry.
    * - Exposure readback against traffic
-     - The readback takes its place in serialization order and returns the state after every op ahead of it. Under
-       full load the arbiter leaves one order slot empty for it after four granted slots.
+     - The readback takes the first even position without a granted order from *W* - 2 (records the first free
+       position from *W* - 1) and returns the state after every op at an earlier position. Under full load the
+       arbiter leaves one order slot empty for it after four granted slots.
    * - Mode write against an order in flight
-     - The order sees the mode as it stands in its *G* + 4.
+     - The order sees the mode as it stands in its *G* + 5.
    * - Host command against a feed update on one instrument
      - The two act as whole steps, in the order given under reference price feed.
    * - Two feed updates for one instrument
