@@ -131,6 +131,7 @@ module lpw_exposure_check #(
     logic acct;
     logic [AcctAW-1:0] account;
     logic rpt_side;
+    logic rpt_target;  // the report's way was valid with its account when it requested
     tbl_id_e rb_table;
     logic [15:0] rb_index;
     // taken in cycle 1
@@ -184,6 +185,10 @@ module lpw_exposure_check #(
   state_set_t  [    PosSets-1:0] sh_state_q;
   acct_word_t  [NumAccounts-1:0] sh_acct_q;
   logic signed [      WordW-1:0] sh_firm_q;
+  tag_set_t    [    PosSets-1:0] sh_tags_d;
+  state_set_t  [    PosSets-1:0] sh_state_d;
+  acct_word_t  [NumAccounts-1:0] sh_acct_d;
+  logic signed [      WordW-1:0] sh_firm_d;
   logic                          swept_q;  // an init sweep has ended since reset
 
   // READBACK REQUESTS
@@ -231,6 +236,8 @@ module lpw_exposure_check #(
       rd.way      = rpt_rd_way_i;
       rd.acct     = 1'b1;
       rd.account  = rpt_rd_account_i[AcctAW-1:0];
+      rd.rpt_target = sh_tags_d[rd.set].valid[rd.way] &&
+                      sh_tags_d[rd.set].tag[rd.way].account == AccountW'(rd.account);
     end else if (rb_pend_q && !phase_i && !init_i) begin
       rd.kind     = OP_READ;
       rd.set      = SetAW'(rb_index_q >> PosWayW);
@@ -323,10 +330,6 @@ module lpw_exposure_check #(
   logic signed [      WordW+1:0] credit_rpt;
   logic signed [      WordW+1:0] firm_rpt;
   result_t                       res;
-  tag_set_t    [    PosSets-1:0] sh_tags_d;
-  state_set_t  [    PosSets-1:0] sh_state_d;
-  acct_word_t  [NumAccounts-1:0] sh_acct_d;
-  logic signed [      WordW-1:0] sh_firm_d;
 
   function automatic logic signed [WordW+1:0] wide(input logic signed [WordW-1:0] value);
     return (WordW + 2)'(value);
@@ -473,9 +476,11 @@ module lpw_exposure_check #(
 
   // ENVIRONMENT CONDITIONS
   // A new order's tags are read four cycles before its state request, at the
-  // same set. A report that is live in its cycle 1 acts on a live order, whose
-  // position is valid with its account and counts it. A replace passes only
-  // while its order is live on the position of its record.
+  // same set. A report that is live in its cycle 1 acts on a live order whose
+  // new order is at least three slots ahead. Its position was valid with its
+  // account when the report requested its state, and stays so, counting the
+  // order, until the report applies. A replace passes only while its order is
+  // live on the position of its record.
   typedef struct packed {
     logic valid;
     logic [SetAW-1:0] set;
@@ -485,10 +490,11 @@ module lpw_exposure_check #(
 
   assign tag_read_ok_o = !(rd.kind == OP_ORD && rd.is_new && rd.pos) ||
                          (tag_rd_q[4].valid && tag_rd_q[4].set == rd.set);
-  assign report_target_ok_o = c2_q.kind != OP_RPT ||
-                              (old_tags.valid[c2_q.way] &&
-                               old_tags.tag[c2_q.way].account == AccountW'(c2_q.account) &&
-                               old_state[c2_q.way].live != '0);
+  assign report_target_ok_o = (c2_d.kind != OP_RPT || c2_d.rpt_target) &&
+                              (c2_q.kind != OP_RPT ||
+                               (old_tags.valid[c2_q.way] &&
+                                old_tags.tag[c2_q.way].account == AccountW'(c2_q.account) &&
+                                old_state[c2_q.way].live != '0));
   assign replace_target_ok_o = !(c2_q.kind == OP_ORD && !c2_q.is_new && c2_q.pos && ord_pass_i) ||
                                (old_tags.valid[c2_q.way] && old_tags.tag[c2_q.way] == c2_q.tag);
   assign new_count_ok_o = !(c2_q.kind == OP_ORD && c2_q.is_new && ord_pass_i && hit) ||
