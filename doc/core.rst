@@ -28,9 +28,10 @@ Structure
    * - ``lpw_core``
      - wiring, table responses, events
    * - ``lpw_lookup``
-     - instrument hash, two-way cuckoo lookup (one single-port RAM per way and
-       slot, four in all), reference prices (four RAMs of the same shape),
-       instrument table access and the move command
+     - two-way cuckoo lookup (one single-port RAM per way and slot, four in
+       all), reference prices (four RAMs of the same shape), instrument table
+       access and the move command, and the session configuration and position
+       set of ``op.pre`` delayed to the checks
    * - ``lpw_limits``
      - account limits and session rate parameters in two banks of single-port
        RAMs, firm limit registers, account modes, commit and background copy
@@ -75,12 +76,11 @@ Ports
    * - ``pre_valid_i``, ``pre_i``
      - in
      - G
-     - precomputed header addresses of the granted order (session
-       configuration, account and position set of bank ``op.bank``)
+     - precomputed addresses of the granted header (see the message path)
    * - ``op_valid_i``, ``op_i``
      - in
      - G+1
-     - order op from ingress
+     - order op from ingress, ``op_i.pre`` equal to ``pre_i`` of G
    * - ``rpt_valid_i``, ``rpt_i``
      - in
      - R+1
@@ -161,17 +161,20 @@ Stages
        groups)
      -
    * - G+1
-     - header decode, notional partial products from the header
+     - instrument buckets registered from ``op.pre``, header decode, notional
+       partial products from the header
      -
    * - G+2
-     - session rate request, notional carry-save reduction
+     - instrument and reference price reads, session rate request, notional
+       carry-save reduction
      -
    * - G+3
-     - unsettled account (key compare with the new orders two and four
-       cycles ahead), notional add of bits 31:0
+     - instrument key compare and slot select, unsettled account (key compare
+       with the new orders two and four cycles ahead), notional add of bits
+       31:0
      -
    * - G+4
-     - account and position of the op (from ``pre_i`` or the order table),
+     - account and position of the op (from ``op.pre`` or the order table),
        requests of account limits, account state and position state set
        word, tag words usable and merged with the tag writes held since G,
        lot shift, collar partial products, notional add of bits 63:32

@@ -65,11 +65,7 @@ module lpw_core #(
 
   import lpw_pkg::*;
 
-  // SESSION CONFIGURATION, LIMITS AND MODES
-  logic                                      cfg_req;
-  logic                                      cfg_bank;
-  logic            [         5:0]            cfg_index;
-  session_cfg_t                              cfg;
+  // LIMITS AND MODES
   logic                                      lim_req;
   logic                                      lim_bank;
   logic            [AccountW-1:0]            lim_account;
@@ -92,10 +88,6 @@ module lpw_core #(
     .init_i         (init_i),
     .init_addr_i    (init_addr_i),
     .phase_i        (phase_i),
-    .cfg_req_i      (cfg_req),
-    .cfg_bank_i     (cfg_bank),
-    .cfg_index_i    (cfg_index),
-    .cfg_o          (cfg),
     .rate_req_i     (rate_req),
     .rate_bank_i    (rate_bank),
     .rate_index_i   (rate_index),
@@ -123,6 +115,7 @@ module lpw_core #(
   );
 
   // LOOKUP
+  session_cfg_t                  cfg;
   logic                          inst_found;
   inst_entry_t                   inst;
   refprice_entry_t               ref_price;
@@ -141,9 +134,11 @@ module lpw_core #(
     .init_i         (init_i),
     .init_addr_i    (init_addr_i),
     .phase_i        (phase_i),
+    .pre_valid_i    (pre_valid_i),
+    .pre_i          (pre_i),
     .op_valid_i     (op_valid_i),
     .op_i           (op_i),
-    .account_i      (pre_i.account),
+    .cfg_o          (cfg),
     .inst_found_o   (inst_found),
     .inst_o         (inst),
     .ref_o          (ref_price),
@@ -190,11 +185,6 @@ module lpw_core #(
   logic                         vd_acct_void;
   logic          [AccountW-1:0] vd_account;
   logic          [   WordW-2:0] vd_notional;
-
-  // The session configuration comes with the precomputed header addresses
-  assign cfg_req   = 1'b0;
-  assign cfg_bank  = 1'b0;
-  assign cfg_index = '0;
 
   lpw_order_check #(
     .NumAccounts(NumAccounts)
@@ -414,7 +404,8 @@ module lpw_core #(
   end
 
   // UNUSED INPUTS
-  // The report op itself is not needed, because its effect comes from the order table
+  // The report op itself is not needed, because its effect comes from the order
+  // table, and a new order's account and position set come with pre_i.
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
   assign unused_inputs = ^{rpt_i, cfg, lookup_pos_set};

@@ -285,6 +285,11 @@ module lpw_exposure_store #(
     return m;
   endfunction
 
+  // The position set of a new order is the full hash, cut to the table here
+  function automatic logic [SetAW-1:0] set_index(input logic [PosSetW-1:0] set);
+    return (PosSets > 1) ? set[SetAW-1:0] : '0;
+  endfunction
+
   // STATE REQUEST
   // Orders request in even cycles and reports in odd cycles. A readback takes
   // an even cycle without an order, and reads its tag one cycle later.
@@ -305,7 +310,7 @@ module lpw_exposure_store #(
       rd_id.cls     = CLS_ORDER;
       rd_id.new_pos = ord_rd_new_i && ord_rd_pos_i;
       rd_id.pos     = ord_rd_pos_i;
-      rd_id.set     = ord_rd_set_i[SetAW-1:0];
+      rd_id.set     = set_index(ord_rd_set_i);
       rd_id.way     = ord_rd_way_i;
       rd_id.tag     = ord_rd_tag_i;
       rd_id.acct    = ord_rd_acct_i;
@@ -314,7 +319,7 @@ module lpw_exposure_store #(
       rd_id.valid   = 1'b1;
       rd_id.cls     = CLS_REPORT;
       rd_id.pos     = 1'b1;
-      rd_id.set     = rpt_rd_set_i[SetAW-1:0];
+      rd_id.set     = set_index(rpt_rd_set_i);
       rd_id.way     = rpt_rd_way_i;
       rd_id.acct    = 1'b1;
       rd_id.account = rpt_rd_account_i[AcctAW-1:0];
@@ -344,7 +349,7 @@ module lpw_exposure_store #(
 
   assign tag_re      = tag_rd_valid_i || (q1_q.id.valid && q1_q.id.cls == CLS_READ &&
                                           q1_q.id.rb_table == TBL_POSITION);
-  assign tag_raddr   = tag_rd_valid_i ? tag_rd_set_i[SetAW-1:0] : q1_q.id.set;
+  assign tag_raddr   = tag_rd_valid_i ? set_index(tag_rd_set_i) : q1_q.id.set;
   assign state_re    = rd_id.valid && rd_id.pos;
   assign state_raddr = rd_id.set;
   assign acct_re     = rd_id.valid && rd_id.acct;

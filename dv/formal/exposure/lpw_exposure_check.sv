@@ -212,6 +212,11 @@ module lpw_exposure_check #(
     endcase
   end
 
+  // A new order's position set is the full hash, cut to the table as the store does
+  function automatic logic [SetAW-1:0] set_index(input logic [PosSetW-1:0] set);
+    return (PosSets > 1) ? set[SetAW-1:0] : '0;
+  endfunction
+
   // STATE REQUEST
   // An order requests in its even cycle, a report in its odd cycle, and a
   // readback in an even cycle without an order.
@@ -224,7 +229,7 @@ module lpw_exposure_check #(
       rd.kind    = OP_ORD;
       rd.is_new  = ord_rd_new_i;
       rd.pos     = ord_rd_pos_i;
-      rd.set     = ord_rd_set_i[SetAW-1:0];
+      rd.set     = set_index(ord_rd_set_i);
       rd.way     = ord_rd_way_i;
       rd.tag     = ord_rd_tag_i;
       rd.acct    = ord_rd_acct_i;
@@ -232,7 +237,7 @@ module lpw_exposure_check #(
     end else if (rpt_rd_valid_i) begin
       rd.kind     = OP_RPT;
       rd.pos      = 1'b1;
-      rd.set      = rpt_rd_set_i[SetAW-1:0];
+      rd.set      = set_index(rpt_rd_set_i);
       rd.way      = rpt_rd_way_i;
       rd.acct     = 1'b1;
       rd.account  = rpt_rd_account_i[AcctAW-1:0];
@@ -536,7 +541,7 @@ module lpw_exposure_check #(
       c2_q     <= c2_d;
       e1_q     <= res;
       e2_q     <= e1_q;
-      tag_rd_q <= {tag_rd_q[3:1], tag_read_t'{valid: tag_rd_valid_i, set: tag_rd_set_i[SetAW-1:0]}};
+      tag_rd_q <= {tag_rd_q[3:1], tag_read_t'{valid: tag_rd_valid_i, set: set_index(tag_rd_set_i)}};
       if (init_i) begin
         sh_tags_q  <= '0;
         sh_state_q <= '0;
