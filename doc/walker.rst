@@ -20,15 +20,16 @@ Structure
        egress: the rises and the kill state with the accounts ORed in groups of 32, then the event and the
        kill state themselves
    * - bitmaps
-     - one 1R1W RAM per session of ``NumRecords / 64`` words of 64 bits, updated by read-modify-write
+     - one 1R1W RAM per session of ``NumRecords / 64`` words of 64 bits (one macro group), updated by
+       read-modify-write
    * - cursors
      - per lane: words left in the pass, next word, the bits of the word held, a fetch flag, entries in
        flight, the settle count and the repass flag
    * - read arbiter
      - round robin over the cursors that hold a set bit and have room in their walker queue
    * - check
-     - one stage after the walker-view read, with forwarding of the record writes and walker sets of the read
-       cycle and the check cycle
+     - four cycles after the walker-view read (the bank groups and a registered select across the eight
+       banks), with forwarding of the record writes and walker sets from the read cycle to the check cycle
    * - walker queues
      - one 4-entry FIFO of tokens per lane in front of the egress cancel queue
 
@@ -36,18 +37,19 @@ Bitmaps
 -------
 
 Every record write that accepts a new order sets its bit, and every write that leaves an order not live clears
-it. The word is read in the cycle the write lands and written back in the next, and the word written in the
-previous cycle is forwarded over the RAM data. Updates come at most one a cycle, because the order table lands
-one record write a cycle, and they take the bitmap's read port ahead of the cursor. A cursor reads a word only
-when its bits are used up, so a fetch costs it two cycles and an empty word the same. A full-size pass over an
-empty bitmap takes about 1,000 cycles.
+it. The bitmaps follow the memory timing rule. The word is read in the cycle the write lands and written back
+three cycles later, when its data is usable, and the words written in the cycles between are forwarded over the
+RAM data, newest first. Updates come at most one a cycle, because the order table lands one record write a
+cycle, and they take the bitmap's read port ahead of the cursor. A cursor reads a word only when its bits are
+used up, so a fetch costs it four cycles and an empty word the same. A full-size pass over an empty bitmap takes
+about 2,000 cycles.
 
 Cursors
 -------
 
 A pass loads every word once, in a ring from the cursor's next word. A kill event starts a pass, or extends one
 that runs, 16 cycles later. By then every order accepted before the kill has landed its record write (at most
-ten cycles after its grant) and its bitmap bit, so the words loaded from then on hold it. The word held when a
+ten cycles after its grant) and its bitmap bit (three cycles after that), so the words loaded from then on hold it. The word held when a
 pass is extended is loaded again as the last word of the pass.
 
 A cursor offers the lowest set bit of its word while its walker queue has room for it after every entry it has
@@ -57,8 +59,10 @@ Check and set
 -------------
 
 The walker view entry holds live, the order bit of the cancel pending pair, session, account and token. The
-walker bit comes from its own copy of the walker bits. In the check the entry takes the record writes of the
-read cycle and the check cycle, and the walker bits take the walker sets of those cycles. The entry gets a
+walker bit comes from its own copy of the walker bits. The view follows the memory timing rule, so an entry read
+in *r* is checked in *r* + 4. In the check the entry takes the record writes of every cycle from the read to the
+check, newest first, and the walker bits take the walker sets of those cycles. A cursor can have four entries in
+flight, within the room of its walker queue. The entry gets a
 cancel when it is live, of the lane's session, has no cancel pending and is targeted, and no op of its key sits
 in stage 8 or 9 of the order table. Those ops were decided without a set that lands after them. An op in stage 9
 also lands its write in the cycle of the set, so leaving its key alone keeps a set off a pointer that is freed
@@ -91,13 +95,13 @@ empty words or waits for its lane leaves the read port to the others.
      - Kill to the last beat of the last cancel
      - Measured by
    * - sessions interleaved order by order
-     - 32,794 cycles
+     - 32,799 cycles
      - ``make test-walker_sweep_interleaved``
    * - sessions in blocks of 4,096
-     - 33,207 cycles
+     - 33,680 cycles
      - ``make test-walker_sweep_blocks``
    * - runs of 512 orders per session, eight times
-     - 32,867 cycles
+     - 32,972 cycles
      - ``make test-walker_sweep_runs``
 
 The requirement is 36,000 cycles. These runs use the walker unit at full size with a lane model of the egress
@@ -114,6 +118,6 @@ no 512-input OR reaches its barrier or lane picks. The cursors take the event fr
 as before, so a pass still starts in *k* + 16. The account killed bits come from the core and pass one
 AND-NOT and a 32-input OR before the first stage.
 
-The check is the longest walker path: the walker-view RAM output, the forwarding multiplexers, two 35-bit key
-compares and the account kill lookup feed the set register and the queue push. The order table gains one 15-bit
+The check is the longest walker path: the registered walker-view entry, the forwarding multiplexers over five
+writes, two 35-bit key compares and the account kill lookup feed the set register and the queue push. The order table gains one 15-bit
 pointer compare at each forwarding point for the walker set. Neither has been through synthesis yet.

@@ -52,6 +52,9 @@ module lpw_walker #(
   localparam int unsigned LaneW = $clog2(Lanes);
   localparam int unsigned KeyW = SessionW + TokenW;
   localparam int unsigned AcctAW = (NumAccounts > 1) ? $clog2(NumAccounts) : 1;
+  // The walker view is eight bank groups and a registered select across them
+  localparam int unsigned ViewLatency = ram_read_latency(WalkerBanks);
+  localparam int unsigned FlightW = $clog2(ViewLatency + 1);
 
   // KILL STATE
   // The event and the kill state leave in two registered stages, rises and
@@ -132,8 +135,11 @@ module lpw_walker #(
 
   // BITMAP UPDATES
   // An accept sets the order's bit and a write that leaves the order not live
-  // clears it. The word is read in the write cycle and written in the next, and
-  // the word written in the previous cycle is forwarded over the RAM data.
+  // clears it. The word is read in the write cycle and written when its data
+  // is usable, MapLatency cycles later. The words written in the cycles the
+  // read missed are merged over the RAM data, newest first.
+  localparam int unsigned MapLatency = ram_read_latency(1);
+
   typedef struct packed {
     logic                valid;
     logic                set;
@@ -149,12 +155,14 @@ module lpw_walker #(
     logic [WordBits-1:0] data;
   } bitmap_write_t;
 
-  update_t                                 update_in;
-  update_t                                 update_q;
-  bitmap_write_t                           bitmap_write;
-  bitmap_write_t                           bitmap_prev_q;
-  logic          [Lanes-1:0][WordBits-1:0] bitmap_rdata;
-  logic          [Lanes-1:0]               fetch;
+  update_t update_in;
+  update_t [MapLatency:1] update_q;  // updates read 1 to MapLatency cycles ago
+  update_t update_due;
+  bitmap_write_t bitmap_write;
+  bitmap_write_t [MapLatency:1] bitmap_hist_q;  // words written 1 to MapLatency cycles ago
+  logic [Lanes-1:0][WordBits-1:0] bitmap_rdata;
+  logic [Lanes-1:0] bitmap_rvalid;  // reads are counted by their issuers
+  logic [Lanes-1:0] fetch;
 
   always_comb begin
     update_in           = '0;
@@ -166,31 +174,39 @@ module lpw_walker #(
   end
 
   function automatic logic [WordBits-1:0] forward_word(
-      logic [SessionW-1:0] session, logic [IndexW-1:0] word, logic [WordBits-1:0] data);
-    if (bitmap_prev_q.valid && (bitmap_prev_q.session == session) && (bitmap_prev_q.word == word)) begin
-      return bitmap_prev_q.data;
+      bitmap_write_t [MapLatency:1] hist, logic [SessionW-1:0] session, logic [IndexW-1:0] word,
+      logic [WordBits-1:0] data);
+    logic [WordBits-1:0] result;
+    result = data;
+    for (int k = MapLatency; k >= 1; k--) begin
+      if (hist[k].valid && (hist[k].session == session) && (hist[k].word == word)) begin
+        result = hist[k].data;
+      end
     end
-    return data;
+    return result;
   endfunction
+
+  assign update_due = update_q[MapLatency];
 
   always_comb begin
     logic [WordBits-1:0] data;
-    data = forward_word(update_q.session, update_q.word, bitmap_rdata[update_q.session]);
-    data[update_q.bit_index] = update_q.set;
+    data = forward_word(bitmap_hist_q, update_due.session, update_due.word,
+                        bitmap_rdata[update_due.session]);
+    data[update_due.bit_index] = update_due.set;
     bitmap_write = '0;
-    bitmap_write.valid = update_q.valid;
-    bitmap_write.session = update_q.session;
-    bitmap_write.word = update_q.word;
+    bitmap_write.valid = update_due.valid;
+    bitmap_write.session = update_due.session;
+    bitmap_write.word = update_due.word;
     bitmap_write.data = data;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       update_q      <= '0;
-      bitmap_prev_q <= '0;
+      bitmap_hist_q <= '0;
     end else begin
-      update_q      <= update_in;
-      bitmap_prev_q <= bitmap_write;
+      update_q      <= {update_q[MapLatency-1:1], update_in};
+      bitmap_hist_q <= {bitmap_hist_q[MapLatency-1:1], bitmap_write};
     end
   end
 
@@ -208,8 +224,8 @@ module lpw_walker #(
   logic [Lanes-1:0][  IndexW-1:0] next_q;  // next word to load
   logic [Lanes-1:0][  IndexW-1:0] base_q;  // word of the bits held
   logic [Lanes-1:0][WordBits-1:0] bits_q;  // set bits not yet offered
-  logic [Lanes-1:0]               fetch_q;
-  logic [Lanes-1:0][         1:0] inflight_q;  // entries read and not yet checked
+  logic [Lanes-1:0][MapLatency:1] fetch_q;  // word reads in flight
+  logic [Lanes-1:0][ FlightW-1:0] inflight_q;  // entries read and not yet checked
   logic [Lanes-1:0][  LevelW-1:0] queue_level;
   logic [Lanes-1:0]               offer;
   logic [Lanes-1:0][    PtrW-1:0] offer_ptr;
@@ -220,6 +236,7 @@ module lpw_walker #(
   logic [Lanes-1:0]               pass_end;
 
   for (genvar l = 0; l < Lanes; l++) begin : g_cursor
+    logic                fetching;
     logic [    BitW-1:0] low;
     logic [WordBits-1:0] bits_left;
     logic                port_taken;
@@ -231,16 +248,17 @@ module lpw_walker #(
       end
     end
 
+    assign fetching = (fetch_q[l] != '0);
     assign offer[l] = (bits_q[l] != '0) && (32'(queue_level[l]) + 32'(inflight_q[l]) < QueueDepth);
     assign offer_ptr[l] = {base_q[l], low};
     assign bits_left = grant[l] ? (bits_q[l] & (bits_q[l] - 1'b1)) : bits_q[l];
 
     // Bitmap updates take the read port first
     assign port_taken = update_in.valid && (update_in.session == SessionW'(l));
-    assign fetch[l] = busy_q[l] && (left_q[l] != '0) && !fetch_q[l] && (bits_left == '0) &&
+    assign fetch[l] = busy_q[l] && (left_q[l] != '0) && !fetching && (bits_left == '0) &&
                       !port_taken && !init_i;
 
-    assign pass_end[l] = busy_q[l] && (left_q[l] == '0) && !fetch_q[l] && (bits_q[l] == '0) &&
+    assign pass_end[l] = busy_q[l] && (left_q[l] == '0) && !fetching && (bits_q[l] == '0) &&
                          (inflight_q[l] == '0);
     assign start[l] = (wait_q[l] == SettleW'(1)) ||
                       (!busy_q[l] && (wait_q[l] == '0) && repass_req[l]) ||
@@ -255,11 +273,11 @@ module lpw_walker #(
         next_q[l]     <= '0;
         base_q[l]     <= '0;
         bits_q[l]     <= '0;
-        fetch_q[l]    <= 1'b0;
+        fetch_q[l]    <= '0;
         inflight_q[l] <= '0;
       end else begin
-        fetch_q[l]    <= fetch[l];
-        inflight_q[l] <= inflight_q[l] + 2'(grant[l]) - 2'(check_done[l]);
+        fetch_q[l]    <= {fetch_q[l][MapLatency-1:1], fetch[l]};
+        inflight_q[l] <= inflight_q[l] + FlightW'(grant[l]) - FlightW'(check_done[l]);
 
         if (event_first && affect_first[l]) begin
           wait_q[l] <= SettleW'(Settle - 1);
@@ -271,9 +289,9 @@ module lpw_walker #(
           next_q[l] <= next_q[l] + 1'b1;
           left_q[l] <= left_q[l] - 1'b1;
         end
-        if (fetch_q[l]) begin
+        if (fetch_q[l][MapLatency]) begin
           base_q[l] <= next_q[l] - 1'b1;
-          bits_q[l] <= forward_word(SessionW'(l), next_q[l] - 1'b1, bitmap_rdata[l]);
+          bits_q[l] <= forward_word(bitmap_hist_q, SessionW'(l), next_q[l] - 1'b1, bitmap_rdata[l]);
         end else begin
           bits_q[l] <= bits_left;
         end
@@ -294,32 +312,36 @@ module lpw_walker #(
     end
 
     lpw_ram_1r1w #(
-        .Depth(NumWords),
-        .Width(WordBits)
+        .Depth      (NumWords),
+        .Width      (WordBits),
+        .Pipelined  (1'b1),
+        .MacroGroups(1)
     ) u_bitmap (
         .clk_i(clk_i),
         .rst_ni(rst_ni),
         .re_i(port_taken || fetch[l]),
         .raddr_i(port_taken ? update_in.word : next_q[l]),
         .rdata_o(bitmap_rdata[l]),
+        .rvalid_o(bitmap_rvalid[l]),
         .we_i   (init_i ? (32'(init_addr_i) < NumWords) :
                (bitmap_write.valid && (bitmap_write.session == SessionW'(l)))),
         .waddr_i(init_i ? IndexW'(init_addr_i) : bitmap_write.word),
         .wdata_i(init_i ? '0 : bitmap_write.data)
     );
 
-    `LPW_ASSERT_IMPL(FetchOnEmptyBits_A, fetch_q[l], bits_q[l] == '0)
-    `LPW_ASSERT(InflightBound_A, inflight_q[l] <= 2'd2)
+    `LPW_ASSERT_IMPL(FetchOnEmptyBits_A, fetch_q[l][MapLatency], bits_q[l] == '0)
+    `LPW_ASSERT(InflightBound_A, 32'(inflight_q[l]) <= ViewLatency)
     `LPW_ASSERT_IMPL(LeftBound_A, busy_q[l], 32'(left_q[l]) <= NumWords)
-    `LPW_ASSERT_IMPL(IdleHoldsNothing_A, !busy_q[l], (bits_q[l] == '0) && !fetch_q[l])
+    `LPW_ASSERT_IMPL(IdleHoldsNothing_A, !busy_q[l], (bits_q[l] == '0) && !fetching)
   end
 
   // READ ARBITER
   // The walker view read port serves the offering cursors round robin
-  logic  [LaneW-1:0] rr_q;
-  logic              pick_valid;
-  logic  [LaneW-1:0] pick;
-  read_t             check_q;
+  logic  [    LaneW-1:0] rr_q;
+  logic                  pick_valid;
+  logic  [    LaneW-1:0] pick;
+  read_t [ViewLatency:1] read_q;  // reads in flight, by cycles since the read
+  read_t                 check_q;
 
   always_comb begin
     logic [LaneW-1:0] index;
@@ -347,17 +369,22 @@ module lpw_walker #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rr_q    <= '0;
-      check_q <= '0;
+      rr_q   <= '0;
+      read_q <= '0;
     end else begin
       if (pick_valid) begin
         rr_q <= pick + 1'b1;
       end
-      check_q.valid <= pick_valid;
-      check_q.lane  <= pick;
-      check_q.ptr   <= offer_ptr[pick];
+      read_q[1].valid <= pick_valid;
+      read_q[1].lane  <= pick;
+      read_q[1].ptr   <= offer_ptr[pick];
+      for (int i = 2; i <= ViewLatency; i++) begin
+        read_q[i] <= read_q[i-1];
+      end
     end
   end
+
+  assign check_q = read_q[ViewLatency];
 
   // READ BOUND
   // Consecutive grants to other cursors while a cursor offers. Round robin
@@ -379,24 +406,28 @@ module lpw_walker #(
   end
 
   // CHECK
-  // The entry read in r is checked in r + 1 against every record write up to
-  // r + 1, and a set lands in r + 2. An op of the same key in its last two
+  // The entry read in r is checked in r + ViewLatency against every record
+  // write and walker set issued from r on, which the read misses, and a set
+  // lands in the cycle after the check. An op of the same key in its last two
   // pipeline cycles is decided without the set, so the entry is left to
   // another pass instead.
-  walker_write_t              write_prev_q;
-  walker_set_t                set_q;
-  walker_set_t                set_prev_q;
-  logic          [TokenW-1:0] token;
-  logic          [       2:0] source;  // write, previous write, view
-  logic          [       7:0] bits_word;
-  logic                       bit_pending;
-  logic          [       2:0] source_eligible;
-  logic          [       2:0] source_hazard;
-  logic                       hazard;
-  logic                       eligible;
-  logic                       do_set;
-  logic                       leave;
-  logic                       cancel_q;
+  localparam int unsigned Sources = ViewLatency + 2;  // view, held writes, write of this cycle
+
+  walker_write_t [ViewLatency:1] write_hist_q;  // writes 1 to ViewLatency cycles ago
+  walker_set_t [ViewLatency:1] set_hist_q;  // sets landed 1 to ViewLatency cycles ago
+  walker_set_t set_q;
+  walker_write_t [Sources-1:1] source_write;
+  logic [TokenW-1:0] token;
+  logic [Sources-1:0] source;  // one-hot: the view or the newest write of the pointer
+  logic [7:0] bits_word;
+  logic bit_pending;
+  logic [Sources-1:0] source_eligible;
+  logic [Sources-1:0] source_hazard;
+  logic hazard;
+  logic eligible;
+  logic do_set;
+  logic leave;
+  logic cancel_q;
 
   // Each source of the entry is judged on its own, and the pointer compares
   // only pick the result. Judging the selected entry put the account decode
@@ -414,20 +445,28 @@ module lpw_walker #(
     return (key_valid_i[0] && (key_i[0] == key)) || (key_valid_i[1] && (key_i[1] == key));
   endfunction
 
+  // Source 1 is the write of this cycle and source k the write k - 1 cycles ago
   always_comb begin
-    token = view_entry_i.token;
-    source = 3'b001;
+    source_write[1] = write_i;
+    for (int k = 2; k < Sources; k++) begin
+      source_write[k] = write_hist_q[k-1];
+    end
+  end
+
+  always_comb begin
+    token  = view_entry_i.token;
+    source = Sources'(1);
+    for (int k = Sources - 1; k >= 1; k--) begin
+      if (source_write[k].valid && (source_write[k].ptr[PtrW-1:0] == check_q.ptr)) begin
+        token  = source_write[k].token;
+        source = Sources'(1) << k;
+      end
+    end
     bits_word = view_word_i;
-    if (write_prev_q.valid && (write_prev_q.ptr[PtrW-1:0] == check_q.ptr)) begin
-      token  = write_prev_q.token;
-      source = 3'b010;
-    end
-    if (write_i.valid && (write_i.ptr[PtrW-1:0] == check_q.ptr)) begin
-      token  = write_i.token;
-      source = 3'b100;
-    end
-    if (set_prev_q.valid && (set_prev_q.ptr[PtrW-1:3] == check_q.ptr[PtrW-1:3])) begin
-      bits_word = set_prev_q.word;
+    for (int k = ViewLatency; k >= 1; k--) begin
+      if (set_hist_q[k].valid && (set_hist_q[k].ptr[PtrW-1:3] == check_q.ptr[PtrW-1:3])) begin
+        bits_word = set_hist_q[k].word;
+      end
     end
     if (set_q.valid && (set_q.ptr[PtrW-1:3] == check_q.ptr[PtrW-1:3])) begin
       bits_word = set_q.word;
@@ -436,16 +475,6 @@ module lpw_walker #(
   end
 
   always_comb begin
-    source_eligible[2] = judge_eligible(write_i.live, write_i.order_bit, write_i.session,
-                                        write_i.account, check_q.lane, bit_pending);
-    source_eligible[1] = judge_eligible(
-      write_prev_q.live,
-      write_prev_q.order_bit,
-      write_prev_q.session,
-      write_prev_q.account,
-      check_q.lane,
-      bit_pending
-    );
     source_eligible[0] = judge_eligible(
       view_entry_i.live,
       view_entry_i.order_bit,
@@ -454,9 +483,18 @@ module lpw_walker #(
       check_q.lane,
       bit_pending
     );
-    source_hazard[2] = judge_hazard(write_i.session, write_i.token);
-    source_hazard[1] = judge_hazard(write_prev_q.session, write_prev_q.token);
     source_hazard[0] = judge_hazard(view_entry_i.session, view_entry_i.token);
+    for (int k = 1; k < Sources; k++) begin
+      source_eligible[k] = judge_eligible(
+        source_write[k].live,
+        source_write[k].order_bit,
+        source_write[k].session,
+        source_write[k].account,
+        check_q.lane,
+        bit_pending
+      );
+      source_hazard[k] = judge_hazard(source_write[k].session, source_write[k].token);
+    end
 
     eligible = check_q.valid && ((source & source_eligible) != '0);
     hazard = (source & source_hazard) != '0;
@@ -466,14 +504,14 @@ module lpw_walker #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      write_prev_q <= '0;
+      write_hist_q <= '0;
       set_q        <= '0;
-      set_prev_q   <= '0;
+      set_hist_q   <= '0;
       cancel_q     <= 1'b0;
     end else begin
-      write_prev_q        <= write_i;
+      write_hist_q        <= {write_hist_q[ViewLatency-1:1], write_i};
       cancel_q            <= do_set;
-      set_prev_q          <= set_q;
+      set_hist_q          <= {set_hist_q[ViewLatency-1:1], set_q};
       set_q.valid         <= do_set;
       set_q.ptr           <= '0;
       set_q.ptr[PtrW-1:0] <= check_q.ptr;
@@ -537,14 +575,20 @@ module lpw_walker #(
     end
   end
 
-  assign busy_o     = (lane_busy_o != '0) || check_q.valid || !queues_empty;
+  always_comb begin
+    busy_o = (lane_busy_o != '0) || !queues_empty;
+    for (int i = 1; i <= ViewLatency; i++) begin
+      busy_o |= read_q[i].valid;
+    end
+  end
+
   assign pass_end_o = pass_end;
   assign cancel_o   = cancel_q;
 
-  // The previous write is forwarded for its entry fields only
+  // The held writes are forwarded for their entry fields only
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_write;
-  assign unused_write = ^{write_prev_q.alloc, write_prev_q.cancel_cleared};
+  assign unused_write = ^{source_write, bitmap_rvalid};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ASSERTIONS
