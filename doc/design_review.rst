@@ -281,7 +281,9 @@ The serializer model was rewritten for the retimed pipeline, with table reads re
 report lookup started two cycles ahead of its slot and forwarding over the whole read latency. It confirmed T3 and
 T5 (Architecture review findings, Review of the retimed pipeline) and added M7 to M11. The order table and the
 execution path now run the retimed schedule, and the cases that concern them are directed tests of the order table
-testbench (``otab_murphi_*``). The cases on position and account state wait for the retimed core.
+testbench (``otab_murphi_*``). The core runs it too: its tag, account and position state reads keep their held
+writes and merge them where the data is usable, and the core tests catch each of these merges removed in a copy
+of the store.
 
 .. list-table::
    :header-rows: 1
@@ -308,7 +310,8 @@ testbench (``otab_murphi_*``). The cases on position and account state wait for 
      - serious
      - The record, index and set state reads keep and merge their writes newest first in the same way as the
        tag read.
-     - serializer model, otab_murphi_dup_token (record and index), planned: murphi_orders_one_position_slots_apart
+     - serializer model, otab_murphi_dup_token (record and index), core_one_position and core_random (set
+       state), core_set_full (tags), the exposure proof, planned: murphi_orders_one_position_slots_apart
    * - M9
      - A cancel is granted one slot ahead of a full fill. Its pending bit is written in R+7, after the fill has
        formed its effect in R+6, and the fill frees the record under the pending cancel.

@@ -953,12 +953,12 @@ exact integer sums:
 
 After every op the checker asserts that the design agrees:
 
-* the result ports of each order (accept, set full, overflow, the limit and rate flags, credit used, and the
-  set and way of an accepted position), ``ord_accept_next_o``, ``saturation_o`` and ``position_free_o``,
+* the result ports of each order in serializer cycle 2 (accept, set full, overflow, the limit and rate flags,
+  credit used, and the set and way of an accepted position), ``saturation_o`` and ``position_free_o``,
 * the account rate bucket given to the rate limiter in serializer cycle 1,
-* the words written to the position, account and firm RAMs, compared at the write ports,
-* every position way, account word and the firm total held in the RAMs and the firm register, when no write
-  to it is in flight,
+* the words written to the position tag, position state, account and firm RAMs, compared at the write ports,
+* every position way (its valid bit and state in the state word, its tag in the way's tag RAM), account word
+  and the firm total held in the RAMs and the firm register, when no write to it is in flight,
 * every readback response of ``POSITION``, ``ACCOUNT_ST`` and ``FIRM_ST``, and the error of a bad request.
 
 The RAM arrays, the firm register and the RAM write ports of ``u_rams`` are read by hierarchical reference.
@@ -971,10 +971,12 @@ Configuration:
   instruments. The four instrument IDs are free, distinct and fixed for the run, and so is the set of every
   (account, instrument), which covers every hash, a set that fills and sets that share nothing.
 * Reset in the first cycle, a sweep of four cycles and the phase bit as ``lpw_top`` makes them.
-* An order may be read in every even cycle, a report in every odd cycle, and a readback takes the first cycle
-  that neither uses. Every field of an op is free, with its kind (new, replace, cancel), whether its account
-  is known and, for a cancel or replace, whether its record is still live in cycle 1. The deltas, limits,
-  pass, waive, rate results and next bucket are free in the cycle the store takes them.
+* An order may request its state in every even cycle and a report in every odd cycle, four cycles ahead of
+  serializer cycle 1, and a readback takes the first even cycle without an order. Tags may be read in every
+  even cycle. Every field of an op is free, with its kind (new, replace, cancel), whether its account is known
+  and, for a cancel or replace, whether its record is still live in cycle 1. A report's liveness, side and
+  amounts are free in its cycle 1. The new terms, the record terms of a replace, limits, pass, waive, rate
+  results and next bucket are free in the cycle the store takes them.
 
 Every assumption constrains the inputs of the store:
 
@@ -986,12 +988,12 @@ Every assumption constrains the inputs of the store:
      - Reason
    * - ``InstDistinct_M``
      - The four instruments are different instruments.
-   * - ``NewDeltaPositive_M``
-     - The credit delta of a new order is its notional, which is below 2\ :sup:`63`.
+   * - ``TagRead_M``
+     - A new order's tags are read in its grant cycle, four cycles ahead of its state request, at its set.
    * - ``ReportTarget_M``
-     - The order table sends a report only for a live order whose new order is at least three slots ahead (the
-       exception in serialization). Its position is valid with its account once the ops ahead of the report's
-       state read have applied, and it stays valid, counting the order, until the report applies.
+     - A report that is live in its cycle 1 acts on a live order whose new order is at least three slots ahead
+       (the exception in serialization). Its position was valid with its account when the report requested its
+       state, and it stays valid, counting the order, until the report applies.
    * - ``ReplaceTarget_M``
      - A replace passes only while its order is live, so its record's way is valid with the replace's account
        and instrument (REPLACE_MISMATCH rejects another instrument).
@@ -999,12 +1001,12 @@ Every assumption constrains the inputs of the store:
      - A position never counts more live orders than there are records, so its 16-bit count never wraps.
 
 The environment also builds some inputs the way the core does, rather than leaving them free: a new order
-keeps its account from G+4 to G+6, ``ord_use_d0_i`` is set exactly for a replace whose credit delta is
-negative, ``rate_valid_i`` marks an order in cycle 2, the tag of a new order is (account, instrument) and its
-set is the fixed set of that pair, and the control block sends one readback at a time and none during the
-sweep. ``rate_sess_tat_i`` is tied to zero, so the ``SESSION_ST`` readback passes through the loop unchecked.
+keeps its account from its state request to cycle 1, its record terms are zero and a notional is below
+2\ :sup:`63`, ``rate_valid_i`` marks an order in cycle 2, the tag of a new order is (account, instrument) and
+its set is the fixed set of that pair, a report's effect comes four cycles after its state request, and the
+control block sends one readback at a time and none during the sweep. ``rate_sess_tat_i`` is tied to zero, so the ``SESSION_ST`` readback passes through the loop unchecked.
 
-Each 32-bit half of a free data value (quantity deltas, credit delta, limits, report amounts) is built from a few
+Each 32-bit half of a free data value (quantities, notionals, limits, report amounts) is built from a few
 free bits: its top bit, a run of equal bits through the middle and its low bits, and the low half also frees bit
 31. A run passes or stops a carry as a wider value would, so carries into and out of each half, the sign,
 2\ :sup:`63` - 1 and -2\ :sup:`63` can all be formed. With every bit free the solver took over ten minutes for
@@ -1014,8 +1016,7 @@ a middle bit range, which the simulation check below covers at full width with t
 The simulation runs the same properties. ``dv/unit/core/lpw_exposure_bind.sv`` binds ``lpw_exposure_check``
 into ``lpw_exposure_store`` in every ``core_*`` test, where the assertions are concurrent SVA, and with
 ``EnvChecks`` set it asserts the conditions above that the formal run assumes. All ten core tests pass with it.
-With the cycle-1 forwarding of the position set from the second result register removed in a copy of the
-store, ``core_one_position`` and ``core_random`` both stop on ``ExpWriteWay_A``.
+Faults planted by hand in a copy of the store are listed under verification in :doc:`core`.
 
 The proof is bounded, and its depth is 14 steps: reset, the four sweep cycles and nine cycles of ops. The first
 order is read in step 5. The op read in step 9 is the first with an op in cycle 2, W1, W2 and W3 at once, and its
