@@ -85,10 +85,6 @@ Ports
      - in
      - R+1
      - report op (not used, its effect comes from the order table)
-   * - ``ord_cfg_ok_o``
-     - out
-     - G+4
-     - the session configuration check passed
    * - ``ord_hit_i``, ``ord_account_i``, ``ord_pos_set_i``, ``ord_pos_way_i``
      - in
      - G+4
@@ -337,10 +333,6 @@ guess:
 
 So the serializer never works on a record that a new order ahead has not
 written, and no forwarding from the order of the slot ahead is needed.
-
-The core gives the order table the result of its session configuration check
-at G+4 (``ord_cfg_ok_o``), for a table that leaves a new order that failed it
-out of its early views.
 
 State request address:
 

@@ -909,7 +909,7 @@ ingress). The full-size synthesis above shows that form 825 ps short.
      - -
      - -
      - -
-   * - ``bank_o``, ``ord_cfg_ok_o``, ``ord_commit_valid_o``, ``ord_commit_o``
+   * - ``bank_o``, ``ord_commit_valid_o``, ``ord_commit_o``
      - core
      - ingress, control, order table
      - yes

@@ -20,7 +20,6 @@ module lpw_core #(
   input  logic                                           rpt_valid_i,
   input  lpw_pkg::op_t                                   rpt_i,
   // order table
-  output logic                                           ord_cfg_ok_o,
   input  logic                  [ lpw_pkg::AccountW-1:0] ord_account_i,
   input  logic                  [  lpw_pkg::PosSetW-1:0] ord_pos_set_i,
   input  logic                  [  lpw_pkg::PosWayW-1:0] ord_pos_way_i,
@@ -199,7 +198,6 @@ module lpw_core #(
     .inst_found_i       (inst_found),
     .inst_i             (inst),
     .ref_i              (ref_price),
-    .ord_cfg_ok_o       (ord_cfg_ok_o),
     .ord_account_i      (ord_account_i),
     .ord_pos_set_i      (ord_pos_set_i),
     .ord_pos_way_i      (ord_pos_way_i),

@@ -413,6 +413,9 @@ module lpw_exposure_store #(
     s1_d.state_hit[3] = same_set(w2_q, q3_q.id);
     s1_d.state_hit[4] = same_set(w3_q, q3_q.id);
     s1_d.state_hit[5] = same_set(w4_q, q3_q.id);
+    s1_d.acct_hit     = '0;
+    s1_d.acct_hit[1]  = s2_q.id.valid && s2_q.id.acct && q3_q.id.acct &&
+                        s2_q.id.account == q3_q.id.account;
     s1_tag_key = s2_q.id.cls == CLS_ORDER && s2_q.id.new_pos && s2_q.id.tag == q3_q.id.tag;
   end
 
@@ -477,10 +480,7 @@ module lpw_exposure_store #(
     if (s1_q.state_hit[1] && w1_q.writes) base_set = w1_q.pset;
 
     base_acct = acct_s1_q;
-    if (w1_q.id.valid && w1_q.writes && w1_q.id.acct && s1_q.id.acct &&
-        w1_q.id.account == s1_q.id.account) begin
-      base_acct = w1_q.acct;
-    end
+    if (s1_q.acct_hit[1] && w1_q.writes) base_acct = w1_q.acct;
 
     rate_acct_tat_o = base_acct.rate_tat;
 
@@ -904,7 +904,7 @@ module lpw_exposure_store #(
   logic unused_bits;
   assign unused_bits = ^{rpt_effect_i, rpt_amount_i.overfill, rb_req, chk1_hi, chk0_hi, sum66, ord_rd_set_i,
                         ord_rd_account_i, rpt_rd_set_i, rpt_rd_account_i, tag_rd_set_i, rate_valid_i,
-                        dn_lo_full, dn_hi, w5_q, s1_q.acct_hit};
+                        dn_lo_full, dn_hi, w5_q, s1_q.acct_hit[4:2]};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ASSERTIONS

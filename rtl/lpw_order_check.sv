@@ -17,7 +17,6 @@ module lpw_order_check #(
   input lpw_pkg::inst_entry_t inst_i,
   input lpw_pkg::refprice_entry_t ref_i,
   // order table
-  output logic ord_cfg_ok_o,
   input logic [lpw_pkg::AccountW-1:0] ord_account_i,
   input logic [lpw_pkg::PosSetW-1:0] ord_pos_set_i,
   input logic [lpw_pkg::PosWayW-1:0] ord_pos_way_i,
@@ -183,7 +182,6 @@ module lpw_order_check #(
     p4_d.restricted = inst_i.restricted;
   end
 
-  assign ord_cfg_ok_o  = p4_q.cfg_ok;
   assign lim_req_o     = p4_q.valid;
   assign lim_bank_o    = p4_q.op.bank;
   assign lim_account_o = p4_d.account;

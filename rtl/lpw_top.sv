@@ -169,7 +169,13 @@ module lpw_top #(
   logic                                      rpt_valid;
   op_t                                       rpt;
   logic                                      replace_held;
-  logic                                      ord_cfg_ok;
+  logic                                      rpt_lookup_valid;
+  logic         [            1:0][IdxBucketW-1:0] rpt_lookup_bucket;
+  logic                                      rpt_replay;
+  logic                                      rpt_state_valid;
+  logic         [   AccountW-1:0]            rpt_state_account;
+  logic         [    PosSetW-1:0]            rpt_state_pos_set;
+  logic         [    PosWayW-1:0]            rpt_state_pos_way;
   logic                                      ord_hit;
   logic         [   AccountW-1:0]            ord_account;
   logic         [    PosSetW-1:0]            ord_pos_set;
@@ -299,8 +305,11 @@ module lpw_top #(
     .release_valid_i(release_valid),
     .release_i      (release_req),
     .release_ready_o(release_ready),
+    .rpt_lookup_valid_o (rpt_lookup_valid),
+    .rpt_lookup_bucket_o(rpt_lookup_bucket),
     .rpt_valid_o    (rpt_valid),
     .rpt_o          (rpt),
+    .rpt_replay_o   (rpt_replay),
     .replace_held_o (replace_held),
     .events_o       (exec_events)
   );
@@ -315,12 +324,16 @@ module lpw_top #(
     .init_i             (init_q),
     .init_addr_i        (init_addr_q),
     .phase_i            (phase_q),
+    .pre_valid_i        (pre_valid),
+    .pre_i              (pre),
     .op_valid_i         (op_valid),
     .op_i               (op),
     .replace_held_i     (replace_held),
+    .rpt_lookup_valid_i (rpt_lookup_valid),
+    .rpt_lookup_bucket_i(rpt_lookup_bucket),
     .rpt_valid_i        (rpt_valid),
-    .ord_cfg_ok_i       (ord_cfg_ok),
     .rpt_i              (rpt),
+    .rpt_replay_i       (rpt_replay),
     .ord_hit_o          (ord_hit),
     .ord_account_o      (ord_account),
     .ord_pos_set_o      (ord_pos_set),
@@ -329,6 +342,10 @@ module lpw_top #(
     .ord_struct_reason_o(ord_struct_reason),
     .ord_commit_valid_i (ord_commit_valid),
     .ord_commit_i       (ord_commit),
+    .rpt_state_valid_o  (rpt_state_valid),
+    .rpt_state_account_o(rpt_state_account),
+    .rpt_state_pos_set_o(rpt_state_pos_set),
+    .rpt_state_pos_way_o(rpt_state_pos_way),
     .rpt_effect_valid_o (rpt_effect_valid),
     .rpt_effect_o       (rpt_effect),
     .rpt_amount_o       (rpt_amount),
@@ -368,7 +385,6 @@ module lpw_top #(
     .op_i               (op),
     .rpt_valid_i        (rpt_valid),
     .rpt_i              (rpt),
-    .ord_cfg_ok_o       (ord_cfg_ok),
     .ord_hit_i          (ord_hit),
     .ord_account_i      (ord_account),
     .ord_pos_set_i      (ord_pos_set),
@@ -380,6 +396,10 @@ module lpw_top #(
     .rpt_effect_valid_i (rpt_effect_valid),
     .rpt_effect_i       (rpt_effect),
     .rpt_amount_i       (rpt_amount),
+    .rpt_state_valid_i  (rpt_state_valid),
+    .rpt_state_account_i(rpt_state_account),
+    .rpt_state_pos_set_i(rpt_state_pos_set),
+    .rpt_state_pos_way_i(rpt_state_pos_way),
     .fail_closed_i      (fail_closed),
     .mode_we_i          (mode_we),
     .mode_addr_i        (mode_addr),

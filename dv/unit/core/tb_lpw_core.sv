@@ -80,7 +80,6 @@ module tb_lpw_core #(
     .op_i               (op_i),
     .rpt_valid_i        (rpt_valid_i),
     .rpt_i              (rpt_i),
-    .ord_cfg_ok_o       (),
     .ord_account_i      (ord_account_i),
     .ord_pos_set_i      (ord_pos_set_i),
     .ord_pos_way_i      (ord_pos_way_i),
