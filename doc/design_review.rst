@@ -56,7 +56,7 @@ or run that covers it. A test that does not exist yet is marked as planned.
      - serious
      - A port is granted only with room for every granted, unrecorded message plus a time-base record.
        Fail-closed rejects use a one-beat record, and grants stop if the sink stops.
-     - top_tb_audit_stall
+     - top_tb_audit_stall, top_tb_audit_full_stop
    * - R6
      - A fill placed in the report cycle of the same slot as a replace of its order works from the old terms,
        and reserved quantity stays behind after the order ends.

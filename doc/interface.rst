@@ -545,9 +545,13 @@ A port *p* is eligible in *G* when it has reject credit and the audit FIFO has s
   *G*. The margin of 2 is this message's record plus one time-base record.
 
 Both conditions use the counts at the start of *G* and carry no margin for the cycle in which they are formed.
-Egress registers the reject credit in *G* - 1 from the counts that it will hold at the start of *G*. No grant
-falls in the odd cycle *G* - 1, and every verdict, reject push, late-abort push and reject transfer of that cycle
-is known in it, so the registered credit equals the rule above in every even cycle.
+Egress registers the reject credit, and the audit block the audit space, in *G* - 1 from the counts that each
+will hold at the start of *G*. No grant falls in the odd cycle *G* - 1, and every verdict, reject push, late-abort
+push, reject transfer, time-base decision and audit beat of that cycle is known in it, so both registered
+conditions equal the rules above in every even cycle. The audit FIFO keeps one entry a verdict, with its
+time-base record in the same entry, and never holds more than 31. At each grant the records in the FIFO and the
+messages in flight number at most 30, and between grants a verdict only moves a message from one count to the
+other.
 
 Every message takes a slot and gets a verdict, including a message with a bad type, a bad session or a framing
 fault. A port that stays eligible waits at most seven slots after its header is staged, not counting slots left
@@ -1193,7 +1197,7 @@ exchange has seen an aborted message, so the gate raises a late abort from max(*
 
 Late aborts are taken at most one per cycle, by round robin over the lanes with a pointer that is 0 after reset
 and becomes the taken lane plus 1 (mod 8). A late abort is taken in cycle *A* only when, at the start of *A*, the
-release queue (4 requests) has room and the port's late-abort queue (21 entries) has room. In *A* the cut
+release queue (4 requests) has room and the port's late-abort queue (20 entries) has room. In *A* the cut
 message's descriptor is pushed into both. The lane is idle again from *A* + 1, whatever the strategy's reject
 stream does, so the next message on the lane can start in *A* + 1 and show beat 0 in *A* + 2. The release queue
 is shared by all ports and offers its oldest request to the execution path, valid from *A* + 1 when the queue
@@ -1204,12 +1208,14 @@ The port's late-abort queue pushes its oldest LATE_ABORT reject into the reject 
 credit rule). The reject carries the session, message type and token bytes of the cut message as received, and
 ``time_i`` of the cycle in which it is pushed.
 
-The late-abort queue holds 21 entries, and no more than 21 late aborts of a port can wait in it, so its room
+The late-abort queue holds 20 entries, and no more than 20 late aborts of a port can wait in it, so its room
 never holds back a late abort. Several lanes can therefore cut messages of one port at once while its reject
-stream is stalled, and every one is free at once. The bound follows from the admission of beat 0, which moves
-into the buffer only while the queue holds at most 4 entries. Take the last cycle *t* at whose start the queue
-held at most 4. Every late abort taken from *t* on belongs to a message whose beat 0 had moved by the end of *t*
-and that had not been late-aborted, and a port has at most 17 such messages.
+stream is stalled, and every one is free at once.
+
+The bound follows from the admission of beat 0, which moves into the buffer only while the queue holds at most 4
+entries. Take the last cycle *t* at whose start the queue held at most 4. Every late abort taken from *t* on
+belongs to a message whose beat 0 had moved by the end of *t* and that had not been late-aborted, and a port has
+at most 17 such messages.
 
 * At most 8 have started: each lane holds one message until its final beat or its late abort.
 * At most 8 have not started and are complete in their queues, one a queue. A message that is complete in its
@@ -1218,9 +1224,26 @@ and that had not been late-aborted, and a port has at most 17 such messages.
 * At most one is not complete: the port moves its beats in order, so only its newest message can be partly
   moved, and when a beat 0 moves in *t* every earlier message is complete.
 
-At most one late abort is taken per cycle, so the queue holds at most 4 + 17 = 21 entries. In general the
-depth is ``LateSlack`` + ``NumSessions`` + min(``VoqMsgs``, ``NumSessions`` × ⌊``VoqDepth`` / 5⌋ + 1), which
-is 13 for 4-beat queues of 4 messages and 37 for 16-beat queues.
+The partial message is cut only after its grant, and it cannot be granted before *t* together with the other 16.
+
+* If it is granted before *t*, its four header beats are in its queue. With 8-beat queues they fit beside no
+  complete message of 5 beats, so that queue adds the partial message in place of a complete one. At most 16
+  late aborts follow *t*.
+* If it is granted in *G* ≥ *t*, the reject credit held 8 - ``rej_level`` - ``inflight`` ≥ 2 at the start of
+  *G*, and the queue holds at least 5 entries from *t* + 1 on. A port cannot get a verdict in both *G* and
+  *G* + 1, because both would have to come from its grant in *G* - 10. In whichever of the two cycles has no
+  verdict, ``rej_level`` + ``inflight`` + 1 is at most 8, so the queue pushes one entry into the reject FIFO.
+  At most 17 late aborts follow *t*, and one entry has left.
+
+The queue therefore holds at most 4 + 16 = 20 entries. In general the depth is
+``LateSlack`` + ``NumSessions`` + min(``VoqMsgs``, ``NumSessions`` × *k* + 1 - *d*), with
+*k* = ⌊``VoqDepth`` / 5⌋ complete messages a queue and *d* = 1 when ``VoqDepth`` - 5\ *k* < 4 (the header of
+the partial message does not fit beside them) and 0 otherwise. This is 13 for 4-beat queues of 4 messages and 36
+for 16-beat queues.
+
+The bound is an upper bound. The testbench reaches 15 (see the test plan), and we have not found a sequence that
+goes further, because each of the 4 entries below ``LateSlack`` must belong to a message that held a lane before
+the messages counted above, and the grant of the message behind it on that lane lets one entry drain.
 
 The release is an op of its own. It takes the first report cycle from *A* + 1 in which the report hold does not
 block it, ahead of session reports, and acts exactly like an exchange reject of the cut message's type.
@@ -1560,17 +1583,42 @@ to the banked tables (session configuration, account limits, session rates, firm
 reads included, and wait while ``STATUS[1]`` is set.
 
 Readbacks of exposure, rate state and records (``ACCOUNT_ST``, ``POSITION``, ``FIRM_ST``, ``SESSION_ST``,
-``RECORD``) pass the serialization point in a cycle that no order or report uses, and return the state after
-every op ahead of them. Under full load every cycle is used, so the header arbiter makes room. For a command of one of these five tables written in *W*,
-whatever its index and whether it is a read or a write, the arbiter looks at the even cycles from the first even
-cycle ≥ *W* + 2.
+``RECORD``) read state that orders and reports change, so each one takes a read cycle that no op uses and returns
+the state at one point of the serialization order. We name these points by cycle. Position *t* is the order
+granted in *t* when *t* is even, and the report placed in report cycle *t* when *t* is odd (a session report or
+an internal release). A command of one of these tables written in *W* reaches its table in *W* + 2.
 
-* An even cycle without a grant ends the wait, because that slot leaves a read cycle free.
-* If four consecutive even cycles have a grant, the arbiter grants nothing in the fifth, whatever the candidates,
-  and the readback takes that slot's read cycle.
+The four exposure and rate tables are read by the serializer, which reads the state of the op at position *t* in
+*t* + 6. A readback of one of them takes the first position *t* ≥ *W* - 4 that carries neither a granted order
+nor a live report. A report is live when it finds a record of its key that expects it, so a report cycle with no
+report, with a held report, or with a report counted as ``UNKNOWN_TOKEN`` or ``UNEXPECTED`` leaves its position
+free. The readback returns the state after every op at a position before *t* and after none at *t* or later.
 
-A command of one of these tables written while an earlier one is still counted starts the count again. A
-readback therefore waits at most four slots, and busy reads 0 by *W* + 30 in every case.
+A ``RECORD`` readback uses the read port of the record RAM, which the op at position *t* uses in *t* + 3 when
+all of the following hold.
+
+* The op is a cancel, a replace, a session report or an internal release.
+* Its key is live in the token index as the ops at positions up to *t* - 10 left it.
+* No op at position *t* - 9 or *t* - 8 wrote the record of its key.
+
+The readback takes the first position *u* ≥ *W* - 1 whose op does not use the port. It returns the record as the
+ops at positions up to *u* - 8 left it. The live bit, session and account come from the walker view as the ops
+at positions up to *u* - 7 left it, and cancel pending includes every walker set written before *u* + 3. The two
+differ only when the op at *u* - 7 allocates or frees the record that is read.
+
+The offsets 4, 1, 8 and 7 follow from the read cycles *t* + 6 and *t* + 3 and from the record write in *t* + 10,
+and move with them when the pipeline behind the grant is retimed. The slot rule below does not.
+
+Under full load every position is used, so the header arbiter makes room. For a command of one of these five
+tables written in *W*, whatever its index and whether it is a read or a write, the arbiter looks at the even
+cycles from the first even cycle ≥ *W* + 2.
+
+* An even cycle without a grant ends the wait, because that position is free for every table.
+* If four consecutive even cycles have a grant, the arbiter grants nothing in the fifth, whatever the candidates.
+
+A command of one of these tables written while an earlier one is still counted starts the count again. The
+even cycle that ends the wait is at most *W* + 11 and is a free position, so every readback takes a position
+at most *W* + 11, possibly an earlier one, and busy reads 0 by *W* + 30 in every case.
 
 Entry layouts are given as bit ranges of the 512-bit data vector, where bit *b* is bit *b* mod 32 of data word
 floor(*b* / 32). In every writable table a field lies within one data word, and a 64-bit field takes two whole
@@ -1815,8 +1863,9 @@ Requests that meet
    * - Host table write against an order
      - The write lands in a report cycle, so an order reads the whole old or the whole new entry.
    * - Exposure readback against traffic
-     - The readback takes its place in serialization order and returns the state after every op ahead of it. Under
-       full load the arbiter leaves one order slot empty for it after four granted slots.
+     - The readback takes the first free position from *W* - 4 (records from *W* - 1) and returns the state
+       after every op at an earlier position. Under full load the arbiter leaves one order slot empty for it
+       after four granted slots.
    * - Mode write against an order in flight
      - The order sees the mode as it stands in its *G* + 4.
    * - Host command against a feed update on one instrument

@@ -239,6 +239,13 @@ Tests
      - The audit sink stops under full load and then drains slowly. Grants stop, FAIL_CLOSED verdicts with
        one-beat records appear, a monitor account is rejected too, and no record is lost.
      - R5, R11
+   * - top_tb_audit_full_stop
+     - Every port sends at full rate while the audit sink takes nothing for 3,000 cycles. The gate fails closed,
+       and once the FIFO is full the model, which takes the audit space from the FIFO level and the messages in
+       flight, predicts no grant for the last 2,000 of them. After the sink runs again, the records received
+       must equal the grants. The audit block asserts that its FIFO never overflows, that the FIFO and the
+       messages in flight fit in it, and that the registered audit space equals the rule.
+     - R5, audit space from a register
    * - top_tb_reject_stall
      - One strategy stops its reject stream while the others send to the same sessions. The other ports never
        wait more than seven slots once their header is staged. A port's second header waits behind its staged
@@ -311,6 +318,16 @@ Tests
        REPLACE_PENDING until the replace is answered, which frees the record, and a late replace ack changes
        nothing.
      - model checking, reject of a new order with a replace pending
+   * - top_tb_replace_side_byte
+     - Account 1 in monitor mode. A sell with side byte 3 and its replace with side byte 3 are accepted with
+       SIDE_NOT_PERMITTED waived, a replace with side byte 2 gets REPLACE_MISMATCH, and after a cancel a replace
+       with side byte 3 gets CANCEL_PENDING. This is the case of top_tb_reset_control, where the side byte was
+       compared whole.
+     - side of a replace
+   * - top_tb_replace_side_bit
+     - Account 1 in monitor mode. A sell with side byte 3 replaced with side byte 1, and a sell with side byte
+       1 replaced with side byte 3, keep their side and are accepted. Known to fail (see the known issues).
+     - side of a replace
    * - top_tb_settle_close
      - A replace reject, and a replace ack, that leave no leaves close the order while a cancel is pending.
        Its exposure is released at once and the record is freed by the cancel's answer.
@@ -666,7 +683,7 @@ Tests
    * - top_tb_readback_values
      - One hundred readbacks of ``ACCOUNT_ST``, ``POSITION``, ``FIRM_ST``, ``SESSION_ST`` and ``RECORD`` under
        full load with rate limits and feed traffic. The model takes each table's state after every op serialized
-       ahead of the slot it predicts for the readback, and the data words must match it. A record that is
+       at the position it predicts for the readback, and the data words must match it. A record that is
        closed and waits for an answer is left out, because the specification gives it no state code, and so
        are the new terms of a record without a pending replace and the instrument and account of a free
        position way. When the data differ, the test prints the cycles of the wait whose state they match.
@@ -1326,9 +1343,12 @@ Not covered
   ``POSITION``.
 * The model-checking case of a replace held on a stalled lane when its account is killed is covered for new
   orders only (top_tb_walker_stalled_lane).
-* The late-abort queue is not driven to the 21 entries that the specification allows. An entry stays in the
+* The late-abort queue is not driven to the 20 entries that the specification allows. An entry stays in the
   queue only while the port's reject FIFO cannot take it, that is while ``rej_level`` + ``inflight`` + 1 > 8,
   and the credit rule grants the port nothing then, so every entry belongs to a message granted earlier. With
   8-beat queues a port has at most two granted orders that can still be cut on each lane, the one the lane
   streams with only its cut beat left in the queue and one whole 5-beat order behind it, and one late-abort
-  reject always finds the entry that the credit rule keeps. top_tb_egress_abort_fill reaches that 15.
+  reject always finds the entry that the credit rule keeps. top_tb_egress_abort_fill reaches that 15. The other
+  5 of the bound are the ``LateSlack`` entries and the partial message. An entry that waits from before those
+  orders comes from a message that held one of the lanes, and the order behind it on that lane is granted after
+  that late abort, which lets one entry drain, so we know of no stimulus that goes past 15.

@@ -834,13 +834,21 @@ ingress, but the execution path's header input is 32 levels here against 24
 cells placed. We estimate 45 ps a level, 50 ps for the launching flop and 30 ps
 of setup, and take a placed or synthesized figure instead where one exists.
 
-The grant toward egress, the kill event and kill state and the reject credit
-are listed as flops, as the interface specification has them with the grant
-reaching egress in *G* + 1 and the kill two cycles after it. In the
-combinational form they replace, these are the arbiter's grant (10 to 19
+The grant toward egress, the kill event and kill state, the reject credit and
+the audit space are listed as flops, as the interface specification has them
+with the grant reaching egress in *G* + 1 and the kill two cycles after it. In
+the combinational form they replace, these are the arbiter's grant (10 to 19
 levels, into 35 to 37 levels in egress), the walker's kill edge detect (13
-levels into 30) and the credit's add and compare (5 levels into 19 in the
-ingress). The full-size synthesis above shows that form 825 ps short.
+levels into 30), the credit's add and compare (5 levels into 19 in the
+ingress) and the audit level's add and compare (5 levels into 20 in the
+ingress, with ``grant_o`` back into the audit in the same cycle). The full-size
+synthesis above shows that form 825 ps short.
+
+The audit space is loaded from the level and in-flight counts that the next
+cycle starts with, so the audit side now carries the record level update
+(``aud_tready_i``, the verdict and its time-base decision) in front of the add
+and compare. The audit block has not been synthesized again with this
+register, so its levels are not counted.
 
 .. list-table::
    :header-rows: 1
@@ -876,6 +884,13 @@ ingress). The full-size synthesis above shows that form 825 ps short.
      - -
    * - ``rej_credit_ok_o``
      - egress
+     - ingress
+     - yes
+     - -
+     - -
+     - -
+   * - ``audit_ok_o``
+     - audit
      - ingress
      - yes
      - -
@@ -951,13 +966,6 @@ ingress). The full-size synthesis above shows that form 825 ps short.
      - queue room by session, 9 (7 from the ingress input register)
      - input register enable and ``strat_tready_o``, 10
      - 300 in the ingress, 250 in the egress and 300 in the ingress, two wires of 250
-   * - ``audit_ok_o``
-     - audit
-     - ingress
-     - no
-     - add and compare, 5
-     - arbiter into the op and grant registers, 20, and ``grant_o`` back into the audit
-     - 300, 2 x 250, 850
    * - ``fail_closed_o``
      - audit
      - core, control
@@ -1174,9 +1182,9 @@ Misses
   start queues in the same cycle, 825.2 ps short in the unplaced full-size
   netlist. The grant, the walker's kill event and the reject credit now cross
   through registers, but neither the full-size synthesis nor the egress was
-  run again, so no figure shows the repair. The audit space into the arbiter
-  and the payload ready into the strategy ports still carry logic on both
-  sides (see signals between units).
+  run again, so no figure shows the repair. The audit space now crosses
+  through a register as well. The payload ready into the strategy ports still
+  carries logic on both sides (see signals between units).
 - The egress has no placed figures, and the full-size netlist is of the tree
   before the 8-beat payload queues and the order-table stages.
 - The egress alone, synthesized with the registered grant, misses by 70.5 ps

@@ -51,7 +51,8 @@ module lpw_audit #(
   logic         [RecordCountW-1:0] level_d;
   logic         [RecordCountW-1:0] inflight_q;  // granted ops whose record is not yet pushed
   logic         [RecordCountW-1:0] inflight_d;
-  logic         [RecordCountW+1:0] demand;
+  logic         [RecordCountW+1:0] demand_next;
+  logic                            audit_ok_q;
   logic                            first_q;
   logic         [      EpochW-1:0] last_epoch_q;
   logic         [      EpochW-1:0] next_epoch_q;
@@ -72,12 +73,24 @@ module lpw_audit #(
   audit_beat0_t                    record_beat0;
 
   // ADMISSION
-  // Room is kept for this op's record and for one time-base record.
-  assign demand = (RecordCountW + 2)'(level_q) + (RecordCountW + 2)'(inflight_q) + (RecordCountW + 2)'(2);
-  assign audit_ok_o = !init_i && (demand <= (RecordCountW + 2)'(AuditDepth));
-  assign fail_closed_o = ({{(32 - RecordCountW) {1'b0}}, level_q} >= {16'd0, high_water_i});
-
+  // Room is kept for this op's record and for one time-base record. The
+  // register is loaded from the counts that the next cycle starts with, so it
+  // is exact in every cycle and the arbiter sees a flop. Both counts are zero
+  // from reset through the init sweep, in which the arbiter grants nothing.
   assign inflight_d = inflight_q + RecordCountW'(grant_i) - RecordCountW'(verdict_valid_i);
+  assign demand_next = (RecordCountW + 2)'(level_d) + (RecordCountW + 2)'(inflight_d) +
+      (RecordCountW + 2)'(2);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      audit_ok_q <= 1'b1;
+    end else begin
+      audit_ok_q <= demand_next <= (RecordCountW + 2)'(AuditDepth);
+    end
+  end
+
+  assign audit_ok_o = audit_ok_q;
+  assign fail_closed_o = ({{(32 - RecordCountW) {1'b0}}, level_q} >= {16'd0, high_water_i});
 
   // TIME BASE DECISION
   // The record needs a time base when (time_i - previous) mod 2^64 is 2^16 or more.
@@ -208,6 +221,10 @@ module lpw_audit #(
   `LPW_ASSERT(VerdictHasGrant_A, !verdict_valid_i || (inflight_q != '0))
   `LPW_ASSERT(InflightNoWrap_A, !grant_i || (inflight_q != '1))
   `LPW_ASSERT(EntriesWithinRecords_A, 32'(fifo_level) <= 32'(level_q))
+  `LPW_ASSERT(FifoNeverOverflows_A, 32'(fifo_level) <= AuditDepth)
+  `LPW_ASSERT(RoomForInflight_A, 32'(fifo_level) + 32'(inflight_q) <= AuditDepth)
+  `LPW_ASSERT(AdmissionIsRule_A, audit_ok_q == (32'(level_q) + 32'(inflight_q) + 2 <= AuditDepth))
+  `LPW_ASSERT_IMPL(NoRecordsInInit_A, init_i, (level_q == '0) && (inflight_q == '0))
   `LPW_ASSERT(LevelNoUnderflow_A, !(beat_fire && aud_tlast_o) || (level_q != '0))
   `LPW_ASSERT_NEXT(AudStable_A, aud_tvalid_o && !aud_tready_i, aud_tvalid_o && (aud_tdata_o == $past
                    (aud_tdata_o)) && (aud_tlast_o == $past(aud_tlast_o)))

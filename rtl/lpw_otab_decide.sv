@@ -93,8 +93,7 @@ module lpw_otab_decide #(
         KIND_REPLACE: begin
           if (!base.hit) reason_next = RSN_UNKNOWN_TOKEN;
           else if (base.rec.owner != info.port) reason_next = RSN_NOT_OWNER;
-          else if ((info.side != {7'd0, base.rec.side}) ||
-                   (info.instrument != base.rec.instrument)) begin
+          else if ((info.side[0] != base.rec.side) || (info.instrument != base.rec.instrument)) begin
             reason_next = RSN_REPLACE_MISMATCH;
           end else if (base.rec.replace_pending) reason_next = RSN_REPLACE_PENDING;
           else if (base.rec.cancel_pending) reason_next = RSN_CANCEL_PENDING;

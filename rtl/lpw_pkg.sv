@@ -555,11 +555,17 @@ package lpw_pkg;
   // Late aborts a port can have waiting. Past LateSlack no beat 0 moves, so
   // the rest come from one started message per lane, the complete messages a
   // lane can cut (a tlast on beat 4 or later, so five beats at least) in each
-  // session queue, and the port's one partial message.
+  // session queue, and the port's one partial message. The partial message is
+  // cut only after its grant. Granted before beat 0 stops moving, it needs its
+  // four header beats beside the complete messages of its queue, and granted
+  // later, it lets one entry drain into the reject FIFO.
   function automatic int unsigned late_depth(input int unsigned voq_depth, input int unsigned voq_msgs,
                                              input int unsigned late_slack);
+    int unsigned complete;
     int unsigned waiting;
-    waiting = NumSessions * (voq_depth / (HeaderBeats + 1)) + 1;
+    complete = voq_depth / (HeaderBeats + 1);
+    waiting  = NumSessions * complete + 1;
+    if (voq_depth - complete * (HeaderBeats + 1) < HeaderBeats) waiting = waiting - 1;
     if (waiting > voq_msgs) waiting = voq_msgs;
     return late_slack + NumSessions + waiting;
   endfunction

@@ -343,6 +343,108 @@ task automatic test_audit_stall();
   if (count_reason(RSN_FAIL_CLOSED) == 0) error("audit stall: no FAIL_CLOSED verdict seen");
 endtask
 
+// AUDIT SINK STOPPED UNDER FULL LOAD
+// Every port sends at full rate while the audit sink takes nothing, long enough for the FIFO to fill,
+// the gate to fail closed and the grants to stop. Once the sink runs again every grant must have
+// its record, in order, and the model's admission must have held the grants back.
+task automatic test_audit_full_stop();
+  longint grants0, records0, grants_stopped;
+  setup_default(4);
+  pct_new = 50;
+  pct_cancel = 25;
+  pct_error = 0;
+  gap_pct = 0;
+  fill_bg_pct = 150;
+  watchdog = 8000;
+  for (int p = 0; p < 8; p++) begin
+    sess[p].delay_max = 8;
+    sess[p].fill_pct  = 90;
+  end
+  grants0 = lpw_model_stat(0);
+  records0 = verdicts_seen;
+  gen_budget = gen_count + 6000;
+  set_traffic(1);
+  repeat (1000) @(negedge clk);
+
+  // sink stopped
+  aud_ready_pct = 0;
+  repeat (1000) @(negedge clk);
+  grants_stopped = lpw_model_stat(0);
+  repeat (2000) @(negedge clk);
+  if (lpw_model_stat(0) != grants_stopped)
+    error($sformatf("audit full stop: %0d grants with the audit sink stopped and the FIFO full",
+                    lpw_model_stat(0) - grants_stopped));
+
+  // sink released
+  aud_ready_pct = 100;
+  repeat (500) @(negedge clk);
+  if (lpw_model_stat(0) == grants_stopped) error("audit full stop: grants did not resume");
+  while (gen_count < gen_budget) @(negedge clk);
+  set_traffic(0);
+  drain();
+  if (verdicts_seen - records0 != lpw_model_stat(0) - grants0)
+    error($sformatf("audit full stop: %0d verdict records for %0d grants", verdicts_seen - records0,
+                    lpw_model_stat(0) - grants0));
+  if (count_reason(RSN_FAIL_CLOSED) == 0) error("audit full stop: no FAIL_CLOSED verdict seen");
+  check_state(4);
+endtask
+
+// SIDE BYTE OF A REPLACE
+// The side is bit 0 of the side byte, and account 1 in monitor mode lets a side byte of 3 through
+// as a sell, with SIDE_NOT_PERMITTED waived in its audit record. A replace matches its order on
+// that bit, and with a cancel pending it gets CANCEL_PENDING.
+task automatic test_replace_side_byte();
+  longint s[5];
+  directed_setup(4);
+  set_mode_now(1, MODE_MONITOR);
+
+  // order and replace with side byte 3
+  s[0] = send_new(1, 0, 3, 0, 32'h0D00_0001, 100, 5, 10);
+  drain();
+  s[1] = send_replace(1, 0, 3, 32'h0D00_0001, 100, 6, 10);
+  drain();
+  expect_reason(1, s[0], RSN_SIDE_NOT_PERMITTED, 1);
+  expect_reason(1, s[1], RSN_SIDE_NOT_PERMITTED, 1);
+  report(0, RPT_REPLACE_ACK, 0, 32'h0D00_0001, 0, 0);
+  drain();
+
+  // side byte 2 is a buy
+  s[2] = send_replace(1, 0, 2, 32'h0D00_0001, 100, 7, 10);
+  drain();
+  expect_reason(1, s[2], RSN_REPLACE_MISMATCH, 0);
+
+  // cancel pending ahead of a replace with side byte 3
+  s[3] = send_cancel(1, 0, 32'h0D00_0001);
+  drain();
+  s[4] = send_replace(1, 0, 3, 32'h0D00_0001, 100, 2, 10);
+  drain();
+  expect_reason(1, s[3], RSN_ACCEPT, 1);
+  expect_reason(1, s[4], RSN_CANCEL_PENDING, 0);
+  close_all();
+  check_state(4);
+endtask
+
+// SIDE BIT OF A REPLACE AGAINST ANOTHER SIDE BYTE
+// A sell order with side byte 3 replaced with side byte 1, and a sell with side byte 1 replaced with
+// side byte 3: both keep the side, so neither is a mismatch.
+task automatic test_replace_side_bit();
+  longint s[4];
+  directed_setup(4);
+  set_mode_now(1, MODE_MONITOR);
+  s[0] = send_new(1, 0, 3, 0, 32'h0D00_0011, 100, 5, 10);
+  s[1] = send_new(1, 0, 1, 0, 32'h0D00_0012, 100, 5, 10);
+  drain();
+  s[2] = send_replace(1, 0, 1, 32'h0D00_0011, 100, 6, 10);
+  s[3] = send_replace(1, 0, 3, 32'h0D00_0012, 100, 6, 10);
+  drain();
+  expect_reason(1, s[0], RSN_SIDE_NOT_PERMITTED, 1);
+  expect_reason(1, s[1], RSN_ACCEPT, 1);
+  expect_reason(1, s[2], RSN_ACCEPT, 1);
+  expect_reason(1, s[3], RSN_SIDE_NOT_PERMITTED, 1);
+  close_all();
+  check_state(4);
+endtask
+
 // ONE STRATEGY STALLS ITS REJECT STREAM
 task automatic test_reject_stall();
   setup_default(4);
@@ -1143,6 +1245,9 @@ task automatic run_directed(string name);
     "cancel_account": test_cancel_account();
     "record_read": test_record_read();
     "session_fills": test_session_fills();
+    "audit_full_stop": test_audit_full_stop();
+    "replace_side_byte": test_replace_side_byte();
+    "replace_side_bit": test_replace_side_bit();
     default: begin
       bit found;
       run_walker_test(name, found);

@@ -50,7 +50,10 @@ TOP_TESTS := \
   top_tb_frees_back_to_back:small:+test=frees_back_to_back \
   top_tb_cancel_account:small:+test=cancel_account \
   top_tb_record_read:small:+test=record_read \
-  top_tb_session_fills:small:+test=session_fills
+  top_tb_session_fills:small:+test=session_fills \
+  top_tb_audit_full_stop:small:+test=audit_full_stop \
+  top_tb_replace_side_byte:small:+test=replace_side_byte \
+  top_tb_replace_side_bit:small:+test=replace_side_bit
 
 # Further test lists of the top-level testbench, one file an area
 include $(wildcard dv/top/tests_*.mk)
