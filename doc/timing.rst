@@ -957,7 +957,7 @@ register, so its levels are not counted.
      - audit
      - no
      - arbiter, 10
-     - in-flight count, 8
+     - in-flight count, 8, and behind it the audit space add and compare (not counted)
      - 500, 300, 866
    * - ``pay_ready_o``
      - egress
