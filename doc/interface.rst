@@ -1592,7 +1592,8 @@ The four exposure and rate tables are read by the serializer, which reads the st
 *t* + 6. A readback of one of them takes the first position *t* ≥ *W* - 4 that carries neither a granted order
 nor a live report. A report is live when it finds a record of its key that has not closed and that expects it,
 so a report cycle with no report, with a held report, with an answer to a closed order, or with a report counted
-as ``UNKNOWN_TOKEN`` or ``UNEXPECTED`` leaves its position free. The readback returns the state after every op at a position before *t* and after none at *t* or later.
+as ``UNKNOWN_TOKEN`` or ``UNEXPECTED`` leaves its position free. The readback returns the state after every op
+at a position before *t* and after none at *t* or later.
 
 A ``RECORD`` readback uses the read port of the record RAM, which the op at position *t* uses in *t* + 3 when
 all of the following hold.
