@@ -1343,12 +1343,11 @@ Not covered
   ``POSITION``.
 * The model-checking case of a replace held on a stalled lane when its account is killed is covered for new
   orders only (top_tb_walker_stalled_lane).
-* The late-abort queue is not driven to the 20 entries that the specification allows. An entry stays in the
-  queue only while the port's reject FIFO cannot take it, that is while ``rej_level`` + ``inflight`` + 1 > 8,
-  and the credit rule grants the port nothing then, so every entry belongs to a message granted earlier. With
-  8-beat queues a port has at most two granted orders that can still be cut on each lane, the one the lane
-  streams with only its cut beat left in the queue and one whole 5-beat order behind it, and one late-abort
-  reject always finds the entry that the credit rule keeps. top_tb_egress_abort_fill reaches that 15. The other
-  5 of the bound are the ``LateSlack`` entries and the partial message. An entry that waits from before those
-  orders comes from a message that held one of the lanes, and the order behind it on that lane is granted after
-  that late abort, which lets one entry drain, so we know of no stimulus that goes past 15.
+* The late-abort queue is not driven to the 16 entries that the specification allows. top_tb_egress_abort_fill
+  puts two granted orders that are cut later on each lane, the bound's two a lane, but they are all granted
+  while the queue is empty. After the port's last grant the credit rule leaves room for one more reject, so the
+  first late abort drains and the queue reaches 15. Reaching 16 needs an entry waiting in the queue at the
+  port's last grant, so that this grant's drain takes it. With the reject stream stalled, an entry waits only
+  while ``rej_level`` + ``inflight`` + 1 > 8, and the port then gets no grant, so the entry must come from a
+  late abort within a cycle of that grant. We have not found a sequence that does this while every lane still
+  holds two orders to cut.

@@ -552,22 +552,31 @@ package lpw_pkg;
   endfunction
 
   // MESSAGE HELPERS
-  // Late aborts a port can have waiting. Past LateSlack no beat 0 moves, so
-  // the rest come from one started message per lane, the complete messages a
-  // lane can cut (a tlast on beat 4 or later, so five beats at least) in each
-  // session queue, and the port's one partial message. The partial message is
-  // cut only after its grant. Granted before beat 0 stops moving, it needs its
-  // four header beats beside the complete messages of its queue, and granted
-  // later, it lets one entry drain into the reject FIFO.
+  // Late aborts a port can have waiting, the smaller of two bounds. Past
+  // LateSlack no beat 0 moves, so the rest come from one started message per
+  // lane, the complete messages a lane can cut (a tlast on beat 4 or later, so
+  // five beats at least) in each session queue, and the port's one partial
+  // message, which either takes the place of a complete one or is granted
+  // later and lets one entry drain. Apart from that, a lane's third message
+  // cannot be granted while its first holds the lane, and each grant lets one
+  // entry drain, so at most per_lane entries come from each lane.
   function automatic int unsigned late_depth(input int unsigned voq_depth, input int unsigned voq_msgs,
                                              input int unsigned late_slack);
     int unsigned complete;
     int unsigned waiting;
+    int unsigned per_lane;
+    int unsigned by_slack;
+    int unsigned by_lane;
     complete = voq_depth / (HeaderBeats + 1);
     waiting  = NumSessions * complete + 1;
     if (voq_depth - complete * (HeaderBeats + 1) < HeaderBeats) waiting = waiting - 1;
     if (waiting > voq_msgs) waiting = voq_msgs;
-    return late_slack + NumSessions + waiting;
+    by_slack = late_slack + NumSessions + waiting;
+
+    per_lane = 2;
+    if (voq_depth > HeaderBeats) per_lane = (voq_depth - HeaderBeats) / (HeaderBeats + 1) + 2;
+    by_lane = NumSessions * per_lane;
+    return (by_lane < by_slack) ? by_lane : by_slack;
   endfunction
 
   function automatic msg_kind_e kind_of(input logic [7:0] msg_type);
