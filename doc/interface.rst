@@ -1197,7 +1197,7 @@ exchange has seen an aborted message, so the gate raises a late abort from max(*
 
 Late aborts are taken at most one per cycle, by round robin over the lanes with a pointer that is 0 after reset
 and becomes the taken lane plus 1 (mod 8). A late abort is taken in cycle *A* only when, at the start of *A*, the
-release queue (4 requests) has room and the port's late-abort queue (16 entries) has room. In *A* the cut
+release queue (4 requests) has room and the port's late-abort queue (17 entries) has room. In *A* the cut
 message's descriptor is pushed into both. The lane is idle again from *A* + 1, whatever the strategy's reject
 stream does, so the next message on the lane can start in *A* + 1 and show beat 0 in *A* + 2. The release queue
 is shared by all ports and offers its oldest request to the execution path, valid from *A* + 1 when the queue
@@ -1208,7 +1208,7 @@ The port's late-abort queue pushes its oldest LATE_ABORT reject into the reject 
 credit rule). The reject carries the session, message type and token bytes of the cut message as received, and
 ``time_i`` of the cycle in which it is pushed.
 
-The late-abort queue holds 16 entries, and no more than 16 late aborts of a port can wait in it, so its room
+The late-abort queue holds 17 entries, and no more than 17 late aborts of a port can wait in it, so its room
 never holds back a late abort. Several lanes can therefore cut messages of one port at once while its reject
 stream is stalled, and every one is free at once. Two rules bound the queue, and its depth is the smaller bound.
 
@@ -1216,22 +1216,29 @@ The first comes from the reject credit. Take a cycle *p* and the last cycle *t* 
 late-abort queue was empty, so the queue holds an entry at the start of every cycle from *t* + 1 to *p*. On each
 lane, number the port's messages late-aborted from *t* to *p* in lane order.
 
-* The message numbered *j* ≥ 3 on a lane is granted after message *j* - 2 was late-aborted. While message
-  *j* - 2 holds the lane, message *j* - 1 has not started, and the port moves its beats in order, so message
-  *j* - 1 is in the lane's 8-beat queue up to its cut beat before the first beat of message *j* moves. When
-  message *j* - 1 is cut by a ``tlast`` on beat 4, 5 or 6 or by beat 7 without ``tlast``, that is at least 5
-  beats, and the 4 header beats of message *j* do not fit beside them. When it is cut on a stalled tail, no beat
-  of message *j* moves before that cut, which comes after message *j* - 2 has left the lane.
 * Every grant in a cycle *G* from *t* + 1 on lets one entry leave the queue in *G* or *G* + 1. The credit rule held
   ``rej_level`` + ``inflight`` ≤ 6 at the start of *G*. A port cannot get a verdict in both *G* and *G* + 1,
   because both would have to come from its grant in *G* - 10. In whichever of the two cycles has no verdict,
   ``rej_level`` + ``inflight`` + 1 is at most 8 and the queue holds an older entry, so it pushes one into the
   reject FIFO. Grants are two cycles apart, so each grant has its own push.
+* Message *j* ≥ 3 on a lane is granted after message *j* - 2 was late-aborted, with one exception. While message
+  *j* - 2 holds the lane, message *j* - 1 has not started, and the port moves its beats in order, so message
+  *j* - 1 is in the lane's 8-beat queue up to its cut beat before the first beat of message *j* moves. When
+  message *j* - 1 is cut by a ``tlast`` on beat 4, 5 or 6 or by beat 7 without ``tlast``, that is at least 5
+  beats. When it is cut on a stalled tail, no beat of message *j* moves before that cut, which comes after
+  message *j* - 2 has left the lane.
+* The exception is a header completed with its beats 0 to 2 in the queue beside exactly 5 beats of message
+  *j* - 1 and beat 3 in the port's input register. Beat 3 stays there until message *j* - 1 starts, and no later
+  beat of the port moves meanwhile, so at most one such message is waiting at a time. Message *j* ≥ 4 is always
+  granted after message *j* - 3 was late-aborted, because two unstarted messages already fill the queue.
 
-On a lane with *m* late aborts from *t* to *p*, messages 3 to *m* were granted after *t* and before their own late
-abort, and each let one entry leave by *p*. At most 2 entries of each lane are left unmatched, so the queue holds
-at most 2 × 8 = 16 entries in *p*. In general the bound is ``NumSessions`` × (⌊(``VoqDepth`` - 4) / 5⌋ + 2),
-where ⌊(``VoqDepth`` - 4) / 5⌋ counts the messages of 5 beats that fit beside a header.
+Messages 3 and later of each lane were therefore granted after *t* and each let one entry leave by *p*, except
+message 3 of at most one lane. Granted by the exception before *t*, its beat 3 is still in the input register in
+*t*, because message 1 of its lane is late-aborted in *t* or later, and only one beat fits there. Each lane leaves
+at most 2 entries unmatched and one lane at most 3, so the queue holds at most 2 × 8 + 1 = 17 entries in *p*. In general this bound is
+``NumSessions`` × (⌊(``VoqDepth`` - 4) / 5⌋ + 2), plus 1 when ⌊(``VoqDepth`` - 3) / 5⌋ is larger than
+⌊(``VoqDepth`` - 4) / 5⌋, which is when a header with one beat in the input register fits where a whole one
+does not.
 
 The second comes from the admission of beat 0, which moves into the buffer only while the queue holds at most 4
 entries. Take the last cycle *t* at whose start the queue held at most 4. Every late abort taken from *t* on
@@ -1245,14 +1252,11 @@ at most 17 such messages.
 * At most one is not complete: the port moves its beats in order, so only its newest message can be partly
   moved, and when a beat 0 moves in *t* every earlier message is complete.
 
-The partial message is cut only after its grant. Granted before *t*, its four header beats fit beside no complete
-message of 5 beats, so its queue adds it in place of a complete one. Granted in *G* ≥ *t*, it lets one entry leave
-as above, since the queue holds at least 4 entries from *t* on. The queue therefore holds at most 4 + 16 = 20 entries by this rule. In general the bound is
-``LateSlack`` + ``NumSessions`` + min(``VoqMsgs``, ``NumSessions`` × *k* + 1 - *d*), with
-*k* = ⌊``VoqDepth`` / 5⌋ and *d* = 1 when ``VoqDepth`` - 5\ *k* < 4 (the header of the partial message does not
-fit beside the complete messages) and 0 otherwise.
+At most one late abort is taken per cycle, so by this rule the queue holds at most 4 + 17 = 21 entries. In
+general the bound is ``LateSlack`` + ``NumSessions`` + min(``VoqMsgs``, ``NumSessions`` × ⌊``VoqDepth`` / 5⌋ +
+1).
 
-The depth is 16 with the shipped parameters, 13 for 4-beat queues of 4 messages and 32 for 16-beat queues.
+The depth is 17 with the shipped parameters, 13 for 4-beat queues of 4 messages and 32 for 16-beat queues.
 
 The release is an op of its own. It takes the first report cycle from *A* + 1 in which the report hold does not
 block it, ahead of session reports, and acts exactly like an exchange reject of the cut message's type.

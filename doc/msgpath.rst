@@ -405,11 +405,12 @@ plus the in-flight level is at most ``RejFifoDepth`` - 1. The reject is not push
 empty, and its time field is that of *A* + 1 at the earliest. The margin of one entry is the one the
 credit rule keeps, so a late abort never takes the place of a verdict reject of an earlier grant.
 
-The late-abort queue holds ``late_depth(VoqDepth, VoqMsgs, LateSlack)`` entries, 16 with the shipped
-parameters, the smaller of the two bounds derived in the interface specification. A lane's third cut message
-cannot be granted while its first still holds the lane, and every grant lets one entry into the reject FIFO, so
-each lane adds at most two entries. Beat 0 of a new message also enters only while the queue holds at most
-``LateSlack`` entries, which gives the smaller bound for short queues. The queue never fills. Several lanes can therefore cut messages of one port
+The late-abort queue holds ``late_depth(VoqDepth, VoqMsgs, LateSlack)`` entries, 17 with the shipped
+parameters, the smaller of the two bounds derived in the interface specification. Every grant lets one entry
+into the reject FIFO, and a lane's third cut message is granted only after its first has left the lane, unless
+its last header beat waits in the input register, which one message of the port can do at a time. So each lane
+adds at most two entries, and one lane three. Beat 0 of a new message also enters only while the queue holds at
+most ``LateSlack`` entries, which gives the smaller bound for short queues. The queue never fills. Several lanes can therefore cut messages of one port
 while its strategy reads no rejects, and each is free at once. Assertions check that no lane ever waits on a
 full late-abort queue and that the level stays within the bound. An entry holds only what the reject needs
 beside the port: a replace flag, the 3-bit session and the token. A cut message is always a forwarded new order
@@ -462,7 +463,7 @@ Parameters
    * - ``LateSlack``
      - 4
      - Late-abort queue entries above which a port takes no new beat 0. The late-abort queue holds
-       ``late_depth(VoqDepth, VoqMsgs, LateSlack)`` entries (16), from ``lpw_pkg``.
+       ``late_depth(VoqDepth, VoqMsgs, LateSlack)`` entries (17), from ``lpw_pkg``.
    * - ``ReleaseDepth``
      - 4
      - Internal releases waiting for a report cycle

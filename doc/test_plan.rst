@@ -1343,11 +1343,10 @@ Not covered
   ``POSITION``.
 * The model-checking case of a replace held on a stalled lane when its account is killed is covered for new
   orders only (top_tb_walker_stalled_lane).
-* The late-abort queue is not driven to the 16 entries that the specification allows. top_tb_egress_abort_fill
-  puts two granted orders that are cut later on each lane, the bound's two a lane, but they are all granted
-  while the queue is empty. After the port's last grant the credit rule leaves room for one more reject, so the
-  first late abort drains and the queue reaches 15. Reaching 16 needs an entry waiting in the queue at the
-  port's last grant, so that this grant's drain takes it. With the reject stream stalled, an entry waits only
-  while ``rej_level`` + ``inflight`` + 1 > 8, and the port then gets no grant, so the entry must come from a
-  late abort within a cycle of that grant. We have not found a sequence that does this while every lane still
-  holds two orders to cut.
+* The late-abort queue is not driven to the 17 entries that the specification allows. top_tb_egress_abort_fill
+  puts two granted orders that are cut later on each lane, but they are all granted while the queue is empty.
+  After the port's last grant the credit rule leaves room for one more reject, so the first late abort drains
+  and the queue reaches 15. Going further needs a third order on one lane, granted with its last header beat in
+  the input register, and an entry waiting in the queue at the port's last grant so that this grant's drain
+  takes it. With the reject stream stalled an entry waits only while ``rej_level`` + ``inflight`` + 1 > 8, and
+  the port then gets no grant. We have not found a sequence that meets both, so the test stays at 15.

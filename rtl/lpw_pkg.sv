@@ -556,26 +556,26 @@ package lpw_pkg;
   // LateSlack no beat 0 moves, so the rest come from one started message per
   // lane, the complete messages a lane can cut (a tlast on beat 4 or later, so
   // five beats at least) in each session queue, and the port's one partial
-  // message, which either takes the place of a complete one or is granted
-  // later and lets one entry drain. Apart from that, a lane's third message
-  // cannot be granted while its first holds the lane, and each grant lets one
-  // entry drain, so at most per_lane entries come from each lane.
+  // message. Apart from that, every grant lets one entry drain, and a lane's
+  // next message but one is granted only after its current one has left,
+  // unless its last header beat waits in the input register, which one message
+  // of the port can do at a time.
   function automatic int unsigned late_depth(input int unsigned voq_depth, input int unsigned voq_msgs,
                                              input int unsigned late_slack);
-    int unsigned complete;
     int unsigned waiting;
-    int unsigned per_lane;
     int unsigned by_slack;
     int unsigned by_lane;
-    complete = voq_depth / (HeaderBeats + 1);
-    waiting  = NumSessions * complete + 1;
-    if (voq_depth - complete * (HeaderBeats + 1) < HeaderBeats) waiting = waiting - 1;
+    waiting = NumSessions * (voq_depth / (HeaderBeats + 1)) + 1;
     if (waiting > voq_msgs) waiting = voq_msgs;
     by_slack = late_slack + NumSessions + waiting;
 
-    per_lane = 2;
-    if (voq_depth > HeaderBeats) per_lane = (voq_depth - HeaderBeats) / (HeaderBeats + 1) + 2;
-    by_lane = NumSessions * per_lane;
+    by_lane  = 2 * NumSessions;
+    if (voq_depth >= HeaderBeats) begin
+      by_lane = NumSessions * ((voq_depth - HeaderBeats) / (HeaderBeats + 1) + 2);
+      if ((voq_depth - HeaderBeats + 1) / (HeaderBeats + 1) > (voq_depth - HeaderBeats) / (HeaderBeats + 1)) begin
+        by_lane = by_lane + 1;
+      end
+    end
     return (by_lane < by_slack) ? by_lane : by_slack;
   endfunction
 

@@ -1226,7 +1226,7 @@ task automatic test_egress_abort_depth();
     if (lpw_model_abort_level(2) > deepest) deepest = lpw_model_abort_level(2);
   end
   lane_log_on = 0;
-  $display("abort depth: %0d cuts, deepest late-abort queue %0d (specified depth 16)", cuts, deepest);
+  $display("abort depth: %0d cuts, deepest late-abort queue %0d (specified depth 17)", cuts, deepest);
   if (deepest != cuts - 1)
     error($sformatf("abort depth: deepest late-abort queue %0d, expected %0d", deepest, cuts - 1));
   if (deepest <= EgressAbortGate)
@@ -1735,8 +1735,8 @@ endtask
 // takes A's beats 0 to 2 and holds beat 3, so only beat 4 stays in the queue, and then B, which fits
 // whole behind it. Seven rejects then fill the reject FIFO but for the entry the credit rule keeps,
 // and port 2's next message waits for credit. Once the sessions run, every A and then every B is
-// cut and late-aborted, and all but the first stay in the queue: 15 entries, one below the 16 that
-// the specification allows.
+// cut and late-aborted, and all but the first stay in the queue: 15 entries, below the 17 that the
+// specification allows.
 task automatic test_egress_abort_fill();
   longint a_seqs[8];
   longint b_seqs[8];
@@ -1794,7 +1794,7 @@ task automatic test_egress_abort_fill();
     @(negedge clk);
     if (lpw_model_abort_level(2) > deepest) deepest = lpw_model_abort_level(2);
   end
-  $display("abort fill: deepest late-abort queue of port 2 %0d (specified depth 16)", deepest);
+  $display("abort fill: deepest late-abort queue of port 2 %0d (specified depth 17)", deepest);
   if (deepest != 15)
     error($sformatf("abort fill: deepest late-abort queue %0d, expected 15", deepest));
   foreach (a_seqs[i])

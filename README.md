@@ -18,7 +18,7 @@ Lapwing-PTR is an inline pre-trade risk gate for eight strategy order streams an
 ## Features
 
 - Eight 64-bit AXI4-Stream strategy ports and eight session ports, cut-through, with the final beat held until the verdict and aborted with `tuser`. A rejected message also returns a 16-byte reject with its reason code to its strategy.
-- A payload queue of 8 beats for every (strategy port, session) pair, each read by its session's lane alone, so a message waiting for a busy lane does not hold back the port's messages to other sessions while its own queue has room. The queues are flop words behind clock gates, read through a registered one-hot pointer. Each lane picks round robin among the granted queue heads routed to it and its own walker cancel queue. The grant, the walker's kill event, the reject credit and the audit space cross between the units through registers. A lane that cuts an accepted message pushes it into its port's late-abort queue, sized to the 16 entries a port can have waiting, and is free at once.
+- A payload queue of 8 beats for every (strategy port, session) pair, each read by its session's lane alone, so a message waiting for a busy lane does not hold back the port's messages to other sessions while its own queue has room. The queues are flop words behind clock gates, read through a registered one-hot pointer. Each lane picks round robin among the granted queue heads routed to it and its own walker cancel queue. The grant, the walker's kill event, the reject credit and the audit space cross between the units through registers. A lane that cuts an accepted message pushes it into its port's late-abort queue, sized to the 17 entries a port can have waiting, and is free at once.
 - One order header per even cycle and one execution report per odd cycle through one serializer. Position (long, short, live orders), account credit, firm exposure and the session and account rate buckets are reserved all or nothing, with every in-flight update forwarded from both order and report cycles.
 - Verdict exactly 12 cycles after the last header beat when the slot is free (12 + 2n after n waited slots), and first beat out no later than 8 cycles after the first beat in on an idle lane.
 - Checks: quantity, lot size by modular reciprocal, notional from 16x16 partial products with saturation at both 64-bit limits, price collar in ticks or as a fraction of the reference price, restricted instruments, side and order-type permissions, kill (register and pin), account modes (enforce, monitor, drain, killed), position, credit and firm limits, session and account rate limits (virtual-scheduling token buckets refilled from `time_i`), overflow. Reason codes follow one priority order.
@@ -88,7 +88,7 @@ Each figure names the target that measured it.
   - `top_tb_replace_side_bit` replaces a sell whose side byte is 3 with side byte 1, and the reverse, in monitor mode. The specification takes the side from bit 0 of the side byte, so both keep their side and the design accepts them, but the model compares whole bytes and expects REPLACE_MISMATCH. The same byte compare in the order table made `top_tb_reset_control` fail, and the order table now compares bit 0.
 - The RTL still runs the earlier pipeline, in which table read data is used in the cycle it arrives. The retimed schedule of the architecture (memory timing rule, reads at fixed offsets from the grant, forwarding over the whole read latency) is model-checked in `dv/murphi/serializer.m` and reviewed in `doc/design_review.rst` (findings M7 to M11 and R-T1 to R-T6, with the counterexample cases in `dv/tests/cases/`), but no RTL follows it yet.
 - Timing: 600 MHz is not shown for the whole block. The order table and the core miss by up to 4,220 and 4,610 ps on macro read data crossing the die and on the tag compare, which the retimed pipeline is meant to remove. The egress has no placed figures: its placement at full size takes over an hour to reach design repair, and no run on the final tree finished. The payload ready between ingress and egress still carries logic on both sides, and the order table's outputs into the core miss their budgets when the table is placed alone (see signals between units in `doc/timing.rst`). Routing (`make pnr`), clock tree synthesis of the 512 clock gates of the payload queues and the gate-level reset test were not run.
-- The late-abort queue holds 16 entries, a bound derived from the reject credit rule and the lane start rules (see egress faults in `doc/interface.rst`). The deepest level a test reaches is 15 (`top_tb_egress_abort_fill`), and no stimulus that reaches 16 is known.
+- The late-abort queue holds 17 entries, a bound derived from the reject credit rule and the order in which a port moves its beats (see egress faults in `doc/interface.rst`). The deepest level a test reaches is 15 (`top_tb_egress_abort_fill`), and no stimulus that goes further is known.
 - Formal: the egress framing proof was unbounded on the earlier lane and is bounded to depth 14 on the lane that takes beat 0 in its start cycle, because abc pdr no longer decides it. The exposure proof is bounded to depth 14 and builds each 32-bit data half from a few free bits; the core tests run the same checker on full-width values.
 - The exposure store returned a stale position word to the order behind a position readback that followed an allocating order. The formal proof found it and the store is fixed; no simulation test reproduces the case, because the core testbench reads back only at quiet points.
 - Mutants: 61 rows are drawn (`dv/mutants/mutants.tsv`, deliberate test bugs applied to a copy) and every unit's rows run in CI. M014 (mode register address) and M023 (position write enable) survive and are waived in `dv/mutants/waivers.txt` as equivalent, by the arithmetic and reachability arguments given there. Neither was proved with eqy. M045 left the table because the line it mutated was rewritten.
