@@ -1346,7 +1346,9 @@ Not covered
 * The late-abort queue is not driven to the 17 entries that the specification allows. top_tb_egress_abort_fill
   puts two granted orders that are cut later on each lane, but they are all granted while the queue is empty.
   After the port's last grant the credit rule leaves room for one more reject, so the first late abort drains
-  and the queue reaches 15. Going further needs a third order on one lane, granted with its last header beat in
-  the input register, and an entry waiting in the queue at the port's last grant so that this grant's drain
-  takes it. With the reject stream stalled an entry waits only while ``rej_level`` + ``inflight`` + 1 > 8, and
-  the port then gets no grant. We have not found a sequence that meets both, so the test stays at 15.
+  and the queue reaches 15. Going further needs either a third order on one lane, granted with its last header
+  beat in the input register while the lane's first order is cut but not yet late-aborted, or an entry waiting
+  in the queue when the port's last order is granted, so that this grant's drain takes it. The first needs a
+  cut on a lane whose session the test holds, and the second a grant within a cycle or two of a late abort,
+  because an entry leaves in the first cycle without a verdict in which ``rej_level`` + ``inflight`` + 1 ≤ 8.
+  Neither is built, so the test stays at 15.
