@@ -410,8 +410,8 @@ parameters, the smaller of the two bounds derived in the interface specification
 into the reject FIFO, and a lane's third cut message is granted only after its first has left the lane, unless
 its last header beat waits in the input register, which one message of the port can do at a time. So each lane
 adds at most two entries, and one lane three. Beat 0 of a new message also enters only while the queue holds at
-most ``LateSlack`` entries, which gives the smaller bound for short queues. The queue never fills. Several lanes can therefore cut messages of one port
-while its strategy reads no rejects, and each is free at once. Assertions check that no lane ever waits on a
+most ``LateSlack`` entries, which gives the smaller bound for short queues. The queue never fills, so several
+lanes can cut messages of one port while its strategy reads no rejects, and each is free at once. Assertions check that no lane ever waits on a
 full late-abort queue and that the level stays within the bound. An entry holds only what the reject needs
 beside the port: a replace flag, the 3-bit session and the token. A cut message is always a forwarded new order
 or replace, so its type and session bytes as received follow from those, and the release queue takes port,
