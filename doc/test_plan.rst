@@ -690,6 +690,38 @@ instruments, so the invariants are checked with the whole second ring active. At
 read the rate bucket of every session and account in use and the feed counters. The reset test runs feed
 traffic before the reset and offers an update in cycle 0 after it.
 
+Ops a few slots apart
+~~~~~~~~~~~~~~~~~~~~~
+
+The retimed pipeline registers every table read before its data is used, so an op reads each table several
+cycles before it can use the data and must take every write that lands in between. The tests below place two or
+three ops of one key, one position or one set at every distance that these windows span. They run on the
+current RTL against the model like every other test, and each one checks every verdict, reject and audit
+record, the verdict cycle of every message, and the state readbacks at quiescent points. Where a test also expects a reason itself,
+that reason follows from the specification, and a test that must reach a placement fails when it does not. The
+placements are read back from the model's grant cycles, and a report's slot and staging cycle from its last
+beat by the slot rule.
+
+A cancel or replace one or two slots behind the new order of its key needs a new order that ends on beat 4, so
+that the header behind it fits in the port's queue of 8 beats. That order is cut on its lane and released
+after its verdict, inside the replace's window. Tests whose case is stated from reset restart the block before
+every run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 50 28
+
+   * - Test
+     - What it checks
+     - Covers
+   * - top_tb_fill_between_slots
+     - A buy of 5 and a buy of 12 of account 0 from ports 0 and 4, granted one to four slots apart, on a
+       position with a resting buy of 8, a resting sell of 10 and a long limit of 20. The full fill of the sell
+       is swept over every report cycle from before the first order to after the second. The second order is
+       accepted exactly when the fill is ahead of it, and for every distance the fill must fall ahead of,
+       between and behind the two orders.
+     - back-to-back orders on one position with a fill between them, T3
+
 
 ``make soak`` runs 60,000 random messages on the small build and a smoke test and 40,000 random messages on the
 full-size build. It also runs top_tb_throughput on seeds 2 to 9 (``top_soak_throughput_s2`` to ``_s9``), each

@@ -1150,6 +1150,7 @@ task automatic run_directed(string name);
       if (!found) run_order_test(name, found);
       if (!found) run_egress_test(name, found);
       if (!found) run_cover_test(name, found);
+      if (!found) run_slot_test(name, found);
       if (!found) error($sformatf("unknown test %s", name));
     end
   endcase

@@ -170,6 +170,7 @@ endtask
 `include "lpw_tb_order.svh"
 `include "lpw_tb_egress.svh"
 `include "lpw_tb_directed.svh"
+`include "lpw_tb_slots.svh"
 
 task automatic run_test(string name);
   case (name)

@@ -1,0 +1,144 @@
+// OPS OF ONE KEY, POSITION OR SET A FEW SLOTS APART
+
+longint feed_end = -1;  // cycle in which the last beat of a price update was taken
+
+always @(negedge clk) if (ref_tvalid && ref_tready && ref_tlast) feed_end = cycle;
+
+// HELPERS
+function automatic longint grant_of(int port, longint seq);
+  return grant_seen.exists(key_of(port, seq)) ? grant_seen[key_of(port, seq)] : -1;
+endfunction
+
+// Reset between the runs of a case. Message numbers start again from 0 after it, so the maps
+// keyed by port and message number are cleared too.
+task automatic restart();
+  drain();
+  @(posedge clk);
+  #0.3;
+  apply_reset(5);
+  dut_reason.delete();
+  dut_accept.delete();
+  grant_seen.delete();
+  cut_abort_seen.delete();
+  egress_first_seen.delete();
+  egress_done_seen.delete();
+  egress_latency_seen.delete();
+  wait_start();
+  directed_setup(4);
+endtask
+
+// A report queued for the given number of cycles after the message that the caller sends once
+// lead_wait returns (negative: ahead of it). The lead keeps every offset on both cycle phases.
+localparam int RaceLead = 16;
+
+function automatic void report_at(int session, logic [7:0] rpt_type, logic [7:0] rejected_type,
+                                  int unsigned token, int unsigned qty, int offset);
+  report(session, rpt_type, rejected_type, token, qty, RaceLead + offset);
+endfunction
+
+task automatic lead_wait();
+  repeat (RaceLead) @(negedge clk);
+endtask
+
+task automatic require_hits(string name, int hits[int], int first, int last, int step);
+  string missing;
+  missing = "";
+  for (int k = first; k <= last; k += step)
+    if (!hits.exists(k) || hits[k] == 0) missing = {missing, $sformatf(" %0d", k)};
+  if (missing != "") error($sformatf("%s: offsets never reached:%s", name, missing));
+endtask
+
+function automatic string hits_text(int hits[int]);
+  string text;
+  text = "";
+  foreach (hits[k]) text = {text, $sformatf(" %0d:%0d", k, hits[k])};
+  return text;
+endfunction
+
+task automatic place_plain(int unsigned id);
+  lpw_tb_inst_t inst;
+  inst.id = id;
+  inst.lot = 1;
+  inst.restricted = 0;
+  inst.collar_mode = 0;
+  inst.collar_ticks = 0;
+  inst.collar_frac = 0;
+  inst.ref_valid = 1;
+  inst.ref_price = 10;
+  software.place_instrument(inst);
+endtask
+
+// Instruments whose positions for the given account fall in one set
+function automatic void same_set_ids(int account, int unsigned from, int count, int set,
+                                     ref int unsigned ids[$]);
+  for (int unsigned id = from; ids.size() < count; id++) begin
+    if ((lpw_model_pos_hash(id, account) & (PosSets - 1)) == set) ids.push_back(id);
+  end
+endfunction
+
+// BACK-TO-BACK ORDERS ON ONE POSITION, FILL BETWEEN THEM
+// Ports 0 and 4 share account 0, whose long limit is 20. A buy of 8 and a sell of 10 rest on the
+// position. Buy A of 5 and buy B of 12 are granted n slots apart, and the full fill of the sell is
+// swept across both, which moves long down by 10. B passes exactly when the fill is ahead of it.
+task automatic test_fill_between_slots();
+  int place[int];
+  directed_setup(4);
+  software.set_limits(0, 64'd1_000_000_000_000, 64'd20, 64'd100_000_000, 64'sd1 <<< 60,
+                      -(64'sd1 <<< 60), 1_000_000, 1, 1, 8'h7F);
+  commit();
+  for (int n = 1; n <= 4; n++) begin
+    int apart;
+    place.delete();
+    apart = 0;
+    for (int d = -8; d <= 2 * n + 4; d++) begin
+      int unsigned ts, tk, ta, tb, tn;
+      longint sa, sb, ga, gb, fill_grant;
+      ts = dir_token++;
+      tk = dir_token++;
+      ta = dir_token++;
+      tb = dir_token++;
+      tn = dir_token++;
+      void'(send_new(0, 0, 1, 0, ts, 100, 10, 50));
+      void'(send_new(0, 0, 0, 0, tk, 100, 8, 50));
+      drain();
+
+      even_cycle();
+      report_at(0, RPT_FILL, 0, ts, 10, d);
+      lead_wait();
+      sa = send_new(0, 0, 0, 0, ta, 100, 5, 50);
+      repeat (2 * n) @(negedge clk);
+      sb = send_new(4, 0, 0, 0, tb, 100, 12, 50);
+      drain();
+      ga = grant_of(0, sa);
+      gb = grant_of(4, sb);
+      fill_grant = report_grant_of(report_end[0]);
+      if (gb - ga == 2 * n) apart++;
+      if (fill_grant < ga) place[0]++;
+      else if (fill_grant < gb) place[1]++;
+      else place[2]++;
+      expect_reason(0, sa, RSN_ACCEPT, 1);
+      expect_reason(4, sb, fill_grant < gb ? RSN_ACCEPT : RSN_POSITION_LIMIT, fill_grant < gb);
+      close_all();
+
+      // a filled buy of 10 brings net back to zero
+      void'(send_new(0, 0, 0, 0, tn, 100, 10, 50));
+      drain();
+      report(0, RPT_FILL, 0, tn, 10, 0);
+      drain();
+    end
+    check_state(4);
+    $display(
+        "fill between, %0d slots: fill ahead of A %0d, between %0d, behind B %0d, %0d pairs %0d slots apart",
+        n, place[0], place[1], place[2], apart, n);
+    if (apart == 0) error($sformatf("fill between: no pair granted %0d slots apart", n));
+    require_hits($sformatf("fill between, %0d slots", n), place, 0, 2, 1);
+  end
+endtask
+
+task automatic run_slot_test(string name, output bit found);
+  found = 1;
+  case (name)
+    "fill_between_slots": test_fill_between_slots();
+    default: found = 0;
+  endcase
+endtask

@@ -1,0 +1,3 @@
+# Ops of one key, position or set a few slots apart, inside the table forwarding windows
+TOP_TESTS += \
+  top_tb_fill_between_slots:small:+test=fill_between_slots
