@@ -721,6 +721,12 @@ every run.
        accepted exactly when the fill is ahead of it, and for every distance the fill must fall ahead of,
        between and behind the two orders.
      - back-to-back orders on one position with a fill between them, T3
+   * - top_tb_replace_below_filled_slots
+     - A replace at or below the filled quantity racing a fill, for an order of 2 with a fill of 1 and a
+       replace to 1, and an order of 20 filled 4 with a fill of 6 and a replace to 8 or 10. The fill takes
+       every report cycle from 11 before to 11 after the replace's grant. REPLACE_BELOW_FILLED when the fill
+       is ahead, an accept otherwise, then a replace ack or exchange reject.
+     - replace below filled racing a fill in both orders, M11
 
 
 ``make soak`` runs 60,000 random messages on the small build and a smoke test and 40,000 random messages on the

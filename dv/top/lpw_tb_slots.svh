@@ -135,10 +135,62 @@ task automatic test_fill_between_slots();
   end
 endtask
 
+// REPLACE AT OR BELOW THE FILLED QUANTITY RACING A FILL
+// Each case is an order, a fill already applied, a fill that races the replace and the replace's
+// quantity. The racing fill is swept over the report cycles from 11 before to 11 after the replace's
+// grant, so every placement inside the record's forwarding window is taken.
+task automatic test_replace_below_filled_slots();
+  int order_qty[3] = '{2, 20, 20};
+  int prefill[3] = '{0, 4, 4};
+  int race_fill[3] = '{1, 6, 6};
+  int new_qty[3] = '{1, 8, 10};
+  int place[int];
+  directed_setup(4);
+  for (int c = 0; c < 3; c++) begin
+    place.delete();
+    for (int d = -14; d <= 10; d++) begin
+      int unsigned token;
+      longint sr, grant, fill_grant;
+      bit ahead;
+      token = dir_token++;
+      void'(send_new(0, 0, 0, 0, token, 100, order_qty[c], 50));
+      drain();
+      if (prefill[c] != 0) begin
+        report(0, RPT_FILL, 0, token, prefill[c], 0);
+        drain();
+      end
+
+      even_cycle();
+      report_at(0, RPT_FILL, 0, token, race_fill[c], d);
+      lead_wait();
+      sr = send_replace(0, 0, 0, token, 100, new_qty[c], 50);
+      drain();
+      grant = grant_of(0, sr);
+      fill_grant = report_grant_of(report_end[0]);
+      ahead = fill_grant < grant;
+      place[int'(fill_grant-grant)]++;
+      expect_reason(0, sr, ahead ? RSN_REPLACE_BELOW_FILLED : RSN_ACCEPT, !ahead);
+      check_state(4);
+      if (!ahead) begin
+        report(0, (d % 2) ? RPT_REPLACE_ACK : RPT_EXCH_REJECT, (d % 2) ? 0 : MSG_REPLACE, token, 0,
+               0);
+        drain();
+      end
+      close_all();
+    end
+    $display(
+        "replace below filled, order %0d filled %0d, fill %0d, replace to %0d: fill grant - replace grant%s",
+        order_qty[c], prefill[c], race_fill[c], new_qty[c], hits_text(place));
+    require_hits("replace below filled", place, -11, 11, 2);
+  end
+  check_state(4);
+endtask
+
 task automatic run_slot_test(string name, output bit found);
   found = 1;
   case (name)
     "fill_between_slots": test_fill_between_slots();
+    "replace_below_filled_slots": test_replace_below_filled_slots();
     default: found = 0;
   endcase
 endtask
