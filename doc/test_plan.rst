@@ -727,6 +727,12 @@ every run.
        every report cycle from 11 before to 11 after the replace's grant. REPLACE_BELOW_FILLED when the fill
        is ahead, an accept otherwise, then a replace ack or exchange reject.
      - replace below filled racing a fill in both orders, M11
+   * - top_tb_position_reuse
+     - Four positions of account 0 fill a set. A cancel ack frees way 0's position while a new order Y for a
+       fifth position of the set and an order Z one to three slots behind Y are in flight. Z trades the freed
+       position, Y's position or one that stays. The free is swept from ahead of Y to behind Z, every
+       placement must occur, and the reasons follow the serialization order.
+     - position freed and allocated again while a later order of its set is in flight
 
 
 ``make soak`` runs 60,000 random messages on the small build and a smoke test and 40,000 random messages on the

@@ -186,11 +186,79 @@ task automatic test_replace_below_filled_slots();
   check_state(4);
 endtask
 
+// POSITION FREED AND TAKEN AGAIN WHILE A LATER ORDER OF THE SET IS IN FLIGHT
+// Account 0 holds four positions in one set, each with one live order. A cancel ack closes the
+// order on way 0's position, which frees it. Y, a new order for a fifth instrument of the set, and
+// Z, granted m slots after Y, are in flight around the free. Z trades the freed instrument, Y's
+// instrument or one that stays allocated.
+task automatic test_position_reuse();
+  int unsigned ids[$];
+  int unsigned held[4];
+  int set;
+  int place[int];
+  directed_setup(4);
+  set = lpw_model_pos_hash(6000, 0) & (PosSets - 1);
+  same_set_ids(0, 6000, 5, set, ids);
+  foreach (ids[i]) place_plain(ids[i]);
+  axil_sync();
+  for (int m = 1; m <= 3; m++) begin
+    for (int pick = 0; pick < 3; pick++) begin
+      int z_index;
+      z_index = pick == 0 ? 0 : (pick == 1 ? 4 : 1);
+      place.delete();
+      for (int d = -8; d <= 2 * m + 4; d++) begin
+        int unsigned ty, tz;
+        longint sy, sz, gy, gz, free_grant;
+        int where;
+        bit y_ok, z_ok;
+        for (int i = 0; i < 4; i++) begin
+          held[i] = dir_token++;
+          void'(send_new(0, 0, 0, 0, held[i], ids[i], 5, 10));
+        end
+        drain();
+        ty = dir_token++;
+        tz = dir_token++;
+
+        even_cycle();
+        report_at(0, RPT_CANCEL_ACK, 0, held[0], 0, d);
+        lead_wait();
+        sy = send_new(0, 1, 0, 0, ty, ids[4], 5, 10);
+        repeat (2 * m) @(negedge clk);
+        sz = send_new(4, 2, 0, 0, tz, ids[z_index], 5, 10);
+        drain();
+        gy = grant_of(0, sy);
+        gz = grant_of(4, sz);
+        free_grant = report_grant_of(report_end[0]);
+        where = free_grant < gy ? 0 : (free_grant < gz ? 1 : 2);
+        place[where]++;
+
+        // the way goes to the first op behind the free that needs it
+        y_ok = where == 0;
+        case (z_index)
+          0: z_ok = where != 0;
+          4: z_ok = where != 2;
+          default: z_ok = 1;
+        endcase
+        expect_reason(0, sy, y_ok ? RSN_ACCEPT : RSN_POSITION_SET_FULL, y_ok);
+        expect_reason(4, sz, z_ok ? RSN_ACCEPT : RSN_POSITION_SET_FULL, z_ok);
+        check_state(4);
+        close_all();
+      end
+      $display(
+          "position reuse, Z %0d slots behind Y on instrument %0d: free ahead of Y %0d, between %0d, behind Z %0d",
+          m, ids[z_index], place[0], place[1], place[2]);
+      require_hits("position reuse", place, 0, 2, 1);
+    end
+  end
+  check_state(4);
+endtask
+
 task automatic run_slot_test(string name, output bit found);
   found = 1;
   case (name)
     "fill_between_slots": test_fill_between_slots();
     "replace_below_filled_slots": test_replace_below_filled_slots();
+    "position_reuse": test_position_reuse();
     default: found = 0;
   endcase
 endtask

@@ -1,4 +1,5 @@
 # Ops of one key, position or set a few slots apart, inside the table forwarding windows
 TOP_TESTS += \
   top_tb_fill_between_slots:small:+test=fill_between_slots \
-  top_tb_replace_below_filled_slots:small:+test=replace_below_filled_slots
+  top_tb_replace_below_filled_slots:small:+test=replace_below_filled_slots \
+  top_tb_position_reuse:small:+test=position_reuse
