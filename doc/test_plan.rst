@@ -733,6 +733,11 @@ every run.
        position, Y's position or one that stays. The free is swept from ahead of Y to behind Z, every
        placement must occur, and the reasons follow the serialization order.
      - position freed and allocated again while a later order of its set is in flight
+   * - top_tb_replace_after_new
+     - A replace and, in other runs, a cancel of the key of an accepted new order, one to five slots behind it,
+       each run from reset. The replace gets ACCOUNT_UNSETTLED one and two slots behind and is accepted from
+       three slots, and the cancel is accepted at every distance. One run of each follows a whole new order.
+     - cancel and replace one, two and three slots behind their new order, M7
 
 
 ``make soak`` runs 60,000 random messages on the small build and a smoke test and 40,000 random messages on the

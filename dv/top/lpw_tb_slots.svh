@@ -253,12 +253,70 @@ task automatic test_position_reuse();
   check_state(4);
 endtask
 
+// CANCEL OR REPLACE ONE TO FIVE SLOTS BEHIND THE NEW ORDER OF ITS KEY
+// Port 0's new order N ends on beat 4, so the header behind it fits in its session queue, and
+// ports 1 to k send fillers that the arbiter takes ahead of N. This puts the cancel or replace one
+// to three slots behind N, and a gap before its first beat puts it further. N is cut on its lane
+// and released after its verdict, inside the replace's window. Every run starts from reset. Each
+// kind also runs once behind a whole new order.
+task automatic test_replace_after_new();
+  int fillers[7] = '{3, 2, 1, 0, 0, 0, 0};
+  int gaps[7] = '{0, 0, 0, 0, 2, 4, 6};
+  int slots[2][int];
+  for (int kind = 0; kind < 2; kind++) begin
+    for (int setting = 0; setting < 8; setting++) begin
+      int unsigned token;
+      lpw_tb_msg_t msg;
+      longint sn, sr;
+      int apart;
+      bit whole;
+      whole = setting == 7;
+      restart();
+      token = 32'h90;
+      arbiter_after(0);
+
+      even_cycle();
+      if (!whole)
+        for (int p = 1; p <= fillers[setting]; p++) void'(send_cancel(p, 0, 32'hFFFF_FF00 + p));
+      msg = make_order(MSG_NEW, 0, 0, 0, token, 100, 1, 10, client_of(0));
+      if (!whole) msg.last_at = 4;
+      sn = send_msg(0, msg);
+      if (kind == 0) msg = make_order(MSG_REPLACE, 0, 0, 0, token, 100, 2, 10, client_of(0));
+      else msg = make_order(MSG_CANCEL, 0, 0, 0, token, 0, 0, 0, client_of(0));
+      if (!whole) msg.gaps[0] = gaps[setting];
+      sr = send_msg(0, msg);
+      drain();
+      apart = int'((grant_of(0, sr) - grant_of(0, sn)) / 2);
+      slots[kind][apart]++;
+      expect_reason(0, sn, RSN_ACCEPT, 1);
+      if (kind == 1) expect_reason(0, sr, RSN_ACCEPT, 1);
+      else if (apart <= 2) expect_reason(0, sr, RSN_ACCOUNT_UNSETTLED, 0);
+      else expect_reason(0, sr, RSN_ACCEPT, 1);
+      check_state(4);
+
+      // answer what is still pending
+      if (kind == 0 && dut_accept[key_of(0, sr)])
+        report(0, RPT_EXCH_REJECT, MSG_REPLACE, token, 0, 0);
+      if (kind == 1) report(0, RPT_CANCEL_ACK, 0, token, 0, 0);
+      drain();
+      close_all();
+      expect_records_in_use(0, "replace after new");
+      check_state(4);
+    end
+  end
+  $display("replace after new: replaces by slots behind N%s", hits_text(slots[0]));
+  $display("replace after new: cancels by slots behind N%s", hits_text(slots[1]));
+  require_hits("replace after new, replace", slots[0], 1, 5, 1);
+  require_hits("replace after new, cancel", slots[1], 1, 3, 1);
+endtask
+
 task automatic run_slot_test(string name, output bit found);
   found = 1;
   case (name)
     "fill_between_slots": test_fill_between_slots();
     "replace_below_filled_slots": test_replace_below_filled_slots();
     "position_reuse": test_position_reuse();
+    "replace_after_new": test_replace_after_new();
     default: found = 0;
   endcase
 endtask
