@@ -738,6 +738,11 @@ every run.
        each run from reset. The replace gets ACCOUNT_UNSETTLED one and two slots behind and is accepted from
        three slots, and the cancel is accepted at every distance. One run of each follows a whole new order.
      - cancel and replace one, two and three slots behind their new order, M7
+   * - top_tb_dup_token_slots_apart
+     - New orders for token 0x40 of session 0 from ports 0 and 1, one to five slots apart, each pair from reset.
+       The second gets DUP_TOKEN. When the first is rejected with QTY_ZERO, one to three slots apart, the
+       second is accepted.
+     - duplicate token one and two slots apart, M8
 
 
 ``make soak`` runs 60,000 random messages on the small build and a smoke test and 40,000 random messages on the

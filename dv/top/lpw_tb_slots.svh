@@ -310,6 +310,35 @@ task automatic test_replace_after_new();
   require_hits("replace after new, cancel", slots[1], 1, 3, 1);
 endtask
 
+// DUPLICATE TOKEN ONE TO FIVE SLOTS APART
+// Ports 0 and 1 send new orders for token 0x40 of session 0, n slots apart, each pair from reset.
+// When the first is rejected for its quantity the key stays free and the second is accepted.
+task automatic test_dup_token_slots_apart();
+  int apart[int];
+  for (int first_ok = 1; first_ok >= 0; first_ok--) begin
+    for (int n = 1; n <= 5; n++) begin
+      longint s0, s1, gap;
+      if (!first_ok && n > 3) continue;
+      restart();
+      even_cycle();
+      s0 = send_new(0, 0, 0, 0, 32'h40, 100, first_ok ? 5 : 0, 10);
+      repeat (2 * n) @(negedge clk);
+      s1 = send_new(1, 0, 0, 0, 32'h40, 100, 5, 10);
+      drain();
+      gap = grant_of(1, s1) - grant_of(0, s0);
+      if (gap == 2 * n) apart[n]++;
+      else error($sformatf("dup token: orders granted %0d cycles apart, wanted %0d", gap, 2 * n));
+      expect_reason(0, s0, first_ok ? RSN_ACCEPT : RSN_QTY_ZERO, first_ok);
+      expect_reason(1, s1, first_ok ? RSN_DUP_TOKEN : RSN_ACCEPT, !first_ok);
+      expect_records_in_use(1, "dup token");
+      check_state(4);
+      close_all();
+      check_state(4);
+    end
+  end
+  require_hits("dup token", apart, 1, 5, 1);
+endtask
+
 task automatic run_slot_test(string name, output bit found);
   found = 1;
   case (name)
@@ -317,6 +346,7 @@ task automatic run_slot_test(string name, output bit found);
     "replace_below_filled_slots": test_replace_below_filled_slots();
     "position_reuse": test_position_reuse();
     "replace_after_new": test_replace_after_new();
+    "dup_token_slots_apart": test_dup_token_slots_apart();
     default: found = 0;
   endcase
 endtask

@@ -3,4 +3,5 @@ TOP_TESTS += \
   top_tb_fill_between_slots:small:+test=fill_between_slots \
   top_tb_replace_below_filled_slots:small:+test=replace_below_filled_slots \
   top_tb_position_reuse:small:+test=position_reuse \
-  top_tb_replace_after_new:small:+test=replace_after_new
+  top_tb_replace_after_new:small:+test=replace_after_new \
+  top_tb_dup_token_slots_apart:small:+test=dup_token_slots_apart
