@@ -743,6 +743,12 @@ every run.
        The second gets DUP_TOKEN. When the first is rejected with QTY_ZERO, one to three slots apart, the
        second is accepted.
      - duplicate token one and two slots apart, M8
+   * - top_tb_commit_one_port
+     - Port 0 sends a new order and then a new order or a replace that adds 500 to a resting order, on
+       another session so that neither waits for the other's queue. A commit that lowers the credit limit to
+       1,500 is written in a cycle swept over 30 cycles from before the first grant. Both limits must be seen
+       by the second message.
+     - limit commit between two orders of one port
 
 
 ``make soak`` runs 60,000 random messages on the small build and a smoke test and 40,000 random messages on the

@@ -339,6 +339,59 @@ task automatic test_dup_token_slots_apart();
   require_hits("dup token", apart, 1, 5, 1);
 endtask
 
+// LIMIT COMMIT BETWEEN TWO ORDERS OF ONE PORT
+// The active credit limit is generous and the shadow holds 1,500. Port 0 sends A (notional 1,000)
+// on session 0 and then B on session 1, a new order of 1,000 or a replace that adds 500 to a resting
+// order of 500. The commit is written in a cycle swept from before A's grant to past B's.
+task automatic test_commit_one_port();
+  int old_seen[2], new_seen[2];
+  int offsets[int];
+  directed_setup(4);
+  for (int kind = 0; kind < 2; kind++) begin
+    old_seen[kind] = 0;
+    new_seen[kind] = 0;
+    for (int d = 0; d < 30; d++) begin
+      int unsigned resting;
+      longint sa, sb;
+      resting = dir_token++;
+      if (kind == 1) begin
+        void'(send_new(0, 1, 0, 0, resting, 100, 5, 100));
+        drain();
+      end
+      software.set_limits(0, 64'd1500, 64'd100_000_000, 64'd100_000_000, 64'sd1 <<< 60,
+                          -(64'sd1 <<< 60), 1_000_000, 1, 1, 8'h7F);
+      axil_sync();
+
+      even_cycle();
+      sa = send_new(0, 0, 0, 0, dir_token++, 100, 10, 100);
+      if (kind == 0) sb = send_new(0, 1, 0, 0, dir_token++, 100, 10, 100);
+      else sb = send_replace(0, 1, 0, resting, 100, 10, 100);
+      repeat (d) @(negedge clk);
+      axil.write(RegCtrl, 1);
+      axil_sync();
+      drain();
+      offsets[int'(last_write_cycle-grant_of(0, sb))]++;
+      if (dut_accept[key_of(0, sb)]) old_seen[kind]++;
+      else new_seen[kind]++;
+      commit_wait();
+      check_state(4);
+      generous_limits(0);
+      commit();
+      if (kind == 1 && dut_accept[key_of(0, sb)]) begin
+        report(1, RPT_EXCH_REJECT, MSG_REPLACE, resting, 0, 0);
+        drain();
+      end
+      close_all();
+    end
+    $display("commit between orders of one port, %s: old limits %0d, new limits %0d",
+             kind ? "replace" : "new order", old_seen[kind], new_seen[kind]);
+    if (old_seen[kind] == 0 || new_seen[kind] == 0)
+      error("commit one port: the sweep did not reach both sides");
+  end
+  $display("commit one port: commit write - grant of B%s", hits_text(offsets));
+  check_state(4);
+endtask
+
 task automatic run_slot_test(string name, output bit found);
   found = 1;
   case (name)
@@ -347,6 +400,7 @@ task automatic run_slot_test(string name, output bit found);
     "position_reuse": test_position_reuse();
     "replace_after_new": test_replace_after_new();
     "dup_token_slots_apart": test_dup_token_slots_apart();
+    "commit_one_port": test_commit_one_port();
     default: found = 0;
   endcase
 endtask

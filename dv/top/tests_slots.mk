@@ -4,4 +4,5 @@ TOP_TESTS += \
   top_tb_replace_below_filled_slots:small:+test=replace_below_filled_slots \
   top_tb_position_reuse:small:+test=position_reuse \
   top_tb_replace_after_new:small:+test=replace_after_new \
-  top_tb_dup_token_slots_apart:small:+test=dup_token_slots_apart
+  top_tb_dup_token_slots_apart:small:+test=dup_token_slots_apart \
+  top_tb_commit_one_port:small:+test=commit_one_port
