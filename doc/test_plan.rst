@@ -749,6 +749,11 @@ every run.
        1,500 is written in a cycle swept over 30 cycles from before the first grant. Both limits must be seen
        by the second message.
      - limit commit between two orders of one port
+   * - top_tb_feed_grant_offsets
+     - An update that moves the reference price of a 10-tick collar between 500 and 515, in both directions,
+       with its last beat from 4 cycles before to 4 cycles after the grant of a buy at 520. The order must
+       see the new price exactly when *G* ≥ *H*\ :sub:`f` + 2, and every offset must occur.
+     - feed update against an order in flight
 
 
 ``make soak`` runs 60,000 random messages on the small build and a smoke test and 40,000 random messages on the
