@@ -754,6 +754,12 @@ every run.
        with its last beat from 4 cycles before to 4 cycles after the grant of a buy at 520. The order must
        see the new price exactly when *G* ≥ *H*\ :sub:`f` + 2, and every offset must occur.
      - feed update against an order in flight
+   * - top_tb_readback_position_load
+     - Sixty ``POSITION`` readbacks of positions in use while every port offers a header in every cycle on
+       two instruments and four accounts, with reports in most report cycles and the feed at full rate. The
+       data must match the model's state at the slot it predicts. The test also counts the readbacks whose
+       data match no state the model held. Known to fail (see the known issues).
+     - position readback under full load
 
 
 ``make soak`` runs 60,000 random messages on the small build and a smoke test and 40,000 random messages on the

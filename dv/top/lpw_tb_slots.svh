@@ -436,6 +436,110 @@ task automatic test_feed_grant_offsets();
   check_state(4);
 endtask
 
+// POSITION READBACKS UNDER FULL LOAD
+// Full order and report load on two instruments and four accounts, with updates at full rate, so
+// every position changes in most slots. Each readback of a position in use must return the
+// model's state after every op serialized ahead of the slot it predicts for the readback.
+task automatic test_readback_position_load();
+  int words, model_table, model_index, specified, compared, moved, unmatched;
+  longint skips0, last_cycle, written;
+  logic [511:0] data;
+  string text;
+  pct_new = 50;
+  pct_cancel = 25;
+  pct_error = 0;
+  fill_bg_pct = 150;
+  for (int p = 0; p < 8; p++) begin
+    sess[p].delay_max = 8;
+    sess[p].fill_pct  = 90;
+    sess[p].noise_pct = 60;
+  end
+  setup_default(2);
+  feed.rate_pct = 100;
+  feed.unknown_pct = 0;
+  skips0 = lpw_model_ring_stat(0);
+  gen_budget = gen_count + 8000;
+  set_traffic(1);
+  repeat (1000) @(negedge clk);
+  compared = 0;
+  moved = 0;
+  unmatched = 0;
+  words = table_words_of(TBL_POSITION);
+  for (int i = 0; i < 60; i++) begin
+    int index, live, account, instrument;
+    longint long_q, short_q;
+    index = $urandom_range(PosSets * 4 - 1);
+    for (int k = 0; k < PosSets * 4; k++) begin
+      if (lpw_model_position(
+              (index + k) % (PosSets * 4), long_q, short_q, live, account, instrument
+          )) begin
+        index = (index + k) % (PosSets * 4);
+        break;
+      end
+    end
+    while (lpw_model_readback_pop(model_table, model_index, last_cycle, specified));
+    axil.results.delete();
+    axil.write(RegTblSel, TBL_POSITION);
+    axil.write(RegTblIndex, index);
+    axil.write(RegTblCmd, 1);
+    axil_sync();
+    written = last_write_cycle;
+    axil.poll(RegTblCmd, 32'h8000_0000, 32'h4000_0000);
+    for (int w = 0; w < words; w++) axil.read(RegTblData + 16'(4 * w));
+    axil_sync();
+    data = software.pop_words(words);
+    model_table = -1;
+    for (int wait_cycles = 0; wait_cycles < 40; wait_cycles++) begin
+      if (lpw_model_readback_pop(model_table, model_index, last_cycle, specified)) break;
+      model_table = -1;
+      @(negedge clk);
+    end
+    if (model_table != TBL_POSITION || model_index != index) begin
+      error($sformatf(
+            "position readback %0d: index %0d, the model took %0d of table %0d",
+            i,
+            index,
+            model_index,
+            model_table
+            ));
+      continue;
+    end
+    text = entry_diff(words, data);
+    if (text != "") begin
+      int seen[16];
+      longint earliest, latest;
+      for (int w = 0; w < 16; w++) seen[w] = data[32*w+:32];
+      earliest = lpw_model_readback_match(seen, 0);
+      latest   = lpw_model_readback_match(seen, 1);
+      if (earliest < 0) unmatched++;
+      error($sformatf(
+            "position readback %0d: index %0d, command in %0d, slot after cycle %0d:%s; the data matches the model's state after cycles %0d to %0d",
+            i,
+            index,
+            written,
+            last_cycle,
+            text,
+            earliest,
+            latest
+            ));
+    end
+    compared++;
+    if (data[143:0] != 0) moved++;
+    repeat ($urandom_range(20)) @(negedge clk);
+  end
+  set_traffic(0);
+  feed.rate_pct = 0;
+  drain();
+  $display(
+      "position readbacks under load: %0d compared, %0d non-zero, %0d matching no state of the model, %0d slots left empty",
+      compared, moved, unmatched, lpw_model_ring_stat(0) - skips0);
+  if (lpw_model_ring_stat(0) == skips0)
+    error("position readbacks: the load never made the arbiter wait");
+  if (moved < 30) error("position readbacks: fewer than 30 returned a non-zero entry");
+  check_feed_events();
+  check_state(NumAccounts < 8 ? NumAccounts : 8);
+endtask
+
 task automatic run_slot_test(string name, output bit found);
   found = 1;
   case (name)
@@ -446,6 +550,7 @@ task automatic run_slot_test(string name, output bit found);
     "dup_token_slots_apart": test_dup_token_slots_apart();
     "commit_one_port": test_commit_one_port();
     "feed_grant_offsets": test_feed_grant_offsets();
+    "readback_position_load": test_readback_position_load();
     default: found = 0;
   endcase
 endtask
