@@ -760,6 +760,12 @@ every run.
        data must match the model's state at the slot it predicts. The test also counts the readbacks whose
        data match no state the model held. Known to fail (see the known issues).
      - position readback under full load
+   * - top_tb_replace_credit_after_fill
+     - Orders of 10 at 100 and at -100 on account 1 (credit limit 1,080), filled 4 and replaced to 12 at 90
+       (accepted), 13 at 90 (CREDIT_LIMIT) and 6 at 100 (accepted, nothing reserved). The fill takes every
+       report cycle from 9 before to 9 after the replace, or lands well ahead of it. Credit used is read back
+       before and after the replace ack.
+     - credit of a replace after a partial fill, T2
 
 
 ``make soak`` runs 60,000 random messages on the small build and a smoke test and 40,000 random messages on the

@@ -540,6 +540,60 @@ task automatic test_readback_position_load();
   check_state(NumAccounts < 8 ? NumAccounts : 8);
 endtask
 
+// CREDIT OF A REPLACE AFTER A PARTIAL FILL
+// Account 1 has a credit limit of 1,080. Each order of 10 at 100 (or -100) is filled 4 and then
+// replaced. Credit is reserved on the whole new quantity, so a replace to 12 at 90 takes 1,080 and
+// passes, a replace to 13 at 90 takes 1,170 and fails, and a replace to 6 at 100 takes nothing. The
+// fill is swept from well ahead of the replace to behind it.
+task automatic test_replace_credit_after_fill();
+  int side[4] = '{0, 0, 1, 0};
+  longint price[4] = '{100, 100, -100, 100};
+  int new_qty[4] = '{12, 13, 12, 6};
+  longint new_price[4] = '{90, 90, -90, 100};
+  bit pass[4] = '{1, 0, 1, 1};
+  int place[int];
+  directed_setup(4);
+  software.set_limits(1, 64'd1080, 64'd100_000_000, 64'd100_000_000, 64'sd1 <<< 60,
+                      -(64'sd1 <<< 60), 1_000_000, 1, 1, 8'h7F);
+  commit();
+  for (int c = 0; c < 4; c++) begin
+    for (int d = -16; d <= 8; d += 2) begin
+      int unsigned token;
+      longint sr, grant, fill_grant;
+      token = dir_token++;
+      void'(send_new(1, 1, side[c], 0, token, 100, 10, price[c]));
+      drain();
+
+      even_cycle();
+      if (d == -16) begin
+        report(1, RPT_FILL, 0, token, 4, 0);
+        drain();
+        even_cycle();
+        sr = send_replace(1, 1, side[c], token, 100, new_qty[c], new_price[c]);
+      end else begin
+        report_at(1, RPT_FILL, 0, token, 4, d);
+        lead_wait();
+        sr = send_replace(1, 1, side[c], token, 100, new_qty[c], new_price[c]);
+      end
+      drain();
+      grant = grant_of(1, sr);
+      fill_grant = report_grant_of(report_end[1]);
+      if (d != -16) place[int'(fill_grant-grant)]++;
+      expect_reason(1, sr, pass[c] ? RSN_ACCEPT : RSN_CREDIT_LIMIT, pass[c]);
+      check_state(4);
+      if (pass[c]) begin
+        report(1, RPT_REPLACE_ACK, 0, token, 0, 0);
+        drain();
+        check_state(4);
+      end
+      close_all();
+    end
+  end
+  $display("replace credit after fill: fill grant - replace grant%s", hits_text(place));
+  require_hits("replace credit after fill", place, -9, 9, 2);
+  check_state(4);
+endtask
+
 task automatic run_slot_test(string name, output bit found);
   found = 1;
   case (name)
@@ -551,6 +605,7 @@ task automatic run_slot_test(string name, output bit found);
     "commit_one_port": test_commit_one_port();
     "feed_grant_offsets": test_feed_grant_offsets();
     "readback_position_load": test_readback_position_load();
+    "replace_credit_after_fill": test_replace_credit_after_fill();
     default: found = 0;
   endcase
 endtask
