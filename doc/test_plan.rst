@@ -766,6 +766,11 @@ every run.
        report cycle from 9 before to 9 after the replace, or lands well ahead of it. Credit used is read back
        before and after the replace ack.
      - credit of a replace after a partial fill, T2
+   * - top_tb_two_misses_slots_apart
+     - A set with one free way and two new orders one to five slots apart, each pair from reset. For
+       positions of two accounts the second gets POSITION_SET_FULL. For one position from two ports of its
+       account the second hits the new way.
+     - two misses into one set four and two slots apart, T3
 
 
 ``make soak`` runs 60,000 random messages on the small build and a smoke test and 40,000 random messages on the

@@ -594,6 +594,53 @@ task automatic test_replace_credit_after_fill();
   check_state(4);
 endtask
 
+// TWO MISSES INTO A SET WITH ONE FREE WAY, ONE TO FIVE SLOTS APART
+// Three positions of account 0 fill three ways of a set. Port 0 (account 0) and then port 1
+// (account 1) or port 4 (account 0) send new orders for positions of that set, n slots apart, each
+// pair from reset. Port 1's position is another one, so it finds the set full. Port 4's is the one
+// port 0 just allocated, so it hits the new way.
+task automatic test_two_misses_slots_apart();
+  int apart[int];
+  for (int same = 0; same < 2; same++) begin
+    for (int n = 1; n <= 5; n++) begin
+      int unsigned first_id, second_id;
+      int unsigned filler[$];
+      int set, second_port;
+      longint s0, s1, gap;
+      restart();
+      first_id = 7000;
+      set = lpw_model_pos_hash(first_id, 0) & (PosSets - 1);
+      second_id = 0;
+      for (int unsigned id = 7001; second_id == 0; id++) begin
+        if ((lpw_model_pos_hash(id, 1) & (PosSets - 1)) == set) second_id = id;
+      end
+      same_set_ids(0, 8000, 3, set, filler);
+      place_plain(first_id);
+      place_plain(second_id);
+      foreach (filler[i]) place_plain(filler[i]);
+      axil_sync();
+      foreach (filler[i]) void'(send_new(0, 0, 0, 0, 32'h0500_0000 + i, filler[i], 5, 10));
+      drain();
+      second_port = same ? 4 : 1;
+
+      even_cycle();
+      s0 = send_new(0, 0, 0, 0, 32'h0510_0000, first_id, 1, 10);
+      repeat (2 * n) @(negedge clk);
+      s1 = send_new(second_port, 0, 0, 0, 32'h0510_0001, same ? first_id : second_id, 1, 10);
+      drain();
+      gap = grant_of(second_port, s1) - grant_of(0, s0);
+      if (gap == 2 * n) apart[n]++;
+      else error($sformatf("two misses: orders granted %0d cycles apart, wanted %0d", gap, 2 * n));
+      expect_reason(0, s0, RSN_ACCEPT, 1);
+      expect_reason(second_port, s1, same ? RSN_ACCEPT : RSN_POSITION_SET_FULL, same);
+      check_state(4);
+      close_all();
+      check_state(4);
+    end
+  end
+  require_hits("two misses", apart, 1, 5, 1);
+endtask
+
 task automatic run_slot_test(string name, output bit found);
   found = 1;
   case (name)
@@ -606,6 +653,7 @@ task automatic run_slot_test(string name, output bit found);
     "feed_grant_offsets": test_feed_grant_offsets();
     "readback_position_load": test_readback_position_load();
     "replace_credit_after_fill": test_replace_credit_after_fill();
+    "two_misses_slots_apart": test_two_misses_slots_apart();
     default: found = 0;
   endcase
 endtask
