@@ -771,6 +771,12 @@ every run.
        positions of two accounts the second gets POSITION_SET_FULL. For one position from two ports of its
        account the second hits the new way.
      - two misses into one set four and two slots apart, T3
+   * - top_tb_fill_behind_replace
+     - A fill staged at the report arbiter from 6 cycles before to 4 cycles after the grant of a replace
+       followed by a cancel of its key, of a replace alone and of a cancel alone. With the last two the fill
+       closes an order of 1, so a fill ahead of the replace or cancel gives it UNKNOWN_TOKEN. Every offset
+       must occur and no record may stay behind.
+     - fill whose lookup has started when a replace and a cancel of its key are granted, T5, M10
 
 
 ``make soak`` runs 60,000 random messages on the small build and a smoke test and 40,000 random messages on the

@@ -641,6 +641,55 @@ task automatic test_two_misses_slots_apart();
   require_hits("two misses", apart, 1, 5, 1);
 endtask
 
+// FILL WHOSE LOOKUP HAS STARTED WHEN A REPLACE OR CANCEL OF ITS KEY IS GRANTED
+// Port 0's order is live. The fill is staged at the report arbiter from 6 cycles before to 4 cycles
+// after the grant of a replace followed by a cancel, of a replace alone, or of a cancel alone. The
+// last two use quantities of 1 and 2, so the fill closes the order when it is ahead of the replace
+// or behind the cancel.
+task automatic test_fill_behind_replace();
+  string kind_name[3] = '{"replace then cancel", "replace", "cancel"};
+  int offsets[3][int];
+  directed_setup(4);
+  for (int kind = 0; kind < 3; kind++) begin
+    for (int d = -10; d <= 4; d++) begin
+      int unsigned token;
+      int qty, fill_qty;
+      longint sr, sc, first_grant;
+      bit closed;
+      token = dir_token++;
+      qty = kind == 0 ? 10 : 1;
+      fill_qty = kind == 0 ? 3 : 1;
+      sr = -1;
+      sc = -1;
+      void'(send_new(0, 0, 0, 0, token, 100, qty, 10));
+      drain();
+
+      even_cycle();
+      report_at(0, RPT_FILL, 0, token, fill_qty, d);
+      lead_wait();
+      if (kind != 2) sr = send_replace(0, 0, 0, token, 100, qty + 1 + (kind == 0), 10);
+      if (kind != 1) sc = send_cancel(0, 0, token);
+      drain();
+      first_grant = kind == 2 ? grant_of(0, sc) : grant_of(0, sr);
+      offsets[kind][int'(report_end[0]+2-first_grant)]++;
+      // a fill ahead of a replace or cancel closes an order of 1 and frees its key
+      closed = kind != 0 && report_grant_of(report_end[0]) < first_grant;
+      if (sr >= 0) expect_reason(0, sr, closed ? RSN_UNKNOWN_TOKEN : RSN_ACCEPT, !closed);
+      if (sc >= 0) expect_reason(0, sc, closed ? RSN_UNKNOWN_TOKEN : RSN_ACCEPT, !closed);
+      check_state(4);
+
+      if (sr >= 0 && dut_accept[key_of(0, sr)]) report(0, RPT_REPLACE_ACK, 0, token, 0, 0);
+      if (sc >= 0 && dut_accept[key_of(0, sc)]) report(0, RPT_CANCEL_ACK, 0, token, 0, 0);
+      drain();
+      close_all();
+      expect_records_in_use(0, "fill behind replace");
+    end
+    $display("fill behind %s: report staged - grant%s", kind_name[kind], hits_text(offsets[kind]));
+    require_hits({"fill behind ", kind_name[kind]}, offsets[kind], -6, 4, 1);
+  end
+  check_state(4);
+endtask
+
 task automatic run_slot_test(string name, output bit found);
   found = 1;
   case (name)
@@ -654,6 +703,7 @@ task automatic run_slot_test(string name, output bit found);
     "readback_position_load": test_readback_position_load();
     "replace_credit_after_fill": test_replace_credit_after_fill();
     "two_misses_slots_apart": test_two_misses_slots_apart();
+    "fill_behind_replace": test_fill_behind_replace();
     default: found = 0;
   endcase
 endtask
