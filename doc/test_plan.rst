@@ -777,6 +777,11 @@ every run.
        closes an order of 1, so a fill ahead of the replace or cancel gives it UNKNOWN_TOKEN. Every offset
        must occur and no record may stay behind.
      - fill whose lookup has started when a replace and a cancel of its key are granted, T5, M10
+   * - top_tb_orders_one_position_slots_apart
+     - A buy and a sell of 1 on one position of account 0, one to five slots apart, each pair from reset.
+       With the credit limit at one order's notional the second gets CREDIT_LIMIT, and with it open both
+       rest on the position.
+     - orders on one position a few slots apart, M8
 
 
 ``make soak`` runs 60,000 random messages on the small build and a smoke test and 40,000 random messages on the

@@ -690,6 +690,41 @@ task automatic test_fill_behind_replace();
   check_state(4);
 endtask
 
+// BUY AND SELL ON ONE POSITION ONE TO FIVE SLOTS APART
+// Ports 0 and 4 trade for account 0. With the credit limit at the notional of one order the
+// second is rejected, and with it wide open both rest on the position. Every pair runs from reset.
+task automatic test_orders_one_position_slots_apart();
+  int apart[int];
+  for (int tight = 1; tight >= 0; tight--) begin
+    for (int n = 1; n <= 5; n++) begin
+      longint s0, s1, gap;
+      restart();
+      if (tight) begin
+        software.set_limits(0, 64'd10, 64'd100_000_000, 64'd100_000_000, 64'sd1 <<< 60,
+                            -(64'sd1 <<< 60), 1_000_000, 1, 1, 8'h7F);
+        commit();
+      end
+      even_cycle();
+      s0 = send_new(0, 0, 0, 0, 32'hA0, 100, 1, 10);
+      repeat (2 * n) @(negedge clk);
+      s1 = send_new(4, 0, 1, 0, 32'hA1, 100, 1, 10);
+      drain();
+      gap = grant_of(4, s1) - grant_of(0, s0);
+      if (gap == 2 * n) apart[n]++;
+      else
+        error($sformatf("one position: orders granted %0d cycles apart, wanted %0d", gap, 2 * n));
+      expect_reason(0, s0, RSN_ACCEPT, 1);
+      expect_reason(4, s1, tight ? RSN_CREDIT_LIMIT : RSN_ACCEPT, !tight);
+      if (lpw_model_credit(0) != (tight ? 10 : 20))
+        error($sformatf("one position: the model holds credit used %0d", lpw_model_credit(0)));
+      check_state(4);
+      close_all();
+      check_state(4);
+    end
+  end
+  require_hits("one position", apart, 1, 5, 1);
+endtask
+
 task automatic run_slot_test(string name, output bit found);
   found = 1;
   case (name)
@@ -704,6 +739,7 @@ task automatic run_slot_test(string name, output bit found);
     "replace_credit_after_fill": test_replace_credit_after_fill();
     "two_misses_slots_apart": test_two_misses_slots_apart();
     "fill_behind_replace": test_fill_behind_replace();
+    "orders_one_position_slots_apart": test_orders_one_position_slots_apart();
     default: found = 0;
   endcase
 endtask

@@ -10,4 +10,5 @@ TOP_TESTS += \
   top_tb_readback_position_load:small:+test=readback_position_load,+seed=41 \
   top_tb_replace_credit_after_fill:small:+test=replace_credit_after_fill \
   top_tb_two_misses_slots_apart:small:+test=two_misses_slots_apart \
-  top_tb_fill_behind_replace:small:+test=fill_behind_replace
+  top_tb_fill_behind_replace:small:+test=fill_behind_replace \
+  top_tb_orders_one_position_slots_apart:small:+test=orders_one_position_slots_apart
