@@ -782,6 +782,13 @@ every run.
        With the credit limit at one order's notional the second gets CREDIT_LIMIT, and with it open both
        rest on the position.
      - orders on one position a few slots apart, M8
+   * - top_tb_hold_replay_bound
+     - The fill of an order takes the report cycle right after the grant of the owner's replace, which holds
+       it, and ports 0 to 3 then stream replaces and cancels of the key. The next report on the session must
+       finish within 22 cycles of the held fill. With the first replace accepted, the owner's later replaces
+       get REPLACE_PENDING (23), which ranks ahead of REPLACE_HELD (25). With it rejected for a zero
+       quantity, which still holds the fill, REPLACE_HELD must occur.
+     - hold of a fill behind a replace, M10
 
 
 ``make soak`` runs 60,000 random messages on the small build and a smoke test and 40,000 random messages on the

@@ -725,6 +725,73 @@ task automatic test_orders_one_position_slots_apart();
   require_hits("one position", apart, 1, 5, 1);
 endtask
 
+// A FILL HELD BEHIND A REPLACE, THEN A STREAM OF REPLACES AND CANCELS OF ITS KEY
+// The fill of token 0x70's order (2 lots, port 0) takes the report cycle right after the grant of
+// port 0's replace, which holds it. Ports 0 to 3 then send replaces and cancels of the key. The
+// fill of another order on session 0 right behind it must finish within one window of the held
+// fill. With the first replace accepted, the owner's later replaces fail REPLACE_PENDING, which
+// ranks ahead of REPLACE_HELD, so the first replace is also sent with quantity 0 (QTY_ZERO), which
+// still opens the window, and the owner's replaces behind it must show REPLACE_HELD.
+task automatic test_hold_replay_bound();
+  int placed[2], held[2];
+  directed_setup(4);
+  for (int accepted = 1; accepted >= 0; accepted--) begin
+    int held_before;
+    placed[accepted] = 0;
+    held_before = count_reason(RSN_REPLACE_HELD);
+    for (int d = -6; d <= 4; d++) begin
+      int unsigned token, other;
+      longint sr, grant, fill_grant, fill_end, next_end, sent;
+      token = 32'h0700_0000 + 32 * accepted + d + 8;
+      other = token + 32'h100;
+      void'(send_new(0, 0, 0, 0, token, 100, 2, 10));
+      void'(send_new(4, 0, 1, 0, other, 100, 10, 10));
+      drain();
+      sent = sess[0].reports_sent;
+
+      even_cycle();
+      report_at(0, RPT_FILL, 0, token, 1, d);
+      report_at(0, RPT_FILL, 0, other, 1, d);
+      lead_wait();
+      sr = send_replace(0, 0, 0, token, 100, accepted ? 3 : 0, 10);
+      repeat (2) @(negedge clk);
+      for (int i = 0; i < 10; i++) begin
+        for (int p = 0; p < 4; p++) begin
+          if (p == 0 || (i + p) % 2 == 0) void'(send_replace(p, 0, 0, token, 100, 3, 10));
+          else void'(send_cancel(p, 0, token));
+        end
+      end
+      while (sess[0].reports_sent < sent + 1) @(negedge clk);
+      fill_end = report_end[0];
+      while (sess[0].reports_sent < sent + 2) @(negedge clk);
+      next_end = report_end[0];
+      if (!strat[1].busy()) error("hold replay: the stream ended before the fills were taken");
+      drain();
+      grant = grant_of(0, sr);
+      fill_grant = report_grant_of(fill_end);
+      if (fill_grant == grant + 1) placed[accepted]++;
+      expect_reason(0, sr, accepted ? RSN_ACCEPT : RSN_QTY_ZERO, accepted);
+      if (next_end > fill_end + 2 + 12 + 8)
+        error($sformatf(
+              "hold replay: next report %0d cycles after the held fill", next_end - fill_end));
+      check_state(4);
+      if (accepted) begin
+        report(0, RPT_REPLACE_ACK, 0, token, 0, 0);
+        drain();
+      end
+      close_all();
+    end
+    held[accepted] = count_reason(RSN_REPLACE_HELD) - held_before;
+    $display(
+        "hold replay, first replace %s: fill in the report cycle after it %0d times, REPLACE_HELD %0d",
+        accepted ? "accepted" : "rejected", placed[accepted], held[accepted]);
+    if (placed[accepted] == 0)
+      error("hold replay: no fill took the report cycle right after the replace");
+  end
+  if (held[0] == 0) error("hold replay: no REPLACE_HELD behind the rejected replace");
+  check_state(4);
+endtask
+
 task automatic run_slot_test(string name, output bit found);
   found = 1;
   case (name)
@@ -740,6 +807,7 @@ task automatic run_slot_test(string name, output bit found);
     "two_misses_slots_apart": test_two_misses_slots_apart();
     "fill_behind_replace": test_fill_behind_replace();
     "orders_one_position_slots_apart": test_orders_one_position_slots_apart();
+    "hold_replay_bound": test_hold_replay_bound();
     default: found = 0;
   endcase
 endtask
