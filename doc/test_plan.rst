@@ -789,6 +789,11 @@ every run.
        get REPLACE_PENDING (23), which ranks ahead of REPLACE_HELD (25). With it rejected for a zero
        quantity, which still holds the fill, REPLACE_HELD must occur.
      - hold of a fill behind a replace, M10
+   * - top_tb_two_writes_one_window
+     - A full fill of order A swept around the report cycle after a sell on A's position, and a new order
+       for A's token two slots behind the sell. The new order is accepted exactly when the fill is ahead of
+       it, and the fill must take each report cycle from 3 before to 5 after the sell.
+     - two writes of one position between its read and its use
 
 
 ``make soak`` runs 60,000 random messages on the small build and a smoke test and 40,000 random messages on the

@@ -792,6 +792,48 @@ task automatic test_hold_replay_bound();
   check_state(4);
 endtask
 
+// TWO WRITES OF ONE POSITION BETWEEN A STATE READ AND ITS USE
+// Token A rests as a buy of 1. Port 4 sells 1 (granted in G), the full fill of A is swept around
+// the report cycle G + 1, and port 0 sends a new order for A's token, a buy of 2, in G + 4. The new
+// order is accepted when the fill is ahead of it, since the fill frees the key.
+task automatic test_two_writes_one_window();
+  int place[int];
+  directed_setup(4);
+  for (int d = -6; d <= 8; d++) begin
+    int unsigned token;
+    longint sb, sn, gb, gn, fill_grant;
+    bit freed;
+    token = dir_token++;
+    void'(send_new(0, 0, 0, 0, token, 100, 1, 10));
+    drain();
+
+    even_cycle();
+    report_at(0, RPT_FILL, 0, token, 1, d);
+    lead_wait();
+    sb = send_new(4, 0, 1, 0, dir_token++, 100, 1, 10);
+    repeat (4) @(negedge clk);
+    sn = send_new(0, 0, 0, 0, token, 100, 2, 10);
+    drain();
+    gb = grant_of(4, sb);
+    gn = grant_of(0, sn);
+    fill_grant = report_grant_of(report_end[0]);
+    if (gn == gb + 4) place[int'(fill_grant-gb)]++;
+    freed = fill_grant < gn;
+    expect_reason(4, sb, RSN_ACCEPT, 1);
+    expect_reason(0, sn, freed ? RSN_ACCEPT : RSN_DUP_TOKEN, freed);
+    check_state(4);
+    close_all();
+    // the fill of A left net 1, so a filled sell of 1 clears it
+    void'(send_new(4, 0, 1, 0, dir_token, 100, 1, 10));
+    drain();
+    report(0, RPT_FILL, 0, dir_token++, 1, 0);
+    drain();
+  end
+  $display("two writes one window: fill grant - grant of the sell%s", hits_text(place));
+  require_hits("two writes one window", place, -3, 5, 2);
+  check_state(4);
+endtask
+
 task automatic run_slot_test(string name, output bit found);
   found = 1;
   case (name)
@@ -808,6 +850,7 @@ task automatic run_slot_test(string name, output bit found);
     "fill_behind_replace": test_fill_behind_replace();
     "orders_one_position_slots_apart": test_orders_one_position_slots_apart();
     "hold_replay_bound": test_hold_replay_bound();
+    "two_writes_one_window": test_two_writes_one_window();
     default: found = 0;
   endcase
 endtask
