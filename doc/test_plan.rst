@@ -794,6 +794,13 @@ every run.
        for A's token two slots behind the sell. The new order is accepted exactly when the fill is ahead of
        it, and the fill must take each report cycle from 3 before to 5 after the sell.
      - two writes of one position between its read and its use
+   * - top_tb_index_bucket_slots
+     - Seventeen tokens of session 0 share both candidate index buckets, which hold sixteen entries. With
+       fifteen live, new orders of two more tokens one to four slots apart give an accept and INDEX_FULL, and
+       every live order must then take its cancel. With sixteen live, a cancel ack that frees an entry is
+       swept around the new order of the seventeenth token, which is accepted exactly when the free is ahead
+       of it.
+     - index slot choice against inserts and removals in flight, R-T2
 
 
 ``make soak`` runs 60,000 random messages on the small build and a smoke test and 40,000 random messages on the

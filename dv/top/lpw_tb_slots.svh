@@ -834,6 +834,75 @@ task automatic test_two_writes_one_window();
   check_state(4);
 endtask
 
+// NEW ORDERS OF TWO TOKENS THAT SHARE BOTH INDEX BUCKETS
+// Seventeen tokens of session 0 have the same two candidate buckets, which hold sixteen entries.
+// With fifteen of them live, new orders of two more tokens one to four slots apart must give one
+// accept and one INDEX_FULL, and a cancel of each live order must then find it. With sixteen live,
+// a cancel ack frees an entry around the grant of the new order that needs it, which is accepted
+// exactly when the free is ahead of it.
+task automatic test_index_bucket_slots();
+  int unsigned tokens[$];
+  int unsigned pair;
+  int apart[int], place[int];
+  directed_setup(4);
+  pair = '1;
+  for (int unsigned t = 32'h0E00_0001; tokens.size() < 17; t++) begin
+    int unsigned h, p;
+    h = lpw_model_token_hash(t, 0);
+    p = ((h[27:16] & (IdxBuckets - 1)) << 16) | (h[11:0] & (IdxBuckets - 1));
+    if (pair == '1) pair = p;
+    if (p == pair) tokens.push_back(t);
+  end
+
+  // fifteen live, then two new orders n slots apart
+  for (int n = 1; n <= 4; n++) begin
+    longint sa, sb;
+    for (int i = 0; i < 15; i++) void'(send_new(4 + i % 4, 0, 0, 0, tokens[i], 100, 1, 10));
+    drain();
+    even_cycle();
+    sa = send_new(1, 0, 0, 0, tokens[15], 100, 1, 10);
+    repeat (2 * n) @(negedge clk);
+    sb = send_new(2, 0, 0, 0, tokens[16], 100, 1, 10);
+    drain();
+    if (grant_of(2, sb) - grant_of(1, sa) == 2 * n) apart[n]++;
+    expect_reason(1, sa, RSN_ACCEPT, 1);
+    expect_reason(2, sb, RSN_INDEX_FULL, 0);
+    check_state(4);
+    for (int i = 0; i < 15; i++) void'(send_cancel(4 + i % 4, 0, tokens[i]));
+    void'(send_cancel(1, 0, tokens[15]));
+    drain();
+    expect_records_in_use(16, "index bucket, every live order cancelled");
+    for (int i = 0; i < 16; i++) report(0, RPT_CANCEL_ACK, 0, tokens[i], 0, 0);
+    drain();
+    expect_records_in_use(0, "index bucket");
+  end
+  require_hits("index bucket, two new orders", apart, 1, 4, 1);
+
+  // sixteen live, and a free swept around the new order of the seventeenth token
+  for (int d = -8; d <= 6; d++) begin
+    longint sn, grant, free_grant;
+    bit freed;
+    for (int i = 0; i < 16; i++) void'(send_new(4 + i % 4, 0, 0, 0, tokens[i], 100, 1, 10));
+    drain();
+    even_cycle();
+    report_at(0, RPT_CANCEL_ACK, 0, tokens[d&15], 0, d);
+    lead_wait();
+    sn = send_new(1, 0, 0, 0, tokens[16], 100, 1, 10);
+    drain();
+    grant = grant_of(1, sn);
+    free_grant = report_grant_of(report_end[0]);
+    place[int'(free_grant-grant)]++;
+    freed = free_grant < grant;
+    expect_reason(1, sn, freed ? RSN_ACCEPT : RSN_INDEX_FULL, freed);
+    check_state(4);
+    close_all();
+    expect_records_in_use(0, "index bucket");
+  end
+  $display("index bucket: free grant - grant of the new order%s", hits_text(place));
+  require_hits("index bucket, free around a new order", place, -5, 5, 2);
+  check_state(4);
+endtask
+
 task automatic run_slot_test(string name, output bit found);
   found = 1;
   case (name)
@@ -851,6 +920,7 @@ task automatic run_slot_test(string name, output bit found);
     "orders_one_position_slots_apart": test_orders_one_position_slots_apart();
     "hold_replay_bound": test_hold_replay_bound();
     "two_writes_one_window": test_two_writes_one_window();
+    "index_bucket_slots": test_index_bucket_slots();
     default: found = 0;
   endcase
 endtask

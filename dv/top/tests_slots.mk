@@ -13,4 +13,5 @@ TOP_TESTS += \
   top_tb_fill_behind_replace:small:+test=fill_behind_replace \
   top_tb_orders_one_position_slots_apart:small:+test=orders_one_position_slots_apart \
   top_tb_hold_replay_bound:small:+test=hold_replay_bound \
-  top_tb_two_writes_one_window:small:+test=two_writes_one_window
+  top_tb_two_writes_one_window:small:+test=two_writes_one_window \
+  top_tb_index_bucket_slots:small:+test=index_bucket_slots
