@@ -801,6 +801,13 @@ every run.
        swept around the new order of the seventeenth token, which is accepted exactly when the free is ahead
        of it.
      - index slot choice against inserts and removals in flight, R-T2
+   * - top_tb_slot_random_s51, top_tb_slot_random_s52, top_tb_slot_random_s53
+     - 1,500 bursts of two to six messages from different ports in one cycle, so they are granted in
+       consecutive slots. New orders draw from four tokens of each of four sessions, and cancels and
+       replaces take a live order of their own port. Two instruments and four accounts give eight positions. The
+       sessions answer within 8 cycles and fill resting orders, and a price update comes every two cycles.
+       State is checked every 300 bursts, and DUP_TOKEN and POSITION_LIMIT must occur.
+     - T4
 
 
 ``make soak`` runs 60,000 random messages on the small build and a smoke test and 40,000 random messages on the

@@ -903,6 +903,95 @@ task automatic test_index_bucket_slots();
   check_state(4);
 endtask
 
+// RANDOM: NEW ORDERS, CANCELS AND REPLACES IN CONSECUTIVE SLOTS, FEED AT FULL RATE
+// Eight ports send bursts of two to six messages in one cycle, so they are granted in consecutive
+// slots. New orders draw from four tokens of each of sessions 0 to 3, and cancels and replaces take
+// a live order of their own port. Two instruments and four accounts give eight positions. The
+// sessions answer within 8 cycles and fill resting orders, and the feed sends an update every two
+// cycles.
+task automatic test_slot_random();
+  int rounds;
+  directed_setup(2);
+  if (!$value$plusargs("rounds=%d", rounds)) rounds = 1500;
+  account_limits(0, 40_000);
+  account_limits(1, 100_000);
+  account_limits(2, 1_000_000);
+  software.set_limits(3, 64'd1_000_000, 64'd60, 64'd60, 64'sd1 <<< 60, -(64'sd1 <<< 60), 1_000_000,
+                      1, 1, 8'h7F);
+  commit();
+  for (int s = 0; s < 4; s++) begin
+    sess[s].answer = 1;
+    sess[s].delay_max = 8;
+    sess[s].fill_pct = 60;
+    sess[s].reject_pct = 8;
+    sess[s].unsol_pct = 8;
+  end
+  fill_bg_pct = 250;
+  feed.rate_pct = 100;
+  feed.unknown_pct = 5;
+  feed.price_low = 450;
+  feed.price_high = 550;
+  feed_on = 1;
+
+  for (int round = 0; round < rounds; round++) begin
+    int burst;
+    bit used  [8];
+    burst = 2 + $urandom_range(4);
+    foreach (used[p]) used[p] = 0;
+    for (int i = 0; i < burst; i++) begin
+      int s, port, pick, instrument, token, side, qty, filled, pending, new_qty;
+      bit live;
+      longint price;
+      s = $urandom_range(3);
+      port = $urandom_range(7);
+      if (used[port]) continue;
+      used[port] = 1;
+      pick = $urandom_range(99);
+      price = 460 + $urandom_range(80);
+      live = lpw_model_live_token_on(port, s, $urandom(), token, side, instrument, qty, filled,
+                                     pending);
+      if (pick >= 35 && live) begin
+        new_qty = filled + 1 + $urandom_range(40);
+        if (pick < 75) void'(send_replace(port, s, side, token, instrument, new_qty, price));
+        else void'(send_cancel(port, s, token));
+      end else begin
+        token = 32'h0D00_0000 + 16 * s + $urandom_range(3);
+        side = $urandom_range(1);
+        instrument = $urandom_range(1) ? 100 : 107;
+        new_qty = 1 + $urandom_range(40);
+        void'(send_new(port, s, side, 0, token, instrument, new_qty, price));
+      end
+    end
+    repeat ($urandom_range(10)) @(negedge clk);
+    if (round % 300 == 299) begin
+      feed_on = 0;
+      fill_bg_pct = 0;
+      drain();
+      check_state(4);
+      check_feed_events();
+      feed_on = 1;
+      fill_bg_pct = 250;
+    end
+  end
+  feed_on = 0;
+  fill_bg_pct = 0;
+  drain();
+  check_state(4);
+  check_feed_events();
+  $display(
+      "slot random: %0d accepts, DUP_TOKEN %0d, CANCEL_PENDING %0d, REPLACE_PENDING %0d, REPLACE_HELD %0d, POSITION_LIMIT %0d, CREDIT_LIMIT %0d, prices written %0d",
+      lpw_model_reject_count(RSN_ACCEPT), lpw_model_reject_count(RSN_DUP_TOKEN),
+      lpw_model_reject_count(RSN_CANCEL_PENDING), lpw_model_reject_count(RSN_REPLACE_PENDING),
+      lpw_model_reject_count(RSN_REPLACE_HELD), lpw_model_reject_count(RSN_POSITION_LIMIT),
+      lpw_model_reject_count(RSN_CREDIT_LIMIT), lpw_model_ring_stat(1));
+  if (lpw_model_reject_count(RSN_DUP_TOKEN) == 0 || lpw_model_reject_count(RSN_POSITION_LIMIT) == 0)
+    error("slot random: no DUP_TOKEN or no POSITION_LIMIT seen");
+  if (lpw_model_ring_stat(1) < rounds) error("slot random: too few prices written by the feed");
+  for (int s = 0; s < 4; s++) sess[s].answer = 0;
+  close_all();
+  check_state(4);
+endtask
+
 task automatic run_slot_test(string name, output bit found);
   found = 1;
   case (name)
@@ -921,6 +1010,7 @@ task automatic run_slot_test(string name, output bit found);
     "hold_replay_bound": test_hold_replay_bound();
     "two_writes_one_window": test_two_writes_one_window();
     "index_bucket_slots": test_index_bucket_slots();
+    "slot_random": test_slot_random();
     default: found = 0;
   endcase
 endtask

@@ -14,4 +14,7 @@ TOP_TESTS += \
   top_tb_orders_one_position_slots_apart:small:+test=orders_one_position_slots_apart \
   top_tb_hold_replay_bound:small:+test=hold_replay_bound \
   top_tb_two_writes_one_window:small:+test=two_writes_one_window \
-  top_tb_index_bucket_slots:small:+test=index_bucket_slots
+  top_tb_index_bucket_slots:small:+test=index_bucket_slots \
+  top_tb_slot_random_s51:small:+test=slot_random,+seed=51 \
+  top_tb_slot_random_s52:small:+test=slot_random,+seed=52 \
+  top_tb_slot_random_s53:small:+test=slot_random,+seed=53
