@@ -808,6 +808,12 @@ every run.
        sessions answer within 8 cycles and fill resting orders, and a price update comes every two cycles.
        State is checked every 300 bursts, and DUP_TOKEN and POSITION_LIMIT must occur.
      - T4
+   * - top_tb_same_key_random_s54, top_tb_same_key_random_s55, top_tb_same_key_random_s56
+     - 1,200 rounds on ports 0 to 3, each a replace or cancel of a live order and a report of the same token
+       from 6 cycles before to 10 after it (fill, replace ack or reject, cancel ack or unsolicited cancel),
+       with the sessions answering every order. State is checked every 200 rounds, and REPLACE_HELD must
+       occur.
+     - T5
 
 
 ``make soak`` runs 60,000 random messages on the small build and a smoke test and 40,000 random messages on the

@@ -992,6 +992,94 @@ task automatic test_slot_random();
   check_state(4);
 endtask
 
+// RANDOM: REPORTS AND REPLACES OF ONE KEY IN ADJACENT SLOTS
+// Ports 0 to 3 keep orders on sessions 0 to 3. Each round replaces or cancels one live order and
+// sends a report for the same token that lands from 6 cycles before to 10 after it: a fill, a
+// replace ack or reject, a cancel ack or an unsolicited cancel. The sessions also answer every
+// order they receive within 10 cycles.
+task automatic test_same_key_random();
+  int rounds;
+  directed_setup(4);
+  if (!$value$plusargs("rounds=%d", rounds)) rounds = 1200;
+  for (int s = 0; s < 4; s++) begin
+    sess[s].answer = 1;
+    sess[s].delay_max = 10;
+    sess[s].fill_pct = 30;
+    sess[s].reject_pct = 4;
+    sess[s].unsol_pct = 4;
+  end
+
+  for (int round = 0; round < rounds; round++) begin
+    int port, token, session, side, instrument, qty, filled, pending, offset, pick, new_qty;
+    int unsigned rpt_qty;
+    bit live;
+    longint price;
+    logic [7:0] rpt_type, rejected_type;
+    port = $urandom_range(3);
+    session = port;
+    price = 10 + $urandom_range(40);
+    live = lpw_model_live_token_on(port, session, $urandom(), token, side, instrument, qty, filled,
+                                   pending);
+    if (!live || $urandom_range(9) < 2) begin
+      side = $urandom_range(1);
+      new_qty = 2 + $urandom_range(30);
+      void'(send_new(port, session, side, 0, next_token++, 100, new_qty, price));
+      repeat ($urandom_range(4)) @(negedge clk);
+      continue;
+    end
+
+    // the report of the same token
+    offset = int'($urandom_range(16)) - 6;
+    pick = $urandom_range(99);
+    rejected_type = 0;
+    rpt_qty = 0;
+    if (pick < 55) begin
+      rpt_type = RPT_FILL;
+      rpt_qty  = 1 + $urandom_range(qty > filled ? qty - filled : 1);
+    end else if (pick < 67) begin
+      rpt_type = RPT_REPLACE_ACK;
+    end else if (pick < 79) begin
+      rpt_type = RPT_EXCH_REJECT;
+      rejected_type = MSG_REPLACE;
+    end else if (pick < 91) begin
+      rpt_type = RPT_CANCEL_ACK;
+    end else begin
+      rpt_type = RPT_UNSOL_CANCEL;
+    end
+    if (offset < 0) begin
+      report(session, rpt_type, rejected_type, token, rpt_qty, 0);
+      repeat (-offset) @(negedge clk);
+    end else begin
+      report(session, rpt_type, rejected_type, token, rpt_qty, offset);
+    end
+
+    // a replace, at the filled quantity now and then, or a cancel
+    pick = $urandom_range(99);
+    new_qty = $urandom_range(3) == 0 ? filled : filled + 1 + $urandom_range(20);
+    if (pick < 70) begin
+      void'(send_replace(port, session, side, token, instrument, new_qty, price));
+      if ($urandom_range(3) == 0) void'(send_cancel(port, session, token));
+    end else begin
+      void'(send_cancel(port, session, token));
+    end
+    repeat ($urandom_range(8)) @(negedge clk);
+    if (round % 200 == 199) begin
+      drain();
+      check_state(4);
+    end
+  end
+  drain();
+  check_state(4);
+  $display("same key random: %0d accepts, REPLACE_HELD %0d, REPLACE_BELOW_FILLED %0d",
+           lpw_model_reject_count(RSN_ACCEPT), lpw_model_reject_count(RSN_REPLACE_HELD),
+           lpw_model_reject_count(RSN_REPLACE_BELOW_FILLED));
+  if (lpw_model_reject_count(RSN_REPLACE_HELD) == 0) error("same key random: no REPLACE_HELD seen");
+  for (int s = 0; s < 4; s++) sess[s].answer = 0;
+  drain();
+  close_all();
+  check_state(4);
+endtask
+
 task automatic run_slot_test(string name, output bit found);
   found = 1;
   case (name)
@@ -1011,6 +1099,7 @@ task automatic run_slot_test(string name, output bit found);
     "two_writes_one_window": test_two_writes_one_window();
     "index_bucket_slots": test_index_bucket_slots();
     "slot_random": test_slot_random();
+    "same_key_random": test_same_key_random();
     default: found = 0;
   endcase
 endtask

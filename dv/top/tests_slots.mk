@@ -17,4 +17,7 @@ TOP_TESTS += \
   top_tb_index_bucket_slots:small:+test=index_bucket_slots \
   top_tb_slot_random_s51:small:+test=slot_random,+seed=51 \
   top_tb_slot_random_s52:small:+test=slot_random,+seed=52 \
-  top_tb_slot_random_s53:small:+test=slot_random,+seed=53
+  top_tb_slot_random_s53:small:+test=slot_random,+seed=53 \
+  top_tb_same_key_random_s54:small:+test=same_key_random,+seed=54 \
+  top_tb_same_key_random_s55:small:+test=same_key_random,+seed=55 \
+  top_tb_same_key_random_s56:small:+test=same_key_random,+seed=56
