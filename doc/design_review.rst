@@ -274,14 +274,80 @@ or run that covers it. A test that does not exist yet is marked as planned.
        pointers), walker_random, top_tb_walker_stalled_lane (the same at the top level, and each new order is
        then cancelled by its strategy), top_tb_walker_reports
 
+Review of the retimed pipeline
+------------------------------
+
+Placed timing runs showed that a table read whose data is used in the cycle it arrives cannot meet 600 MHz at
+full size. The plan now registers the group addresses, registers the read data beside each group and selects
+across groups in a further registered stage, and its cycle table keeps the verdict at *H* + 12. One reviewer read
+the changed plan against the requirements. T1 and T3 to T5 were taken into the plan, and T2 is not a fault of
+the specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 37 9 27 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - T1
+     - A replace is granted in G. With the token index split over several groups its data is usable only in
+       G+4, and if the hit select and its broadcast to the record's group registers take a cycle each, the
+       record is accessed in G+7 and the verdict falls in H+14.
+     - serious
+     - Each of the sixteen index slot RAMs is one group with its key compare beside it, so index data is usable
+       in G+3. The hit select and the broadcast to the record, state and limit group registers share G+4, and
+       the record array is placed as one compact block around those registers.
+     - The top-level scoreboard checks *V* - *H* = 12 + 2\ *n* on every message, so on every cancel and
+       replace of the tests in this table. The timing run of the order table at a reduced size with the G+4
+       path reported by name has not been run yet.
+   * - T2
+     - A replace to (q', p') after a fill F. If its new credit were (q' - F) x p', it would need a multiply
+       on F, which arrives in G+8.
+     - not a fault
+     - None. Credit is reserved on the whole quantity of a term (Interface specification, Terms of an order)
+       and fills never change it, so N' = \|p' x q'\| comes from the header alone.
+     - top_tb_replace_credit_after_fill
+   * - T3
+     - Set s has one free way. Order A, four slots ahead of order N, is accepted and writes its tag after N
+       read the set in G+1. The write lands while N's data sits in the group registers, where nothing
+       forwards, and has left the write register when N's data becomes usable, so N takes the same way and
+       A's reservation is orphaned.
+     - serious
+     - Every forwarded table keeps each write from the cycle of an op's macro access until its data is
+       usable, and merges them newest first in the first stage that may use the data.
+     - top_tb_two_misses_slots_apart (one to five slots apart), top_tb_fill_between_slots,
+       top_tb_position_reuse, serializer model with the read latency
+   * - T4
+     - A replace reads account state, limits and position state in G+5 after its hit select, and a new order
+       two slots behind reads the same tables one cycle after its grant, also in G+5. One read is lost. Reads
+       in odd cycles also meet the feed, which used the odd cycles of the single-port tables.
+     - serious
+     - Each table is read at one fixed offset from the grant for every order kind (index, instruments and
+       position tags in G+1, record, set state word, account state and limits in G+5). Orders read in odd
+       cycles and reports in even cycles, and the feed, control writes and the bank copy take the even cycles
+       of the single-port tables.
+     - top_tb_slot_random_s51, _s52 and _s53, top_tb_feed_grant_offsets, top_tb_commit_one_port. The
+       one-read-per-cycle assertion of the pipelined RAM wrappers is not in this tree yet.
+   * - T5
+     - A fill's lookup starts before its slot, and a replace of the same key is granted after that start but
+       serialized ahead of the fill. A hold judged at the report's grant misses it, the fill ends the order on
+       its old terms, and the replace's extra reservation stays with no live order.
+     - serious
+     - The hold follows serialization order. A report whose key matches a replace serialized ahead of it but
+       granted after its lookup started changes nothing in its slot and is replayed from staging after that
+       replace's record write. The plan also named cancels, which M10 removed.
+     - top_tb_fill_behind_replace, top_tb_same_key_random_s54, _s55 and _s56, top_tb_hold_replay_bound
+
 Model of the retimed pipeline
 -----------------------------
 
 The serializer model was rewritten for the retimed pipeline, with table reads registered beside their macros, the
 report lookup started two cycles ahead of its slot and forwarding over the whole read latency. It confirmed T3 and
-T5 (Architecture review findings, Review of the retimed pipeline) and added M7 to M11. None of these is in the RTL
-yet, which still runs the earlier schedule. The cases are written for the retimed RTL and are planned as directed
-tests.
+T5 and added M7 to M11. None of these is in the RTL yet, which still runs the earlier schedule. Their cases run
+as top-level tests on the current RTL, with the outcome at the ports that the interface specification gives.
 
 .. list-table::
    :header-rows: 1
@@ -299,7 +365,7 @@ tests.
      - serious
      - The index read keeps the writes from its access until G+3, and the hit select in G+4 also takes the
        index write of its own cycle. A replace two or four cycles behind the new order stays unsettled.
-     - serializer model, planned: murphi_replace_after_new
+     - serializer model, top_tb_replace_after_new
    * - M8
      - The held writes of T3 are needed on every forwarded table, not only the tags. Two new orders with one
        token two slots apart are both accepted, and a buy and a sell on one position two slots apart lose the
@@ -307,14 +373,14 @@ tests.
      - serious
      - The record, index and set state reads keep and merge their writes newest first in the same way as the
        tag read.
-     - serializer model, planned: murphi_dup_token_slots_apart, murphi_orders_one_position_slots_apart
+     - serializer model, top_tb_dup_token_slots_apart, top_tb_orders_one_position_slots_apart
    * - M9
      - A cancel is granted one slot ahead of a full fill. Its pending bit is written in R+7, after the fill has
        formed its effect in R+6, and the fill frees the record under the pending cancel.
      - serious
      - After R+6 the report's record keeps taking the cancel pending bit of later writes until its record free
        is decided in R+9.
-     - serializer model, murphi_fill_races_cancel (fill in R = G+3)
+     - serializer model, top_tb_fill_races_cancel (fill in R = G+3)
    * - M10
      - T5 as planned replays a report behind a cancel of its key too. A cancel is never rejected for a held
        report, so a replace and a cancel of one key two slots apart keep a fill waiting past seven report
@@ -322,7 +388,7 @@ tests.
      - moderate
      - Only a replace holds or replays a report. A cancel writes only its pending bit, which reaches the report
        through forwarding up to its record free in R+9.
-     - serializer model, murphi_hold_bound, planned: murphi_hold_replay_bound, murphi_fill_behind_replace
+     - serializer model, top_tb_hold_bound, top_tb_hold_replay_bound, top_tb_fill_behind_replace
    * - M11
      - A fill of 1 on an order of 2 is serialized in R and a replace to 1 in R+1. The replace's record amounts
        enter its first serializer cycle in R+9 from the record read in R+6, and the fill's record write lands in
@@ -330,14 +396,15 @@ tests.
      - serious
      - A report forms its record update in R+6 and forwards it from then to every younger op that has read the
        record. In its second serializer cycle an order takes only a record free from the report ahead.
-     - serializer model, planned: murphi_replace_below_filled_after_fill
+     - serializer model, top_tb_replace_below_filled_slots
 
 Review of the retimed schedule
 ------------------------------
 
 One reviewer, who had no part in the retimed plan, read the requirements against the serializer sections of the
 model checking notes and the model of the retimed pipeline above, and worked each case below through the retimed
-cycle table. The RTL does not run this schedule yet, so every test named here is still to be written.
+cycle table. The RTL does not run this schedule yet. Of the tests named here only top_tb_index_bucket_slots has
+been written, and it runs on the current RTL.
 
 .. list-table::
    :header-rows: 1
@@ -382,7 +449,9 @@ cycle table. The RTL does not run this schedule yet, so every test named here is
        insert and removal in its two buckets, newest first, and the slot is chosen in the serializer second
        cycle, where the index write of the op ahead is taken from its write register together with its record
        free.
-     - planned: serializer model variant in which two tokens share one bucket of one slot, otab_index_collide
+     - top_tb_index_bucket_slots (new orders one to four slots apart, and a removal around the new order that
+       needs its slot), planned: serializer model variant in which two tokens share one bucket of one slot,
+       otab_index_collide
        (token pairs with equal candidate buckets found from the CRC-32C, new orders one to four slots apart
        with one free slot, and a removal one slot ahead of a new order to a full bucket)
    * - R-T3
