@@ -707,6 +707,131 @@ instruments, so the invariants are checked with the whole second ring active. At
 read the rate bucket of every session and account in use and the feed counters. The reset test runs feed
 traffic before the reset and offers an update in cycle 0 after it.
 
+Ops a few slots apart
+~~~~~~~~~~~~~~~~~~~~~
+
+The retimed pipeline registers every table read before its data is used, so an op reads each table several
+cycles before it can use the data and must take every write that lands in between. The tests below place two or
+three ops of one key, one position or one set at every distance that these windows span. They run on the
+current RTL against the model like every other test, and each one checks every verdict, reject and audit
+record, the verdict cycle of every message, and the state readbacks at quiescent points. Where a test also expects a reason itself,
+that reason follows from the specification, and a test that must reach a placement fails when it does not. The
+placements are read back from the model's grant cycles, and a report's slot and staging cycle from its last
+beat by the slot rule.
+
+A cancel or replace one or two slots behind the new order of its key needs a new order that ends on beat 4, so
+that the header behind it fits in the port's queue of 8 beats. That order is cut on its lane and released
+after its verdict, inside the replace's window. Tests whose case is stated from reset restart the block before
+every run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 50 28
+
+   * - Test
+     - What it checks
+     - Covers
+   * - top_tb_fill_between_slots
+     - A buy of 5 and a buy of 12 of account 0 from ports 0 and 4, granted one to four slots apart, on a
+       position with a resting buy of 8, a resting sell of 10 and a long limit of 20. The full fill of the sell
+       is swept over every report cycle from before the first order to after the second. The second order is
+       accepted exactly when the fill is ahead of it, and for every distance the fill must fall ahead of,
+       between and behind the two orders.
+     - back-to-back orders on one position with a fill between them, T3
+   * - top_tb_replace_below_filled_slots
+     - A replace at or below the filled quantity racing a fill, for an order of 2 with a fill of 1 and a
+       replace to 1, and an order of 20 filled 4 with a fill of 6 and a replace to 8 or 10. The fill takes
+       every report cycle from 11 before to 11 after the replace's grant. REPLACE_BELOW_FILLED when the fill
+       is ahead, an accept otherwise, then a replace ack or exchange reject.
+     - replace below filled racing a fill in both orders, M11
+   * - top_tb_position_reuse
+     - Four positions of account 0 fill a set. A cancel ack frees way 0's position while a new order Y for a
+       fifth position of the set and an order Z one to three slots behind Y are in flight. Z trades the freed
+       position, Y's position or one that stays. The free is swept from ahead of Y to behind Z, every
+       placement must occur, and the reasons follow the serialization order.
+     - position freed and allocated again while a later order of its set is in flight
+   * - top_tb_replace_after_new
+     - A replace and, in other runs, a cancel of the key of an accepted new order, one to five slots behind it,
+       each run from reset. The replace gets ACCOUNT_UNSETTLED one and two slots behind and is accepted from
+       three slots, and the cancel is accepted at every distance. One run of each follows a whole new order.
+     - cancel and replace one, two and three slots behind their new order, M7
+   * - top_tb_dup_token_slots_apart
+     - New orders for token 0x40 of session 0 from ports 0 and 1, one to five slots apart, each pair from reset.
+       The second gets DUP_TOKEN. When the first is rejected with QTY_ZERO, one to three slots apart, the
+       second is accepted.
+     - duplicate token one and two slots apart, M8
+   * - top_tb_commit_one_port
+     - Port 0 sends a new order and then a new order or a replace that adds 500 to a resting order, on
+       another session so that neither waits for the other's queue. A commit that lowers the credit limit to
+       1,500 is written in a cycle swept over 30 cycles from before the first grant. Both limits must be seen
+       by the second message.
+     - limit commit between two orders of one port
+   * - top_tb_feed_grant_offsets
+     - An update that moves the reference price of a 10-tick collar between 500 and 515, in both directions,
+       with its last beat from 4 cycles before to 4 cycles after the grant of a buy at 520. The order must
+       see the new price exactly when *G* ≥ *H*\ :sub:`f` + 2, and every offset must occur.
+     - feed update against an order in flight
+   * - top_tb_readback_position_load
+     - Sixty ``POSITION`` readbacks of positions in use while every port offers a header in every cycle on
+       two instruments and four accounts, with reports in most report cycles and the feed at full rate. The
+       data must match the model's state at the slot it predicts. The test also counts the readbacks whose
+       data match no state the model held. Known to fail (see the known issues).
+     - position readback under full load
+   * - top_tb_replace_credit_after_fill
+     - Orders of 10 at 100 and at -100 on account 1 (credit limit 1,080), filled 4 and replaced to 12 at 90
+       (accepted), 13 at 90 (CREDIT_LIMIT) and 6 at 100 (accepted, nothing reserved). The fill takes every
+       report cycle from 9 before to 9 after the replace, or lands well ahead of it. Credit used is read back
+       before and after the replace ack.
+     - credit of a replace after a partial fill, T2
+   * - top_tb_two_misses_slots_apart
+     - A set with one free way and two new orders one to five slots apart, each pair from reset. For
+       positions of two accounts the second gets POSITION_SET_FULL. For one position from two ports of its
+       account the second hits the new way.
+     - two misses into one set four and two slots apart, T3
+   * - top_tb_fill_behind_replace
+     - A fill staged at the report arbiter from 6 cycles before to 4 cycles after the grant of a replace
+       followed by a cancel of its key, of a replace alone and of a cancel alone. With the last two the fill
+       closes an order of 1, so a fill ahead of the replace or cancel gives it UNKNOWN_TOKEN. Every offset
+       must occur and no record may stay behind.
+     - fill whose lookup has started when a replace and a cancel of its key are granted, T5, M10
+   * - top_tb_orders_one_position_slots_apart
+     - A buy and a sell of 1 on one position of account 0, one to five slots apart, each pair from reset.
+       With the credit limit at one order's notional the second gets CREDIT_LIMIT, and with it open both
+       rest on the position.
+     - orders on one position a few slots apart, M8
+   * - top_tb_hold_replay_bound
+     - The fill of an order takes the report cycle right after the grant of the owner's replace, which holds
+       it, and ports 0 to 3 then stream replaces and cancels of the key. The next report on the session must
+       finish within 22 cycles of the held fill. With the first replace accepted, the owner's later replaces
+       get REPLACE_PENDING (23), which ranks ahead of REPLACE_HELD (25). With it rejected for a zero
+       quantity, which still holds the fill, REPLACE_HELD must occur.
+     - hold of a fill behind a replace, M10
+   * - top_tb_two_writes_one_window
+     - A full fill of order A swept around the report cycle after a sell on A's position, and a new order
+       for A's token two slots behind the sell. The new order is accepted exactly when the fill is ahead of
+       it, and the fill must take each report cycle from 3 before to 5 after the sell.
+     - two writes of one position between its read and its use
+   * - top_tb_index_bucket_slots
+     - Seventeen tokens of session 0 share both candidate index buckets, which hold sixteen entries. With
+       fifteen live, new orders of two more tokens one to four slots apart give an accept and INDEX_FULL, and
+       every live order must then take its cancel. With sixteen live, a cancel ack that frees an entry is
+       swept around the new order of the seventeenth token, which is accepted exactly when the free is ahead
+       of it.
+     - index slot choice against inserts and removals in flight, R-T2
+   * - top_tb_slot_random_s51, top_tb_slot_random_s52, top_tb_slot_random_s53
+     - 1,500 bursts of two to six messages from different ports in one cycle, so they are granted in
+       consecutive slots. New orders draw from four tokens of each of four sessions, and cancels and
+       replaces take a live order of their own port. Two instruments and four accounts give eight positions. The
+       sessions answer within 8 cycles and fill resting orders, and a price update comes every two cycles.
+       State is checked every 300 bursts, and DUP_TOKEN and POSITION_LIMIT must occur.
+     - T4
+   * - top_tb_same_key_random_s54, top_tb_same_key_random_s55, top_tb_same_key_random_s56
+     - 1,200 rounds on ports 0 to 3, each a replace or cancel of a live order and a report of the same token
+       from 6 cycles before to 10 after it (fill, replace ack or reject, cancel ack or unsolicited cancel),
+       with the sessions answering every order. State is checked every 200 rounds, and REPLACE_HELD must
+       occur.
+     - T5
+
 
 ``make soak`` runs 60,000 random messages on the small build and a smoke test and 40,000 random messages on the
 full-size build. It also runs top_tb_throughput on seeds 2 to 9 (``top_soak_throughput_s2`` to ``_s9``), each
