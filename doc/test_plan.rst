@@ -57,12 +57,12 @@ and the model checks it against that set.
   ends, and, for every later message on the lane, against the start cycles of the lane's earlier walker
   cancels.
 
-The walker sets an order's cancel pending in *r* + 2 of the cycle *r* in which it reads the entry, and a
-report granted in *R* sees that set when *R* ≥ *r* - 6. The read cycle depends on the lanes, so the model cannot
+The walker sets an order's cancel pending in *r* + 5 of the cycle *r* in which it reads the entry, and a
+report placed in *R* sees that set when *R* ≥ *r* - 3. The read cycle depends on the lanes, so the model cannot
 place the set to the cycle. It keeps what the set does instead:
 
-* An order of a killed target that a report closes once the set is possible (the report granted no more than six
-  cycles before the order's target was killed, or later) is in doubt. The model keeps it closed with its cancel
+* An order of a killed target that a report closes once the set is possible (the report placed no more than
+  three cycles before the order's target was killed, or later) is in doubt. The model keeps it closed with its cancel
   pending, as the gate does when the set came first, and so predicts that the record and its key stay until the
   walker cancel is answered.
 * A cancel or replace of a record in doubt gets a second verdict from the model, the one it gets if the gate
@@ -70,6 +70,14 @@ place the set to the cycle. It keeps what the set does instead:
   record). Both verdicts are rejects. The testbench takes the one whose audit record matches, checks the reject
   against the same one, and tells the model. A freed record is then freed in the model, and a kept one must be
   followed by its walker cancel.
+* A new order that reuses the key of a record in doubt gets DUP_TOKEN if the record was kept and is checked
+  as usual if it was freed, so it can be accepted, and its accept changes state that later ops read. The
+  specification leaves this open, because it states the outcome against the walker's read cycle and does not
+  fix that cycle. The model therefore forks: a copy that frees the record before the new order steps through
+  the same inputs, every expected output is taken from both, and the new order's audit record picks the copy
+  to keep. Until then the testbench takes either abort flag on the order's final beat. A walker cancel of the
+  key that only the kept copy explains drops the fork, and an output of another message that the two copies
+  predict differently and that was checked before the audit record is reported as an error.
 * A walker cancel of a record in doubt shows that it was kept. Once the walker is idle and the lanes have
   drained, a record still in doubt got no set, and the model frees it.
 
@@ -239,6 +247,13 @@ Tests
      - The audit sink stops under full load and then drains slowly. Grants stop, FAIL_CLOSED verdicts with
        one-beat records appear, a monitor account is rejected too, and no record is lost.
      - R5, R11
+   * - top_tb_audit_full_stop
+     - Every port sends at full rate while the audit sink takes nothing for 3,000 cycles. The gate fails closed,
+       and once the FIFO is full the model, which takes the audit space from the FIFO level and the messages in
+       flight, predicts no grant for the last 2,000 of them. After the sink runs again, the records received
+       must equal the grants. The audit block asserts that its FIFO never overflows, that the FIFO and the
+       messages in flight fit in it, and that the registered audit space equals the rule.
+     - R5, audit space from a register
    * - top_tb_reject_stall
      - One strategy stops its reject stream while the others send to the same sessions. The other ports never
        wait more than seven slots once their header is staged. A port's second header waits behind its staged
@@ -311,6 +326,16 @@ Tests
        REPLACE_PENDING until the replace is answered, which frees the record, and a late replace ack changes
        nothing.
      - model checking, reject of a new order with a replace pending
+   * - top_tb_replace_side_byte
+     - Account 1 in monitor mode. A sell with side byte 3 and its replace with side byte 3 are accepted with
+       SIDE_NOT_PERMITTED waived, a replace with side byte 2 gets REPLACE_MISMATCH, and after a cancel a replace
+       with side byte 3 gets CANCEL_PENDING. This is the case of top_tb_reset_control, where the side byte was
+       compared whole.
+     - side of a replace
+   * - top_tb_replace_side_bit
+     - Account 1 in monitor mode. A sell with side byte 3 replaced with side byte 1, and a sell with side byte
+       1 replaced with side byte 3, keep their side and are accepted.
+     - side of a replace
    * - top_tb_settle_close
      - A replace reject, and a replace ack, that leave no leaves close the order while a cancel is pending.
        Its exposure is released at once and the record is freed by the cancel's answer.
@@ -665,12 +690,13 @@ Tests
      - readback bound
    * - top_tb_readback_values
      - One hundred readbacks of ``ACCOUNT_ST``, ``POSITION``, ``FIRM_ST``, ``SESSION_ST`` and ``RECORD`` under
-       full load with rate limits and feed traffic. The model takes each table's state after every op serialized
-       ahead of the slot it predicts for the readback, and the data words must match it. A record that is
-       closed and waits for an answer is left out, because the specification gives it no state code, and so
-       are the new terms of a record without a pending replace and the instrument and account of a free
-       position way. When the data differ, the test prints the cycles of the wait whose state they match.
-       Known to fail (see the known issues).
+       full load with rate limits and feed traffic. The model places each readback by the readback rule of the
+       specification (the first free position, or for a record the first cycle its RAM is free) and takes the
+       state at that point, and the data words must match it. A record that is closed and waits for an answer
+       is left out, because the specification gives it no state code, and so is a record that the walker view
+       shows live before the record RAM does. The new terms of a record without a pending replace and the
+       instrument and account of a free position way are not compared. When the data differ, the test prints
+       the positions whose state they match.
      - readback values under load
    * - top_tb_cover_registers
      - Every read-write control register written and read back with ``bready`` and ``rready`` random, kill
@@ -689,6 +715,131 @@ parameters for every session and account and run the feed handler with random up
 instruments, so the invariants are checked with the whole second ring active. At every state check they also
 read the rate bucket of every session and account in use and the feed counters. The reset test runs feed
 traffic before the reset and offers an update in cycle 0 after it.
+
+Ops a few slots apart
+~~~~~~~~~~~~~~~~~~~~~
+
+The retimed pipeline registers every table read before its data is used, so an op reads each table several
+cycles before it can use the data and must take every write that lands in between. The tests below place two or
+three ops of one key, one position or one set at every distance that these windows span. They run on the
+current RTL against the model like every other test, and each one checks every verdict, reject and audit
+record, the verdict cycle of every message, and the state readbacks at quiescent points. Where a test also expects a reason itself,
+that reason follows from the specification, and a test that must reach a placement fails when it does not. The
+placements are read back from the model's grant cycles, and a report's slot and staging cycle from its last
+beat by the slot rule.
+
+A cancel or replace one or two slots behind the new order of its key needs a new order that ends on beat 4, so
+that the header behind it fits in the port's queue of 8 beats. That order is cut on its lane and released
+after its verdict, inside the replace's window. Tests whose case is stated from reset restart the block before
+every run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 50 28
+
+   * - Test
+     - What it checks
+     - Covers
+   * - top_tb_fill_between_slots
+     - A buy of 5 and a buy of 12 of account 0 from ports 0 and 4, granted one to four slots apart, on a
+       position with a resting buy of 8, a resting sell of 10 and a long limit of 20. The full fill of the sell
+       is swept over every report cycle from before the first order to after the second. The second order is
+       accepted exactly when the fill is ahead of it, and for every distance the fill must fall ahead of,
+       between and behind the two orders.
+     - back-to-back orders on one position with a fill between them, T3
+   * - top_tb_replace_below_filled_slots
+     - A replace at or below the filled quantity racing a fill, for an order of 2 with a fill of 1 and a
+       replace to 1, and an order of 20 filled 4 with a fill of 6 and a replace to 8 or 10. The fill takes
+       every report cycle from 11 before to 11 after the replace's grant. REPLACE_BELOW_FILLED when the fill
+       is ahead, an accept otherwise, then a replace ack or exchange reject.
+     - replace below filled racing a fill in both orders, M11
+   * - top_tb_position_reuse
+     - Four positions of account 0 fill a set. A cancel ack frees way 0's position while a new order Y for a
+       fifth position of the set and an order Z one to three slots behind Y are in flight. Z trades the freed
+       position, Y's position or one that stays. The free is swept from ahead of Y to behind Z, every
+       placement must occur, and the reasons follow the serialization order.
+     - position freed and allocated again while a later order of its set is in flight
+   * - top_tb_replace_after_new
+     - A replace and, in other runs, a cancel of the key of an accepted new order, one to five slots behind it,
+       each run from reset. The replace gets ACCOUNT_UNSETTLED one and two slots behind and is accepted from
+       three slots, and the cancel is accepted at every distance. One run of each follows a whole new order.
+     - cancel and replace one, two and three slots behind their new order, M7
+   * - top_tb_dup_token_slots_apart
+     - New orders for token 0x40 of session 0 from ports 0 and 1, one to five slots apart, each pair from reset.
+       The second gets DUP_TOKEN. When the first is rejected with QTY_ZERO, one to three slots apart, the
+       second is accepted.
+     - duplicate token one and two slots apart, M8
+   * - top_tb_commit_one_port
+     - Port 0 sends a new order and then a new order or a replace that adds 500 to a resting order, on
+       another session so that neither waits for the other's queue. A commit that lowers the credit limit to
+       1,500 is written in a cycle swept over 30 cycles from before the first grant. Both limits must be seen
+       by the second message.
+     - limit commit between two orders of one port
+   * - top_tb_feed_grant_offsets
+     - An update that moves the reference price of a 10-tick collar between 500 and 515, in both directions,
+       with its last beat from 4 cycles before to 4 cycles after the grant of a buy at 520. The order must
+       see the new price exactly when *G* ≥ *H*\ :sub:`f` + 2, and every offset must occur.
+     - feed update against an order in flight
+   * - top_tb_readback_position_load
+     - Sixty ``POSITION`` readbacks of positions in use while every port offers a header in every cycle on
+       two instruments and four accounts, with reports in most report cycles and the feed at full rate. The
+       data must match the model's state at the slot it predicts. The test also counts the readbacks whose
+       data match no state the model held. Known to fail (see the known issues).
+     - position readback under full load
+   * - top_tb_replace_credit_after_fill
+     - Orders of 10 at 100 and at -100 on account 1 (credit limit 1,080), filled 4 and replaced to 12 at 90
+       (accepted), 13 at 90 (CREDIT_LIMIT) and 6 at 100 (accepted, nothing reserved). The fill takes every
+       report cycle from 9 before to 9 after the replace, or lands well ahead of it. Credit used is read back
+       before and after the replace ack.
+     - credit of a replace after a partial fill, T2
+   * - top_tb_two_misses_slots_apart
+     - A set with one free way and two new orders one to five slots apart, each pair from reset. For
+       positions of two accounts the second gets POSITION_SET_FULL. For one position from two ports of its
+       account the second hits the new way.
+     - two misses into one set four and two slots apart, T3
+   * - top_tb_fill_behind_replace
+     - A fill staged at the report arbiter from 6 cycles before to 4 cycles after the grant of a replace
+       followed by a cancel of its key, of a replace alone and of a cancel alone. With the last two the fill
+       closes an order of 1, so a fill ahead of the replace or cancel gives it UNKNOWN_TOKEN. Every offset
+       must occur and no record may stay behind.
+     - fill whose lookup has started when a replace and a cancel of its key are granted, T5, M10
+   * - top_tb_orders_one_position_slots_apart
+     - A buy and a sell of 1 on one position of account 0, one to five slots apart, each pair from reset.
+       With the credit limit at one order's notional the second gets CREDIT_LIMIT, and with it open both
+       rest on the position.
+     - orders on one position a few slots apart, M8
+   * - top_tb_hold_replay_bound
+     - The fill of an order takes the report cycle right after the grant of the owner's replace, which holds
+       it, and ports 0 to 3 then stream replaces and cancels of the key. The next report on the session must
+       finish within 22 cycles of the held fill. With the first replace accepted, the owner's later replaces
+       get REPLACE_PENDING (23), which ranks ahead of REPLACE_HELD (25). With it rejected for a zero
+       quantity, which still holds the fill, REPLACE_HELD must occur.
+     - hold of a fill behind a replace, M10
+   * - top_tb_two_writes_one_window
+     - A full fill of order A swept around the report cycle after a sell on A's position, and a new order
+       for A's token two slots behind the sell. The new order is accepted exactly when the fill is ahead of
+       it, and the fill must take each report cycle from 3 before to 5 after the sell.
+     - two writes of one position between its read and its use
+   * - top_tb_index_bucket_slots
+     - Seventeen tokens of session 0 share both candidate index buckets, which hold sixteen entries. With
+       fifteen live, new orders of two more tokens one to four slots apart give an accept and INDEX_FULL, and
+       every live order must then take its cancel. With sixteen live, a cancel ack that frees an entry is
+       swept around the new order of the seventeenth token, which is accepted exactly when the free is ahead
+       of it.
+     - index slot choice against inserts and removals in flight, R-T2
+   * - top_tb_slot_random_s51, top_tb_slot_random_s52, top_tb_slot_random_s53
+     - 1,500 bursts of two to six messages from different ports in one cycle, so they are granted in
+       consecutive slots. New orders draw from four tokens of each of four sessions, and cancels and
+       replaces take a live order of their own port. Two instruments and four accounts give eight positions. The
+       sessions answer within 8 cycles and fill resting orders, and a price update comes every two cycles.
+       State is checked every 300 bursts, and DUP_TOKEN and POSITION_LIMIT must occur.
+     - T4
+   * - top_tb_same_key_random_s54, top_tb_same_key_random_s55, top_tb_same_key_random_s56
+     - 1,200 rounds on ports 0 to 3, each a replace or cancel of a live order and a report of the same token
+       from 6 cycles before to 10 after it (fill, replace ack or reject, cancel ack or unsolicited cancel),
+       with the sessions answering every order. State is checked every 200 rounds, and REPLACE_HELD must
+       occur.
+     - T5
 
 
 ``make soak`` runs 60,000 random messages on the small build and a smoke test and 40,000 random messages on the
@@ -1314,9 +1465,9 @@ Not covered
 
 * The model does not predict the cycle of a walker cancel or of its set. It carries an order closed after the
   set became possible in doubt until a port shows which came first, so the record, its key and the verdicts of
-  its cancels and replaces are checked, but ``LIVE_ORDERS`` only at quiet points. It accepts a walker cancel
-  for an order whose kill was cleared before the read, and one for an order that a cancel acknowledgement
-  closed.
+  the cancels, replaces and new orders of its key are checked, but ``LIVE_ORDERS`` only at quiet points. It
+  accepts a walker cancel for an order whose kill was cleared before the read, and one for an order that a
+  cancel acknowledgement closed.
 * A replace of a record in doubt after its kill was cleared could be accepted in one outcome, so the tests
   clear kills only with the traffic stopped.
 * A host ``TBL_INSTRUMENT`` or ``TBL_REFPRICE`` write is never issued while random feed traffic runs, so the
@@ -1327,9 +1478,12 @@ Not covered
   ``POSITION``.
 * The model-checking case of a replace held on a stalled lane when its account is killed is covered for new
   orders only (top_tb_walker_stalled_lane).
-* The late-abort queue is not driven to the 21 entries that the specification allows. An entry stays in the
-  queue only while the port's reject FIFO cannot take it, that is while ``rej_level`` + ``inflight`` + 1 > 8,
-  and the credit rule grants the port nothing then, so every entry belongs to a message granted earlier. With
-  8-beat queues a port has at most two granted orders that can still be cut on each lane, the one the lane
-  streams with only its cut beat left in the queue and one whole 5-beat order behind it, and one late-abort
-  reject always finds the entry that the credit rule keeps. top_tb_egress_abort_fill reaches that 15.
+* The late-abort queue is not driven to the 17 entries that the specification allows. top_tb_egress_abort_fill
+  puts two granted orders that are cut later on each lane, but they are all granted while the queue is empty.
+  After the port's last grant the credit rule leaves room for one more reject, so the first late abort drains
+  and the queue reaches 15. Going further needs either a third order on one lane, granted with its last header
+  beat in the input register while the lane's first order is cut but not yet late-aborted, or an entry waiting
+  in the queue when the port's last order is granted, so that this grant's drain takes it. The first needs a
+  cut on a lane whose session the test holds, and the second a grant within a cycle or two of a late abort,
+  because an entry leaves in the first cycle without a verdict in which ``rej_level`` + ``inflight`` + 1 ≤ 8.
+  Neither is built, so the test stays at 15.

@@ -54,8 +54,7 @@ module lpw_otab_decide #(
         KIND_REPLACE: begin
           if (!base.hit) reason = RSN_UNKNOWN_TOKEN;
           else if (base.rec.owner != op.port) reason = RSN_NOT_OWNER;
-          else if ((op.side != {7'd0, base.rec.side}) ||
-                   (op.instrument != base.rec.instrument)) begin
+          else if ((op.side[0] != base.rec.side) || (op.instrument != base.rec.instrument)) begin
             reason = RSN_REPLACE_MISMATCH;
           end else if (base.rec.replace_pending) reason = RSN_REPLACE_PENDING;
           else if (base.rec.cancel_pending) reason = RSN_CANCEL_PENDING;

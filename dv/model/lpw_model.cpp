@@ -103,7 +103,6 @@ void Model::reset() {
   abort_cycles_.clear();
   releases_.clear();
   releases_at_start_ = 0;
-  release_blocked_ = false;
   new_grants_.clear();
   writes_.clear();
   egress.clear();
@@ -127,6 +126,7 @@ void Model::reset() {
   stall_limit_ = 256;
   pin_history_.clear();
   mode_log_.clear();
+  mode_writes_.clear();
   inst_.assign(2 * sizes_.inst_buckets * kInstSlots, InstEntry());
   refprice_.assign(2 * sizes_.inst_buckets * kInstSlots, RefPrice());
   positions_.assign(sizes_.pos_sets * kPosWays, Position());
@@ -382,10 +382,8 @@ void Model::table_write() {
       if (index == 0) shadow.firm_limit = i64(bits(w, 0, 64));
       break;
     case kTblMode:
-      if (index < u32(sizes_.accounts)) {
-        mode_log_.push_back({cycle_, int(index), mode_[index]});
-        mode_[index] = int(w[0] & 3);
-      }
+      if (index < u32(sizes_.accounts))
+        mode_writes_.push_back({cycle_ + timing.table_arrival, int(index), int(w[0] & 3)});
       break;
     case kTblMoveInst:
       if (index < inst_.size() && w[0] < inst_.size()) {
@@ -497,10 +495,23 @@ void Model::order_grant(i64 cycle) {
       const auto &rpt = rpt_staged_[session].front();
       if (rpt->held && rpt->token() == msg->token()) msg->replace_held = true;
     }
-    if (!releases_.empty() && release_blocked_ &&
+    if (!releases_.empty() && releases_.front().rpt->held &&
         releases_.front().rpt->release_session == session &&
         releases_.front().rpt->release_token == msg->token())
       msg->replace_held = true;
+  }
+
+  // A report or release of the key granted in the cycle before has started its lookup ahead of
+  // this replace's record write, so it is replayed.
+  if (msg->kind() == kKindReplace && msg->framing == kAccept && !msg->replace_held) {
+    auto replay = [&](Report &rpt) {
+      if (rpt.lookup_grant == cycle - 1) rpt.replayed_grant = rpt.lookup_grant;
+    };
+    if (!rpt_staged_[session].empty() && rpt_staged_[session].front()->token() == msg->token())
+      replay(*rpt_staged_[session].front());
+    if (!releases_.empty() && releases_.front().rpt->release_session == session &&
+        releases_.front().rpt->release_token == msg->token())
+      replay(*releases_.front().rpt);
   }
 
   Op op;
@@ -527,16 +538,17 @@ bool Model::release_held(const Report &rpt, i64 cycle) const {
   return false;
 }
 
+// A report granted at the report arbiter in A starts its lookup and is placed in the report cycle
+// A + 2. It stays staged, and a release stays at the head of its queue, until that cycle.
 void Model::report_grant(i64 cycle) {
   std::shared_ptr<Report> chosen;
-  if (!releases_.empty() && releases_.front().load <= cycle - 1) {
-    if (release_held(*releases_.front().rpt, cycle)) {
-      release_blocked_ = true;
-    } else {
+  if (!releases_.empty() && releases_.front().load <= cycle - 1 &&
+      releases_.front().rpt->lookup_grant < 0) {
+    Report &head = *releases_.front().rpt;
+    if (release_held(head, cycle))
+      head.held = true;
+    else
       chosen = releases_.front().rpt;
-      releases_.pop_front();
-      release_blocked_ = false;
-    }
   }
   if (!chosen) {
     int pick = -1;
@@ -544,7 +556,7 @@ void Model::report_grant(i64 cycle) {
       int port = (rr_report_ + i) % kPorts;
       if (rpt_staged_[port].empty()) continue;
       auto &rpt = rpt_staged_[port].front();
-      if (rpt->last_cycle > cycle - timing.report_stage) continue;
+      if (rpt->last_cycle > cycle - timing.report_stage || rpt->lookup_grant >= 0) continue;
       if (release_held(*rpt, cycle)) {
         rpt->held = true;
         event_counts_[16]++;
@@ -552,19 +564,39 @@ void Model::report_grant(i64 cycle) {
       }
       if (pick < 0) pick = port;
     }
-    if (pick < 0) return;
-    rr_report_ = (pick + 1) % kPorts;
-    chosen = rpt_staged_[pick].front();
-    rpt_staged_[pick].pop_front();
+    if (pick >= 0) {
+      rr_report_ = (pick + 1) % kPorts;
+      chosen = rpt_staged_[pick].front();
+    }
   }
-  reports_granted_++;
+
+  // grants of two cycles ago become final or are replayed
+  auto settle = [&](Report &rpt) {
+    if (rpt.lookup_grant != cycle - timing.report_lookup) return false;
+    rpt.lookup_grant = -1;
+    if (rpt.replayed_grant == cycle - timing.report_lookup) {
+      rpt.held = true;
+      return false;
+    }
+    reports_granted_++;
+    return true;
+  };
+  for (int port = 0; port < kPorts; port++) {
+    if (!rpt_staged_[port].empty() && settle(*rpt_staged_[port].front()))
+      rpt_staged_[port].pop_front();
+  }
+  if (!releases_.empty() && settle(*releases_.front().rpt)) releases_.pop_front();
+
+  if (!chosen) return;
   chosen->grant_cycle = cycle;
+  chosen->lookup_grant = cycle;
+  chosen->place_cycle = cycle + timing.report_lookup;
   Op op;
   op.is_order = false;
   op.rpt = chosen;
-  op.grant = cycle;
-  op.eval = cycle + timing.eval_offset;
-  op.verdict = cycle + timing.verdict_offset;
+  op.grant = chosen->place_cycle;
+  op.eval = op.grant + timing.eval_offset;
+  op.verdict = op.eval;  // no verdict, and orders granted after it keep their order in the queue
   inflight_.push_back(op);
 }
 
@@ -598,11 +630,18 @@ void Model::evaluate_order(StratMsg &msg) {
 
   auto record_credit = [&]() {
     msg.credit_used = account >= 0 ? u64(credit_[account]) : 0;
+    if (is_fork_ && msg.port == fork_port_ && msg.seq == fork_seq_) {
+      fork_evaluated_ = true;
+      fork_reason_ = msg.reason;
+      fork_audit_reason_ = msg.audit_reason;
+      fork_accept_ = msg.accept;
+      fork_credit_ = msg.credit_used;
+    }
     if (timing.trace)
-      printf("model %lld: order port %d seq %llu kind %d token %x session %d qty %u G %lld reason %d "
-             "accept %d account %d credit %lld\n",
+      printf("model %lld: order port %d seq %llu kind %d token %x session %d side %d qty %u G %lld "
+             "reason %d accept %d account %d credit %lld\n",
              (long long)cycle_, msg.port, (unsigned long long)msg.seq, kind, token, session,
-             msg.qty(), (long long)msg.grant_cycle, msg.reason, msg.accept ? 1 : 0, account,
+             msg.side(), msg.qty(), (long long)msg.grant_cycle, msg.reason, msg.accept ? 1 : 0, account,
              account >= 0 ? (long long)credit_[account] : 0LL);
   };
 
@@ -628,6 +667,7 @@ void Model::evaluate_order(StratMsg &msg) {
     return;
   }
 
+  walker_fork_free(msg);
   int ptr = find_record(session, token);
   bool unsettled = account_unsettled(msg);
   if (ptr >= 0 && records_[ptr].walker_doubt) walker_alternative(msg);
@@ -668,7 +708,7 @@ void Model::evaluate_order(StratMsg &msg) {
   int order_type = msg.order_type();
   InstEntry inst_entry;
   RefPrice ref_entry;
-  int inst = lookup_instrument_at(msg.instrument(), msg.grant_cycle + 2, &inst_entry, &ref_entry);
+  int inst = lookup_instrument_at(msg.instrument(), msg.grant_cycle, &inst_entry, &ref_entry);
   i64 notional_signed = i64(sat_notional(price, qty));
   i64 credit_new = credit_of(price, qty);
 
@@ -757,7 +797,7 @@ void Model::evaluate_order(StratMsg &msg) {
       fails.push_back(kUnknownToken);
     } else {
       if (rec->owner != msg.port) fails.push_back(kNotOwner);
-      if (side != rec->side || msg.instrument() != rec->instrument)
+      if ((side & 1) != rec->side || msg.instrument() != rec->instrument)
         fails.push_back(kReplaceMismatch);
       if (rec->replace_pending) fails.push_back(kReplacePending);
       if (rec->cancel_pending) fails.push_back(kCancelPending);
@@ -765,7 +805,7 @@ void Model::evaluate_order(StratMsg &msg) {
       if (qty <= rec->filled) fails.push_back(kReplaceBelowFilled);
     }
   }
-  int own_side = kind == kKindNew ? side : (rec ? rec->side : side);
+  int own_side = rec ? rec->side : (side & 1);
   i64 own_word = 0;
   if (pos_index >= 0 && !pos_alloc)
     own_word = own_side == 0 ? positions_[pos_index].long_q : positions_[pos_index].short_q;
@@ -844,7 +884,8 @@ void Model::evaluate_order(StratMsg &msg) {
     r.pos_set = pos_index / kPosWays;
     r.pos_way = pos_index % kPosWays;
     r.instrument = msg.instrument();
-    r.side = side;
+    r.side = side & 1;
+    r.side_byte = side;
     r.order_type = order_type;
     r.qty = qty;
     r.price = price;
@@ -854,6 +895,7 @@ void Model::evaluate_order(StratMsg &msg) {
     r.bucket = second ? bucket1 : bucket0;
     bucket_count_[r.sub_table][r.bucket]++;
     index_[key(session, token)] = new_ptr;
+    index_log_.push_back({serial_pos_, key(session, token), -1, new_ptr});
     r.port_slot = int(port_live_[msg.port].size());
     port_live_[msg.port].push_back(new_ptr);
     live_count_++;
@@ -878,6 +920,15 @@ void Model::evaluate_order(StratMsg &msg) {
     }
   }
   record_credit();
+}
+
+// Fields that the record write of an op changes
+static bool record_changed(const Record &a, const Record &b) {
+  return a.live != b.live || a.closed != b.closed || a.session != b.session ||
+         a.token != b.token || a.qty != b.qty || a.new_qty != b.new_qty ||
+         a.notional_res != b.notional_res || a.new_notional_res != b.new_notional_res ||
+         a.filled != b.filled || a.replace_pending != b.replace_pending ||
+         a.cancel_pending != b.cancel_pending;
 }
 
 // REPORT EVALUATION
@@ -925,6 +976,7 @@ void Model::free_if_done(int ptr) {
   walker_on_free(ptr);
   bucket_count_[r.sub_table][r.bucket]--;
   index_.erase(key(r.session, r.token));
+  index_log_.push_back({serial_pos_, key(r.session, r.token), ptr, -1});
   auto &list = port_live_[r.owner];
   int slot = r.port_slot;
   list[slot] = list.back();
@@ -944,7 +996,7 @@ void Model::release_position(int pos_index) {
 }
 
 void Model::evaluate_report(Report &rpt) {
-  serial_grant_ = rpt.grant_cycle;
+  serial_grant_ = rpt.place_cycle;
   int session;
   u32 token;
   int type;
@@ -969,7 +1021,7 @@ void Model::evaluate_report(Report &rpt) {
   int ptr = find_record(session, token);
 
   // A new order granted just before the report is not yet visible to it.
-  if (ptr >= 0 && records_[ptr].created_grant >= rpt.grant_cycle - timing.report_blind) ptr = -1;
+  if (ptr >= 0 && records_[ptr].created_grant >= rpt.place_cycle - timing.report_blind) ptr = -1;
   if (timing.trace)
     printf("model %lld: report port %d type %x rejected %d token %x qty %u live %d\n",
            (long long)cycle_, rpt.port, type, rejected_type, token,
@@ -1114,16 +1166,31 @@ void Model::push_verdict(StratMsg &msg) {
     rej_fifo_[msg.port].push_back(out);
   }
 
+  // The fork is kept only while the two branches disagree on this verdict.
+  if (fork_holds(msg.port, msg.seq)) {
+    if (!msg.walker_fork || !fork_->fork_evaluated_) {
+      fork_drop("the new order never met its record in doubt");
+      msg.walker_alt = false;
+    } else {
+      msg.alt_reason = fork_->fork_reason_;
+      msg.alt_audit_reason = fork_->fork_audit_reason_;
+      msg.alt_credit = fork_->fork_credit_;
+      if (fork_->fork_accept_ == msg.accept && msg.alt_audit_reason == msg.audit_reason &&
+          msg.alt_credit == msg.credit_used)
+        fork_drop("both branches give the same verdict");
+    }
+  }
   if (msg.walker_alt) {
+    bool alt_accept = msg.walker_fork && fork_ && fork_->fork_accept_;
     u64 alt0 = (beat0 & ~(u64(0x3F) << 24)) | (u64(msg.alt_audit_reason & 0x3F) << 24) |
                (u64(1) << 16);
-    u64 alt1 = (msg.alt_credit & 0x7FFFFFFFFFFFFFFFull);
+    u64 alt1 = (msg.alt_credit & 0x7FFFFFFFFFFFFFFFull) | (alt_accept ? 0x8000000000000000ull : 0);
     u64 reject0 = u64(0x04) | (u64(session & 0xFF) << 8) | (u64(msg.type() & 0xFF) << 24) |
                   (u64(msg.token()) << 32);
     if (msg.reason != kFailClosed && (alt0 != record.beats[0] || alt1 != record.beats[1])) {
       walker_doubt_msgs.push_back({msg.port, msg.seq, session, msg.token(), record.beats[0], alt0,
-                                   alt1, reject0 | (u64(msg.reason & 0x3F) << 16),
-                                   reject0 | (u64(msg.alt_reason & 0x3F) << 16)});
+                                   alt1, msg.accept ? 0 : reject0 | (u64(msg.reason & 0x3F) << 16),
+                                   alt_accept ? 0 : reject0 | (u64(msg.alt_reason & 0x3F) << 16)});
       walker_doubt_reasons_[{msg.port, msg.seq}] = {msg.reason, msg.alt_reason};
     }
   }
@@ -1196,6 +1263,7 @@ void Model::step(i64 cycle, u64 time, u32 rej_tready, bool aud_tready, bool kill
     writes_.clear();
     return;
   }
+  walker_fork_open(cycle);
   ring_cycle(cycle);
 
   // grants
@@ -1215,15 +1283,37 @@ void Model::step(i64 cycle, u64 time, u32 rej_tready, bool aud_tready, bool kill
   abort_rejects(cycle);
 
   // serialization point
+  serial_pos_ = cycle - timing.eval_offset;
+  const Op *serial_op = nullptr;
   for (Op &op : inflight_) {
     if (op.eval != cycle) continue;
+    serial_op = &op;
+
+    // records the op may write, kept for readbacks of earlier positions
+    int session = op.is_order ? op.msg->session()
+                              : (op.rpt->release ? op.rpt->release_session : op.rpt->port);
+    u32 token = op.is_order ? op.msg->token()
+                            : (op.rpt->release ? op.rpt->release_token : op.rpt->token());
+    int ptr = find_record(session, token);
+    if (op.is_order && op.msg->kind() == kKindNew)
+      ptr = !free_list_.empty() ? free_list_.front()
+                                : (never_used_ < sizes_.records ? never_used_ : -1);
+    Record before = ptr >= 0 ? records_[ptr] : Record();
+
     if (op.is_order) {
       op.msg->fail_closed = audit_level() >= int(audit_high_);
       evaluate_order(*op.msg);
-    }
-    else
+    } else if (op.rpt->replayed_grant != op.grant - timing.report_lookup) {
       evaluate_report(*op.rpt);
+    }
+    if (ptr >= 0 && record_changed(before, records_[ptr]))
+      record_log_.push_back({serial_pos_, ptr, before});
   }
+  readback_position(serial_pos_, serial_op);
+  while (!record_log_.empty() && record_log_.front().position < serial_pos_ - 32)
+    record_log_.pop_front();
+  while (!index_log_.empty() && index_log_.front().position < serial_pos_ - 32)
+    index_log_.pop_front();
 
   // output streams
   for (int port = 0; port < kPorts; port++) {
@@ -1272,7 +1362,14 @@ void Model::step(i64 cycle, u64 time, u32 rej_tready, bool aud_tready, bool kill
   }
   emit_ready();
 
-  // register writes and pins of this cycle
+  // register writes, table mode writes and pins of this cycle
+  while (!mode_writes_.empty() && mode_writes_.front().cycle <= cycle) {
+    const ModeCommand &command = mode_writes_.front();
+    mode_log_.push_back({cycle, command.account, mode_[command.account]});
+    mode_[command.account] = command.mode;
+    kill_epoch_++;
+    mode_writes_.pop_front();
+  }
   for (auto &write : writes_) apply_write(write.first, write.second);
   writes_.clear();
   if (pin_history_.empty() || pin_history_.back().first != kill_global_pin ||
@@ -1282,6 +1379,7 @@ void Model::step(i64 cycle, u64 time, u32 rej_tready, bool aud_tready, bool kill
   walker_scan();
   while (!mode_log_.empty() && mode_log_.front().cycle < cycle - 64) mode_log_.pop_front();
   while (pin_history_.size() > 8) pin_history_.pop_front();
+  if (fork_) fork_->step(cycle, time, rej_tready, aud_tready, kill_global_pin, kill_session_pins);
 }
 
 // QUERIES
@@ -1305,7 +1403,7 @@ int Model::live_token(int port, u32 pick, u32 *token, int *session, int *side, u
   const Record &r = records_[list[pick % list.size()]];
   *token = r.token;
   *session = r.session;
-  *side = r.side;
+  *side = r.side_byte;
   *instrument = r.instrument;
   *qty = r.replace_pending ? std::max(r.qty, r.new_qty) : r.qty;
   *filled = r.filled;

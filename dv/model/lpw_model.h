@@ -129,7 +129,7 @@ enum Table : int {
 struct Timing {
   int verdict_offset = 10;      // V = G + 10 (+1 with the hold bit)
   int eval_offset = 8;          // serialization point, fail closed sampled at G + 8
-  int mode_offset = 4;          // account mode read at G + 4
+  int mode_offset = 5;          // account mode read at G + 5
   int kill_pin_delay = 2;       // pin level sampled at t seen by grants G >= t + 2
   int hold_last = 9;            // a report is held for reports granted at R <= G + hold_last
   int fail_closed_level = 1;    // fail closed when the audit level at grant is >= the high-water mark
@@ -137,8 +137,16 @@ struct Timing {
   int audit_high_reset = 16;    // AUDIT_HIGH after reset
   int audit_margin = 2;         // audit space needed for a grant
   int report_stage = 2;         // a report is staged H_r + 2 after its last beat
-  int report_blind = 5;         // a report does not see a new order granted R - 1 .. R - 5
+  int report_lookup = 2;        // a report granted at the report arbiter in A is placed in A + 2
+  int report_blind = 7;         // a report does not see a new order granted R - 1 .. R - 7
   int readback_grants = 4;      // granted even cycles before one is left empty for a readback
+  int table_arrival = 2;        // a table command written in W reaches its table in W + 2
+  int state_read = 4;           // the serializer requests the state of position t in t + 4
+  int record_lookup_read = 4;   // an op reads its record four cycles after its lookup starts
+  int record_write = 10;        // an op at position t writes its record and index entry in t + 10
+  int walker_view_write = 10;   // and its walker entry, seen by a record readback from t + 10
+  int walker_set_seen = 3;      // a report in R sees the set of a walker read up to R + 3
+  int feed_write = 4;           // a feed update looked up in X writes its price in X + 4
   bool trace = false;
 };
 
@@ -151,7 +159,7 @@ struct Sizes {
   int rej_depth = 8;
   int audit_depth = 32;
   int release_depth = 4;   // release queue shared by the ports
-  int abort_depth = 21;    // late-abort queue of each port, the most a port can have waiting
+  int abort_depth = 17;    // late-abort queue of each port, the most a port can have waiting
 };
 
 // TABLES
@@ -223,7 +231,8 @@ struct Record {
   int pos_set = 0;
   int pos_way = 0;
   u32 instrument = 0;
-  int side = 0;
+  int side = 0;       // bit 0 of the side byte
+  int side_byte = 0;  // as received, for the generator's replaces
   int order_type = 0;
   u32 qty = 0;
   i64 price = 0;
@@ -289,6 +298,7 @@ struct StratMsg {
   bool replace_held = false;
   bool walker_race = false;   // cancel that may meet a walker cancel of the same order
   bool walker_alt = false;    // met a record in doubt, so the verdict has an alternative
+  bool walker_fork = false;   // new order whose alternative is kept in the model's fork
   int alt_reason = 0;
   int alt_audit_reason = 0;
   u64 alt_credit = 0;
@@ -314,8 +324,11 @@ struct Report {
   int release_session = 0;
   u32 release_token = 0;
   std::shared_ptr<StratMsg> release_msg;
-  bool held = false;           // blocked by a replace window since it was staged
-  i64 grant_cycle = -1;
+  bool held = false;           // blocked by a replace window or replayed since it was staged
+  i64 grant_cycle = -1;        // at the report arbiter
+  i64 place_cycle = -1;        // report cycle, its serialization position
+  i64 lookup_grant = -1;       // grant whose lookup runs
+  i64 replayed_grant = -1;     // grant that a replace behind it replayed
   int type() const { return int(beats[0] & 0xFF); }
   int session() const { return int((beats[0] >> 8) & 0xFF); }
   int rejected_type() const { return int((beats[0] >> 16) & 0xFF); }
@@ -475,6 +488,16 @@ class Model {
   std::deque<WalkerDoubt> walker_doubt_msgs;
   void walker_doubt_settle(int port, u64 seq, int session, u32 token, bool freed);
   int walker_settle_idle();
+  // A new order of a key in doubt can be accepted if the record was freed, which changes state
+  // that later ops read. The model then runs a fork that took the freed branch, and the verdict
+  // seen at the ports picks the branch to keep.
+  std::unique_ptr<Model> clone() const;
+  Model *fork() const { return fork_.get(); }
+  bool fork_holds(int port, u64 seq) const;
+  bool fork_message(int port, u32 token) const;
+  void fork_note(const std::string &text);
+  void fork_adopt();
+  void fork_drop(const char *why);
   u64 walker_kept = 0;     // records in doubt that a walker cancel or a verdict showed kept
   u64 walker_dropped = 0;  // records in doubt settled as freed before the set
   u64 walker_killed_ops[2] = {};  // strategy cancels and replaces of orders of a killed target
@@ -532,6 +555,20 @@ class Model {
   void walker_on_cancel_reject(int ptr);
   void walker_race_check(StratMsg &msg, int ptr);
   void walker_reset();
+  void walker_fork_open(i64 cycle);
+  void walker_fork_free(StratMsg &msg);
+  std::shared_ptr<Model> fork_;  // freed branch of a new order's doubt
+  bool is_fork_ = false;
+  int fork_port_ = -1;           // the new order that the branches disagree on
+  u64 fork_seq_ = 0;
+  int fork_session_ = 0;
+  u32 fork_token_ = 0;
+  bool fork_evaluated_ = false;  // its verdict in the freed branch
+  int fork_reason_ = 0;
+  int fork_audit_reason_ = 0;
+  bool fork_accept_ = false;
+  u64 fork_credit_ = 0;
+  std::string fork_diverged_;    // outputs checked against the kept branch that the freed one differs in
 
   // second ring
   struct HostCmd {
@@ -567,6 +604,12 @@ class Model {
   bool host_busy(i64 cycle) const;
   bool readback_skip(i64 cycle);
   void readback_grant(i64 cycle, bool granted);
+  void readback_position(i64 position, const Op *op);
+  bool record_port_used(i64 position, const Op &op) const;
+  void record_readback(i64 position, const Op *op);
+  int index_at(u64 entry_key, i64 position) const;
+  Record record_at(int ptr, i64 position) const;
+  void record_words(TableRead &read, const Record &record, const Record &view) const;
   void set_slot(int slot, const InstEntry &entry, const RefPrice &price);
   void host_write(const HostCmd &cmd);
   int lookup_instrument_at(u32 instrument, i64 cycle, InstEntry *entry, RefPrice *price) const;
@@ -578,8 +621,25 @@ class Model {
   std::deque<TableLog> table_log_;
   bool readback_wait_ = false;
   TableRead readback_open_;
-  bool readback_armed_ = false;  // a readback command waits for its slot
+  bool readback_armed_ = false;  // a readback command waits for its position
   i64 readback_from_ = 0;
+  i64 readback_position_from_ = 0;  // first serialization position the readback can take
+  i64 readback_read_from_ = 0;      // first cycle a record readback can read in
+  std::map<i64, bool> record_reads_;  // cycles from then on, with whether an op reads the record RAM
+  struct IndexLog {
+    i64 position;
+    u64 entry_key;
+    int before;
+    int after;
+  };
+  struct RecordLog {
+    i64 position;
+    int ptr;
+    Record before;
+  };
+  std::deque<IndexLog> index_log_;    // index inserts and removals of recent positions
+  std::deque<RecordLog> record_log_;  // record writes of recent positions
+  i64 serial_pos_ = 0;                // position of the op at the serialization point
   int readback_count_ = 0;
   u64 readback_skips_ = 0;
   u64 feed_applied_ = 0;
@@ -611,7 +671,6 @@ class Model {
   };
   std::deque<Release> releases_;  // release queue, the head is offered to the report cycles
   size_t releases_at_start_ = 0;
-  bool release_blocked_ = false;
   std::deque<OutMsg> aborts_[kPorts];  // late-abort queue of each port
   struct NewGrant {
     i64 grant;
@@ -640,6 +699,12 @@ class Model {
     int old_mode;
   };
   std::deque<ModeWrite> mode_log_;
+  struct ModeCommand {
+    i64 cycle;  // the mode lands at the end of this cycle
+    int account;
+    int mode;
+  };
+  std::deque<ModeCommand> mode_writes_;  // TBL_MODE commands until they land
   int mode_at(int account, i64 cycle) const;
   u32 stall_limit_ = 0;
   std::deque<std::pair<bool, u32>> pin_history_;

@@ -278,7 +278,7 @@ module tb_lpw_order_table #(
       default: begin
         if (!visible(key)) return RSN_UNKNOWN_TOKEN;
         if (r.owner != o.port) return RSN_NOT_OWNER;
-        if (o.hdr.side != 8'(r.side) || o.hdr.instrument != r.instrument)
+        if (o.hdr.side[0] != r.side || o.hdr.instrument != r.instrument)
           return RSN_REPLACE_MISMATCH;
         if (r.replace_pending) return RSN_REPLACE_PENDING;
         if (r.cancel_pending) return RSN_CANCEL_PENDING;
