@@ -39,7 +39,7 @@ or run that covers it. A test that does not exist yet is marked as planned.
      - The set's tags and valid bits are serializer state, forwarded by set. Hit, allocation, set full and free
        are decided at the serialization point, and an accepted order always leaves its way valid.
      - top_tb_tables, core_set_full, serializer model, the exposure forwarding proof with the set vector
-       (``make formal``, bounded to depth 14) and its checker bound into every core test
+       (``make formal``, bounded to depth 18) and its checker bound into every core test
    * - R4
      - A global kill on a full table filled session by session blocks one shared cancel queue behind lane 0,
        and the sweep takes about 130,000 cycles.

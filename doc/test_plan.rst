@@ -877,7 +877,7 @@ both checkers into every ``lpw_hdr_arbiter`` and ``lpw_egress_lane`` of the mess
      - After every op, each position, account and firm word equals the shadow that applies the ops one at a
        time in serialization order, and so does every order result and readback (see below).
      - ``lpw_exposure_store``, 4 accounts, 4 sets of 4 ways, four instruments
-     - bounded, depth 14 (smtbmc bitwuzla), 1,118 s
+     - bounded, depth 18 (smtbmc bitwuzla), 232 s
 
 Both egress proofs passed on the lane that took beat 0 in the cycle after its start, ``egress`` unbounded with
 abc pdr in 73 to 138 s and ``egress_path`` to depth 14 in 245 to 260 s. With the lane that takes beat 0 in its
@@ -1018,14 +1018,20 @@ into ``lpw_exposure_store`` in every ``core_*`` test, where the assertions are c
 ``EnvChecks`` set it asserts the conditions above that the formal run assumes. All ten core tests pass with it.
 Faults planted by hand in a copy of the store are listed under verification in :doc:`core`.
 
-The proof is bounded, and its depth is 14 steps: reset, the four sweep cycles and nine cycles of ops. The first
-order is read in step 5. The op read in step 9 is the first with an op in cycle 2, W1, W2 and W3 at once, and its
-RAM write is checked in step 13. The op read in step 10 is the first whose RAM read returns a word that an
-earlier op wrote, and its results are checked in step 13. So every forwarding path is checked at the result
-ports, and every path but the RAM read also at the RAM write ports. k-induction was tried to a depth of 6 and
-failed on a start state whose pipeline registers disagree with the shadow, which reset cannot reach. An
-unbounded proof needs invariants that tie ``s2_q`` and the result registers to the shadow, and these have not
-been written.
+The proof is bounded, and its depth is 18 steps (steps 0 to 17): reset, the four sweep cycles and thirteen
+cycles of ops. The first order requests its state in step 5 and reaches serializer cycle 2 in step 10, and the
+first new order on a position reads its tags in step 5 and requests its state in step 9. An op that requests
+six cycles after an order writes is the first to merge a write held since its request (W5): it requests in
+step 11, its results are checked in step 16 and its RAM write in step 17. A new order that requests in step 11
+takes the tag write of the new order ahead from the key compare made before its cycle 1. So every forwarding
+path of the state and account words, and the tag write of the order in cycle 2, is checked at the result ports
+and the RAM write ports. The tag writes that a new order takes from G+5 to G+7, and those held between its tag
+read and G+4, first reach cycle 2 in steps 18 and 22, past the bound. They are checked in simulation, where
+``core_set_full`` fails with the held tag writes removed. A run to depth 22 had passed steps 0 to 19 after
+17 minutes.
+k-induction was tried to a depth of 6 on the earlier schedule and failed on a start state whose pipeline
+registers disagree with the shadow, which reset cannot reach. An unbounded proof needs invariants that tie the
+read pipeline, ``s2_q`` and the result registers to the shadow, and these have not been written.
 
 The proof uses bitwuzla through smtbmc, one solver thread. These runs were made on the shared machine at a load
 average between 13 and 27:
@@ -1046,6 +1052,17 @@ average between 13 and 27:
    * - ``exposure.sby`` as committed, on the store with the fix
      - PASS, bounded depth 14
      - 18 min 38 s
+   * - ``exposure.sby`` on the store with the reads of the memory timing rule, depth 14
+     - PASS, bounded depth 14
+     - 34 s
+   * - the same at depth 18, before the environment required a live report's way to be valid at its state
+       request
+     - FAIL in step 17 (``ExpWriteWay_A``): a report acted on the way that the order of its own slot
+       allocated, which no report can do, because its new order is at least three slots ahead
+     - 5 min 22 s
+   * - ``exposure.sby`` as committed, depth 18 (``make formal-exposure``)
+     - PASS, bounded depth 18
+     - 3 min 52 s
 
 The proof found a fault in the store. A new order (A) sold 4 on a position that was not allocated yet and took
 way 0 of its set. A ``POSITION`` readback of that way took the report cycle of A's slot, and the next order (B)

@@ -545,8 +545,8 @@ module lpw_exposure_store #(
     end
   end
 
-  // Deltas are A + ~B + 1 with both terms from registers: the new terms and
-  // the record's terms of a replace, or the inverted decrements of a report.
+  // Every delta is A + ~B + 1 with both terms from registers, so the record's
+  // terms of a replace enter the carry-save sums straight from the view.
   always_comb begin
     da_lo   = '0;
     db_lo   = '0;
