@@ -877,7 +877,7 @@ both checkers into every ``lpw_hdr_arbiter`` and ``lpw_egress_lane`` of the mess
      - After every op, each position, account and firm word equals the shadow that applies the ops one at a
        time in serialization order, and so does every order result and readback (see below).
      - ``lpw_exposure_store``, 4 accounts, 4 sets of 4 ways, four instruments
-     - bounded, depth 14 (smtbmc bitwuzla), 1,118 s
+     - bounded, depth 18 (smtbmc bitwuzla), 232 s
 
 Both egress proofs passed on the lane that took beat 0 in the cycle after its start, ``egress`` unbounded with
 abc pdr in 73 to 138 s and ``egress_path`` to depth 14 in 245 to 260 s. With the lane that takes beat 0 in its
@@ -953,12 +953,12 @@ exact integer sums:
 
 After every op the checker asserts that the design agrees:
 
-* the result ports of each order (accept, set full, overflow, the limit and rate flags, credit used, and the
-  set and way of an accepted position), ``ord_accept_next_o``, ``saturation_o`` and ``position_free_o``,
+* the result ports of each order in serializer cycle 2 (accept, set full, overflow, the limit and rate flags,
+  credit used, and the set and way of an accepted position), ``saturation_o`` and ``position_free_o``,
 * the account rate bucket given to the rate limiter in serializer cycle 1,
-* the words written to the position, account and firm RAMs, compared at the write ports,
-* every position way, account word and the firm total held in the RAMs and the firm register, when no write
-  to it is in flight,
+* the words written to the position tag, position state, account and firm RAMs, compared at the write ports,
+* every position way (its valid bit and state in the state word, its tag in the way's tag RAM), account word
+  and the firm total held in the RAMs and the firm register, when no write to it is in flight,
 * every readback response of ``POSITION``, ``ACCOUNT_ST`` and ``FIRM_ST``, and the error of a bad request.
 
 The RAM arrays, the firm register and the RAM write ports of ``u_rams`` are read by hierarchical reference.
@@ -971,10 +971,12 @@ Configuration:
   instruments. The four instrument IDs are free, distinct and fixed for the run, and so is the set of every
   (account, instrument), which covers every hash, a set that fills and sets that share nothing.
 * Reset in the first cycle, a sweep of four cycles and the phase bit as ``lpw_top`` makes them.
-* An order may be read in every even cycle, a report in every odd cycle, and a readback takes the first cycle
-  that neither uses. Every field of an op is free, with its kind (new, replace, cancel), whether its account
-  is known and, for a cancel or replace, whether its record is still live in cycle 1. The deltas, limits,
-  pass, waive, rate results and next bucket are free in the cycle the store takes them.
+* An order may request its state in every even cycle and a report in every odd cycle, four cycles ahead of
+  serializer cycle 1, and a readback takes the first even cycle without an order. Tags may be read in every
+  even cycle. Every field of an op is free, with its kind (new, replace, cancel), whether its account is known
+  and, for a cancel or replace, whether its record is still live in cycle 1. A report's liveness, side and
+  amounts are free in its cycle 1. The new terms, the record terms of a replace, limits, pass, waive, rate
+  results and next bucket are free in the cycle the store takes them.
 
 Every assumption constrains the inputs of the store:
 
@@ -986,12 +988,12 @@ Every assumption constrains the inputs of the store:
      - Reason
    * - ``InstDistinct_M``
      - The four instruments are different instruments.
-   * - ``NewDeltaPositive_M``
-     - The credit delta of a new order is its notional, which is below 2\ :sup:`63`.
+   * - ``TagRead_M``
+     - A new order's tags are read in its grant cycle, four cycles ahead of its state request, at its set.
    * - ``ReportTarget_M``
-     - The order table sends a report only for a live order whose new order is at least three slots ahead (the
-       exception in serialization). Its position is valid with its account once the ops ahead of the report's
-       state read have applied, and it stays valid, counting the order, until the report applies.
+     - A report that is live in its cycle 1 acts on a live order whose new order is at least three slots ahead
+       (the exception in serialization). Its position was valid with its account when the report requested its
+       state, and it stays valid, counting the order, until the report applies.
    * - ``ReplaceTarget_M``
      - A replace passes only while its order is live, so its record's way is valid with the replace's account
        and instrument (REPLACE_MISMATCH rejects another instrument).
@@ -999,12 +1001,12 @@ Every assumption constrains the inputs of the store:
      - A position never counts more live orders than there are records, so its 16-bit count never wraps.
 
 The environment also builds some inputs the way the core does, rather than leaving them free: a new order
-keeps its account from G+4 to G+6, ``ord_use_d0_i`` is set exactly for a replace whose credit delta is
-negative, ``rate_valid_i`` marks an order in cycle 2, the tag of a new order is (account, instrument) and its
-set is the fixed set of that pair, and the control block sends one readback at a time and none during the
-sweep. ``rate_sess_tat_i`` is tied to zero, so the ``SESSION_ST`` readback passes through the loop unchecked.
+keeps its account from its state request to cycle 1, its record terms are zero and a notional is below
+2\ :sup:`63`, ``rate_valid_i`` marks an order in cycle 2, the tag of a new order is (account, instrument) and
+its set is the fixed set of that pair, a report's effect comes four cycles after its state request, and the
+control block sends one readback at a time and none during the sweep. ``rate_sess_tat_i`` is tied to zero, so the ``SESSION_ST`` readback passes through the loop unchecked.
 
-Each 32-bit half of a free data value (quantity deltas, credit delta, limits, report amounts) is built from a few
+Each 32-bit half of a free data value (quantities, notionals, limits, report amounts) is built from a few
 free bits: its top bit, a run of equal bits through the middle and its low bits, and the low half also frees bit
 31. A run passes or stops a carry as a wider value would, so carries into and out of each half, the sign,
 2\ :sup:`63` - 1 and -2\ :sup:`63` can all be formed. With every bit free the solver took over ten minutes for
@@ -1014,17 +1016,22 @@ a middle bit range, which the simulation check below covers at full width with t
 The simulation runs the same properties. ``dv/unit/core/lpw_exposure_bind.sv`` binds ``lpw_exposure_check``
 into ``lpw_exposure_store`` in every ``core_*`` test, where the assertions are concurrent SVA, and with
 ``EnvChecks`` set it asserts the conditions above that the formal run assumes. All ten core tests pass with it.
-With the cycle-1 forwarding of the position set from the second result register removed in a copy of the
-store, ``core_one_position`` and ``core_random`` both stop on ``ExpWriteWay_A``.
+Faults planted by hand in a copy of the store are listed under verification in :doc:`core`.
 
-The proof is bounded, and its depth is 14 steps: reset, the four sweep cycles and nine cycles of ops. The first
-order is read in step 5. The op read in step 9 is the first with an op in cycle 2, W1, W2 and W3 at once, and its
-RAM write is checked in step 13. The op read in step 10 is the first whose RAM read returns a word that an
-earlier op wrote, and its results are checked in step 13. So every forwarding path is checked at the result
-ports, and every path but the RAM read also at the RAM write ports. k-induction was tried to a depth of 6 and
-failed on a start state whose pipeline registers disagree with the shadow, which reset cannot reach. An
-unbounded proof needs invariants that tie ``s2_q`` and the result registers to the shadow, and these have not
-been written.
+The proof is bounded, and its depth is 18 steps (steps 0 to 17): reset, the four sweep cycles and thirteen
+cycles of ops. The first order requests its state in step 5 and reaches serializer cycle 2 in step 10, and the
+first new order on a position reads its tags in step 5 and requests its state in step 9. An op that requests
+six cycles after an order writes is the first to merge a write held since its request (W5): it requests in
+step 11, its results are checked in step 16 and its RAM write in step 17. A new order that requests in step 11
+takes the tag write of the new order ahead from the key compare made before its cycle 1. So every forwarding
+path of the state and account words, and the tag write of the order in cycle 2, is checked at the result ports
+and the RAM write ports. The tag writes that a new order takes from G+5 to G+7, and those held between its tag
+read and G+4, first reach cycle 2 in steps 18 and 22, past the bound. They are checked in simulation, where
+``core_set_full`` fails with the held tag writes removed. A run to depth 22 had passed steps 0 to 19 after
+17 minutes.
+k-induction was tried to a depth of 6 on the earlier schedule and failed on a start state whose pipeline
+registers disagree with the shadow, which reset cannot reach. An unbounded proof needs invariants that tie the
+read pipeline, ``s2_q`` and the result registers to the shadow, and these have not been written.
 
 The proof uses bitwuzla through smtbmc, one solver thread. These runs were made on the shared machine at a load
 average between 13 and 27:
@@ -1045,6 +1052,17 @@ average between 13 and 27:
    * - ``exposure.sby`` as committed, on the store with the fix
      - PASS, bounded depth 14
      - 18 min 38 s
+   * - ``exposure.sby`` on the store with the reads of the memory timing rule, depth 14
+     - PASS, bounded depth 14
+     - 34 s
+   * - the same at depth 18, before the environment required a live report's way to be valid at its state
+       request
+     - FAIL in step 17 (``ExpWriteWay_A``): a report acted on the way that the order of its own slot
+       allocated, which no report can do, because its new order is at least three slots ahead
+     - 5 min 22 s
+   * - ``exposure.sby`` as committed, depth 18 (``make formal-exposure``)
+     - PASS, bounded depth 18
+     - 3 min 52 s
 
 The proof found a fault in the store. A new order (A) sold 4 on a position that was not allocated yet and took
 way 0 of its set. A ``POSITION`` readback of that way took the report cycle of A's slot, and the next order (B)

@@ -10,12 +10,12 @@ module lpw_limits #(
   input  logic                                                                 init_i,
   input  logic                     [                 11:0]                     init_addr_i,
   input  logic                                                                 phase_i,
-  // session rate read (G+2, data in G+3)
+  // session rate read (G+2, data in G+5)
   input  logic                                                                 rate_req_i,
   input  logic                                                                 rate_bank_i,
   input  logic                     [ lpw_pkg::SessionW-1:0]                     rate_index_i,
   output lpw_pkg::session_rate_t                                               rate_o,
-  // account limits read (G+4, data in G+5)
+  // account limits read (G+4, data in G+7)
   input  logic                                                                 lim_req_i,
   input  logic                                                                 lim_bank_i,
   input  logic                     [lpw_pkg::AccountW-1:0]                     lim_account_i,
@@ -51,8 +51,9 @@ module lpw_limits #(
   localparam int unsigned CopyW = $clog2(CopyLen + 1);
   localparam int unsigned LimW = $bits(account_limits_t);
   localparam int unsigned RateW = $bits(session_rate_t);
-  // Ops granted before a bank flip read the old bank up to their G+8.
+  // Ops granted before a bank flip read the old bank up to their G+5.
   localparam int unsigned FlipSettle = 8;
+  localparam int unsigned LimLatency = ram_read_latency(1);
 
   // COMMIT AND BACKGROUND COPY
   typedef enum logic [1:0] {
@@ -67,8 +68,13 @@ module lpw_limits #(
   logic          [CopyW-1:0] copy_q;
   logic                      copy_read;
   logic                      copy_write_q;
-  logic          [CopyW-1:0] copy_addr_q;
+  logic          [LimLatency:1]            copy_pipe_q;  // copy reads of limits and rates in flight
+  logic          [LimLatency:1][CopyW-1:0] copy_pipe_addr_q;
   logic                      flip;
+  logic                      copy_lim_valid_q;  // copy register of limits and rates holds an entry
+  logic          [CopyW-1:0] copy_lim_addr_q;
+  account_limits_t           copy_lim_q;
+  session_rate_t             copy_rate_q;
 
   assign flip = commit_q == COMMIT_IDLE && phase_i && (commit_req_i || commit_pend_q) && !init_i;
   assign copy_read = commit_q == COMMIT_COPY && phase_i && 32'(copy_q) < CopyLen;
@@ -80,10 +86,12 @@ module lpw_limits #(
       bank_q        <= 1'b0;
       copy_q        <= '0;
       copy_write_q  <= 1'b0;
-      copy_addr_q   <= '0;
+      copy_pipe_q   <= '0;
+      copy_pipe_addr_q <= '0;
     end else begin
       copy_write_q <= copy_read;
-      copy_addr_q  <= copy_q;
+      copy_pipe_q  <= {copy_pipe_q[LimLatency-1:1], copy_read};
+      copy_pipe_addr_q <= {copy_pipe_addr_q[LimLatency-1:1], copy_q};
       if (commit_req_i && !flip) commit_pend_q <= 1'b1;
       case (commit_q)
         COMMIT_IDLE: begin
@@ -103,7 +111,9 @@ module lpw_limits #(
         end
         default: begin
           if (copy_read) copy_q <= copy_q + 1'b1;
-          if (32'(copy_q) == CopyLen && !copy_write_q) commit_q <= COMMIT_IDLE;
+          if (32'(copy_q) == CopyLen && !copy_write_q && copy_pipe_q == '0 && !copy_lim_valid_q) begin
+            commit_q <= COMMIT_IDLE;
+          end
         end
       endcase
     end
@@ -118,7 +128,7 @@ module lpw_limits #(
   logic     host_pend_q;
   tbl_req_t host_req_q;
   logic     host_go;
-  logic     host_read_q;
+  logic     [LimLatency:1] host_pipe_q;  // host reads of limits and rates in flight
   tbl_id_e  host_table_q;
   logic     banked;
   logic     req_bad;
@@ -173,15 +183,17 @@ module lpw_limits #(
           rate_req[b]  = 32'(copy_q) < RateDepth;
           rate_addr[b] = 3'(copy_q);
         end
-        if (copy_write_q && b[0] == shadow) begin
-          lim_req[b]    = 32'(copy_addr_q) < NumAccounts;
+        // limits and rates are written from the copy register, one cycle
+        // after their read data arrives
+        if (copy_lim_valid_q && b[0] == shadow) begin
+          lim_req[b]    = 32'(copy_lim_addr_q) < NumAccounts;
           lim_we[b]     = 1'b1;
-          lim_addr[b]   = AcctAW'(copy_addr_q);
-          lim_wdata[b]  = lim_rdata[!b[0]];
-          rate_req[b]   = 32'(copy_addr_q) < RateDepth;
+          lim_addr[b]   = AcctAW'(copy_lim_addr_q);
+          lim_wdata[b]  = copy_lim_q;
+          rate_req[b]   = 32'(copy_lim_addr_q) < RateDepth;
           rate_we[b]    = 1'b1;
-          rate_addr[b]  = 3'(copy_addr_q);
-          rate_wdata[b] = rate_rdata[!b[0]];
+          rate_addr[b]  = 3'(copy_lim_addr_q);
+          rate_wdata[b] = copy_rate_q;
         end
         // host, shadow bank only
         if (host_go && b[0] == shadow) begin
@@ -207,43 +219,65 @@ module lpw_limits #(
 
   for (genvar b = 0; b < 2; b++) begin : g_bank
     lpw_ram_1p #(
-      .Depth(NumAccounts),
-      .Width(LimW)
+      .Depth      (NumAccounts),
+      .Width      (LimW),
+      .Pipelined  (1'b1),
+      .MacroGroups(1)
     ) u_lim_ram (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .req_i  (lim_req[b]),
-      .we_i   (lim_we[b]),
-      .addr_i (lim_addr[b]),
-      .wdata_i(lim_wdata[b]),
-      .rdata_o(lim_rdata[b])
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .req_i   (lim_req[b]),
+      .we_i    (lim_we[b]),
+      .addr_i  (lim_addr[b]),
+      .wdata_i (lim_wdata[b]),
+      .rdata_o (lim_rdata[b])
     );
 
     lpw_ram_1p #(
-      .Depth(RateDepth),
-      .Width(RateW)
+      .Depth      (RateDepth),
+      .Width      (RateW),
+      .Pipelined  (1'b1),
+      .MacroGroups(1)
     ) u_rate_ram (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .req_i  (rate_req[b]),
-      .we_i   (rate_we[b]),
-      .addr_i (rate_addr[b]),
-      .wdata_i(rate_wdata[b]),
-      .rdata_o(rate_rdata[b])
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .req_i   (rate_req[b]),
+      .we_i    (rate_we[b]),
+      .addr_i  (rate_addr[b]),
+      .wdata_i (rate_wdata[b]),
+      .rdata_o (rate_rdata[b])
     );
   end
 
-  // ORDER READ DATA
-  logic lim_bank_q;
-  logic rate_bank_q;
-
-  always_ff @(posedge clk_i) begin
-    lim_bank_q  <= lim_bank_i;
-    rate_bank_q <= rate_bank_i;
+  // copy register between the banks
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      copy_lim_valid_q <= 1'b0;
+      copy_lim_addr_q  <= '0;
+    end else begin
+      copy_lim_valid_q <= copy_pipe_q[LimLatency];
+      copy_lim_addr_q  <= copy_pipe_addr_q[LimLatency];
+    end
   end
 
-  assign lim_o  = lim_rdata[lim_bank_q];
-  assign rate_o = rate_rdata[rate_bank_q];
+  always_ff @(posedge clk_i) begin
+    if (copy_pipe_q[LimLatency]) begin
+      copy_lim_q  <= lim_rdata[bank_q];
+      copy_rate_q <= rate_rdata[bank_q];
+    end
+  end
+
+  // ORDER READ DATA
+  logic [LimLatency:1] lim_bank_q;
+  logic [LimLatency:1] rate_bank_q;
+
+  always_ff @(posedge clk_i) begin
+    lim_bank_q  <= {lim_bank_q[LimLatency-1:1], lim_bank_i};
+    rate_bank_q <= {rate_bank_q[LimLatency-1:1], rate_bank_i};
+  end
+
+  assign lim_o  = lim_rdata[lim_bank_q[LimLatency]];
+  assign rate_o = rate_rdata[rate_bank_q[LimLatency]];
   assign firm_limit_o = firm_lim_q;
 
   // MODES AND FIRM LIMIT
@@ -283,13 +317,12 @@ module lpw_limits #(
     if (!rst_ni) begin
       host_pend_q     <= 1'b0;
       host_req_q      <= '0;
-      host_read_q     <= 1'b0;
+      host_pipe_q     <= '0;
       host_table_q    <= TBL_NONE;
       tbl_rsp_valid_o <= 1'b0;
       tbl_rsp_o       <= '0;
     end else begin
       tbl_rsp_valid_o <= 1'b0;
-      host_read_q     <= 1'b0;
       if (tbl_req_valid_i && tbl_req_i.table_id inside {TBL_ACCOUNT_LIM, TBL_SESSION_RATE,
                                                        TBL_FIRM_LIM, TBL_MODE}) begin
         if (req_bad) begin
@@ -314,17 +347,15 @@ module lpw_limits #(
           end else begin
             tbl_rsp_o.rdata[WordW-1:0] <= firm_lim_q[shadow];
           end
-        end else begin
-          host_read_q <= 1'b1;
         end
       end
-      if (host_read_q) begin
+      host_pipe_q <= {host_pipe_q[LimLatency-1:1], host_go && !host_req_q.write &&
+                      host_req_q.table_id inside {TBL_ACCOUNT_LIM, TBL_SESSION_RATE}};
+      if (host_pipe_q[LimLatency]) begin
         tbl_rsp_valid_o <= 1'b1;
         tbl_rsp_o       <= '0;
-        case (host_table_q)
-          TBL_ACCOUNT_LIM: tbl_rsp_o.rdata[LimW-1:0] <= lim_rdata[shadow];
-          default:         tbl_rsp_o.rdata[RateW-1:0] <= rate_rdata[shadow];
-        endcase
+        if (host_table_q == TBL_ACCOUNT_LIM) tbl_rsp_o.rdata[LimW-1:0] <= lim_rdata[shadow];
+        else tbl_rsp_o.rdata[RateW-1:0] <= rate_rdata[shadow];
       end
     end
   end

@@ -574,8 +574,8 @@ module lpw_order_table #(
   // The pipeline takes the header fields of an op and the index buckets of its lookup
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
-  assign unused_inputs = ^{op_in.hold, op_in.bank, op_in.kill_global, op_in.kill_session, op_in.pre,
-                           pre_i.inst_bucket, pre_i.cfg_enable, pre_i.account, pre_i.pos_set,
+  assign unused_inputs = ^{op_in.hold, op_in.bank, op_in.kill_global, op_in.kill_session,
+                           op_in.pre, pre_i.inst_bucket, pre_i.cfg_enable, pre_i.account, pre_i.pos_set,
                            order_view};
   /* verilator lint_on UNUSEDSIGNAL */
 
