@@ -525,6 +525,11 @@ With one report port, a report that can first be granted in L is granted for
 the last time in L+12 at the latest. Cancels and new orders neither hold nor
 replay reports. A release is held and replayed in the same way as a report.
 
+A replay leaves its report cycle empty, so under full load the report rate
+falls short of one a slot by the number of replays. In ``top_tb_throughput``
+with the retimed core, 20 replays left 96,959 reports in 96,979 report slots,
+and the test fails (see the known issues).
+
 Execution path
 --------------
 
