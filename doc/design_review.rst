@@ -406,9 +406,9 @@ cycle table. The RTL does not run this schedule yet, so every test named here is
      - A release stays at the head of the release queue until its last grant. The REPLACE_HELD rule for a
        staged report that has been held or replayed applies to a release in the same way, also while its lookup
        runs again, so a release is replayed or held at most once.
-     - planned: serializer model variant with one internal release and replaces of its key in every order
-       cycle, top_tb_release_replay (a cut replace, then a replace of its key in the order cycle after each
-       grant of the release)
+     - otab_murphi_release_replay (unit), planned: serializer model variant with one internal release and
+       replaces of its key in every order cycle, top_tb_release_replay (a cut replace, then a replace of its
+       key in the order cycle after each grant of the release)
    * - R-T4
      - A report fixes its pointer and position in R+2 from the index word merged in R+1, so it sees only the
        inserts of new orders granted up to R-9. New order N for token T is granted in 100 and accepted, and a

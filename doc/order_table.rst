@@ -717,6 +717,11 @@ end, followed by one read past the last pointer, which must be refused.
      - 16, 64
      - a replace to the filled quantity one and two slots after the fill
        (``murphi_replace_below_filled_after_fill``)
+   * - ``otab_murphi_release_replay``
+     - 16, 64
+     - an internal release of a cut replace with a replace of its key in the
+       order cycle after each of its grants. The first replays it, the second
+       finds it held, and it is granted again 12 cycles after its first grant
    * - ``otab_murphi_fill_races_cancel``
      - 16, 64
      - a cancel in the order cycle of a full fill's slot, a new order of the

@@ -864,7 +864,7 @@ module tb_lpw_order_table #(
 
     // next order lookup, valid in t + 1
     pre_valid <= 1'b0;
-    case_lookup = rpt_lookup_valid && !u_exec.lookup_next.release_op &&
+    case_lookup = rpt_lookup_valid && (u_exec.lookup_next.release_op == (murphi_case == "release_replay")) &&
                   u_exec.lookup_next.token == case_token;
     if (case_lookup) begin
       if (case_grant < 0) case_grant = t;
@@ -1173,6 +1173,23 @@ module tb_lpw_order_table #(
           return 1;
         end
       end
+      // An internal release of a cut replace, and a replace of its key in the
+      // order cycle after each of its grants. The first replays the release,
+      // and the later ones find it held.
+      "release_replay": begin
+        if (k == 1) return case_issue(k, o, case_op(KIND_NEW, 0, case_token, 10), RSN_ACCEPT);
+        if (k == 4) return case_issue(k, o, case_op(KIND_REPLACE, 0, case_token, 20), RSN_ACCEPT);
+        if (k == 10) begin
+          release_pending = 1;
+          release_next = '{port: 3'd0, session: 3'd0, kind: KIND_REPLACE, token: case_token};
+          release_req <= release_next;
+          release_valid <= 1'b1;
+        end
+        if (case_lookup) begin
+          case_hold_from = k;
+          return case_issue(k, o, case_op(KIND_REPLACE, 0, case_token, 30), RSN_REPLACE_PENDING);
+        end
+      end
       // A new order of the token in the slot right after the fill that frees it
       "reuse_after_free": begin
         if (k == 1) return case_issue(k, o, case_op(KIND_NEW, 0, case_token, 1), RSN_ACCEPT);
@@ -1217,7 +1234,7 @@ module tb_lpw_order_table #(
   task automatic murphi_finish(ref string missing);
     if (case_checks == 0) missing = {missing, " case_reasons"};
     case (murphi_case)
-      "fill_behind_replace", "hold_replay_bound": begin
+      "fill_behind_replace", "hold_replay_bound", "release_replay": begin
         if (cover_replay != 1) fail($sformatf("%0d replays, one expected", cover_replay));
         if (case_regrant != case_grant + 12)
           fail($sformatf("fill granted in %0d and again in %0d, expected %0d", case_grant,

@@ -44,3 +44,4 @@ $(eval $(call otab_test,otab_murphi_hold_replay_bound,small,+seed=25 +mode=murph
 $(eval $(call otab_test,otab_murphi_reuse_after_free,small,+seed=26 +mode=murphi +case=reuse_after_free))
 $(eval $(call otab_test,otab_murphi_below_filled_after_fill,small,+seed=27 +mode=murphi +case=below_filled_after_fill))
 $(eval $(call otab_test,otab_murphi_fill_races_cancel,small,+seed=28 +mode=murphi +case=fill_races_cancel))
+$(eval $(call otab_test,otab_murphi_release_replay,small,+seed=29 +mode=murphi +case=release_replay))
