@@ -19,10 +19,10 @@ Structure
    * - ``lpw_core``
      - wiring, table responses, events
    * - ``lpw_lookup``
-     - two-way cuckoo lookup (one single-port RAM per way and slot, four in
-       all), reference prices (four RAMs of the same shape), instrument table
-       access and the move command, and the session configuration and position
-       set of ``op.pre`` delayed to the checks
+     - two-way cuckoo lookup (one pipelined single-port RAM per way and slot,
+       four in all), reference prices (four RAMs of the same shape), instrument
+       table access and the move command, and the session configuration and
+       position set of ``op.pre`` delayed to the checks
    * - ``lpw_limits``
      - account limits and session rate parameters in two banks of single-port
        RAMs, firm limit registers, account modes, commit and background copy
@@ -145,12 +145,16 @@ Stages
    * - Cycle
      - Order op
      - Report op (R = G+1)
+   * - G
+     - instrument and reference price reads requested from ``pre_i``
+     -
    * - G+1
-     - instrument buckets registered from ``op.pre``, header decode, notional
-       partial products from the header
+     - instrument and reference price macros accessed, header decode,
+       notional partial products from the header
      -
    * - G+2
-     - instrument and reference price reads, notional carry-save reduction
+     - instrument and price read data registered beside each RAM, notional
+       carry-save reduction
      -
    * - G+3
      - instrument key compare and slot select, account and enable of the
@@ -361,8 +365,8 @@ Arithmetic:
 Table access
 ------------
 
-Host accesses to the instrument and reference price RAMs use odd cycles, since
-orders read them in even cycles. A readback of position, account or firm state
+Host requests to the instrument and reference price RAMs go in odd cycles,
+since orders request in even cycles. A readback of position, account or firm state
 enters the serializer as a read-only op in the first cycle whose state read port
 is free (no order in an even cycle, no live report effect in an odd cycle), so
 it sees every update ahead of it. A record readback likewise takes the first
@@ -407,10 +411,11 @@ answered within 28 cycles of its request.
      - source slot
      - 0 [15:0] destination slot
 
-A move reads the source slot, writes key, parameters and reference price to the
-destination in the next odd cycle, and clears the source two cycles later. A
-lookup in between finds both copies and takes the lower slot, which holds the
-same entry. The response comes after the clear.
+A move requests the source slot in its first step *X*, gets the data in
+*X* + 3, requests the write of key, parameters and reference price to the
+destination in *X* + 4, and the clear of the source in *X* + 6. A lookup in
+between finds both copies and takes the lower slot, which holds the same entry.
+The response comes after the clear.
 
 The init sweep clears every core RAM of both banks, so limits read as zero until
 software writes them and commits. The firm total and the modes are reset.
@@ -454,28 +459,34 @@ Reference price feed
 
 ``lpw_refprice`` sits in ``lpw_lookup`` and owns the feed port. It checks the
 framing of each message (two beats, type 0x21), keeps one update register and
-hashes the instrument when the update is loaded. In an odd cycle *X* it reads
-the four instrument RAMs at the update's two buckets, in *X* + 1 it picks the
-first matching slot in the same order as an order lookup, and in *X* + 2 it
-writes the price with valid set into that slot's price RAM. The lookup of the
-next update reads the instrument RAMs in that same odd cycle, so one update
-every two cycles goes through without a stall, while orders keep every even
-cycle.
+hashes the instrument when the update is loaded. In an odd cycle *X* it
+requests the four instrument RAMs at the update's two buckets. The update
+travels beside the read for ``ReadLatency`` (3) cycles, in *X* + 3 the first
+matching slot is picked in the same order as an order lookup, and in *X* + 4
+the price write with valid set is requested on that slot's price RAM. The
+lookup of the update two behind it is requested on the instrument RAMs in the
+same odd cycle, so one update every two cycles goes through without a stall,
+while orders keep every even cycle.
 
 We keep the feed and host commands apart rather than forwarding between them.
 
 - No feed lookup starts while the host sequence is out of its idle state, and
   ``ref_tready_o`` is low over that time.
-- A host command waits in its first odd cycle if a feed price write lands in
-  it.
+- A host command waits in its first odd cycle while an update is between its
+  lookup and its price write (``in_flight_o``: a lookup two cycles back, or a
+  price write in this cycle).
 
 So nothing but the feed writes an instrument slot between a feed lookup and its
-write, and a price always lands on a slot that still holds its instrument. A
-move holds the feed for six cycles from its first step, which is rare enough
-not to matter for the feed rate. An update that finds no slot raises
-``FEED_UNKNOWN`` in *X* + 2, and a malformed message raises ``MALFORMED_FEED``
-in the cycle after its last beat. Both are counted by the control block's event
-counters through the core's event vector.
+write, and a price always lands on a slot that still holds its instrument.
+Against orders no forwarding is needed either. The wrapper gives a read the
+word left by every write requested before it, orders request in even cycles and
+the feed and host in odd ones, and the specification defines the order's view
+as exactly the writes requested before its grant. A move holds the feed for
+eight cycles from its first step, which is rare enough not to matter for the
+feed rate. An update that finds no slot raises ``FEED_UNKNOWN`` in *X* + 4, and
+a malformed message raises ``MALFORMED_FEED`` in the cycle after its last beat.
+Both are counted by the control block's event counters through the core's
+event vector.
 
 Verification
 ------------
@@ -577,8 +588,10 @@ predicts ``ref_tready_o`` in every cycle, the cycle of every feed event, the
 host read data and the entry and price that every order sees in *G* + 4. Each
 phase of the run ends by reading back every slot and price, so a price that is
 lost or written to the wrong slot is seen even when no order looked at it. The
-test fails unless host commands waited behind a feed write and updates were
-held by a move of their own instrument at least ten times each. The run
+test fails unless host commands waited behind an update between its lookup
+and its price write, and updates were held by a move of their own instrument,
+at least ten times each. Orders give their buckets in *G* and their op in
+*G* + 1, as the ingress does. The run
 includes a stretch at full update and order rate, where ``tready`` must be
 high in 99 of 100 cycles, and a reset in mid-traffic.
 

@@ -513,7 +513,7 @@ therefore the same in *G* and at any later read of the order.
    * - ``time_i`` for the rate check
      - in *G*
    * - Instrument slots and reference prices
-     - in *G* + 2
+     - every write requested before *G* (see instruments)
    * - Account mode
      - in *G* + 4
    * - Fail closed
@@ -1296,9 +1296,14 @@ Instruments
 
 The instrument table has two ways of 4,096 buckets with two slots each, 16,384 slots for up to 8,192
 instruments. Slot index = way × 8,192 + bucket × 2 + slot. Each slot holds the instrument ID, its attributes and
-its own reference price. An order reads the four slots of its two buckets (way 0 bucket *h*\ [11:0] and way 1
-bucket *h*\ [27:16]) in *G* + 2 and uses the valid slot whose ID matches, with its reference price. If more than
+its own reference price. An order requests the four slots of its two buckets (way 0 bucket *h*\ [11:0] and way 1
+bucket *h*\ [27:16]) in *G* and uses the valid slot whose ID matches, with its reference price. If more than
 one slot matches, the first in the order way 0 slot 0, way 0 slot 1, way 1 slot 0, way 1 slot 1 is used.
+
+The order sees every write to these slots and prices that was requested in a cycle before *G*, and none that was
+requested in *G* or later. Orders request only in even cycles, and the feed and host commands request their
+reads and writes only in odd cycles, so each slot and price is read whole, as it stood after the last write
+requested before *G*. The cycle in which each write is requested is given below and under reference price feed.
 
 Instruments are placed by software through the control port. Software uses the hash above and keeps every
 instrument in one of its four candidate slots. ``TBL_INSTRUMENT`` writes only the entry and ``TBL_REFPRICE``
@@ -1312,9 +1317,9 @@ writes only the price and its valid bit, so the protocol is as follows.
   the path first. Every move uses ``TBL_MOVE_INST``, and its destination must be free, because the command
   overwrites it.
 * ``TBL_MOVE_INST`` reads the source slot (entry and price) in a report cycle *X*, writes both to the
-  destination in *X* + 2 and clears the source, entry and price, in *X* + 4. Between the two writes both slots
-  hold the same entry and price, so every order sees the instrument and its latest price. Feed updates are held
-  while the move is in progress, as stated under reference price feed.
+  destination in *X* + 4 and clears the source, entry and price, in *X* + 6. An order with *G* = *X* + 5 sees
+  both slots, which hold the same entry and price, so every order sees the instrument and its latest price.
+  Feed updates are held while the move is in progress, as stated under reference price feed.
 * Software may still move an instrument by writing the new slot before clearing the old one. A lookup then
   always finds the key, but the new slot's price is whatever software wrote, and a feed update that lands in
   between is lost. Software should use ``TBL_MOVE_INST`` instead.
@@ -1554,12 +1559,13 @@ answered. After a read the data words hold the entry. The error bit is set, and 
 the index is out of range, when a read-only table is written or ``MOVE_INST`` is read, and at once (without busy)
 for an unknown table id.
 
-Host accesses to the instrument and reference price tables use report cycles, because orders read them in order
-cycles, so an order reads a whole old or a whole new entry. A command written in *W* takes its first step in the
-first odd cycle *X* ≥ *W* + 2 in which no feed update writes a price (see reference price feed), so *X* is at most
-*W* + 5. A write lands in *X* and is seen by every order with *G* ≥ *X* - 1. Busy reads 0 from *X* + 3. Accesses
-to the banked tables (session configuration, account limits, session rates, firm limit) go to the shadow bank,
-reads included, and wait while ``STATUS[1]`` is set.
+Host accesses to the instrument and reference price tables are requested in report cycles, because orders request
+theirs in order cycles, so an order reads a whole old or a whole new entry. A command written in *W* takes its
+first step *X* in the first odd cycle ≥ *W* + 2 in which no feed update is between its lookup and its price write
+(see reference price feed), so *X* is at most *W* + 7. A write is requested in *X* and is seen by every order with
+*G* ≥ *X* + 1. Busy reads 0 two cycles after the last cycle in which the command is in progress, so from *X* + 3
+after a write and from *X* + 5 after a read. Accesses to the banked tables (session configuration, account
+limits, session rates, firm limit) go to the shadow bank, reads included, and wait while ``STATUS[1]`` is set.
 
 Readbacks of exposure, rate state and records (``ACCOUNT_ST``, ``POSITION``, ``FIRM_ST``, ``SESSION_ST``,
 ``RECORD``) pass the serialization point in a cycle that no order or report uses, and return the state after
@@ -1742,9 +1748,9 @@ Control timing
    * - Mode write through ``TBL_MODE``, command in *W*
      - orders with *G* ≥ *W* - 1
    * - Instrument or reference price write, command in *W*
-     - orders with *G* ≥ *X* - 1, where *X* is the first odd cycle ≥ *W* + 2 in which no feed update writes
+     - orders with *G* ≥ *X* + 1, where *X* is the command's first step (see indirect table access)
    * - Reference price update from the feed, lookup in *X*
-     - orders with *G* ≥ *X* + 1, see reference price feed
+     - orders with *G* ≥ *X* + 5, see reference price feed
    * - Other register writes in *W*
      - from *W* + 1
 
@@ -1815,7 +1821,8 @@ Requests that meet
      - An order granted before the kill takes effect completes normally and, if accepted, is cancelled by the
        walker.
    * - Host table write against an order
-     - The write lands in a report cycle, so an order reads the whole old or the whole new entry.
+     - The write is requested in a report cycle and the order's read in an order cycle, so the order reads the
+       whole old or the whole new entry. It sees the write when the write was requested before its *G*.
    * - Exposure readback against traffic
      - The readback takes its place in serialization order and returns the state after every op ahead of it. Under
        full load the arbiter leaves one order slot empty for it after four granted slots.
@@ -1890,9 +1897,9 @@ Reference price feed
 ~~~~~~~~~~~~~~~~~~~~
 
 The feed takes one update every two cycles and writes each price into the instrument slot that holds the update's
-instrument, with valid set. It reads and writes the instrument tables only in report cycles, while orders read
-them in order cycles, so every order sees a wholly old or a wholly new price. Updates are applied in arrival
-order.
+instrument, with valid set. It requests its reads and writes of the instrument tables only in report cycles,
+while orders request theirs in order cycles, so every order sees a wholly old or a wholly new price. Updates are
+applied in arrival order.
 
 The port has one update register. In every cycle *t* from cycle 0, ``ref_tready_o`` is high when both of the
 following hold.
@@ -1915,24 +1922,28 @@ counted in *H*\ :sub:`f` + 1 and never enters the register.
    * - *H*\ :sub:`f` + 1
      - update in the update register, hashes of its instrument known
    * - *X*
-     - lookup: the four candidate slots of the instrument (way 0 bucket *h*\ [11:0], way 1 bucket *h*\ [27:16]) are
-       read. *X* is the first odd cycle ≥ *H*\ :sub:`f` + 1 in which no host command is in progress.
-   * - *X* + 1
-     - slot match
-   * - *X* + 2
-     - the price is written, with valid set, to the first slot in the order way 0 slot 0, way 0 slot 1, way 1 slot
-       0, way 1 slot 1 that was valid and held the instrument ID in *X*. If none did, nothing is written and
-       ``FEED_UNKNOWN`` is counted.
+     - lookup: a read of the four candidate slots of the instrument (way 0 bucket *h*\ [11:0], way 1 bucket
+       *h*\ [27:16]) is requested. It sees every write requested before *X*. *X* is the first odd cycle
+       ≥ *H*\ :sub:`f` + 1 in which no host command is in progress.
+   * - *X* + 3
+     - slot data arrives and the slot is matched
+   * - *X* + 4
+     - the price write is requested, with valid set, to the first slot in the order way 0 slot 0, way 0 slot 1,
+       way 1 slot 0, way 1 slot 1 that was valid and held the instrument ID as the lookup read it. If none did,
+       nothing is written and ``FEED_UNKNOWN`` is counted.
 
-An order granted in *G* reads the price in *G* + 2, so every order with *G* ≥ *X* + 1 sees the new price and every
-order with *G* ≤ *X* - 1 the old one. An update that does not wait is looked up in *X* = *H*\ :sub:`f` + 1 when
-*H*\ :sub:`f` is even and in *H*\ :sub:`f` + 2 when it is odd, so its price is seen by every order with
-*G* ≥ *H*\ :sub:`f` + 2. At one update every two cycles the updates arrive with *H*\ :sub:`f` even after the
-first, and ``tready`` stays high.
+An order sees the writes requested before its grant (see instruments), so every order with *G* ≥ *X* + 5 sees the
+new price and every order with *G* ≤ *X* + 3 the old one. An update that does not wait is looked up in
+*X* = *H*\ :sub:`f` + 1 when *H*\ :sub:`f` is even and in *H*\ :sub:`f` + 2 when it is odd, so its price is
+seen by every order with *G* ≥ *H*\ :sub:`f` + 6. At one update every two cycles the updates arrive with
+*H*\ :sub:`f` even after the first, and ``tready`` stays high. The lookup of each update and the price write of
+the update two ahead of it are requested in the same odd cycle, on the instrument and the price RAMs.
 
 A host command of ``TBL_INSTRUMENT``, ``TBL_REFPRICE`` or ``TBL_MOVE_INST`` written in *W* is in progress from
 *W* + 2 until its last step is done. Its first step is in *X*\ :sub:`h`, the first odd cycle ≥ *W* + 2 in which no
-feed update writes a price. An update that found no slot writes nothing, so it never delays a host command.
+feed update is between its lookup and its price write: no update was looked up in *X*\ :sub:`h` - 2, and none
+requests its price write in *X*\ :sub:`h`. An update that found no slot requests no write, so in *X*\ :sub:`h`
+it delays no host command.
 
 .. list-table::
    :header-rows: 1
@@ -1940,20 +1951,23 @@ feed update writes a price. An update that found no slot writes nothing, so it n
 
    * - Command
      - In progress
-   * - read or write of an instrument or a reference price
+   * - write of an instrument or a reference price
      - *W* + 2 to *X*\ :sub:`h` + 1
-   * - move to another slot
-     - *W* + 2 to *X*\ :sub:`h` + 5
-   * - move to its own slot
+   * - read of an instrument or a reference price (data in *X*\ :sub:`h` + 3)
      - *W* + 2 to *X*\ :sub:`h` + 3
+   * - move to another slot
+     - *W* + 2 to *X*\ :sub:`h` + 7
+   * - move to its own slot
+     - *W* + 2 to *X*\ :sub:`h` + 5
    * - command that ends with the error bit
      - never
 
 While a command is in progress no update is looked up and ``tready`` is low. An update looked up in *W* + 1 or
-earlier writes its price before the command's first step, and an update looked up later waits until the command is
-done. A host command and a feed update therefore act as two whole steps, and this rule gives their order. A feed
-update writes a price only to a slot that held its instrument in *X*, and no host step lands between *X* and
-*X* + 2, so a price never lands on a slot that was cleared or given to another instrument in between.
+earlier requests its price write before the command's first step, and an update looked up later waits until the
+command is done. A host command and a feed update therefore act as two whole steps, and this rule gives their
+order. A feed update writes a price only to a slot that held its instrument when it was looked up in *X*, and no
+host step is requested between *X* and *X* + 4, so a price never lands on a slot that was cleared or given to
+another instrument in between.
 
 The init sweep clears every slot and price. During reset and the sweep ``tready`` is low, and an update in flight
 at a reset is lost with the rest of the state.

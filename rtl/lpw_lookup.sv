@@ -45,33 +45,39 @@ module lpw_lookup #(
   localparam int unsigned RamW = $clog2(NumRams);
   localparam int unsigned InstW = $bits(inst_entry_t);
   localparam int unsigned RefW = $bits(refprice_entry_t);
+  // Every way and slot RAM, 4,096 entries at full size, is one macro group.
+  localparam int unsigned MacroGroups = 1;
+  localparam int unsigned ReadLatency = ram_read_latency(MacroGroups);
 
-  // BUCKETS
-  logic [NumWays-1:0][BucketAW-1:0] bucket_q;
-  logic [InstIdW-1:0]               inst_id2_q;
-  logic [InstIdW-1:0]               inst_id3_q;
-  logic                             valid2_q;
+  // ORDER READ
+  // Orders request in G from the precomputed buckets, so the macros are
+  // accessed in G+1 and the data is registered for the key compare in G+3.
+  logic               order_read;
+  logic [InstIdW-1:0] inst_id2_q;
+  logic [InstIdW-1:0] inst_id3_q;
+  logic [        2:0] order_read_q;  // order reads requested one to three cycles ago
+
+  assign order_read = pre_valid_i && !init_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid2_q <= 1'b0;
+      order_read_q <= '0;
     end else begin
-      valid2_q <= op_valid_i && !init_i;
+      order_read_q <= {order_read_q[1:0], order_read};
     end
   end
 
   always_ff @(posedge clk_i) begin
-    bucket_q[0] <= op_i.pre.inst_bucket[0][BucketAW-1:0];
-    bucket_q[1] <= op_i.pre.inst_bucket[1][BucketAW-1:0];
-    inst_id2_q  <= op_i.hdr.instrument;
-    inst_id3_q  <= inst_id2_q;
+    inst_id2_q <= op_i.hdr.instrument;
+    inst_id3_q <= inst_id2_q;
   end
 
   // TABLE ACCESS
-  // Host accesses use odd cycles only, because orders read in even cycles.
+  // Host requests go in odd cycles only, because orders request in even cycles.
   typedef enum logic [2:0] {
     HOST_IDLE,
     HOST_WAIT,
+    HOST_READ,
     HOST_DATA,
     HOST_MOVE_WRITE,
     HOST_MOVE_CLEAR,
@@ -79,6 +85,7 @@ module lpw_lookup #(
   } host_state_e;
 
   host_state_e            host_q;
+  logic            [ 1:0] host_count_q;  // cycles left to the read data
   tbl_req_t               req_q;
   logic            [15:0] dst_q;
   inst_entry_t            move_inst_q;
@@ -100,6 +107,7 @@ module lpw_lookup #(
   logic [NumRams-1:0][BucketAW-1:0] inst_addr, ref_addr;
   inst_entry_t [NumRams-1:0] inst_wdata, inst_rdata;
   refprice_entry_t [NumRams-1:0] ref_wdata, ref_rdata;
+  logic [NumRams-1:0] inst_rvalid, ref_rvalid;
   logic            host_slot;
   logic [    15:0] host_index;
   logic [RamW-1:0] host_ram;
@@ -109,23 +117,26 @@ module lpw_lookup #(
   assign req_ram  = {req_q.index[1+BucketAW], req_q.index[0]};
 
   // REFERENCE PRICE FEED
-  // The feed reads the instrument RAMs in a report cycle and writes a price
-  // RAM two report cycles later. A host command waits for that write and
-  // holds the feed while it runs, so the two never interleave on a slot.
+  // The feed requests its lookup in an odd cycle and its price write two odd
+  // cycles later. A host command starts only when no update is between the
+  // two and holds the feed while it runs, so the two never interleave on a
+  // slot.
   logic                                         host_busy;
   logic                                         host_go;
   logic                                         feed_lookup;
   logic            [ NumWays-1:0][BucketAW-1:0] feed_bucket;
   logic                                         feed_write;
+  logic                                         feed_in_flight;
   logic            [    RamW-1:0]               feed_ram;
   logic            [BucketAW-1:0]               feed_write_bucket;
   refprice_entry_t                              feed_entry;
 
   assign host_busy = host_q != HOST_IDLE;
-  assign host_go   = phase_i && !feed_write;
+  assign host_go   = phase_i && !feed_in_flight;
 
   lpw_refprice #(
-    .InstBuckets(InstBuckets)
+    .InstBuckets(InstBuckets),
+    .ReadLatency(ReadLatency)
   ) u_refprice (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
@@ -143,6 +154,7 @@ module lpw_lookup #(
     .write_ram_o    (feed_ram),
     .write_bucket_o (feed_write_bucket),
     .write_entry_o  (feed_entry),
+    .in_flight_o    (feed_in_flight),
     .malformed_o    (feed_malformed_o),
     .unknown_o      (feed_unknown_o)
   );
@@ -154,11 +166,11 @@ module lpw_lookup #(
     for (int r = 0; r < NumRams; r++) begin
       inst_req[r]   = 1'b0;
       inst_we[r]    = 1'b0;
-      inst_addr[r]  = bucket_q[r/InstSlots];
+      inst_addr[r]  = pre_i.inst_bucket[r/InstSlots][BucketAW-1:0];
       inst_wdata[r] = '0;
       ref_req[r]    = 1'b0;
       ref_we[r]     = 1'b0;
-      ref_addr[r]   = bucket_q[r/InstSlots];
+      ref_addr[r]   = pre_i.inst_bucket[r/InstSlots][BucketAW-1:0];
       ref_wdata[r]  = '0;
       if (init_i) begin
         inst_req[r]  = 32'(init_addr_i) < InstBuckets;
@@ -205,7 +217,7 @@ module lpw_lookup #(
           ref_addr[r]  = feed_write_bucket;
           ref_wdata[r] = feed_entry;
         end
-      end else if (valid2_q) begin
+      end else if (order_read) begin
         inst_req[r] = 1'b1;
         ref_req[r]  = 1'b1;
       end
@@ -214,41 +226,49 @@ module lpw_lookup #(
 
   for (genvar r = 0; r < NumRams; r++) begin : g_ram
     lpw_ram_1p #(
-      .Depth(InstBuckets),
-      .Width(InstW)
+      .Depth      (InstBuckets),
+      .Width      (InstW),
+      .Pipelined  (1'b1),
+      .MacroGroups(MacroGroups)
     ) u_inst_ram (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .req_i  (inst_req[r]),
-      .we_i   (inst_we[r]),
-      .addr_i (inst_addr[r]),
-      .wdata_i(inst_wdata[r]),
-      .rdata_o(inst_rdata[r])
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .req_i   (inst_req[r]),
+      .we_i    (inst_we[r]),
+      .addr_i  (inst_addr[r]),
+      .wdata_i (inst_wdata[r]),
+      .rdata_o (inst_rdata[r]),
+      .rvalid_o(inst_rvalid[r])
     );
 
     lpw_ram_1p #(
-      .Depth(InstBuckets),
-      .Width(RefW)
+      .Depth      (InstBuckets),
+      .Width      (RefW),
+      .Pipelined  (1'b1),
+      .MacroGroups(MacroGroups)
     ) u_ref_ram (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .req_i  (ref_req[r]),
-      .we_i   (ref_we[r]),
-      .addr_i (ref_addr[r]),
-      .wdata_i(ref_wdata[r]),
-      .rdata_o(ref_rdata[r])
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .req_i   (ref_req[r]),
+      .we_i    (ref_we[r]),
+      .addr_i  (ref_addr[r]),
+      .wdata_i (ref_wdata[r]),
+      .rdata_o (ref_rdata[r]),
+      .rvalid_o(ref_rvalid[r])
     );
   end
 
   // HOST SEQUENCE
   // A move reads the source, writes key, parameters and price to the
   // destination, then clears the source, so a lookup finds the key in every
-  // cycle.
+  // cycle. Read data arrives ReadLatency cycles after the request, in an even
+  // cycle, so the destination write waits for the next odd one.
   logic [RamW-1:0] host_ram_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       host_q          <= HOST_IDLE;
+      host_count_q    <= '0;
       req_q           <= '0;
       dst_q           <= '0;
       move_inst_q     <= '0;
@@ -273,9 +293,14 @@ module lpw_lookup #(
         end
         HOST_WAIT: begin
           if (host_go) begin
-            host_ram_q <= req_ram;
-            host_q     <= (req_q.write && req_q.table_id != TBL_MOVE_INST) ? HOST_DONE : HOST_DATA;
+            host_ram_q   <= req_ram;
+            host_count_q <= 2'(ReadLatency - 1);
+            host_q       <= (req_q.write && req_q.table_id != TBL_MOVE_INST) ? HOST_DONE : HOST_READ;
           end
+        end
+        HOST_READ: begin
+          host_count_q <= host_count_q - 1'b1;
+          if (host_count_q == 2'd1) host_q <= HOST_DATA;
         end
         HOST_DATA: begin
           move_inst_q <= inst_rdata[host_ram_q];
@@ -309,8 +334,9 @@ module lpw_lookup #(
   end
 
   // SLOT SELECT
-  // Both copies of a key that is being moved hold the same entry, so the
-  // lowest matching slot is taken.
+  // The read data of an order is in the group registers in G+3. Both copies
+  // of a key that is being moved hold the same entry, so the lowest matching
+  // slot is taken.
   logic            found_d;
   inst_entry_t     inst_d;
   refprice_entry_t ref_d;
@@ -361,12 +387,16 @@ module lpw_lookup #(
 
   // ASSERTIONS
   `LPW_ASSERT_STATIC(TwoBucketsOrMore_A, InstBuckets >= 2)
+  `LPW_ASSERT_STATIC(DataForCompareInGPlus3_A, ReadLatency == 3)
   `LPW_ASSERT_STATIC(BucketsPowerOfTwo_A, (InstBuckets & (InstBuckets - 1)) == 0)
   `LPW_ASSERT(HostOddCycles_A, !(|(inst_we | ref_we)) || phase_i || init_i)
   `LPW_ASSERT(PreThenOp_A, !op_valid_i || op_i.pre == pre1_q)
   `LPW_ASSERT_NEXT(PreValidThenOp_A, pre_valid_i && !init_i, op_valid_i)
-  `LPW_ASSERT(OrderReadEven_A, !(valid2_q && !init_i) || !phase_i)
-  `LPW_ASSERT(HostNotDuringRead_A, !(valid2_q && host_slot))
+  `LPW_ASSERT(OrderReadEven_A, !order_read || !phase_i)
+  `LPW_ASSERT(HostNotDuringRead_A, !(order_read && host_slot))
+  `LPW_ASSERT(FeedNotDuringRead_A, !(order_read && (feed_lookup || feed_write)))
+  `LPW_ASSERT(OrderDataInGPlus3_A, !order_read_q[2] || (&inst_rvalid && &ref_rvalid))
+  `LPW_ASSERT(HostReadCount_A, host_q != HOST_READ || host_count_q != '0)
   `LPW_ASSERT(FeedNotDuringHost_A, !((feed_lookup || feed_write) && host_slot))
   `LPW_ASSERT(FeedWriteOnlyAfterIdle_A, !feed_write || host_q inside {HOST_IDLE, HOST_WAIT})
 

@@ -3,6 +3,7 @@
 
 module lpw_refprice #(
   parameter  int unsigned InstBuckets = lpw_pkg::InstBuckets,
+  parameter  int unsigned ReadLatency = lpw_pkg::ram_read_latency(1),  // request to read data
   localparam int unsigned BucketAW    = (InstBuckets > 1) ? $clog2(InstBuckets) : 1,
   localparam int unsigned NumWays     = 2,
   localparam int unsigned NumRams     = NumWays * lpw_pkg::InstSlots,
@@ -18,15 +19,17 @@ module lpw_refprice #(
   output logic                                                        ref_tready_o,
   input  logic                     [lpw_pkg::BeatW-1:0]               ref_tdata_i,
   input  logic                                                        ref_tlast_i,
-  // instrument slot read in X, data in X + 1
+  // instrument slot read requested in X, data in X + ReadLatency
   output logic                                                        lookup_o,
   output logic                     [       NumWays-1:0][BucketAW-1:0] lookup_bucket_o,
   input  lpw_pkg::inst_entry_t     [       NumRams-1:0]               inst_rdata_i,
-  // price write in X + 2
+  // price write requested in X + ReadLatency + 1
   output logic                                                        write_o,
   output logic                     [          RamW-1:0]               write_ram_o,
   output logic                     [      BucketAW-1:0]               write_bucket_o,
   output lpw_pkg::refprice_entry_t                                    write_entry_o,
+  // an update is between its lookup and its price write
+  output logic                                                        in_flight_o,
   // events
   output logic                                                        malformed_o,
   output logic                                                        unknown_o
@@ -120,36 +123,49 @@ module lpw_refprice #(
   assign lookup_bucket_o = update_bucket_q;
 
   // SLOT MATCH
-  // The first matching slot in way and slot order is written, the same slot
-  // an order would take its price from.
-  logic                                    match_valid_q;
-  logic        [InstIdW-1:0]               match_inst_q;
-  logic signed [ PriceW-1:0]               match_price_q;
-  logic        [NumWays-1:0][BucketAW-1:0] match_bucket_q;
-  logic                                    found;
-  logic        [   RamW-1:0]               found_ram;
+  // The update travels beside its lookup until the read data arrives. The
+  // first matching slot in way and slot order is written, the same slot an
+  // order would take its price from.
+  logic        [ReadLatency-1:0]                            match_valid_q;
+  logic        [ReadLatency-1:0][InstIdW-1:0]               match_inst_q;
+  logic signed [ReadLatency-1:0][ PriceW-1:0]               match_price_q;
+  logic        [ReadLatency-1:0][NumWays-1:0][BucketAW-1:0] match_bucket_q;
+  logic                                                     match_now;
+  logic        [    InstIdW-1:0]                            match_inst;
+  logic                                                     found;
+  logic        [       RamW-1:0]                            found_ram;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      match_valid_q  <= 1'b0;
+      match_valid_q  <= '0;
       match_inst_q   <= '0;
       match_price_q  <= '0;
       match_bucket_q <= '0;
     end else begin
-      match_valid_q <= take;
+      match_valid_q <= {match_valid_q[ReadLatency-2:0], take};
+      for (int s = ReadLatency - 1; s > 0; s--) begin
+        if (match_valid_q[s-1]) begin
+          match_inst_q[s]   <= match_inst_q[s-1];
+          match_price_q[s]  <= match_price_q[s-1];
+          match_bucket_q[s] <= match_bucket_q[s-1];
+        end
+      end
       if (take) begin
-        match_inst_q   <= update_inst_q;
-        match_price_q  <= update_price_q;
-        match_bucket_q <= update_bucket_q;
+        match_inst_q[0]   <= update_inst_q;
+        match_price_q[0]  <= update_price_q;
+        match_bucket_q[0] <= update_bucket_q;
       end
     end
   end
+
+  assign match_now = match_valid_q[ReadLatency-1];
+  assign match_inst = match_inst_q[ReadLatency-1];
 
   always_comb begin
     found     = 1'b0;
     found_ram = '0;
     for (int r = NumRams - 1; r >= 0; r--) begin
-      if (inst_rdata_i[r].valid && inst_rdata_i[r].instrument == match_inst_q) begin
+      if (inst_rdata_i[r].valid && inst_rdata_i[r].instrument == match_inst) begin
         found     = 1'b1;
         found_ram = RamW'(r);
       end
@@ -165,15 +181,17 @@ module lpw_refprice #(
       write_entry_o  <= '0;
       unknown_o      <= 1'b0;
     end else begin
-      write_o   <= match_valid_q && found;
-      unknown_o <= match_valid_q && !found;
-      if (match_valid_q) begin
+      write_o   <= match_now && found;
+      unknown_o <= match_now && !found;
+      if (match_now) begin
         write_ram_o    <= found_ram;
-        write_bucket_o <= match_bucket_q[found_ram[RamW-1]];
-        write_entry_o  <= '{valid: 1'b1, price: match_price_q};
+        write_bucket_o <= match_bucket_q[ReadLatency-1][found_ram[RamW-1]];
+        write_entry_o  <= '{valid: 1'b1, price: match_price_q[ReadLatency-1]};
       end
     end
   end
+
+  assign in_flight_o = (match_valid_q != '0) || write_o;
 
   // UNUSED INPUTS
   /* verilator lint_off UNUSEDSIGNAL */
@@ -183,13 +201,15 @@ module lpw_refprice #(
 
   // ASSERTIONS
   `LPW_ASSERT_STATIC(TwoSlotsABucket_A, InstSlots == 2)
+  `LPW_ASSERT_STATIC(WriteInOddCycle_A, ReadLatency % 2 == 1)
   `LPW_ASSERT(LookupOddOnly_A, !lookup_o || (phase_i && !init_i))
   `LPW_ASSERT(WriteOddOnly_A, !write_o || phase_i)
   `LPW_ASSERT(NoLookupWhileHost_A, !(lookup_o && host_busy_i))
   `LPW_ASSERT(QuietInInit_A,
-              !init_i || !(ref_tready_o || update_valid_q || match_valid_q || write_o))
+              !init_i || !(ref_tready_o || update_valid_q || match_valid_q != '0 || write_o))
   `LPW_ASSERT_IMPL(HoldWhileWaiting_A, update_valid_q && !take, !ref_tready_o)
-  `LPW_ASSERT_NEXT(LookupThenWrite_A, lookup_o, match_valid_q)
+  `LPW_ASSERT_NEXT(LookupThenMatch_A, lookup_o, match_valid_q[0])
+  `LPW_ASSERT_NEXT(MatchThenWrite_A, match_now, write_o || unknown_o)
   `LPW_ASSERT_KNOWN(ReadyKnown_A, ref_tready_o)
   `LPW_ASSERT_KNOWN(WriteKnown_A, {write_o, lookup_o})
   `LPW_COVER(BackToBack_C, take && load)

@@ -127,7 +127,8 @@ module tb_lpw_feed #(
   logic [31:0] m_update_inst;
   logic [63:0] m_update_price;
   bit          m_malformed_next;
-  // lookups in flight, by the cycle of their write
+  // lookups by their cycle, and lookups in flight by the cycle of their write
+  bit          m_lookup_at  [longint];
   bit          m_write_due  [longint];
   int          m_write_slot [longint];
   logic [63:0] m_write_price[longint];
@@ -159,7 +160,8 @@ module tb_lpw_feed #(
     if (m_host == HOST_NONE || c < m_host_from) return 0;
     if (m_host_first < 0) return 1;
     case (m_host)
-      HOST_MOVE: last = m_host_first + ((m_host_dst == m_host_index) ? 3 : 5);
+      HOST_MOVE: last = m_host_first + ((m_host_dst == m_host_index) ? 5 : 7);
+      HOST_READ_INST, HOST_READ_REF: last = m_host_first + 3;
       default:   last = m_host_first + 1;
     endcase
     return c <= last;
@@ -178,6 +180,7 @@ module tb_lpw_feed #(
     m_type_ok = 0;
     m_update_valid = 0;
     m_malformed_next = 0;
+    m_lookup_at.delete();
     m_write_due.delete();
     m_write_slot.delete();
     m_write_price.delete();
@@ -186,10 +189,11 @@ module tb_lpw_feed #(
   endfunction
 
   // Decides the host's first step and the feed's port state for cycle t,
-  // before any transfer of t is known.
+  // before any transfer of t is known. The first step waits while an update
+  // is between its lookup and its price write.
   function automatic void model_cycle_start();
     if (m_host != HOST_NONE && m_host_first < 0 && t >= m_host_from && (t % 2 == 1)) begin
-      if (m_write_due.exists(t) && m_write_slot[t] >= 0) host_delayed++;
+      if ((m_write_due.exists(t) && m_write_slot[t] >= 0) || m_lookup_at.exists(t - 2)) host_delayed++;
       else m_host_first = t;
     end
     if (m_host == HOST_MOVE && host_in_progress(t) && m_update_valid && m_host_index < int'(NumSlots) &&
@@ -212,11 +216,11 @@ module tb_lpw_feed #(
             m_move_inst  = m_inst[m_host_index];
             m_move_price = m_price[m_host_index];
           end
-          if (t == m_host_first + 2) begin
+          if (t == m_host_first + 4) begin
             m_inst[m_host_dst]  = m_move_inst;
             m_price[m_host_dst] = m_move_price;
           end
-          if (t == m_host_first + 4 && m_host_dst != m_host_index) begin
+          if (t == m_host_first + 6 && m_host_dst != m_host_index) begin
             m_inst[m_host_index]  = '0;
             m_price[m_host_index] = '0;
           end
@@ -235,10 +239,12 @@ module tb_lpw_feed #(
       m_write_due.delete(t);
     end
 
+    if (m_lookup_at.exists(t - 2)) m_lookup_at.delete(t - 2);
     if (e_lookup) begin
-      m_write_due[t+2]   = 1;
-      m_write_slot[t+2]  = find_slot(m_update_inst);
-      m_write_price[t+2] = m_update_price;
+      m_lookup_at[t]     = 1;
+      m_write_due[t+4]   = 1;
+      m_write_slot[t+4]  = find_slot(m_update_inst);
+      m_write_price[t+4] = m_update_price;
       m_update_valid     = 0;
     end
 
@@ -472,13 +478,13 @@ module tb_lpw_feed #(
       if (m_malformed_next) malformed++;
     end
 
-    // order results in G + 4 against the model in G + 2
-    if (order_cycle.size() != 0 && order_cycle[0] + 2 == t) begin
+    // order results in G + 4 against the model as every write requested before G left it
+    if (order_cycle.size() != 0 && order_cycle[0] == t) begin
       int s;
       s = find_slot(order_id[0]);
-      pend_found[t+2] = s >= 0;
-      pend_inst[t+2]  = s >= 0 ? m_inst[s] : '0;
-      pend_ref[t+2]   = s >= 0 ? m_price[s] : '0;
+      pend_found[t+4] = s >= 0;
+      pend_inst[t+4]  = s >= 0 ? m_inst[s] : '0;
+      pend_ref[t+4]   = s >= 0 ? m_price[s] : '0;
       void'(order_cycle.pop_front());
       void'(order_id.pop_front());
     end
