@@ -1562,9 +1562,9 @@ for an unknown table id.
 Host accesses to the instrument and reference price tables are requested in report cycles, because orders request
 theirs in order cycles, so an order reads a whole old or a whole new entry. A command written in *W* takes its
 first step *X* in the first odd cycle ≥ *W* + 2 in which no feed update is between its lookup and its price write
-(see reference price feed), so *X* is at most *W* + 7. A write is requested in *X* and is seen by every order with
-*G* ≥ *X* + 1. Busy reads 0 two cycles after the last cycle in which the command is in progress, so from *X* + 3
-after a write and from *X* + 5 after a read. Accesses to the banked tables (session configuration, account
+(see reference price feed), so *X* is at most *W* + 7. A write is requested in *X*, and control timing gives the
+orders that see it. Busy reads 0 two cycles after the last cycle in which the command is in progress, so from
+*X* + 3 after a write and from *X* + 5 after a read. Accesses to the banked tables (session configuration, account
 limits, session rates, firm limit) go to the shadow bank, reads included, and wait while ``STATUS[1]`` is set.
 
 Readbacks of exposure, rate state and records (``ACCOUNT_ST``, ``POSITION``, ``FIRM_ST``, ``SESSION_ST``,
