@@ -41,7 +41,7 @@ Structure
    * - ``lpw_record_store``
      - record RAM (``NumRecords`` words), walker view in eight banks, walker bits in two copies, readback
    * - ``lpw_free_list``
-     - count of never-used pointers and a pool of freed pointers, four to a RAM word
+     - count of never-used pointers and a FIFO of freed pointers, four to a RAM word
    * - ``lpw_exec_path``
      - input registers, staging with the report's buckets, framing checks, report hold and replay, arbiter
 
@@ -104,11 +104,12 @@ of eight rows, placed as one compact block around their group registers. The
 hit select in *G* + 4 drives only those registers, one copy per group, and the
 data returns through one registered select across the groups in *G* + 8.
 
-The free list packs four freed pointers, each with its walker bit, into one
-64-bit word, so the full-size queue is one group. The input side collects a
-word in registers. The output side holds up to two words and reads the next
-while four are left, and a word freed while the queue is empty goes straight to
-the output registers, so an allocation never waits for a read.
+The free list is a FIFO of freed pointers, each with its walker bit, packed
+four to a 64-bit word, so the full-size queue is one group. The tail collects a
+word in registers. The head holds up to two words, the oldest pointers, and
+reads the next word while four are left, and a word completed while the RAM
+holds none goes straight to the head, so an allocation never waits for a read
+and the first pointer freed is the first reused.
 
 Walker view and cancel pending
 ------------------------------
@@ -418,8 +419,8 @@ forwarded from its first decision cycle (R + 6).
 An op with a framing reason or an invalid kind takes no part and gets
 ``RSN_ACCEPT``. A new order is inserted in the sub-table whose bucket holds
 fewer valid slots (sub-table 0 on a tie), in the lowest free slot. It takes the
-most recently returned pointer held in the free list's registers, or the next
-never-used pointer when they hold none.
+head of the freed-pointer FIFO, or the next never-used pointer when the FIFO is
+empty.
 
 A pointer or index slot freed by the report of slot *k* can be taken by the new
 order of slot *k+1*. The order decides in 2k+10 with the free counted and writes
@@ -634,11 +635,11 @@ for ingress, the core and egress. Its model is written from the rules above, wit
 its own CRC-32C. It checks every structural reason, every report effect, the
 report state address at R+4, the view at G+8 (except the hit where the report
 of G-1 frees the key), the hold window, every replay and the grant wait of
-every report (64 cycles at most),
-each report grant against the round-robin rule with its own pointer, each
-report op against the report that was sent, event counts, counts of records in
-use and free pointers, and every record and walker entry by readback at the
-end, followed by one read past the last pointer, which must be refused.
+every report (64 cycles at most), each report grant against the round-robin
+rule with its own pointer, each report op against the report that was sent,
+event counts, counts of records in use and free pointers, the pointer each new
+order takes, and every record and walker entry by readback at the end,
+followed by one read past the last pointer, which must be refused.
 
 .. list-table::
    :header-rows: 1

@@ -690,6 +690,8 @@ module tb_lpw_order_table #(
     release_pending = 0;
     fill_slot.delete();
     walker_ptr.delete();
+    freed_ptrs.delete();
+    never_used_next = 0;
     foreach (walker_bits[i]) walker_bits[i] = 1'b0;
     walker_next_valid = 0;
     walker_land = -1;
@@ -892,11 +894,36 @@ module tb_lpw_order_table #(
       end
     end
 
+    check_pointer_order();
     drive_reports();
     drive_release();
     drive_walker();
 
     if (t >= int'(2 * slots_to_run + 400)) readback();
+  endtask
+
+  // POINTER ORDER
+  // A new order takes the pointer freed first, and a never-used one only when
+  // no freed pointer waits.
+  int freed_ptrs[$];
+  int never_used_next;
+  int cover_reuse_order;  // allocations with two or more freed pointers waiting
+
+  task automatic check_pointer_order();
+    if (u_table.wr.valid && u_table.wr.release_ptr) freed_ptrs.push_back(int'(u_table.wr.ptr));
+    if (walker_write.valid && walker_write.alloc) begin
+      int expect_ptr;
+      if (freed_ptrs.size() > 1) cover_reuse_order++;
+      if (freed_ptrs.size() != 0) begin
+        expect_ptr = freed_ptrs.pop_front();
+      end else begin
+        expect_ptr = never_used_next;
+        never_used_next++;
+      end
+      if (int'(walker_write.ptr) != expect_ptr)
+        fail($sformatf("new order took pointer %0d, the free list holds %0d first",
+                       walker_write.ptr, expect_ptr));
+    end
   endtask
 
   // RECORD READBACK
@@ -1687,6 +1714,8 @@ module tb_lpw_order_table #(
              cover_walker_fill, cover_replay);
     $display("cases: views behind a new order that failed the session check %0d",
              cover_cfg_fail_behind);
+    $display("cases: allocations with freed pointers waiting behind the one taken %0d",
+             cover_reuse_order);
     $display("rate: %0d report grants and %0d order ops in %0d cycles", report_grants, order_ops,
              slots_to_run);
     $display("events: fill %0d end %0d malformed %0d hold %0d release %0d", dut_events[EVT_FILL],
