@@ -66,7 +66,7 @@ Memories
      - lookup start, *G* or *R* - 2
    * - record
      - 32,768 x 323
-     - 32
+     - 24
      - 4
      - hit select, *G* + 4 or *R* + 2, and readback
    * - walker bits, record copy
@@ -99,8 +99,9 @@ position set and way. These are written once, when the order is inserted.
 Because each slot has its own RAM, an insert or delete writes one slot without
 reading the bucket.
 
-The record array is 256 rows of six ``fakeregfile_128x64`` macros in 32 groups
-of eight rows, placed as one compact block around their group registers. The
+The record array is 256 rows of six ``fakeregfile_128x64`` macros in 24 groups
+of ten or eleven rows, placed as one compact block around their group
+registers. The
 hit select in *G* + 4 drives only those registers, one copy per group, and the
 data returns through one registered select across the groups in *G* + 8.
 

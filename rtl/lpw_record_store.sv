@@ -42,8 +42,9 @@ module lpw_record_store #(
   localparam int unsigned RecordW = $bits(order_record_t);
   localparam int unsigned EntryW = $bits(walker_entry_t);
   localparam int unsigned EntryBit = 32 * ((RecordW + 31) / 32);  // readback position of the entry
-  // The full-size array is 256 rows of six macros, so 32 groups of eight rows
-  localparam int unsigned RecordGroups = 32;
+  // The full-size array is 256 rows of six macros, so 24 groups of ten or
+  // eleven rows keep each group near 64 macros
+  localparam int unsigned RecordGroups = 24;
   localparam int unsigned RecordLatency = ram_read_latency(RecordGroups);
   localparam int unsigned BitsLatency = ram_read_latency(1);
   localparam int unsigned ViewLatency = ram_read_latency(Banks);  // bank groups and their select
