@@ -89,6 +89,7 @@ module lpw_egress #(
   logic         [NumSessions-1:0][   NumPorts-1:0][BeatW-1:0] lane_head_data;
   logic         [NumSessions-1:0][   NumPorts-1:0]            lane_head_last;
   logic         [NumSessions-1:0][      PortW-1:0]            lane_src;
+  logic         [NumSessions-1:0][   NumPorts-1:0]            lane_src_onehot;
   logic         [NumSessions-1:0]                             lane_streaming;
   logic         [NumSessions-1:0]                             lane_wait;
   logic         [NumSessions-1:0]                             lane_verdict_valid;
@@ -143,7 +144,7 @@ module lpw_egress #(
 
     for (genvar l = 0; l < NumSessions; l++) begin : g_lane_map
       assign voq_start[p][l] = lane_start[l][p];
-      assign voq_streaming[p][l] = lane_streaming[l] && (lane_src[l] == PortW'(p));
+      assign voq_streaming[p][l] = lane_streaming[l] && lane_src_onehot[l][p];
       assign voq_pop[p][l] = lane_pop[l][p];
       assign voq_discard[p][l] = lane_discard[l][p];
     end
@@ -207,7 +208,7 @@ module lpw_egress #(
           (inflight_head[p].session == SessionW'(s));
       assign offered_accept[p][s] = queued_valid ? queued_accept : verdict_i.accept;
       assign deliver[p][s] = (queued_valid || incoming) && lane_wait[s] &&
-          (lane_src[s] == PortW'(p));
+          lane_src_onehot[s][p];
       assign queue_push = incoming && !(deliver[p][s] && !queued_valid);
 
       lpw_fifo #(
@@ -328,7 +329,7 @@ module lpw_egress #(
   function automatic logic [NumSessions-1:0] lane_port_match(input logic [PortW-1:0] port);
     logic [NumSessions-1:0] match;
     for (int l = 0; l < NumSessions; l++) begin
-      match[l] = (lane_src[l] == port);
+      match[l] = lane_src_onehot[l][port];
     end
     return match;
   endfunction
@@ -417,6 +418,7 @@ module lpw_egress #(
         .pop_o           (lane_pop[l]),
         .discard_o       (lane_discard[l]),
         .src_o           (lane_src[l]),
+        .src_onehot_o    (lane_src_onehot[l]),
         .streaming_o     (lane_streaming[l]),
         .wait_verdict_o  (lane_wait[l]),
         .verdict_valid_i (lane_verdict_valid[l]),
@@ -456,33 +458,39 @@ module lpw_egress #(
 
   always_comb begin
     for (int l = 0; l < NumSessions; l++) begin
-      late_eligible[l] = late_req[l] && release_in_ready && late_in_ready[lane_src[l]];
+      late_eligible[l] = late_req[l] && release_in_ready && |(late_in_ready & lane_src_onehot[l]);
     end
     late_found = 1'b0;
     late_pick  = '0;
+    late_ack   = '0;
     for (int k = NumSessions - 1; k >= 0; k--) begin
       logic [SessionW-1:0] index;
       index = late_rr_q + SessionW'(k);
       if (late_eligible[index]) begin
         late_found = 1'b1;
         late_pick  = index;
+        late_ack   = NumSessions'(1) << index;
       end
     end
-    late_ack = '0;
-    late_ack[late_pick] = late_found;
   end
 
-  assign release_pick = '{
-          port: lane_src[late_pick],
-          session: late_pick,
-          kind: late_kind[late_pick],
-          token: late_token[late_pick]
-      };
-  assign late_pick_fields = '{
-          replace: (late_kind[late_pick] == KIND_REPLACE),
-          session: late_pick,
-          token: late_token[late_pick]
-      };
+  // The picked lane's fields are an AND-OR over the one-hot ack, which keeps
+  // the round-robin choice off a multiplexer select on its way into the queues.
+  always_comb begin
+    release_pick     = '0;
+    late_pick_fields = '0;
+    for (int l = 0; l < NumSessions; l++) begin
+      if (late_ack[l]) begin
+        release_pick.port = release_pick.port | lane_src[l];
+        release_pick.kind = late_kind[l];
+        release_pick.token = release_pick.token | late_token[l];
+        late_pick_fields.replace = late_pick_fields.replace | (late_kind[l] == KIND_REPLACE);
+        late_pick_fields.token = late_pick_fields.token | late_token[l];
+      end
+    end
+    release_pick.session     = late_pick;
+    late_pick_fields.session = late_pick;
+  end
 
   lpw_fifo #(
       .Width($bits(release_req_t)),

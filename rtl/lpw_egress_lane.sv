@@ -22,6 +22,7 @@ module lpw_egress_lane #(
     output logic               [lpw_pkg::NumPorts-1:0]                     discard_o,
     // current message
     output logic               [   lpw_pkg::PortW-1:0]                     src_o,
+    output logic               [lpw_pkg::NumPorts-1:0]                     src_onehot_o,
     output logic                                                           streaming_o,
     output logic                                                           wait_verdict_o,
     input  logic                                                           verdict_valid_i,
@@ -59,6 +60,7 @@ module lpw_egress_lane #(
 
   lane_state_e                                  state_q;
   logic        [                     PortW-1:0] src_q;
+  logic        [                  NumPorts-1:0] src_onehot_q;  // copy of src_q for the per-port matches
   logic        [                           2:0] beat_q;
   logic        [                           2:0] final_beat_q;
   msg_kind_e                                    kind_q;
@@ -219,6 +221,7 @@ module lpw_egress_lane #(
     if (!rst_ni) begin
       state_q         <= LaneIdle;
       src_q           <= '0;
+      src_onehot_q    <= '0;
       beat_q          <= '0;
       final_beat_q    <= '0;
       kind_q          <= KIND_INVALID;
@@ -323,6 +326,7 @@ module lpw_egress_lane #(
           // Beat 0 is never the final beat, whatever its type turns out to be
           state_q         <= LaneStream;
           src_q           <= pick[PortW-1:0];
+          src_onehot_q    <= NumPorts'(1) << pick[PortW-1:0];
           final_beat_q    <= '1;
           verdict_known_q <= 1'b0;
           stall_q         <= '0;
@@ -344,6 +348,7 @@ module lpw_egress_lane #(
 
   // OUTPUTS
   assign src_o = src_q;
+  assign src_onehot_o = src_onehot_q;
   assign streaming_o = (state_q == LaneStream);
   assign wait_verdict_o = !verdict_known_q &&
       ((state_q == LaneStream) || (state_q == LaneFinal) || (state_q == LaneCut));
@@ -374,5 +379,7 @@ module lpw_egress_lane #(
   `LPW_COVER(CancelBehindBarrier_C, cancel_head_valid && !barrier_ok_i)
   `LPW_COVER(Launch_C, launch)
   `LPW_COVER(StartWithoutLaunch_C, start && !start_cancel && !launch)
+
+  `LPW_ASSERT(SourceOneHot_A, (state_q != LaneStream) || (src_onehot_q == (NumPorts'(1) << src_q)))
 
 endmodule
