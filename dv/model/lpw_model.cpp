@@ -598,6 +598,13 @@ void Model::evaluate_order(StratMsg &msg) {
 
   auto record_credit = [&]() {
     msg.credit_used = account >= 0 ? u64(credit_[account]) : 0;
+    if (is_fork_ && msg.port == fork_port_ && msg.seq == fork_seq_) {
+      fork_evaluated_ = true;
+      fork_reason_ = msg.reason;
+      fork_audit_reason_ = msg.audit_reason;
+      fork_accept_ = msg.accept;
+      fork_credit_ = msg.credit_used;
+    }
     if (timing.trace)
       printf("model %lld: order port %d seq %llu kind %d token %x session %d qty %u G %lld reason %d "
              "accept %d account %d credit %lld\n",
@@ -628,6 +635,7 @@ void Model::evaluate_order(StratMsg &msg) {
     return;
   }
 
+  walker_fork_free(msg);
   int ptr = find_record(session, token);
   bool unsettled = account_unsettled(msg);
   if (ptr >= 0 && records_[ptr].walker_doubt) walker_alternative(msg);
@@ -1114,16 +1122,31 @@ void Model::push_verdict(StratMsg &msg) {
     rej_fifo_[msg.port].push_back(out);
   }
 
+  // The fork is kept only while the two branches disagree on this verdict.
+  if (fork_holds(msg.port, msg.seq)) {
+    if (!msg.walker_fork || !fork_->fork_evaluated_) {
+      fork_drop("the new order never met its record in doubt");
+      msg.walker_alt = false;
+    } else {
+      msg.alt_reason = fork_->fork_reason_;
+      msg.alt_audit_reason = fork_->fork_audit_reason_;
+      msg.alt_credit = fork_->fork_credit_;
+      if (fork_->fork_accept_ == msg.accept && msg.alt_audit_reason == msg.audit_reason &&
+          msg.alt_credit == msg.credit_used)
+        fork_drop("both branches give the same verdict");
+    }
+  }
   if (msg.walker_alt) {
+    bool alt_accept = msg.walker_fork && fork_ && fork_->fork_accept_;
     u64 alt0 = (beat0 & ~(u64(0x3F) << 24)) | (u64(msg.alt_audit_reason & 0x3F) << 24) |
                (u64(1) << 16);
-    u64 alt1 = (msg.alt_credit & 0x7FFFFFFFFFFFFFFFull);
+    u64 alt1 = (msg.alt_credit & 0x7FFFFFFFFFFFFFFFull) | (alt_accept ? 0x8000000000000000ull : 0);
     u64 reject0 = u64(0x04) | (u64(session & 0xFF) << 8) | (u64(msg.type() & 0xFF) << 24) |
                   (u64(msg.token()) << 32);
     if (msg.reason != kFailClosed && (alt0 != record.beats[0] || alt1 != record.beats[1])) {
       walker_doubt_msgs.push_back({msg.port, msg.seq, session, msg.token(), record.beats[0], alt0,
-                                   alt1, reject0 | (u64(msg.reason & 0x3F) << 16),
-                                   reject0 | (u64(msg.alt_reason & 0x3F) << 16)});
+                                   alt1, msg.accept ? 0 : reject0 | (u64(msg.reason & 0x3F) << 16),
+                                   alt_accept ? 0 : reject0 | (u64(msg.alt_reason & 0x3F) << 16)});
       walker_doubt_reasons_[{msg.port, msg.seq}] = {msg.reason, msg.alt_reason};
     }
   }
@@ -1196,6 +1219,7 @@ void Model::step(i64 cycle, u64 time, u32 rej_tready, bool aud_tready, bool kill
     writes_.clear();
     return;
   }
+  walker_fork_open(cycle);
   ring_cycle(cycle);
 
   // grants
@@ -1282,6 +1306,7 @@ void Model::step(i64 cycle, u64 time, u32 rej_tready, bool aud_tready, bool kill
   walker_scan();
   while (!mode_log_.empty() && mode_log_.front().cycle < cycle - 64) mode_log_.pop_front();
   while (pin_history_.size() > 8) pin_history_.pop_front();
+  if (fork_) fork_->step(cycle, time, rej_tready, aud_tready, kill_global_pin, kill_session_pins);
 }
 
 // QUERIES

@@ -289,6 +289,7 @@ struct StratMsg {
   bool replace_held = false;
   bool walker_race = false;   // cancel that may meet a walker cancel of the same order
   bool walker_alt = false;    // met a record in doubt, so the verdict has an alternative
+  bool walker_fork = false;   // new order whose alternative is kept in the model's fork
   int alt_reason = 0;
   int alt_audit_reason = 0;
   u64 alt_credit = 0;
@@ -475,6 +476,16 @@ class Model {
   std::deque<WalkerDoubt> walker_doubt_msgs;
   void walker_doubt_settle(int port, u64 seq, int session, u32 token, bool freed);
   int walker_settle_idle();
+  // A new order of a key in doubt can be accepted if the record was freed, which changes state
+  // that later ops read. The model then runs a fork that took the freed branch, and the verdict
+  // seen at the ports picks the branch to keep.
+  std::unique_ptr<Model> clone() const;
+  Model *fork() const { return fork_.get(); }
+  bool fork_holds(int port, u64 seq) const;
+  bool fork_message(int port, u32 token) const;
+  void fork_note(const std::string &text);
+  void fork_adopt();
+  void fork_drop(const char *why);
   u64 walker_kept = 0;     // records in doubt that a walker cancel or a verdict showed kept
   u64 walker_dropped = 0;  // records in doubt settled as freed before the set
   u64 walker_killed_ops[2] = {};  // strategy cancels and replaces of orders of a killed target
@@ -532,6 +543,20 @@ class Model {
   void walker_on_cancel_reject(int ptr);
   void walker_race_check(StratMsg &msg, int ptr);
   void walker_reset();
+  void walker_fork_open(i64 cycle);
+  void walker_fork_free(StratMsg &msg);
+  std::shared_ptr<Model> fork_;  // freed branch of a new order's doubt
+  bool is_fork_ = false;
+  int fork_port_ = -1;           // the new order that the branches disagree on
+  u64 fork_seq_ = 0;
+  int fork_session_ = 0;
+  u32 fork_token_ = 0;
+  bool fork_evaluated_ = false;  // its verdict in the freed branch
+  int fork_reason_ = 0;
+  int fork_audit_reason_ = 0;
+  bool fork_accept_ = false;
+  u64 fork_credit_ = 0;
+  std::string fork_diverged_;    // outputs checked against the kept branch that the freed one differs in
 
   // second ring
   struct HostCmd {

@@ -1,4 +1,5 @@
 #include <cstring>
+#include <deque>
 #include <memory>
 #include <string>
 
@@ -18,6 +19,32 @@ std::string text;
 }  // namespace
 
 lpw::Model *lpw_model_instance() { return model.get(); }
+
+namespace {
+
+// Inputs go to the fork as well, so that both branches see the same traffic.
+template <typename Action>
+void each_branch(Action action) {
+  action(*model);
+  if (lpw::Model *fork = model->fork()) action(*fork);
+}
+
+// An expected output that the testbench takes from the model is taken from the fork too. Where the
+// two differ on any message but the one they disagree on, the check was made against one branch only.
+template <typename Item, typename Same>
+void fork_pop(std::deque<Item> lpw::Model::*queue, const Item &taken, bool exempt, Same same,
+              const char *what) {
+  lpw::Model *fork = model->fork();
+  if (!fork || (fork->*queue).empty()) return;
+  if (!exempt && !same((fork->*queue).front(), taken)) model->fork_note(what);
+  (fork->*queue).pop_front();
+}
+
+bool same_out(const lpw::OutMsg &a, const lpw::OutMsg &b) {
+  return a.beats == b.beats && a.valid_cycle == b.valid_cycle;
+}
+
+}  // namespace
 
 extern "C" {
 
@@ -48,18 +75,22 @@ void lpw_model_start(long long cycle) { model->start(cycle); }
 int lpw_model_started() { return model->started() ? 1 : 0; }
 
 void lpw_model_strat_beat(long long cycle, int port, long long data, int last) {
-  model->strat_beat(cycle, port, u64(data), last != 0);
+  each_branch([&](lpw::Model &m) { m.strat_beat(cycle, port, u64(data), last != 0); });
 }
 
 void lpw_model_rpt_beat(long long cycle, int port, long long data, int last) {
-  model->report_beat(cycle, port, u64(data), last != 0);
+  each_branch([&](lpw::Model &m) { m.report_beat(cycle, port, u64(data), last != 0); });
 }
 
-void lpw_model_reg_write(int addr, int data) { model->reg_write(u32(addr), u32(data)); }
-void lpw_model_last_valid(int port, long long seq, long long cycle) {
-  model->last_beat_valid(port, u64(seq), cycle);
+void lpw_model_reg_write(int addr, int data) {
+  each_branch([&](lpw::Model &m) { m.reg_write(u32(addr), u32(data)); });
 }
-void lpw_model_mark_stalled(int port) { model->mark_stalled(port); }
+void lpw_model_last_valid(int port, long long seq, long long cycle) {
+  each_branch([&](lpw::Model &m) { m.last_beat_valid(port, u64(seq), cycle); });
+}
+void lpw_model_mark_stalled(int port) {
+  each_branch([&](lpw::Model &m) { m.mark_stalled(port); });
+}
 
 void lpw_model_step(long long cycle, long long time, int rej_tready, int aud_tready,
                     int kill_global, int kill_sessions) {
@@ -72,24 +103,41 @@ int lpw_model_rej_pop(int port, long long *beat0, long long *beat1, long long *v
                       int *loose) {
   auto &queue = model->rej_out[port];
   if (queue.empty()) return 0;
-  const lpw::OutMsg &m = queue.front();
+  lpw::OutMsg m = queue.front();
   *beat0 = (long long)m.beats[0];
   *beat1 = (long long)m.beats[1];
   *valid_cycle = m.valid_cycle;
   *loose = m.loose_time ? 1 : 0;
   queue.pop_front();
+
+  // The new order in doubt has a reject in the kept branch and perhaps none in the freed one.
+  if (lpw::Model *fork = model->fork()) {
+    auto ours = [&](const lpw::OutMsg &out) {
+      return ((out.beats[0] >> 24) & 0xFF) == 1 &&
+             model->fork_message(port, u32(out.beats[0] >> 32));
+    };
+    auto &other = fork->rej_out[port];
+    if (!other.empty() && ours(other.front()) == ours(m)) {
+      if (!ours(m) && !same_out(other.front(), m)) model->fork_note("a reject");
+      other.pop_front();
+    } else if (!ours(m)) {
+      model->fork_note("a reject");
+    }
+  }
   return 1;
 }
 
 int lpw_model_aud_pop(long long *beat0, long long *beat1, int *beats, long long *valid_cycle) {
   auto &queue = model->aud_out;
   if (queue.empty()) return 0;
-  const lpw::OutMsg &m = queue.front();
+  lpw::OutMsg m = queue.front();
   *beat0 = (long long)m.beats[0];
   *beat1 = m.beats.size() > 1 ? (long long)m.beats[1] : 0;
   *beats = int(m.beats.size());
   *valid_cycle = m.valid_cycle;
   queue.pop_front();
+  bool exempt = model->fork_message(int((m.beats[0] >> 18) & 7), u32(m.beats[0] >> 32));
+  fork_pop(&lpw::Model::aud_out, m, exempt, same_out, "an audit record");
   return 1;
 }
 
@@ -100,6 +148,13 @@ int lpw_model_egress_pop(int *port, int *lane, long long *seq, int *beats, int *
   if (model->egress.empty()) return 0;
   egress_head = model->egress.front();
   model->egress.pop_front();
+  fork_pop(&lpw::Model::egress, egress_head,
+           model->fork_holds(egress_head.port, egress_head.seq),
+           [](const lpw::EgressExpect &a, const lpw::EgressExpect &b) {
+             return a.port == b.port && a.seq == b.seq && a.abort == b.abort &&
+                    a.accepted == b.accepted && a.verdict_cycle == b.verdict_cycle;
+           },
+           "a message on its session port");
   *port = egress_head.port;
   *lane = egress_head.lane;
   *seq = (long long)egress_head.seq;
@@ -138,7 +193,14 @@ int lpw_model_verdict_pop(int *port, long long *seq, int *kind, int *reason, int
   *waited = v.waited;
   *token = int(v.token);
   *drop_beats = v.drop_beats;
+  lpw::VerdictInfo taken = v;
   model->verdicts.pop_front();
+  fork_pop(&lpw::Model::verdicts, taken, model->fork_holds(taken.port, taken.seq),
+           [](const lpw::VerdictInfo &a, const lpw::VerdictInfo &b) {
+             return a.port == b.port && a.seq == b.seq && a.reason == b.reason &&
+                    a.accept == b.accept;
+           },
+           "a verdict");
   return 1;
 }
 
@@ -152,7 +214,9 @@ int lpw_model_mode(int account) { return model->mode(account); }
 long long lpw_model_reject_count(int reason) { return (long long)model->reject_count(reason); }
 int lpw_model_abort_level(int port) { return model->abort_level(port); }
 long long lpw_model_abort_cycle(int port, long long seq) {
-  return model->take_abort_cycle(port, lpw::u64(seq));
+  long long cycle = model->take_abort_cycle(port, lpw::u64(seq));
+  if (lpw::Model *fork = model->fork()) fork->take_abort_cycle(port, lpw::u64(seq));
+  return cycle;
 }
 long long lpw_model_event_count(int event) { return (long long)model->event_count(event); }
 long long lpw_model_stat(int which) {
@@ -203,7 +267,7 @@ int lpw_model_live_token_on(int port, int session, int pick, int *token, int *si
 
 // SECOND RING
 void lpw_model_ref_beat(long long cycle, long long data, int last) {
-  model->ref_beat(cycle, u64(data), last != 0);
+  each_branch([&](lpw::Model &m) { m.ref_beat(cycle, u64(data), last != 0); });
 }
 int lpw_model_ref_ready() { return model->ref_ready ? 1 : 0; }
 long long lpw_model_account_tat(int account) { return model->account_tat(account); }

@@ -472,10 +472,20 @@ lpw::Model::TableRead table_read;
 extern "C" {
 
 int lpw_model_readback_pop(int *table, int *index, long long *cycle, int *specified) {
-  auto &reads = lpw_model_instance()->readbacks;
+  lpw::Model *model = lpw_model_instance();
+  auto &reads = model->readbacks;
   if (reads.empty()) return 0;
   table_read = reads.front();
   reads.pop_front();
+  if (lpw::Model *fork = model->fork()) {
+    auto &other = fork->readbacks;
+    if (!other.empty()) {
+      for (int w = 0; w < lpw::kTblWords; w++)
+        if (((other.front().words[w] ^ table_read.words[w]) & table_read.mask[w]) != 0)
+          model->fork_note("a readback");
+      other.pop_front();
+    }
+  }
   *table = table_read.table;
   *index = int(table_read.index);
   *cycle = (long long)table_read.cycle;

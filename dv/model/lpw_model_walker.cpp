@@ -1,4 +1,6 @@
 #include <cstdio>
+#include <map>
+#include <memory>
 #include <string>
 #include <vector>
 
@@ -33,6 +35,10 @@ void Model::walker_reset() {
   walker_doubt_msgs.clear();
   walker_doubt_reasons_.clear();
   walker_hidden_ = ~u64(0);
+  fork_.reset();
+  is_fork_ = false;
+  fork_port_ = -1;
+  fork_diverged_.clear();
   walker_kept = 0;
   walker_dropped = 0;
   walker_killed_ops[0] = 0;
@@ -105,18 +111,133 @@ bool Model::walker_keep(int ptr) {
 }
 
 // A cancel or replace of a record in doubt gets a second verdict, the one it would get had the
-// record been freed at its close. Neither can accept, so finding it changes no state.
+// record been freed at its close. Neither can accept, so finding it changes no state. A new order
+// can accept, so its second verdict comes from the fork opened for it.
 void Model::walker_alternative(StratMsg &msg) {
   if (walker_hidden_ != ~u64(0)) return;
+  if (msg.kind() == kKindNew && fork_holds(msg.port, msg.seq)) {
+    msg.walker_alt = true;
+    msg.walker_fork = true;
+    return;
+  }
   StratMsg alt = msg;
   walker_hidden_ = key(msg.session(), msg.token());
   evaluate_order(alt);
   walker_hidden_ = ~u64(0);
-  if (alt.accept) fail("a verdict beside a record in doubt would accept");
+  if (alt.accept) fail("a verdict beside a record in doubt would accept, and no fork holds it");
   msg.walker_alt = true;
   msg.alt_reason = alt.reason;
   msg.alt_audit_reason = alt.audit_reason;
   msg.alt_credit = alt.credit_used;
+}
+
+// FORK ON A NEW ORDER IN DOUBT
+// Opened at the start of the cycle in which a new order of a key in doubt reaches the
+// serialization point, so that the fork steps through the same cycle from the same state.
+void Model::walker_fork_open(i64 cycle) {
+  if (fork_ || is_fork_) return;
+  for (const Op &op : inflight_) {
+    if (!op.is_order || op.eval != cycle) continue;
+    const StratMsg &msg = *op.msg;
+    if (msg.kind() != kKindNew || msg.framing != kAccept) continue;
+    int ptr = find_record(msg.session(), msg.token());
+    if (ptr < 0 || !records_[ptr].walker_doubt) continue;
+    fork_port_ = msg.port;
+    fork_seq_ = msg.seq;
+    fork_session_ = msg.session();
+    fork_token_ = msg.token();
+    fork_evaluated_ = false;
+    fork_diverged_.clear();
+    fork_ = clone();
+    fork_->is_fork_ = true;
+    if (timing.trace)
+      printf("model %lld: fork for port %d seq %llu, session %d token %x in doubt\n",
+             (long long)cycle, msg.port, (unsigned long long)msg.seq, msg.session(), msg.token());
+    return;
+  }
+}
+
+// In the fork the record was freed at its close, before the new order reads its key.
+void Model::walker_fork_free(StratMsg &msg) {
+  if (!is_fork_ || msg.port != fork_port_ || msg.seq != fork_seq_) return;
+  int ptr = find_record(msg.session(), msg.token());
+  if (ptr < 0 || !records_[ptr].walker_doubt) return;
+  Record &r = records_[ptr];
+  r.walker_doubt = false;
+  r.cancel_pending = false;
+  r.walker_freed = true;
+  walker_dropped++;
+  free_if_done(ptr);
+}
+
+std::unique_ptr<Model> Model::clone() const {
+  auto copy = std::make_unique<Model>(*this);
+  copy->fork_.reset();
+
+  // Messages and reports are shared between queues, so each gets one copy.
+  std::map<const StratMsg *, std::shared_ptr<StratMsg>> msgs;
+  std::map<const Report *, std::shared_ptr<Report>> rpts;
+  auto msg_of = [&](std::shared_ptr<StratMsg> &m) {
+    if (!m) return;
+    auto &made = msgs[m.get()];
+    if (!made) made = std::make_shared<StratMsg>(*m);
+    m = made;
+  };
+  auto rpt_of = [&](std::shared_ptr<Report> &r) {
+    if (!r) return;
+    auto &made = rpts[r.get()];
+    if (!made) {
+      made = std::make_shared<Report>(*r);
+      msg_of(made->release_msg);
+    }
+    r = made;
+  };
+  for (int p = 0; p < kPorts; p++) {
+    msg_of(copy->rx_[p]);
+    for (auto &m : copy->staged_[p]) msg_of(m);
+    for (auto &m : copy->forward_[p]) msg_of(m);
+    for (auto &r : copy->rpt_staged_[p]) rpt_of(r);
+  }
+  for (Op &op : copy->inflight_) {
+    msg_of(op.msg);
+    rpt_of(op.rpt);
+  }
+  for (auto &m : copy->cuts_) msg_of(m);
+  for (Release &entry : copy->releases_) rpt_of(entry.rpt);
+  return copy;
+}
+
+bool Model::fork_holds(int port, u64 seq) const {
+  return fork_ && fork_port_ == port && fork_seq_ == seq;
+}
+
+bool Model::fork_message(int port, u32 token) const {
+  return fork_ && fork_port_ == port && fork_token_ == token;
+}
+
+void Model::fork_note(const std::string &text) {
+  if (fork_ && fork_diverged_.empty()) fork_diverged_ = text;
+}
+
+// The freed branch was right, so the model goes on from the fork.
+void Model::fork_adopt() {
+  std::shared_ptr<Model> chosen = fork_;
+  std::string diverged = fork_diverged_;
+  char text[160];
+  snprintf(text, sizeof text, "session %d token %08x, freed branch of a walker doubt: ",
+           fork_session_, fork_token_);
+  *this = std::move(*chosen);
+  is_fork_ = false;
+  fork_port_ = -1;
+  if (timing.trace) printf("model %lld: freed branch taken\n", (long long)cycle_);
+  if (!diverged.empty()) fail(text + diverged);
+}
+
+void Model::fork_drop(const char *why) {
+  if (!fork_) return;
+  if (timing.trace) printf("model %lld: fork dropped, %s\n", (long long)cycle_, why);
+  fork_.reset();
+  fork_port_ = -1;
 }
 
 void Model::walker_doubt_settle(int port, u64 seq, int session, u32 token, bool freed) {
@@ -125,6 +246,14 @@ void Model::walker_doubt_settle(int port, u64 seq, int session, u32 token, bool 
   if (timing.trace)
     printf("model %lld: doubt of session %d token %x settled by port %d seq %llu, freed %d\n",
            (long long)cycle_, session, token, port, (unsigned long long)seq, freed ? 1 : 0);
+  if (freed && reasons->second.second == kAccept) {
+    char text[160];
+    snprintf(text, sizeof text,
+             "port %d message %llu accepted on session %d token %08x, whose record a walker cancel "
+             "showed kept",
+             port, (unsigned long long)seq, session, token);
+    fail(text);
+  }
   if (freed) {
     reject_counts_[reasons->second.first]--;
     reject_counts_[reasons->second.second]++;
@@ -322,7 +451,14 @@ const char *lpw_model_walker_cancel(int lane, int beats, long long beat0, long l
                                 lpw::u64(beat3)};
   data.resize(size_t(beats > 4 ? 4 : beats));
   if (beats > 4) data.push_back(~lpw::u64(0));
-  walker_text = lpw_model_instance()->walker_cancel(lane, data);
+  lpw::Model *model = lpw_model_instance();
+  walker_text = model->walker_cancel(lane, data);
+
+  // A walker cancel that only the kept branch explains shows that the record was kept.
+  if (lpw::Model *fork = model->fork()) {
+    bool fork_ok = fork->walker_cancel(lane, data).empty();
+    if (walker_text.empty() && !fork_ok) model->fork_drop("a walker cancel shows the record kept");
+  }
   return walker_text.c_str();
 }
 
@@ -340,28 +476,41 @@ int lpw_model_walker_target(int session, int token) {
 long long lpw_model_kill_event() { return (long long)lpw_model_instance()->kill_event(); }
 
 int lpw_model_walker_race_pop(int *port, long long *seq, int *token) {
-  auto &races = lpw_model_instance()->walker_races;
+  lpw::Model *model = lpw_model_instance();
+  auto &races = model->walker_races;
   if (races.empty()) return 0;
   *port = races.front().port;
   *seq = (long long)races.front().seq;
   *token = int(races.front().token);
   races.pop_front();
+  if (lpw::Model *fork = model->fork()) {
+    auto &other = fork->walker_races;
+    if (!other.empty() && other.front().port == *port && other.front().seq == lpw::u64(*seq))
+      other.pop_front();
+    else
+      model->fork_note("a strategy cancel against the walker");
+  }
   return 1;
 }
 
 void lpw_model_walker_race_settle(int port, long long seq, int session, int token,
                                   int rejected) {
-  lpw_model_instance()->walker_race_settle(port, lpw::u64(seq), session, lpw::u32(token),
-                                           rejected != 0);
+  lpw::Model *model = lpw_model_instance();
+  model->walker_race_settle(port, lpw::u64(seq), session, lpw::u32(token), rejected != 0);
+  if (lpw::Model *fork = model->fork())
+    fork->walker_race_settle(port, lpw::u64(seq), session, lpw::u32(token), rejected != 0);
 }
 
 const char *lpw_model_walker_error() {
-  auto &errors = lpw_model_instance()->walker_errors;
+  lpw::Model *model = lpw_model_instance();
+  auto &errors = model->walker_errors;
   walker_text.clear();
   if (!errors.empty()) {
     walker_text = errors.front();
     errors.pop_front();
   }
+  if (lpw::Model *fork = model->fork())
+    if (!fork->walker_errors.empty()) fork->walker_errors.pop_front();
   return walker_text.c_str();
 }
 
@@ -381,7 +530,14 @@ long long lpw_model_walker_stat(int which) {
 int lpw_model_walker_doubt_pop(int *port, long long *seq, int *token, long long *audit0,
                                long long *alt_audit0, long long *alt_audit1, long long *reject0,
                                long long *alt_reject0) {
-  auto &doubts = lpw_model_instance()->walker_doubt_msgs;
+  lpw::Model *model = lpw_model_instance();
+  auto &doubts = model->walker_doubt_msgs;
+  if (lpw::Model *fork = model->fork()) {
+    auto &other = fork->walker_doubt_msgs;
+    if (!doubts.empty() && !other.empty() && other.front().port == doubts.front().port &&
+        other.front().seq == doubts.front().seq)
+      other.pop_front();
+  }
   if (doubts.empty()) return 0;
   const auto &d = doubts.front();
   *port = d.port;
@@ -397,11 +553,24 @@ int lpw_model_walker_doubt_pop(int *port, long long *seq, int *token, long long 
 }
 
 void lpw_model_walker_doubt_settle(int port, long long seq, int session, int token, int freed) {
-  lpw_model_instance()->walker_doubt_settle(port, lpw::u64(seq), session, lpw::u32(token),
-                                            freed != 0);
+  lpw::Model *model = lpw_model_instance();
+  if (model->fork_holds(port, lpw::u64(seq))) {
+    if (freed) {
+      model->fork_adopt();
+      return;
+    }
+    model->fork_drop("the verdict shows the record kept");
+  }
+  model->walker_doubt_settle(port, lpw::u64(seq), session, lpw::u32(token), freed != 0);
+  if (lpw::Model *fork = model->fork())
+    fork->walker_doubt_settle(port, lpw::u64(seq), session, lpw::u32(token), freed != 0);
 }
 
-int lpw_model_walker_settle_idle() { return lpw_model_instance()->walker_settle_idle(); }
+int lpw_model_walker_settle_idle() {
+  lpw::Model *model = lpw_model_instance();
+  if (lpw::Model *fork = model->fork()) fork->walker_settle_idle();
+  return model->walker_settle_idle();
+}
 
 int lpw_model_record_session(int ptr) { return lpw_model_instance()->record_session(ptr); }
 }

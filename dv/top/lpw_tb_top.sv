@@ -690,7 +690,8 @@ module lpw_tb_top #(
     egress_latency_seen[key_of(e.port, e.seq)] = sess[lane].rx_first_valid - e.first_in;
     if (e.seq < port_last_left[e.port]) cross_session_overtakes++;
     else port_last_left[e.port] = e.seq;
-    if (sess[lane].rx_user != e.abort && !walker_race_abort(e, sess[lane].rx_user)) begin
+    if (!walker_doubt_abort(e, sess[lane].rx_user) && sess[lane].rx_user != e.abort &&
+        !walker_race_abort(e, sess[lane].rx_user)) begin
       error($sformatf(
             "session %0d, port %0d message %0d: abort %0d, expected %0d",
             lane,

@@ -49,6 +49,7 @@ typedef struct {
 walker_doubt_t doubt_q[longint][$];
 int doubt_kept = 0;  // verdicts that found the record kept by the walker's set
 int doubt_freed = 0;  // verdicts that found it freed at its close
+bit doubt_user_seen[longint];  // abort flag of a new order in doubt that left before its audit record
 
 function automatic longint lane_key(int lane, logic [31:0] token);
   return (longint'(lane) << 32) | longint'(token);
@@ -73,6 +74,7 @@ function automatic void walker_tb_reset();
   race_audit_rejected.delete();
   race_done.delete();
   doubt_q.delete();
+  doubt_user_seen.delete();
   kill_global_next = 0;
   kill_session_next = 0;
 endfunction
@@ -280,8 +282,13 @@ function automatic void walker_race_audit(inout longint beat0, inout longint bea
       end
       lpw_model_walker_doubt_settle(int'(want0[20:18]), d.seq, int'(want0[23:21]),
                                     int'(want0[63:32]), freed);
+      if (want0[31:30] == 2'd1) doubt_new_settle(int'(want0[20:18]), int'(want0[23:21]), d, freed);
       doubt_q[key][index].audit_seen = 1;
       doubt_q[key][index].audit_alt = freed;
+      if (freed && d.alt_reject0 == 0) begin
+        doubt_q[key][index].reject_seen = 1;
+        doubt_q[key][index].reject_alt  = 1;
+      end
       doubt_retire(key, index);
       return;
     end
@@ -317,6 +324,38 @@ function automatic void walker_race_audit(inout longint beat0, inout longint bea
     race_rejects.delete(key);
     race_seq.delete(key);
   end
+endfunction
+
+// A new order in doubt is accepted in the freed branch, so its abort flag is known only once its
+// audit record has picked the branch. One that leaves earlier is checked then.
+function automatic void doubt_new_settle(int port, int session, walker_doubt_t d, bit freed);
+  bit abort;
+  longint key;
+  abort = freed ? !d.alt_audit1[63] : 1'b1;
+  key = key_of(port, d.seq);
+  if (doubt_user_seen.exists(key)) begin
+    if (doubt_user_seen[key] != abort)
+      error($sformatf("session %0d, port %0d message %0d: abort %0d, expected %0d", session, port,
+                      d.seq, doubt_user_seen[key], abort));
+    doubt_user_seen.delete(key);
+    return;
+  end
+  foreach (egress_q[session][port][i])
+    if (egress_q[session][port][i].seq == d.seq) egress_q[session][port][i].abort = abort;
+endfunction
+
+function automatic bit walker_doubt_abort(lpw_egress_exp e, bit user);
+  longint key;
+  if (e.beats[0][7:0] != MSG_NEW) return 0;
+  key = lane_key(e.port, e.beats[0][63:32]);
+  if (!doubt_q.exists(key)) return 0;
+  foreach (doubt_q[key][i]) begin
+    if (doubt_q[key][i].seq == e.seq && !doubt_q[key][i].audit_seen) begin
+      doubt_user_seen[key_of(e.port, e.seq)] = user;
+      return 1;
+    end
+  end
+  return 0;
 endfunction
 
 function automatic bit walker_race_abort(lpw_egress_exp e, bit user);
