@@ -862,6 +862,7 @@ void Model::evaluate_order(StratMsg &msg) {
     r.bucket = second ? bucket1 : bucket0;
     bucket_count_[r.sub_table][r.bucket]++;
     index_[key(session, token)] = new_ptr;
+    index_log_.push_back({serial_pos_, key(session, token), -1, new_ptr});
     r.port_slot = int(port_live_[msg.port].size());
     port_live_[msg.port].push_back(new_ptr);
     live_count_++;
@@ -933,6 +934,7 @@ void Model::free_if_done(int ptr) {
   walker_on_free(ptr);
   bucket_count_[r.sub_table][r.bucket]--;
   index_.erase(key(r.session, r.token));
+  index_log_.push_back({serial_pos_, key(r.session, r.token), ptr, -1});
   auto &list = port_live_[r.owner];
   int slot = r.port_slot;
   list[slot] = list.back();
@@ -951,7 +953,8 @@ void Model::release_position(int pos_index) {
   }
 }
 
-void Model::evaluate_report(Report &rpt) {
+// Returns whether the report was live: it found a record of its key that expected it.
+bool Model::evaluate_report(Report &rpt) {
   serial_grant_ = rpt.grant_cycle;
   int session;
   u32 token;
@@ -984,9 +987,10 @@ void Model::evaluate_report(Report &rpt) {
            rpt.release ? 0u : rpt.fill_qty(), ptr >= 0 ? 1 : 0);
   if (ptr < 0) {
     event_counts_[kEvtUnknownToken]++;
-    return;
+    return false;
   }
   Record &r = records_[ptr];
+  bool live = true;
   int pos_index = r.pos_set * kPosWays + r.pos_way;
   Position &pos = positions_[pos_index];
   i64 &own = r.side == 0 ? pos.long_q : pos.short_q;
@@ -1039,22 +1043,27 @@ void Model::evaluate_report(Report &rpt) {
       close_order(ptr);
       break;
     case 0x13:
-      if (!r.replace_pending)
+      if (!r.replace_pending) {
         event_counts_[kEvtUnexpected]++;
-      else
+        live = false;
+      } else {
         settle(true);
+      }
       break;
     case 0x14:
       if (rejected_type == 1) {
         close_order(ptr);
       } else if (rejected_type == 2) {
-        if (!r.replace_pending)
+        if (!r.replace_pending) {
           event_counts_[kEvtUnexpected]++;
-        else
+          live = false;
+        } else {
           settle(false);
+        }
       } else {
         if (!r.cancel_pending) {
           event_counts_[kEvtUnexpected]++;
+          live = false;
         } else {
           r.cancel_pending = false;
           walker_on_cancel_reject(ptr);
@@ -1065,6 +1074,7 @@ void Model::evaluate_report(Report &rpt) {
       break;
   }
   free_if_done(ptr);
+  return live;
 }
 
 // LATE ABORT
@@ -1239,15 +1249,39 @@ void Model::step(i64 cycle, u64 time, u32 rej_tready, bool aud_tready, bool kill
   abort_rejects(cycle);
 
   // serialization point
+  serial_pos_ = cycle - timing.eval_offset;
+  const Op *serial_op = nullptr;
+  bool live = false;
   for (Op &op : inflight_) {
     if (op.eval != cycle) continue;
+    serial_op = &op;
+
+    // records the op may write, kept for readbacks of earlier positions
+    int session = op.is_order ? op.msg->session()
+                              : (op.rpt->release ? op.rpt->release_session : op.rpt->port);
+    u32 token = op.is_order ? op.msg->token()
+                            : (op.rpt->release ? op.rpt->release_token : op.rpt->token());
+    int ptr = find_record(session, token);
+    if (op.is_order && op.msg->kind() == kKindNew)
+      ptr = !free_list_.empty() ? free_list_.front()
+                                : (never_used_ < sizes_.records ? never_used_ : -1);
+    Record before = ptr >= 0 ? records_[ptr] : Record();
+
     if (op.is_order) {
       op.msg->fail_closed = audit_level() >= int(audit_high_);
       evaluate_order(*op.msg);
+      live = true;
+      if (op.msg->accept && ptr >= 0) record_log_.push_back({serial_pos_, ptr, before});
+    } else {
+      live = evaluate_report(*op.rpt);
+      if (live && ptr >= 0) record_log_.push_back({serial_pos_, ptr, before});
     }
-    else
-      evaluate_report(*op.rpt);
   }
+  readback_position(serial_pos_, serial_op, live);
+  while (!record_log_.empty() && record_log_.front().position < serial_pos_ - 32)
+    record_log_.pop_front();
+  while (!index_log_.empty() && index_log_.front().position < serial_pos_ - 32)
+    index_log_.pop_front();
 
   // output streams
   for (int port = 0; port < kPorts; port++) {

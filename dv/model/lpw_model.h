@@ -139,6 +139,10 @@ struct Timing {
   int report_stage = 2;         // a report is staged H_r + 2 after its last beat
   int report_blind = 5;         // a report does not see a new order granted R - 1 .. R - 5
   int readback_grants = 4;      // granted even cycles before one is left empty for a readback
+  int table_arrival = 2;        // a table command written in W reaches its table in W + 2
+  int state_read = 6;           // the serializer reads the state of position t in t + 6
+  int record_read = 3;          // an op at position t reads its record in t + 3
+  int record_write = 10;        // and writes it in t + 10
   bool trace = false;
 };
 
@@ -507,7 +511,7 @@ class Model {
   void order_grant(i64 cycle);
   void report_grant(i64 cycle);
   void evaluate_order(StratMsg &msg);
-  void evaluate_report(Report &rpt);
+  bool evaluate_report(Report &rpt);
   void push_verdict(StratMsg &msg);
   void emit_egress(StratMsg &msg);
   void emit_ready();
@@ -592,6 +596,11 @@ class Model {
   bool host_busy(i64 cycle) const;
   bool readback_skip(i64 cycle);
   void readback_grant(i64 cycle, bool granted);
+  void readback_position(i64 position, const Op *op, bool live);
+  bool record_port_used(i64 position, const Op &op) const;
+  int index_at(u64 entry_key, i64 position) const;
+  Record record_at(int ptr, i64 position) const;
+  void record_words(TableRead &read, const Record &record, const Record &view) const;
   void set_slot(int slot, const InstEntry &entry, const RefPrice &price);
   void host_write(const HostCmd &cmd);
   int lookup_instrument_at(u32 instrument, i64 cycle, InstEntry *entry, RefPrice *price) const;
@@ -603,8 +612,23 @@ class Model {
   std::deque<TableLog> table_log_;
   bool readback_wait_ = false;
   TableRead readback_open_;
-  bool readback_armed_ = false;  // a readback command waits for its slot
+  bool readback_armed_ = false;  // a readback command waits for its position
   i64 readback_from_ = 0;
+  i64 readback_position_from_ = 0;  // first serialization position the readback can take
+  struct IndexLog {
+    i64 position;
+    u64 entry_key;
+    int before;
+    int after;
+  };
+  struct RecordLog {
+    i64 position;
+    int ptr;
+    Record before;
+  };
+  std::deque<IndexLog> index_log_;    // index inserts and removals of recent positions
+  std::deque<RecordLog> record_log_;  // record writes of recent positions
+  i64 serial_pos_ = 0;                // position of the op at the serialization point
   int readback_count_ = 0;
   u64 readback_skips_ = 0;
   u64 feed_applied_ = 0;

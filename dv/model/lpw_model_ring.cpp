@@ -18,6 +18,10 @@ void Model::ring_reset() {
   readbacks.clear();
   readback_armed_ = false;
   readback_from_ = 0;
+  readback_position_from_ = 0;
+  index_log_.clear();
+  record_log_.clear();
+  serial_pos_ = 0;
   readback_count_ = 0;
   readback_skips_ = 0;
   feed_applied_ = 0;
@@ -50,6 +54,8 @@ bool Model::host_command(u32 command) {
       readback_open_.table = table;
       readback_open_.index = tbl_index_;
       readback_armed_ = true;
+      int lead = table == kTblRecord ? timing.record_read : timing.state_read;
+      readback_position_from_ = cycle_ + timing.table_arrival - lead;
     }
     return false;
   }
@@ -136,45 +142,104 @@ int Model::lookup_instrument_at(u32 instrument, i64 cycle, InstEntry *entry,
 }
 
 // READBACK SLOT
-// An exposure or record readback takes the read cycle of an order slot without a grant. After four
-// granted even cycles the arbiter leaves the fifth empty for it.
+// The arbiter only bounds a readback: after four granted even cycles it leaves the fifth empty.
 bool Model::readback_skip(i64 cycle) {
   if (!readback_wait_ || cycle < readback_from_) return false;
   if (readback_count_ < timing.readback_grants) return false;
   readback_wait_ = false;
   readback_skips_++;
-  if (readback_armed_) readback_open_.cycle = cycle + timing.eval_offset;
   if (timing.trace) printf("model %lld: order slot left empty for a readback\n", (long long)cycle);
   return true;
 }
 
 void Model::readback_grant(i64 cycle, bool granted) {
   if (!readback_wait_ || cycle < readback_from_) return;
-  if (granted) {
+  if (granted)
     readback_count_++;
-  } else {
+  else
     readback_wait_ = false;
-    if (readback_armed_) readback_open_.cycle = cycle + timing.eval_offset;
+}
+
+// READBACK POSITION
+// An exposure or rate readback takes the first position from its start that no granted order and
+// no live report uses. A record readback takes the first one whose op leaves the record RAM's read
+// port free, and sees the record RAM and the walker view a few positions behind it.
+void Model::readback_position(i64 position, const Op *op, bool live) {
+  if (!readback_armed_ || position < readback_position_from_) return;
+  if (readback_open_.table != kTblRecord) {
+    if (op && live) return;
+    readback_open_.cycle = position - 1;
+    table_words(readback_open_);
+  } else {
+    if (op && record_port_used(position, *op)) return;
+    i64 settled = position + timing.record_read - timing.record_write;
+    int ptr = int(readback_open_.index);
+    readback_open_.cycle = settled - 1;
+    if (u32(ptr) < records_.size())
+      record_words(readback_open_, record_at(ptr, settled - 1), record_at(ptr, settled));
+    else
+      table_words(readback_open_);
   }
+  if (timing.trace)
+    printf("model %lld: readback of table %d index %u at position %lld\n", (long long)cycle_,
+           readback_open_.table, readback_open_.index, (long long)position);
+  readbacks.push_back(readback_open_);
+  if (readbacks.size() > 256) readbacks.pop_front();
+  readback_armed_ = false;
+}
+
+// A cancel, replace or report reads its record when its key was live in the index some positions
+// ahead of it and no op just behind that point wrote the record, which it then takes forwarded.
+bool Model::record_port_used(i64 position, const Op &op) const {
+  int session;
+  u32 token;
+  if (op.is_order) {
+    int kind = op.msg->kind();
+    if (kind != kKindCancel && kind != kKindReplace) return false;
+    session = op.msg->session();
+    token = op.msg->token();
+  } else {
+    session = op.rpt->release ? op.rpt->release_session : op.rpt->port;
+    token = op.rpt->release ? op.rpt->release_token : op.rpt->token();
+  }
+  i64 indexed = position - timing.record_write;
+  int ptr = index_at(key(session, token), indexed);
+  if (ptr < 0) return false;
+  for (const RecordLog &entry : record_log_) {
+    if (entry.ptr == ptr && entry.position > indexed &&
+        entry.position < position + timing.record_read - timing.record_write)
+      return false;
+  }
+  return true;
+}
+
+// Record pointer of a key as the ops up to a position left the index
+int Model::index_at(u64 entry_key, i64 position) const {
+  auto found = index_.find(entry_key);
+  int ptr = found == index_.end() ? -1 : found->second;
+  for (auto it = index_log_.rbegin(); it != index_log_.rend() && it->position > position; ++it)
+    if (it->entry_key == entry_key) ptr = it->before;
+  return ptr;
+}
+
+// A record as the ops up to a position left it
+Record Model::record_at(int ptr, i64 position) const {
+  Record record = records_[ptr];
+  for (auto it = record_log_.rbegin(); it != record_log_.rend() && it->position > position; ++it)
+    if (it->ptr == ptr) record = it->before;
+  return record;
 }
 
 // FEED AND HOST STEPS OF ONE CYCLE
 void Model::ring_cycle(i64 cycle) {
   bool odd = !is_even(cycle);
 
-  // The readback sits in the order position of its empty slot, so it sees every op serialized
-  // up to the report before that slot, all of them applied by the end of the previous cycle.
+  // model states of the wait, to place a readback that differs
   if (readback_armed_) {
     TableRead earlier = readback_open_;
     table_words(earlier);
     readback_open_.history.push_back(
-        {cycle - 1, std::vector<u32>(earlier.words, earlier.words + kTblWords)});
-  }
-  if (readback_armed_ && readback_open_.cycle >= 0 && cycle == readback_open_.cycle + 1) {
-    table_words(readback_open_);
-    readbacks.push_back(readback_open_);
-    if (readbacks.size() > 256) readbacks.pop_front();
-    readback_armed_ = false;
+        {cycle - 1 - timing.eval_offset, std::vector<u32>(earlier.words, earlier.words + kTblWords)});
   }
 
   // first step of a host command, in an odd cycle without a feed price write
@@ -373,42 +438,50 @@ void Model::table_words(TableRead &read) const {
       }
       break;
     case kTblRecord:
-      if (index < records_.size()) {
-        const Record &r = records_[index];
-        // A closed record waits for an answer, and the state field has no code for it.
-        if (r.live && r.closed) {
-          read.specified = false;
-          break;
-        }
-        bool live = r.live;
-        put(read, 0, 32, live ? r.filled : 0);
-        if (!live || r.replace_pending) {
-          put(read, 32, 63, live ? u64(r.new_notional_res) : 0);
-          put(read, 95, 32, live ? r.new_qty : 0);
-        }
-        put(read, 127, 63, live ? u64(r.notional_res) : 0);
-        put(read, 190, 32, live ? r.qty : 0);
-        put(read, 222, 3, live ? u64(r.order_type & 7) : 0);
-        put(read, 225, 1, live ? u64(r.side & 1) : 0);
-        put(read, 226, 32, live ? r.instrument : 0);
-        put(read, 258, 2, live ? u64(r.pos_way) : 0);
-        put(read, 260, 12, live ? u64(r.pos_set) : 0);
-        put(read, 272, 9, live ? u64(r.account) : 0);
-        put(read, 281, 32, live ? r.token : 0);
-        put(read, 313, 3, live ? u64(r.session) : 0);
-        put(read, 316, 3, live ? u64(r.owner) : 0);
-        put(read, 319, 1, live && r.cancel_pending);
-        put(read, 320, 1, live && r.replace_pending);
-        put(read, 321, 2, live ? 1 : 0);
-        put(read, 352, 9, live ? u64(r.account) : 0);
-        put(read, 361, 3, live ? u64(r.session) : 0);
-        put(read, 364, 1, live && r.cancel_pending);
-        put(read, 365, 1, live);
-      }
+      if (index < records_.size()) record_words(read, records_[index], records_[index]);
       break;
     default:
       break;
   }
+}
+
+// A record readback with its walker view fields (live, session, account) taken from a second copy
+void Model::record_words(TableRead &read, const Record &r, const Record &view) const {
+  for (int w = 0; w < kTblWords; w++) {
+    read.words[w] = 0;
+    read.mask[w] = 0;
+  }
+  read.specified = true;
+
+  // A closed record waits for an answer, and the state field has no code for it.
+  if ((r.live && r.closed) || (view.live && view.closed)) {
+    read.specified = false;
+    return;
+  }
+  bool live = r.live;
+  put(read, 0, 32, live ? r.filled : 0);
+  if (!live || r.replace_pending) {
+    put(read, 32, 63, live ? u64(r.new_notional_res) : 0);
+    put(read, 95, 32, live ? r.new_qty : 0);
+  }
+  put(read, 127, 63, live ? u64(r.notional_res) : 0);
+  put(read, 190, 32, live ? r.qty : 0);
+  put(read, 222, 3, live ? u64(r.order_type & 7) : 0);
+  put(read, 225, 1, live ? u64(r.side & 1) : 0);
+  put(read, 226, 32, live ? r.instrument : 0);
+  put(read, 258, 2, live ? u64(r.pos_way) : 0);
+  put(read, 260, 12, live ? u64(r.pos_set) : 0);
+  put(read, 272, 9, live ? u64(r.account) : 0);
+  put(read, 281, 32, live ? r.token : 0);
+  put(read, 313, 3, live ? u64(r.session) : 0);
+  put(read, 316, 3, live ? u64(r.owner) : 0);
+  put(read, 319, 1, live && r.cancel_pending);
+  put(read, 320, 1, live && r.replace_pending);
+  put(read, 321, 2, live ? 1 : 0);
+  put(read, 352, 9, view.live ? u64(view.account) : 0);
+  put(read, 361, 3, view.live ? u64(view.session) : 0);
+  put(read, 364, 1, view.live && view.cancel_pending);
+  put(read, 365, 1, view.live);
 }
 
 // Register contents at a quiet point. Returns false for a register the model does not predict.
