@@ -889,6 +889,15 @@ void Model::evaluate_order(StratMsg &msg) {
   record_credit();
 }
 
+// Fields that the record write of an op changes
+static bool record_changed(const Record &a, const Record &b) {
+  return a.live != b.live || a.closed != b.closed || a.session != b.session ||
+         a.token != b.token || a.qty != b.qty || a.new_qty != b.new_qty ||
+         a.notional_res != b.notional_res || a.new_notional_res != b.new_notional_res ||
+         a.filled != b.filled || a.replace_pending != b.replace_pending ||
+         a.cancel_pending != b.cancel_pending;
+}
+
 // REPORT EVALUATION
 i64 Model::sat_sub(i64 word, i64 amount) {
   i128 result = i128(word) - i128(amount);
@@ -953,7 +962,8 @@ void Model::release_position(int pos_index) {
   }
 }
 
-// Returns whether the report was live: it found a record of its key that expected it.
+// Returns whether the report was live: it found a record of its key that had not closed and
+// that expected it.
 bool Model::evaluate_report(Report &rpt) {
   serial_grant_ = rpt.grant_cycle;
   int session;
@@ -990,7 +1000,7 @@ bool Model::evaluate_report(Report &rpt) {
     return false;
   }
   Record &r = records_[ptr];
-  bool live = true;
+  bool live = !r.closed;
   int pos_index = r.pos_set * kPosWays + r.pos_way;
   Position &pos = positions_[pos_index];
   i64 &own = r.side == 0 ? pos.long_q : pos.short_q;
@@ -1271,11 +1281,11 @@ void Model::step(i64 cycle, u64 time, u32 rej_tready, bool aud_tready, bool kill
       op.msg->fail_closed = audit_level() >= int(audit_high_);
       evaluate_order(*op.msg);
       live = true;
-      if (op.msg->accept && ptr >= 0) record_log_.push_back({serial_pos_, ptr, before});
     } else {
       live = evaluate_report(*op.rpt);
-      if (live && ptr >= 0) record_log_.push_back({serial_pos_, ptr, before});
     }
+    if (ptr >= 0 && record_changed(before, records_[ptr]))
+      record_log_.push_back({serial_pos_, ptr, before});
   }
   readback_position(serial_pos_, serial_op, live);
   while (!record_log_.empty() && record_log_.front().position < serial_pos_ - 32)
