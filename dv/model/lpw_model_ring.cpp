@@ -453,12 +453,15 @@ void Model::record_words(TableRead &read, const Record &r, const Record &view) c
   }
   read.specified = true;
 
-  // A closed record waits for an answer, and the state field has no code for it.
-  if ((r.live && r.closed) || (view.live && view.closed)) {
+  // A closed record waits for an answer, and the state field has no code for it. A record that
+  // the walker view shows live before the record RAM does holds whatever its pointer held before.
+  if ((r.live && r.closed) || (view.live && view.closed) || (view.live && !r.live)) {
     read.specified = false;
     return;
   }
-  bool live = r.live;
+
+  // A pointer that the walker view shows free reads as all zero.
+  bool live = r.live && view.live;
   put(read, 0, 32, live ? r.filled : 0);
   if (!live || r.replace_pending) {
     put(read, 32, 63, live ? u64(r.new_notional_res) : 0);
