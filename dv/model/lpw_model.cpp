@@ -127,6 +127,7 @@ void Model::reset() {
   stall_limit_ = 256;
   pin_history_.clear();
   mode_log_.clear();
+  mode_writes_.clear();
   inst_.assign(2 * sizes_.inst_buckets * kInstSlots, InstEntry());
   refprice_.assign(2 * sizes_.inst_buckets * kInstSlots, RefPrice());
   positions_.assign(sizes_.pos_sets * kPosWays, Position());
@@ -382,10 +383,8 @@ void Model::table_write() {
       if (index == 0) shadow.firm_limit = i64(bits(w, 0, 64));
       break;
     case kTblMode:
-      if (index < u32(sizes_.accounts)) {
-        mode_log_.push_back({cycle_, int(index), mode_[index]});
-        mode_[index] = int(w[0] & 3);
-      }
+      if (index < u32(sizes_.accounts))
+        mode_writes_.push_back({cycle_ + timing.table_arrival, int(index), int(w[0] & 3)});
       break;
     case kTblMoveInst:
       if (index < inst_.size() && w[0] < inst_.size()) {
@@ -1340,7 +1339,14 @@ void Model::step(i64 cycle, u64 time, u32 rej_tready, bool aud_tready, bool kill
   }
   emit_ready();
 
-  // register writes and pins of this cycle
+  // register writes, table mode writes and pins of this cycle
+  while (!mode_writes_.empty() && mode_writes_.front().cycle <= cycle) {
+    const ModeCommand &command = mode_writes_.front();
+    mode_log_.push_back({cycle, command.account, mode_[command.account]});
+    mode_[command.account] = command.mode;
+    kill_epoch_++;
+    mode_writes_.pop_front();
+  }
   for (auto &write : writes_) apply_write(write.first, write.second);
   writes_.clear();
   if (pin_history_.empty() || pin_history_.back().first != kill_global_pin ||

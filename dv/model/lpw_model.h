@@ -689,6 +689,12 @@ class Model {
     int old_mode;
   };
   std::deque<ModeWrite> mode_log_;
+  struct ModeCommand {
+    i64 cycle;  // the mode lands at the end of this cycle
+    int account;
+    int mode;
+  };
+  std::deque<ModeCommand> mode_writes_;  // TBL_MODE commands until they land
   int mode_at(int account, i64 cycle) const;
   u32 stall_limit_ = 0;
   std::deque<std::pair<bool, u32>> pin_history_;
