@@ -605,10 +605,10 @@ void Model::evaluate_order(StratMsg &msg) {
       fork_credit_ = msg.credit_used;
     }
     if (timing.trace)
-      printf("model %lld: order port %d seq %llu kind %d token %x session %d qty %u G %lld reason %d "
-             "accept %d account %d credit %lld\n",
+      printf("model %lld: order port %d seq %llu kind %d token %x session %d side %d qty %u G %lld "
+             "reason %d accept %d account %d credit %lld\n",
              (long long)cycle_, msg.port, (unsigned long long)msg.seq, kind, token, session,
-             msg.qty(), (long long)msg.grant_cycle, msg.reason, msg.accept ? 1 : 0, account,
+             msg.side(), msg.qty(), (long long)msg.grant_cycle, msg.reason, msg.accept ? 1 : 0, account,
              account >= 0 ? (long long)credit_[account] : 0LL);
   };
 
@@ -764,7 +764,7 @@ void Model::evaluate_order(StratMsg &msg) {
       fails.push_back(kUnknownToken);
     } else {
       if (rec->owner != msg.port) fails.push_back(kNotOwner);
-      if (side != rec->side || msg.instrument() != rec->instrument)
+      if ((side & 1) != rec->side || msg.instrument() != rec->instrument)
         fails.push_back(kReplaceMismatch);
       if (rec->replace_pending) fails.push_back(kReplacePending);
       if (rec->cancel_pending) fails.push_back(kCancelPending);
@@ -772,7 +772,7 @@ void Model::evaluate_order(StratMsg &msg) {
       if (qty <= rec->filled) fails.push_back(kReplaceBelowFilled);
     }
   }
-  int own_side = kind == kKindNew ? side : (rec ? rec->side : side);
+  int own_side = rec ? rec->side : (side & 1);
   i64 own_word = 0;
   if (pos_index >= 0 && !pos_alloc)
     own_word = own_side == 0 ? positions_[pos_index].long_q : positions_[pos_index].short_q;
@@ -851,7 +851,8 @@ void Model::evaluate_order(StratMsg &msg) {
     r.pos_set = pos_index / kPosWays;
     r.pos_way = pos_index % kPosWays;
     r.instrument = msg.instrument();
-    r.side = side;
+    r.side = side & 1;
+    r.side_byte = side;
     r.order_type = order_type;
     r.qty = qty;
     r.price = price;
@@ -1380,7 +1381,7 @@ int Model::live_token(int port, u32 pick, u32 *token, int *session, int *side, u
   const Record &r = records_[list[pick % list.size()]];
   *token = r.token;
   *session = r.session;
-  *side = r.side;
+  *side = r.side_byte;
   *instrument = r.instrument;
   *qty = r.replace_pending ? std::max(r.qty, r.new_qty) : r.qty;
   *filled = r.filled;

@@ -227,7 +227,8 @@ struct Record {
   int pos_set = 0;
   int pos_way = 0;
   u32 instrument = 0;
-  int side = 0;
+  int side = 0;       // bit 0 of the side byte
+  int side_byte = 0;  // as received, for the generator's replaces
   int order_type = 0;
   u32 qty = 0;
   i64 price = 0;
