@@ -155,7 +155,7 @@ struct Sizes {
   int rej_depth = 8;
   int audit_depth = 32;
   int release_depth = 4;   // release queue shared by the ports
-  int abort_depth = 21;    // late-abort queue of each port, the most a port can have waiting
+  int abort_depth = 17;    // late-abort queue of each port, the most a port can have waiting
 };
 
 // TABLES
