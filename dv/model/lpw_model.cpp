@@ -675,7 +675,7 @@ void Model::evaluate_order(StratMsg &msg) {
   int order_type = msg.order_type();
   InstEntry inst_entry;
   RefPrice ref_entry;
-  int inst = lookup_instrument_at(msg.instrument(), msg.grant_cycle + 2, &inst_entry, &ref_entry);
+  int inst = lookup_instrument_at(msg.instrument(), msg.grant_cycle, &inst_entry, &ref_entry);
   i64 notional_signed = i64(sat_notional(price, qty));
   i64 credit_new = credit_of(price, qty);
 
