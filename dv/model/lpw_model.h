@@ -143,6 +143,7 @@ struct Timing {
   int state_read = 6;           // the serializer reads the state of position t in t + 6
   int record_read = 3;          // an op at position t reads its record in t + 3
   int record_write = 10;        // and writes it in t + 10
+  int feed_write = 4;           // a feed update looked up in X writes its price in X + 4
   bool trace = false;
 };
 

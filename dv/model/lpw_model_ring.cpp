@@ -266,7 +266,7 @@ void Model::ring_cycle(i64 cycle) {
     FeedUpdate update = feed_reg_.front();
     feed_reg_.pop_front();
     FeedWrite w;
-    w.cycle = cycle + 2;
+    w.cycle = cycle + timing.feed_write;
     w.slot = lookup_instrument(update.instrument);
     w.price = update.price;
     feed_writes_.push_back(w);
