@@ -242,20 +242,24 @@ void Model::ring_cycle(i64 cycle) {
         {cycle - 1 - timing.eval_offset, std::vector<u32>(earlier.words, earlier.words + kTblWords)});
   }
 
-  // first step of a host command, in an odd cycle without a feed price write
+  // first step of a host command, in an odd cycle without a feed price write and not two
+  // cycles after a feed lookup
   for (HostCmd &cmd : host_cmds_) {
     if (cmd.first_step >= 0 || cycle < cmd.written + 2) continue;
     i64 step = is_even(cmd.written + 2) ? cmd.written + 3 : cmd.written + 2;
     for (bool clash = true; clash;) {
       clash = false;
-      for (const FeedWrite &w : feed_writes_) clash = clash || (w.cycle == step && w.slot >= 0);
+      for (const FeedWrite &w : feed_writes_) {
+        clash = clash || (w.cycle == step && w.slot >= 0) ||
+                w.cycle - timing.feed_write == step - 2;
+      }
       if (clash) step += 2;
     }
     cmd.first_step = step;
     if (cmd.table != kTblMoveInst)
-      cmd.end = step + 1;
+      cmd.end = step + (cmd.write ? 1 : 3);
     else
-      cmd.end = step + (cmd.data[0] == cmd.index ? 3 : 5);
+      cmd.end = step + (cmd.data[0] == cmd.index ? 5 : 7);
   }
   bool busy = host_busy(cycle);
 
@@ -322,9 +326,9 @@ void Model::ring_cycle(i64 cycle) {
       if (cycle == cmd.first_step) {
         cmd.move_entry = inst_[index];
         cmd.move_price = refprice_[index];
-      } else if (cycle == cmd.first_step + 2) {
+      } else if (cycle == cmd.first_step + 4) {
         set_slot(dest, cmd.move_entry, cmd.move_price);
-      } else if (cycle == cmd.first_step + 4 && dest != index) {
+      } else if (cycle == cmd.first_step + 6 && dest != index) {
         set_slot(index, InstEntry(), RefPrice());
       }
     }
