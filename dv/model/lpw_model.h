@@ -137,7 +137,7 @@ struct Timing {
   int audit_high_reset = 16;    // AUDIT_HIGH after reset
   int audit_margin = 2;         // audit space needed for a grant
   int report_stage = 2;         // a report is staged H_r + 2 after its last beat
-  int report_blind = 5;         // a report does not see a new order granted R - 1 .. R - 5
+  int report_blind = 7;         // a report does not see a new order granted R - 1 .. R - 7
   int readback_grants = 4;      // granted even cycles before one is left empty for a readback
   int table_arrival = 2;        // a table command written in W reaches its table in W + 2
   int state_read = 6;           // the serializer reads the state of position t in t + 6
