@@ -103,7 +103,6 @@ void Model::reset() {
   abort_cycles_.clear();
   releases_.clear();
   releases_at_start_ = 0;
-  release_blocked_ = false;
   new_grants_.clear();
   writes_.clear();
   egress.clear();
@@ -496,10 +495,23 @@ void Model::order_grant(i64 cycle) {
       const auto &rpt = rpt_staged_[session].front();
       if (rpt->held && rpt->token() == msg->token()) msg->replace_held = true;
     }
-    if (!releases_.empty() && release_blocked_ &&
+    if (!releases_.empty() && releases_.front().rpt->held &&
         releases_.front().rpt->release_session == session &&
         releases_.front().rpt->release_token == msg->token())
       msg->replace_held = true;
+  }
+
+  // A report or release of the key granted in the cycle before has started its lookup ahead of
+  // this replace's record write, so it is replayed.
+  if (msg->kind() == kKindReplace && msg->framing == kAccept && !msg->replace_held) {
+    auto replay = [&](Report &rpt) {
+      if (rpt.lookup_grant == cycle - 1) rpt.replayed_grant = rpt.lookup_grant;
+    };
+    if (!rpt_staged_[session].empty() && rpt_staged_[session].front()->token() == msg->token())
+      replay(*rpt_staged_[session].front());
+    if (!releases_.empty() && releases_.front().rpt->release_session == session &&
+        releases_.front().rpt->release_token == msg->token())
+      replay(*releases_.front().rpt);
   }
 
   Op op;
@@ -526,16 +538,17 @@ bool Model::release_held(const Report &rpt, i64 cycle) const {
   return false;
 }
 
+// A report granted at the report arbiter in A starts its lookup and is placed in the report cycle
+// A + 2. It stays staged, and a release stays at the head of its queue, until that cycle.
 void Model::report_grant(i64 cycle) {
   std::shared_ptr<Report> chosen;
-  if (!releases_.empty() && releases_.front().load <= cycle - 1) {
-    if (release_held(*releases_.front().rpt, cycle)) {
-      release_blocked_ = true;
-    } else {
+  if (!releases_.empty() && releases_.front().load <= cycle - 1 &&
+      releases_.front().rpt->lookup_grant < 0) {
+    Report &head = *releases_.front().rpt;
+    if (release_held(head, cycle))
+      head.held = true;
+    else
       chosen = releases_.front().rpt;
-      releases_.pop_front();
-      release_blocked_ = false;
-    }
   }
   if (!chosen) {
     int pick = -1;
@@ -543,7 +556,7 @@ void Model::report_grant(i64 cycle) {
       int port = (rr_report_ + i) % kPorts;
       if (rpt_staged_[port].empty()) continue;
       auto &rpt = rpt_staged_[port].front();
-      if (rpt->last_cycle > cycle - timing.report_stage) continue;
+      if (rpt->last_cycle > cycle - timing.report_stage || rpt->lookup_grant >= 0) continue;
       if (release_held(*rpt, cycle)) {
         rpt->held = true;
         event_counts_[16]++;
@@ -551,19 +564,39 @@ void Model::report_grant(i64 cycle) {
       }
       if (pick < 0) pick = port;
     }
-    if (pick < 0) return;
-    rr_report_ = (pick + 1) % kPorts;
-    chosen = rpt_staged_[pick].front();
-    rpt_staged_[pick].pop_front();
+    if (pick >= 0) {
+      rr_report_ = (pick + 1) % kPorts;
+      chosen = rpt_staged_[pick].front();
+    }
   }
-  reports_granted_++;
+
+  // grants of two cycles ago become final or are replayed
+  auto settle = [&](Report &rpt) {
+    if (rpt.lookup_grant != cycle - timing.report_lookup) return false;
+    rpt.lookup_grant = -1;
+    if (rpt.replayed_grant == cycle - timing.report_lookup) {
+      rpt.held = true;
+      return false;
+    }
+    reports_granted_++;
+    return true;
+  };
+  for (int port = 0; port < kPorts; port++) {
+    if (!rpt_staged_[port].empty() && settle(*rpt_staged_[port].front()))
+      rpt_staged_[port].pop_front();
+  }
+  if (!releases_.empty() && settle(*releases_.front().rpt)) releases_.pop_front();
+
+  if (!chosen) return;
   chosen->grant_cycle = cycle;
+  chosen->lookup_grant = cycle;
+  chosen->place_cycle = cycle + timing.report_lookup;
   Op op;
   op.is_order = false;
   op.rpt = chosen;
-  op.grant = cycle;
-  op.eval = cycle + timing.eval_offset;
-  op.verdict = cycle + timing.verdict_offset;
+  op.grant = chosen->place_cycle;
+  op.eval = op.grant + timing.eval_offset;
+  op.verdict = op.eval;  // no verdict, and orders granted after it keep their order in the queue
   inflight_.push_back(op);
 }
 
@@ -965,7 +998,7 @@ void Model::release_position(int pos_index) {
 // Returns whether the report was live: it found a record of its key that had not closed and
 // that expected it.
 bool Model::evaluate_report(Report &rpt) {
-  serial_grant_ = rpt.grant_cycle;
+  serial_grant_ = rpt.place_cycle;
   int session;
   u32 token;
   int type;
@@ -990,7 +1023,7 @@ bool Model::evaluate_report(Report &rpt) {
   int ptr = find_record(session, token);
 
   // A new order granted just before the report is not yet visible to it.
-  if (ptr >= 0 && records_[ptr].created_grant >= rpt.grant_cycle - timing.report_blind) ptr = -1;
+  if (ptr >= 0 && records_[ptr].created_grant >= rpt.place_cycle - timing.report_blind) ptr = -1;
   if (timing.trace)
     printf("model %lld: report port %d type %x rejected %d token %x qty %u live %d\n",
            (long long)cycle_, rpt.port, type, rejected_type, token,
@@ -1282,7 +1315,8 @@ void Model::step(i64 cycle, u64 time, u32 rej_tready, bool aud_tready, bool kill
       evaluate_order(*op.msg);
       live = true;
     } else {
-      live = evaluate_report(*op.rpt);
+      bool replayed = op.rpt->replayed_grant == op.grant - timing.report_lookup;
+      if (!replayed) live = evaluate_report(*op.rpt);
     }
     if (ptr >= 0 && record_changed(before, records_[ptr]))
       record_log_.push_back({serial_pos_, ptr, before});

@@ -137,6 +137,7 @@ struct Timing {
   int audit_high_reset = 16;    // AUDIT_HIGH after reset
   int audit_margin = 2;         // audit space needed for a grant
   int report_stage = 2;         // a report is staged H_r + 2 after its last beat
+  int report_lookup = 2;        // a report granted at the report arbiter in A is placed in A + 2
   int report_blind = 7;         // a report does not see a new order granted R - 1 .. R - 7
   int readback_grants = 4;      // granted even cycles before one is left empty for a readback
   int table_arrival = 2;        // a table command written in W reaches its table in W + 2
@@ -321,8 +322,11 @@ struct Report {
   int release_session = 0;
   u32 release_token = 0;
   std::shared_ptr<StratMsg> release_msg;
-  bool held = false;           // blocked by a replace window since it was staged
-  i64 grant_cycle = -1;
+  bool held = false;           // blocked by a replace window or replayed since it was staged
+  i64 grant_cycle = -1;        // at the report arbiter
+  i64 place_cycle = -1;        // report cycle, its serialization position
+  i64 lookup_grant = -1;       // grant whose lookup runs
+  i64 replayed_grant = -1;     // grant that a replace behind it replayed
   int type() const { return int(beats[0] & 0xFF); }
   int session() const { return int((beats[0] >> 8) & 0xFF); }
   int rejected_type() const { return int((beats[0] >> 16) & 0xFF); }
@@ -662,7 +666,6 @@ class Model {
   };
   std::deque<Release> releases_;  // release queue, the head is offered to the report cycles
   size_t releases_at_start_ = 0;
-  bool release_blocked_ = false;
   std::deque<OutMsg> aborts_[kPorts];  // late-abort queue of each port
   struct NewGrant {
     i64 grant;

@@ -199,6 +199,7 @@ bool Model::record_port_used(i64 position, const Op &op) const {
     session = op.msg->session();
     token = op.msg->token();
   } else {
+    if (op.rpt->replayed_grant == op.grant - timing.report_lookup) return false;
     session = op.rpt->release ? op.rpt->release_session : op.rpt->port;
     token = op.rpt->release ? op.rpt->release_token : op.rpt->token();
   }
