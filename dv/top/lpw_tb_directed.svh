@@ -1045,9 +1045,9 @@ task automatic test_hold_bound();
   next_end = report_end[0];
   if (!strat[0].busy()) error("hold bound: the order stream ended before the fills were taken");
 
-  // The next report can finish only after the held one is granted, at most six report cycles
-  // after it is staged.
-  if (next_end > fill_end + 2 + 12 + 8)
+  // The next report can finish only after the held one's last grant is final, at most twelve
+  // cycles after it could first be granted and two more for its lookup.
+  if (next_end > fill_end + 2 + 12 + 2 + 8)
     error($sformatf("hold bound: next report %0d cycles after the fill", next_end - fill_end));
   drain();
   held = count_reason(RSN_REPLACE_HELD);
