@@ -142,8 +142,9 @@ struct Timing {
   int readback_grants = 4;      // granted even cycles before one is left empty for a readback
   int table_arrival = 2;        // a table command written in W reaches its table in W + 2
   int state_read = 6;           // the serializer reads the state of position t in t + 6
-  int record_read = 3;          // an op at position t reads its record in t + 3
-  int record_write = 10;        // and writes it in t + 10
+  int record_lookup_read = 4;   // an op reads its record four cycles after its lookup starts
+  int record_write = 10;        // an op at position t writes its record and index entry in t + 10
+  int walker_view_write = 8;    // and its walker entry, seen by a readback from t + 8
   int feed_write = 4;           // a feed update looked up in X writes its price in X + 4
   bool trace = false;
 };
@@ -604,6 +605,7 @@ class Model {
   void readback_grant(i64 cycle, bool granted);
   void readback_position(i64 position, const Op *op, bool live);
   bool record_port_used(i64 position, const Op &op) const;
+  void record_readback(i64 position, const Op *op);
   int index_at(u64 entry_key, i64 position) const;
   Record record_at(int ptr, i64 position) const;
   void record_words(TableRead &read, const Record &record, const Record &view) const;
@@ -621,6 +623,8 @@ class Model {
   bool readback_armed_ = false;  // a readback command waits for its position
   i64 readback_from_ = 0;
   i64 readback_position_from_ = 0;  // first serialization position the readback can take
+  i64 readback_read_from_ = 0;      // first cycle a record readback can read in
+  std::map<i64, bool> record_reads_;  // cycles from then on, with whether an op reads the record RAM
   struct IndexLog {
     i64 position;
     u64 entry_key;

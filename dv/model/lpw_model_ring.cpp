@@ -19,6 +19,8 @@ void Model::ring_reset() {
   readback_armed_ = false;
   readback_from_ = 0;
   readback_position_from_ = 0;
+  readback_read_from_ = 0;
+  record_reads_.clear();
   index_log_.clear();
   record_log_.clear();
   serial_pos_ = 0;
@@ -54,8 +56,9 @@ bool Model::host_command(u32 command) {
       readback_open_.table = table;
       readback_open_.index = tbl_index_;
       readback_armed_ = true;
-      int lead = table == kTblRecord ? timing.record_read : timing.state_read;
-      readback_position_from_ = cycle_ + timing.table_arrival - lead;
+      readback_position_from_ = cycle_ + timing.table_arrival - timing.state_read;
+      readback_read_from_ = cycle_ + timing.table_arrival;
+      record_reads_.clear();
     }
     return false;
   }
@@ -162,24 +165,17 @@ void Model::readback_grant(i64 cycle, bool granted) {
 
 // READBACK POSITION
 // An exposure or rate readback takes the first position from its start that no granted order and
-// no live report uses. A record readback takes the first one whose op leaves the record RAM's read
-// port free, and sees the record RAM and the walker view a few positions behind it.
+// no live report uses. A record readback reads in the first cycle in which no op reads the record
+// RAM, and sees the record RAM and the walker view as the ops some positions ahead left them.
 void Model::readback_position(i64 position, const Op *op, bool live) {
-  if (!readback_armed_ || position < readback_position_from_) return;
-  if (readback_open_.table != kTblRecord) {
-    if (op && live) return;
-    readback_open_.cycle = position - 1;
-    table_words(readback_open_);
-  } else {
-    if (op && record_port_used(position, *op)) return;
-    i64 settled = position + timing.record_read - timing.record_write;
-    int ptr = int(readback_open_.index);
-    readback_open_.cycle = settled - 1;
-    if (u32(ptr) < records_.size())
-      record_words(readback_open_, record_at(ptr, settled - 1), record_at(ptr, settled));
-    else
-      table_words(readback_open_);
+  if (!readback_armed_) return;
+  if (readback_open_.table == kTblRecord) {
+    record_readback(position, op);
+    return;
   }
+  if (position < readback_position_from_ || (op && live)) return;
+  readback_open_.cycle = position - 1;
+  table_words(readback_open_);
   if (timing.trace)
     printf("model %lld: readback of table %d index %u at position %lld\n", (long long)cycle_,
            readback_open_.table, readback_open_.index, (long long)position);
@@ -188,11 +184,48 @@ void Model::readback_position(i64 position, const Op *op, bool live) {
   readback_armed_ = false;
 }
 
-// A cancel, replace or report reads its record when its key was live in the index some positions
-// ahead of it and no op just behind that point wrote the record, which it then takes forwarded.
+// An order reads its record in its lookup start + 4 and a report, whose lookup starts two cycles
+// before its report cycle, in its report cycle + 2. The read cycles of orders and reports
+// interleave, so each one waits until every earlier cycle is known.
+void Model::record_readback(i64 position, const Op *op) {
+  i64 start = is_even(position) ? position : position - timing.report_lookup;
+  i64 read = start + timing.record_lookup_read;
+  if (read >= readback_read_from_) record_reads_[read] = op && record_port_used(position, *op);
+
+  for (auto it = record_reads_.find(readback_read_from_); it != record_reads_.end();
+       it = record_reads_.find(readback_read_from_)) {
+    bool used = it->second;
+    record_reads_.erase(it);
+    if (used) {
+      readback_read_from_++;
+      continue;
+    }
+    i64 cycle = readback_read_from_;
+    int ptr = int(readback_open_.index);
+    readback_open_.cycle = cycle - timing.record_write - 1;
+    if (u32(ptr) < records_.size())
+      record_words(readback_open_, record_at(ptr, cycle - timing.record_write - 1),
+                   record_at(ptr, cycle - timing.walker_view_write));
+    else
+      table_words(readback_open_);
+    if (timing.trace)
+      printf("model %lld: record readback of %u reads in %lld\n", (long long)cycle_,
+             readback_open_.index, (long long)cycle);
+    readbacks.push_back(readback_open_);
+    if (readbacks.size() > 256) readbacks.pop_front();
+    readback_armed_ = false;
+    record_reads_.clear();
+    return;
+  }
+}
+
+// A cancel, replace or report reads its record when its key was live in the index as the ops
+// up to its lookup start - 11 left it and no op from there to its read wrote the record, which
+// it then takes forwarded.
 bool Model::record_port_used(i64 position, const Op &op) const {
   int session;
   u32 token;
+  i64 start = position;
   if (op.is_order) {
     int kind = op.msg->kind();
     if (kind != kKindCancel && kind != kKindReplace) return false;
@@ -202,13 +235,14 @@ bool Model::record_port_used(i64 position, const Op &op) const {
     if (op.rpt->replayed_grant == op.grant - timing.report_lookup) return false;
     session = op.rpt->release ? op.rpt->release_session : op.rpt->port;
     token = op.rpt->release ? op.rpt->release_token : op.rpt->token();
+    start = position - timing.report_lookup;
   }
-  i64 indexed = position - timing.record_write;
+  i64 indexed = start - timing.record_write - 1;
   int ptr = index_at(key(session, token), indexed);
   if (ptr < 0) return false;
   for (const RecordLog &entry : record_log_) {
     if (entry.ptr == ptr && entry.position > indexed &&
-        entry.position < position + timing.record_read - timing.record_write)
+        entry.position < start + timing.record_lookup_read - timing.record_write)
       return false;
   }
   return true;
