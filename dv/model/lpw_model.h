@@ -129,7 +129,7 @@ enum Table : int {
 struct Timing {
   int verdict_offset = 10;      // V = G + 10 (+1 with the hold bit)
   int eval_offset = 8;          // serialization point, fail closed sampled at G + 8
-  int mode_offset = 4;          // account mode read at G + 4
+  int mode_offset = 5;          // account mode read at G + 5
   int kill_pin_delay = 2;       // pin level sampled at t seen by grants G >= t + 2
   int hold_last = 9;            // a report is held for reports granted at R <= G + hold_last
   int fail_closed_level = 1;    // fail closed when the audit level at grant is >= the high-water mark
