@@ -995,9 +995,7 @@ void Model::release_position(int pos_index) {
   }
 }
 
-// Returns whether the report was live: it found a record of its key that had not closed and
-// that expected it.
-bool Model::evaluate_report(Report &rpt) {
+void Model::evaluate_report(Report &rpt) {
   serial_grant_ = rpt.place_cycle;
   int session;
   u32 token;
@@ -1030,10 +1028,9 @@ bool Model::evaluate_report(Report &rpt) {
            rpt.release ? 0u : rpt.fill_qty(), ptr >= 0 ? 1 : 0);
   if (ptr < 0) {
     event_counts_[kEvtUnknownToken]++;
-    return false;
+    return;
   }
   Record &r = records_[ptr];
-  bool live = !r.closed;
   int pos_index = r.pos_set * kPosWays + r.pos_way;
   Position &pos = positions_[pos_index];
   i64 &own = r.side == 0 ? pos.long_q : pos.short_q;
@@ -1086,27 +1083,22 @@ bool Model::evaluate_report(Report &rpt) {
       close_order(ptr);
       break;
     case 0x13:
-      if (!r.replace_pending) {
+      if (!r.replace_pending)
         event_counts_[kEvtUnexpected]++;
-        live = false;
-      } else {
+      else
         settle(true);
-      }
       break;
     case 0x14:
       if (rejected_type == 1) {
         close_order(ptr);
       } else if (rejected_type == 2) {
-        if (!r.replace_pending) {
+        if (!r.replace_pending)
           event_counts_[kEvtUnexpected]++;
-          live = false;
-        } else {
+        else
           settle(false);
-        }
       } else {
         if (!r.cancel_pending) {
           event_counts_[kEvtUnexpected]++;
-          live = false;
         } else {
           r.cancel_pending = false;
           walker_on_cancel_reject(ptr);
@@ -1117,7 +1109,6 @@ bool Model::evaluate_report(Report &rpt) {
       break;
   }
   free_if_done(ptr);
-  return live;
 }
 
 // LATE ABORT
@@ -1294,7 +1285,6 @@ void Model::step(i64 cycle, u64 time, u32 rej_tready, bool aud_tready, bool kill
   // serialization point
   serial_pos_ = cycle - timing.eval_offset;
   const Op *serial_op = nullptr;
-  bool live = false;
   for (Op &op : inflight_) {
     if (op.eval != cycle) continue;
     serial_op = &op;
@@ -1313,15 +1303,13 @@ void Model::step(i64 cycle, u64 time, u32 rej_tready, bool aud_tready, bool kill
     if (op.is_order) {
       op.msg->fail_closed = audit_level() >= int(audit_high_);
       evaluate_order(*op.msg);
-      live = true;
-    } else {
-      bool replayed = op.rpt->replayed_grant == op.grant - timing.report_lookup;
-      if (!replayed) live = evaluate_report(*op.rpt);
+    } else if (op.rpt->replayed_grant != op.grant - timing.report_lookup) {
+      evaluate_report(*op.rpt);
     }
     if (ptr >= 0 && record_changed(before, records_[ptr]))
       record_log_.push_back({serial_pos_, ptr, before});
   }
-  readback_position(serial_pos_, serial_op, live);
+  readback_position(serial_pos_, serial_op);
   while (!record_log_.empty() && record_log_.front().position < serial_pos_ - 32)
     record_log_.pop_front();
   while (!index_log_.empty() && index_log_.front().position < serial_pos_ - 32)

@@ -141,7 +141,7 @@ struct Timing {
   int report_blind = 7;         // a report does not see a new order granted R - 1 .. R - 7
   int readback_grants = 4;      // granted even cycles before one is left empty for a readback
   int table_arrival = 2;        // a table command written in W reaches its table in W + 2
-  int state_read = 6;           // the serializer reads the state of position t in t + 6
+  int state_read = 4;           // the serializer requests the state of position t in t + 4
   int record_lookup_read = 4;   // an op reads its record four cycles after its lookup starts
   int record_write = 10;        // an op at position t writes its record and index entry in t + 10
   int walker_view_write = 8;    // and its walker entry, seen by a readback from t + 8
@@ -518,7 +518,7 @@ class Model {
   void order_grant(i64 cycle);
   void report_grant(i64 cycle);
   void evaluate_order(StratMsg &msg);
-  bool evaluate_report(Report &rpt);
+  void evaluate_report(Report &rpt);
   void push_verdict(StratMsg &msg);
   void emit_egress(StratMsg &msg);
   void emit_ready();
@@ -603,7 +603,7 @@ class Model {
   bool host_busy(i64 cycle) const;
   bool readback_skip(i64 cycle);
   void readback_grant(i64 cycle, bool granted);
-  void readback_position(i64 position, const Op *op, bool live);
+  void readback_position(i64 position, const Op *op);
   bool record_port_used(i64 position, const Op &op) const;
   void record_readback(i64 position, const Op *op);
   int index_at(u64 entry_key, i64 position) const;

@@ -164,16 +164,17 @@ void Model::readback_grant(i64 cycle, bool granted) {
 }
 
 // READBACK POSITION
-// An exposure or rate readback takes the first position from its start that no granted order and
-// no live report uses. A record readback reads in the first cycle in which no op reads the record
+// An exposure or rate readback takes the first order position from its start without a granted
+// order. Report positions are never taken, because the serializer requests a report's state
+// before it is known whether the report is live. A record readback reads in the first cycle in which no op reads the record
 // RAM, and sees the record RAM and the walker view as the ops some positions ahead left them.
-void Model::readback_position(i64 position, const Op *op, bool live) {
+void Model::readback_position(i64 position, const Op *op) {
   if (!readback_armed_) return;
   if (readback_open_.table == kTblRecord) {
     record_readback(position, op);
     return;
   }
-  if (position < readback_position_from_ || (op && live)) return;
+  if (position < readback_position_from_ || !is_even(position) || op) return;
   readback_open_.cycle = position - 1;
   table_words(readback_open_);
   if (timing.trace)
