@@ -144,7 +144,7 @@ struct Timing {
   int state_read = 4;           // the serializer requests the state of position t in t + 4
   int record_lookup_read = 4;   // an op reads its record four cycles after its lookup starts
   int record_write = 10;        // an op at position t writes its record and index entry in t + 10
-  int walker_view_write = 8;    // and its walker entry, seen by a readback from t + 8
+  int walker_view_write = 10;   // and its walker entry, seen by a record readback from t + 10
   int feed_write = 4;           // a feed update looked up in X writes its price in X + 4
   bool trace = false;
 };
