@@ -145,6 +145,7 @@ struct Timing {
   int record_lookup_read = 4;   // an op reads its record four cycles after its lookup starts
   int record_write = 10;        // an op at position t writes its record and index entry in t + 10
   int walker_view_write = 10;   // and its walker entry, seen by a record readback from t + 10
+  int walker_set_seen = 3;      // a report in R sees the set of a walker read up to R + 3
   int feed_write = 4;           // a feed update looked up in X writes its price in X + 4
   bool trace = false;
 };

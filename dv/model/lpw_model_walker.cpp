@@ -93,15 +93,15 @@ void Model::walker_on_free(int ptr) {
 }
 
 // SET AGAINST A CLOSE
-// The walker sets the cancel pending of an entry read in r in r + 2, and a report granted in R
-// sees the set when R >= r - 6. The read cycle depends on the lanes, so an order of a killed
+// The walker sets the cancel pending of an entry read in r in r + 5, and a report placed in R
+// sees the set when R >= r - 3. The read cycle depends on the lanes, so an order of a killed
 // target that a report closes once the set is possible stays in doubt. The model keeps it closed
 // with its cancel pending, as the gate does when the set came first. A walker cancel for it, or
 // the verdict of a cancel or replace of its key, settles the doubt, and so does an idle walker.
 bool Model::walker_keep(int ptr) {
   Record &r = records_[ptr];
   if (!r.walker_killed || r.walker_sent || r.walker_freed || serial_type_ == 0x12) return false;
-  if (r.closed_grant + 8 < r.walker_killed_at + 2) return false;
+  if (r.closed_grant + timing.walker_set_seen < r.walker_killed_at) return false;
   if (timing.trace)
     printf("model %lld: session %d token %x closed with the walker's set in doubt\n",
            (long long)cycle_, r.session, r.token);
