@@ -57,12 +57,12 @@ and the model checks it against that set.
   ends, and, for every later message on the lane, against the start cycles of the lane's earlier walker
   cancels.
 
-The walker sets an order's cancel pending in *r* + 2 of the cycle *r* in which it reads the entry, and a
-report granted in *R* sees that set when *R* ≥ *r* - 6. The read cycle depends on the lanes, so the model cannot
+The walker sets an order's cancel pending in *r* + 5 of the cycle *r* in which it reads the entry, and a
+report placed in *R* sees that set when *R* ≥ *r* - 3. The read cycle depends on the lanes, so the model cannot
 place the set to the cycle. It keeps what the set does instead:
 
-* An order of a killed target that a report closes once the set is possible (the report granted no more than six
-  cycles before the order's target was killed, or later) is in doubt. The model keeps it closed with its cancel
+* An order of a killed target that a report closes once the set is possible (the report placed no more than
+  three cycles before the order's target was killed, or later) is in doubt. The model keeps it closed with its cancel
   pending, as the gate does when the set came first, and so predicts that the record and its key stay until the
   walker cancel is answered.
 * A cancel or replace of a record in doubt gets a second verdict from the model, the one it gets if the gate
@@ -70,6 +70,14 @@ place the set to the cycle. It keeps what the set does instead:
   record). Both verdicts are rejects. The testbench takes the one whose audit record matches, checks the reject
   against the same one, and tells the model. A freed record is then freed in the model, and a kept one must be
   followed by its walker cancel.
+* A new order that reuses the key of a record in doubt gets DUP_TOKEN if the record was kept and is checked
+  as usual if it was freed, so it can be accepted, and its accept changes state that later ops read. The
+  specification leaves this open, because it states the outcome against the walker's read cycle and does not
+  fix that cycle. The model therefore forks: a copy that frees the record before the new order steps through
+  the same inputs, every expected output is taken from both, and the new order's audit record picks the copy
+  to keep. Until then the testbench takes either abort flag on the order's final beat. A walker cancel of the
+  key that only the kept copy explains drops the fork, and an output of another message that the two copies
+  predict differently and that was checked before the audit record is reported as an error.
 * A walker cancel of a record in doubt shows that it was kept. Once the walker is idle and the lanes have
   drained, a record still in doubt got no set, and the model frees it.
 
@@ -326,7 +334,7 @@ Tests
      - side of a replace
    * - top_tb_replace_side_bit
      - Account 1 in monitor mode. A sell with side byte 3 replaced with side byte 1, and a sell with side byte
-       1 replaced with side byte 3, keep their side and are accepted. Known to fail (see the known issues).
+       1 replaced with side byte 3, keep their side and are accepted.
      - side of a replace
    * - top_tb_settle_close
      - A replace reject, and a replace ack, that leave no leaves close the order while a cancel is pending.
@@ -682,12 +690,13 @@ Tests
      - readback bound
    * - top_tb_readback_values
      - One hundred readbacks of ``ACCOUNT_ST``, ``POSITION``, ``FIRM_ST``, ``SESSION_ST`` and ``RECORD`` under
-       full load with rate limits and feed traffic. The model takes each table's state after every op serialized
-       at the position it predicts for the readback, and the data words must match it. A record that is
-       closed and waits for an answer is left out, because the specification gives it no state code, and so
-       are the new terms of a record without a pending replace and the instrument and account of a free
-       position way. When the data differ, the test prints the cycles of the wait whose state they match.
-       Known to fail (see the known issues).
+       full load with rate limits and feed traffic. The model places each readback by the readback rule of the
+       specification (the first free position, or for a record the first cycle its RAM is free) and takes the
+       state at that point, and the data words must match it. A record that is closed and waits for an answer
+       is left out, because the specification gives it no state code, and so is a record that the walker view
+       shows live before the record RAM does. The new terms of a record without a pending replace and the
+       instrument and account of a free position way are not compared. When the data differ, the test prints
+       the positions whose state they match.
      - readback values under load
    * - top_tb_cover_registers
      - Every read-write control register written and read back with ``bready`` and ``rready`` random, kill
@@ -1455,9 +1464,9 @@ Not covered
 
 * The model does not predict the cycle of a walker cancel or of its set. It carries an order closed after the
   set became possible in doubt until a port shows which came first, so the record, its key and the verdicts of
-  its cancels and replaces are checked, but ``LIVE_ORDERS`` only at quiet points. It accepts a walker cancel
-  for an order whose kill was cleared before the read, and one for an order that a cancel acknowledgement
-  closed.
+  the cancels, replaces and new orders of its key are checked, but ``LIVE_ORDERS`` only at quiet points. It
+  accepts a walker cancel for an order whose kill was cleared before the read, and one for an order that a
+  cancel acknowledgement closed.
 * A replace of a record in doubt after its kill was cleared could be accepted in one outcome, so the tests
   clear kills only with the traffic stopped.
 * A host ``TBL_INSTRUMENT`` or ``TBL_REFPRICE`` write is never issued while random feed traffic runs, so the
