@@ -241,29 +241,36 @@ module lpw_ingress_port (
   // STAGED ADDRESSES
   // The session configuration of both banks follows every write to the
   // staged header's entry, and the position set of each bank follows its
-  // account, so the grant only selects.
+  // account, so the grant only selects. Both the staged header and the one
+  // that may replace it get their entry and position set, and the stage load
+  // picks one at the end, to keep the grant off the account hash.
   logic                                        stage_load;
-  logic                                        stage_from_beat;
-  logic       [SessionW-1:0]                   session_d;
-  logic       [ PosSetW-1:0]                   inst_term_d;
+  logic       [SessionW-1:0]                   session_new;
+  logic       [SessionW-1:0]                   session_held;
+  session_cfg_t [       1:0]                   cfg_new;
+  session_cfg_t [       1:0]                   cfg_held;
+  logic       [         1:0][PosSetW-1:0]      pos_set_new;
+  logic       [         1:0][PosSetW-1:0]      pos_set_held;
   logic       [         1:0][IdxBucketW-1:0]   staged_idx_bucket_q;
   logic       [         1:0][InstBucketW-1:0]  staged_inst_bucket_q;
   logic       [ PosSetW-1:0]                   staged_inst_term_q;
   session_cfg_t [       1:0]                   staged_cfg_q;
   logic       [         1:0][PosSetW-1:0]      staged_pos_set_q;
 
-  assign stage_from_beat = complete && stage_free;
-  assign stage_load = stage_from_beat || (pending_q && stage_free);
+  assign stage_load = (complete || pending_q) && stage_free;
+
+  // A header that completes on beat 0 has its session only on the input
+  assign session_new = (!pending_q && beat_q == 3'd0) ? tdata_i[8+:SessionW] :
+                                                       assembled_hdr.session[SessionW-1:0];
+  assign session_held = staged_hdr_q.session[SessionW-1:0];
 
   always_comb begin
-    if (stage_from_beat) begin
-      session_d = hdr_now.session[SessionW-1:0];
-    end else if (stage_load) begin
-      session_d = assembled_hdr.session[SessionW-1:0];
-    end else begin
-      session_d = staged_hdr_q.session[SessionW-1:0];
+    for (int b = 0; b < 2; b++) begin
+      cfg_new[b]      = cfg_next_i[b][session_new];
+      cfg_held[b]     = cfg_next_i[b][session_held];
+      pos_set_new[b]  = inst_term_q ^ pos_account_term(cfg_new[b].account);
+      pos_set_held[b] = staged_inst_term_q ^ pos_account_term(cfg_held[b].account);
     end
-    inst_term_d = stage_load ? inst_term_q : staged_inst_term_q;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -277,11 +284,12 @@ module lpw_ingress_port (
       if (stage_load) begin
         staged_idx_bucket_q  <= idx_bucket_q;
         staged_inst_bucket_q <= inst_bucket_q;
-      end
-      staged_inst_term_q <= inst_term_d;
-      for (int b = 0; b < 2; b++) begin
-        staged_cfg_q[b]     <= cfg_next_i[b][session_d];
-        staged_pos_set_q[b] <= inst_term_d ^ pos_account_term(cfg_next_i[b][session_d].account);
+        staged_inst_term_q   <= inst_term_q;
+        staged_cfg_q         <= cfg_new;
+        staged_pos_set_q     <= pos_set_new;
+      end else begin
+        staged_cfg_q     <= cfg_held;
+        staged_pos_set_q <= pos_set_held;
       end
     end
   end
@@ -366,6 +374,8 @@ module lpw_ingress_port (
                    ) && (tlast_i == $past(tlast_i)))
   `LPW_ASSERT_KNOWN(InputValidKnown_A, tvalid_i)
   `LPW_ASSERT_STATIC(SessionsFillIndex_A, NumSessions == 2 ** SessionW)
+  `LPW_ASSERT(NewSessionIsHeader_A, !stage_load || session_new == (complete ?
+              hdr_now.session[SessionW-1:0] : assembled_hdr.session[SessionW-1:0]))
   `LPW_ASSERT(StagedIdxBucket_A,
               !staged_q || staged_reason_q != RSN_ACCEPT ||
               staged_idx_bucket_q == {staged_token_h[16+:IdxBucketW], staged_token_h[0+:IdxBucketW]})
@@ -379,7 +389,6 @@ module lpw_ingress_port (
   `LPW_ASSERT_KNOWN(StagedPreKnown_A, staged_q ? {staged_idx_bucket_q, staged_inst_bucket_q,
                                                   staged_cfg_q, staged_pos_set_q} : '0)
   `LPW_COVER(HeaderParked_C, complete && !stage_free)
-  `LPW_COVER(StagedCfgChanged_C, staged_q && !stage_load && (cfg_next_i[0][session_d] != staged_cfg_q[0] ||
-                                                            cfg_next_i[1][session_d] != staged_cfg_q[1]))
+  `LPW_COVER(StagedCfgChanged_C, staged_q && !stage_load && (cfg_held != staged_cfg_q))
 
 endmodule
