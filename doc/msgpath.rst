@@ -106,7 +106,9 @@ The session configuration lives in ``lpw_session_cfg`` as 64 flop entries per ba
 each entry will hold in the next cycle, and the staging copies of both banks load from it every cycle, together
 with the position set recomputed from the new account. A staged copy therefore equals its entry in every cycle,
 whatever shadow writes and commit copies happen while the header waits, and a header parked behind the staging
-register needs no copy of its own. A commit flips ``bank_o`` in the limits, and in the next cycle
+register needs no copy of its own. The entry and position set are formed both for the staged header and for the
+header that may replace it, and the stage load only selects between them, so the grant does not reach the account
+term. A commit flips ``bank_o`` in the limits, and in the next cycle
 ``lpw_session_cfg`` copies the whole new active bank into the shadow. Shadow-bank table commands wait for the
 limits copy to end, so the early copy cannot be observed.
 
