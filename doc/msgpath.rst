@@ -94,8 +94,8 @@ and each consumer masks them to its table size.
 
 Each hash is a single register stage behind the assembly register of its beat. With beats back to back from
 *F*, the token hash is registered at the end of *F* + 1 and the instrument hash at the end of *F* + 2, both
-before the header completes in *H* = *F* + 3. The position hash is a CRC over six bytes and would not fit one
-stage together with the account select, so it is split. CRC-32C is affine in its input, which gives
+before the header completes in *H* = *F* + 3. The position set must follow a change of the account within one
+cycle, so the position hash is split. CRC-32C is affine in its input, which gives
 
    pos_hash(*i*, *a*) = pos_hash(*i*, 0) ⊕ pos_hash(0, *a*) ⊕ pos_hash(0, 0).
 
@@ -108,9 +108,11 @@ with the position set recomputed from the new account. A staged copy therefore e
 whatever shadow writes and commit copies happen while the header waits, and a header parked behind the staging
 register needs no copy of its own. The entry and position set are formed both for the staged header and for the
 header that may replace it, and the stage load only selects between them, so the grant does not reach the account
-term. A commit flips ``bank_o`` in the limits, and in the next cycle
-``lpw_session_cfg`` copies the whole new active bank into the shadow. Shadow-bank table commands wait for the
-limits copy to end, so the early copy cannot be observed.
+term.
+
+A commit flips ``bank_o`` in the limits, and in the next cycle ``lpw_session_cfg`` copies the whole new active bank
+into the shadow. Shadow-bank table commands wait for the limits copy to end, so the early copy cannot be
+observed.
 
 The grant multiplexer is the only logic between these registers and ``pre_o``. It selects the granted port and
 the bank of ``bank_i`` in *G*, and drives ``pre_valid_o`` and ``pre_o`` in *G*. The op register takes the same
