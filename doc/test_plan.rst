@@ -1027,8 +1027,8 @@ takes the tag write of the new order ahead from the key compare made before its 
 path of the state and account words, and the tag write of the order in cycle 2, is checked at the result ports
 and the RAM write ports. The tag writes that a new order takes from G+5 to G+7, and those held between its tag
 read and G+4, first reach cycle 2 in steps 18 and 22, past the bound. They are checked in simulation, where
-``core_set_full`` fails with the held tag writes removed. A run to depth 22 had passed steps 0 to 19 after
-17 minutes.
+``core_set_full`` fails with the held tag writes removed. A run to depth 22 passed steps 0 to 20 and was
+still on step 21 when it was stopped after 50 minutes.
 k-induction was tried to a depth of 6 on the earlier schedule and failed on a start state whose pipeline
 registers disagree with the shadow, which reset cannot reach. An unbounded proof needs invariants that tie the
 read pipeline, ``s2_q`` and the result registers to the shadow, and these have not been written.
