@@ -468,9 +468,9 @@ exposure words.
 cycle at G+1. The sums that do not depend on *T* are formed ahead of the loop,
 low half then high half: *t* + *B* and *t* + *I* for the session bucket at G+5
 and G+6, after the session rate request at G+2, and for the account bucket at
-G+7, from the account limits, and in cycle 1 beside the loop. In cycle 1 the loop compares the low halves
-of *t* + *B* against *T* and of *T* against *t*, and adds *I* to the low half
-of *T*. In cycle 2 it finishes each compare and the high half of *T* + *I*, and
+G+7, from the account limits, and in cycle 1 beside the loop. In cycle 1 the
+loop compares the low halves of *t* + *B* against *T* and of *T* against *t*,
+and adds *I* to the low half of *T*. In cycle 2 it finishes each compare and the high half of *T* + *I*, and
 selects max(*T*, *t*) + *I* as *T* + *I* or *t* + *I*. Each step is one 32-bit
 add or compare, like the exposure words.
 
