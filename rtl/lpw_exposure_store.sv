@@ -350,9 +350,11 @@ module lpw_exposure_store #(
   assign tag_re      = tag_rd_valid_i || (q1_q.id.valid && q1_q.id.cls == CLS_READ &&
                                           q1_q.id.rb_table == TBL_POSITION);
   assign tag_raddr   = tag_rd_valid_i ? set_index(tag_rd_set_i) : q1_q.id.set;
-  assign state_re    = rd_id.valid && rd_id.pos;
+  // Orders and reports read whether or not their account is known, so the
+  // read enables wait for no check.
+  assign state_re    = rd_id.valid && rd_id.cls != CLS_READ || rd_id.pos;
   assign state_raddr = rd_id.set;
-  assign acct_re     = rd_id.valid && rd_id.acct;
+  assign acct_re     = rd_id.valid && rd_id.cls != CLS_READ || rd_id.acct;
   assign acct_raddr  = rd_id.account;
 
   // READ PIPELINE

@@ -182,18 +182,27 @@ module lpw_order_check #(
     p4_d.restricted = inst_i.restricted;
   end
 
+  // The table addresses take only the multiplexer between the new order's
+  // registers and the order table's hit, so the group registers of limits and
+  // state load in G+4. An op without a known account reads a word it never uses.
+  logic [AccountW-1:0] rd_account;
+  logic [ PosSetW-1:0] rd_set;
+
+  assign rd_account = p4_q.is_new ? p4_q.account : ord_account_i;
+  assign rd_set     = p4_q.is_new ? p4_q.pos_set : ord_pos_set_i;
+
   assign lim_req_o     = p4_q.valid;
   assign lim_bank_o    = p4_q.op.bank;
-  assign lim_account_o = p4_d.account;
+  assign lim_account_o = rd_account;
 
   assign ser_rd_valid_o   = p4_q.valid;
   assign ser_rd_new_o     = p4_q.is_new;
   assign ser_rd_pos_o     = p4_d.acct_known && (p4_q.is_new || p4_q.is_replace);
-  assign ser_rd_set_o     = p4_d.pos_set;
+  assign ser_rd_set_o     = rd_set;
   assign ser_rd_way_o     = ord_pos_way_i;
-  assign ser_rd_tag_o     = '{account: p4_d.account, instrument: p4_q.op.hdr.instrument};
+  assign ser_rd_tag_o     = '{account: rd_account, instrument: p4_q.op.hdr.instrument};
   assign ser_rd_acct_o    = p4_d.acct_known;
-  assign ser_rd_account_o = p4_d.account;
+  assign ser_rd_account_o = rd_account;
 
   // G+5 MODE AND FIRM LIMIT
   assign mode_account_o = p5_q.account;
