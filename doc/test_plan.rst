@@ -261,14 +261,15 @@ Tests
      - R8, R16
    * - top_tb_fill_between
      - Two orders on one position with a fill of an opposite order landing between them. The fill and the
-       second order start from an even cycle at offsets of -8 to +8 cycles. The test derives both grant cycles
-       from the observed last beats by the slot rule and expects an accept when the fill's report cycle comes
-       first and POSITION_LIMIT otherwise, the same-slot case included. Both outcomes must occur.
+       second order start from an even cycle at offsets of -8 to +8 cycles. The test derives the order's grant
+       and the fill's report cycle from the observed last beats by the slot rule and expects an accept when the
+       fill's report cycle comes first and POSITION_LIMIT otherwise, the same-slot case included. Both outcomes
+       must occur.
      - corner case fill between orders
    * - top_tb_replace_race
      - A replace below the quantity already filled against a fill, swept over offsets of -8 to +8 cycles in
-       the same way. A fill ahead gives REPLACE_BELOW_FILLED, a fill behind is held by the replace and the
-       replace is accepted, then settled by a replace ack or an exchange reject. Fills racing a cancel.
+       the same way. A fill ahead gives REPLACE_BELOW_FILLED, a fill behind is held or replayed by the replace
+       and the replace is accepted, then settled by a replace ack or an exchange reject. Fills racing a cancel.
      - corner case replace below filled, R2, R6
    * - top_tb_new_cancel
      - A new order followed at once by its own cancel, for an accepted and a rejected order.
@@ -302,8 +303,9 @@ Tests
        One is accepted and the other gets DUP_TOKEN.
      - model checking, duplicate token in the next slot
    * - top_tb_reuse_after_free
-     - A full fill frees a key and a new order for the key follows 1 to 4 cycles behind it, reaching the order
-       cycle right after the fill's report cycle. The new order is accepted.
+     - A full fill frees a key and a new order for the key follows 1 to 8 cycles behind it, reaching the order
+       cycle right after the fill's report cycle. The new order is accepted whenever the fill's report cycle
+       comes first.
      - model checking, reuse after free
    * - top_tb_fill_races_cancel
      - A full fill in the report cycle of a cancel's slot and of the next slot. The cancel is accepted, the
@@ -809,8 +811,8 @@ every run.
        rest on the position.
      - orders on one position a few slots apart, M8
    * - top_tb_hold_replay_bound
-     - The fill of an order takes the report cycle right after the grant of the owner's replace, which holds
-       it, and ports 0 to 3 then stream replaces and cancels of the key. The next report on the session must
+     - The fill of an order takes the report cycle right after the grant of the owner's replace, so it is
+       replayed and then held, and ports 0 to 3 then stream replaces and cancels of the key. The next report on the session must
        finish within 22 cycles of the held fill. With the first replace accepted, the owner's later replaces
        get REPLACE_PENDING (23), which ranks ahead of REPLACE_HELD (25). With it rejected for a zero
        quantity, which still holds the fill, REPLACE_HELD must occur.

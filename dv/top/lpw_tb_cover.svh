@@ -85,7 +85,7 @@ task automatic test_cover_close_ahead();
     int unsigned token;
     longint seq;
     longint grant;
-    longint fill_grant;
+    longint fill_cycle;
     bit replace;
     token   = 32'h0E00_0000 + round;
     replace = round % 2 == 1;
@@ -99,8 +99,8 @@ task automatic test_cover_close_ahead();
     while (strat[0].busy()) @(negedge clk);
     grant = order_grant_of(header_end[0]);
     drain();
-    fill_grant = report_grant_of(report_end[0]);
-    if (verdict_is(0, seq, RSN_UNKNOWN_TOKEN) && fill_grant < grant && fill_grant >= grant - 5)
+    fill_cycle = report_cycle_of(report_end[0]);
+    if (verdict_is(0, seq, RSN_UNKNOWN_TOKEN) && fill_cycle < grant && fill_cycle >= grant - 5)
       near_unknown++;
     if (verdict_is(0, seq, RSN_ACCEPT)) accepted++;
 

@@ -468,14 +468,16 @@ task automatic test_reject_stall();
 endtask
 
 // FILL BETWEEN TWO ORDERS ON ONE POSITION
-// Grant cycles from the slot rule: an order's header ending in H is granted in the first even cycle
-// after H, and a report ending in H_r is granted in the first odd cycle from H_r + 2.
+// Slots from the slot rule: an order's header ending in H is granted in the first even cycle after
+// H. A report ending in H_r is granted in the first odd cycle from H_r + 2 and placed in the report
+// cycle two cycles after that grant, so it is ahead of an order exactly when its report cycle is
+// earlier than the order's grant.
 function automatic longint order_grant_of(longint header);
   return (((header + 1 - start_cycle) & 1) == 0) ? header + 1 : header + 2;
 endfunction
 
-function automatic longint report_grant_of(longint last);
-  return (((last + 2 - start_cycle) & 1) == 1) ? last + 2 : last + 3;
+function automatic longint report_cycle_of(longint last);
+  return (((last + 2 - start_cycle) & 1) == 1) ? last + 4 : last + 5;
 endfunction
 
 task automatic even_cycle();
@@ -492,7 +494,7 @@ task automatic test_fill_between();
   behind = 0;
   for (int offset = -8; offset <= 8; offset++) begin
     int unsigned ts, ta, tb, tn;
-    longint sb, grant, fill_grant;
+    longint sb, grant, fill_cycle;
     bit fill_ahead;
     ts = dir_token++;
     ta = dir_token++;
@@ -515,8 +517,8 @@ task automatic test_fill_between();
     end
     drain();
     grant = order_grant_of(header_end[0]);
-    fill_grant = report_grant_of(report_end[0]);
-    fill_ahead = fill_grant < grant;
+    fill_cycle = report_cycle_of(report_end[0]);
+    fill_ahead = fill_cycle < grant;
     if (fill_ahead) ahead++;
     else behind++;
     expect_reason(0, sb, fill_ahead ? RSN_ACCEPT : RSN_POSITION_LIMIT, fill_ahead);
@@ -543,7 +545,7 @@ task automatic test_replace_race();
   settled = 0;
   for (int offset = -8; offset <= 8; offset++) begin
     int unsigned token;
-    longint sr, grant, fill_grant;
+    longint sr, grant, fill_cycle;
     bit fill_ahead;
     token = dir_token++;
     void'(send_new(0, 0, 0, 0, token, 100, 20, 50));
@@ -561,8 +563,8 @@ task automatic test_replace_race();
     end
     drain();
     grant = order_grant_of(header_end[0]);
-    fill_grant = report_grant_of(report_end[0]);
-    fill_ahead = fill_grant < grant;
+    fill_cycle = report_cycle_of(report_end[0]);
+    fill_ahead = fill_cycle < grant;
     expect_reason(0, sr, fill_ahead ? RSN_REPLACE_BELOW_FILLED : RSN_ACCEPT, !fill_ahead);
     if (fill_ahead) below++;
     if (dut_accept[key_of(0, sr)]) begin
@@ -902,8 +904,8 @@ task automatic test_reuse_after_free();
   int next_slot;
   directed_setup(4);
   next_slot = 0;
-  for (int lead = 1; lead <= 4; lead++) begin
-    longint s1, grant, fill_grant;
+  for (int lead = 1; lead <= 8; lead++) begin
+    longint s1, grant, fill_cycle;
     void'(send_new(0, 0, 0, 0, 32'h60, 100, 1, 10));
     drain();
     even_cycle();
@@ -912,9 +914,9 @@ task automatic test_reuse_after_free();
     s1 = send_new(0, 0, 0, 0, 32'h60, 100, 1, 10);
     drain();
     grant = order_grant_of(header_end[0]);
-    fill_grant = report_grant_of(report_end[0]);
-    if (grant == fill_grant + 1) next_slot++;
-    if (fill_grant < grant) expect_reason(0, s1, RSN_ACCEPT, 1);
+    fill_cycle = report_cycle_of(report_end[0]);
+    if (grant == fill_cycle + 1) next_slot++;
+    if (fill_cycle < grant) expect_reason(0, s1, RSN_ACCEPT, 1);
     report(0, RPT_CANCEL_ACK, 0, 32'h60, 0, 0);
     drain();
   end
@@ -922,28 +924,30 @@ task automatic test_reuse_after_free();
   check_state(4);
 endtask
 
-// A full fill in the report cycle of a cancel's slot, or of the next slot
+// A full fill in the report cycle of a cancel's slot, or of the next slot. The fill goes out
+// two cycles ahead of the cancel or with it.
 task automatic test_fill_races_cancel();
   int same_slot, next_slot;
   directed_setup(4);
   same_slot = 0;
   next_slot = 0;
-  for (int delay = 0; delay <= 2; delay += 2) begin
-    longint sc, sn1, sn2, grant, fill_grant;
+  for (int lead = 2; lead >= 0; lead -= 2) begin
+    longint sc, sn1, sn2, grant, fill_cycle;
     void'(send_new(0, 0, 0, 0, 32'h50, 100, 1, 10));
     drain();
     even_cycle();
+    report(0, RPT_FILL, 0, 32'h50, 1, 0);
+    repeat (lead) @(negedge clk);
     sc = send_cancel(0, 0, 32'h50);
-    report(0, RPT_FILL, 0, 32'h50, 1, delay);
     @(negedge clk);
     grant = -1;
     while (strat[0].busy()) @(negedge clk);
     grant = order_grant_of(header_end[0]);
     sn1   = send_new(0, 0, 0, 0, 32'h50, 100, 1, 10);
     drain();
-    fill_grant = report_grant_of(report_end[0]);
-    if (fill_grant == grant + 1) same_slot++;
-    if (fill_grant == grant + 3) next_slot++;
+    fill_cycle = report_cycle_of(report_end[0]);
+    if (fill_cycle == grant + 1) same_slot++;
+    if (fill_cycle == grant + 3) next_slot++;
     expect_reason(0, sc, RSN_ACCEPT, 1);
     expect_reason(0, sn1, RSN_DUP_TOKEN, 0);
     expect_records_in_use(1, "fill races cancel, cancel unanswered");

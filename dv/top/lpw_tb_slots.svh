@@ -29,7 +29,7 @@ endtask
 
 // A report queued for the given number of cycles after the message that the caller sends once
 // lead_wait returns (negative: ahead of it). The lead keeps every offset on both cycle phases.
-localparam int RaceLead = 16;
+localparam int RaceLead = 24;
 
 function automatic void report_at(int session, logic [7:0] rpt_type, logic [7:0] rejected_type,
                                   int unsigned token, int unsigned qty, int offset);
@@ -92,7 +92,7 @@ task automatic test_fill_between_slots();
     apart = 0;
     for (int d = -8; d <= 2 * n + 4; d++) begin
       int unsigned ts, tk, ta, tb, tn;
-      longint sa, sb, ga, gb, fill_grant;
+      longint sa, sb, ga, gb, fill_cycle;
       ts = dir_token++;
       tk = dir_token++;
       ta = dir_token++;
@@ -111,13 +111,13 @@ task automatic test_fill_between_slots();
       drain();
       ga = grant_of(0, sa);
       gb = grant_of(4, sb);
-      fill_grant = report_grant_of(report_end[0]);
+      fill_cycle = report_cycle_of(report_end[0]);
       if (gb - ga == 2 * n) apart++;
-      if (fill_grant < ga) place[0]++;
-      else if (fill_grant < gb) place[1]++;
+      if (fill_cycle < ga) place[0]++;
+      else if (fill_cycle < gb) place[1]++;
       else place[2]++;
       expect_reason(0, sa, RSN_ACCEPT, 1);
-      expect_reason(4, sb, fill_grant < gb ? RSN_ACCEPT : RSN_POSITION_LIMIT, fill_grant < gb);
+      expect_reason(4, sb, fill_cycle < gb ? RSN_ACCEPT : RSN_POSITION_LIMIT, fill_cycle < gb);
       close_all();
 
       // a filled buy of 10 brings net back to zero
@@ -148,9 +148,9 @@ task automatic test_replace_below_filled_slots();
   directed_setup(4);
   for (int c = 0; c < 3; c++) begin
     place.delete();
-    for (int d = -14; d <= 10; d++) begin
+    for (int d = -18; d <= 10; d++) begin
       int unsigned token;
-      longint sr, grant, fill_grant;
+      longint sr, grant, fill_cycle;
       bit ahead;
       token = dir_token++;
       void'(send_new(0, 0, 0, 0, token, 100, order_qty[c], 50));
@@ -166,9 +166,9 @@ task automatic test_replace_below_filled_slots();
       sr = send_replace(0, 0, 0, token, 100, new_qty[c], 50);
       drain();
       grant = grant_of(0, sr);
-      fill_grant = report_grant_of(report_end[0]);
-      ahead = fill_grant < grant;
-      place[int'(fill_grant-grant)]++;
+      fill_cycle = report_cycle_of(report_end[0]);
+      ahead = fill_cycle < grant;
+      place[int'(fill_cycle-grant)]++;
       expect_reason(0, sr, ahead ? RSN_REPLACE_BELOW_FILLED : RSN_ACCEPT, !ahead);
       check_state(4);
       if (!ahead) begin
@@ -179,7 +179,7 @@ task automatic test_replace_below_filled_slots();
       close_all();
     end
     $display(
-        "replace below filled, order %0d filled %0d, fill %0d, replace to %0d: fill grant - replace grant%s",
+        "replace below filled, order %0d filled %0d, fill %0d, replace to %0d: fill report cycle - replace grant%s",
         order_qty[c], prefill[c], race_fill[c], new_qty[c], hits_text(place));
     require_hits("replace below filled", place, -11, 11, 2);
   end
@@ -208,7 +208,7 @@ task automatic test_position_reuse();
       place.delete();
       for (int d = -8; d <= 2 * m + 4; d++) begin
         int unsigned ty, tz;
-        longint sy, sz, gy, gz, free_grant;
+        longint sy, sz, gy, gz, free_cycle;
         int where;
         bit y_ok, z_ok;
         for (int i = 0; i < 4; i++) begin
@@ -228,8 +228,8 @@ task automatic test_position_reuse();
         drain();
         gy = grant_of(0, sy);
         gz = grant_of(4, sz);
-        free_grant = report_grant_of(report_end[0]);
-        where = free_grant < gy ? 0 : (free_grant < gz ? 1 : 2);
+        free_cycle = report_cycle_of(report_end[0]);
+        where = free_cycle < gy ? 0 : (free_cycle < gz ? 1 : 2);
         place[where]++;
 
         // the way goes to the first op behind the free that needs it
@@ -557,15 +557,15 @@ task automatic test_replace_credit_after_fill();
                       -(64'sd1 <<< 60), 1_000_000, 1, 1, 8'h7F);
   commit();
   for (int c = 0; c < 4; c++) begin
-    for (int d = -16; d <= 8; d += 2) begin
+    for (int d = -20; d <= 8; d += 2) begin
       int unsigned token;
-      longint sr, grant, fill_grant;
+      longint sr, grant, fill_cycle;
       token = dir_token++;
       void'(send_new(1, 1, side[c], 0, token, 100, 10, price[c]));
       drain();
 
       even_cycle();
-      if (d == -16) begin
+      if (d == -20) begin
         report(1, RPT_FILL, 0, token, 4, 0);
         drain();
         even_cycle();
@@ -577,8 +577,8 @@ task automatic test_replace_credit_after_fill();
       end
       drain();
       grant = grant_of(1, sr);
-      fill_grant = report_grant_of(report_end[1]);
-      if (d != -16) place[int'(fill_grant-grant)]++;
+      fill_cycle = report_cycle_of(report_end[1]);
+      if (d != -20) place[int'(fill_cycle-grant)]++;
       expect_reason(1, sr, pass[c] ? RSN_ACCEPT : RSN_CREDIT_LIMIT, pass[c]);
       check_state(4);
       if (pass[c]) begin
@@ -589,7 +589,7 @@ task automatic test_replace_credit_after_fill();
       close_all();
     end
   end
-  $display("replace credit after fill: fill grant - replace grant%s", hits_text(place));
+  $display("replace credit after fill: fill report cycle - replace grant%s", hits_text(place));
   require_hits("replace credit after fill", place, -9, 9, 2);
   check_state(4);
 endtask
@@ -673,7 +673,7 @@ task automatic test_fill_behind_replace();
       first_grant = kind == 2 ? grant_of(0, sc) : grant_of(0, sr);
       offsets[kind][int'(report_end[0]+2-first_grant)]++;
       // a fill ahead of a replace or cancel closes an order of 1 and frees its key
-      closed = kind != 0 && report_grant_of(report_end[0]) < first_grant;
+      closed = kind != 0 && report_cycle_of(report_end[0]) < first_grant;
       if (sr >= 0) expect_reason(0, sr, closed ? RSN_UNKNOWN_TOKEN : RSN_ACCEPT, !closed);
       if (sc >= 0) expect_reason(0, sc, closed ? RSN_UNKNOWN_TOKEN : RSN_ACCEPT, !closed);
       check_state(4);
@@ -727,11 +727,12 @@ endtask
 
 // A FILL HELD BEHIND A REPLACE, THEN A STREAM OF REPLACES AND CANCELS OF ITS KEY
 // The fill of token 0x70's order (2 lots, port 0) takes the report cycle right after the grant of
-// port 0's replace, which holds it. Ports 0 to 3 then send replaces and cancels of the key. The
-// fill of another order on session 0 right behind it must finish within one window of the held
-// fill. With the first replace accepted, the owner's later replaces fail REPLACE_PENDING, which
-// ranks ahead of REPLACE_HELD, so the first replace is also sent with quantity 0 (QTY_ZERO), which
-// still opens the window, and the owner's replaces behind it must show REPLACE_HELD.
+// port 0's replace, so it is replayed and then held. Ports 0 to 3 then send replaces and cancels
+// of the key. The fill of another order on session 0 right behind it must finish within one
+// window of the held fill. With the first replace accepted, the owner's later replaces fail
+// REPLACE_PENDING, which ranks ahead of REPLACE_HELD, so the first replace is also sent with
+// quantity 0 (QTY_ZERO), which still opens the window, and the owner's replaces behind it must
+// show REPLACE_HELD.
 task automatic test_hold_replay_bound();
   int placed[2], held[2];
   directed_setup(4);
@@ -741,7 +742,7 @@ task automatic test_hold_replay_bound();
     held_before = count_reason(RSN_REPLACE_HELD);
     for (int d = -6; d <= 4; d++) begin
       int unsigned token, other;
-      longint sr, grant, fill_grant, fill_end, next_end, sent;
+      longint sr, grant, fill_cycle, fill_end, next_end, sent;
       token = 32'h0700_0000 + 32 * accepted + d + 8;
       other = token + 32'h100;
       void'(send_new(0, 0, 0, 0, token, 100, 2, 10));
@@ -768,8 +769,8 @@ task automatic test_hold_replay_bound();
       if (!strat[1].busy()) error("hold replay: the stream ended before the fills were taken");
       drain();
       grant = grant_of(0, sr);
-      fill_grant = report_grant_of(fill_end);
-      if (fill_grant == grant + 1) placed[accepted]++;
+      fill_cycle = report_cycle_of(fill_end);
+      if (fill_cycle == grant + 1) placed[accepted]++;
       expect_reason(0, sr, accepted ? RSN_ACCEPT : RSN_QTY_ZERO, accepted);
       if (next_end > fill_end + 2 + 12 + 8)
         error($sformatf(
@@ -799,9 +800,9 @@ endtask
 task automatic test_two_writes_one_window();
   int place[int];
   directed_setup(4);
-  for (int d = -6; d <= 8; d++) begin
+  for (int d = -10; d <= 8; d++) begin
     int unsigned token;
-    longint sb, sn, gb, gn, fill_grant;
+    longint sb, sn, gb, gn, fill_cycle;
     bit freed;
     token = dir_token++;
     void'(send_new(0, 0, 0, 0, token, 100, 1, 10));
@@ -816,9 +817,9 @@ task automatic test_two_writes_one_window();
     drain();
     gb = grant_of(4, sb);
     gn = grant_of(0, sn);
-    fill_grant = report_grant_of(report_end[0]);
-    if (gn == gb + 4) place[int'(fill_grant-gb)]++;
-    freed = fill_grant < gn;
+    fill_cycle = report_cycle_of(report_end[0]);
+    if (gn == gb + 4) place[int'(fill_cycle-gb)]++;
+    freed = fill_cycle < gn;
     expect_reason(4, sb, RSN_ACCEPT, 1);
     expect_reason(0, sn, freed ? RSN_ACCEPT : RSN_DUP_TOKEN, freed);
     check_state(4);
@@ -829,7 +830,7 @@ task automatic test_two_writes_one_window();
     report(0, RPT_FILL, 0, dir_token++, 1, 0);
     drain();
   end
-  $display("two writes one window: fill grant - grant of the sell%s", hits_text(place));
+  $display("two writes one window: fill report cycle - grant of the sell%s", hits_text(place));
   require_hits("two writes one window", place, -3, 5, 2);
   check_state(4);
 endtask
@@ -879,8 +880,8 @@ task automatic test_index_bucket_slots();
   require_hits("index bucket, two new orders", apart, 1, 4, 1);
 
   // sixteen live, and a free swept around the new order of the seventeenth token
-  for (int d = -8; d <= 6; d++) begin
-    longint sn, grant, free_grant;
+  for (int d = -12; d <= 6; d++) begin
+    longint sn, grant, free_cycle;
     bit freed;
     for (int i = 0; i < 16; i++) void'(send_new(4 + i % 4, 0, 0, 0, tokens[i], 100, 1, 10));
     drain();
@@ -890,15 +891,15 @@ task automatic test_index_bucket_slots();
     sn = send_new(1, 0, 0, 0, tokens[16], 100, 1, 10);
     drain();
     grant = grant_of(1, sn);
-    free_grant = report_grant_of(report_end[0]);
-    place[int'(free_grant-grant)]++;
-    freed = free_grant < grant;
+    free_cycle = report_cycle_of(report_end[0]);
+    place[int'(free_cycle-grant)]++;
+    freed = free_cycle < grant;
     expect_reason(1, sn, freed ? RSN_ACCEPT : RSN_INDEX_FULL, freed);
     check_state(4);
     close_all();
     expect_records_in_use(0, "index bucket");
   end
-  $display("index bucket: free grant - grant of the new order%s", hits_text(place));
+  $display("index bucket: free report cycle - grant of the new order%s", hits_text(place));
   require_hits("index bucket, free around a new order", place, -5, 5, 2);
   check_state(4);
 endtask
