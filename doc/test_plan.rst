@@ -779,8 +779,8 @@ every run.
      - limit commit between two orders of one port
    * - top_tb_feed_grant_offsets
      - An update that moves the reference price of a 10-tick collar between 500 and 515, in both directions,
-       with its last beat from 4 cycles before to 4 cycles after the grant of a buy at 520. The order must
-       see the new price exactly when *G* ≥ *H*\ :sub:`f` + 2, and every offset must occur.
+       with its last beat from 8 cycles before to 4 cycles after the grant of a buy at 520. The order must
+       see the new price exactly when *G* ≥ *H*\ :sub:`f` + 6, and every offset must occur.
      - feed update against an order in flight
    * - top_tb_readback_position_load
      - Sixty ``POSITION`` readbacks of positions in use while every port offers a header in every cycle on

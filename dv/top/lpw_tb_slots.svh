@@ -394,9 +394,10 @@ endtask
 
 // FEED UPDATE AROUND THE GRANT OF AN ORDER OF ITS INSTRUMENT
 // The collar is 10 ticks and the buy is at 520, so it passes against 515 and fails against 500.
-// The update's last beat is swept from 4 cycles before to 4 cycles after the order's grant, moving
-// the price up in one pass and down in the other. An update that does not wait is seen by every
-// order granted from its last beat plus 2.
+// The update's last beat is swept from 8 cycles before to 4 cycles after the order's grant, moving
+// the price up in one pass and down in the other. An update that does not wait is looked up in the
+// first odd cycle after its last beat and writes its price four cycles later, so it is seen by
+// every order granted from its last beat plus 6.
 task automatic test_feed_grant_offsets();
   longint from_price[2] = '{500, 515};
   longint to_price[2] = '{515, 500};
@@ -404,13 +405,16 @@ task automatic test_feed_grant_offsets();
   directed_setup(4);
   place_collar_instrument(300, 10, 500);
   for (int dir = 0; dir < 2; dir++) begin
-    for (int d = -6; d <= 10; d++) begin
+    for (int d = -10; d <= 10; d++) begin
       longint so, grant;
       bit new_price, pass;
       feed_now(300, from_price[dir]);
 
+      // an odd lead starts the update one cycle late, so the order always goes out in an even
+      // cycle and the update's last beat takes both cycle phases
       even_cycle();
       if (d < 0) begin
+        repeat (-d % 2) @(negedge clk);
         feed.push(make_update(300, to_price[dir]));
         repeat (-d) @(negedge clk);
         so = send_new(0, 0, 0, 0, dir_token++, 300, 1, 520);
@@ -422,14 +426,14 @@ task automatic test_feed_grant_offsets();
       drain();
       grant = grant_of(0, so);
       offsets[dir][int'(feed_end-grant)]++;
-      new_price = grant >= feed_end + 2;
+      new_price = grant >= feed_end + 6;
       pass = (new_price ? to_price[dir] : from_price[dir]) == 515;
       expect_reason(0, so, pass ? RSN_ACCEPT : RSN_COLLAR, pass);
       close_all();
     end
     $display("feed around the grant, price %0d to %0d: last update beat - grant%s",
              from_price[dir], to_price[dir], hits_text(offsets[dir]));
-    require_hits("feed around the grant", offsets[dir], -4, 4, 1);
+    require_hits("feed around the grant", offsets[dir], -8, 4, 1);
   end
   check_slot(slot_holding(300), "feed around the grant");
   check_feed_events();
