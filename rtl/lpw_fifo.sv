@@ -81,6 +81,7 @@ module lpw_fifo #(
     logic [  PtrW-1:0] rd_ptr_q;
     logic              read_pending_q;
     logic [ Width-1:0] ram_rdata;
+    logic              ram_rvalid;
     logic [ Width-1:0] stage_q        [2];
     logic [       1:0] stage_count_q;
     logic              stage_head_q;
@@ -99,14 +100,15 @@ module lpw_fifo #(
       .Depth(Depth),
       .Width(Width)
     ) u_ram (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .re_i   (ram_read),
-      .raddr_i(rd_ptr_q),
-      .rdata_o(ram_rdata),
-      .we_i   (ram_write),
-      .waddr_i(wr_ptr_q),
-      .wdata_i(in_data_i)
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .re_i    (ram_read),
+      .raddr_i (rd_ptr_q),
+      .rdata_o (ram_rdata),
+      .rvalid_o(ram_rvalid),
+      .we_i    (ram_write),
+      .waddr_i (wr_ptr_q),
+      .wdata_i (in_data_i)
     );
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -150,6 +152,7 @@ module lpw_fifo #(
     assign out_valid_o = (stage_count_q != '0);
     assign out_data_o  = stage_q[stage_head_q];
 
+    `LPW_ASSERT(ReadDataWhenPending_A, ram_rvalid == read_pending_q)
     `LPW_ASSERT(StageNoOverflow_A, stage_used + {2'b0, bypass} <= 3'd2 + {2'b0, pop})
     `LPW_ASSERT(LevelSum_A,
                 32'(level_q) == 32'(ram_count_q) + 32'(read_pending_q) + 32'(stage_count_q))
