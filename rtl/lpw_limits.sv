@@ -153,6 +153,7 @@ module lpw_limits #(
   logic [1:0][       2:0] rate_addr;
   account_limits_t [1:0] lim_wdata, lim_rdata;
   session_rate_t [1:0] rate_wdata, rate_rdata;
+  logic [1:0] lim_rvalid, rate_rvalid;
   logic [1:0][WordW-1:0] firm_lim_q;
 
   always_comb begin
@@ -230,7 +231,8 @@ module lpw_limits #(
       .we_i    (lim_we[b]),
       .addr_i  (lim_addr[b]),
       .wdata_i (lim_wdata[b]),
-      .rdata_o (lim_rdata[b])
+      .rdata_o (lim_rdata[b]),
+      .rvalid_o(lim_rvalid[b])
     );
 
     lpw_ram_1p #(
@@ -245,7 +247,8 @@ module lpw_limits #(
       .we_i    (rate_we[b]),
       .addr_i  (rate_addr[b]),
       .wdata_i (rate_wdata[b]),
-      .rdata_o (rate_rdata[b])
+      .rdata_o (rate_rdata[b]),
+      .rvalid_o(rate_rvalid[b])
     );
   end
 
@@ -270,10 +273,22 @@ module lpw_limits #(
   // ORDER READ DATA
   logic [LimLatency:1] lim_bank_q;
   logic [LimLatency:1] rate_bank_q;
+  logic [LimLatency:1] lim_read_q;  // order reads in flight, for the read valid checks
+  logic [LimLatency:1] rate_read_q;
 
   always_ff @(posedge clk_i) begin
     lim_bank_q  <= {lim_bank_q[LimLatency-1:1], lim_bank_i};
     rate_bank_q <= {rate_bank_q[LimLatency-1:1], rate_bank_i};
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lim_read_q  <= '0;
+      rate_read_q <= '0;
+    end else begin
+      lim_read_q  <= {lim_read_q[LimLatency-1:1], lim_req_i && !init_i};
+      rate_read_q <= {rate_read_q[LimLatency-1:1], rate_req_i && !init_i};
+    end
   end
 
   assign lim_o  = lim_rdata[lim_bank_q[LimLatency]];
@@ -377,6 +392,14 @@ module lpw_limits #(
   `LPW_ASSERT(
     HostNotOnOrderRead_A,
     !(host_go && (lim_req_i && lim_bank_i == shadow || rate_req_i && rate_bank_i == shadow)))
+  `LPW_ASSERT(OrderLimitsOnTime_A, !lim_read_q[LimLatency] || lim_rvalid[lim_bank_q[LimLatency]])
+  `LPW_ASSERT(OrderRateOnTime_A, !rate_read_q[LimLatency] || rate_rvalid[rate_bank_q[LimLatency]])
+  `LPW_ASSERT(CopyReadOnTime_A,
+              !copy_pipe_q[LimLatency] || 32'(copy_pipe_addr_q[LimLatency]) >= NumAccounts ||
+              lim_rvalid[bank_q])
+  `LPW_ASSERT(HostReadOnTime_A,
+              !host_pipe_q[LimLatency] ||
+              (host_table_q == TBL_ACCOUNT_LIM ? lim_rvalid[shadow] : rate_rvalid[shadow]))
   `LPW_COVER(CommitWhileBusy_C, commit_req_i && commit_busy_o)
 
 endmodule
