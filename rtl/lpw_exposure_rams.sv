@@ -20,12 +20,15 @@ module lpw_exposure_rams #(
   input  logic                                                 tag_re_i,
   input  logic              [                       SetAW-1:0] tag_raddr_i,
   output logic              [lpw_pkg::PosWays-1:0][  TagW-1:0] tag_rdata_o,
+  output logic              [            lpw_pkg::PosWays-1:0] tag_rvalid_o,
   input  logic                                                 state_re_i,
   input  logic              [                       SetAW-1:0] state_raddr_i,
   output logic              [                      StateW-1:0] state_rdata_o,
+  output logic                                                 state_rvalid_o,
   input  logic                                                 acct_re_i,
   input  logic              [                      AcctAW-1:0] acct_raddr_i,
   output logic              [                       AcctW-1:0] acct_rdata_o,
+  output logic                                                 acct_rvalid_o,
   output logic signed       [              lpw_pkg::WordW-1:0] firm_q_o,
   // writes from the result register
   input  logic                                                 tag_we_i,
@@ -104,6 +107,7 @@ module lpw_exposure_rams #(
       .re_i    (tag_re_i),
       .raddr_i (tag_raddr_i),
       .rdata_o (tag_rdata_o[w]),
+      .rvalid_o(tag_rvalid_o[w]),
       .we_i    (tag_we[w]),
       .waddr_i (tag_waddr),
       .wdata_i (tag_wdata)
@@ -121,6 +125,7 @@ module lpw_exposure_rams #(
     .re_i    (state_re_i),
     .raddr_i (state_raddr_i),
     .rdata_o (state_rdata_o),
+    .rvalid_o(state_rvalid_o),
     .we_i    (state_we),
     .waddr_i (state_waddr),
     .wdata_i (state_wdata)
@@ -137,6 +142,7 @@ module lpw_exposure_rams #(
     .re_i    (acct_re_i),
     .raddr_i (acct_raddr_i),
     .rdata_o (acct_rdata_o),
+    .rvalid_o(acct_rvalid_o),
     .we_i    (acct_we),
     .waddr_i (acct_waddr),
     .wdata_i (acct_wdata)

@@ -186,12 +186,15 @@ module lpw_exposure_store #(
   logic                                          tag_re;
   logic        [          SetAW-1:0]             tag_raddr;
   position_tag_t [PosWays-1:0]                   tag_rdata;
+  logic        [        PosWays-1:0]             tag_rvalid;
   logic                                          state_re;
   logic        [          SetAW-1:0]             state_raddr;
   state_set_t                                    state_rdata;
+  logic                                          state_rvalid;
   logic                                          acct_re;
   logic        [         AcctAW-1:0]             acct_raddr;
   acct_state_t                                   acct_rdata;
+  logic                                          acct_rvalid;
   logic signed [          WordW-1:0]             firm_q;
   logic                                          rb_pending;
   tbl_req_t                                      rb_req;
@@ -230,12 +233,15 @@ module lpw_exposure_store #(
     .tag_re_i       (tag_re),
     .tag_raddr_i    (tag_raddr),
     .tag_rdata_o    (tag_rdata),
+    .tag_rvalid_o   (tag_rvalid),
     .state_re_i     (state_re),
     .state_raddr_i  (state_raddr),
     .state_rdata_o  (state_rdata),
+    .state_rvalid_o (state_rvalid),
     .acct_re_i      (acct_re),
     .acct_raddr_i   (acct_raddr),
     .acct_rdata_o   (acct_rdata),
+    .acct_rvalid_o  (acct_rvalid),
     .firm_q_o       (firm_q),
     .tag_we_i       (tag_write.valid && !init_i),
     .tag_waddr_i    (tag_write.set),
@@ -913,6 +919,15 @@ module lpw_exposure_store #(
   `LPW_ASSERT_STATIC(StateUsableInCycle1_A, StateLatency == 4)
   `LPW_ASSERT_STATIC(AccountUsableInQ3_A, AcctLatency == 3)
   `LPW_ASSERT_STATIC(TagsUsableAtStateRequest_A, TagLatency == 4)
+  `LPW_ASSERT(NewOrderTagsOnTime_A,
+              !(rd_id.valid && rd_id.cls == CLS_ORDER && rd_id.new_pos) || (&tag_rvalid))
+  `LPW_ASSERT(ReadbackTagOnTime_A,
+              !(s2_q.id.valid && s2_q.id.cls == CLS_READ && s2_q.id.rb_table == TBL_POSITION) ||
+              (&tag_rvalid))
+  `LPW_ASSERT(StateOnTime_A,
+              !(s1_q.id.valid && (s1_q.id.cls != CLS_READ || s1_q.id.pos)) || state_rvalid)
+  `LPW_ASSERT(AccountOnTime_A,
+              !(q3_q.id.valid && (q3_q.id.cls != CLS_READ || q3_q.id.acct)) || acct_rvalid)
   `LPW_ASSERT(OrderWriteEven_A,
               !(w1_q.id.valid && w1_q.writes && w1_q.id.cls == CLS_ORDER) || !phase_i)
   `LPW_ASSERT(ReportWriteOdd_A,
