@@ -51,11 +51,7 @@ LINT_BUILDS ?= $(if $(wildcard rtl/lpw.f),lpw_top:rtl/lpw.f) \
 
 # slang runs with its extra and pedantic groups, every warning an error.
 # --ignore-unknown-modules is not used, so a missing module fails lint.
-# Open outputs are allowed because callers of the RAM wrappers leave rvalid_o
-# open where they count the latency themselves. slang cannot waive one port, and
-# Verilator's PINMISSING, waived in rtl/lint.vlt for rvalid_o only, still
-# reports every other open port.
-SLANG_FLAGS ?= -q -Wextra -Wpedantic -Werror -Wno-unconnected-output-port
+SLANG_FLAGS ?= -q -Wextra -Wpedantic -Werror
 
 # Splits $$b into top, list and flags, and sets extra to the macro models when needed
 define split_build

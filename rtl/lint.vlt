@@ -10,7 +10,3 @@ lint_off -rule DECLFILENAME -file "syn/asap7_macros.v"
 // The package carries the register map and table sizes that the testbench and
 // software share, so not every constant is read by the RTL.
 lint_off -rule UNUSEDPARAM -file "rtl/lpw_pkg.sv"
-
-// The RAM wrappers' read valid is left open by callers that count the latency
-// themselves.
-lint_off -rule PINMISSING -file "rtl/*.sv" -match "*'rvalid_o'*"
