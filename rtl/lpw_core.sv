@@ -114,19 +114,16 @@ module lpw_core #(
   );
 
   // LOOKUP
-  session_cfg_t                  cfg;
   logic                          inst_found;
   inst_entry_t                   inst;
   refprice_entry_t               ref_price;
-  logic            [PosSetW-1:0] lookup_pos_set;
   logic                          lookup_rsp_valid;
   tbl_rsp_t                      lookup_rsp;
   logic                          feed_malformed;
   logic                          feed_unknown;
 
   lpw_lookup #(
-    .InstBuckets(InstBuckets),
-    .PosSets    (PosSets)
+    .InstBuckets(InstBuckets)
   ) u_lookup (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
@@ -137,11 +134,9 @@ module lpw_core #(
     .pre_i          (pre_i),
     .op_valid_i     (op_valid_i),
     .op_i           (op_i),
-    .cfg_o          (cfg),
     .inst_found_o   (inst_found),
     .inst_o         (inst),
     .ref_o          (ref_price),
-    .pos_set_o      (lookup_pos_set),
     .tbl_req_valid_i(tbl_req_valid_i),
     .tbl_req_i      (tbl_req_i),
     .tbl_rsp_valid_o (lookup_rsp_valid),
@@ -403,10 +398,10 @@ module lpw_core #(
 
   // UNUSED INPUTS
   // The report op itself is not needed, because its effect comes from the order
-  // table, and a new order's account and position set come with pre_i.
+  // table.
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
-  assign unused_inputs = ^{rpt_i, cfg, lookup_pos_set};
+  assign unused_inputs = ^{rpt_i};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ASSERTIONS

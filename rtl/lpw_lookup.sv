@@ -1,9 +1,8 @@
-// Instrument cuckoo lookup, reference prices, and the session configuration and position set of an order.
+// Instrument cuckoo lookup and reference prices.
 `include "lpw_assert.svh"
 
 module lpw_lookup #(
   parameter  int unsigned InstBuckets = lpw_pkg::InstBuckets,
-  parameter  int unsigned PosSets     = lpw_pkg::PosSets,
   localparam int unsigned BucketAW    = (InstBuckets > 1) ? $clog2(InstBuckets) : 1
 ) (
   input  logic                                             clk_i,
@@ -18,11 +17,9 @@ module lpw_lookup #(
   input  logic                                             op_valid_i,
   input  lpw_pkg::op_t                                     op_i,
   // results
-  output lpw_pkg::session_cfg_t                            cfg_o,             // G+3
   output logic                                             inst_found_o,      // G+4
   output lpw_pkg::inst_entry_t                             inst_o,
   output lpw_pkg::refprice_entry_t                         ref_o,
-  output logic                     [ lpw_pkg::PosSetW-1:0] pos_set_o,         // G+5
   // table access
   input  logic                                             tbl_req_valid_i,
   input  lpw_pkg::tbl_req_t                                tbl_req_i,
@@ -360,32 +357,20 @@ module lpw_lookup #(
     ref_o        <= ref_d;
   end
 
-  // SESSION CONFIGURATION AND POSITION SET
-  // Both were formed in the header staging, so they are only delayed to the
-  // cycles in which the checks take them.
-  op_pre_t pre1_q;
-  op_pre_t pre2_q;
-  op_pre_t pre3_q;
-  op_pre_t pre4_q;
-
-  always_ff @(posedge clk_i) begin
-    pre1_q    <= pre_i;
-    pre2_q    <= pre1_q;
-    pre3_q    <= pre2_q;
-    pre4_q    <= pre3_q;
-    pos_set_o <= pre4_q.pos_set & PosSetW'(PosSets - 1);
-  end
-
-  assign cfg_o = '{enable: pre3_q.cfg_enable, account: pre3_q.account};
-
   // UNUSED INPUTS
   // The lookup takes the instrument of an op only
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
-  assign unused_inputs = ^{op_i, host_index, req_q.index, pre4_q};
+  assign unused_inputs = ^{op_i, host_index, req_q.index};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ASSERTIONS
+  op_pre_t pre1_q;  // addresses granted in the cycle before the op
+
+  always_ff @(posedge clk_i) begin
+    pre1_q <= pre_i;
+  end
+
   `LPW_ASSERT_STATIC(TwoBucketsOrMore_A, InstBuckets >= 2)
   `LPW_ASSERT_STATIC(DataForCompareInGPlus3_A, ReadLatency == 3)
   `LPW_ASSERT_STATIC(BucketsPowerOfTwo_A, (InstBuckets & (InstBuckets - 1)) == 0)

@@ -28,7 +28,6 @@ module tb_lpw_feed #(
   logic                          inst_found_o;
   inst_entry_t                   inst_o;
   refprice_entry_t               ref_o;
-  logic             [ PosSetW-1:0] pos_set_o;
   logic                          tbl_req_valid_i;
   tbl_req_t                      tbl_req_i;
   logic                          tbl_rsp_valid_o;
@@ -41,8 +40,7 @@ module tb_lpw_feed #(
   logic                          feed_unknown_o;
 
   lpw_lookup #(
-    .InstBuckets(InstBuckets),
-    .PosSets    (4)
+    .InstBuckets(InstBuckets)
   ) dut (
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
@@ -53,11 +51,9 @@ module tb_lpw_feed #(
     .pre_i           (pre_i),
     .op_valid_i      (op_valid_i),
     .op_i            (op_i),
-    .cfg_o           (),
     .inst_found_o    (inst_found_o),
     .inst_o          (inst_o),
     .ref_o           (ref_o),
-    .pos_set_o       (pos_set_o),
     .tbl_req_valid_i (tbl_req_valid_i),
     .tbl_req_i       (tbl_req_i),
     .tbl_rsp_valid_o (tbl_rsp_valid_o),
