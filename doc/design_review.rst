@@ -437,10 +437,10 @@ been written, and it runs on the current RTL.
        order read should stay in G+1. Read in G+2, its data is usable in G+5, and the collar in fraction mode
        (slot match, partial products, reduction and a 64-bit compare over two stages) ends in G+9, the cycle in
        which the verdict is formed.
-     - planned: feed_phase_full_load (a feed update every two cycles and ``TBL_REFPRICE`` and
-       ``TBL_MOVE_INST`` commands on the instruments of orders granted in every slot, the price each order used
-       checked against the new offsets), and an assertion in the instrument table wrapper that no feed or host
-       access falls in a cycle with an order read
+     - HostNotDuringRead_A, FeedNotDuringRead_A and OrderReadOwnsRams_A in lpw_lookup, top_tb_feed_race,
+       top_tb_feed_full_rate, planned: feed_phase_full_load (a feed update every two cycles and
+       ``TBL_REFPRICE`` and ``TBL_MOVE_INST`` commands on the instruments of orders granted in every slot, the
+       price each order used checked against the new offsets)
    * - R-T2
      - The serializer model keys the token index view by token, and the rules give no other key. An insert
        picks its slot from the occupancy of both candidate buckets, which other tokens change. Tokens A and B of

@@ -380,6 +380,8 @@ module lpw_lookup #(
   `LPW_ASSERT(OrderReadEven_A, !order_read || !phase_i)
   `LPW_ASSERT(HostNotDuringRead_A, !(order_read && host_slot))
   `LPW_ASSERT(FeedNotDuringRead_A, !(order_read && (feed_lookup || feed_write)))
+  `LPW_ASSERT(OrderReadOwnsRams_A,
+              !order_read || (&inst_req && &ref_req && !(|inst_we) && !(|ref_we)))
   `LPW_ASSERT(OrderDataInGPlus3_A, !order_read_q[2] || (&inst_rvalid && &ref_rvalid))
   `LPW_ASSERT(HostReadCount_A, host_q != HOST_READ || host_count_q != '0)
   `LPW_ASSERT(FeedNotDuringHost_A, !((feed_lookup || feed_write) && host_slot))
