@@ -161,7 +161,7 @@ module lpw_walker #(
   bitmap_write_t bitmap_write;
   bitmap_write_t [MapLatency:1] bitmap_hist_q;  // words written 1 to MapLatency cycles ago
   logic [Lanes-1:0][WordBits-1:0] bitmap_rdata;
-  logic [Lanes-1:0] bitmap_rvalid;  // reads are counted by their issuers
+  logic [Lanes-1:0] bitmap_rvalid;
   logic [Lanes-1:0] fetch;
 
   always_comb begin
@@ -330,6 +330,9 @@ module lpw_walker #(
     );
 
     `LPW_ASSERT_IMPL(FetchOnEmptyBits_A, fetch_q[l][MapLatency], bits_q[l] == '0)
+    `LPW_ASSERT_IMPL(FetchDataOnTime_A, fetch_q[l][MapLatency], bitmap_rvalid[l])
+    `LPW_ASSERT_IMPL(UpdateDataOnTime_A, update_due.valid && (update_due.session == SessionW'(l)),
+                     bitmap_rvalid[l])
     `LPW_ASSERT(InflightBound_A, 32'(inflight_q[l]) <= ViewLatency)
     `LPW_ASSERT_IMPL(LeftBound_A, busy_q[l], 32'(left_q[l]) <= NumWords)
     `LPW_ASSERT_IMPL(IdleHoldsNothing_A, !busy_q[l], (bits_q[l] == '0) && !fetching)
@@ -588,7 +591,7 @@ module lpw_walker #(
   // The held writes are forwarded for their entry fields only
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_write;
-  assign unused_write = ^{source_write, bitmap_rvalid};
+  assign unused_write = ^{source_write};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ASSERTIONS
