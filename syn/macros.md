@@ -68,7 +68,7 @@ We split the rows of tiles evenly over the groups, the first `Rows % MacroGroups
 
 Reset clears the enables in flight and `rvalid_o`. A write that is still in the group registers when reset is asserted is dropped, and a read in flight returns no `rvalid_o`.
 
-With `Pipelined = 0` the wrappers work as before, `ReadStage` and `ReadGroups` included, and `rvalid_o` follows the read by one cycle, or two with `ReadStage`. A pipelined `lpw_ram_1r1w` takes `ReadGroups = 1` and `ReadStage = 0`. Callers that count the latency themselves may leave `rvalid_o` open.
+With `Pipelined = 0` the wrappers work as before, `ReadStage` and `ReadGroups` included, and `rvalid_o` follows the read by one cycle, or two with `ReadStage`. A pipelined `lpw_ram_1r1w` takes `ReadGroups = 1` and `ReadStage = 0`. Every caller connects `rvalid_o`, since lint allows no open output. A caller that counts the latency itself asserts `rvalid_o` in the cycle it takes the data.
 
 Each wrapper asserts at most one read and one write per cycle (one access on `lpw_ram_1p`) at the rows of tiles and at the group read data, `rvalid_o` exactly the read latency after each read, known enables and addresses, and addresses in range. The prim tests (`dv/prims/tests.mk`) run random reads and writes against a reference array in the testbench, with the latency and `rvalid_o` checked on every read, for one group and several groups, in the flop model and with the macro models.
 
