@@ -1193,10 +1193,14 @@ module tb_lpw_order_table #(
             return case_issue(k, o, case_op(KIND_CANCEL, 0, case_token, 0), RSN_ACCEPT);
           return case_issue(k, o, case_op(KIND_REPLACE, 0, case_token, 3), RSN_ACCEPT);
         end
-        // A stream of replaces and cancels of the key, one in every slot
+        // A stream of replaces and cancels of the key, one in every slot. The
+        // replace of the fill's own slot is still pending, which ranks ahead
+        // of the held report.
         if (murphi_case == "hold_replay_bound" && case_hold_from > 0 && k >= case_hold_from &&
             k < case_hold_from + 20) begin
-          o = case_op((k % 2 == 0) ? KIND_REPLACE : KIND_CANCEL, 0, case_token, 4);
+          if (k % 2 == 0)
+            return case_issue(k, o, case_op(KIND_REPLACE, 0, case_token, 4), RSN_REPLACE_PENDING);
+          o = case_op(KIND_CANCEL, 0, case_token, 4);
           return 1;
         end
       end
