@@ -175,17 +175,27 @@ coverage-report:
 # MODEL CHECKING
 MODELS ?= $(wildcard dv/murphi/*.m)
 
+# A variant runs a copy of its model with one constant set to true.
+MODEL_VARIANTS ?= serializer:BucketIndex serializer:ReleaseStream serializer:ReportsBeforeInsert
+model_of = $(filter %/$(word 1,$(subst :, ,$(1))).m,$(MODELS))
+MODEL_RUNS = $(MODELS) $(foreach v,$(MODEL_VARIANTS),$(addsuffix :$(word 2,$(subst :, ,$(v))),$(call model_of,$(v))))
+
 model:
 	@command -v $(RUMUR) > /dev/null || { echo "model: rumur not found (apt package rumur)"; exit 1; }
 	@[ -n "$(MODELS)" ] || { echo "model: no models in dv/murphi"; exit 1; }
-	@mkdir -p $(BUILD)/murphi; fail=0; for m in $(MODELS); do \
-	  n=$(BUILD)/murphi/$$(basename $$m .m); rc=0; \
-	  { $(RUMUR) --threads 2 --output $$n.c $$m && cc -std=gnu11 -O2 -mcx16 -o $$n $$n.c -lpthread \
+	@mkdir -p $(BUILD)/murphi; fail=0; for run in $(MODEL_RUNS); do \
+	  m=$${run%%:*}; c=$$(echo $$run | sed -n 's/^[^:]*://p'); \
+	  n=$(BUILD)/murphi/$$(basename $$m .m)$${c:+_$$c}; src=$$m; rc=0; \
+	  if [ -n "$$c" ]; then \
+	    src=$$n.m; sed "s/^\( *$$c *: *\)false;/\1true;/" $$m > $$src; \
+	    grep -q "^ *$$c *: *true;" $$src || { echo "model $$run: FAIL no constant $$c"; fail=1; continue; }; \
+	  fi; \
+	  { $(RUMUR) --threads 2 --output $$n.c $$src && cc -std=gnu11 -O2 -mcx16 -o $$n $$n.c -lpthread \
 	    && timeout $(MODEL_TIMEOUT) $$n; } > $$n.log 2>&1 || rc=$$?; \
 	  if [ $$rc = 0 ] && grep -q 'No error found' $$n.log; then \
-	    echo "model $$m: PASS $$(grep -E '^\s*[0-9]+ states, ' $$n.log | tail -n 1 | sed 's/^\s*//')"; \
-	  elif [ $$rc = 124 ]; then echo "model $$m: FAIL time-out after $(MODEL_TIMEOUT) s"; fail=1; \
-	  else echo "model $$m: FAIL (see $$n.log)"; tail -n 20 $$n.log; fail=1; fi; \
+	    echo "model $$run: PASS $$(grep -E '^\s*[0-9]+ states, ' $$n.log | tail -n 1 | sed 's/^\s*//')"; \
+	  elif [ $$rc = 124 ]; then echo "model $$run: FAIL time-out after $(MODEL_TIMEOUT) s"; fail=1; \
+	  else echo "model $$run: FAIL (see $$n.log)"; tail -n 20 $$n.log; fail=1; fi; \
 	done; exit $$fail
 
 # FORMAL

@@ -1,6 +1,13 @@
 -- Retimed serializer pipeline with the order table, cycle by cycle
 
 const
+  -- VARIANTS
+  -- Each widens the model for one case that the default run leaves out, at
+  -- a size of its own. make model runs the default and each variant.
+  BucketIndex : false;  -- both tokens share one pair of index buckets of one slot
+  ReleaseStream : false;  -- an internal release, and a replace of its key in any order cycle
+  ReportsBeforeInsert : false;  -- reports for a token whose new order is in flight
+
   NumTokens : 2;
   NumRecords : 2;
   NumPositions : 2;  -- position p belongs to account p, both in one set of one way
@@ -8,10 +15,11 @@ const
   PositionLimit : 3;
   CreditLimit : 3;
   FullTokens : 1;  -- tokens below this choose their quantity and replace
-  OrdersPerBurst : 2;
+  OrdersPerBurst : ReleaseStream ? 3 : 2;
   ReportsPerBurst : 1;
-  Bursts : 2;  -- bursts after reset, each ending with an empty pipeline
+  Bursts : (BucketIndex | ReleaseStream | ReportsBeforeInsert) ? 1 : 2;  -- each ends with an empty pipeline
   HoldBound : 7;  -- report cycles from staging to the last grant of a report
+  ReleaseGrants : ReleaseStream ? 2 : 0;  -- report cycles a release can take ahead of a report
 
   -- STAGES
   -- Offsets from the op's serialization cycle, G for an order and R for a
@@ -42,6 +50,11 @@ const
   ReplayRule : true;  -- report behind a replace granted after its lookup started
   CancelsReplay : false;  -- cancels hold and replay reports like replaces
   ReplaceHeldRule : true;  -- a replace of a held key is rejected
+  BucketView : true;  -- a new order's index view keyed by bucket, not by token
+  BucketForward : true;  -- insert slot picked with the index write of the op ahead
+  ReleaseKept : true;  -- a release stays at the head of its queue until its last grant
+  ReleaseHeldRule : true;  -- a replace of the key of a held release is rejected
+  UnseenInsert : 7;  -- a report misses new orders granted up to this many cycles ahead
 
 type
   TokenId : 0..NumTokens-1;
@@ -52,11 +65,12 @@ type
   Word : -8..8;
   Slot : 0..Slots-1;
   Dist : 0..RamDist;
-  Wait : 0..HoldBound+1;
-  Budget : 0..3;
+  Wait : 0..HoldBound+ReleaseGrants+1;
+  Budget : 0..OrdersPerBurst;
+  Sub : 0..1;
   OpKind : enum { NEW, REPLACE, CANCEL, FILL, CANCEL_ACK, CANCEL_REJECT,
-                  REPLACE_ACK, REPLACE_REJECT, UNSOL_CANCEL };
-  View : enum { IX, TAG, ST, RV };
+                  REPLACE_ACK, REPLACE_REJECT, UNSOL_CANCEL, RELEASE };
+  View : enum { IX, TAG, ST, RV, BK };
   Event : enum { WRITE, EFFECT };
 
   -- Index entry and order record of one token. The notional of a term is
@@ -71,6 +85,14 @@ type
     new_qty : Qty;
     cancel_pending : boolean;
     closed : boolean;
+    sub : Sub;  -- index location, with BucketIndex
+  end;
+
+  -- Index slot of a bucket. A foreign slot holds a token of no interest.
+  IxWord : record
+    valid : boolean;
+    foreign : boolean;
+    token : TokenId;
   end;
 
   -- Tags, valid bit and state of the one way of the set, with the credit
@@ -93,6 +115,7 @@ type
     short_res : array [PosId] of Word;
     live : array [PosId] of Word;
     credit : array [PosId] of Word;
+    ix_occ : array [Sub] of boolean;  -- with BucketIndex
   end;
 
   Op : record
@@ -107,6 +130,9 @@ type
     ix_valid : boolean;  -- index view
     ix_pos : PosId;
     ix_dist : Dist;
+    bk : array [Sub] of boolean;  -- bucket view of a new order, read at G+1
+    bk_dist : array [Sub] of Dist;
+    ix_sub : Sub;  -- index slot written
     tag : SetWord;  -- tag view of a new order, read at G+1
     tag_dist : Dist;
     st : SetWord;  -- state view, read at G+5 or R+5
@@ -130,6 +156,8 @@ var
   pipe : array [Slot] of Op;
   rec_ram : array [TokenId] of Rec;
   ix_ram : array [TokenId] of boolean;  -- index slot valid, its position is the record's
+  idx_ram : array [Sub] of IxWord;  -- the shared bucket pair, with BucketIndex
+  foreign_full : boolean;  -- sub-table 1 bucket held by another token
   set_ram : SetWord;
   used : array [RecordId] of boolean;  -- free list, serializer state
   ref : Tables;  -- every op applied in serialization order
@@ -141,6 +169,13 @@ var
   orders_left : Budget;
   reports_left : Budget;
   bursts_left : 0..Bursts;
+  rel_issued : boolean;  -- release queue, with ReleaseStream
+  rel_waiting : boolean;
+  rel_op : Op;
+  rel_in_lookup : boolean;
+  rel_held : boolean;
+  rel_cycles : Wait;
+  rel_applied : boolean;
 
 -- HELPERS
 
@@ -222,7 +257,7 @@ begin
     before := Leaves(r);
     r.filled := r.filled + Min(qty, before);
     if Leaves(r) = 0 then CloseRec(r); endif;
-  case REPLACE_ACK, REPLACE_REJECT:
+  case REPLACE_ACK, REPLACE_REJECT, RELEASE:
     if r.replace_pending then
       if kind = REPLACE_ACK then r.qty := r.new_qty; endif;
       r.replace_pending := false;
@@ -278,6 +313,7 @@ begin
   switch kind
   case NEW:
     if r.live then return; endif;
+    if BucketIndex & tb.ix_occ[0] & tb.ix_occ[1] then return; endif;
     hit := tb.way_valid & tb.way_owner = pos;
     if tb.way_valid & !hit then return; endif;
     found := false;
@@ -305,6 +341,11 @@ begin
     r.replace_pending := false;
     r.cancel_pending := false;
     r.closed := false;
+    if BucketIndex then
+      -- fewer valid slots, sub-table 0 on a tie
+      if tb.ix_occ[0] then r.sub := 1; else r.sub := 0; endif;
+      tb.ix_occ[r.sub] := true;
+    endif;
     AddRes(tb, t, pos, qty);
     tb.live[pos] := tb.live[pos] + 1;
     tb.credit[pos] := tb.credit[pos] + qty;
@@ -403,6 +444,7 @@ begin
                 credit_before - CreditRes(r), (r.closed & !closed_before) ? 1 : 0);
     if Freeable(r) then
       ref.rec_used[r.ptr] := false;
+      if BucketIndex then ref.ix_occ[r.sub] := false; endif;
       ClearRec(r);
     endif;
   endif;
@@ -425,6 +467,7 @@ begin
   case TAG: if o.kind = NEW then return 1; else return 99; endif;
   case ST: return 5;
   case RV: if IsOrder(o.kind) then return 5; else return 3; endif;
+  case BK: if BucketIndex & o.kind = NEW then return 1; else return 99; endif;
   endswitch;
 end;
 
@@ -435,6 +478,7 @@ begin
   case TAG: return 4;
   case ST: return 8;
   case RV: if IsOrder(o.kind) then return 8; else return 6; endif;
+  case BK: return 3;
   endswitch;
 end;
 
@@ -453,6 +497,7 @@ begin
   case TAG: return HeldTag;
   case ST: return HeldState;
   case RV: return HeldRecord;
+  case BK: return true;
   endswitch;
 end;
 
@@ -463,6 +508,7 @@ begin
   case TAG: return TravelTag;
   case ST: return true;  -- usable in the first serializer cycle, so nothing travels
   case RV: return TravelRecord;
+  case BK: return true;
   endswitch;
 end;
 
@@ -473,6 +519,7 @@ begin
   case TAG: return o.tag_dist;
   case ST: return o.st_dist;
   case RV: return o.rv_dist;
+  case BK: return RamDist;  -- kept per bucket, see Offer
   endswitch;
 end;
 
@@ -490,17 +537,23 @@ begin
   s := Stage(y);
   if s < Access(pipe[y], v) | s > Final(pipe[y], v) then return; endif;
   if (v = RV | v = IX) & pipe[x].token != pipe[y].token then return; endif;
+  if v = BK & !BucketView & pipe[x].token != pipe[y].token then return; endif;
   if v = RV & pipe[y].effect_done & !pipe[y].writes then return; endif;
   switch e
   case WRITE:
     if s < Usable(pipe[y], v) & !Held(v) then return; endif;
     if s > Usable(pipe[y], v) & s < SerSecond & !Travel(v) then return; endif;
     if s = SerSecond & !SerializerForward then return; endif;
+    if s = SerSecond & v = BK & !BucketForward then return; endif;
   case EFFECT:
     if !EffectForward then return; endif;
   endswitch;
   d := x - y;
-  cur := ViewDist(pipe[y], v);
+  if v = BK then
+    cur := pipe[y].bk_dist[pipe[x].ix_sub];
+  else
+    cur := ViewDist(pipe[y], v);
+  endif;
   if !NewestFirst & e = WRITE & s <= Usable(pipe[y], v) & cur != RamDist then
     take := d >= cur;
   else
@@ -512,6 +565,9 @@ begin
     pipe[y].ix_valid := pipe[x].data.live;
     if pipe[x].data.live then pipe[y].ix_pos := pipe[x].data.pos; else undefine pipe[y].ix_pos; endif;
     pipe[y].ix_dist := d;
+  case BK:
+    pipe[y].bk[pipe[x].ix_sub] := pipe[x].data.live;
+    pipe[y].bk_dist[pipe[x].ix_sub] := d;
   case TAG:
     pipe[y].tag := pipe[x].sw_data;
     pipe[y].tag_dist := d;
@@ -563,9 +619,25 @@ begin
   s := Stage(p);
   alias o : pipe[p] do
     if s = Access(o, IX) then
-      o.ix_valid := ix_ram[o.token];
-      if ix_ram[o.token] then o.ix_pos := rec_ram[o.token].pos; endif;
+      if BucketIndex then
+        -- key compare over the slots of both buckets
+        o.ix_valid := false;
+        for b : Sub do
+          if idx_ram[b].valid & !idx_ram[b].foreign then
+            if idx_ram[b].token = o.token then o.ix_valid := true; endif;
+          endif;
+        endfor;
+      else
+        o.ix_valid := ix_ram[o.token];
+      endif;
+      if o.ix_valid then o.ix_pos := rec_ram[o.token].pos; endif;
       o.ix_dist := RamDist;
+    endif;
+    if s = Access(o, BK) then
+      for b : Sub do
+        o.bk[b] := idx_ram[b].valid;
+        o.bk_dist[b] := RamDist;
+      endfor;
     endif;
     if s = Access(o, TAG) then
       o.tag := set_ram;
@@ -607,6 +679,7 @@ begin
     r := o.view;
     if o.kind = NEW then
       tb := TablesOf(o.tag, o.st);
+      if BucketIndex then tb.ix_occ := o.bk; endif;
     else
       tb := TablesOf(o.st, o.st);
     endif;
@@ -626,6 +699,7 @@ begin
     o.ix_writes := accept & o.kind = NEW;
     if accept then
       o.data := r;
+      if BucketIndex & o.kind = NEW then o.ix_sub := r.sub; endif;
       used := tb.rec_used;
       o.sw_data := SetOf(tb);
     else
@@ -639,6 +713,8 @@ begin
     undefine o.tag_dist;
     undefine o.st;
     undefine o.st_dist;
+    undefine o.bk;
+    undefine o.bk_dist;
     undefine o.ref_accept;
     undefine o.known;
     undefine o.qty;
@@ -653,6 +729,9 @@ var credit_before : Word;
 var closed_before : boolean;
 begin
   alias o : pipe[p] do
+    -- Liveness is fixed at the hit select. A report that missed its index
+    -- slot has no pointer, so it reads no record.
+    if ReportsBeforeInsert & !o.known then ClearRec(o.view); endif;
     r := o.view;
     if r.live then
       assert o.known & o.pos = r.pos "report state address differs from its record";
@@ -695,6 +774,7 @@ begin
       o.sw_data := SetOf(tb);
       if Freeable(o.data) then
         used[o.data.ptr] := false;
+        if BucketIndex then o.ix_sub := o.data.sub; endif;
         ClearRec(o.data);
         o.ix_writes := true;
       endif;
@@ -719,11 +799,26 @@ procedure WriteStep(p : Slot);
 begin
   alias o : pipe[p] do
     if o.writes then rec_ram[o.token] := o.data; endif;
-    if o.ix_writes then ix_ram[o.token] := o.data.live; endif;
+    if o.ix_writes then
+      ix_ram[o.token] := o.data.live;
+      if BucketIndex then
+        -- one slot written, without a read of the bucket
+        idx_ram[o.ix_sub].valid := o.data.live;
+        idx_ram[o.ix_sub].foreign := false;
+        if o.data.live then
+          idx_ram[o.ix_sub].token := o.token;
+        else
+          undefine idx_ram[o.ix_sub].token;
+        endif;
+      endif;
+    endif;
     if o.sw_writes then set_ram := o.sw_data; endif;
   endalias;
   if pipe[p].writes then OfferYounger(p, RV, WRITE); endif;
-  if pipe[p].ix_writes then OfferYounger(p, IX, WRITE); endif;
+  if pipe[p].ix_writes then
+    OfferYounger(p, IX, WRITE);
+    if BucketIndex then OfferYounger(p, BK, WRITE); endif;
+  endif;
   if pipe[p].sw_writes then
     OfferYounger(p, TAG, WRITE);
     OfferYounger(p, ST, WRITE);
@@ -738,6 +833,20 @@ begin
       if IsOrder(pipe[p].kind) & pipe[p].token = t & !pipe[p].held &
          (pipe[p].kind = REPLACE | (CancelsReplay & pipe[p].kind = CANCEL)) then
         return true;
+      endif;
+    endif;
+  endfor;
+  return false;
+end;
+
+-- An accepted new order of the key granted in R-1, R-3, ... up to
+-- R-UnseenInsert, which the report in its own slot R does not see.
+function UnseenNew(t : TokenId) : boolean;
+begin
+  for p : Slot do
+    if Busy(p) & Stage(p) > 0 & Stage(p) <= UnseenInsert then
+      if pipe[p].kind = NEW & pipe[p].token = t then
+        if pipe[p].ref_accept then return true; endif;
       endif;
     endif;
   endfor;
@@ -781,25 +890,46 @@ begin
           if !isundefined(o.rv_dist) then
             if p + o.rv_dist >= Slots then o.rv_dist := RamDist; endif;
           endif;
+          for b : Sub do
+            if !isundefined(o.bk_dist[b]) then
+              if p + o.bk_dist[b] >= Slots then o.bk_dist[b] := RamDist; endif;
+            endif;
+          endfor;
         endalias;
       endif;
     endfor;
   endif;
 
-  -- report reaches its own slot
+  -- report or release reaches its own slot
   if Busy(Lead) & !IsOrder(pipe[Lead].kind) then
     if ReplayRule & ReplaysReport(pipe[Lead].token) then
+      if pipe[Lead].kind = RELEASE then
+        rel_in_lookup := false;
+        rel_held := true;
+      else
+        in_lookup := false;
+        wait_held := true;
+      endif;
       undefine pipe[Lead];
-      in_lookup := false;
-      wait_held := true;
     else
-      RefApply(pipe[Lead]);
+      if !(ReportsBeforeInsert & UnseenNew(pipe[Lead].token)) then
+        RefApply(pipe[Lead]);
+      endif;
       undefine pipe[Lead].ref_accept;
-      waiting := false;
-      in_lookup := false;
-      wait_held := false;
-      undefine waiting_op;
-      wait_cycles := 0;
+      if pipe[Lead].kind = RELEASE then
+        rel_waiting := false;
+        rel_in_lookup := false;
+        rel_held := false;
+        rel_applied := true;
+        undefine rel_op;
+        rel_cycles := 0;
+      else
+        waiting := false;
+        in_lookup := false;
+        wait_held := false;
+        undefine waiting_op;
+        wait_cycles := 0;
+      endif;
     endif;
   endif;
 
@@ -886,6 +1016,34 @@ end;
 
 -- RULES
 
+-- Token 0 is live with quantity 1 and an accepted replace to 2 pending,
+-- the replace that egress will cut.
+procedure LiveWithReplace();
+var r : Rec;
+begin
+  ClearRec(r);
+  r.live := true;
+  r.ptr := 0;
+  r.pos := 0;
+  r.qty := 1;
+  r.filled := 0;
+  r.replace_pending := true;
+  r.new_qty := 2;
+  r.cancel_pending := false;
+  r.closed := false;
+  rec_ram[0] := r;
+  ref.rec[0] := r;
+  ix_ram[0] := true;
+  used[0] := true;
+  ref.rec_used[0] := true;
+  ref.way_valid := true;
+  ref.way_owner := 0;
+  ref.long_res[0] := 2;
+  ref.credit[0] := 2;
+  ref.live[0] := 1;
+  set_ram := SetOf(ref);
+end;
+
 procedure Reset();
 begin
   odd := false;
@@ -908,6 +1066,26 @@ begin
   ref.way_valid := false;
   undefine ref.way_owner;
   ClearSet(set_ram);
+  for b : Sub do
+    if BucketIndex then
+      idx_ram[b].valid := b = 1 & foreign_full;
+      idx_ram[b].foreign := idx_ram[b].valid;
+      ref.ix_occ[b] := idx_ram[b].valid;
+    else
+      idx_ram[b].valid := false;
+      idx_ram[b].foreign := false;
+      undefine ref.ix_occ[b];
+    endif;
+    undefine idx_ram[b].token;
+  endfor;
+  rel_issued := false;
+  rel_waiting := false;
+  undefine rel_op;
+  rel_in_lookup := false;
+  rel_held := false;
+  rel_cycles := 0;
+  rel_applied := false;
+  if ReleaseStream then LiveWithReplace(); endif;
   waiting := false;
   undefine waiting_op;
   in_lookup := false;
@@ -942,7 +1120,8 @@ end;
 
 ruleset t : TokenId; pos : PosId; qty : OrderQty do
   rule "order new"
-    !odd & orders_left > 0 & !(waiting & waiting_op.token = t) &
+    !odd & orders_left > 0 & !ReleaseStream &
+    (ReportsBeforeInsert | !(waiting & waiting_op.token = t)) &
     (t < FullTokens | qty = 1)
   ==>
   var op : Op;
@@ -962,7 +1141,9 @@ ruleset t : TokenId; qty : OrderQty do
   begin
     NewOp(op, REPLACE, t);
     op.qty := qty;
-    op.held := ReplaceHeldRule & waiting & wait_held & waiting_op.token = t;
+    op.held := ReplaceHeldRule &
+               ((waiting & wait_held & waiting_op.token = t) |
+                (ReleaseHeldRule & rel_waiting & rel_held & rel_op.token = t));
     op.unsettled := Unsettled(t);
     OrderCycle(true, op);
   endrule;
@@ -970,7 +1151,7 @@ endruleset;
 
 ruleset t : TokenId do
   rule "order cancel"
-    !odd & orders_left > 0
+    !odd & orders_left > 0 & !ReleaseStream
   ==>
   var op : Op;
   begin
@@ -980,7 +1161,7 @@ ruleset t : TokenId do
 endruleset;
 
 rule "order cycle without a grant"
-  !odd & (!PipeEmpty() | waiting)
+  !odd & (!PipeEmpty() | waiting | rel_waiting)
 ==>
 var op : Op;
 begin
@@ -996,12 +1177,33 @@ var grant : boolean;
 begin
   undefine op;
   grant := false;
+
+  -- a release waiting at the head of its queue goes ahead of a session report
+  if rel_waiting then
+    rel_cycles := rel_cycles + 1;
+    if !rel_in_lookup then
+      if Holds(rel_op.token) then
+        rel_held := true;
+      else
+        op := rel_op;
+        grant := true;
+        rel_in_lookup := true;
+        if !ReleaseKept then
+          rel_waiting := false;
+          undefine rel_op;
+          rel_held := false;
+          rel_cycles := 0;
+        endif;
+      endif;
+    endif;
+  endif;
+
   if waiting then
     wait_cycles := wait_cycles + 1;
     if !in_lookup then
       if Holds(waiting_op.token) then
         wait_held := true;
-      else
+      elsif !grant then
         op := waiting_op;
         grant := true;
         in_lookup := true;
@@ -1017,7 +1219,9 @@ endrule;
 -- left the pipeline.
 ruleset t : TokenId; kind : OpKind; qty : OrderQty do
   rule "report arrives"
-    !waiting & reports_left > 0 & !IsOrder(kind) & !InFlight(t, NEW) &
+    !waiting & reports_left > 0 & !IsOrder(kind) & kind != RELEASE &
+    (ReportsBeforeInsert | !InFlight(t, NEW)) &
+    (ReleaseStream -> (kind != REPLACE_ACK & kind != REPLACE_REJECT)) &
     (kind = FILL | qty = 1) &
     (ref.rec[t].live ->
       (!ref.rec[t].closed | kind = CANCEL_REJECT | kind = REPLACE_REJECT)) &
@@ -1039,6 +1243,21 @@ ruleset t : TokenId; kind : OpKind; qty : OrderQty do
   endrule;
 endruleset;
 
+-- Egress cuts the accepted replace that is pending and sends its release.
+ruleset t : TokenId do
+  rule "release arrives"
+    ReleaseStream & !odd & !rel_issued & ref.rec[t].live & ref.rec[t].replace_pending
+  ==>
+  begin
+    NewOp(rel_op, RELEASE, t);
+    rel_issued := true;
+    rel_waiting := true;
+    rel_in_lookup := false;
+    rel_held := false;
+    rel_cycles := 0;
+  endrule;
+endruleset;
+
 rule "next burst"
   PipeEmpty() & !waiting & bursts_left > 1 &
   (orders_left < OrdersPerBurst | reports_left < ReportsPerBurst)
@@ -1050,16 +1269,19 @@ begin
 endrule;
 
 rule "reset"
-  PipeEmpty() & !waiting & bursts_left = 1 & orders_left = 0 & reports_left = 0
+  PipeEmpty() & !waiting & !rel_waiting & bursts_left = 1 & orders_left = 0 & reports_left = 0
 ==>
 begin
   Reset();
 endrule;
 
-startstate
-begin
-  Reset();
-endstartstate;
+ruleset full : boolean do
+  startstate
+  begin
+    foreign_full := BucketIndex & full;
+    Reset();
+  endstartstate;
+endruleset;
 
 -- INVARIANTS
 
@@ -1081,6 +1303,7 @@ function SameRec(a : Rec; b : Rec) : boolean;
 begin
   if a.live != b.live then return false; endif;
   if !a.live then return true; endif;
+  if BucketIndex & a.sub != b.sub then return false; endif;
   if a.pos != b.pos | a.qty != b.qty | a.filled != b.filled |
      a.cancel_pending != b.cancel_pending | a.closed != b.closed |
      a.replace_pending != b.replace_pending | a.ptr != b.ptr then
@@ -1142,4 +1365,18 @@ invariant "no record has two owners"
     forall t : TokenId do rec_ram[t].live -> used[rec_ram[t].ptr] endforall;
 
 invariant "a report reaches its own slot within the bound"
-  wait_cycles <= HoldBound;
+  wait_cycles <= HoldBound + ReleaseGrants;
+
+invariant "a release reaches its own slot within the bound"
+  rel_cycles <= HoldBound;
+
+invariant "a release is applied once it has left its queue"
+  (rel_issued & !rel_waiting & PipeEmpty()) -> rel_applied;
+
+invariant "index slots match the serialized order when the pipeline is empty"
+  (BucketIndex & PipeEmpty()) ->
+    forall b : Sub do
+      idx_ram[b].valid = ref.ix_occ[b] &
+      ((idx_ram[b].valid & !idx_ram[b].foreign) ->
+        (ref.rec[idx_ram[b].token].live & ref.rec[idx_ram[b].token].sub = b))
+    endforall;
