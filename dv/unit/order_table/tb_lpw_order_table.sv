@@ -649,6 +649,12 @@ module tb_lpw_order_table #(
       if (!$value$plusargs("case=%s", murphi_case)) murphi_case = "";
       case_token = 32'h80;
       slots_to_run = 120;
+      if (murphi_case == "index_collide") begin
+        collide_group();
+        case_token = collide_token[15];
+        slots_to_run = 700;
+      end
+      if (murphi_case == "report_before_insert") slots_to_run = 400;
       report_rate  = 0;
       release_rate = 0;
       accept_rate  = 100;
@@ -866,7 +872,9 @@ module tb_lpw_order_table #(
 
     // next order lookup, valid in t + 1
     pre_valid <= 1'b0;
-    case_lookup = rpt_lookup_valid && (u_exec.lookup_next.release_op == (murphi_case == "release_replay")) &&
+    case_lookup = rpt_lookup_valid &&
+                  (u_exec.lookup_next.release_op ==
+                   (murphi_case inside {"release_replay", "release_stream", "release_held"})) &&
                   u_exec.lookup_next.token == case_token;
     if (case_lookup) begin
       if (case_grant < 0) case_grant = t;
@@ -1136,6 +1144,35 @@ module tb_lpw_order_table #(
   logic [31:0] case_token;
   bit case_lookup;  // the case's report started its lookup in this cycle
 
+  // Tokens of session 0 whose two candidate buckets are those of the first,
+  // found from the hash, so that a bucket pair fills and one slot is left free
+  localparam int unsigned CollideTokens = 18;
+  logic [31:0] collide_token[CollideTokens];
+  int collide_reuse = -1;  // slot of the new order behind the removal
+
+  function automatic void collide_group();
+    int found = 1;
+    logic [31:0] token = 32'h1000;
+    key_t first = {3'd0, token};
+    collide_token[0] = token;
+    while (found < int'(CollideTokens)) begin
+      key_t key;
+      token++;
+      key = {3'd0, token};
+      if (bucket_of(key, 0) == bucket_of(first, 0) &&
+          bucket_of(key, 1) == bucket_of(first, 1)) begin
+        collide_token[found] = token;
+        found++;
+      end
+    end
+  endfunction
+
+  // Fills placed from one cycle before to thirteen cycles after the new order
+  // of their token
+  localparam int unsigned InsertTokens = 8;
+  int insert_grant[InsertTokens];  // G of the new order
+  int insert_report[InsertTokens];  // R of its fill
+
   function automatic op_t case_op(msg_kind_e kind, int port, logic [31:0] token,
                                   logic [31:0] qty);
     op_t o = '0;
@@ -1207,6 +1244,40 @@ module tb_lpw_order_table #(
       // An internal release of a cut replace, and a replace of its key in the
       // order cycle after each of its grants. The first replays the release,
       // and the later ones find it held.
+      // The same release with a replace of its key in every order cycle from
+      // the one after its first grant until it is placed. Only the first
+      // replays it. All replaces find the replace that was cut still pending.
+      "release_stream": begin
+        if (k == 1) return case_issue(k, o, case_op(KIND_NEW, 0, case_token, 10), RSN_ACCEPT);
+        if (k == 4) return case_issue(k, o, case_op(KIND_REPLACE, 0, case_token, 20), RSN_ACCEPT);
+        if (k == 10) begin
+          release_pending = 1;
+          release_next = '{port: 3'd0, session: 3'd0, kind: KIND_REPLACE, token: case_token};
+          release_req <= release_next;
+          release_valid <= 1'b1;
+        end
+        if (case_lookup && case_hold_from < 0) case_hold_from = k;
+        if (case_hold_from > 0 && k >= case_hold_from && k <= case_hold_from + 6)
+          return case_issue(k, o, case_op(KIND_REPLACE, 0, case_token, 30 + 32'(k)),
+                            RSN_REPLACE_PENDING);
+      end
+      // The same release, with a replace of its key in every order cycle from
+      // the one before it reaches the report arbiter until its grant. The
+      // first replace holds it, and the others find it held.
+      "release_held": begin
+        if (k == 1) return case_issue(k, o, case_op(KIND_NEW, 0, case_token, 10), RSN_ACCEPT);
+        if (k == 4) return case_issue(k, o, case_op(KIND_REPLACE, 0, case_token, 20), RSN_ACCEPT);
+        if (k == 10) begin
+          release_pending = 1;
+          release_next = '{port: 3'd0, session: 3'd0, kind: KIND_REPLACE, token: case_token};
+          release_req <= release_next;
+          release_valid <= 1'b1;
+          case_hold_from = k;
+        end
+        if (case_hold_from > 0 && (case_grant < 0 || 2 * k <= case_grant + 1))
+          return case_issue(k, o, case_op(KIND_REPLACE, 0, case_token, 30 + 32'(k)),
+                            RSN_REPLACE_PENDING);
+      end
       "release_replay": begin
         if (k == 1) return case_issue(k, o, case_op(KIND_NEW, 0, case_token, 10), RSN_ACCEPT);
         if (k == 4) return case_issue(k, o, case_op(KIND_REPLACE, 0, case_token, 20), RSN_ACCEPT);
@@ -1256,6 +1327,69 @@ module tb_lpw_order_table #(
         if (k == 40) queue_report_fields(0, {3'd0, case_token}, RPT_EXCH_REJECT, 8'd3, 32'd0);
         if (k == 60) return case_issue(k, o, case_op(KIND_NEW, 1, case_token, 1), RSN_ACCEPT);
       end
+      // Per round n = 1 to 4: fifteen tokens of one bucket pair leave one slot
+      // free, then new orders A and B n slots apart. A takes the slot and B is
+      // refused INDEX_FULL, and A can still be found. Then a removal one slot
+      // ahead of a new order to the full pair, and a cancel of every token
+      // left in it.
+      "index_collide": begin
+        for (int n = 1; n <= 4; n++) begin
+          int b = 10 + (n - 1) * 140;
+          if (k >= b && k < b + 15)
+            return case_issue(k, o, case_op(KIND_NEW, 0, collide_token[k-b], 1), RSN_ACCEPT);
+          if (k == b + 30)
+            return case_issue(k, o, case_op(KIND_NEW, 0, collide_token[15], 1), RSN_ACCEPT);
+          if (k == b + 30 + n)
+            return case_issue(k, o, case_op(KIND_NEW, 0, collide_token[16], 1), RSN_INDEX_FULL);
+          if (k == b + 50)
+            return case_issue(k, o, case_op(KIND_CANCEL, 0, collide_token[15], 0), RSN_ACCEPT);
+          if (k == b + 52)
+            return case_issue(k, o, case_op(KIND_CANCEL, 0, collide_token[16], 0),
+                              RSN_UNKNOWN_TOKEN);
+          if (k == b + 55) begin
+            for (int i = 0; i < 15; i++)
+              queue_report_fields(0, {3'd0, collide_token[i]}, RPT_UNSOL_CANCEL, 8'd0, 32'd0);
+            queue_report_fields(0, {3'd0, collide_token[15]}, RPT_CANCEL_ACK, 8'd0, 32'd0);
+          end
+        end
+        if (k >= 570 && k < 586)
+          return case_issue(k, o, case_op(KIND_NEW, 0, collide_token[k-570], 1), RSN_ACCEPT);
+        // T15 is the last insert, in sub-table 1, so a free taken from the
+        // wrong bucket overwrites another token
+        if (k == 600)
+          queue_report_fields(0, {3'd0, collide_token[15]}, RPT_UNSOL_CANCEL, 8'd0, 32'd0);
+        // the order of the report's own slot comes ahead of the removal
+        if (case_lookup && k > 600) begin
+          case_due = t + 2;
+          return case_issue(k, o, case_op(KIND_NEW, 0, collide_token[17], 1), RSN_INDEX_FULL);
+        end
+        if (t == case_due) begin
+          collide_reuse = k;
+          return case_issue(k, o, case_op(KIND_NEW, 0, collide_token[16], 1), RSN_ACCEPT);
+        end
+        // every token of the full pair can still be found
+        if (k >= 640 && k < 656)
+          return case_issue(k, o, case_op(KIND_CANCEL, 0, collide_token[(k == 655) ? 16 : k - 640],
+                                          0), RSN_ACCEPT);
+      end
+      // New order of token j in slot 20j + 10, and its fill queued j - 4
+      // slots after it, so that the fills land on both sides of the seven
+      // cycles in which a report misses the insert.
+      "report_before_insert": begin
+        for (int j = 0; j < int'(InsertTokens); j++) begin
+          if (k == 20 * j + 10 + j - 4)
+            queue_report_fields(0, {3'd0, 32'hc0 + 32'(j)}, RPT_FILL, 8'd0, 32'd1);
+          if (rpt_lookup_valid && u_exec.lookup_next.token == 32'hc0 + 32'(j) &&
+              !u_exec.lookup_next.release_op)
+            insert_report[j] = t + 2;
+        end
+        for (int j = 0; j < int'(InsertTokens); j++) begin
+          if (k == 20 * j + 10) begin
+            insert_grant[j] = 2 * k;
+            return case_issue(k, o, case_op(KIND_NEW, 0, 32'hc0 + 32'(j), 5), RSN_ACCEPT);
+          end
+        end
+      end
       default: ;
     endcase
     return 0;
@@ -1265,7 +1399,7 @@ module tb_lpw_order_table #(
   task automatic murphi_finish(ref string missing);
     if (case_checks == 0) missing = {missing, " case_reasons"};
     case (murphi_case)
-      "fill_behind_replace", "hold_replay_bound", "release_replay": begin
+      "fill_behind_replace", "hold_replay_bound", "release_replay", "release_stream": begin
         if (cover_replay != 1) fail($sformatf("%0d replays, one expected", cover_replay));
         if (case_regrant != case_grant + 12)
           fail($sformatf("fill granted in %0d and again in %0d, expected %0d", case_grant,
@@ -1274,6 +1408,20 @@ module tb_lpw_order_table #(
                  case_regrant, case_hold_from, case_held_seen);
         if (murphi_case == "hold_replay_bound" && case_held_seen < 3)
           missing = {missing, " held_replaces"};
+        if (murphi_case == "release_stream" && case_held_seen != 6)
+          fail($sformatf("%0d replaces flagged held while the release waits, 6 expected",
+                         case_held_seen));
+      end
+      "release_held": begin
+        if (cover_replay != 0) fail("the release was replayed");
+        if (case_grant != 2 * case_hold_from + 11 || case_regrant >= 0)
+          fail($sformatf("release granted in %0d and %0d, expected once in %0d", case_grant,
+                         case_regrant, 2 * case_hold_from + 11));
+        if (case_held_seen != (case_grant + 1) / 2 - case_hold_from)
+          fail($sformatf("%0d replaces flagged held while the release waits, %0d expected",
+                         case_held_seen, (case_grant + 1) / 2 - case_hold_from));
+        $display("case: stream from slot %0d, release granted in %0d, held %0d", case_hold_from,
+                 case_grant, case_held_seen);
       end
       "fill_behind_cancel", "reuse_after_free": begin
         if (cover_replay != 0) fail("a report was replayed");
@@ -1281,6 +1429,28 @@ module tb_lpw_order_table #(
       end
       "fill_races_cancel": if (cover_replay != 0) fail("a report was replayed");
       "replace_after_new", "dup_token", "below_filled_after_fill": ;
+      "index_collide": begin
+        if (cover_index_full < 5) missing = {missing, " index_full"};
+        if (collide_reuse < 0) missing = {missing, " removal_then_insert"};
+        $display("case: %0d tokens on buckets %0d and %0d, INDEX_FULL %0d, insert in slot %0d",
+                 CollideTokens, bucket_of({3'd0, collide_token[0]}, 0),
+                 bucket_of({3'd0, collide_token[0]}, 1), cover_index_full, collide_reuse);
+      end
+      "report_before_insert": begin
+        bit seen[12];
+        for (int j = 0; j < int'(InsertTokens); j++) begin
+          key_t key = {3'd0, 32'hc0 + 32'(j)};
+          int offset = insert_report[j] - insert_grant[j];
+          $display("case: token %0h new order in %0d, fill placed in %0d (R - G = %0d)", key,
+                   insert_grant[j], insert_report[j], offset);
+          if (offset >= 1 && offset <= 11) seen[offset] = 1;
+          if (!model.exists(key) || model[key].filled != ((offset > 7) ? 1 : 0))
+            fail($sformatf("token %0h: fill at R - G = %0d applied against the serialization rule",
+                           key, offset));
+        end
+        for (int offset = 1; offset <= 11; offset += 2)
+          if (!seen[offset]) missing = {missing, $sformatf(" offset_%0d", offset)};
+      end
       default: fail({"unknown case ", murphi_case});
     endcase
   endtask
@@ -1299,8 +1469,11 @@ module tb_lpw_order_table #(
           fail($sformatf("slot %0d: model reason %0d, case file %0d", k, expected, case_expect[i]));
       end
       // Every replace of the key while the replayed fill waits is refused
-      if (mode == "murphi" && murphi_case == "hold_replay_bound" && o.kind == KIND_REPLACE &&
-          case_hold_from > 0 && k >= case_hold_from && 2 * k <= case_grant + 13) begin
+      if (mode == "murphi" && o.kind == KIND_REPLACE && case_hold_from > 0 &&
+          (murphi_case == "hold_replay_bound" && k >= case_hold_from && 2 * k <= case_grant + 13 ||
+           murphi_case == "release_stream" && k > case_hold_from && 2 * k <= case_grant + 13 ||
+           murphi_case == "release_held" && k > case_hold_from &&
+           (case_grant < 0 || 2 * k <= case_grant + 1))) begin
         case_held_seen++;
         if (!slot_held[i]) fail($sformatf("slot %0d replace not held", k));
       end

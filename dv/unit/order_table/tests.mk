@@ -45,3 +45,7 @@ $(eval $(call otab_test,otab_murphi_reuse_after_free,small,+seed=26 +mode=murphi
 $(eval $(call otab_test,otab_murphi_below_filled_after_fill,small,+seed=27 +mode=murphi +case=below_filled_after_fill))
 $(eval $(call otab_test,otab_murphi_fill_races_cancel,small,+seed=28 +mode=murphi +case=fill_races_cancel))
 $(eval $(call otab_test,otab_murphi_release_replay,small,+seed=29 +mode=murphi +case=release_replay))
+$(eval $(call otab_test,otab_murphi_release_stream,small,+seed=32 +mode=murphi +case=release_stream))
+$(eval $(call otab_test,otab_murphi_release_held,small,+seed=33 +mode=murphi +case=release_held))
+$(eval $(call otab_test,otab_index_collide,small,+seed=30 +mode=murphi +case=index_collide))
+$(eval $(call otab_test,otab_murphi_report_before_insert,small,+seed=31 +mode=murphi +case=report_before_insert +lockstep))
