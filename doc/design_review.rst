@@ -457,7 +457,7 @@ been written, and it runs on the current RTL.
        cycle, where the index write of the op ahead is taken from its write register together with its record
        free.
      - top_tb_index_bucket_slots (new orders one to four slots apart, and a removal around the new order that
-       needs its slot), planned: serializer model variant in which two tokens share one bucket of one slot,
+       needs its slot), serializer model variant ``BucketIndex`` (two tokens share one bucket of one slot),
        otab_index_collide
        (token pairs with equal candidate buckets found from the CRC-32C, new orders one to four slots apart
        with one free slot, and a removal one slot ahead of a new order to a full bucket)
@@ -476,8 +476,9 @@ been written, and it runs on the current RTL.
      - A release stays at the head of the release queue until its last grant. The REPLACE_HELD rule for a
        staged report that has been held or replayed applies to a release in the same way, also while its lookup
        runs again, so a release is replayed or held at most once.
-     - otab_murphi_release_replay (unit), planned: serializer model variant with one internal release and
-       replaces of its key in every order cycle, top_tb_release_replay (a cut replace, then a replace of its
+     - otab_murphi_release_replay, otab_murphi_release_stream and otab_murphi_release_held (unit), serializer
+       model variant ``ReleaseStream`` (one internal release and replaces of its key in every order cycle),
+       planned: top_tb_release_replay (a cut replace, then a replace of its
        key in the order cycle after each grant of the release)
    * - R-T4
      - A report fixes its pointer and position in R+2 from the index word merged in R+1, so it sees only the
@@ -491,7 +492,8 @@ been written, and it runs on the current RTL.
      - Add R-7 to the exception in Serialization when the retimed schedule is adopted. A genuine report is not
        affected, because the exchange sees beat 0 of the order in G+3 at the earliest, and a report it sends
        after that is serialized in G+11 at the earliest.
-     - planned: serializer model variant that presents reports for a token whose new order is in flight,
+     - serializer model variant ``ReportsBeforeInsert`` (reports for a token whose new order is in flight),
+       otab_murphi_report_before_insert (unit), planned:
        top_tb_report_before_insert (reports for the token of a new order granted 1 to 11 cycles ahead of the
        report's slot)
    * - R-T5

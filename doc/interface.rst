@@ -642,7 +642,9 @@ once.
 A staged report waits at most one hold window or one replay, plus the round-robin wait before each of its grants.
 Before each grant a report waits at most for the seven other report ports and for each internal release that
 takes a report cycle ahead of it. With one report port and no release, a report staged when it can first be
-granted in *L* is granted for the last time in *L* + 12 at the latest.
+granted in *L* is granted for the last time in *L* + 12 at the latest. The release at the head of the release
+queue waits for no session report, so it is granted for the last time in *L* + 12 at the latest, where *L* is
+the first odd cycle in which it is at the head.
 
 Egress timing
 ~~~~~~~~~~~~~

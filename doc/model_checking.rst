@@ -8,8 +8,12 @@ They stop at the smallest size at which requests collide, and every rule
 whose removal breaks a property is kept in the model as a switchable
 constant, so the counterexample that motivated it can be rerun.
 
-``make model`` runs both models outside CI. Each one is run as follows, and
-we measured it the same way on the shared 8-core machine with two threads::
+``make model`` runs both models outside CI, and then three variants of the
+serializer model (``MODEL_VARIANTS`` in the Makefile). A variant is a copy
+of the model with one of the constants ``BucketIndex``, ``ReleaseStream`` or
+``ReportsBeforeInsert`` set to true, which adds one kind of collision at a
+size of its own. Each model is run as follows, and we measured it the same
+way on the shared 8-core machine with two threads::
 
    rumur --threads 2 dv/murphi/order_life.m -o build/murphi/order_life.c
    cc -O2 -mcx16 build/murphi/order_life.c -o build/murphi/order_life -lpthread
@@ -19,8 +23,8 @@ The checker exits non-zero and prints a trace when a property fails. To
 rerun a counterexample, copy the model, change the one constant named in the
 findings below, and run it the same way. Run times vary with the load on the
 machine, and the table gives the range of our runs. Our runs of the retimed
-serializer model were made with the machine loaded by other jobs (load
-average between 12 and 25 on 8 cores).
+serializer model and its variants were made with the machine loaded by other
+jobs (load average between 9 and 25 on 8 cores).
 
 Results
 -------
@@ -41,8 +45,30 @@ Results
    * - serializer.m
      - 4,283,187
      - 5,610,213
-     - 148 to 218 s
+     - 148 to 521 s
      - no error
+   * - serializer.m, ``BucketIndex``
+     - 136,340
+     - 176,646
+     - 7 to 10 s
+     - no error
+   * - serializer.m, ``ReleaseStream``
+     - 209,429
+     - 294,346
+     - 16 to 29 s
+     - no error
+   * - serializer.m, ``ReportsBeforeInsert``
+     - 108,349
+     - 140,585
+     - 7 to 26 s
+     - no error
+
+Run times above 300 s are past the time-out of ``make model``, which then
+fails. The default serializer model took 398 s and 521 s in our last two runs,
+at a load average of 9 to 16, so ``make model`` failed on it there. The whole
+of ``make model`` took 19 minutes in that run, most of it in generating and
+compiling the five checkers. One variant's checker took 36 s to compile on
+its own.
 
 Order life model
 ----------------
@@ -235,8 +261,9 @@ Properties:
 What it leaves out: net position and the free of a position on a non-zero
 net (a position is freed when its last order closes), the firm total, rate
 buckets, modes, kill, the walker's pending bit, more than one report port,
-internal releases from egress, and bursts longer than two orders and one
-report. Account state and limits are held with the set word and
+internal releases from egress, index buckets shared by tokens, reports for a
+token whose new order is in flight (the last three are in the variants
+below), and bursts longer than two orders and one report. Account state and limits are held with the set word and
 read in G+5 with it, so the model merges them in G+8, a cycle later than
 the account's own single-group read allows. The record is keyed by token,
 so a pointer freed and taken by another key in flight is not modelled.
@@ -247,6 +274,67 @@ gone, and the rules they found are kept at fixed stages. Its
 ``SetDecideAtRead`` and ``CancelsHold`` are now ``TravelTag`` and
 ``CancelsReplay``. The instrument slots and reference prices, read in G+1,
 are not modelled.
+
+Serializer model variants
+-------------------------
+
+Each variant keeps the whole pipeline and every rule above, and runs one
+burst from reset, so it is small enough to run beside the default. The burst
+is two orders and one report, as in the default, except where stated.
+
+Shared index buckets (``BucketIndex``)
+   In the default model the index view of an op is keyed by its token, and
+   an insert never meets another token's entry. Here the token index is two
+   buckets of one slot, sub-table 0 and sub-table 1, and both tokens have
+   these two buckets as their candidates. A start state picks whether the
+   sub-table 1 bucket is free or held by a foreign token that never leaves,
+   so a new order either chooses between two free buckets or finds one free
+   slot in the pair. A new order reads both buckets in G+1 and keeps a view
+   of each, keyed by bucket, which takes every insert and removal in that
+   bucket from the read on and the index write of the op ahead in its second
+   serializer cycle. It picks the bucket with fewer valid slots, sub-table 0
+   on a tie, rejects when both are full, and writes only the slot it picked.
+   Cancels, replaces and reports find their key by comparing it with both
+   slots, so an entry that another insert has overwritten is lost. The
+   reference keeps the occupancy of both buckets in serialization order. With
+   the pipeline empty both slots must match it, each with the token the
+   reference put there.
+
+Internal release (``ReleaseStream``)
+   Token 0 starts live with quantity 1 and an accepted replace to 2 pending,
+   and egress cuts that replace. Its release enters the release queue at any
+   order cycle and acts as an exchange reject of the replace. A release that
+   is waiting, not held and not in its lookup takes the report arbiter ahead
+   of the session report. The release is held, replayed and counted as held
+   by the same rules as a staged report, and a replace of its key checks both
+   for REPLACE_HELD. The burst is three replaces of token 0 and no other
+   order, each granted in any order cycle the model chooses, so back-to-back
+   streams and a replace in the order cycle after each grant of the release
+   are both covered, and one session report may arrive as in the default. Properties added: the release
+   is granted for the last time within seven report cycles of entering the
+   queue, a release that has left the queue has been applied, and the session
+   report's bound grows by the two report cycles the release can take ahead
+   of it.
+
+Reports ahead of the insert (``ReportsBeforeInsert``)
+   The default model presents no report for a token whose new order is in
+   flight and generates no new order for a token whose report is staged. Here
+   both are allowed, so a report can be placed in any cycle around a new order
+   of its token. A report that misses its index entry at the hit select (R+2)
+   reads no record, as the order table fixes liveness there. The reference
+   applies the exception in Serialization: a report placed in R does not see
+   a new order granted in R-1, R-3, R-5 or R-7 (``UnseenInsert``), and then
+   changes nothing.
+
+What the variants leave out:
+
+- ``BucketIndex``: more than one slot per bucket, more than one bucket pair,
+  and a slot freed and taken by another key while an op that found it is in
+  flight.
+- ``ReleaseStream``: more than one release, releases of new orders and
+  cancels, exchange answers to a replace, and new orders and cancels.
+- ``ReportsBeforeInsert``: a second burst, so a report around a new order
+  that reuses a freed token.
 
 Rules the specification must state
 ----------------------------------
@@ -324,6 +412,20 @@ stage numbers.
   or not that report's lookup has started again, is rejected REPLACE_HELD and
   neither holds nor replays it. A staged report is then granted for the last
   time within seven report cycles.
+- A new order's index view is keyed by bucket. It takes every insert and
+  removal in either of its two buckets from its read in G+1, newest first,
+  and the slot is picked in its second serializer cycle with the index write
+  of the op ahead, taken from that op's write register. An index slot freed
+  by report k can then be taken by order k+1.
+- An internal release stays at the head of the release queue until its last
+  grant. It is held and replayed like a staged report, and counts as held in
+  the same way, so a replace of its key is rejected REPLACE_HELD and the
+  release is held or replayed at most once. With priority over session
+  reports, it is granted for the last time within seven report cycles.
+- A report placed in R does not see a new order of its key granted in R-1,
+  R-3, R-5 or R-7, and does see one granted in R-9 or earlier. The report's
+  hit select in R+2 comes before the insert of the order of R-7 in its G+10,
+  and takes the insert of the order of R-9 in R+1.
 
 Some of these were choices rather than fixes, where the architecture leaves
 the detail open. We made them as follows, and the model passes with them:
@@ -342,6 +444,13 @@ the detail open. We made them as follows, and the model passes with them:
 - REPLACE_HELD covers a staged report that has been held or replayed also
   while its lookup runs again, so a replace granted in the cycle after that
   lookup starts does not replay it a second time.
+- The index of the ``BucketIndex`` variant has buckets of one slot, one of
+  which may be held by a foreign token from reset. The rule it checks is the
+  same with eight slots, because an insert that misses a write to its bucket
+  goes wrong whenever one slot is left.
+- A release takes a report cycle ahead of the session report. The session
+  report's bound in the ``ReleaseStream`` variant is therefore seven report
+  cycles plus the two grants of the one release.
 - Cancels neither hold nor replay reports (see M10 in
   :doc:`design_review`). The replay rule of the architecture (Lapwing-PTR
   architecture, Order timing) also names cancels, and this is the one place
@@ -438,6 +547,36 @@ Findings
      - A second replace granted while the fill waits extends the hold past
        seven report cycles.
      - ``murphi_hold_bound.txt``, ``murphi_hold_replay_bound.txt``
+   * - ``BucketIndex``, ``BucketView = false``
+     - The sub-table 1 bucket is full. New orders for tokens 0 and 1 are
+       granted in G and G+2. The second reads the buckets in G+3, misses the
+       first one's insert in G+10 and takes the same slot, where the
+       serialized order rejects it INDEX_FULL.
+     - ``murphi_index_insert_behind_insert.txt``
+   * - ``BucketIndex``, ``BucketForward = false``
+     - The pair is full. A fill ends and frees the order of token 0 in R, and
+       a new order for token 0 is granted in R+1. The removal is written in
+       its second serializer cycle, and the new order is rejected INDEX_FULL.
+     - ``murphi_index_insert_behind_removal.txt``
+   * - ``ReleaseStream``, ``ReleaseHeldRule = false``
+     - The release is held by a replace granted in the order cycle before it
+       reaches the arbiter, and two more replaces of its key each extend the
+       hold. It is granted in its eighth report cycle.
+     - ``murphi_release_held.txt``
+   * - ``ReleaseStream``, ``ReleaseKept = false``
+     - The release is granted in L and popped from its queue, and a replace
+       of its key granted in L+1 replays it. The release is lost and the cut
+       replace stays pending.
+     - ``murphi_release_kept.txt``
+   * - ``ReportsBeforeInsert``, ``UnseenInsert = 5``
+     - A new order is granted in G and a fill for its token is placed in
+       G+7. The fill misses the index insert and changes nothing, where the
+       reference with the shorter exception applies it.
+     - ``murphi_report_before_insert.txt``
+
+With ``UnseenInsert = 9`` the ``ReportsBeforeInsert`` variant fails on a
+fill placed in G+9, which the design applies, so the exception of R-1 to R-7
+is exact.
 
 With ``HoldBound = 6`` the serializer model fails on a fill granted in L and
 replayed behind a replace granted in L+1, which is granted for the last time
