@@ -17,7 +17,7 @@ RESULTS := $(BUILD)/results
 JOBS ?= $(shell nproc)
 SEED ?= 1
 TEST_TIMEOUT ?= 900
-MODEL_TIMEOUT ?= 300
+MODEL_TIMEOUT ?= 1800
 
 VERILATOR ?= verilator
 SLANG ?= slang

@@ -63,12 +63,12 @@ Results
      - 7 to 26 s
      - no error
 
-Run times above 300 s are past the time-out of ``make model``, which then
-fails. The default serializer model took 398 s and 521 s in our last two runs,
-at a load average of 9 to 16, so ``make model`` failed on it there. The whole
-of ``make model`` took 19 minutes in that run, most of it in generating and
-compiling the five checkers. One variant's checker took 36 s to compile on
-its own.
+Each checker runs under a time-out of 1,800 s (``MODEL_TIMEOUT``) in ``make
+model``, which fails on a run that reaches it. The default serializer model took
+398 s and 521 s in two runs at a load average of 9 to 16, past the earlier
+time-out of 300 s. Most of the 19 minutes of ``make model`` in that run went
+into generating and compiling the five checkers. One variant's checker took
+36 s to compile on its own.
 
 Order life model
 ----------------
