@@ -145,8 +145,7 @@ task automatic apply_reset_keep_offer();
   end
   aud_rx.delete();
   aud_first = -1;
-  dut_reason.delete();
-  dut_accept.delete();
+  message_maps_clear();
   axil.flush();
   software.clear();
   walker_tb_reset();
@@ -171,6 +170,7 @@ endtask
 `include "lpw_tb_egress.svh"
 `include "lpw_tb_directed.svh"
 `include "lpw_tb_slots.svh"
+`include "lpw_tb_review.svh"
 
 task automatic run_test(string name);
   case (name)
@@ -211,6 +211,10 @@ task automatic run_test(string name);
       setup_default(4);
       run_reset_test();
     end
-    default: run_directed(name);
+    default: begin
+      bit found;
+      run_review_test(name, found);
+      if (!found) run_directed(name);
+    end
   endcase
 endtask

@@ -1547,10 +1547,25 @@ module lpw_tb_top #(
   endfunction
 
   // RESET
+  // Message numbers start again from 0 after a reset, so every map keyed by port and message
+  // number is emptied with the model. A stale entry would otherwise stand for a new message.
+  function automatic void message_maps_clear();
+    dut_reason.delete();
+    dut_accept.delete();
+    grant_seen.delete();
+    egress_first_seen.delete();
+    egress_done_seen.delete();
+    egress_latency_seen.delete();
+    cut_abort_seen.delete();
+    first_beat_wait.delete();
+    for (int l = 0; l < 8; l++) lane_prev_cut[l] = 0;
+  endfunction
+
   task automatic apply_reset(int cycles);
     rst_ni   = 1'b0;
     in_reset = 1;
     lpw_model_reset();
+    message_maps_clear();
     for (int p = 0; p < 8; p++) begin
       strat[p].flush();
       sess[p].flush();

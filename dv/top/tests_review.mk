@@ -1,0 +1,3 @@
+# Cases of the retimed schedule review, and a reset that reuses message numbers
+TOP_TESTS += \
+  top_tb_reset_inflight_reuse:small:+test=reset_inflight_reuse
