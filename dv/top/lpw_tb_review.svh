@@ -59,10 +59,51 @@ task automatic test_reset_inflight_reuse();
   check_state(4);
 endtask
 
+// REPORT FOR THE TOKEN OF A NEW ORDER IN FLIGHT
+// A new order for token T is granted in G and a full fill for T is placed in report cycle R, swept
+// over R - G from -3 to 13. Under the exception in Serialization the fill is a report for a key that
+// is not live when R - G is 7 or less, so it is counted as UNKNOWN_TOKEN and the order stays live.
+// From R - G = 9 on it closes the order and frees its record.
+task automatic test_report_before_insert();
+  int hits[int];
+  directed_setup(4);
+  for (int d = -8; d <= 10; d++) begin
+    int unsigned token;
+    longint sn, grant, placed, offset, unknown0, unknown1, ended0, ended1;
+    token = dir_token++;
+    event_now(EVT_UNKNOWN_TOKEN, unknown0);
+    event_now(EVT_ORDER_END, ended0);
+
+    even_cycle();
+    report_at(0, RPT_FILL, 0, token, 2, d);
+    lead_wait();
+    sn = send_new(0, 0, 0, 0, token, 100, 2, 10);
+    drain();
+    grant  = grant_of(0, sn);
+    placed = report_grant_of(report_end[0]) + 2;
+    offset = placed - grant;
+    hits[int'(offset)]++;
+    expect_reason(0, sn, RSN_ACCEPT, 1);
+    event_now(EVT_UNKNOWN_TOKEN, unknown1);
+    event_now(EVT_ORDER_END, ended1);
+    if (unknown1 - unknown0 != (offset <= 7 ? 1 : 0) || ended1 - ended0 != (offset <= 7 ? 0 : 1))
+      error($sformatf(
+            "report before insert: fill placed %0d cycles after the new order's grant, UNKNOWN_TOKEN +%0d and ORDER_END +%0d, expected +%0d and +%0d",
+            offset, unknown1 - unknown0, ended1 - ended0, offset <= 7 ? 1 : 0, offset <= 7 ? 0 : 1));
+    check_state(4);
+    close_all();
+  end
+  $display("report before insert: report cycle - grant%s", hits_text(hits));
+  require_hits("report before insert", hits, -3, 13, 2);
+  check_event(EVT_UNKNOWN_TOKEN, "UNKNOWN_TOKEN");
+  check_state(4);
+endtask
+
 task automatic run_review_test(string name, output bit found);
   found = 1;
   case (name)
     "reset_inflight_reuse": test_reset_inflight_reuse();
+    "report_before_insert": test_report_before_insert();
     default: found = 0;
   endcase
 endtask

@@ -1,3 +1,4 @@
 # Cases of the retimed schedule review, and a reset that reuses message numbers
 TOP_TESTS += \
-  top_tb_reset_inflight_reuse:small:+test=reset_inflight_reuse
+  top_tb_reset_inflight_reuse:small:+test=reset_inflight_reuse \
+  top_tb_report_before_insert:small:+test=report_before_insert
