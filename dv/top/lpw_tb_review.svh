@@ -99,11 +99,99 @@ task automatic test_report_before_insert();
   check_state(4);
 endtask
 
+longint report_ends[8][$];  // last beat of every report, by session
+
+always @(negedge clk) begin
+  if (!in_reset) begin
+    for (int s = 0; s < 8; s++)
+      if (rpt_tvalid[s] && rpt_tready[s] && rpt_tlast[s]) report_ends[s].push_back(cycle);
+  end
+end
+
+// A FILL HELD AT A LOADED REPORT ARBITER
+// Sessions 0 to 6 keep a report staged at every port. Port 7 owns order K on session 7, and its
+// session sends fill F1 of K and then fill F2. A burst of replaces of K from every port, swept
+// around F1, puts a replace in the order cycle after each grant of F1 in some runs, so F1 is
+// replayed and must win the arbiter again. F1's last grant frees the staging register, and F2's
+// last beats follow it. The wait is held to the restated bound: seven report cycles of round
+// robin before each grant, and one replay, which lets F1 be granted again 12 cycles after its
+// first grant at the earliest.
+localparam int HoldRoundRobin = 14;  // seven other report ports, one report cycle each
+localparam int HoldReplay = 12;
+localparam int HoldNextBeats = 6;  // F2's last beat after F1's final grant, staging freed in A + 2
+
+task automatic test_report_hold_ports();
+  int held_runs, late_runs, waits[int];
+  longint worst;
+  directed_setup(4);
+  held_runs = 0;
+  late_runs = 0;
+  worst = 0;
+  for (int d = -10; d <= 30; d++) begin
+    int unsigned token;
+    longint first_end, next_end, staged, hold0, hold1, model_hold0, bound;
+    longint replaces[$];
+    token = dir_token++;
+    void'(send_new(7, 7, 0, 0, token, 100, 40, 10));
+    drain();
+    event_now(EVT_REPORT_HOLD, hold0);
+    model_hold0 = lpw_model_event_count(EVT_REPORT_HOLD);
+
+    // loaders on sessions 0 to 6, then F1 and F2 on session 7
+    for (int s = 0; s < 7; s++)
+      for (int i = 0; i < 12; i++) report(s, RPT_FILL, 0, 32'h0D00_0000 + 64 * s + i, 1, 0);
+    repeat (6) @(negedge clk);
+    report_ends[7].delete();
+    report(7, RPT_FILL, 0, token, 1, 0);
+    report(7, RPT_FILL, 0, token, 1, 0);
+    repeat (d + 10) @(negedge clk);
+    for (int p = 0; p < 8; p++) replaces.push_back(send_replace(p, 7, 0, token, 100, 0, 10));
+    drain();
+    if (report_ends[7].size() != 2) begin
+      error($sformatf("report hold ports: %0d reports taken on session 7, expected 2",
+                      report_ends[7].size()));
+      close_all();
+      continue;
+    end
+    first_end = report_ends[7][0];
+    next_end  = report_ends[7][1];
+    event_now(EVT_REPORT_HOLD, hold1);
+    if (hold1 != hold0) held_runs++;
+    if (hold1 - hold0 != lpw_model_event_count(EVT_REPORT_HOLD) - model_hold0)
+      error($sformatf("report hold ports: F2 ended %0d cycles after F1 could first be granted, REPORT_HOLD +%0d, expected +%0d",
+                      next_end - staged, hold1 - hold0,
+                      lpw_model_event_count(EVT_REPORT_HOLD) - model_hold0));
+
+    staged = report_grant_of(first_end);
+    bound = staged + HoldRoundRobin + HoldReplay + HoldRoundRobin + HoldNextBeats;
+    waits[int'(next_end - staged)]++;
+    $display("report hold ports: burst %0d, F2 end - F1 first grant %0d, REPORT_HOLD +%0d", d,
+             next_end - staged, hold1 - hold0);
+    if (next_end - staged > worst) worst = next_end - staged;
+    if (next_end - staged > 12 + HoldNextBeats) late_runs++;
+    if (next_end > bound)
+      error($sformatf(
+            "report hold ports: F2 ended %0d cycles after F1 could first be granted, bound %0d",
+            next_end - staged, bound - staged));
+    check_state(4);
+    close_all();
+  end
+  $display("report hold ports: F2 end - F1 first grant%s", hits_text(waits));
+  $display("report hold ports: %0d runs with a held or replayed report, %0d past the one-port bound",
+           held_runs, late_runs);
+  if (held_runs == 0) error("report hold ports: no run held or replayed a report");
+  if (late_runs == 0) error("report hold ports: no run waited past L + 12");
+  check_event(EVT_REPORT_HOLD, "REPORT_HOLD");
+  check_event(EVT_UNKNOWN_TOKEN, "UNKNOWN_TOKEN");
+  check_state(4);
+endtask
+
 task automatic run_review_test(string name, output bit found);
   found = 1;
   case (name)
     "reset_inflight_reuse": test_reset_inflight_reuse();
     "report_before_insert": test_report_before_insert();
+    "report_hold_ports": test_report_hold_ports();
     default: found = 0;
   endcase
 endtask
