@@ -545,9 +545,10 @@ void Model::report_grant(i64 cycle) {
   if (!releases_.empty() && releases_.front().load <= cycle - 1 &&
       releases_.front().rpt->lookup_grant < 0) {
     Report &head = *releases_.front().rpt;
-    if (release_held(head, cycle))
+    if (release_held(head, cycle)) {
       head.held = true;
-    else
+      event_counts_[16]++;
+    } else
       chosen = releases_.front().rpt;
   }
   if (!chosen) {

@@ -186,12 +186,125 @@ task automatic test_report_hold_ports();
   check_state(4);
 endtask
 
+function automatic lpw_tb_msg_t replace_cut(int port, int session, int unsigned token,
+                                            int unsigned qty, int last_at);
+  lpw_tb_msg_t msg;
+  msg = make_order(MSG_REPLACE, 8'(session), 0, 0, token, 100, qty, 10, client_of(port));
+  msg.last_at = last_at;
+  return msg;
+endfunction
+
+// RELEASE OF A CUT REPLACE, REPLACES OF ITS KEY AROUND EACH GRANT
+// Port 0 owns key K, and its replace Y of K is accepted and cut on beat 4, so egress late-aborts it
+// in A and queues an internal release. A burst of replaces of K, swept around A, comes from every
+// port that does not share port 0's account, and port 0 sends three. The cycles of the release come from
+// the rules in Report arbiter and report hold and the grants of the replaces. Its first grant is the
+// first odd cycle c >= A + 1 outside every hold window. If c is inside a window, the release is held
+// and its last grant is the first odd cycle after that window. If not, a replace granted in c + 1
+// replays it, it is granted again in c + 12, and the later replaces find it held, so they open no
+// window. The release takes effect in its last grant + 2. Every owner replace before that is
+// REPLACE_PENDING, and the first one after it is accepted.
+localparam int OtherPorts[6] = '{1, 2, 3, 5, 6, 7};  // port 4 shares account 0 with port 0
+
+task automatic test_release_replay();
+  int replayed_runs, held_runs, close_runs;
+  longint worst;
+  directed_setup(4);
+  replayed_runs = 0;
+  held_runs = 0;
+  close_runs = 0;
+  worst = 0;
+  for (int d = -4; d <= 26; d++) begin
+    int unsigned token;
+    longint ys, abort_cycle, first_grant, last_grant, effect, blocked_by;
+    longint hold0, hold1, model_hold0;
+    longint owner[$];
+    longint others[$];
+    longint grants[$];
+    bit seen_after;
+    token = dir_token++;
+    void'(send_new(0, 0, 0, 0, token, 100, 2, 10));
+    drain();
+    event_now(EVT_REPORT_HOLD, hold0);
+    model_hold0 = lpw_model_event_count(EVT_REPORT_HOLD);
+
+    ys = send_msg(0, replace_cut(0, 0, token, 3, 4));
+    repeat (d + 4) @(negedge clk);
+    foreach (OtherPorts[i]) others.push_back(send_replace(OtherPorts[i], 0, 0, token, 100, 3, 10));
+    for (int i = 0; i < 3; i++) owner.push_back(send_replace(0, 0, 0, token, 100, 3, 10));
+    drain();
+    expect_reason(0, ys, RSN_ACCEPT, 1);
+    abort_cycle = abort_cycle_of(0, ys);
+    if (abort_cycle < 0) begin
+      error($sformatf("release replay: replace %0d was not late-aborted", ys));
+      close_all();
+      continue;
+    end
+
+    // grants of every replace of K, in grant order
+    foreach (others[i]) grants.push_back(grant_of(OtherPorts[i], others[i]));
+    foreach (owner[i]) grants.push_back(grant_of(0, owner[i]));
+    grants.sort();
+
+    // first grant, and the last one after a hold or a replay
+    first_grant = abort_cycle + 1;
+    if (((first_grant - start_cycle) & 1) == 0) first_grant++;
+    blocked_by = -1;
+    foreach (grants[i])
+      if (grants[i] < first_grant && grants[i] + 9 >= first_grant) blocked_by = grants[i];
+    if (blocked_by >= 0) begin
+      last_grant = blocked_by + 11;
+      held_runs++;
+    end else begin
+      last_grant = first_grant;
+      foreach (grants[i]) if (grants[i] == first_grant + 1) last_grant = first_grant + HoldReplay;
+      if (last_grant != first_grant) replayed_runs++;
+    end
+    effect = last_grant + 2;
+    if (effect - abort_cycle > worst) worst = effect - abort_cycle;
+    event_now(EVT_REPORT_HOLD, hold1);
+    if (hold1 - hold0 != lpw_model_event_count(EVT_REPORT_HOLD) - model_hold0)
+      error($sformatf(
+            "release replay: release %s, first grant A + %0d, last grant A + %0d, REPORT_HOLD +%0d, expected +%0d",
+            blocked_by >= 0 ? "held" : (last_grant != first_grant ? "replayed" : "granted at once"),
+            first_grant - abort_cycle, last_grant - abort_cycle, hold1 - hold0,
+            lpw_model_event_count(EVT_REPORT_HOLD) - model_hold0));
+
+    seen_after = 0;
+    foreach (owner[i]) begin
+      longint grant;
+      grant = grant_of(0, owner[i]);
+      if (grant < effect) begin
+        expect_reason(0, owner[i], RSN_REPLACE_PENDING, 0);
+      end else if (!seen_after) begin
+        seen_after = 1;
+        expect_reason(0, owner[i], RSN_ACCEPT, 1);
+        if (grant <= effect + 8) close_runs++;
+      end
+    end
+    foreach (others[i]) expect_reason(OtherPorts[i], others[i], RSN_NOT_OWNER, 0);
+    check_state(4);
+    if (seen_after) report(0, RPT_EXCH_REJECT, MSG_REPLACE, token, 0, 0);
+    drain();
+    close_all();
+  end
+  $display("release replay: %0d runs replayed, %0d held, %0d with an owner replace just after, effect at most A + %0d",
+           replayed_runs, held_runs, close_runs, worst);
+  if (replayed_runs == 0) error("release replay: no replace in the order cycle after a release grant");
+  if (held_runs == 0) error("release replay: no release held by a window");
+  if (close_runs == 0) error("release replay: no owner replace within 8 cycles after the release");
+  check_event(EVT_RELEASE, "RELEASE");
+  check_event(EVT_REPORT_HOLD, "REPORT_HOLD");
+  check_state(4);
+endtask
+
 task automatic run_review_test(string name, output bit found);
   found = 1;
   case (name)
     "reset_inflight_reuse": test_reset_inflight_reuse();
     "report_before_insert": test_report_before_insert();
     "report_hold_ports": test_report_hold_ports();
+    "release_replay": test_release_replay();
     default: found = 0;
   endcase
 endtask
