@@ -298,6 +298,259 @@ task automatic test_release_replay();
   check_state(4);
 endtask
 
+// FEED AND HOST WRITES AGAINST ORDERS IN EVERY SLOT
+// Every port sends buys on instruments 300 and 301 without a gap, the feed sends an update every
+// two cycles, and software writes the reference price of one of them or moves it to its other
+// bucket, one command after another. Prices only rise, by 10 a write, and each buy is priced 0 to 5
+// steps above the newest price sent when it is queued, so the collar of 4 ticks accepts it exactly
+// when its order saw a price written after it was queued, or none for a step of 0. The cycle of every price write comes from the rules
+// in Reference price feed and Indirect table access, from the feed's last beats and the command
+// writes seen at the ports. An order granted in G uses the last price written before G.
+localparam int FeedBand = 4;
+localparam int FeedStep = 10;
+
+typedef struct {
+  longint cycle;
+  int unsigned instrument;
+  longint price;
+} feed_event_t;
+
+typedef struct {
+  bit move;
+  int unsigned instrument;
+  longint price;
+} host_command_t;
+
+typedef struct {
+  int port;
+  longint seq;
+  int unsigned instrument;
+  longint price;
+} feed_order_t;
+
+bit feed_watch = 0;
+logic [63:0] feed_beat0;
+feed_event_t feed_arrivals[$];  // last beat of each update
+longint command_writes[$];  // TBL_CMD writes
+
+always @(negedge clk) begin
+  if (feed_watch && !in_reset) begin
+    if (ref_tvalid && ref_tready) begin
+      if (!ref_tlast) feed_beat0 = ref_tdata;
+      else feed_arrivals.push_back('{cycle, feed_beat0[63:32], longint'(ref_tdata)});
+    end
+    if (axil_awvalid && axil_wvalid && axil_awready && axil_wready && axil_awaddr == RegTblCmd)
+      command_writes.push_back(cycle);
+  end
+end
+
+function automatic bit is_odd(longint c);
+  return ((c - start_cycle) & 1) == 1;
+endfunction
+
+// Price writes requested by the feed and by software, in the cycles that the rules give
+function automatic void price_writes(host_command_t commands[$], ref feed_event_t writes[$],
+                                     ref bit host_write[$]);
+  longint lookups[$];
+  longint first, last, step, finish;
+  int next_feed, next_command;
+  bit active;
+  writes.delete();
+  host_write.delete();
+  if (feed_arrivals.size() == 0) return;
+  first = feed_arrivals[0].cycle;
+  if (command_writes.size() != 0 && command_writes[0] < first) first = command_writes[0];
+  last = feed_arrivals[$].cycle;
+  if (command_writes.size() != 0 && command_writes[$] > last) last = command_writes[$];
+  next_feed = 0;
+  next_command = 0;
+  active = 0;
+  step = -1;
+  finish = -1;
+  for (longint c = first; c <= last + 40; c++) begin
+    bit busy;
+
+    // a command takes its first step once no update is between its lookup and its price write
+    if (!active && next_command < command_writes.size() && c == command_writes[next_command] + 2) begin
+      bit clash;
+      active = 1;
+      step = is_odd(c) ? c : c + 1;
+      do begin
+        clash = 0;
+        foreach (lookups[i]) clash |= lookups[i] == step - 2 || lookups[i] + 4 == step;
+        if (clash) step += 2;
+      end while (clash);
+      finish = step + (commands[next_command].move ? 7 : 1);
+      if (!commands[next_command].move) begin
+        writes.push_back('{step, commands[next_command].instrument, commands[next_command].price});
+        host_write.push_back(1);
+      end
+    end
+    busy = active && c <= finish;
+
+    // one lookup in an odd cycle without a command in progress
+    if (is_odd(c) && !busy && next_feed < feed_arrivals.size() &&
+        feed_arrivals[next_feed].cycle + 1 <= c) begin
+      lookups.push_back(c);
+      writes.push_back('{c + 4, feed_arrivals[next_feed].instrument, feed_arrivals[next_feed].price});
+      host_write.push_back(0);
+      next_feed++;
+    end
+
+    if (active && c >= finish) begin
+      active = 0;
+      next_command++;
+    end
+  end
+endfunction
+
+task automatic test_feed_phase_full_load();
+  int unsigned ids[2] = '{300, 301};
+  longint initial_price[2] = '{1000, 5000};
+  longint newest[2];
+  host_command_t commands[$];
+  feed_order_t orders[$];
+  feed_event_t writes[$];
+  bit host_write[$];
+  int feed_hits[int], host_hits[int];
+  int accepted, rejected, other, mismatched, next_id, session_step;
+  longint slots0, grants0, slots, grants;
+  bit move_next;
+  directed_setup(4);
+  for (int i = 0; i < 2; i++) begin
+    place_collar_instrument(ids[i], FeedBand, initial_price[i]);
+    newest[i] = initial_price[i];
+  end
+  drain();
+  feed_arrivals.delete();
+  command_writes.delete();
+  feed_watch = 1;
+  slots0 = lpw_model_stat(2);
+  grants0 = lpw_model_stat(0);
+
+  next_id = 0;
+  session_step = 0;
+  move_next = 0;
+  while (orders.size() < 480) begin
+    @(negedge clk);
+
+    // orders on both instruments from every port
+    for (int p = 0; p < 8; p++) begin
+      if (strat[p].queue.size() == 0) begin
+        feed_order_t o;
+        int which;
+        which = $urandom_range(1);
+        o.port = p;
+        o.instrument = ids[which];
+        o.price = newest[which] + FeedBand + FeedStep * $urandom_range(5);
+        o.seq = send_new(p, (p + session_step) % 8, 0, 0, dir_token++, ids[which], 1, o.price);
+        orders.push_back(o);
+        session_step++;
+      end
+    end
+
+    // an update every two cycles
+    if (feed.queue.size() < 2) begin
+      next_id = 1 - next_id;
+      newest[next_id] += FeedStep;
+      feed.push(make_update(ids[next_id], newest[next_id]));
+    end
+
+    // one command at a time, a price write and a move in turn
+    if (axil.idle()) begin
+      host_command_t command;
+      int which, slot;
+      which = $urandom_range(1);
+      slot = slot_holding(ids[which]);
+      command.instrument = ids[which];
+      if (move_next && move_target(slot) >= 0) begin
+        command.move = 1;
+        command.price = 0;
+        queue_move(slot, move_target(slot));
+      end else begin
+        logic [511:0] data;
+        command.move = 0;
+        newest[which] += FeedStep;
+        command.price = newest[which];
+        data = '0;
+        data[63:0] = command.price;
+        data[64] = 1'b1;
+        software.tbl_write(TBL_REFPRICE, slot, data, 3);
+      end
+      commands.push_back(command);
+      move_next = !move_next;
+    end
+  end
+  slots = lpw_model_stat(2) - slots0;
+  grants = lpw_model_stat(0) - grants0;
+  axil_sync();
+  drain();
+  feed_watch = 0;
+  if (command_writes.size() != commands.size())
+    error($sformatf("feed phase: %0d command writes seen for %0d commands", command_writes.size(),
+                    commands.size()));
+
+  // price of each order from the writes requested before its grant
+  price_writes(commands, writes, host_write);
+  accepted = 0;
+  rejected = 0;
+  other = 0;
+  mismatched = 0;
+  foreach (orders[i]) begin
+    longint grant, price;
+    int which;
+    bit expect_accept;
+    grant = grant_of(orders[i].port, orders[i].seq);
+    which = orders[i].instrument == ids[0] ? 0 : 1;
+    price = initial_price[which];
+    foreach (writes[w]) begin
+      if (writes[w].instrument != orders[i].instrument) continue;
+      if (writes[w].cycle < grant) price = writes[w].price;
+      if (grant - writes[w].cycle >= -3 && grant - writes[w].cycle <= 3) begin
+        if (host_write[w]) host_hits[int'(grant - writes[w].cycle)]++;
+        else feed_hits[int'(grant - writes[w].cycle)]++;
+      end
+    end
+    expect_accept = orders[i].price <= price + FeedBand;
+    if (!dut_reason.exists(key_of(orders[i].port, orders[i].seq))) begin
+      error($sformatf("feed phase: port %0d message %0d has no verdict", orders[i].port,
+                      orders[i].seq));
+    end else if (dut_reason[key_of(orders[i].port, orders[i].seq)] != RSN_ACCEPT &&
+                 dut_reason[key_of(orders[i].port, orders[i].seq)] != RSN_COLLAR) begin
+      other++;
+      error($sformatf("feed phase: port %0d message %0d rejected with reason %0d", orders[i].port,
+                      orders[i].seq, dut_reason[key_of(orders[i].port, orders[i].seq)]));
+    end else begin
+      bit seen_accept;
+      seen_accept = dut_reason[key_of(orders[i].port, orders[i].seq)] == RSN_ACCEPT;
+      if (seen_accept) accepted++;
+      else rejected++;
+      if (seen_accept != expect_accept) begin
+        mismatched++;
+        error($sformatf(
+              "feed phase: port %0d message %0d on %0d granted in %0d, buy at %0d against price %0d, accept %0d, expected %0d",
+              orders[i].port, orders[i].seq, orders[i].instrument, grant - start_cycle,
+              orders[i].price, price, seen_accept, expect_accept));
+      end
+    end
+  end
+  $display("feed phase: %0d orders in %0d order slots with %0d grants, %0d accepted, %0d collar, %0d other, %0d not as the write cycles give",
+           orders.size(), slots, grants, accepted, rejected, other, mismatched);
+  $display("feed phase: %0d updates, %0d commands", feed_arrivals.size(), commands.size());
+  $display("feed phase: grant - feed price write%s", hits_text(feed_hits));
+  $display("feed phase: grant - host price write%s", hits_text(host_hits));
+  require_hits("feed phase, feed writes", feed_hits, -3, 3, 2);
+  require_hits("feed phase, host writes", host_hits, -1, 1, 2);
+  if (grants * 10 < slots * 9)
+    error($sformatf("feed phase: %0d grants in %0d order slots", grants, slots));
+  if (accepted == 0 || rejected == 0) error("feed phase: the collar never told the prices apart");
+  for (int i = 0; i < 2; i++) check_slot(slot_holding(ids[i]), "feed phase");
+  check_feed_events();
+  check_state(4);
+  close_all();
+  check_state(4);
+endtask
+
 task automatic run_review_test(string name, output bit found);
   found = 1;
   case (name)
@@ -305,6 +558,7 @@ task automatic run_review_test(string name, output bit found);
     "report_before_insert": test_report_before_insert();
     "report_hold_ports": test_report_hold_ports();
     "release_replay": test_release_replay();
+    "feed_phase_full_load": test_feed_phase_full_load();
     default: found = 0;
   endcase
 endtask
