@@ -551,6 +551,90 @@ task automatic test_feed_phase_full_load();
   check_state(4);
 endtask
 
+// LATE-ABORT QUEUE AGAINST THE REJECT CREDIT
+// Port 2 stops its reject stream and gets two accepted orders cut on beat 4 granted on every held
+// session, A with its beats 0 to 2 taken by the session and B whole behind it, and then k rejects.
+// Once the sessions run, all 16 are cut and late-aborted. An entry leaves the late-abort queue
+// whenever the reject FIFO has room beyond the port's verdicts in flight, and nothing else drains
+// that FIFO, so 8 - k entries leave and the queue must reach 16 - (8 - k) = 8 + k. The credit rule
+// lets at most 7 rejects in ahead of the cuts, so the deepest is 15 at k = 7.
+task automatic late_abort_round(int rejects, output int deepest);
+  longint a_seqs[8];
+  longint b_seqs[8];
+  longint rejected[$];
+  rej_ready_pct[2] = 0;
+  for (int s = 0; s < 8; s++) hold_session(s, 1);
+  repeat (4) @(negedge clk);
+
+  // A on each lane with beats 0 to 2 taken, then B
+  for (int s = 0; s < 8; s++) begin
+    int waited;
+    a_seqs[s] = send_msg(2, tail_cut(2, s, dir_token++, 4, 5));
+    waited = 0;
+    while (!sess_tvalid[s] && waited < 200) begin
+      @(negedge clk);
+      waited++;
+    end
+    repeat (4) @(negedge clk);
+    session_ready_next(s, 1);
+    repeat (3) @(negedge clk);
+    session_ready_next(s, 0);
+    repeat (4) @(negedge clk);
+    if (!(sess[s].rx_open && sess[s].rx_beats.size() == 3 && sess_tvalid[s]))
+      error($sformatf("late abort bound: lane %0d does not hold beat 3 of port 2's order (%0d beats taken)",
+                      s, sess[s].rx_beats.size()));
+  end
+  for (int s = 0; s < 8; s++) b_seqs[s] = send_msg(2, tail_cut(2, s, dir_token++, 4, 5));
+  for (int i = 0; i < rejects; i++) rejected.push_back(send_cancel(2, 9, dir_token++));
+  repeat (300) @(negedge clk);
+  foreach (b_seqs[i])
+    if (!grant_seen.exists(key_of(2, b_seqs[i])))
+      error($sformatf("late abort bound: port 2's second order to session %0d was not granted", i));
+  foreach (rejected[i])
+    if (!dut_reason.exists(key_of(2, rejected[i])))
+      error($sformatf("late abort bound: reject %0d of %0d has no verdict", i, rejects));
+  if (lpw_model_abort_level(2) != 0) error("late abort bound: a late abort before the sessions ran");
+
+  // every cut late-aborted into the stopped reject stream
+  deepest = 0;
+  for (int s = 0; s < 8; s++) hold_session(s, 0);
+  repeat (600) begin
+    @(negedge clk);
+    if (lpw_model_abort_level(2) > deepest) deepest = lpw_model_abort_level(2);
+  end
+  foreach (a_seqs[i])
+    if (!left_lane(2, a_seqs[i]) || !left_lane(2, b_seqs[i]))
+      error($sformatf("late abort bound: a cut order of port 2 on session %0d never left", i));
+
+  // every LATE_ABORT reject and release arrives once the stream runs
+  rej_ready_pct[2] = 100;
+  drain();
+  foreach (a_seqs[i]) expect_reason(2, a_seqs[i], RSN_ACCEPT, 1);
+  foreach (b_seqs[i]) expect_reason(2, b_seqs[i], RSN_ACCEPT, 1);
+  foreach (rejected[i]) expect_reason(2, rejected[i], RSN_BAD_SESSION, 0);
+  if (lpw_model_abort_level(2) != 0) error("late abort bound: late-abort queue not empty at the end");
+endtask
+
+task automatic test_late_abort_bound();
+  int deepest[8];
+  string line;
+  directed_setup(4);
+  egress_monitor_start();
+  line = "";
+  for (int k = 0; k <= 7; k++) begin
+    late_abort_round(k, deepest[k]);
+    line = {line, $sformatf(" %0d:%0d", k, deepest[k])};
+    if (deepest[k] != 8 + k)
+      error($sformatf("late abort bound: %0d rejects ahead, deepest late-abort queue %0d, expected %0d",
+                      k, deepest[k], 8 + k));
+    expect_late_aborts(16 * (k + 1), "late abort bound");
+    check_state(4);
+  end
+  $display("late abort bound: rejects ahead and deepest late-abort queue%s (specified depth 17)", line);
+  close_all();
+  check_state(4);
+endtask
+
 task automatic run_review_test(string name, output bit found);
   found = 1;
   case (name)
@@ -559,6 +643,7 @@ task automatic run_review_test(string name, output bit found);
     "report_hold_ports": test_report_hold_ports();
     "release_replay": test_release_replay();
     "feed_phase_full_load": test_feed_phase_full_load();
+    "late_abort_bound": test_late_abort_bound();
     default: found = 0;
   endcase
 endtask
