@@ -410,8 +410,9 @@ Review of the retimed schedule
 
 One reviewer, who had no part in the retimed plan, read the requirements against the serializer sections of the
 model checking notes and the model of the retimed pipeline above, and worked each case below through the retimed
-cycle table. The RTL does not run this schedule yet. Of the tests named here only top_tb_index_bucket_slots has
-been written, and it runs on the current RTL.
+cycle table. The RTL runs this schedule and the reference model follows it. Each case has a top-level test
+that runs against the model and also expects the outcome that the specification gives. The serializer model
+variants named below have not been written.
 
 .. list-table::
    :header-rows: 1
@@ -437,10 +438,10 @@ been written, and it runs on the current RTL.
        order read should stay in G+1. Read in G+2, its data is usable in G+5, and the collar in fraction mode
        (slot match, partial products, reduction and a 64-bit compare over two stages) ends in G+9, the cycle in
        which the verdict is formed.
-     - planned: feed_phase_full_load (a feed update every two cycles and ``TBL_REFPRICE`` and
+     - top_tb_feed_phase_full_load (a feed update every two cycles and ``TBL_REFPRICE`` and
        ``TBL_MOVE_INST`` commands on the instruments of orders granted in every slot, the price each order used
-       checked against the new offsets), and an assertion in the instrument table wrapper that no feed or host
-       access falls in a cycle with an order read
+       checked against the offsets of Reference price feed and Indirect table access). Planned: an assertion in
+       the instrument table wrapper that no feed or host access falls in a cycle with an order read
    * - R-T2
      - The serializer model keys the token index view by token, and the rules give no other key. An insert
        picks its slot from the occupancy of both candidate buckets, which other tokens change. Tokens A and B of
@@ -476,9 +477,9 @@ been written, and it runs on the current RTL.
      - A release stays at the head of the release queue until its last grant. The REPLACE_HELD rule for a
        staged report that has been held or replayed applies to a release in the same way, also while its lookup
        runs again, so a release is replayed or held at most once.
-     - otab_murphi_release_replay (unit), planned: serializer model variant with one internal release and
-       replaces of its key in every order cycle, top_tb_release_replay (a cut replace, then a replace of its
-       key in the order cycle after each grant of the release)
+     - otab_murphi_release_replay (unit), top_tb_release_replay (a cut replace, then replaces of its key
+       swept around each grant of the release, which must take effect after one hold or one replay). Planned:
+       serializer model variant with one internal release and replaces of its key in every order cycle
    * - R-T4
      - A report fixes its pointer and position in R+2 from the index word merged in R+1, so it sees only the
        inserts of new orders granted up to R-9. New order N for token T is granted in 100 and accepted, and a
@@ -491,9 +492,9 @@ been written, and it runs on the current RTL.
      - Add R-7 to the exception in Serialization when the retimed schedule is adopted. A genuine report is not
        affected, because the exchange sees beat 0 of the order in G+3 at the earliest, and a report it sends
        after that is serialized in G+11 at the earliest.
-     - planned: serializer model variant that presents reports for a token whose new order is in flight,
-       top_tb_report_before_insert (reports for the token of a new order granted 1 to 11 cycles ahead of the
-       report's slot)
+     - top_tb_report_before_insert (a full fill of the token of a new order granted 3 cycles after to 13
+       cycles ahead of the fill's report cycle). Planned: serializer model variant that presents reports for a
+       token whose new order is in flight
    * - R-T5
      - A report whose lookup started in R-2 is replayed behind a replace granted in R-1, whose hold ends with
        report cycle R+8. The rules and the decisions in the model checking notes give its new grant as R+11 at
@@ -515,6 +516,6 @@ been written, and it runs on the current RTL.
      - Give the seven report cycles as the bound of the model with one port. At the ports, a report waits at
        most one hold window or replay, plus the round-robin wait before each of its grants, in which releases
        take report cycles ahead of session reports.
-     - The restated bound is in the interface specification (Report arbiter and report hold). Planned:
-       top_tb_report_hold_ports (all eight report ports loaded, a replace of one key after each grant of its
-       report, wait measured against the restated bound)
+     - The restated bound is in the interface specification (Report arbiter and report hold).
+       top_tb_report_hold_ports (all eight report ports loaded, replaces of one key swept around each grant
+       of its report, wait measured against the restated bound)

@@ -909,6 +909,66 @@ full-size build. It also runs the five walker sweeps on the full-size build (512
 16,384 positions, 32,768 records), as ``make soak-walker``, because filling 32,768 orders through the strategy
 ports takes too long for CI. The CI runs of the same sweeps use the small build with 1,024 records.
 
+Retimed schedule review
+~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests take the cases of the review of the retimed schedule (R-T1 to R-T6 in the design review) to the
+ports. Every verdict, reject, audit record and state readback is checked against the model as in every other
+test. The outcome that each test also expects itself comes from the rules of the interface specification, with
+the grant and staging cycles read back from the model's grant cycles and from the last beats by the slot rule.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 50 28
+
+   * - Test
+     - What it checks
+     - Covers
+   * - top_tb_feed_phase_full_load
+     - Every port sends buys on two collar instruments (4 ticks) without a gap, the feed sends an update
+       every two cycles, and software writes the reference price of one of them or moves it to its other
+       bucket, one command after another. Prices only rise, and each buy is priced 0 to 5 steps above the
+       newest price sent, so the collar tells which price it used. The test places every feed lookup and
+       host step by the rules of Reference price feed and Indirect table access, from the last beats and the
+       ``TBL_CMD`` writes seen at the ports, and expects each order to use the last price written before its
+       grant. It requires grants in nine order slots of ten, orders granted 1 and 3 cycles before and after
+       a feed price write and 1 cycle before and after a host price write, and both outcomes of the collar.
+     - R-T1, reference price timing under full load
+   * - top_tb_release_replay
+     - Port 0's accepted replace of key K is cut on beat 4, and a burst of replaces of K from six other
+       ports and three from port 0 is swept around its late abort *A*. The test places the release's first
+       grant at the first odd cycle from *A* + 1 outside every hold window, and its last one after a hold or
+       after the replay by a replace in the next order cycle, 12 cycles later. Every owner replace granted
+       before the release takes effect must get REPLACE_PENDING, and the first one after it must be accepted.
+       Runs with a replay, with a hold and with an owner replace within 8 cycles of the release are required,
+       and ``REPORT_HOLD`` is compared with the model after every run.
+     - R-T3, internal release held or replayed once
+   * - top_tb_report_before_insert
+     - A full fill of a new order's token is placed from 3 cycles before to 13 after the order's grant. Up to
+       *R* - *G* = 7 it must be counted as ``UNKNOWN_TOKEN`` and leave the order live, and from 9 on it must
+       close the order and free its record (``ORDER_END``). Every odd offset from -3 to 13 is required.
+     - R-T4, report ahead of the index insert of its new order
+   * - top_tb_report_hold_ports
+     - Sessions 0 to 6 keep a report staged at every port while session 7 sends two fills of key K, and a
+       burst of replaces of K from all eight ports is swept around the first fill. The second fill must
+       finish within the bound of Report arbiter and report hold (seven report cycles of round robin before
+       each grant and one replay) plus the 6 cycles its last beats take after the first fill's last grant.
+       Runs with a held or replayed fill and runs past the one-port bound of 12 cycles are required.
+     - R-T6, report wait with every report port loaded
+   * - top_tb_reset_inflight_reuse
+     - Two passes of cut orders on one session with an order of another port behind each, so the first-beat
+       check needs each cut's late-abort cycle, the second pass with the accepted and rejected cuts swapped.
+       Each pass ends with cancels in flight on every port and a reset. Message numbers start again after
+       it, so a map of the testbench keyed by port and message number that kept its entries would match the
+       second pass against the first. Each verdict is waited for and compared as it arrives.
+     - reset with messages in flight, testbench maps cleared at reset
+   * - top_tb_late_abort_bound
+     - Port 2 stops its reject stream and gets two accepted orders cut on beat 4 granted on every held
+       session and then *k* rejects, for *k* = 0 to 7. Once the sessions run, all 16 are late-aborted, 8 -
+       *k* entries leave for the reject FIFO, and the model's late-abort queue must reach 8 + *k*. Every cut
+       must leave, and every LATE_ABORT reject and release must arrive once the stream runs.
+     - late-abort queue against the reject credit, V5
+
 Walker unit testbench
 ---------------------
 
@@ -1495,12 +1555,15 @@ Not covered
   ``POSITION``.
 * The model-checking case of a replace held on a stalled lane when its account is killed is covered for new
   orders only (top_tb_walker_stalled_lane).
-* The late-abort queue is not driven to the 17 entries that the specification allows. top_tb_egress_abort_fill
-  puts two granted orders that are cut later on each lane, but they are all granted while the queue is empty.
-  After the port's last grant the credit rule leaves room for one more reject, so the first late abort drains
-  and the queue reaches 15. Going further needs either a third order on one lane, granted with its last header
-  beat in the input register while the lane's first order is cut but not yet late-aborted, or an entry waiting
-  in the queue when the port's last order is granted, so that this grant's drain takes it. The first needs a
-  cut on a lane whose session the test holds, and the second a grant within a cycle or two of a late abort,
-  because an entry leaves in the first cycle without a verdict in which ``rej_level`` + ``inflight`` + 1 ≤ 8.
-  Neither is built, so the test stays at 15.
+* The late-abort queue is not driven to the 17 entries that the specification allows, because no legal
+  stimulus reaches more than 15 with the shipped parameters. Take the port's last grant *G* before the deepest
+  point. The credit rule left at least two free entries in the reject FIFO at the start of *G*, and only that
+  grant and late-abort rejects take them, so at least one late abort after *G* moves straight into the FIFO,
+  and one more for each accepted order in flight at *G*, which is late-aborted only after its verdict. The
+  orders not yet late-aborted at *G* and the entries still queued then (only those late-aborted in *G* - 1)
+  number at most two a lane, 16 in all. A lane holds a third only when the order granted in *G* is its third,
+  either the exception in the bound of the specification (whose beat 3 holds every later beat of the port) or
+  the one behind an order late-aborted in *G* - 1, and that order is then in flight. Either way the queue
+  reaches at most 15. A reject stream that runs only adds room. top_tb_late_abort_bound shows the count for
+  every number of rejects from 0 to 7, and top_tb_egress_abort_fill reaches 15 with the lane and port checks
+  of the egress tests.
