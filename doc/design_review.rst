@@ -410,9 +410,10 @@ Review of the retimed schedule
 
 One reviewer, who had no part in the retimed plan, read the requirements against the serializer sections of the
 model checking notes and the model of the retimed pipeline above, and worked each case below through the retimed
-cycle table. The RTL runs this schedule and the reference model follows it. Each case has a top-level test
-that runs against the model and also expects the outcome that the specification gives. The serializer model
-variants named below have not been written.
+cycle table. The RTL runs this schedule and the reference model follows it. The top-level tests named below
+run against the model and also expect the outcome that the specification gives, and R-T5 is covered by unit
+tests of the order table. top_tb_release_replay fails on the ``REPORT_HOLD`` count of a replayed release and is
+listed in the known issues. The serializer model variants named below have not been written.
 
 .. list-table::
    :header-rows: 1
