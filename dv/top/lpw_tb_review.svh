@@ -21,6 +21,7 @@ endtask
 // sends cancels of unknown tokens and the gate is reset while they are in flight. Message numbers
 // start from 0 again after the reset, so the second pass reuses the numbers of the first.
 task automatic test_reset_inflight_reuse();
+  longint first_pass[$];
   for (int pass = 0; pass < 2; pass++) begin
     longint cut_seq, order_seq;
     int late_aborts;
@@ -34,6 +35,10 @@ task automatic test_reset_inflight_reuse();
       cut_seq = send_msg(0, tail_cut(0, 3, dir_token++, 4, accepted ? 5 : 0));
       repeat (2 + round / 2) @(negedge clk);
       order_seq = send_new(1, 3, round % 2, 0, dir_token++, 100, 5, 10);
+      if (pass == 0) first_pass.push_back(cut_seq);
+      else if (cut_seq != first_pass[round])
+        error($sformatf("reset inflight reuse: port 0 message %0d after the reset, %0d before it",
+                        cut_seq, first_pass[round]));
       wait_verdict(0, cut_seq);
       expect_reason(0, cut_seq, accepted ? RSN_ACCEPT : RSN_QTY_ZERO, accepted);
       wait_verdict(1, order_seq);
