@@ -223,6 +223,7 @@ task automatic test_release_replay();
     int unsigned token;
     longint ys, abort_cycle, first_grant, last_grant, effect, blocked_by;
     longint hold0, hold1, model_hold0;
+    string outcome;
     longint owner[$];
     longint others[$];
     longint grants[$];
@@ -268,11 +269,13 @@ task automatic test_release_replay();
     effect = last_grant + 2;
     if (effect - abort_cycle > worst) worst = effect - abort_cycle;
     event_now(EVT_REPORT_HOLD, hold1);
+    if (blocked_by >= 0) outcome = "held";
+    else if (last_grant != first_grant) outcome = "replayed";
+    else outcome = "granted at once";
     if (hold1 - hold0 != lpw_model_event_count(EVT_REPORT_HOLD) - model_hold0)
       error($sformatf(
             "release replay: release %s, first grant A + %0d, last grant A + %0d, REPORT_HOLD +%0d, expected +%0d",
-            blocked_by >= 0 ? "held" : (last_grant != first_grant ? "replayed" : "granted at once"),
-            first_grant - abort_cycle, last_grant - abort_cycle, hold1 - hold0,
+            outcome, first_grant - abort_cycle, last_grant - abort_cycle, hold1 - hold0,
             lpw_model_event_count(EVT_REPORT_HOLD) - model_hold0));
 
     seen_after = 0;
