@@ -410,8 +410,10 @@ Review of the retimed schedule
 
 One reviewer, who had no part in the retimed plan, read the requirements against the serializer sections of the
 model checking notes and the model of the retimed pipeline above, and worked each case below through the retimed
-cycle table. The RTL does not run this schedule yet. Of the tests named here only top_tb_index_bucket_slots has
-been written, and it runs on the current RTL.
+cycle table. The RTL runs this schedule and the reference model follows it. The top-level tests named below
+run against the model and also expect the outcome that the specification gives, and R-T5 is covered by unit
+tests of the order table. top_tb_release_replay fails on the ``REPORT_HOLD`` count of a replayed release and is
+listed in the known issues. The serializer model variants named below are run by ``make model``.
 
 .. list-table::
    :header-rows: 1
@@ -438,9 +440,9 @@ been written, and it runs on the current RTL.
        (slot match, partial products, reduction and a 64-bit compare over two stages) ends in G+9, the cycle in
        which the verdict is formed.
      - HostNotDuringRead_A, FeedNotDuringRead_A and OrderReadOwnsRams_A in lpw_lookup, top_tb_feed_race,
-       top_tb_feed_full_rate, planned: feed_phase_full_load (a feed update every two cycles and
-       ``TBL_REFPRICE`` and ``TBL_MOVE_INST`` commands on the instruments of orders granted in every slot, the
-       price each order used checked against the new offsets)
+       top_tb_feed_full_rate, top_tb_feed_phase_full_load (a feed update every two cycles and ``TBL_REFPRICE``
+       and ``TBL_MOVE_INST`` commands on the instruments of orders granted in every slot, the price each order
+       used checked against the offsets of Reference price feed and Indirect table access)
    * - R-T2
      - The serializer model keys the token index view by token, and the rules give no other key. An insert
        picks its slot from the occupancy of both candidate buckets, which other tokens change. Tokens A and B of
@@ -478,8 +480,8 @@ been written, and it runs on the current RTL.
        runs again, so a release is replayed or held at most once.
      - otab_murphi_release_replay, otab_murphi_release_stream and otab_murphi_release_held (unit), serializer
        model variant ``ReleaseStream`` (one internal release and replaces of its key in every order cycle),
-       planned: top_tb_release_replay (a cut replace, then a replace of its
-       key in the order cycle after each grant of the release)
+       top_tb_release_replay (a cut replace, then replaces of its key swept around each grant of the release,
+       which must take effect after one hold or one replay)
    * - R-T4
      - A report fixes its pointer and position in R+2 from the index word merged in R+1, so it sees only the
        inserts of new orders granted up to R-9. New order N for token T is granted in 100 and accepted, and a
@@ -493,9 +495,8 @@ been written, and it runs on the current RTL.
        affected, because the exchange sees beat 0 of the order in G+3 at the earliest, and a report it sends
        after that is serialized in G+11 at the earliest.
      - serializer model variant ``ReportsBeforeInsert`` (reports for a token whose new order is in flight),
-       otab_murphi_report_before_insert (unit), planned:
-       top_tb_report_before_insert (reports for the token of a new order granted 1 to 11 cycles ahead of the
-       report's slot)
+       otab_murphi_report_before_insert (unit), top_tb_report_before_insert (a full fill of the token of a new
+       order granted 3 cycles after to 13 cycles ahead of the fill's report cycle)
    * - R-T5
      - A report whose lookup started in R-2 is replayed behind a replace granted in R-1, whose hold ends with
        report cycle R+8. The rules and the decisions in the model checking notes give its new grant as R+11 at
@@ -517,6 +518,6 @@ been written, and it runs on the current RTL.
      - Give the seven report cycles as the bound of the model with one port. At the ports, a report waits at
        most one hold window or replay, plus the round-robin wait before each of its grants, in which releases
        take report cycles ahead of session reports.
-     - The restated bound is in the interface specification (Report arbiter and report hold). Planned:
-       top_tb_report_hold_ports (all eight report ports loaded, a replace of one key after each grant of its
-       report, wait measured against the restated bound)
+     - The restated bound is in the interface specification (Report arbiter and report hold).
+       top_tb_report_hold_ports (all eight report ports loaded, replaces of one key swept around each grant
+       of its report, wait measured against the restated bound)
