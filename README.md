@@ -19,10 +19,11 @@ Lapwing-PTR is an inline pre-trade risk gate for eight strategy order streams an
 
 - Eight 64-bit AXI4-Stream strategy ports and eight session ports, cut-through, with the final beat held until the verdict and aborted with `tuser`. A rejected message also returns a 16-byte reject with its reason code to its strategy.
 - A payload queue of 8 beats for every (strategy port, session) pair, each read by its session's lane alone, so a message waiting for a busy lane does not hold back the port's messages to other sessions while its own queue has room. The queues are flop words behind clock gates, read through a registered one-hot pointer. Each lane picks round robin among the granted queue heads routed to it and its own walker cancel queue. The grant, the walker's kill event, the reject credit and the audit space cross between the units through registers. A lane that cuts an accepted message pushes it into its port's late-abort queue, sized to the 17 entries a port can have waiting, and is free at once.
-- One order header per even cycle and one execution report per odd cycle through one serializer. Position (long, short, live orders), account credit, firm exposure and the session and account rate buckets are reserved all or nothing, with every in-flight update forwarded from both order and report cycles.
+- One order header per even cycle and one execution report per odd cycle through one serializer. Every table is read at a fixed offset from the grant and its read data is registered before any compare, add or select (token index, instrument ways, reference prices and position tags in G+1, records, position state, account state and limits in G+5), and every write from the cycle of an op's RAM access until its data is usable is forwarded into it, so the verdict stays at exactly H+12. A report starts its lookup two cycles ahead of its report cycle, and one whose key is replaced by the order of its own slot is replayed from its staging. Position (long, short, live orders), account credit, firm exposure and the session and account rate buckets are reserved all or nothing, with every in-flight update forwarded from both order and report cycles.
 - Verdict exactly 12 cycles after the last header beat when the slot is free (12 + 2n after n waited slots), and first beat out no later than 8 cycles after the first beat in on an idle lane.
 - Checks: quantity, lot size by modular reciprocal, notional from 16x16 partial products with saturation at both 64-bit limits, price collar in ticks or as a fraction of the reference price, restricted instruments, side and order-type permissions, kill (register and pin), account modes (enforce, monitor, drain, killed), position, credit and firm limits, session and account rate limits (virtual-scheduling token buckets refilled from `time_i`), overflow. Reason codes follow one priority order.
 - A cancel or replace is checked against the account in its order's record. A replace within two slots of a new order of its key, whose account is not settled yet, is rejected with its own reason (ACCOUNT_UNSETTLED). Cancels pass a disabled session configuration, drain and kill.
+- Header staging computes the header decode, the instrument, token index and position set hashes and the port's session configuration of both banks (64 entries a bank, in flops) while the beats arrive, so the grant only selects precomputed addresses.
 - Tables: 8,192 instruments in a two-way cuckoo table placed by software with a hardware move command, 16,384 positions in a four-way table allocated in the serializer, 512 accounts, a token index of 2 x 4,096 buckets of 8 slots over 32,768 order records with a lazily initialized free list.
 - Order life with pending replace terms, fills, acks, exchange rejects, unsolicited cancels and an internal release after a late framing abort. An order closes when its leaves reach zero and frees its record after the last answer.
 - Reference prices from the feed port, one update every two cycles alongside full order and report traffic, looked up and written in report cycles so every order sees a wholly old or a wholly new price.
