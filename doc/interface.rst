@@ -1607,7 +1607,9 @@ counted.
      - positions freed
    * - 16
      - REPORT_HOLD
-     - report cycles in which a staged report or a release was held
+     - report cycles in which a hold window blocked a staged report or the release at the head of the release
+       queue. The report cycle of a replay is not counted, because the replayed report or release is still in
+       its lookup then
 
 Indirect table access
 ~~~~~~~~~~~~~~~~~~~~~

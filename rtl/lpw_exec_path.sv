@@ -260,7 +260,13 @@ module lpw_exec_path
   for (genvar p = 0; p < NumSessions; p++) begin : g_blocked
     assign blocked[p] = good[p] && key_held(hold_now, hold_q, SessionW'(p), staged_q[p].token);
   end
-  assign release_blocked = release_valid_i && key_held(
+  // A release in its lookup is not counted as blocked, as a report in its
+  // lookup is not, so a replay adds no hold cycle of its own.
+  logic release_in_lookup;
+
+  assign release_in_lookup = (lookup_q.valid && lookup_q.release_op) ||
+      (decide_q.valid && decide_q.release_op);
+  assign release_blocked = release_valid_i && !release_in_lookup && key_held(
       hold_now, hold_q, release_i.session, release_i.token
   );
 
@@ -277,8 +283,7 @@ module lpw_exec_path
 
   assign report_cycle = running_q && !init_i && phase_i;
   assign eligible = good & ~blocked;
-  assign release_grant = report_cycle && release_valid_i && !release_blocked &&
-      !(lookup_q.valid && lookup_q.release_op) && !(decide_q.valid && decide_q.release_op);
+  assign release_grant = report_cycle && release_valid_i && !release_blocked && !release_in_lookup;
 
   // A release leaves the queue only when its grant is final
   assign release_ready_o = decide_q.valid && decide_q.release_op && !rpt_replay_o;

@@ -85,7 +85,7 @@ task automatic test_report_before_insert();
     sn = send_new(0, 0, 0, 0, token, 100, 2, 10);
     drain();
     grant  = grant_of(0, sn);
-    placed = report_grant_of(report_end[0]) + 2;
+    placed = report_cycle_of(report_end[0]);
     offset = placed - grant;
     hits[int'(offset)]++;
     expect_reason(0, sn, RSN_ACCEPT, 1);
@@ -167,7 +167,7 @@ task automatic test_report_hold_ports();
                       next_end - staged, hold1 - hold0,
                       lpw_model_event_count(EVT_REPORT_HOLD) - model_hold0));
 
-    staged = report_grant_of(first_end);
+    staged = report_cycle_of(first_end) - 2;
     bound = staged + HoldRoundRobin + HoldReplay + HoldRoundRobin + HoldNextBeats;
     waits[int'(next_end - staged)]++;
     $display("report hold ports: burst %0d, F2 end - F1 first grant %0d, REPORT_HOLD +%0d", d,
