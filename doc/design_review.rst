@@ -412,8 +412,8 @@ One reviewer, who had no part in the retimed plan, read the requirements against
 model checking notes and the model of the retimed pipeline above, and worked each case below through the retimed
 cycle table. The RTL runs this schedule and the reference model follows it. The top-level tests named below
 run against the model and also expect the outcome that the specification gives, and R-T5 is covered by unit
-tests of the order table. top_tb_release_replay fails on the ``REPORT_HOLD`` count of a replayed release and is
-listed in the known issues. The serializer model variants named below are run by ``make model``.
+tests of the order table. top_tb_release_replay found that a replayed release added one ``REPORT_HOLD`` cycle more
+than a replayed report, its replay cycle. The event now counts neither. The serializer model variants named below are run by ``make model``.
 
 .. list-table::
    :header-rows: 1

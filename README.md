@@ -82,15 +82,13 @@ Each figure names the target that measured it.
 
 ## Known issues
 
-- Four top-level tests fail and are kept in `dv/known_issues.txt`:
-  - `top_tb_throughput_live_pick` draws each cancel and replace from all live orders of its port, so traffic gathers on a busy session near its line rate, and headers reach 96.5 of 100 order slots on the CI seed. `top_tb_throughput` draws the session first and meets the target on seeds 1 to 9.
-  - `top_tb_readback_values` predicts readback data under full load. The specification now states the design's rule (indirect table access in `doc/interface.rst`): a readback takes the first free position from a few cycles before its command reaches the store, which can come before the order slot that the arbiter leaves empty. The model still places each readback at that slot, so 55 of 100 readbacks return older state than it predicts until the model follows the rule.
-  - `top_tb_egress_kill_random` stops on a reference model check, not on a compare with the design. Its seed reuses the key of a killed order that a report closed while the walker's cancel-pending set was possible. The model holds such a record in doubt and assumes that a verdict beside it cannot accept, which is true for a cancel or a replace but not for a new order. The test passed before the model learned of the walker's set, so this is a regression of the testbench.
-  - `top_tb_replace_side_bit` replaces a sell whose side byte is 3 with side byte 1, and the reverse, in monitor mode. The specification takes the side from bit 0 of the side byte, so both keep their side and the design accepts them, but the model compares whole bytes and expects REPLACE_MISMATCH. The same byte compare in the order table made `top_tb_reset_control` fail, and the order table now compares bit 0.
-- The RTL still runs the earlier pipeline, in which table read data is used in the cycle it arrives. The retimed schedule of the architecture (memory timing rule, reads at fixed offsets from the grant, forwarding over the whole read latency) is model-checked in `dv/murphi/serializer.m` and reviewed in `doc/design_review.rst` (findings M7 to M11 and R-T1 to R-T6, with the counterexample cases in `dv/tests/cases/`), but no RTL follows it yet.
+- Two top-level tests fail and are kept in `dv/known_issues.txt`:
+  - `top_tb_throughput` misses the report half of the throughput target by a few slots. A report whose lookup has started when a replace of its key is granted in the next order cycle is replayed (report arbiter and report hold in `doc/interface.rst`), and its report cycle stays empty. On the CI seed 20 replays leave 96,959 reports in 96,979 report slots, and on seeds 2 to 9 (`make soak`) 21 to 37 report slots of about 96,978 stay empty, while every order slot carries a header. Avoiding the replay would need the report arbiter to know the replace of the next order cycle before it grants, which the header staging does not give today.
+  - `top_tb_throughput_live_pick` draws each cancel and replace from all live orders of its port, so traffic gathers on a busy session near its line rate, and headers reach 96.5 of 100 order slots on the CI seed. `top_tb_throughput` draws the session first.
+- The RTL follows the retimed schedule, with two items of the plan left open after reading every unit against it: nothing checks that a RAM wrapper's macro group stays near the planned 64 tiles (the record array has 66 a group at full size, each caller picks its group count), and at the order table's lookup entry an op's key is still compared with the stage 10 write in the same cycle, which would need the key a cycle earlier from the header staging.
 - Timing: 600 MHz is not shown for the whole block. The order table and the core miss by up to 4,220 and 4,610 ps on macro read data crossing the die and on the tag compare, which the retimed pipeline is meant to remove. The egress has no placed figures: its placement at full size takes over an hour to reach design repair, and no run on the final tree finished. The payload ready between ingress and egress still carries logic on both sides, and the order table's outputs into the core miss their budgets when the table is placed alone (see signals between units in `doc/timing.rst`). Routing (`make pnr`), clock tree synthesis of the 512 clock gates of the payload queues and the gate-level reset test were not run.
-- The late-abort queue holds 17 entries, a bound derived from the reject credit rule and the order in which a port moves its beats (see egress faults in `doc/interface.rst`). The deepest level a test reaches is 15 (`top_tb_egress_abort_fill`), and no stimulus that goes further is known.
-- Formal: the egress framing proof was unbounded on the earlier lane and is bounded to depth 14 on the lane that takes beat 0 in its start cycle, because abc pdr no longer decides it. The exposure proof is bounded to depth 14 and builds each 32-bit data half from a few free bits; the core tests run the same checker on full-width values.
+- The late-abort queue holds 17 entries, a bound derived from the reject credit rule and the order in which a port moves its beats (see egress faults in `doc/interface.rst`). `top_tb_late_abort_bound` drives it to 8 + k entries with k rejects ahead of the cuts, up to 15, and the test plan gives a hand argument, not checked by a tool, that no legal stimulus reaches more than 15.
+- Formal: the egress framing proof was unbounded on the earlier lane and is bounded to depth 14 on the lane that takes beat 0 in its start cycle, because abc pdr no longer decides it. The exposure proof is bounded to depth 18 and builds each 32-bit data half from a few free bits; the core tests run the same checker on full-width values.
 - The exposure store returned a stale position word to the order behind a position readback that followed an allocating order. The formal proof found it and the store is fixed; no simulation test reproduces the case, because the core testbench reads back only at quiet points.
 - Mutants: 61 rows are drawn (`dv/mutants/mutants.tsv`, deliberate test bugs applied to a copy) and every unit's rows run in CI. M014 (mode register address) and M023 (position write enable) survive and are waived in `dv/mutants/waivers.txt` as equivalent, by the arithmetic and reachability arguments given there. Neither was proved with eqy. M045 left the table because the line it mutated was rewritten.
 - Kill walker: the walker's set cycle cannot be seen at the ports, so the model settles an order closed while the set was possible from later evidence (the audit record of a cancel or replace of its key, a walker cancel, or an idle walker). `LIVE_ORDERS` is compared only at quiet points.
