@@ -523,11 +523,13 @@ sees depends on that driver.
 Full-size synthesis
 -------------------
 
-``make synth SYN_DESIGN=lpw_top SYN_CORES=3`` ran to the end on the tree
-before the payload queues per (port, session) and the order-table pipelining
-were merged, so its egress is the 60-beat shared buffer and its order table
-the one before the changes above. Yosys took 1 hour 18 minutes (2.7 GB), and
-the timing report on the unplaced netlist another 45 minutes (7.3 GB).
+``make synth SYN_DESIGN=lpw_top SYN_CORES=2`` ran on the retimed tree, at the
+merge of the pipelined RAM wrappers, the header staging precompute and the
+retimed core and order table. Later commits changed the RTL only by connecting
+and checking the RAM read valids, removing two dead outputs of the lookup and
+counting a release in its lookup as not blocked in the execution path. Yosys
+took 1 hour 34 minutes (2.4 GB) at a load average of 10 to 16, and the setup
+report on the unplaced netlist another 47 minutes.
 
 .. list-table::
    :header-rows: 1
@@ -539,78 +541,94 @@ the timing report on the unplaced netlist another 45 minutes (7.3 GB).
      - Internal (ps)
      - Failing endpoints
    * - ``u_ingress``
-     - 17,789
+     - 41,206
      - 0
-     - 269.1
-     - 269.1
+     - 253.3
+     - 253.3
+     - 0
+   * - ``u_session_cfg``
+     - 10,123
+     - 0
+     - 773.6
+     - 773.6
      - 0
    * - ``u_exec_path``
-     - 12,927
+     - 17,351
      - 0
-     - 282.6
-     - 282.6
+     - 129.9
+     - 129.9
      - 0
    * - ``u_order_table``
-     - 259,857
-     - 2,624
-     - -83,007.5
-     - -83,007.5
-     - 167,015
+     - 349,147
+     - 2,944
+     - -183.2
+     - -183.2
+     - 187
    * - ``u_core``
-     - 185,653
-     - 456
-     - -58,830.4
-     - -58,830.4
-     - 7,055
+     - 225,297
+     - 520
+     - -1,321.5
+     - -1,321.5
+     - 1,922
    * - ``u_walker``
-     - 25,419
+     - 34,406
      - 32
-     - -61,796.8
-     - -61,796.8
-     - 1,608
-   * - ``u_egress`` (60-beat shared buffer)
-     - 612,126
+     - 67.4
+     - 67.4
      - 0
-     - -825.2
-     - -825.2
-     - 2,229
+   * - ``u_egress``
+     - 231,082
+     - 0
+     - 184.6
+     - 184.6
+     - 0
    * - ``u_audit``
      - 3,040
      - 4
-     - 197.8
-     - 484.0
+     - 186.6
+     - 470.7
      - 0
    * - ``u_ctrl``
-     - 17,736
+     - 18,247
      - 0
-     - 284.8
-     - 284.8
+     - 478.5
+     - 482.9
      - 0
    * - whole block
-     - 1,135,806
-     - 3,116
-     - -83,007.5
+     - 932,812
+     - 3,500
+     - -1,321.5
      -
-     - 177,907
+     - 2,109
 
-The netlist is timed without placement, so the address and enable nets of the
-tiled RAMs drive thousands of macro pins with no buffer, and the tens of
-nanoseconds in the order table, core and walker come from those nets (the
-worst start at the free list's head register and fan out through the record
-and walker view macros). These figures say nothing about the placed design.
-Hold fails only where a flop drives an output port directly (-5.0 ps, 412
-endpoints), which the output delay of -50 ps makes a check of the flop alone.
+The netlist is timed without placement and with pin loads only. On the earlier
+tree, the address and enable nets of the tiled RAMs drove thousands of macro
+pins with no buffer, and they made up the tens of nanoseconds reported for the
+order table, core and walker (-83,007.5, -58,830.4 and -61,796.8 ps). Every
+macro group now has its own address, enable and write data registers, so no
+RAM net is among the worst paths any more, and no reset net either, because the
+report times the data pins of registers and macros only. The failing paths are
+logic, and two of their start points are high-fanout control registers, whose
+nets the unplaced netlist leaves unbuffered:
 
-The egress figure is a real cross-unit path and not a RAM net. The header
-arbiter's grant (from the audit level, the reject credit and the port state)
-reaches the egress in the grant cycle and goes on through the kill barrier's
-waiting and before-kill counters and the start queues, 51 to 54 cells and
-2,456 ps against the 1,666 ps clock before any wire delay. The egress alone
-meets setup on its internal paths, and the ingress alone meets it too, so only
-the whole-block run shows this path. The grant now reaches the egress from a
-register in the ingress, the kill event from a register in the walker and the
-reject credit from a register in the egress (see signals between units below),
-which cuts this path at both units. The full-size synthesis was not run again.
+- Order table serializer info (``u_order_table/info_sp_q``) into the exposure
+  store's second serializer stage (``s2_q``), -1,321.5 ps through 60 cells.
+  The same register reaches the report calculation (``u_report/calc_q``,
+  -173.9 ps, 36 cells), the walker queues (+67.4 ps, 32 cells) and most other
+  units. The netlist names one bit of the flattened array of serializer-stage
+  op info registers, and which field it is was not traced.
+- The slot phase (``phase_q``) into ``s2_q`` (-987.4 ps, 51 cells), into the
+  order checks' stage 9 (-132.6 ps) and into the report calculation
+  (-183.2 ps, 33 cells). ``phase_q`` selects between order and report fields
+  in every unit, and its fanout is in the thousands.
+- The store's write-back register (``w1_q``) into ``position_free_o``, the next
+  ``w1_q``, the verdict's early reasons and the session rate buckets, -344.1 to
+  -180.2 ps through 39 to 43 cells.
+- The header register of the ingress (``op_o``) into the partial products of
+  the notional, -191.8 ps, 36 cells.
+
+Every other unit meets setup on every path before placement. Hold was not
+reported when this note was written (see the known issues of the README).
 
 Egress
 ~~~~~~
