@@ -74,7 +74,7 @@ Each figure names the target that measured it.
 | Full table cancelled after a kill (32,768 orders, eight sessions, every cancel acked as it arrives) | within 36,000 cycles | top level, full-size build: 32,795 cycles interleaved, 33,205 in blocks of 4,096, 32,867 in runs of 512, and 20,697 for a session kill and 32,787 for an account kill (4,096 orders each); walker unit at full size with a lane model of one 4-beat cancel every 5 cycles: 32,794, 33,207 and 32,867. `make test` runs the same five sweeps on the small build (1,024 records) against the scaled limit | `make soak-walker` (top level), `make test-walker_sweep_interleaved`, `make test-walker_sweep_blocks`, `make test-walker_sweep_runs` (unit) |
 | Feed updates with full order and report traffic | one update every two cycles beside them, no loss | at least one update taken every two cycles over 6,000 cycles at full order and report rate | `make test` (`top_tb_feed_full_rate`) |
 | Control-port readback under full load | completes within a bound | the arbiter leaves the fifth order slot empty after four granted slots, and busy reads 0 by 30 cycles after the command in 40 readbacks under full load | `make test` (`top_tb_readback_bound`) |
-| Setup at 600 MHz, slow corner | no negative slack | not met. Placed alone at full size, `lpw_ingress`, `lpw_ctrl`, `lpw_audit`, `lpw_exec_path` and `lpw_walker` meet setup on every internal path (worst +255.6, +440.1, +362.1, +268.3 and +62.9 ps, on earlier trees). `lpw_core` at full size fails by up to 4,610 ps after design repair (timing repair not run) and `lpw_order_table` at 8,192 records by up to 4,220 ps after timing repair, mostly on macro read data crossing the die; the order table's index hit into the record read address is 1,354 ps short after two attempts (2,473 ps before). The grant, the walker's kill event and the reject credit now reach the egress through registers, and the unplaced egress at full size (237,481 cells) meets setup on every internal path (+232.7 ps) where the joined grant path was 825 ps short; it fails only from `kill_event_i` under the unit's 500 ps input delay (-46.2 ps), an input driven by a walker flop in `lpw_top`. The egress placement did not finish | `make place`, `make synth`, see `doc/timing.rst` |
+| Setup at 600 MHz, slow corner | no negative slack | not met. Full-size synthesis of the retimed tree, timed before placement: every unit but the core and the order table meets setup on every path (ingress +253.3, execution path +129.9, walker +67.4, egress +184.6, control +478.5, audit +186.6 ps); the core fails by up to 1,321.5 ps (1,922 endpoints) and the order table by up to 183.2 ps (187 endpoints), on paths of 33 to 60 cells from the order table's serializer-stage info, the slot phase and the exposure store's write-back register (the earlier tree failed by up to 83 ns on unbuffered RAM nets). Earlier placed figures of single units are in `doc/timing.rst` | `make synth`, `make place`, see `doc/timing.rst` |
 | Model checking | no error | order life 2,805,531 states (the current RTL); serializer 4,283,187 states, a model of the retimed pipeline that the RTL does not follow yet; both without error | `make model` |
 | Coverage of `rtl/` | 90 % of the line points and 90 % of the branch points, every cover point hit or listed | 99.1 % of 570 line points and 98.6 % of 872 branch points, 13 points excluded, 31 of 33 cover points hit and the other two listed with their reasons | `make coverage` |
 | Formal proofs | decided, a bounded proof with its depth | header arbiter bound unbounded (2 s); egress framing at one lane bounded to depth 14 (437 s) and from strategy port to session port bounded to depth 14 (1,301 s); exposure forwarding bounded to depth 14 (1,440 s) | `make formal` |
@@ -86,7 +86,7 @@ Each figure names the target that measured it.
   - `top_tb_throughput` misses the report half of the throughput target by a few slots. A report whose lookup has started when a replace of its key is granted in the next order cycle is replayed (report arbiter and report hold in `doc/interface.rst`), and its report cycle stays empty. On the CI seed 20 replays leave 96,959 reports in 96,979 report slots, and on seeds 2 to 9 (`make soak`) 21 to 37 report slots of about 96,978 stay empty, while every order slot carries a header. Avoiding the replay would need the report arbiter to know the replace of the next order cycle before it grants, which the header staging does not give today.
   - `top_tb_throughput_live_pick` draws each cancel and replace from all live orders of its port, so traffic gathers on a busy session near its line rate, and headers reach 96.5 of 100 order slots on the CI seed. `top_tb_throughput` draws the session first.
 - The RTL follows the retimed schedule, with two items of the plan left open after reading every unit against it: nothing checks that a RAM wrapper's macro group stays near the planned 64 tiles (the record array has 66 a group at full size, each caller picks its group count), and at the order table's lookup entry an op's key is still compared with the stage 10 write in the same cycle, which would need the key a cycle earlier from the header staging.
-- Timing: 600 MHz is not shown for the whole block. The order table and the core miss by up to 4,220 and 4,610 ps on macro read data crossing the die and on the tag compare, which the retimed pipeline is meant to remove. The egress has no placed figures: its placement at full size takes over an hour to reach design repair, and no run on the final tree finished. The payload ready between ingress and egress still carries logic on both sides, and the order table's outputs into the core miss their budgets when the table is placed alone (see signals between units in `doc/timing.rst`). Routing (`make pnr`), clock tree synthesis of the 512 clock gates of the payload queues and the gate-level reset test were not run.
+- Timing: 600 MHz is not shown for the whole block. Before placement the core misses by up to 1,321.5 ps and the order table by up to 183.2 ps on logic paths of up to 60 cells (full-size synthesis in `doc/timing.rst`), which the retiming did not remove: the order table's serializer-stage info and the slot phase fan out into the exposure store's second serializer stage, and the store's write-back register still feeds the position-free event, the verdict's early reasons and the rate buckets through about 40 cells. These paths have had no attempt of their own yet. Placement of the retimed core and order table at reduced sizes, and of the egress at full size, was still running when this was written. Routing (`make pnr`), clock tree synthesis of the 512 clock gates of the payload queues and the gate-level reset test were not run.
 - The late-abort queue holds 17 entries, a bound derived from the reject credit rule and the order in which a port moves its beats (see egress faults in `doc/interface.rst`). `top_tb_late_abort_bound` drives it to 8 + k entries with k rejects ahead of the cuts, up to 15, and the test plan gives a hand argument, not checked by a tool, that no legal stimulus reaches more than 15.
 - Formal: the egress framing proof was unbounded on the earlier lane and is bounded to depth 14 on the lane that takes beat 0 in its start cycle, because abc pdr no longer decides it. The exposure proof is bounded to depth 18 and builds each 32-bit data half from a few free bits; the core tests run the same checker on full-width values.
 - The exposure store returned a stale position word to the order behind a position readback that followed an allocating order. The formal proof found it and the store is fixed; no simulation test reproduces the case, because the core testbench reads back only at quiet points.
