@@ -45,6 +45,12 @@ export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.55
 export MACRO_PLACE_HALO = 2 2
 
+# Synthesis buffers high-fanout nets as chains of small buffers. Global
+# placement removes them only when it is timing driven, which the large units
+# turn off, so the floorplan removes them and the resizer rebuilds each tree
+# from the placement.
+export REMOVE_ABC_BUFFERS = 1
+
 # UNIT SETTINGS
 # The hierarchical macro placer found no legal arrangement for the exposure
 # store's state RAM in the core, and in the order table it packed the record
