@@ -33,20 +33,27 @@ Flow setup
   whose reset tree is not buffered, and kept on the placed design.
 - The core and the order table place their macros with ``syn/macro_place.tcl``
   (``MACRO_PLACEMENT_TCL``), which leaves nothing for the hierarchical macro
-  placer. The script sets the tiles of each RAM side by side in shelves across
-  the core, tallest RAMs first, and fills the shelves from the bottom and the
-  top edge in turn, so the logic is placed in the band between them. Beside
-  the 2 um halo of every macro there is a channel with 4 um of rows, where the
-  tie cells and buffers of the macro pins are placed. The order table gets a
-  core at 30% utilization (40% for every other unit), which widens that band.
-- The core and the order table at 8,192 records are placed with
-  ``GPL_TIMING_DRIVEN=0 GPL_ROUTABILITY_DRIVEN=0``. Global placement then runs
-  without its own timing and congestion passes, which did not finish on the
-  order table before. The core got the same settings from the start because
-  its run had to fit in the time left. The resizer's design
-  repair still runs after global placement, so the figures are of a design
-  with repaired fanout and slew, but the cells were not placed with timing
-  weights.
+  placer. The script finds each macro group of a RAM wrapper as the tiles whose
+  address pins share one driver, the group's own address register, and sets
+  the tiles of a group side by side in one shelf, column by column, so the rows
+  of one column and their row select stay together. Shelves hold the tallest
+  groups first and fill from the bottom and the top edge in turn, so the shared
+  logic is placed in the band between them. Beside the 2 um halo of every macro
+  there is a channel with 4 um of rows on the pin side, where the tie cells and
+  buffers of the macro pins are placed, and along every shelf a channel of up
+  to 12 um of rows holds the registers of its groups. The order table gets a
+  core at 30% utilization (40% for every other unit), which widens the band.
+- Synthesis buffers high-fanout nets as chains of small buffers, and global
+  placement removes them only when it is timing driven. The floorplan
+  therefore removes them (``REMOVE_ABC_BUFFERS = 1``), and the resizer's design
+  repair builds each tree from the placement.
+- The core, the order table and the egress are placed with
+  ``GPL_TIMING_DRIVEN=0 GPL_ROUTABILITY_DRIVEN=0`` to shorten the runs. Global
+  placement then runs without its own timing and congestion passes. The
+  resizer's design repair and timing repair still run after it, but the cells
+  were not placed with timing weights. ``SKIP_REPORT_METRICS=1`` skips the
+  flow's own metrics reports, which took up to 15 minutes a stage on the core
+  and change nothing in the design.
 
 Clock tree synthesis, routing and parasitic extraction (``make pnr``) were not
 run, and neither was the gate-level reset test.
@@ -106,69 +113,48 @@ multiplexer.
      - 62.9
      - 34
      - 6.3
-   * - ``lpw_core`` (full size)
-     - 525,072
-     - 456
-     - -4,609.9
-     - -4,609.9
-     - 56,317
-     - 20.6
-   * - ``lpw_order_table`` (128 buckets per sub-table, 1,024 records)
-     - 86,817
-     - 80
-     - -576.6
-     - -507.2
-     - 934
-     - 8.8
-   * - ``lpw_order_table`` (256 buckets per sub-table, 8,192 records, earlier
-       RTL and floorplan)
-     - 176,371
-     - 560
-     - -2,473.2
-     - -2,473.2
-     - 8,862
-     - 11.7
-   * - ``lpw_order_table`` (the same sizes, final RTL, macro shelves)
-     - 347,972
-     - 560
-     - -4,412.9
-     - -4,353.8
-     - 11,519
-     - 30.9
-   * - ``lpw_order_table`` (the same, after timing repair)
-     - 347,648
-     - 560
-     - -4,317.6
-     - -4,220.2
-     - 11,669
-     - 7.6
+   * - ``lpw_core`` (256 accounts, 512 buckets, 1,024 sets), after design
+       repair
+     - 261,981
+     - 176
+     - -1,980.7
+     - -1,980.7
+     - 21,164
+     - -2.1
+   * - ``lpw_order_table`` (128 buckets per sub-table, 8,192 records),
+       after detailed placement
+     - 352,606
+     - 512
+     - -2,742.8
+     - -2,323.9
+     - 14,982
+     - -1.7
+   * - ``lpw_egress`` (full size), after detailed placement
+     - 243,466
+     - 0
+     - -1,241.6
+     - -747.0
+     - 20,118
+     - XXEGRESSHOLD
 
-Every figure comes from ``make place SYN_DESIGN=<unit>`` with ``SYN_CORES=2``
-(3 for the core), and ``syn/timing.tcl`` gives each column: the worst setup
-slack at the slow corner over every endpoint, the worst of the paths launched
-inside the unit, the count of endpoints with negative setup slack and the worst
-hold slack at the fast corner. Cells are counted after placement and include
-tie cells, buffers and tap cells. The ingress, control, audit and execution
-path rows are of the current RTL after timing repair. The execution path RTL
-has not changed since its first placement, and the new run gave the same
-figures. The walker row is of an earlier walker RTL (see below). The core row
-is of the current RTL before timing repair (see below), and its cells include
-176,181 tap and end cells and 92,035 buffers of the design repair.
+Every figure comes from ``make place SYN_DESIGN=<unit>`` with ``SYN_CORES=2``,
+and ``syn/timing.tcl`` gives each column: the worst setup slack at the slow
+corner over every endpoint, the worst of the paths launched inside the unit
+(output ports included, under their 500 ps output delay), the count of
+endpoints with negative setup slack and the worst hold slack at the fast
+corner. Cells are counted after placement and include tie cells, buffers and
+tap cells. The ingress, control, audit and execution path rows are of earlier
+trees after timing repair. The execution path RTL has not changed since its
+first placement, and a second run gave the same figures. The walker row is of
+an earlier walker RTL (see below).
 
-The first two order table rows did not reach timing repair. The small build ran with
-``SYN_PARAMS="IdxBuckets 128 NumRecords 1024"`` and the default global
-placement, and was stopped after detailed placement, which it passed. Its row
-gives ``syn/timing.tcl`` run on ``3_5_place_dp.odb`` (``LPW_PLACE_DB``). The
-larger build ran with ``SYN_PARAMS="IdxBuckets 256 NumRecords 8192"`` before
-the macro shelves existed, and its row gives the report after global placement
-and the resizer's design repair (``3_4_place_resized.odb``). Its detailed
-placement failed after 27 minutes, because 643 cells, tie cells of the record
-macros' pins, found no legal site among the macros (``DPL-0036``). The macros
-of the 8,192-record build are all ``fakeregfile_128x64``: 384 for the record RAM
-(64 rows of 6 tiles), 64 for the walker view (8 banks of 8 tiles), 64 for the
-free list, 32 for the token index (16 slot RAMs of 2 tiles) and 16 for the two
-walker bit RAMs. After floorplan that build has about 124,000 cells, of which
-about 47,000 are tie cells for the macros' write masks and unused data bits.
+The core, order table and egress rows are of the RTL of commit ``ba9e1a1``,
+with the macro script and flow settings given under flow setup, and their
+commands are given in their sections. A row taken before timing repair gives
+``syn/timing.tcl`` run on the named stage (``LPW_PLACE_DB``), on a copy of the
+database while the run went on. The worst setup figure of these rows includes
+the recovery checks of flops reset from ``rst_ni``, whose tree is not yet
+buffered for timing, under the 500 ps input delay.
 
 Ingress, control and audit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -235,123 +221,106 @@ the RTL change alone.
 Order table
 ~~~~~~~~~~~
 
-The order table fails by more than a clock period on paths launched inside it.
-The worst are these.
+The order table was placed at 128 buckets per sub-table and 8,192 records,
+with the retimed pipeline and the pipelined RAM wrappers (RTL of commit
+``ba9e1a1``):
 
-- Index hit into the record read address, -2,473.2 ps, 65 cells. The
-  registered row select of an index slot RAM picks the slot word, the key
-  compare and the hit select form the record pointer in H+4, and the pointer
-  drives the address pins of all 384 record macros. The logic up to the pointer
-  takes about 1.9 ns, and the buffer tree across the 650 um die adds about 2 ns.
-  At full size the record RAM has 1,536 macros, so this path gets longer.
-- Index slot read into the stage view (``view_q``), -870.1 ps, 30 cells, the
-  same hit select feeding the forwarding of the record view.
-- The stage 10 write register into the core's view of the order
-  (``ord_struct_reason_o``, ``ord_account_o``, ``ord_pos_set_o``), -1,044.8 ps
-  with the 500 ps output delay.
-- The row select of a walker view bank into the control readback
-  (``tbl_rsp_o``), -981.7 ps with the 500 ps output delay.
-- The free list write and read enables, -96.7 ps, from the stage 10 write
-  through the row decode of 64 macros.
+.. code-block:: sh
 
-The small build (1,024 records, 80 macros) shows the same paths at a smaller
-scale after detailed placement, without timing repair. The worst internal
-path is the index hit (``info_q``) into the read address of the record macros,
--507.2 ps and 32 cells. Next come the same hit into the order bit RAM
-(-469.2 ps, 35 cells) and into the stage view (``view_q``, -342.7 ps, 36
-cells), and the stage 10 write register into ``ord_struct_reason_o``
-(-270.8 ps, 24 cells, with the 500 ps output delay).
+   make place SYN_DESIGN=lpw_order_table SYN_PARAMS="IdxBuckets 128 NumRecords 8192" \
+     SYN_CORES=2 GPL_TIMING_DRIVEN=0 GPL_ROUTABILITY_DRIVEN=0
 
-The figures above are of the RTL before the changes below. Stage numbers count
-from the grant of the op (G for an order, R for a report).
-
-Index hit into the record read address. We made two attempts, both built and
-tested.
-
-- The slot compares are registered in stage 2, and the hit pointer is selected
-  from those registers in stage 3, where it drives the record read. The record
-  then arrives in stage 5 instead of stage 4. The core needs the account of a
-  cancel or replace in G+4 for its limit read, so the index slot now holds the
-  record's account beside the pointer (60 bits, still one column of 64-bit
-  tiles). The position set and way go to the core from the record in G+5, one
-  cycle before its state read needs them. A report decides in stages 5 and 6,
-  so its record part (live, account, position, side) leaves in R+6 for the
-  state read and its amounts in R+7, where serializer cycle 1 takes them as it
-  takes the deltas of an order. The verdict stays at G+10. The logic in front
-  of the record macros is now the 16-way select from registers.
-- The pointer still fans out to every record macro. The record RAM therefore
-  takes one read address and enable per group of 1,024 records (8 groups at
-  8,192 records, 16 at full size, so 48 or 96 macros each). Stage 2 registers
-  the slot compares once per group, each masked by the group of the slot's
-  pointer, and stage 3 selects each group's address from its own registers.
-  Identical register copies would not do, because Yosys merges them (a keep
-  attribute through ``read_slang`` did not stop it in a small test), while the
-  masked compares differ.
-
-Index slot read into the stage view. The stage view no longer depends on the
-index data in stage 2. Only a view captured from a write is carried there, and
-the index view is formed from the registers in stage 3.
-
-Stage 10 write into the early outputs. ``ord_pos_set_o`` and ``ord_pos_way_o``
-now leave in G+5 from the record of stage 5. ``ord_account_o`` (G+4) and
-``ord_struct_reason_o`` (G+8) are unchanged and still carry the forwarding of
-the write landing in the same cycle, because the core uses them in that cycle
-(the account addresses the limit read, the reason enters serializer cycle 2). A
-register on them would need the write a cycle earlier, when its data still
-comes from the core's commit of the op ahead.
-
-Walker view into the control readback. The ``TBL_RECORD`` response is
-registered in the record store, so it leaves one cycle later. A record
-readback also starts one cycle later, because the record RAM is read in stage
-3. Both fit the readback bound of the specification.
-
-Report valid into the index read enables. The index is now read whenever an
-order or report op is valid, and the report valid selects only the 24 bucket
-bits, since each input is hashed on its own. The path from the port is then an
-OR and the buffer tree to the index macros.
-
-The final RTL, placed with the macro shelves (last row of the table), gives
-these figures for the same paths.
+8,192 records is the smallest table at which every RAM that is over 4,096 bits
+at full size still maps to macros: the two walker bit RAMs hold
+``NumRecords / 8`` words of 8 bits, and at 4,096 records they fall to 4,096
+bits and become flops. The record RAM also needs at least 24 rows of tiles for
+its 24 macro groups. The 512 macros are all ``fakeregfile_128x64``:
 
 .. list-table::
    :header-rows: 1
 
-   * - Path
-     - Before (ps)
-     - Final RTL (ps)
-   * - Index hit into the record read address (worst path into a record
-       macro's read address, from the stage 3 read enable through the readback
-       address select)
-     - -2,473.2
-     - -1,354.1
-   * - Index data into the stage view, now the stage 3 view from the
-       registered compares
-     - -870.1
-     - -279.5
-   * - Index data and the stage 2 key into the registered compares
-     - (part of the first path)
-     - -1,371.8
-   * - Stage 10 write into ``ord_struct_reason_o``, ``ord_pos_set_o``,
-       ``ord_account_o`` (500 ps output delay)
-     - -1,044.8
-     - -1,672.5, -396.9, -356.7
-   * - Walker view row select into the readback, now into its register
-     - -981.7 (output port)
-     - -4,353.8
-   * - Report op into the index read enables and address (500 ps input delay)
-     - -1,334.7
-     - -927.6 (enable), -1,172.3 (address)
+   * - RAM
+     - Tiles
+     - Macro groups
+   * - records
+     - 384 (64 rows of 6)
+     - 24 (16 of 3 rows, 8 of 2 rows)
+   * - walker view
+     - 64 (8 banks of 8)
+     - 8, one a bank
+   * - token index
+     - 32 (16 slot RAMs of 2)
+     - 16, one a slot RAM
+   * - free list
+     - 16
+     - 1
+   * - walker bits (two RAMs)
+     - 16
+     - 2
 
-The worst paths of the final RTL are now the read data of macros across the
-wider die: the walker view row and bank select into the readback register and
-into ``walker_entry_o`` (-4,353.8 ps and -4,412.9 ps), the free list RAM into
-its head register (-3,438.8 ps) and the record RAM into its row register
-(-2,521.7 ps). The stage 10 write register fans out to every stage's
-forwarding compare and reaches -1,808.6 ps at the walker view write address.
-The placement was not timing driven, so cells of these paths are not placed
-near their macros. After timing repair the same paths are at -4,220.2 ps (walker view into the
-readback register), -3,446.3 ps (free list), -2,523.8 ps (record RAM row
-register) and -1,378.8 ps (index hit into a record macro's read address).
+Synthesis gives 116,383 cells. The floorplan has a die of 740 um at 30%
+utilization, and the macro script placed the 51 groups in 14 shelves with row
+channels of 7.3 um along them. Detailed placement legalized every cell, at
+most 14.7 um and on average 0.4 um from its global placement. The run started
+before the floorplan removed the synthesis buffer chains
+(``REMOVE_ABC_BUFFERS``), so its nets still carry them. Global placement took
+51 minutes, design repair 16 minutes and detailed placement 10 minutes.
+
+The order table fails setup by up to 2.3 ns on paths launched inside it. The
+worst are these, after detailed placement.
+
+- Index hit into the record read address, -2,313.6 ps, 57 cells: the
+  registered slot compares (``u_index`` ``match_o``) through the hit select
+  and the readback address select into the address register of record group 0
+  (``g_group[0].raddr_q``). The same select reaches the walker bit address
+  (-1,655.6 ps), the record row select (-1,392.9 ps), the stage view
+  (``view_lk_q``, -1,795.2 ps) and ``ord_account_o`` (-2,323.9 ps with the 500
+  ps output delay). Of the 3,966 ps arrival, 3,357 ps are buffers: the path
+  crosses the die about four times, because the 24 record groups sit in shelves
+  spread from the bottom to the top edge and the placement was not timing
+  driven.
+- Stage 10 write into the report decision, -1,522.0 ps, 50 cells: the stage
+  10 op (``info_sp_q``) forms the write of the cycle, which is forwarded into
+  the stage 6 record view and, through the report's own forwarding, into its
+  quantity differences (``calc_q``). The same write reaches the order decision
+  (``u_decide`` ``reason_o``, -1,721.9 ps, 45 cells), the free list
+  (-1,291.4 ps), the token index write data (-1,205.7 ps), the walker view
+  write address (-1,110.6 ps) and ``ord_pos_set_o`` (-2,315.6 ps with the
+  output delay). On the path into ``reason_o`` 2,226 ps of the 3,370 ps are
+  buffers.
+- The core's commit (``ord_commit_i``) enters the same write under the 500 ps
+  input delay, -2,742.8 ps at ``ord_pos_set_o``.
+
+The report decision misses even before placement: its first cycle takes the
+forwarded record view, applies the report of two slots ahead
+(``apply_mod``), and forms the quantity differences and their clamps, 40 cells
+and -185.1 ps on the unplaced netlist. Every other path launched inside the order
+table meets setup on the unplaced netlist (worst +59.1 ps, into an output
+port), so the rest of the misses are wire.
+
+Hold after detailed placement fails by at most 1.7 ps, inside the token index
+(1,177 endpoints) and the record store (68 endpoints).
+
+Timing repair started on the detailed placement after 1 hour 39 minutes of
+flow, and after 85 minutes it had not finished its first pass over the 14,982
+failing endpoints. The run was stopped there, so the order table has no
+figures after timing repair, and the row and the paths above are of
+``3_5_place_dp.odb``.
+
+The paths that miss are the two that the memory timing rule leaves in one
+cycle, the hit select into the record group registers (G+4) and the fanout of
+the stage 10 write, and neither is a small change. Both need the record groups
+placed as one compact block next to the index compares and the write register,
+as the architecture asks, instead of in shelves at the two edges of the die,
+and the write to reach the group registers through a register of its own. The
+order table was not placed again with the buffer chains removed.
+
+Before the retimed pipeline, the order table at 256 buckets and
+8,192 records (560 macros, 347,648 cells) failed by up to 4,220.2 ps on internal
+paths after timing repair, on the walker view and free list read data across
+the die and the record RAM row select. At 128 buckets and 1,024 records it
+failed by 507.2 ps after detailed placement, on the index hit into the record
+read address. These figures are of that RTL and its floorplans.
 
 Detailed placement among the macros
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -386,8 +355,11 @@ each after detailed placement.
 
 At this size the old arrangement still found a site for every cell, but only
 by moving cells up to 141 um, which at 560 macros was no longer enough. The
-shelves keep every move short, and so should hold at the larger sizes. The
-8,192-record build of the final RTL passed detailed placement with them.
+shelves keep every move short. With the shelves built from macro groups, the
+8,192-record order table (512 macros) and the reduced core (176 macros, in
+four macro shapes) of the current RTL passed detailed placement, with
+largest moves of 14.7 um and 19.4 um. The two rows of the table are of the
+earlier RTL.
 
 The hierarchical macro placer is still used for the other units, whose macros
 are few.
@@ -395,52 +367,76 @@ are few.
 Core
 ~~~~
 
-``make place SYN_DESIGN=lpw_core SYN_CORES=3 GPL_TIMING_DRIVEN=0
-GPL_ROUTABILITY_DRIVEN=0`` synthesized the core to 185,470 cells and 456
-macros (392 ``fakeregfile_128x64`` for the exposure store, 56
-``fakeram7_2048x39`` for the instrument and reference price tables, 8
-``fakeram7_256x256`` for the two limit banks). The floorplan has a die of
-932.6 um at 40% utilization, and adds 40,662 tie cells and 176,181 tap and
-end cells. The macro shelves placed all 456 macros in 9 shelves within 31
-seconds. The hierarchical macro placer had failed on the same netlist after
-67 minutes, because it found no legal arrangement for a cluster of the
-exposure store's state RAM (``MPL-0040``).
+The core was placed at 256 accounts, 512 instrument buckets a way and 1,024
+position sets, with the RTL of commit ``ba9e1a1``:
 
-Global placement took 31 minutes without the I/O pins and 32 minutes in full.
-The resizer's design repair inserted 92,035 buffers in 15,215 nets and resized
-9,913 cells. Detailed placement then legalized all 314,633 movable cells, at
-most 26.6 um and on average 1.0 um from their global placement, with no
-placement violation. The run was stopped at 2 hours 25 minutes, while detailed
-placement wrote its metrics and before timing repair, so the core row gives ``syn/timing.tcl`` on
-``3_4_place_resized.odb`` (``LPW_PLACE_DB``), after design repair and before
-detailed placement and timing repair. Timing repair was not run on the core.
+.. code-block:: sh
 
-The core fails setup by up to 4.6 ns on paths launched inside it. Most failing
-paths start at a macro output. The shelves stand at the bottom and top of a
-932 um die, and the read data crosses up to half the die to the logic in the
-band between them, on wires that only the design repair has buffered. The
-worst are these.
+   make place SYN_DESIGN=lpw_core SYN_PARAMS="NumAccounts 256 InstBuckets 512 PosSets 1024" \
+     SYN_CORES=2 GPL_TIMING_DRIVEN=0 GPL_ROUTABILITY_DRIVEN=0 SKIP_REPORT_METRICS=1
 
-- Limit RAM read data (bank 1, ``fakeram7_256x256``) into the rate limiter's
-  stage 6 (``p6_d``), -4,609.9 ps, 23 cells, and into the order checks' stage
-  6, -4,400.9 ps, 21 cells. The read data arrives about 3.4 ns after the clock.
-- Tag RAM read data of the exposure store into its stage 2 register
-  (``s2_q``), -4,486.3 ps, 43 cells, through the tag compare and way select of
-  the four-way position table.
-- Limit RAM bank 1 read data into the write data of bank 0, the copy made at a
-  commit, -3,837.7 ps, 7 cells, nearly all of it wire.
-- The exposure store's write-back register (``w1_q``) into the event outputs
-  (-2,354.0 ps, 27 cells), the table response (-2,253.2 ps, 34 cells) and the
-  rate limiter's session state (-1,051.7 ps, 32 cells).
-- Instrument RAM read data into the lookup result (``inst_o``), -1,914.5 ps,
-  14 cells.
-- Order checks stage 4 into stage 5 (``p4_d`` to ``p5_d``), -293.8 ps, 22
-  cells, the worst path between two registers with no macro on it.
+At these sizes every RAM that is over 4,096 bits at full size still maps to
+macros, and the state RAM keeps at least one row of tiles for each of its 8
+macro groups (``PosSets`` of 1,024 or more). The 176 macros are 80
+``fakeregfile_128x64`` for the position state (8 groups of 10), 32 for the
+position tags (4 ways of 2 groups), 4 for the account state, 40
+``fakeram7_256x32`` and 16 ``fakeram7_256x34`` for the instrument and
+reference price RAMs, and 4 ``fakeram7_256x256`` for the two limit banks.
+Synthesis gives 175,052 cells. The floorplan has a die of 476 um at 40%
+utilization and removes 13,528 synthesis buffers, and the macro script placed
+the 27 groups in 8 shelves with row channels of 6.2 um. Design repair
+inserted 17,896 buffers in 4,134 nets, and detailed placement legalized every
+cell.
 
-These figures come before timing repair and with the macros at the die edges,
-so the wire share of each path is larger than it needs to be. The 43-cell tag
-compare and the 32 to 34 cells behind ``w1_q`` are deep enough to be judged
-in the RTL as well.
+Timing repair started on the detailed placement, and after 50 minutes it had
+not finished its first pass over the 21,525 failing endpoints. The run was
+stopped there, so the core has no figures after timing repair, and the row and
+the placed paths below are of ``3_4_place_resized.odb``.
+
+The core misses setup on paths launched inside it before any wire, so these
+misses are in the RTL. On the unplaced netlist (``syn/timing.tcl`` on
+``1_synth.odb`` of the same run) the worst internal paths are these.
+
+- The exposure store's write-back register (``w1_q``, the result of serializer
+  cycle 2) into the forwarding of the next op: into ``position_free_o``
+  -213.1 ps and ``w1_q`` itself -207.1 ps, 33 cells, into the verdict's early
+  register (``u_verdict.early_q``) -47.9 ps and into the rate limiter's session
+  state (``sess_tat_o``) -11.5 ps.
+- The order checks' replace flag (``ser_replace_o``) into serializer cycle 1
+  (``s2_q``), -444.2 ps, 43 cells, of which about 400 ps is a synthesis buffer
+  chain on the flag.
+
+Placed, the same paths are the worst, and the wire across the serializer adds
+a nanosecond and more. After design repair (``3_4_place_resized.odb``) the
+worst internal paths are these.
+
+- ``w1_q`` into ``position_free_o``, -1,980.7 ps, 52 cells, and into ``w1_q``,
+  -1,978.8 ps, 55 cells. The bit fans out through an OR into every forwarding
+  select of the state words, and on this path 2,511 ps are logic and 1,097 ps
+  buffers.
+- ``w1_q`` into ``u_verdict.early_q``, -1,574.4 ps, 53 cells, and into
+  ``sess_tat_o``, -1,438.6 ps.
+- Order check stage 8 (``p8_d``) into serializer cycle 1, -1,219.8 ps, 43
+  cells, and an older write-back stage (``w5_q``) into it, -1,087.7 ps.
+- The limit bank flag (``bank_o``) into the write data of the other limit
+  bank, the copy made after a commit, -678.0 ps, 43 cells.
+- The instrument and reference price registers of the lookup (``inst_o``,
+  ``ref_o``) into the collar's partial products, -285.4 ps, 32 cells, where
+  the unplaced netlist has +206.0 ps.
+
+The serializer is a two-cycle loop, so its write-back register cannot take
+one more stage without a change of the architecture. The fix is to split the
+forwarding of ``w1_q`` by state word and select the candidates made with and
+without the write in the cycle before, which is beyond a small change, and we
+did not make it.
+
+The first run of these sizes kept the synthesis buffer chains. It gave
+-1,823.6 ps internal after design repair on the same path, 46 cells, of which
+2,472 ps were the chain of ``w1_q``. Removing the chains did not improve that
+path (-1,980.7 ps), because the net still reaches every state word across the
+serializer, and the resizer's tree is as long as the chain was. The earlier RTL at full size (185,470 cells, 456 macros) failed by
+up to 4,609.9 ps after design repair, mostly on macro read data crossing a
+932 um die. That figure is of the earlier RTL.
 
 Walker
 ~~~~~~
@@ -513,12 +509,14 @@ sees depends on that driver.
      - -89.1
      - header arbiter register in ``lpw_ingress``
      - not real, about 450 ps of the input delay is not there
-   * - ``lpw_order_table`` ``rpt_valid_i`` to the index read enables
+   * - ``lpw_order_table`` ``rpt_valid_i`` to the index read enables (earlier
+       RTL)
      - -1,334.7
      - report grant register in ``lpw_exec_path``, with no logic before the
        port
-     - real, about 400 ps of the input delay is not there, and it still fails
-       by about 900 ps
+     - real at the time. In the current RTL the report's lookup valid
+       (``rpt_lookup_valid_i``) reaches the index address registers at
+       -4.3 ps after detailed placement
 
 Full-size synthesis
 -------------------
@@ -784,30 +782,51 @@ the message count, -70.5 ps before, is now inside the +232.7 ps. The hold
 failures at the ports are, as before, flops that drive an output pin directly
 against the -50 ps minimum output delay.
 
-``make place SYN_DESIGN=lpw_egress SYN_CORES=2`` was started on the earlier netlist.
-Floorplan passed after 25 minutes, its timing repair ending at -15.1 ns on the
-unbuffered reset of the lane state, and global placement took 41 minutes with
--499.8 ps estimated by its last timing-driven pass. The run had not reached
-detailed placement when these notes were written, so the egress has no placed
-figures.
+The egress of commit ``ba9e1a1``, whose lanes keep their source port one-hot
+and whose late-abort pick is an AND-OR over the one-hot acknowledge, was placed
+at full size:
 
-``make place SYN_DESIGN=lpw_egress SYN_CORES=3`` was started again on the
-netlist with ``lpw_fifo_gated`` queues. Floorplan passed after 17 minutes,
-with a core of 117,469 um2 at 40% utilization and 7,158 tie cells, and its
-timing repair ended at -17.2 ns on the unbuffered reset of the lane state, as
-before. Global placement took 28 minutes, with -499.8 ps estimated by its last
-timing-driven pass, and the resizer's design repair then inserted 74 buffers
-in 46 nets with slew violations. The run was still writing the design repair
-metrics when these notes were written, before detailed placement and timing
-repair, so the egress still has no placed timing figures.
+.. code-block:: sh
 
-``make place SYN_DESIGN=lpw_egress SYN_CORES=2`` was started a third time on
-the final tree (237,481 cells). Floorplan took 6 minutes with a core of
-98,467 um2 at 40% utilization, and global placement took 27 minutes, with
--499.8 ps estimated by its last timing-driven pass, the same figure as in the
-two runs before. Design repair then finished, and the run was in detailed
-placement when these notes were written, so the final egress has no placed
-figures either.
+   make place SYN_DESIGN=lpw_egress SYN_CORES=2 GPL_TIMING_DRIVEN=0 \
+     GPL_ROUTABILITY_DRIVEN=0 SKIP_REPORT_METRICS=1
+
+Synthesis gives 231,330 cells. The floorplan has a die of 315 um at 40%
+utilization and removes 20,335 synthesis buffers, design repair inserted
+14,121 buffers in 3,024 nets, and detailed placement legalized every cell (on
+average 0.2 um from its global placement). Timing repair then started on 20,118
+failing endpoints, and after 45 minutes it had not finished its first pass, so
+the run was stopped and the egress row gives ``3_5_place_dp.odb``. After detailed
+placement the worst internal paths are these.
+
+- The room of a port's late-abort queue (``u_late_queue`` ``level_o``)
+  through the lanes' late request eligibility, the round-robin pick and the
+  AND-OR of the picked descriptor into the write data of every late-abort
+  queue and of the release queue, -747.0 ps, 43 cells. Of the 2,404 ps arrival
+  1,382 ps are buffers, most of them on the picked descriptor, which fans out
+  to the queues of all eight ports.
+- The read pointer of a port's start queue (``u_start_queue`` ``rd_ptr_q``)
+  through a lane's pick into the start queue of another port on the same
+  session (its ``rd_ptr_q`` and ``level_o``), -446.6 ps, 30 cells, into the
+  beat queue level of the picked queue (``u_beat_queue`` ``level_o``),
+  -332.4 ps, 27 cells, and into the lane's own registers (``late_token_o``,
+  ``tdata_o``), -293.6 ps, 31 cells.
+- The read pointer of a reject FIFO into the strategy reject stream
+  (``rej_tdata_o``), -530.8 ps, 39 cells, under the 500 ps output delay.
+
+Under the 500 ps input delay the kill event (``kill_event_i``) misses by up to
+1,241.6 ps into the start queues and the barrier copies, the verdict
+(``verdict_i``) by 1,206.1 ps into the reject credit, and the grant by
+170.8 ps (``grant_i``) and 96.5 ps (``grant_port_i``). Hold is met on every
+internal path. These figures come before timing repair, so they are not
+comparable with figures taken after it.
+
+The late-abort path is the one the one-hot pick was meant to shorten. The pick
+still waits for the room of every late-abort queue, because a lane is picked
+only if its port's queue can take the descriptor. Taking the room from a
+register with a margin of one entry would cut the path in front of the pick,
+but it moves the depth bound of the late-abort queue (see egress faults in
+``doc/interface.rst``), so we did not make it here.
 
 Signals between units
 ---------------------
@@ -1144,15 +1163,19 @@ register, so its levels are not counted.
 
 By the estimate or by a measured figure these pairs miss their budget.
 
-- ``ord_struct_reason_o``, ``ord_account_o`` and ``ord_pos_set_o`` (order
-  table to core) miss the 500 ps output delay by 1,672.5, 356.7 and 396.9 ps
-  in the order table placed at 8,192 records, so they leave about 2,840, 1,520
-  and 1,560 ps after the clock against budgets of 1,000, 650 and 1,000 ps.
-  ``ord_hit_o`` comes from the same stage 4 forwarding as ``ord_account_o``.
-- ``walker_entry_o`` (order table to walker) arrives 5,579 ps after the clock
-  in the shelf floorplan, against 700 ps.
+- ``ord_account_o`` and ``ord_pos_set_o`` (order table to core) miss the
+  500 ps output delay by 2,323.9 and 2,315.6 ps on internal paths in the order
+  table of the current RTL placed at 8,192 records (after detailed placement),
+  so they leave about 3,490 ps after the clock against budgets of 650 and
+  1,000 ps. ``ord_hit_o`` comes from the same forwarding and misses by
+  1,382.5 ps. In the earlier RTL ``ord_struct_reason_o`` missed by 1,672.5 ps.
+- ``walker_entry_o`` (order table to walker) arrived 5,579 ps after the clock
+  in the shelf floorplan of the earlier RTL, against 700 ps. It now leaves the
+  record store from a register and is not among the failing outputs of the
+  current order table.
 - ``ord_view_o`` (order table to core) is estimated at 860 ps to send and
-  1,830 ps to receive, about 1,300 ps over. It has not been measured.
+  1,830 ps to receive, about 1,300 ps over. In the placed order table it
+  leaves 2,892 ps after the clock (-1,726.1 ps under the output delay).
 - The loop from ``mode_raddr_o`` through the core's mode read back into the
   control block is estimated about 40 ps over, and the order table's
   ``live_count_o`` and ``free_count_o`` into the control status registers
@@ -1170,28 +1193,26 @@ Misses
 ------
 
 - 600 MHz is not shown for the whole block.
-- The order table at 8,192 records fails by up to 4,220.2 ps on internal paths
-  after timing repair. After two attempts the index hit into the record read
-  address is at -1,354.1 ps before timing repair and -1,378.8 ps after it (from
-  -2,473.2 ps). The worst paths are macro
-  read data across the die (walker view, free list and record RAM row selects)
-  and the fanout of the stage 10 write.
-- The core at full size fails by up to 4,609.9 ps after design repair, mostly on
-  macro read data across the die, and timing repair was not run on it.
+- The order table at 8,192 records fails by up to 2,323.9 ps on internal paths
+  after detailed placement, on the hit select into the record group
+  registers and the fanout of the stage 10 write, both mostly wire. Its report
+  decision misses by 185.1 ps before placement. Timing repair did not finish.
+- The core at reduced sizes fails by up to 1,980.7 ps on internal paths after
+  design repair, on the forwarding of the serializer's write-back register,
+  and misses before placement as well. Timing repair did not finish.
+- The egress at full size fails by up to 747.0 ps on internal paths after
+  detailed placement, on the late-abort pick and the lane start pick. Timing
+  repair did not finish.
 - The header arbiter's grant ran into the egress kill-barrier counters and
   start queues in the same cycle, 825.2 ps short in the unplaced full-size
   netlist. The grant, the walker's kill event and the reject credit now cross
-  through registers, but neither the full-size synthesis nor the egress was
-  run again, so no figure shows the repair. The audit space now crosses
-  through a register as well. The payload ready into the strategy ports still
-  carries logic on both sides (see signals between units).
-- The egress has no placed figures, and the full-size netlist is of the tree
-  before the 8-beat payload queues and the order-table stages.
-- The egress alone, synthesized with the registered grant, misses by 70.5 ps
-  before placement on the beat 0 pop of an idle lane into the payload buffer's
-  message count (see egress).
+  through registers, and the placed egress shows no grant path among its
+  internal misses, but the full-size synthesis was not run again. The payload
+  ready into the strategy ports still carries logic on both sides (see
+  signals between units).
 - Cross-unit paths are otherwise timed only by the input and output delays of
   each unit run alone. The walker view read, from the order table's macros
-  into the walker's check, arrives at ``walker_entry_o`` 5,579 ps after the
-  clock in the shelf floorplan, far beyond the 500 ps assumed.
+  into the walker's check, arrived at ``walker_entry_o`` 5,579 ps after the
+  clock in the shelf floorplan of the earlier RTL, far beyond the 500 ps
+  assumed.
 - Hold is checked before clock tree synthesis only.

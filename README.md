@@ -73,7 +73,7 @@ Each figure names the target that measured it.
 | Full table cancelled after a kill (32,768 orders, eight sessions, every cancel acked as it arrives) | within 36,000 cycles | top level, full-size build: 32,795 cycles interleaved, 33,205 in blocks of 4,096, 32,867 in runs of 512, and 20,697 for a session kill and 32,787 for an account kill (4,096 orders each); walker unit at full size with a lane model of one 4-beat cancel every 5 cycles: 32,794, 33,207 and 32,867. `make test` runs the same five sweeps on the small build (1,024 records) against the scaled limit | `make soak-walker` (top level), `make test-walker_sweep_interleaved`, `make test-walker_sweep_blocks`, `make test-walker_sweep_runs` (unit) |
 | Feed updates with full order and report traffic | one update every two cycles beside them, no loss | at least one update taken every two cycles over 6,000 cycles at full order and report rate | `make test` (`top_tb_feed_full_rate`) |
 | Control-port readback under full load | completes within a bound | the arbiter leaves the fifth order slot empty after four granted slots, and busy reads 0 by 30 cycles after the command in 40 readbacks under full load | `make test` (`top_tb_readback_bound`) |
-| Setup at 600 MHz, slow corner | no negative slack | not met. Placed alone at full size, `lpw_ingress`, `lpw_ctrl`, `lpw_audit`, `lpw_exec_path` and `lpw_walker` meet setup on every internal path (worst +255.6, +440.1, +362.1, +268.3 and +62.9 ps, on earlier trees). `lpw_core` at full size fails by up to 4,610 ps after design repair (timing repair not run) and `lpw_order_table` at 8,192 records by up to 4,220 ps after timing repair, mostly on macro read data crossing the die; the order table's index hit into the record read address is 1,354 ps short after two attempts (2,473 ps before). The grant, the walker's kill event and the reject credit now reach the egress through registers, and the unplaced egress at full size (237,481 cells) meets setup on every internal path (+232.7 ps) where the joined grant path was 825 ps short; it fails only from `kill_event_i` under the unit's 500 ps input delay (-46.2 ps), an input driven by a walker flop in `lpw_top`. The egress placement did not finish | `make place`, `make synth`, see `doc/timing.rst` |
+| Setup at 600 MHz, slow corner | no negative slack | not met. Placed alone at full size, `lpw_ingress`, `lpw_ctrl`, `lpw_audit`, `lpw_exec_path` and `lpw_walker` meet setup on every internal path (worst +255.6, +440.1, +362.1, +268.3 and +62.9 ps, on earlier trees). With the retimed pipeline and the pipelined RAM wrappers, and before timing repair, which did not finish on any of them: `lpw_order_table` at 128 buckets and 8,192 records fails by up to 2,324 ps on internal paths after detailed placement (the index hit into the record group registers and the stage 10 write fanout, mostly wire across a 740 um die), `lpw_core` at 256 accounts, 512 buckets and 1,024 position sets by up to 1,981 ps after design repair (the serializer's write-back register into its forwarding, which misses before placement too), and `lpw_egress` at full size by up to 747 ps after detailed placement (the late-abort pick and the lane start pick) | `make place`, `make synth`, see `doc/timing.rst` |
 | Model checking | no error | order life 2,805,531 states (the current RTL); serializer 4,283,187 states, a model of the retimed pipeline that the RTL does not follow yet; both without error | `make model` |
 | Coverage of `rtl/` | 90 % of the line points and 90 % of the branch points, every cover point hit or listed | 99.1 % of 570 line points and 98.6 % of 872 branch points, 13 points excluded, 31 of 33 cover points hit and the other two listed with their reasons | `make coverage` |
 | Formal proofs | decided, a bounded proof with its depth | header arbiter bound unbounded (2 s); egress framing at one lane bounded to depth 14 (437 s) and from strategy port to session port bounded to depth 14 (1,301 s); exposure forwarding bounded to depth 14 (1,440 s) | `make formal` |
@@ -87,7 +87,7 @@ Each figure names the target that measured it.
   - `top_tb_egress_kill_random` stops on a reference model check, not on a compare with the design. Its seed reuses the key of a killed order that a report closed while the walker's cancel-pending set was possible. The model holds such a record in doubt and assumes that a verdict beside it cannot accept, which is true for a cancel or a replace but not for a new order. The test passed before the model learned of the walker's set, so this is a regression of the testbench.
   - `top_tb_replace_side_bit` replaces a sell whose side byte is 3 with side byte 1, and the reverse, in monitor mode. The specification takes the side from bit 0 of the side byte, so both keep their side and the design accepts them, but the model compares whole bytes and expects REPLACE_MISMATCH. The same byte compare in the order table made `top_tb_reset_control` fail, and the order table now compares bit 0.
 - The RTL still runs the earlier pipeline, in which table read data is used in the cycle it arrives. The retimed schedule of the architecture (memory timing rule, reads at fixed offsets from the grant, forwarding over the whole read latency) is model-checked in `dv/murphi/serializer.m` and reviewed in `doc/design_review.rst` (findings M7 to M11 and R-T1 to R-T6, with the counterexample cases in `dv/tests/cases/`), but no RTL follows it yet.
-- Timing: 600 MHz is not shown for the whole block. The order table and the core miss by up to 4,220 and 4,610 ps on macro read data crossing the die and on the tag compare, which the retimed pipeline is meant to remove. The egress has no placed figures: its placement at full size takes over an hour to reach design repair, and no run on the final tree finished. The payload ready between ingress and egress still carries logic on both sides, and the order table's outputs into the core miss their budgets when the table is placed alone (see signals between units in `doc/timing.rst`). Routing (`make pnr`), clock tree synthesis of the 512 clock gates of the payload queues and the gate-level reset test were not run.
+- Timing: 600 MHz is not shown for the whole block. Placed alone before timing repair, the order table, the core and the egress miss by up to 2,324, 1,981 and 747 ps on internal paths, and their timing repair did not finish within the runs (see `doc/timing.rst`). The payload ready between ingress and egress still carries logic on both sides, and the order table's outputs into the core miss their budgets when the table is placed alone (see signals between units in `doc/timing.rst`). Routing (`make pnr`), clock tree synthesis of the 512 clock gates of the payload queues and the gate-level reset test were not run.
 - The late-abort queue holds 17 entries, a bound derived from the reject credit rule and the order in which a port moves its beats (see egress faults in `doc/interface.rst`). The deepest level a test reaches is 15 (`top_tb_egress_abort_fill`), and no stimulus that goes further is known.
 - Formal: the egress framing proof was unbounded on the earlier lane and is bounded to depth 14 on the lane that takes beat 0 in its start cycle, because abc pdr no longer decides it. The exposure proof is bounded to depth 14 and builds each 32-bit data half from a few free bits; the core tests run the same checker on full-width values.
 - The exposure store returned a stale position word to the order behind a position readback that followed an allocating order. The formal proof found it and the store is fixed; no simulation test reproduces the case, because the core testbench reads back only at quiet points.
