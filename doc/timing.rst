@@ -135,7 +135,7 @@ multiplexer.
      - -1,241.6
      - -747.0
      - 20,118
-     - XXEGRESSHOLD
+     - 14.9
 
 Every figure comes from ``make place SYN_DESIGN=<unit>`` with ``SYN_CORES=2``,
 and ``syn/timing.tcl`` gives each column: the worst setup slack at the slow
@@ -154,7 +154,9 @@ commands are given in their sections. A row taken before timing repair gives
 ``syn/timing.tcl`` run on the named stage (``LPW_PLACE_DB``), on a copy of the
 database while the run went on. The worst setup figure of these rows includes
 the recovery checks of flops reset from ``rst_ni``, whose tree is not yet
-buffered for timing, under the 500 ps input delay.
+buffered for timing, under the 500 ps input delay. The egress hold figure is
+the worst hold path of ``report_checks`` at the fast corner on the same
+database, because the script's hold search over the egress did not finish.
 
 Ingress, control and audit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -302,7 +304,7 @@ Hold after detailed placement fails by at most 1.7 ps, inside the token index
 (1,177 endpoints) and the record store (68 endpoints).
 
 Timing repair started on the detailed placement after 1 hour 39 minutes of
-flow, and after 85 minutes it had not finished its first pass over the 14,982
+flow, and after 82 minutes it had not finished its first pass over the 14,982
 failing endpoints. The run was stopped there, so the order table has no
 figures after timing repair, and the row and the paths above are of
 ``3_5_place_dp.odb``.
@@ -388,7 +390,7 @@ the 27 groups in 8 shelves with row channels of 6.2 um. Design repair
 inserted 17,896 buffers in 4,134 nets, and detailed placement legalized every
 cell.
 
-Timing repair started on the detailed placement, and after 50 minutes it had
+Timing repair started on the detailed placement, and after 51 minutes it had
 not finished its first pass over the 21,525 failing endpoints. The run was
 stopped there, so the core has no figures after timing repair, and the row and
 the placed paths below are of ``3_4_place_resized.odb``.
@@ -816,10 +818,11 @@ placement the worst internal paths are these.
 
 Under the 500 ps input delay the kill event (``kill_event_i``) misses by up to
 1,241.6 ps into the start queues and the barrier copies, the verdict
-(``verdict_i``) by 1,206.1 ps into the reject credit, and the grant by
-170.8 ps (``grant_i``) and 96.5 ps (``grant_port_i``). Hold is met on every
-internal path. These figures come before timing repair, so they are not
-comparable with figures taken after it.
+(``verdict_i``) by 1,206.1 ps into the reject FIFOs and by 1,012.6 ps into the
+reject credit, and the grant by 170.8 ps (``grant_i``) and 96.5 ps
+(``grant_port_i``). Hold is met at the fast corner, worst +14.9 ps at a
+session data output, from ``report_checks -path_delay min -corner BC`` on the
+same database.
 
 The late-abort path is the one the one-hot pick was meant to shorten. The pick
 still waits for the room of every late-abort queue, because a lane is picked
