@@ -1224,13 +1224,14 @@ Misses
 - The egress at full size fails by up to 747.0 ps on internal paths after
   detailed placement, on the late-abort pick and the lane start pick. Timing
   repair did not finish.
-- The header arbiter's grant ran into the egress kill-barrier counters and
-  start queues in the same cycle, 825.2 ps short in the unplaced full-size
-  netlist. The grant, the walker's kill event and the reject credit now cross
-  through registers, and the placed egress shows no grant path among its
-  internal misses, but the full-size synthesis was not run again. The payload
-  ready into the strategy ports still carries logic on both sides (see
-  signals between units).
+- The full-size synthesis of the retimed tree fails before placement in the
+  core (-1,321.5 ps, 60 cells from the order table's serializer-stage info into
+  the exposure store's second serializer stage) and in the order table
+  (-183.2 ps, from the slot phase into the report calculation). The grant path
+  into the egress kill-barrier counters, 825.2 ps short on the earlier tree, no
+  longer appears, and the egress meets setup there (+184.6 ps). The payload
+  ready into the strategy ports still carries logic on both sides (see signals
+  between units).
 - Cross-unit paths are otherwise timed only by the input and output delays of
   each unit run alone. The walker view read, from the order table's macros
   into the walker's check, arrived at ``walker_entry_o`` 5,579 ps after the
