@@ -1328,15 +1328,13 @@ one file, followed by the reason. Two constant functions are excluded, ``sweep_d
 ``pick_shape`` in the RAM wrappers. Verilator evaluates them while elaborating, so they never run in
 simulation (13 points).
 
-Two ``LPW_COVER`` points are not hit, and both are listed in ``dv/coverage/cover_points.txt``:
+One ``LPW_COVER`` point is not hit, and it is listed in ``dv/coverage/cover_points.txt``. ``BackToBack_C`` in
+``lpw_refprice`` cannot occur. A price is loaded only on the second beat of an update and ``ref_tready_o`` stays
+low while an update waits, so the next load comes after the waiting update has been taken.
 
-* ``BackToBack_C`` in ``lpw_refprice`` cannot occur. A price is loaded only on the second beat of an update
-  and ``ref_tready_o`` stays low while an update waits, so the next load comes after the waiting update has
-  been taken.
-* ``VoidLate_C`` in ``lpw_order_check`` is not reached. ``top_tb_cover_close_ahead`` puts a completing fill in
-  the report cycle right before the grant of a cancel or replace of its order, but the record view at *G* + 6
-  already shows the close, so the account is void before the structural reason arrives. We found no other op
-  that closes an order between *G* + 6 and the serializer, and did not prove that none exists.
+``VoidLate_C`` in ``lpw_order_check`` was not reached on the earlier pipeline, where the record view at *G* + 6
+already showed a close by the report cycle before a cancel's grant. With the retimed order table it is hit (367
+times in the CI run over every test), and it left the list. Which tests reach it was not traced.
 
 ``CommitWhileBusy_C`` is hit only by ``core_commit_twice``, because at the top level the control block holds a
 commit while the copy runs (``CommitNotWhileBusy_A``).
@@ -1345,7 +1343,8 @@ Results
 ~~~~~~~
 
 The coverage report of a clean ``.ci/run`` (``make ci``, which runs ``make coverage``'s report on the data of its
-tests) on the tree with the registered egress inputs, the gated payload queues, the reset tests and the clock
+tests) on the retimed tree counted 660 of 665 line points (99.2 %) and 1,010 of 1,022 branch points (98.8 %) hit,
+13 points excluded, and 38 of the 39 cover points. Earlier, on the tree with the registered egress inputs, the gated payload queues, the reset tests and the clock
 gate's own test counted 565 of 570 line points (99.1 %) and 860 of 872 branch points (98.6 %) hit, and 31 of the
 33 cover points. The table below is of the tree before those changes, where the same report counted 551 of 558
 line points (98.7 %) and 835 of 848 branch points (98.5 %), and 29 of the 31 cover points.

@@ -50,7 +50,7 @@ Outside CI, `make model` runs the Murphi models in `dv/murphi` through rumur, `m
 | `make test` (CI) | unit testbenches | `prim_*`, `msgpath_*`, `core_*`, `rate_*`, `feed_*`, `otab_*` (with `otab_full` on the full-size table), `walker_*` (the three `walker_sweep_*` at full size), `top_smoke`, `top_smoke_small` |
 | `make test` (CI) | top-level testbench, small build | every `top_tb_*` test, including `top_tb_throughput` with 100,000 messages and the five `top_tb_walker_sweep_*` against the scaled limit |
 | `make coverage` (CI) | every testbench of `make test`, built with coverage counters | every test of `make test`, then the line, branch and cover point report of `rtl/` |
-| `make formal` (CI) | SymbiYosys on small configurations | the header arbiter's eight-slot bound (unbounded), egress framing under abort at one lane and from strategy port to session port (bounded, depth 14), exposure forwarding of the serializer with four accounts and four instruments (bounded, depth 14) |
+| `make formal` (CI) | SymbiYosys on small configurations | the header arbiter's eight-slot bound (unbounded), egress framing under abort at one lane and from strategy port to session port (bounded, depth 14), exposure forwarding of the serializer with four accounts and four instruments (bounded, depth 18) |
 | `make soak` | top-level testbench, small build | 60,000 random messages, `top_tb_throughput` on seeds 2 to 9 (`make soak-order`), 40,000 random messages on seeds 21 and 22 (`make soak-ring`) |
 | `make soak` | top-level testbench, full-size build | smoke test, 40,000 random messages, the five walker sweeps (`make soak-walker`) |
 
@@ -60,7 +60,7 @@ Every stated target is measured in CI. The verdict cycle is checked on every mes
 
 Verilator only writes the C++, and the Makefile compiles it with a recursive make, so the compile jobs of every build come from the one pool of `JOBS`. The tests of one configuration share its build. The top-level build and its tests, the longest path, run in a make of their own beside the rest, with `top_tb_throughput` first. The C++ is compiled at `-O1`, and generated files over 4 MB at `-O0` (`dv/vl_build.mk`). The one such file holds the top-level testbench's initial block with every test task, on which gcc spent 774 CPU seconds at `-Os` and under 70 at `-O0`. A mutant row waits for its test to pass on the unmutated tree and then builds its copy through ccache, so only the files its fault touches are compiled again.
 
-With coverage and formal in CI, a clean `.ci/run` of this tree in a fresh clone with an empty HOME passed in 24 minutes 4 seconds on all 8 cores, while a placement run kept two of them busy: lint and elab passed, 193 tests passed with four known issues, 59 mutants were killed and 2 waived, the four proofs passed and coverage passed. The longest parts are the two bounded proofs of the egress path and of exposure forwarding (1,301 and 1,440 s), which start at once and run beside the tests. The tests run once, in builds with coverage counters, which double the simulation time and add about a sixth to a build. The mutant copies run without counters, from a compile cache that plain builds of the testbench configurations they use fill first (see Coverage in `doc/test_plan.rst`). Before coverage and formal were added, a clean `.ci/run` passed in 11 minutes 46 seconds (168 tests), and an earlier tree with 155 tests passed in 9 minutes 6 seconds on an otherwise idle machine.
+With coverage and formal in CI, a clean `.ci/run` of the retimed tree in a fresh clone with an empty HOME passed in 24 minutes 34 seconds on all 8 cores, with a synthesis timing run on two of them: lint and elab passed, 250 tests passed with two known issues, 59 mutants were killed and 2 waived, the four proofs passed and coverage passed. The longest part is the bounded proof of the egress path (1,469 s), which starts at once and runs beside the tests. The tests run once, in builds with coverage counters, which double the simulation time and add about a sixth to a build. The mutant copies run without counters, from a compile cache that plain builds of the testbench configurations they use fill first (see Coverage in `doc/test_plan.rst`). Earlier trees passed in 24 minutes 4 seconds (193 tests, with coverage and formal), 11 minutes 46 seconds (168 tests, before them) and 9 minutes 6 seconds (155 tests, on an otherwise idle machine).
 
 ## Measured results
 
@@ -70,15 +70,15 @@ Each figure names the target that measured it.
 | --- | --- | --- | --- |
 | Verdict after the last header beat | 12 cycles when the slot is free, 12 + 2n after n waited slots | equal to the reference model's 12 + 2n on every message of every top-level test | `make test` (`top_tb_*`) |
 | First beat in to first beat out, idle lane | at most 8 cycles | 7 or 8 cycles on every such message | `make test` (`top_tb_*`) |
-| Headers and reports, 100,000 random messages, sessions always ready | one header and one report every two cycles, no loss | met: a header in each of the 96,979 order slots and a report in each of the 96,979 report slots of the window on the CI seed, and in every slot on seeds 2 to 9, with no loss. The session of each cancel or replace is drawn first, so every session gets an eighth of the traffic. With cancels and replaces drawn from all live orders of the port instead, traffic gathers on one session near its line rate and headers reach 96.5 of 100 order slots (`top_tb_throughput_live_pick`, a known issue) | `make test` (`top_tb_throughput`), `make soak-order` (seeds 2 to 9) |
+| Headers and reports, 100,000 random messages, sessions always ready | one header and one report every two cycles, no loss | headers met, reports not met by a few slots: a header in each of the 96,979 order slots of the window on the CI seed, and 96,959 reports in its 96,979 report slots, because 20 reports were replayed behind a replace of their key and left their report cycle empty. On seeds 2 to 9 every order slot has a header and 21 to 37 report slots of about 96,978 stay empty. Nothing is lost. The session of each cancel or replace is drawn first, so every session gets an eighth of the traffic. With cancels and replaces drawn from all live orders of the port instead, traffic gathers on one session near its line rate and headers reach 96.5 of 100 order slots (`top_tb_throughput_live_pick`, a known issue) | `make test` (`top_tb_throughput`), `make soak-order` (seeds 2 to 9) |
 | Full table cancelled after a kill (32,768 orders, eight sessions, every cancel acked as it arrives) | within 36,000 cycles | top level, full-size build: 32,795 cycles interleaved, 33,205 in blocks of 4,096, 32,867 in runs of 512, and 20,697 for a session kill and 32,787 for an account kill (4,096 orders each); walker unit at full size with a lane model of one 4-beat cancel every 5 cycles: 32,794, 33,207 and 32,867. `make test` runs the same five sweeps on the small build (1,024 records) against the scaled limit | `make soak-walker` (top level), `make test-walker_sweep_interleaved`, `make test-walker_sweep_blocks`, `make test-walker_sweep_runs` (unit) |
 | Feed updates with full order and report traffic | one update every two cycles beside them, no loss | at least one update taken every two cycles over 6,000 cycles at full order and report rate | `make test` (`top_tb_feed_full_rate`) |
 | Control-port readback under full load | completes within a bound | the arbiter leaves the fifth order slot empty after four granted slots, and busy reads 0 by 30 cycles after the command in 40 readbacks under full load | `make test` (`top_tb_readback_bound`) |
 | Setup at 600 MHz, slow corner | no negative slack | not met. Full-size synthesis of the retimed tree, timed before placement: every unit but the core and the order table meets setup on every path (ingress +253.3, execution path +129.9, walker +67.4, egress +184.6, control +478.5, audit +186.6 ps), and the core and the order table fail by up to 1,321.5 and 183.2 ps on logic paths of 33 to 60 cells (the earlier tree failed by up to 83 ns on unbuffered RAM nets). Placed alone with the retimed pipeline, before timing repair, which did not finish on any of them: `lpw_order_table` at 128 buckets and 8,192 records fails by up to 2,324 ps on internal paths after detailed placement (the index hit into the record group registers and the stage 10 write fanout, mostly wire across a 740 um die), `lpw_core` at 256 accounts, 512 buckets and 1,024 position sets by up to 1,981 ps after design repair (the serializer's write-back register into its forwarding), and `lpw_egress` at full size by up to 747 ps after detailed placement (the late-abort pick and the lane start pick). `lpw_ingress`, `lpw_ctrl`, `lpw_audit`, `lpw_exec_path` and `lpw_walker` met setup on every internal path when placed alone on earlier trees | `make synth`, `make place`, see `doc/timing.rst` |
-| Model checking | no error | order life 2,805,531 states (the current RTL); serializer 4,283,187 states, a model of the retimed pipeline that the RTL does not follow yet; both without error | `make model` |
-| Coverage of `rtl/` | 90 % of the line points and 90 % of the branch points, every cover point hit or listed | 99.1 % of 570 line points and 98.6 % of 872 branch points, 13 points excluded, 31 of 33 cover points hit and the other two listed with their reasons | `make coverage` |
-| Formal proofs | decided, a bounded proof with its depth | header arbiter bound unbounded (2 s); egress framing at one lane bounded to depth 14 (437 s) and from strategy port to session port bounded to depth 14 (1,301 s); exposure forwarding bounded to depth 14 (1,440 s) | `make formal` |
-| CI time | half an hour with coverage, formal and mutants | met: 24 minutes 4 seconds for a clean run in a fresh clone with an empty HOME on all 8 cores, while a placement run kept two of them busy (see CI time above) | `.ci/run` |
+| Model checking | no error | order life 2,805,531 states; serializer 4,283,187 states (455 s) and its variants with two tokens in one bucket (136,340), a release with replaces of its key (209,429) and reports ahead of an insert (108,349); all without error | `make model` |
+| Coverage of `rtl/` | 90 % of the line points and 90 % of the branch points, every cover point hit or listed | 99.2 % of 665 line points and 98.8 % of 1,022 branch points, 13 points excluded, 38 of 39 cover points hit and the other listed with its reason | `make coverage` |
+| Formal proofs | decided, a bounded proof with its depth | header arbiter bound unbounded (3 s); egress framing at one lane bounded to depth 14 (742 s) and from strategy port to session port bounded to depth 14 (1,469 s); exposure forwarding bounded to depth 18 (450 s) | `make formal` |
+| CI time | half an hour with coverage, formal and mutants | met: 24 minutes 34 seconds for a clean run in a fresh clone with an empty HOME on all 8 cores (see CI time above) | `.ci/run` |
 
 ## Known issues
 
@@ -90,7 +90,7 @@ Each figure names the target that measured it.
 - The late-abort queue holds 17 entries, a bound derived from the reject credit rule and the order in which a port moves its beats (see egress faults in `doc/interface.rst`). `top_tb_late_abort_bound` drives it to 8 + k entries with k rejects ahead of the cuts, up to 15, and the test plan gives a hand argument, not checked by a tool, that no legal stimulus reaches more than 15.
 - Formal: the egress framing proof was unbounded on the earlier lane and is bounded to depth 14 on the lane that takes beat 0 in its start cycle, because abc pdr no longer decides it. The exposure proof is bounded to depth 18 and builds each 32-bit data half from a few free bits; the core tests run the same checker on full-width values.
 - The exposure store returned a stale position word to the order behind a position readback that followed an allocating order. The formal proof found it and the store is fixed; no simulation test reproduces the case, because the core testbench reads back only at quiet points.
-- Mutants: 61 rows are drawn (`dv/mutants/mutants.tsv`, deliberate test bugs applied to a copy) and every unit's rows run in CI. M014 (mode register address) and M023 (position write enable) survive and are waived in `dv/mutants/waivers.txt` as equivalent, by the arithmetic and reachability arguments given there. Neither was proved with eqy. M045 left the table because the line it mutated was rewritten.
+- Mutants: 61 rows are drawn (`dv/mutants/mutants.tsv`, deliberate test bugs applied to a copy) and every unit's rows run in CI. M014 (mode register address) and M023 (position write enable) survive and are waived in `dv/mutants/waivers.txt` as equivalent, by the arithmetic and reachability arguments given there. Neither was proved with eqy. Rows whose lines the retiming rewrote were drawn again from the changed lines, and the draw no longer takes the argument lines of assertion macros, after a row drawn on an assertion survived.
 - Kill walker: the walker's set cycle cannot be seen at the ports, so the model settles an order closed while the set was possible from later evidence (the audit record of a cancel or replace of its key, a walker cancel, or an idle walker). `LIVE_ORDERS` is compared only at quiet points.
 - The specification leaves open the state code of a closed record that waits for an answer, the new terms of a record with no replace pending and the fields of a free position way in a readback; the tests leave these out.
-- Coverage: two cover points are not hit and are listed in `dv/coverage/cover_points.txt`: `BackToBack_C` in the feed cannot occur, and `VoidLate_C` in the order checks is not reached and may be unreachable, which was not proved.
+- Coverage: one cover point is not hit and is listed in `dv/coverage/cover_points.txt`: `BackToBack_C` in the feed cannot occur. `VoidLate_C` in the order checks is now hit with the retimed order table, and which tests reach it was not traced.
