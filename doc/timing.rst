@@ -627,8 +627,11 @@ nets the unplaced netlist leaves unbuffered:
 - The header register of the ingress (``op_o``) into the partial products of
   the notional, -191.8 ps, 36 cells.
 
-Every other unit meets setup on every path before placement. Hold was not
-reported when this note was written (see the known issues of the README).
+Every other unit meets setup on every path before placement. Hold is met
+inside every unit at the fast corner (worst +1.1 ps in the core, +7.3 ps in
+the walker). It fails only at 450 output ports, by up to -5.1 ps, where a flop
+drives the port directly and the output delay of -50 ps makes the check one of
+the flop alone, as on the earlier tree.
 
 Egress
 ~~~~~~
