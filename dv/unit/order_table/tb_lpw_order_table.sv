@@ -1241,12 +1241,10 @@ module tb_lpw_order_table #(
           return 1;
         end
       end
-      // An internal release of a cut replace, and a replace of its key in the
-      // order cycle after each of its grants. The first replays the release,
-      // and the later ones find it held.
-      // The same release with a replace of its key in every order cycle from
-      // the one after its first grant until it is placed. Only the first
-      // replays it. All replaces find the replace that was cut still pending.
+      // An internal release of a cut replace, with a replace of its key in
+      // every order cycle from the one after its first grant until it is
+      // placed. Only the first replays it. All replaces find the replace that
+      // was cut still pending.
       "release_stream": begin
         if (k == 1) return case_issue(k, o, case_op(KIND_NEW, 0, case_token, 10), RSN_ACCEPT);
         if (k == 4) return case_issue(k, o, case_op(KIND_REPLACE, 0, case_token, 20), RSN_ACCEPT);
@@ -1278,6 +1276,9 @@ module tb_lpw_order_table #(
           return case_issue(k, o, case_op(KIND_REPLACE, 0, case_token, 30 + 32'(k)),
                             RSN_REPLACE_PENDING);
       end
+      // An internal release of a cut replace, and a replace of its key in the
+      // order cycle after each of its grants. The first replays the release,
+      // and the later ones find it held.
       "release_replay": begin
         if (k == 1) return case_issue(k, o, case_op(KIND_NEW, 0, case_token, 10), RSN_ACCEPT);
         if (k == 4) return case_issue(k, o, case_op(KIND_REPLACE, 0, case_token, 20), RSN_ACCEPT);
