@@ -18,24 +18,37 @@ module lpw_notional #(
   localparam int unsigned PriceChunks = 4;
   localparam int unsigned QtyChunks = 2;
   localparam int unsigned Rows = PriceChunks * QtyChunks + 1;
-  localparam int unsigned Delay = 4;  // stages behind the partial products
+  localparam int unsigned Delay = 4;  // stages behind the operand registers
 
-  // PARTIAL PRODUCTS
-  // The magnitude of a negative price is its inverse plus one, so the extra
-  // quantity row stands for the plus one.
-  logic                                        sign;
-  logic [           63:0]                      price_inv;
-  logic [PriceChunks-1:0][QtyChunks-1:0][31:0] pp_d;
-  logic [PriceChunks-1:0][QtyChunks-1:0][31:0] pp_q;
-  logic [           31:0]                      fix_q;
+  // OPERAND REGISTERS
+  // The header register fans out to every unit, so the multiplier starts on
+  // copies of its operands one cycle later, and the final add gives that
+  // cycle back. The magnitude of a negative price is its inverse plus one, so
+  // the extra quantity row stands for the plus one.
+  logic        sign;
+  logic [63:0] price_inv;
+  logic [63:0] price_q;
+  logic [31:0] qty_q;
+  logic        sign_in_q;
 
   assign sign = price_i[63] && (qty_i != '0);
   assign price_inv = sign ? ~price_i : price_i;
 
+  always_ff @(posedge clk_i) begin
+    price_q   <= price_inv;
+    qty_q     <= qty_i;
+    sign_in_q <= sign;
+  end
+
+  // PARTIAL PRODUCTS
+  logic [PriceChunks-1:0][QtyChunks-1:0][31:0] pp_d;
+  logic [PriceChunks-1:0][QtyChunks-1:0][31:0] pp_q;
+  logic [           31:0]                      fix_q;
+
   always_comb begin
     for (int i = 0; i < PriceChunks; i++) begin
       for (int j = 0; j < QtyChunks; j++) begin
-        pp_d[i][j] = price_inv[16*i+:16] * qty_i[16*j+:16];
+        pp_d[i][j] = price_q[16*i+:16] * qty_q[16*j+:16];
       end
     end
   end
@@ -72,41 +85,36 @@ module lpw_notional #(
   end
 
   // FINAL ADD, LOW WORD FIRST
+  // Bits 95:64 only decide whether the product reaches 2^63, so their sum is
+  // never formed. A sum a + b is zero exactly when a ^ b equals (a | b) << 1,
+  // and a + b + 1 is zero exactly when a ^ b is all ones, so both tests run
+  // beside the add of bits 63:32 and its carry picks one.
   logic [32:0] lo_d, mid_d;
-  logic [31:0] hi_d;
-  logic [31:0] lo_q, mid_q;
-  logic lo_carry_q, mid_carry_q;
-  logic [31:0] lo2_q;
-  logic [ProdW-1:0] sum2_q, carry2_q;
-  logic [31:0] sum3_q, carry3_q;
+  logic [31:0] lo_q;
+  logic lo_carry_q;
+  logic [ProdW-1:32] sum2_q, carry2_q;
+  logic [31:0] hi_xor;
+  logic hi_zero, hi_zero_carry;
   logic [Delay-1:0] sign_q;
 
-  assign lo_d  = {1'b0, sum_q[31:0]} + {1'b0, carry_q[31:0]};
-  assign mid_d = {1'b0, sum2_q[63:32]} + {1'b0, carry2_q[63:32]} + 33'(lo_carry_q);
-  assign hi_d  = sum3_q + carry3_q + 32'(mid_carry_q);
+  assign lo_d          = {1'b0, sum_q[31:0]} + {1'b0, carry_q[31:0]};
+  assign mid_d         = {1'b0, sum2_q[63:32]} + {1'b0, carry2_q[63:32]} + 33'(lo_carry_q);
+  assign hi_xor        = sum2_q[95:64] ^ carry2_q[95:64];
+  assign hi_zero       = hi_xor == ((sum2_q[95:64] | carry2_q[95:64]) << 1);
+  assign hi_zero_carry = &hi_xor;
 
   always_ff @(posedge clk_i) begin
-    pp_q        <= pp_d;
-    fix_q       <= sign ? qty_i : '0;
-    sum_q       <= sum_d;
-    carry_q     <= carry_d;
-    lo_q        <= lo_d[31:0];
-    lo_carry_q  <= lo_d[32];
-    sum2_q      <= sum_q;
-    carry2_q    <= carry_q;
-    lo2_q       <= lo_q;
-    mid_q       <= mid_d[31:0];
-    mid_carry_q <= mid_d[32];
-    sum3_q      <= sum2_q[95:64];
-    carry3_q    <= carry2_q[95:64];
-    mag_o       <= {mid_q, lo2_q};
-    mag_big_o   <= (hi_d != '0) || mid_q[31];
+    pp_q       <= pp_d;
+    fix_q      <= sign_in_q ? qty_q : '0;
+    sum_q      <= sum_d;
+    carry_q    <= carry_d;
+    lo_q       <= lo_d[31:0];
+    lo_carry_q <= lo_d[32];
+    sum2_q     <= sum_q[ProdW-1:32];
+    carry2_q   <= carry_q[ProdW-1:32];
+    mag_o      <= {mid_d[31:0], lo_q};
+    mag_big_o  <= mid_d[31] || !(mid_d[32] ? hi_zero_carry : hi_zero);
   end
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_bits;
-  assign unused_bits = ^{sum2_q[31:0], carry2_q[31:0]};
-  /* verilator lint_on UNUSEDSIGNAL */
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
