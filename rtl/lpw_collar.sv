@@ -18,11 +18,39 @@ module lpw_collar (
 
   localparam int unsigned ChkW = 68;
 
+  // INPUT REGISTERS
+  // The lookup registers feed the lot check and the order checks as well, so
+  // the multiplier starts on copies one cycle later, and the final compare
+  // gives that cycle back. |ref| is its inverse plus one when negative, so one
+  // more fraction row is added at bit 0.
+  logic        ref_neg;
+  logic [63:0] ref_mag_q;
+  logic [15:0] frac_q;
+  logic [15:0] fix0_q;
+  logic [63:0] price0_q;
+  logic [63:0] ref0_q;
+  logic        side0_q;
+  logic        on0_q;
+  logic        fraction0_q;
+  logic        ref_valid0_q;
+  logic [31:0] ticks0_q;
+
+  assign ref_neg = ref_i.price[63];
+
+  always_ff @(posedge clk_i) begin
+    ref_mag_q    <= ref_neg ? ~ref_i.price : ref_i.price;
+    frac_q       <= frac_i;
+    fix0_q       <= ref_neg ? frac_i : '0;
+    price0_q     <= price_i;
+    ref0_q       <= ref_i.price;
+    side0_q      <= side_i;
+    on0_q        <= mode_i inside {COLLAR_TICKS, COLLAR_FRACTION};
+    fraction0_q  <= mode_i == COLLAR_FRACTION;
+    ref_valid0_q <= ref_i.valid;
+    ticks0_q     <= ticks_i;
+  end
+
   // PARTIAL PRODUCTS OF THE BAND
-  // |ref| is its inverse plus one when negative, so one more fraction row is
-  // added at bit 0.
-  logic              ref_neg;
-  logic [63:0]       ref_inv;
   logic [ 3:0][31:0] pp_q;
   logic [15:0]       fix_q;
   logic [63:0]       price1_q;
@@ -33,21 +61,18 @@ module lpw_collar (
   logic              ref_valid1_q;
   logic [31:0]       ticks1_q;
 
-  assign ref_neg = ref_i.price[63];
-  assign ref_inv = ref_neg ? ~ref_i.price : ref_i.price;
-
   always_ff @(posedge clk_i) begin
     for (int i = 0; i < 4; i++) begin
-      pp_q[i] <= ref_inv[16*i+:16] * frac_i;
+      pp_q[i] <= ref_mag_q[16*i+:16] * frac_q;
     end
-    fix_q        <= ref_neg ? frac_i : '0;
-    price1_q     <= price_i;
-    ref1_q       <= ref_i.price;
-    side1_q      <= side_i;
-    on1_q        <= mode_i inside {COLLAR_TICKS, COLLAR_FRACTION};
-    fraction1_q  <= mode_i == COLLAR_FRACTION;
-    ref_valid1_q <= ref_i.valid;
-    ticks1_q     <= ticks_i;
+    fix_q        <= fix0_q;
+    price1_q     <= price0_q;
+    ref1_q       <= ref0_q;
+    side1_q      <= side0_q;
+    on1_q        <= on0_q;
+    fraction1_q  <= fraction0_q;
+    ref_valid1_q <= ref_valid0_q;
+    ticks1_q     <= ticks0_q;
   end
 
   // CARRY-SAVE FORM
@@ -107,32 +132,26 @@ module lpw_collar (
     ref_valid2_q <= ref_valid1_q;
   end
 
-  // FINAL ADD, LOW HALF FIRST
+  // FINAL ADD
+  // Only the sign of the 68-bit sum is needed. The high half is added for
+  // both carries beside the low half, and the low carry picks one.
   localparam int unsigned LoW = ChkW / 2;
   logic [LoW:0] lo_d;
-  logic         lo_carry_q;
-  logic [LoW-1:0] sum_hi_q, carry_hi_q;
-  logic on3_q, ref_valid3_q;
-  logic [LoW-1:0] hi_d;
+  logic [LoW-1:0] hi_d, hi_carry_d;
+  logic negative;
 
   assign lo_d = {1'b0, sum_q[LoW-1:0]} + {1'b0, carry_q[LoW-1:0]} + (LoW + 1)'(cin_q);
-  assign hi_d = sum_hi_q + carry_hi_q + LoW'(lo_carry_q);
-
-  always_ff @(posedge clk_i) begin
-    lo_carry_q   <= lo_d[LoW];
-    sum_hi_q     <= sum_q[ChkW-1:LoW];
-    carry_hi_q   <= carry_q[ChkW-1:LoW];
-    on3_q        <= on2_q;
-    ref_valid3_q <= ref_valid2_q;
-  end
+  assign hi_d = sum_q[ChkW-1:LoW] + carry_q[ChkW-1:LoW];
+  assign hi_carry_d = sum_q[ChkW-1:LoW] + carry_q[ChkW-1:LoW] + LoW'(1);
+  assign negative = lo_d[LoW] ? hi_carry_d[LoW-1] : hi_d[LoW-1];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fail_o   <= 1'b0;
       no_ref_o <= 1'b0;
     end else begin
-      fail_o   <= on3_q && ref_valid3_q && !hi_d[LoW-1];
-      no_ref_o <= on3_q && !ref_valid3_q;
+      fail_o   <= on2_q && ref_valid2_q && !negative;
+      no_ref_o <= on2_q && !ref_valid2_q;
     end
   end
 
