@@ -71,7 +71,9 @@ module lpw_limits #(
   logic          [LimLatency:1]            copy_pipe_q;  // copy reads of limits and rates in flight
   logic          [LimLatency:1][CopyW-1:0] copy_pipe_addr_q;
   logic                      flip;
-  logic                      copy_lim_valid_q;  // copy register of limits and rates holds an entry
+  logic                      copy_src_q;  // active bank, for the copy only
+  logic          [1:0]       copy_we_q;  // copy register writes into this bank
+  logic                      copy_lim_valid;  // copy register of limits and rates holds an entry
   logic          [CopyW-1:0] copy_lim_addr_q;
   account_limits_t           copy_lim_q;
   session_rate_t             copy_rate_q;
@@ -88,6 +90,7 @@ module lpw_limits #(
       copy_write_q  <= 1'b0;
       copy_pipe_q   <= '0;
       copy_pipe_addr_q <= '0;
+      copy_src_q    <= 1'b0;
     end else begin
       copy_write_q <= copy_read;
       copy_pipe_q  <= {copy_pipe_q[LimLatency-1:1], copy_read};
@@ -97,6 +100,7 @@ module lpw_limits #(
         COMMIT_IDLE: begin
           if (flip) begin
             bank_q        <= !bank_q;
+            copy_src_q    <= !bank_q;
             commit_pend_q <= 1'b0;
             copy_q        <= '0;
             commit_q      <= COMMIT_SETTLE;
@@ -111,7 +115,7 @@ module lpw_limits #(
         end
         default: begin
           if (copy_read) copy_q <= copy_q + 1'b1;
-          if (32'(copy_q) == CopyLen && !copy_write_q && copy_pipe_q == '0 && !copy_lim_valid_q) begin
+          if (32'(copy_q) == CopyLen && !copy_write_q && copy_pipe_q == '0 && !copy_lim_valid) begin
             commit_q <= COMMIT_IDLE;
           end
         end
@@ -130,6 +134,7 @@ module lpw_limits #(
   logic     host_go;
   logic     [LimLatency:1] host_pipe_q;  // host reads of limits and rates in flight
   tbl_id_e  host_table_q;
+  logic     host_bank_q;  // shadow bank of a host read in flight
   logic     banked;
   logic     req_bad;
   logic     shadow;
@@ -178,7 +183,7 @@ module lpw_limits #(
         lim_req[b]  = lim_req_i && lim_bank_i == b[0];
         rate_req[b] = rate_req_i && rate_bank_i == b[0];
         // copy from the active bank into the shadow
-        if (copy_read && b[0] == bank_q) begin
+        if (copy_read && b[0] == copy_src_q) begin
           lim_req[b]   = 32'(copy_q) < NumAccounts;
           lim_addr[b]  = AcctAW'(copy_q);
           rate_req[b]  = 32'(copy_q) < RateDepth;
@@ -186,34 +191,43 @@ module lpw_limits #(
         end
         // limits and rates are written from the copy register, one cycle
         // after their read data arrives
-        if (copy_lim_valid_q && b[0] == shadow) begin
-          lim_req[b]    = 32'(copy_lim_addr_q) < NumAccounts;
-          lim_we[b]     = 1'b1;
-          lim_addr[b]   = AcctAW'(copy_lim_addr_q);
-          lim_wdata[b]  = copy_lim_q;
-          rate_req[b]   = 32'(copy_lim_addr_q) < RateDepth;
-          rate_we[b]    = 1'b1;
-          rate_addr[b]  = 3'(copy_lim_addr_q);
-          rate_wdata[b] = copy_rate_q;
+        if (copy_we_q[b]) begin
+          lim_req[b]   = 32'(copy_lim_addr_q) < NumAccounts;
+          lim_we[b]    = 1'b1;
+          lim_addr[b]  = AcctAW'(copy_lim_addr_q);
+          rate_req[b]  = 32'(copy_lim_addr_q) < RateDepth;
+          rate_we[b]   = 1'b1;
+          rate_addr[b] = 3'(copy_lim_addr_q);
         end
         // host, shadow bank only
         if (host_go && b[0] == shadow) begin
           case (host_req_q.table_id)
             TBL_ACCOUNT_LIM: begin
-              lim_req[b]   = 1'b1;
-              lim_we[b]    = host_req_q.write;
-              lim_addr[b]  = AcctAW'(host_req_q.index);
-              lim_wdata[b] = host_req_q.wdata[LimW-1:0];
+              lim_req[b]  = 1'b1;
+              lim_we[b]   = host_req_q.write;
+              lim_addr[b] = AcctAW'(host_req_q.index);
             end
             TBL_SESSION_RATE: begin
-              rate_req[b]   = 1'b1;
-              rate_we[b]    = host_req_q.write;
-              rate_addr[b]  = 3'(host_req_q.index);
-              rate_wdata[b] = host_req_q.wdata[RateW-1:0];
+              rate_req[b]  = 1'b1;
+              rate_we[b]   = host_req_q.write;
+              rate_addr[b] = 3'(host_req_q.index);
             end
             default: ;
           endcase
         end
+      end
+      // Write data takes no bank decode, because a RAM keeps it only with a
+      // write request. The copy and host writes never meet, since banked host
+      // commands wait for the copy.
+      if (init_i) begin
+        lim_wdata[b]  = '0;
+        rate_wdata[b] = '0;
+      end else if (copy_we_q[b]) begin
+        lim_wdata[b]  = copy_lim_q;
+        rate_wdata[b] = copy_rate_q;
+      end else begin
+        lim_wdata[b]  = host_req_q.wdata[LimW-1:0];
+        rate_wdata[b] = host_req_q.wdata[RateW-1:0];
       end
     end
   end
@@ -252,21 +266,26 @@ module lpw_limits #(
     );
   end
 
-  // copy register between the banks
+  // COPY REGISTER BETWEEN THE BANKS
+  // The bank of each write is decided here, so the shadow bank's ports take
+  // registers only and the bank flag stays off the write data.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      copy_lim_valid_q <= 1'b0;
-      copy_lim_addr_q  <= '0;
+      copy_we_q       <= '0;
+      copy_lim_addr_q <= '0;
     end else begin
-      copy_lim_valid_q <= copy_pipe_q[LimLatency];
-      copy_lim_addr_q  <= copy_pipe_addr_q[LimLatency];
+      copy_we_q[0]    <= copy_pipe_q[LimLatency] && copy_src_q;
+      copy_we_q[1]    <= copy_pipe_q[LimLatency] && !copy_src_q;
+      copy_lim_addr_q <= copy_pipe_addr_q[LimLatency];
     end
   end
 
+  assign copy_lim_valid = |copy_we_q;
+
   always_ff @(posedge clk_i) begin
     if (copy_pipe_q[LimLatency]) begin
-      copy_lim_q  <= lim_rdata[bank_q];
-      copy_rate_q <= rate_rdata[bank_q];
+      copy_lim_q  <= lim_rdata[copy_src_q];
+      copy_rate_q <= rate_rdata[copy_src_q];
     end
   end
 
@@ -322,7 +341,7 @@ module lpw_limits #(
         firm_lim_q[shadow] <= host_req_q.wdata[WordW-1:0];
       end
       if (commit_q == COMMIT_COPY && copy_q == '0 && !copy_write_q) begin
-        firm_lim_q[shadow] <= firm_lim_q[bank_q];
+        firm_lim_q[!copy_src_q] <= firm_lim_q[copy_src_q];
       end
     end
   end
@@ -334,6 +353,7 @@ module lpw_limits #(
       host_req_q      <= '0;
       host_pipe_q     <= '0;
       host_table_q    <= TBL_NONE;
+      host_bank_q     <= 1'b0;
       tbl_rsp_valid_o <= 1'b0;
       tbl_rsp_o       <= '0;
     end else begin
@@ -351,6 +371,7 @@ module lpw_limits #(
       if (host_go) begin
         host_pend_q  <= 1'b0;
         host_table_q <= host_req_q.table_id;
+        host_bank_q  <= shadow;
         if (host_req_q.write) begin
           tbl_rsp_valid_o <= 1'b1;
           tbl_rsp_o       <= '0;
@@ -369,8 +390,8 @@ module lpw_limits #(
       if (host_pipe_q[LimLatency]) begin
         tbl_rsp_valid_o <= 1'b1;
         tbl_rsp_o       <= '0;
-        if (host_table_q == TBL_ACCOUNT_LIM) tbl_rsp_o.rdata[LimW-1:0] <= lim_rdata[shadow];
-        else tbl_rsp_o.rdata[RateW-1:0] <= rate_rdata[shadow];
+        if (host_table_q == TBL_ACCOUNT_LIM) tbl_rsp_o.rdata[LimW-1:0] <= lim_rdata[host_bank_q];
+        else tbl_rsp_o.rdata[RateW-1:0] <= rate_rdata[host_bank_q];
       end
     end
   end
@@ -396,10 +417,13 @@ module lpw_limits #(
   `LPW_ASSERT(OrderRateOnTime_A, !rate_read_q[LimLatency] || rate_rvalid[rate_bank_q[LimLatency]])
   `LPW_ASSERT(CopyReadOnTime_A,
               !copy_pipe_q[LimLatency] || 32'(copy_pipe_addr_q[LimLatency]) >= NumAccounts ||
-              lim_rvalid[bank_q])
+              lim_rvalid[copy_src_q])
+  `LPW_ASSERT(CopySourceActive_A, commit_q == COMMIT_IDLE || copy_src_q == bank_q)
+  `LPW_ASSERT(CopyWriteIntoShadow_A, !copy_lim_valid || copy_we_q[shadow] && !copy_we_q[bank_q])
   `LPW_ASSERT(HostReadOnTime_A,
               !host_pipe_q[LimLatency] ||
-              (host_table_q == TBL_ACCOUNT_LIM ? lim_rvalid[shadow] : rate_rvalid[shadow]))
+              (host_table_q == TBL_ACCOUNT_LIM ? lim_rvalid[host_bank_q] :
+                                                 rate_rvalid[host_bank_q]))
   `LPW_COVER(CommitWhileBusy_C, commit_req_i && commit_busy_o)
 
 endmodule
