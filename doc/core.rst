@@ -158,34 +158,34 @@ Stages
      -
    * - G+1
      - instrument and reference price macros accessed, header decode,
-       notional partial products from the header
+       notional operands registered from the header
      -
    * - G+2
      - instrument and reference price reads, session rate request, notional
-       carry-save reduction
+       partial products
      -
    * - G+3
      - instrument key compare and slot select, unsettled account (key compare
-       with the new orders two and four cycles ahead), notional add of bits
-       31:0
+       with the new orders two and four cycles ahead), notional carry-save
+       reduction
      -
    * - G+4
      - account and position of the op (from ``op.pre`` or the order table),
        requests of account limits, account state and position state set
        word, tag words usable and merged with the tag writes held since G,
-       lot shift, collar partial products, notional add of bits 63:32
+       lot shift, collar operands registered, notional add of bits 31:0
      - R+4: account state and position state set word requested
    * - G+5
      - account mode read, firm limit, session rate data, notional add of
-       bits 95:64
+       bits 63:32 and zero test of bits 95:64, collar partial products
      -
    * - G+6
-     - notional, session rate sums (high half)
+     - notional, session rate sums (high half), collar carry-save form
      -
    * - G+7
      - account limits and account state usable, account state merged with the
        writes held since G+4, maximum quantity, permissions, notional limit
-       compare and account rate sums (low halves)
+       compare and account rate sums (low halves), collar final add
      - R+7: account state usable and merged
    * - G+8
      - serializer cycle 1: position state usable and merged with the writes
@@ -204,11 +204,24 @@ Stages
      - R+10: position, account and firm writes
 
 The three-input compares (limit, notional and collar) are a carry-save layer
-followed by one 32-bit add, low half first. No multiply starts on a RAM output:
-the reference price and the instrument fields are registered before the collar
-and lot products start at G+4. The record stores the credit reservation of its
-terms, so a replace needs no multiply on record fields. The timing of this
-schedule has not been run through synthesis yet.
+followed by one 32-bit add, low half first. No multiply starts on a RAM output
+or on a register that fans out to other units:
+
+- The notional registers its operands from the header register in G+1, with
+  the price already inverted when it is negative, and its partial products
+  start in G+2. The add of bits 63:32 in G+5 also tests whether bits 95:64
+  are zero, once for each carry into them, without adding them, so the
+  notional is still ready in G+6.
+- The collar registers the reference price (inverted when negative), the
+  fraction and its other inputs from the lookup registers in G+4, and its
+  partial products start in G+5. Its final add in G+7 forms the high half
+  for both carries beside the low half, so its result is still registered
+  for G+8.
+- The lot check registers the shifted quantity in G+4, and its products start
+  in G+5.
+
+The record stores the credit reservation of its terms, so a replace needs no
+multiply on record fields.
 
 Serializer
 ----------
@@ -357,7 +370,9 @@ Sampling:
   requests one entry of every banked RAM in each odd cycle, for
   max(``NumAccounts``, 64) entries. Limits and session rates arrive three
   cycles later, wait one cycle in the copy register between the banks and are
-  written in the next odd cycle. ``commit_busy_o`` covers the wait, the copy
+  written in the next odd cycle. The copy register also holds the bank to be
+  written, decided when it is loaded, so the shadow bank's write port is fed
+  from registers and the bank flag reaches no write data. ``commit_busy_o`` covers the wait, the copy
   up to its last write and a commit that arrived while busy, which flips after
   the copy. Table requests to banked tables wait until the copy is done.
 - Orders request limits in even cycles (G+4) and session rates in G+2, so the
