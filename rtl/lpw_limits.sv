@@ -71,7 +71,7 @@ module lpw_limits #(
   logic          [LimLatency:1]            copy_pipe_q;  // copy reads of limits and rates in flight
   logic          [LimLatency:1][CopyW-1:0] copy_pipe_addr_q;
   logic                      flip;
-  logic                      copy_src_q;  // active bank, for the copy only
+  logic                      copy_src_q;  // active bank, loaded for the copy only
   logic          [1:0]       copy_we_q;  // copy register writes into this bank
   logic                      copy_lim_valid;  // copy register of limits and rates holds an entry
   logic          [CopyW-1:0] copy_lim_addr_q;
@@ -100,7 +100,6 @@ module lpw_limits #(
         COMMIT_IDLE: begin
           if (flip) begin
             bank_q        <= !bank_q;
-            copy_src_q    <= !bank_q;
             commit_pend_q <= 1'b0;
             copy_q        <= '0;
             commit_q      <= COMMIT_SETTLE;
@@ -109,8 +108,9 @@ module lpw_limits #(
         COMMIT_SETTLE: begin
           copy_q <= copy_q + 1'b1;
           if (32'(copy_q) == FlipSettle) begin
-            copy_q   <= '0;
-            commit_q <= COMMIT_COPY;
+            copy_q     <= '0;
+            copy_src_q <= bank_q;
+            commit_q   <= COMMIT_COPY;
           end
         end
         default: begin
@@ -268,7 +268,9 @@ module lpw_limits #(
 
   // COPY REGISTER BETWEEN THE BANKS
   // The bank of each write is decided here, so the shadow bank's ports take
-  // registers only and the bank flag stays off the write data.
+  // registers only and the bank flag stays off the write data. The source
+  // bank is loaded when the copy starts rather than at the flip, so synthesis
+  // does not merge it with the bank flag and its fanout stays apart.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       copy_we_q       <= '0;
@@ -418,7 +420,7 @@ module lpw_limits #(
   `LPW_ASSERT(CopyReadOnTime_A,
               !copy_pipe_q[LimLatency] || 32'(copy_pipe_addr_q[LimLatency]) >= NumAccounts ||
               lim_rvalid[copy_src_q])
-  `LPW_ASSERT(CopySourceActive_A, commit_q == COMMIT_IDLE || copy_src_q == bank_q)
+  `LPW_ASSERT(CopySourceActive_A, commit_q != COMMIT_COPY || copy_src_q == bank_q)
   `LPW_ASSERT(CopyWriteIntoShadow_A, !copy_lim_valid || copy_we_q[shadow] && !copy_we_q[bank_q])
   `LPW_ASSERT(HostReadOnTime_A,
               !host_pipe_q[LimLatency] ||
