@@ -68,6 +68,7 @@ module lpw_order_table #(
 
   // WRITE OF STAGE 10
   write_t write_next;  // formed in stage 10 from the commit or the report's decision
+  write_t write_report;  // the same for a report, from a register
   write_t wr;
   logic [PtrW-1:0] alloc_ptr;
   logic alloc_tag;
@@ -321,6 +322,7 @@ module lpw_order_table #(
   logic          rec_wbit;
   view_t         view8;
   view_t         view8_next;
+  view_t         view6;  // report in its first decision cycle
   logic          from_ram_next[LookupSelect+2:LookupRecord];
 
   always_comb begin
@@ -336,6 +338,7 @@ module lpw_order_table #(
       end
     end
     view8_next = forward_hit(view8, wr, walker_set_i, lk_hit_q[LookupRecord]);
+    view6 = forward_hit(view8, write_report, walker_set_i, lk_hit_q[LookupRecord]);
   end
 
   // SERIALIZER STAGES
@@ -425,7 +428,7 @@ module lpw_order_table #(
     sp_hit_q[7]   <= info_key(info_sp_q[9]) == info_key(info_lk_q[LookupRecord]);
     sp_hit_q[8]   <= info_key(info_sp_q[9]) == info_key(info_sp_q[7]);
     sp_hit_q[9]   <= info_key(info_sp_q[9]) == info_key(info8);
-    view_sp_q[7]  <= view8_next;
+    view_sp_q[7]  <= view6;
     view_sp_q[8]  <= view7_next;
     view_sp_q[9]  <= view8_stage;
     view_sp_q[10] <= view9_next;
@@ -440,7 +443,7 @@ module lpw_order_table #(
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .info6_i           (info6),
-      .view6_i           (view8_next),
+      .view6_i           (view6),
       .info7_i           (info_sp_q[7]),
       .view7_i           (view_sp_q[7]),
       .info8_i           (info_sp_q[8]),
@@ -486,7 +489,8 @@ module lpw_order_table #(
       .reason_o          (ord_struct_reason_o),
       .ord_commit_valid_i(ord_commit_valid_i),
       .ord_commit_i      (ord_commit_i),
-      .write_o           (write_next)
+      .write_o           (write_next),
+      .report_write_o    (write_report)
   );
 
   assign ord_view_o.hit     = order_view.hit;
@@ -589,6 +593,8 @@ module lpw_order_table #(
   `LPW_ASSERT_IMPL(ReportOpFollowsLookup_A, rpt_valid_i, start_q.valid && start_q.report)
   `LPW_ASSERT_IMPL(OrderWriteEven_A, wr.valid && !info_sp_q[LastStage].report, !phase_i)
   `LPW_ASSERT_IMPL(ReportWriteOdd_A, wr.valid && info_sp_q[LastStage].report, phase_i)
+  `LPW_ASSERT_IMPL(ReportWriteRegistered_A, phase_i && (wr.valid || write_report.valid),
+                   wr == write_report)
   `LPW_ASSERT_IMPL(ReplayOfReportInLookup_A, rpt_replay_i, info_lk_q[2].report)
   `LPW_ASSERT_IMPL(RecordMatchesIndex_A, from_ram_q[LookupRecord],
                    (rec_rdata.state != REC_FREE) && (rec_key(rec_rdata) == info_key(

@@ -24,7 +24,8 @@ module lpw_otab_decide #(
     output lpw_pkg::reason_e reason_o,  // stage 9
     input logic ord_commit_valid_i,
     input lpw_pkg::otab_commit_t ord_commit_i,
-    output lpw_otab_pkg::write_t write_o  // stage 10
+    output lpw_otab_pkg::write_t write_o,  // stage 10
+    output lpw_otab_pkg::write_t report_write_o  // stage 10 write of a report, registered
 );
 
   import lpw_pkg::*;
@@ -134,84 +135,109 @@ module lpw_otab_decide #(
     end
   end
 
-  // STAGE 10 WRITE FORMATION
-  // The commit arrives from a core register, and the write goes from here to
-  // the write registers of every table.
-  write_t write_next;
-  logic   stage10_hit;
-  info_t  info;
+  // STAGE 9 REPORT WRITE
+  // A report's write needs only its view and its exact free, both known in
+  // stage 9, so it is formed a cycle early and leaves from a register. The
+  // report decision then forwards the write of its odd cycle from this
+  // register and not from the commit logic of the orders.
+  write_t report_write_next;
+  write_t report_write_q;
 
   always_comb begin
-    view_t base;
-    logic  accept;
-
-    info = info10_i;
-    base = view10_i;
-    stage10_hit = base.hit;
-    accept = ord_commit_valid_i && ord_commit_i.accept;
-    write_next = '0;
-    write_next.ptr = base.ptr;
-    write_next.loc = base.loc;
-    write_next.wbit = base.wbit;
-    write_next.rec = base.rec;
-
-    if (info.valid && !info.report && accept) begin
-      write_next.valid = 1'b1;
-      case (info.kind)
-        KIND_NEW: begin
-          write_next.alloc = 1'b1;
-          write_next.idx_we = 1'b1;
-          write_next.idx_valid = 1'b1;
-          write_next.loc = insert_loc_q;
-          write_next.rec = '0;
-          write_next.rec.state = REC_LIVE;
-          write_next.rec.owner = info.port;
-          write_next.rec.session = info.session;
-          write_next.rec.token = info.token;
-          write_next.rec.account = ord_commit_i.account;
-          write_next.rec.pos_set = ord_commit_i.pos_set;
-          write_next.rec.pos_way = ord_commit_i.pos_way;
-          write_next.rec.instrument = info.instrument;
-          write_next.rec.side = info.side[0];
-          write_next.rec.order_type = info.order_type;
-          write_next.rec.qty = info.qty;
-          write_next.rec.notional_res = ord_commit_i.notional_res;
-        end
-        KIND_CANCEL: begin
-          write_next.rec.cancel_pending = 1'b1;
-        end
-        default: begin
-          write_next.rec.replace_pending = 1'b1;
-          write_next.rec.new_qty = info.qty;
-          write_next.rec.new_notional_res = ord_commit_i.notional_res;
-        end
-      endcase
-    end
-
-    if (info.valid && info.report && mod10_i.live) begin
-      write_next.valid = 1'b1;
-      write_next.rec   = apply_mod(base, mod10_i, 1'b1).rec;
-      if (mod10_i.free) begin
-        write_next.idx_we = 1'b1;
-        write_next.idx_valid = 1'b0;
-        write_next.release_ptr = 1'b1;
+    report_write_next      = '0;
+    report_write_next.ptr  = view9_i.ptr;
+    report_write_next.loc  = view9_i.loc;
+    report_write_next.wbit = view9_i.wbit;
+    report_write_next.rec  = view9_i.rec;
+    if (info9_i.valid && info9_i.report && mod_exact_i.live) begin
+      report_write_next.valid = 1'b1;
+      report_write_next.rec   = apply_mod(view9_i, mod_exact_i, 1'b1).rec;
+      if (mod_exact_i.free) begin
+        report_write_next.idx_we = 1'b1;
+        report_write_next.idx_valid = 1'b0;
+        report_write_next.release_ptr = 1'b1;
       end
     end
   end
 
+  // STAGE 10 WRITE FORMATION
+  // The commit arrives from a core register, and the write goes from here to
+  // the write registers of every table.
+  write_t write_next;
+  write_t order_write;
+  logic   stage10_hit;
+  info_t  info;
+
+  always_comb begin
+    logic accept;
+
+    info = info10_i;
+    stage10_hit = view10_i.hit;
+    accept = ord_commit_valid_i && ord_commit_i.accept;
+    order_write = '0;
+    order_write.ptr = view10_i.ptr;
+    order_write.loc = view10_i.loc;
+    order_write.wbit = view10_i.wbit;
+    order_write.rec = view10_i.rec;
+
+    if (info.valid && !info.report && accept) begin
+      order_write.valid = 1'b1;
+      case (info.kind)
+        KIND_NEW: begin
+          order_write.alloc = 1'b1;
+          order_write.idx_we = 1'b1;
+          order_write.idx_valid = 1'b1;
+          order_write.loc = insert_loc_q;
+          order_write.rec = '0;
+          order_write.rec.state = REC_LIVE;
+          order_write.rec.owner = info.port;
+          order_write.rec.session = info.session;
+          order_write.rec.token = info.token;
+          order_write.rec.account = ord_commit_i.account;
+          order_write.rec.pos_set = ord_commit_i.pos_set;
+          order_write.rec.pos_way = ord_commit_i.pos_way;
+          order_write.rec.instrument = info.instrument;
+          order_write.rec.side = info.side[0];
+          order_write.rec.order_type = info.order_type;
+          order_write.rec.qty = info.qty;
+          order_write.rec.notional_res = ord_commit_i.notional_res;
+        end
+        KIND_CANCEL: begin
+          order_write.rec.cancel_pending = 1'b1;
+        end
+        default: begin
+          order_write.rec.replace_pending = 1'b1;
+          order_write.rec.new_qty = info.qty;
+          order_write.rec.new_notional_res = ord_commit_i.notional_res;
+        end
+      endcase
+    end
+
+    write_next = info.report ? report_write_q : order_write;
+  end
+
   // REGISTERS
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      report_write_q <= '0;
+    end else begin
+      report_write_q <= report_write_next;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     reason_q     <= reason_next;
     insert_loc_q <= insert_loc_next;
   end
 
-  assign write_o = write_next;
+  assign write_o        = write_next;
+  assign report_write_o = report_write_q;
 
   // UNUSED INPUTS
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
   assign unused_inputs = ^{info8_i, info9_i, info10_i, view8_i, view9_i, view10_i, mod9_i,
-                           mod_exact_i, mod10_i, write_i, rst_ni, info};
+                           mod_exact_i, mod10_i, write_i, info};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ASSERTIONS
@@ -224,6 +250,8 @@ module lpw_otab_decide #(
   `LPW_ASSERT_IMPL(ReportWriteOnLive_A, info10_i.valid && info10_i.report && mod10_i.live,
                    stage10_hit)
   `LPW_ASSERT_IMPL(RecordAfterInsert_A, write_next.valid && write_next.alloc, write_next.idx_we)
+  `LPW_ASSERT(ReportWriteAsDecided_A,
+              report_write_q.valid == (info10_i.valid && info10_i.report && mod10_i.live))
   `LPW_ASSERT_KNOWN(WriteKnown_A, write_next.valid)
 
 endmodule
