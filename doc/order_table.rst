@@ -35,7 +35,7 @@ Structure
    * - ``lpw_otab_report``
      - report decision in stages 6 and 7, free guess, exact free in stage 9
    * - ``lpw_otab_decide``
-     - order decision in stage 8, insert slot in stage 9, the stage 10 write
+     - order decision in stage 8, insert slot and report write in stage 9, the stage 10 write
    * - ``lpw_token_index``
      - two sub-tables of ``IdxBuckets`` buckets, one 1R1W RAM per slot (16 RAMs) with its key compare
    * - ``lpw_record_store``
@@ -101,9 +101,18 @@ reading the bucket.
 
 The record array is 256 rows of six ``fakeregfile_128x64`` macros in 24 groups
 of ten or eleven rows, placed as one compact block around their group
-registers. The
-hit select in *G* + 4 drives only those registers, one copy per group, and the
-data returns through one registered select across the groups in *G* + 8.
+registers. The data returns through one registered select across the groups
+in *G* + 8.
+
+The read address does not come from the hit select of the pipeline. Each slot
+compare and slot pointer is registered in *G* + 3 once beside its slot RAM and
+once more for each cluster of three record groups (eight copies at every
+size), next to the cluster. The cluster forms its own read enable and address
+from these copies and from its own copy of the read condition, so in *G* + 4
+every group register is one AND-OR select of 16 slots, and a readback
+multiplexer, away from registers of its own cluster. The select of the
+pipeline, which feeds the view and the outputs to the core, drives no group
+register.
 
 The free list is a FIFO of freed pointers, each with its walker bit, packed
 four to a 64-bit word, so the full-size queue is one group. The tail collects a
@@ -224,6 +233,14 @@ Ports
 ``live = 0``. ``rpt_state_valid_o`` is set only for a report that found its key
 at the hit select.
 
+The report outputs (``rpt_state_valid_o``, ``rpt_state_o``, ``rpt_effect_*``,
+``rpt_amount_o``) and ``ord_struct_reason_o`` come straight from registers.
+``ord_hit_o`` and the index fields carry the hit select of *G* + 4, and
+``ord_view_o`` carries the merge of the record with the writes and walker sets
+of *G* + 8, because the record data is usable only in that cycle. The slot
+phase is kept in local registers that follow the same rule as ``phase_i``, and
+an assertion compares them with it.
+
 ``lpw_exec_path``:
 
 .. list-table::
@@ -318,10 +335,11 @@ the serialization order, as the table shows.
      - ``rpt_effect_o`` and ``rpt_amount_o`` leave their registers
    * - 9
      - ``ord_struct_reason_o``, insert slot with the write of the report ahead
-     - record free, with the commit of the order of its own slot
+     - record free, with the commit of the order of its own slot, and the
+       write formed from the decided effect into a register
    * - 10
      - write formed from ``ord_commit_i``: record, walker, index and free list
-     - write formed from the decided effect
+     - write from the register of stage 9
 
 Every op keeps its own view of its record from the start of its lookup. In
 every cycle the write of stage 10 is compared by key with each op in flight,
@@ -350,6 +368,12 @@ yet:
   picks between the two reasons formed for the order.
 * A report in its first decision cycle takes the decided effect of the report
   two cycles ahead of it (stage 8).
+
+Every write of an odd cycle is a report write, and a report's write depends
+only on its view and its exact free, both known in stage 9. So the report
+write is formed in stage 9 and registered, and the report in its first
+decision cycle forwards the write of its cycle from that register, away from
+the commit logic of the orders.
 
 The report's liveness is fixed at its hit select. A free of its key forwarded
 after that marks the view, so a new order of the same key that follows the free
@@ -597,9 +621,14 @@ Readback and events
 
 A ``TBL_RECORD`` read of pointer *i* returns ``order_record_t`` in data bits
 322:0 and the walker entry from bit 352 (data word 11). A write or an index at
-or above ``NumRecords`` returns an error. The record read uses a cycle in which
-no op reads the record RAM, and its walker bits and walker view entry are read
-in the cycle after, in which the walker holds off. The record is held a cycle
+or above ``NumRecords`` returns an error. The record read takes a cycle in
+which no valid cancel, replace or report is at the hit select, because only
+such an op can read the record RAM. The cycle is chosen one cycle ahead from
+the op at lookup position 3, so the address select of every group copy is
+controlled by a register. Under load the header arbiter leaves an order slot
+empty for a waiting readback, which bounds the wait. The walker bits and the
+walker view entry are read in the cycle after the record, in which the walker
+holds off. The record is held a cycle
 so that all three meet five cycles after the record read, and the response is
 registered and comes a cycle later.
 

@@ -96,6 +96,26 @@ module lpw_order_table #(
   idx_write_t [HeldWrites:1] idx_hist_q;
   walker_set_t [3:1] set_hist_q;
 
+  // SLOT PHASE
+  // The phase register of the top reaches thousands of loads, so each
+  // consumer group keeps a copy that follows the same rule (even from reset
+  // through the sweep, then alternating) and so equals phase_i in every cycle.
+  localparam int unsigned PhaseCopies = 3;  // report stage 6, stage 8 info, stage 8 view
+  logic [PhaseCopies-1:0] phase_q;
+
+  for (genvar c = 0; c < PhaseCopies; c++) begin : g_phase
+    (* keep *)
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        phase_q[c] <= 1'b0;
+      end else begin
+        phase_q[c] <= !init_i && !phase_q[c];
+      end
+    end
+
+    `LPW_ASSERT(PhaseCopyMatchesTop_A, phase_q[c] == phase_i)
+  end
+
   // LOOKUP START
   // Orders start their lookup at the grant from the precomputed buckets and
   // reports two cycles ahead of their slot.
@@ -218,6 +238,8 @@ module lpw_order_table #(
   end
 
   // INDEX
+  logic [RecordCopies-1:0][1:0][Slots-1:0] copy_match;
+  logic [RecordCopies-1:0][1:0][Slots-1:0][RecPtrW-1:0] copy_ptr;
   logic [1:0][Slots-1:0] idx_valid;
   logic [1:0][Slots-1:0] idx_match;
   idx_entry_t [1:0][Slots-1:0] idx_entry;
@@ -234,7 +256,8 @@ module lpw_order_table #(
       };
 
   lpw_token_index #(
-      .IdxBuckets(IdxBuckets)
+      .IdxBuckets(IdxBuckets),
+      .Copies    (RecordCopies)
   ) u_index (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -246,6 +269,8 @@ module lpw_order_table #(
       .valid_o    (idx_valid),
       .match_o    (idx_match),
       .entry_o    (idx_entry),
+      .copy_match_o(copy_match),
+      .copy_ptr_o (copy_ptr),
       .we_i       (wr.valid && wr.idx_we),
       .wtable_i   (wr.loc.sub),
       .wbucket_i  (wr.loc.bucket[BucketW-1:0]),
@@ -303,13 +328,58 @@ module lpw_order_table #(
     end
   end
 
+  // RECORD ADDRESS COPIES
+  // Each cluster of record groups forms its read from its own copies of the
+  // slot compares and of the read condition, so the select that drives its
+  // group registers is local and never crosses the array.
+  logic read_next;
+  logic [RecordCopies-1:0] copy_read_q;
+  logic [RecordCopies-1:0] copy_re;
+  logic [RecordCopies-1:0][PtrW-1:0] copy_raddr;
+
+  assign read_next = info_lk_q[LookupSelect-1].valid && (info_lk_q[LookupSelect-1].report ||
+                                                         (info_lk_q[LookupSelect-1].kind != KIND_NEW));
+
+  for (genvar c = 0; c < RecordCopies; c++) begin : g_copy
+    (* keep *)
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        copy_read_q[c] <= 1'b0;
+      end else begin
+        copy_read_q[c] <= read_next && !captured_next[LookupSelect-1];
+      end
+    end
+
+    always_comb begin
+      copy_raddr[c] = '0;
+      for (int t = 0; t < 2; t++) begin
+        for (int s = 0; s < Slots; s++) begin
+          copy_raddr[c] = copy_raddr[c] | ({PtrW{copy_match[c][t][s]}} & copy_ptr[c][t][s][PtrW-1:0]);
+        end
+      end
+      copy_re[c] = copy_read_q[c] && (|copy_match[c]);
+    end
+  end
+
   assign ord_hit_o = view4_next.hit;
   assign ord_account_o = view4_next.rec.account;
   assign ord_pos_set_o = view4_next.rec.pos_set;
   assign ord_pos_way_o = view4_next.rec.pos_way;
 
-  // The report's state address comes from its hit select, two cycles later
-  assign rpt_state_valid_o = info_lk_q[6].valid && info_lk_q[6].report && view_lk_q[6].selected;
+  // The report's state address comes from its hit select, two cycles later.
+  // Forwarding never changes whether a view was selected, so the valid is
+  // registered from position 5.
+  logic rpt_state_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rpt_state_valid_q <= 1'b0;
+    end else begin
+      rpt_state_valid_q <= info_lk_q[5].valid && info_lk_q[5].report && view_lk_q[5].selected;
+    end
+  end
+
+  assign rpt_state_valid_o = rpt_state_valid_q;
   assign rpt_state_account_o = view_lk_q[6].rec.account;
   assign rpt_state_pos_set_o = view_lk_q[6].rec.pos_set;
   assign rpt_state_pos_way_o = view_lk_q[6].rec.pos_way;
@@ -355,12 +425,12 @@ module lpw_order_table #(
   view_t                  view9_next;
   logic  [1:0][Slots-1:0] occ8;
 
-  assign info6 = phase_i ? info_lk_q[LookupRecord] : '0;
-  assign info8 = phase_i ? info_sp_q[8] : info_lk_q[LookupRecord];
+  assign info6 = phase_q[0] ? info_lk_q[LookupRecord] : '0;
+  assign info8 = phase_q[1] ? info_sp_q[8] : info_lk_q[LookupRecord];
 
   always_comb begin
     view7_next  = forward_hit(view_sp_q[7], wr, walker_set_i, sp_hit_q[7]);
-    view8_stage = phase_i ? forward_hit(view_sp_q[8], wr, walker_set_i, sp_hit_q[8]) : view8_next;
+    view8_stage = phase_q[2] ? forward_hit(view_sp_q[8], wr, walker_set_i, sp_hit_q[8]) : view8_next;
     view9_next  = forward_hit(view_sp_q[9], wr, walker_set_i, sp_hit_q[9]);
     occ8        = occupancy_update(occ_lk_q[LookupRecord], idx_part(wr), info8);
   end
@@ -493,9 +563,21 @@ module lpw_order_table #(
       .report_write_o    (write_report)
   );
 
-  assign ord_view_o.hit     = order_view.hit;
-  assign ord_view_o.rec_ptr = order_view.ptr;
-  assign ord_view_o.rec     = order_view.rec;
+  // The core reads the view only in the cycle of an order, so it is formed
+  // from the record view of that cycle without the phase select of stage 8.
+  view_t core_view;
+
+  always_comb begin
+    mod_t mod_kept;
+    mod_kept = mod_q[9];
+    mod_kept.free = 1'b0;
+    core_view = apply_mod(view8_next, mod_kept,
+                          info_key(info_sp_q[9]) == info_key(info_lk_q[LookupRecord]));
+  end
+
+  assign ord_view_o.hit     = core_view.hit;
+  assign ord_view_o.rec_ptr = core_view.ptr;
+  assign ord_view_o.rec     = core_view.rec;
 
   // RECORD STORE
   lpw_record_store #(
@@ -507,6 +589,9 @@ module lpw_order_table #(
       .init_addr_i    (init_addr_i),
       .re_i           (rec_re),
       .raddr_i        (index_view.ptr[PtrW-1:0]),
+      .copy_re_i      (copy_re),
+      .copy_raddr_i   (copy_raddr),
+      .read_next_i    (read_next),
       .rdata_o        (rec_rdata),
       .walker_bit_o   (rec_wbit),
       .we_i           (wr.valid),
@@ -595,6 +680,10 @@ module lpw_order_table #(
   `LPW_ASSERT_IMPL(ReportWriteOdd_A, wr.valid && info_sp_q[LastStage].report, phase_i)
   `LPW_ASSERT_IMPL(ReportWriteRegistered_A, phase_i && (wr.valid || write_report.valid),
                    wr == write_report)
+  `LPW_ASSERT_IMPL(CoreViewIsOrderView_A, !phase_i && info8.valid && !info8.report,
+                   core_view == order_view)
+  `LPW_ASSERT(StateValidRegistered_A,
+              rpt_state_valid_q == (info_lk_q[6].valid && info_lk_q[6].report && view_lk_q[6].selected))
   `LPW_ASSERT_IMPL(ReplayOfReportInLookup_A, rpt_replay_i, info_lk_q[2].report)
   `LPW_ASSERT_IMPL(RecordMatchesIndex_A, from_ram_q[LookupRecord],
                    (rec_rdata.state != REC_FREE) && (rec_key(rec_rdata) == info_key(

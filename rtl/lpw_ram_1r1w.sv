@@ -8,12 +8,14 @@ module lpw_ram_1r1w #(
     parameter int unsigned ReadGroups = 1,  // address groups, each with its own read port copy
     parameter bit Pipelined = 1'b0,  // registered macro groups, read data after ram_read_latency
     parameter int unsigned MacroGroups = 1,  // register sets of a pipelined array
-    localparam int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1
+    parameter int unsigned ReadCopies = 1,  // equal read copies, each for a cluster of macro groups
+    localparam int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1,
+    localparam int unsigned ReadPorts = ReadGroups * ReadCopies
 ) (
-    input  logic                             clk_i,
-    input  logic                             rst_ni,
-    input  logic [ReadGroups-1:0]            re_i,
-    input  logic [ReadGroups-1:0][AddrW-1:0] raddr_i,
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    input  logic [ReadPorts-1:0]            re_i,
+    input  logic [ReadPorts-1:0][AddrW-1:0] raddr_i,
     output logic [     Width-1:0]            rdata_o,
     output logic                             rvalid_o,
     input  logic                             we_i,
@@ -47,8 +49,9 @@ module lpw_ram_1r1w #(
   logic             re_any;
   logic [AddrW-1:0] raddr_any;
 
+  // Copies carry the same read, so the first stands for all of them
   always_comb begin
-    re_any    = |re_i;
+    re_any    = |re_i[ReadGroups-1:0];
     raddr_any = '0;
     for (int g = 0; g < ReadGroups; g++) begin
       if (re_i[g]) raddr_any = raddr_any | raddr_i[g];
@@ -269,6 +272,7 @@ module lpw_ram_1r1w #(
         localparam int unsigned FirstRow = g * GroupRows + ((g < ExtraRows) ? g : ExtraRows);
         localparam int unsigned NumRows = GroupRows + ((g < ExtraRows) ? 1 : 0);
         localparam int unsigned LocalRowW = (NumRows > 1) ? $clog2(NumRows) : 1;
+        localparam int unsigned Copy = g * ReadCopies / MacroGroups;
 
         logic                      re_q;
         logic                      we_q;
@@ -296,7 +300,7 @@ module lpw_ram_1r1w #(
             re_q <= 1'b0;
             we_q <= 1'b0;
           end else begin
-            re_q <= re_any;
+            re_q <= re_i[Copy];
             we_q <= we_i;
           end
         end
@@ -305,7 +309,7 @@ module lpw_ram_1r1w #(
         // do not fan out to every register of every group
         (* keep *)
         always_ff @(posedge clk_i) begin
-          raddr_q <= raddr_i[0];
+          raddr_q <= raddr_i[Copy];
           waddr_q <= waddr_i;
           wdata_q <= wdata_i;
         end
@@ -462,10 +466,17 @@ module lpw_ram_1r1w #(
   `LPW_ASSERT_STATIC(GroupsWithinDepth_A, (ReadGroups == 1) || (GroupW < AddrW))
   `LPW_ASSERT_STATIC(MacroGroupsPositive_A, MacroGroups > 0)
   `LPW_ASSERT_STATIC(PipelinedReadPort_A, !Pipelined || (ReadGroups == 1 && !ReadStage))
+  `LPW_ASSERT_STATIC(CopiesOnlyPipelined_A, (ReadCopies == 1) || Pipelined)
+  `LPW_ASSERT_STATIC(CopiesWithinGroups_A, ReadCopies <= MacroGroups)
   `LPW_ASSERT_KNOWN(EnableKnown_A, {re_i, we_i})
   `LPW_ASSERT_KNOWN(RaddrKnown_A, (re_any ? raddr_any : '0))
   `LPW_ASSERT_KNOWN(WaddrKnown_A, (we_i ? waddr_i : '0))
-  `LPW_ASSERT(OneGroupReads_A, (re_i & (re_i - 1'b1)) == '0)
+  `LPW_ASSERT(OneGroupReads_A, (re_i[ReadGroups-1:0] & (re_i[ReadGroups-1:0] - 1'b1)) == '0)
+
+  for (genvar c = 1; c < ReadCopies; c++) begin : g_copy_check
+    `LPW_ASSERT(CopyReadsAlike_A, re_i[c] == re_i[0])
+    `LPW_ASSERT_IMPL(CopyAddressAlike_A, re_i[0], raddr_i[c] == raddr_i[0])
+  end
   `LPW_ASSERT_IMPL(RaddrInRange_A, re_any, 32'(raddr_any) < Depth)
   `LPW_ASSERT_IMPL(WaddrInRange_A, we_i, 32'(waddr_i) < Depth)
 

@@ -3,15 +3,20 @@
 
 module lpw_record_store #(
     parameter int unsigned NumRecords = lpw_pkg::NumRecords,
-    localparam int unsigned PtrW = $clog2(NumRecords)
+    localparam int unsigned PtrW = $clog2(NumRecords),
+    localparam int unsigned Copies = lpw_otab_pkg::RecordCopies
 ) (
     input  logic                              clk_i,
     input  logic                              rst_ni,
     input  logic                              init_i,
     input  logic                   [    11:0] init_addr_i,
-    // pipeline read, data after the record RAM latency
+    // pipeline read, data after the record RAM latency, with a copy for each
+    // cluster of macro groups
     input  logic                              re_i,
     input  logic                   [PtrW-1:0] raddr_i,
+    input  logic [Copies-1:0]                 copy_re_i,
+    input  logic [Copies-1:0][PtrW-1:0]       copy_raddr_i,
+    input  logic                              read_next_i,  // the pipeline can read in the next cycle
     output lpw_pkg::order_record_t            rdata_o,
     output logic                              walker_bit_o,
     // record write with the walker bit its cancel pending was formed with
@@ -42,9 +47,7 @@ module lpw_record_store #(
   localparam int unsigned RecordW = $bits(order_record_t);
   localparam int unsigned EntryW = $bits(walker_entry_t);
   localparam int unsigned EntryBit = 32 * ((RecordW + 31) / 32);  // readback position of the entry
-  // The full-size array is 256 rows of six macros, so 24 groups of ten or
-  // eleven rows keep each group near 64 macros
-  localparam int unsigned RecordGroups = 24;
+  localparam int unsigned RecordGroups = lpw_otab_pkg::RecordGroups;
   localparam int unsigned RecordLatency = ram_read_latency(RecordGroups);
   localparam int unsigned BitsLatency = ram_read_latency(1);
   localparam int unsigned ViewLatency = ram_read_latency(Banks);  // bank groups and their select
@@ -78,15 +81,27 @@ module lpw_record_store #(
   logic [Banks-1:0] view_rvalid;
 
   // RECORDS
-  // Readback takes the read port in a cycle the pipeline leaves free.
+  // Readback takes the read port in a cycle that the pipeline leaves free,
+  // chosen a cycle ahead, so the address select of every group copy is
+  // controlled by a register.
   logic ram_re;
   logic [PtrW-1:0] ram_raddr;
+  logic [Copies-1:0] group_re;
+  logic [Copies-1:0][PtrW-1:0] group_raddr;
+  logic readback_slot_q;
   logic rec_rvalid;
   logic bits_rvalid;
 
-  assign readback_issue = readback_pending_q && !re_i;
+  assign readback_issue = readback_slot_q;
   assign ram_re = re_i || readback_issue;
-  assign ram_raddr = re_i ? raddr_i : readback_ptr_q;
+  assign ram_raddr = readback_issue ? readback_ptr_q : raddr_i;
+
+  always_comb begin
+    for (int c = 0; c < Copies; c++) begin
+      group_re[c]    = copy_re_i[c] || readback_issue;
+      group_raddr[c] = readback_issue ? readback_ptr_q : copy_raddr_i[c];
+    end
+  end
 
   always_comb begin
     rec_wdata = wdata_i;
@@ -97,12 +112,13 @@ module lpw_record_store #(
       .Depth      (NumRecords),
       .Width      (RecordW),
       .Pipelined  (1'b1),
-      .MacroGroups(RecordGroups)
+      .MacroGroups(RecordGroups),
+      .ReadCopies (Copies)
   ) u_records (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
-      .re_i    (ram_re),
-      .raddr_i (ram_raddr),
+      .re_i    (group_re),
+      .raddr_i (group_raddr),
       .rdata_o (rec_rdata),
       .rvalid_o(rec_rvalid),
       .we_i    (we_i),
@@ -268,12 +284,14 @@ module lpw_record_store #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       readback_pending_q <= 1'b0;
+      readback_slot_q    <= 1'b0;
       readback_ptr_q     <= '0;
       readback_q         <= '0;
       readback_error_q   <= 1'b0;
     end else begin
       readback_q       <= {readback_q[RecordLatency:1], readback_issue};
       readback_error_q <= 1'b0;
+      readback_slot_q  <= readback_pending_q && !readback_issue && !read_next_i;
       if (readback_issue) begin
         readback_pending_q <= 1'b0;
       end
@@ -341,6 +359,8 @@ module lpw_record_store #(
   `LPW_ASSERT_STATIC(WalkerSweepFits_A, (BankDepth <= 4096) && (BankDepth >= 1))
   `LPW_ASSERT_IMPL(NoWriteDuringSweep_A, init_i, !we_i && !walker_set_i.valid)
   `LPW_ASSERT_IMPL(ReadbackNotDuringRead_A, readback_issue, !re_i)
+  `LPW_ASSERT(CopiesReadTogether_A, copy_re_i == {Copies{re_i}})
+  `LPW_ASSERT_IMPL(CopiesReadOneAddress_A, re_i, copy_raddr_i == {Copies{raddr_i}})
   `LPW_ASSERT_IMPL(WalkerYieldsToReadback_A, readback_view, !walker_re_i)
   `LPW_ASSERT(RecordAndBitsTogether_A, rec_rvalid == bits_rvalid)
   `LPW_ASSERT_STATIC(BitsAlignWithRecord_A, BitsLatency + 1 == RecordLatency)

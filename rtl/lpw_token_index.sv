@@ -3,6 +3,7 @@
 
 module lpw_token_index #(
     parameter int unsigned IdxBuckets = lpw_pkg::IdxBuckets,
+    parameter int unsigned Copies = 1,  // copies of the match and pointer for remote users
     localparam int unsigned BucketW = $clog2(IdxBuckets),
     localparam int unsigned Slots = lpw_pkg::IdxSlots,
     localparam int unsigned SlotW = $clog2(Slots),
@@ -19,6 +20,8 @@ module lpw_token_index #(
     output logic [1:0][Slots-1:0] valid_o,
     output logic [1:0][Slots-1:0] match_o,
     output lpw_otab_pkg::idx_entry_t [1:0][Slots-1:0] entry_o,
+    output logic [Copies-1:0][1:0][Slots-1:0] copy_match_o,
+    output logic [Copies-1:0][1:0][Slots-1:0][lpw_pkg::RecPtrW-1:0] copy_ptr_o,
     // insert or delete of one slot
     input logic we_i,
     input logic wtable_i,
@@ -79,6 +82,18 @@ module lpw_token_index #(
           valid_o[t][s] <= slot_rdata.valid;
           match_o[t][s] <= slot_rdata.valid && (slot_rdata.key == key_i);
           entry_o[t][s] <= slot_rdata;
+        end
+      end
+
+      // Each copy is placed beside the record groups it addresses, and keep
+      // stops synthesis from merging the copies back into one register.
+      for (genvar c = 0; c < Copies; c++) begin : g_copy
+        (* keep *)
+        always_ff @(posedge clk_i) begin
+          if (slot_rvalid) begin
+            copy_match_o[c][t][s] <= slot_rdata.valid && (slot_rdata.key == key_i);
+            copy_ptr_o[c][t][s]   <= slot_rdata.ptr;
+          end
         end
       end
     end

@@ -745,6 +745,7 @@ module tb_lpw_order_table #(
         reset_count++;
         running = 0;
         rst_n <= 1'b0;
+        phase <= 1'b0;
         reset_hold = 4;
         op_valid <= 1'b0;
         pre_valid <= 1'b0;
