@@ -37,7 +37,8 @@ Structure
    * - ``lpw_otab_decide``
      - order decision in stage 8, insert slot and report write in stage 9, the stage 10 write
    * - ``lpw_token_index``
-     - two sub-tables of ``IdxBuckets`` buckets, one 1R1W RAM per slot (16 RAMs) with its key compare
+     - two sub-tables of ``IdxBuckets`` buckets, one 1R1W RAM per slot (16 RAMs) with its key
+       compare, registered once for the pipeline and once for each cluster of record groups
    * - ``lpw_record_store``
      - record RAM (``NumRecords`` words), walker view in eight banks, walker bits in two copies, readback
    * - ``lpw_free_list``
