@@ -259,23 +259,23 @@ module lpw_order_table #(
       .IdxBuckets(IdxBuckets),
       .Copies    (RecordCopies)
   ) u_index (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .init_i     (init_i),
-      .init_addr_i(init_addr_i),
-      .re_i       (start_in.valid),
-      .bucket_i   ({start_in.bucket[1][BucketW-1:0], start_in.bucket[0][BucketW-1:0]}),
-      .key_i      (info_key(info_lk_q[3])),
-      .valid_o    (idx_valid),
-      .match_o    (idx_match),
-      .entry_o    (idx_entry),
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .init_i      (init_i),
+      .init_addr_i (init_addr_i),
+      .re_i        (start_in.valid),
+      .bucket_i    ({start_in.bucket[1][BucketW-1:0], start_in.bucket[0][BucketW-1:0]}),
+      .key_i       (info_key(info_lk_q[3])),
+      .valid_o     (idx_valid),
+      .match_o     (idx_match),
+      .entry_o     (idx_entry),
       .copy_match_o(copy_match),
-      .copy_ptr_o (copy_ptr),
-      .we_i       (wr.valid && wr.idx_we),
-      .wtable_i   (wr.loc.sub),
-      .wbucket_i  (wr.loc.bucket[BucketW-1:0]),
-      .wslot_i    (wr.loc.slot),
-      .wentry_i   (idx_wentry)
+      .copy_ptr_o  (copy_ptr),
+      .we_i        (wr.valid && wr.idx_we),
+      .wtable_i    (wr.loc.sub),
+      .wbucket_i   (wr.loc.bucket[BucketW-1:0]),
+      .wslot_i     (wr.loc.slot),
+      .wentry_i    (idx_wentry)
   );
 
   // HIT SELECT AND RECORD READ
@@ -379,7 +379,7 @@ module lpw_order_table #(
     end
   end
 
-  assign rpt_state_valid_o = rpt_state_valid_q;
+  assign rpt_state_valid_o   = rpt_state_valid_q;
   assign rpt_state_account_o = view_lk_q[6].rec.account;
   assign rpt_state_pos_set_o = view_lk_q[6].rec.pos_set;
   assign rpt_state_pos_way_o = view_lk_q[6].rec.pos_way;
@@ -393,7 +393,7 @@ module lpw_order_table #(
   view_t         view8;
   view_t         view8_next;
   view_t         view6;  // report in its first decision cycle
-  logic          from_ram_next[LookupSelect+2:LookupRecord];
+  logic          from_ram_next                                [LookupSelect+2:LookupRecord];
 
   always_comb begin
     for (int a = LookupSelect + 1; a < LookupRecord; a++) begin
@@ -429,10 +429,11 @@ module lpw_order_table #(
   assign info8 = phase_q[1] ? info_sp_q[8] : info_lk_q[LookupRecord];
 
   always_comb begin
-    view7_next  = forward_hit(view_sp_q[7], wr, walker_set_i, sp_hit_q[7]);
-    view8_stage = phase_q[2] ? forward_hit(view_sp_q[8], wr, walker_set_i, sp_hit_q[8]) : view8_next;
-    view9_next  = forward_hit(view_sp_q[9], wr, walker_set_i, sp_hit_q[9]);
-    occ8        = occupancy_update(occ_lk_q[LookupRecord], idx_part(wr), info8);
+    view7_next = forward_hit(view_sp_q[7], wr, walker_set_i, sp_hit_q[7]);
+    view8_stage = phase_q[2] ? forward_hit(view_sp_q[8], wr, walker_set_i, sp_hit_q[8]) :
+        view8_next;
+    view9_next = forward_hit(view_sp_q[9], wr, walker_set_i, sp_hit_q[9]);
+    occ8 = occupancy_update(occ_lk_q[LookupRecord], idx_part(wr), info8);
   end
 
   // REGISTERS
@@ -682,8 +683,9 @@ module lpw_order_table #(
                    wr == write_report)
   `LPW_ASSERT_IMPL(CoreViewIsOrderView_A, !phase_i && info8.valid && !info8.report,
                    core_view == order_view)
-  `LPW_ASSERT(StateValidRegistered_A,
-              rpt_state_valid_q == (info_lk_q[6].valid && info_lk_q[6].report && view_lk_q[6].selected))
+  logic state_selected;
+  assign state_selected = info_lk_q[6].valid && info_lk_q[6].report && view_lk_q[6].selected;
+  `LPW_ASSERT(StateValidRegistered_A, rpt_state_valid_q == state_selected)
   `LPW_ASSERT_IMPL(ReplayOfReportInLookup_A, rpt_replay_i, info_lk_q[2].report)
   `LPW_ASSERT_IMPL(RecordMatchesIndex_A, from_ram_q[LookupRecord],
                    (rec_rdata.state != REC_FREE) && (rec_key(rec_rdata) == info_key(

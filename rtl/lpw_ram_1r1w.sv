@@ -16,11 +16,11 @@ module lpw_ram_1r1w #(
     input  logic                            rst_ni,
     input  logic [ReadPorts-1:0]            re_i,
     input  logic [ReadPorts-1:0][AddrW-1:0] raddr_i,
-    output logic [     Width-1:0]            rdata_o,
-    output logic                             rvalid_o,
-    input  logic                             we_i,
-    input  logic [     AddrW-1:0]            waddr_i,
-    input  logic [     Width-1:0]            wdata_i
+    output logic [    Width-1:0]            rdata_o,
+    output logic                            rvalid_o,
+    input  logic                            we_i,
+    input  logic [    AddrW-1:0]            waddr_i,
+    input  logic [    Width-1:0]            wdata_i
 );
 
   // MACRO SHAPES

@@ -6,37 +6,37 @@ module lpw_record_store #(
     localparam int unsigned PtrW = $clog2(NumRecords),
     localparam int unsigned Copies = lpw_otab_pkg::RecordCopies
 ) (
-    input  logic                              clk_i,
-    input  logic                              rst_ni,
-    input  logic                              init_i,
-    input  logic                   [    11:0] init_addr_i,
+    input  logic                                          clk_i,
+    input  logic                                          rst_ni,
+    input  logic                                          init_i,
+    input  logic                   [      11:0]           init_addr_i,
     // pipeline read, data after the record RAM latency, with a copy for each
     // cluster of macro groups
-    input  logic                              re_i,
-    input  logic                   [PtrW-1:0] raddr_i,
-    input  logic [Copies-1:0]                 copy_re_i,
-    input  logic [Copies-1:0][PtrW-1:0]       copy_raddr_i,
-    input  logic                              read_next_i,  // the pipeline can read in the next cycle
-    output lpw_pkg::order_record_t            rdata_o,
-    output logic                              walker_bit_o,
+    input  logic                                          re_i,
+    input  logic                   [  PtrW-1:0]           raddr_i,
+    input  logic                   [Copies-1:0]           copy_re_i,
+    input  logic                   [Copies-1:0][PtrW-1:0] copy_raddr_i,
+    input  logic                                          read_next_i,      // a read may follow
+    output lpw_pkg::order_record_t                        rdata_o,
+    output logic                                          walker_bit_o,
     // record write with the walker bit its cancel pending was formed with
-    input  logic                              we_i,
-    input  logic                   [PtrW-1:0] waddr_i,
-    input  lpw_pkg::order_record_t            wdata_i,
-    input  logic                              walker_bit_i,
+    input  logic                                          we_i,
+    input  logic                   [  PtrW-1:0]           waddr_i,
+    input  lpw_pkg::order_record_t                        wdata_i,
+    input  logic                                          walker_bit_i,
     // walker read, data one cycle later
-    input  logic                              walker_re_i,
-    input  logic                   [PtrW-1:0] walker_raddr_i,
-    output lpw_pkg::walker_entry_t            walker_entry_o,
-    output logic                   [     7:0] walker_word_o,
-    output logic                              walker_hold_o,
+    input  logic                                          walker_re_i,
+    input  logic                   [  PtrW-1:0]           walker_raddr_i,
+    output lpw_pkg::walker_entry_t                        walker_entry_o,
+    output logic                   [       7:0]           walker_word_o,
+    output logic                                          walker_hold_o,
     // cancel pending set by the walker
-    input  lpw_pkg::walker_set_t              walker_set_i,
+    input  lpw_pkg::walker_set_t                          walker_set_i,
     // TBL_RECORD readback
-    input  logic                              tbl_req_valid_i,
-    input  lpw_pkg::tbl_req_t                 tbl_req_i,
-    output logic                              tbl_rsp_valid_o,
-    output lpw_pkg::tbl_rsp_t                 tbl_rsp_o
+    input  logic                                          tbl_req_valid_i,
+    input  lpw_pkg::tbl_req_t                             tbl_req_i,
+    output logic                                          tbl_rsp_valid_o,
+    output lpw_pkg::tbl_rsp_t                             tbl_rsp_o
 );
 
   import lpw_pkg::*;
