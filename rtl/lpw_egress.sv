@@ -119,12 +119,20 @@ module lpw_egress #(
   logic         [   NumPorts-1:0][NumSessions-1:0]            deliver;
   logic         [   NumPorts-1:0][NumSessions-1:0]            offered_accept;
   logic         [   NumPorts-1:0][  RejLevelW-1:0]            rej_level;
-  logic         [   NumPorts-1:0][  RejLevelW-1:0]            rej_level_next;
+  logic         [   NumPorts-1:0][  RejLevelW-1:0]            rej_level_drained;
+  logic         [   NumPorts-1:0][           31:0]            credit_sum;
   logic         [   NumPorts-1:0]                             credit_d;
   logic         [   NumPorts-1:0]                             credit_q;
   logic         [   NumPorts-1:0]                             rej_push;
   reject_msg_t  [   NumPorts-1:0]                             rej_msg;
-  logic         [   NumPorts-1:0]                             late_room;
+  logic         [   NumPorts-1:0]                             late_room_free;
+  logic         [   NumPorts-1:0]                             late_pop_free;
+  logic         [   NumPorts-1:0]                             late_room_q;
+  logic         [   NumPorts-1:0]                             late_held_q;
+  logic         [   NumPorts-1:0]                             late_fifo_push;
+  logic         [   NumPorts-1:0]                             late_fifo_valid;
+  late_reject_t [   NumPorts-1:0]                             late_fifo_head;
+  logic         [   NumPorts-1:0][ LateLevelW-1:0]            late_fifo_level;
   logic         [   NumPorts-1:0]                             late_ok;
   logic         [   NumPorts-1:0]                             late_take;
   logic         [   NumPorts-1:0]                             late_push;
@@ -133,7 +141,7 @@ module lpw_egress #(
   logic         [   NumPorts-1:0]                             late_pop;
   late_reject_t [   NumPorts-1:0]                             late_head;
   logic         [   NumPorts-1:0][ LateLevelW-1:0]            late_level;
-  late_reject_t                                               late_pick_fields;
+  late_reject_t                                               late_held;
 
   assign grant_route = '{forward: grant_forward_i, session: grant_session_i};
 
@@ -236,11 +244,20 @@ module lpw_egress #(
     // through the queue, because its reject may be pushed only from the cycle
     // after it was taken. A grant counts in flight from G+1, while it is still
     // in the grant register.
+    // A late abort taken in A spends A+1 in the shared descriptor register
+    // (late_held_q marks its port) and enters the FIFO at the end of A+1 unless
+    // the reject stream takes it then. The queue holds it from A+1 either way,
+    // so the pick never drives the words of eight FIFOs.
     assign late_take[p] = |(late_ack & lane_port_match(PortW'(p)));
-    assign late_room[p] = !verdict_here[p] &&
-        ((32'(rej_level[p]) + 32'(inflight[p]) + 32'(grant_here[p]) + 1) <= RejFifoDepth);
+    assign late_room_free[p] =
+        (32'(rej_level[p]) + 32'(inflight[p]) + 32'(grant_here[p]) + 1) <= RejFifoDepth;
     assign late_push[p] = late_take[p];
-    assign late_pop[p] = late_valid[p] && late_room[p];
+    assign late_valid[p] = late_fifo_valid[p] || late_held_q[p];
+    assign late_head[p] = late_fifo_valid[p] ? late_fifo_head[p] : late_held;
+    assign late_pop_free[p] = late_valid[p] && late_room_free[p];
+    assign late_pop[p] = late_pop_free[p] && !verdict_here[p];
+    assign late_fifo_push[p] = late_held_q[p] && !(late_pop[p] && !late_fifo_valid[p]);
+    assign late_level[p] = late_fifo_level[p] + LateLevelW'(late_held_q[p]);
     assign late_ok[p] = (32'(late_level[p]) <= LateSlack);
 
     lpw_fifo #(
@@ -249,22 +266,37 @@ module lpw_egress #(
     ) u_late_queue (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
-        .in_valid_i (late_push[p]),
+        .in_valid_i (late_fifo_push[p]),
         .in_ready_o (late_in_ready[p]),
-        .in_data_i  (late_pick_fields),
-        .out_valid_o(late_valid[p]),
-        .out_ready_i(late_pop[p]),
-        .out_data_o (late_head[p]),
-        .level_o    (late_level[p])
+        .in_data_i  (late_held),
+        .out_valid_o(late_fifo_valid[p]),
+        .out_ready_i(late_pop[p] && late_fifo_valid[p]),
+        .out_data_o (late_fifo_head[p]),
+        .level_o    (late_fifo_level[p])
     );
+
+    // The pick sees the room from a register, loaded with the level that the
+    // next cycle starts with
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        late_held_q[p] <= 1'b0;
+        late_room_q[p] <= 1'b1;
+      end else begin
+        late_held_q[p] <= late_take[p];
+        late_room_q[p] <= (32'(late_level[p]) + 32'(late_take[p]) - 32'(late_pop[p])) < LateDepth;
+      end
+    end
 
     // REJECT CREDIT
     // Registered from the counts that the next cycle starts with. They leave
     // out the arbiter's grant of this cycle, which arrives in the next, odd
     // cycle, and no grant falls in an odd cycle, so the credit is exact in
     // every even cycle.
-    assign credit_d[p] = (32'(rej_level_next[p]) + 32'(inflight[p]) + 32'(grant_here[p]) -
-                          32'(verdict_here[p]) + 2) <= RejFifoDepth;
+    // The sum is formed without this cycle's verdict and reject push, and the
+    // verdict only selects among the outcomes, to keep verdict_i short.
+    assign credit_sum[p] = 32'(rej_level_drained[p]) + 32'(inflight[p]) + 32'(grant_here[p]) + 2;
+    assign credit_d[p] = !verdict_here[p] ? ((credit_sum[p] + 32'(late_pop_free[p])) <= RejFifoDepth) :
+        verdict_i.accept ? ((credit_sum[p] - 1) <= RejFifoDepth) : (credit_sum[p] <= RejFifoDepth);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -277,19 +309,20 @@ module lpw_egress #(
     assign rej_credit_ok_o[p] = credit_q[p];
 
     // REJECT STREAM
+    // The reject of a verdict and the LATE_ABORT reject are both formed, and
+    // the verdict selects between them.
+    assign rej_push[p] = verdict_here[p] ? !verdict_i.accept : late_pop_free[p];
+
     always_comb begin
-      rej_push[p] = 1'b0;
       rej_msg[p] = '0;
       rej_msg[p].reject_type = RejectMsgType;
       rej_msg[p].time_ns = time_i;
-      if (verdict_here[p] && !verdict_i.accept) begin
-        rej_push[p]         = 1'b1;
+      if (verdict_here[p]) begin
         rej_msg[p].session  = verdict_i.session;
         rej_msg[p].reason   = verdict_i.reason;
         rej_msg[p].msg_type = verdict_i.msg_type;
         rej_msg[p].token    = verdict_i.token;
-      end else if (late_pop[p]) begin
-        rej_push[p]         = 1'b1;
+      end else begin
         rej_msg[p].session  = 8'(late_head[p].session);
         rej_msg[p].reason   = RSN_LATE_ABORT;
         rej_msg[p].msg_type = late_head[p].replace ? MSG_REPLACE : MSG_NEW;
@@ -300,16 +333,16 @@ module lpw_egress #(
     lpw_egress_reject #(
         .RejFifoDepth(RejFifoDepth)
     ) u_reject (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .push_i      (rej_push[p]),
-        .push_msg_i  (rej_msg[p]),
-        .level_o     (rej_level[p]),
-        .level_next_o(rej_level_next[p]),
-        .tvalid_o    (rej_tvalid_o[p]),
-        .tready_i    (rej_tready_i[p]),
-        .tdata_o     (rej_tdata_o[p]),
-        .tlast_o     (rej_tlast_o[p])
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .push_i         (rej_push[p]),
+        .push_msg_i     (rej_msg[p]),
+        .level_o        (rej_level[p]),
+        .level_drained_o(rej_level_drained[p]),
+        .tvalid_o       (rej_tvalid_o[p]),
+        .tready_i       (rej_tready_i[p]),
+        .tdata_o        (rej_tdata_o[p]),
+        .tlast_o        (rej_tlast_o[p])
     );
 
     `LPW_ASSERT(InflightNoOverflow_A, !grant_here[p] || inflight_in_ready[p])
@@ -317,12 +350,15 @@ module lpw_egress #(
     `LPW_ASSERT(DroppedIsRejected_A,
                 !(verdict_here[p] && !inflight_head[p].forward) || !verdict_i.accept)
     `LPW_ASSERT(ForwardIsQueued_A, !(grant_here[p] && grant_forward_i) || grant_queued_i)
-    `LPW_ASSERT(LateQueueNoOverflow_A, !late_push[p] || late_in_ready[p])
+    `LPW_ASSERT(LateQueueNoOverflow_A, !late_fifo_push[p] || late_in_ready[p])
+    `LPW_ASSERT(LateTakeHasRoom_A, !late_push[p] || (32'(late_level[p]) < LateDepth))
+    `LPW_ASSERT(LateRoomExact_A, late_room_q[p] == (32'(late_level[p]) < LateDepth))
     `LPW_ASSERT(LatePopNotWithVerdict_A, !(late_pop[p] && verdict_here[p]))
     `LPW_ASSERT(LateLevelBound_A, 32'(late_level[p]) <= LateDepth)
     `LPW_ASSERT(RejectRoomKept_A,
                 (32'(rej_level[p]) + 32'(inflight[p]) + 32'(grant_here[p])) <= RejFifoDepth)
-    `LPW_COVER(LateWaitsForRoom_C, late_valid[p] && !late_room[p])
+    `LPW_COVER(LateWaitsForRoom_C, late_valid[p] && !late_room_free[p])
+    `LPW_COVER(LateHeldTaken_C, late_held_q[p] && !late_fifo_valid[p] && late_pop[p])
     `LPW_COVER(TwoLateAborts_C, 32'(late_level[p]) >= 2)
   end
 
@@ -440,25 +476,32 @@ module lpw_egress #(
     );
 
     // A cut lane never waits on a port whose strategy reads no rejects
-    `LPW_ASSERT(LateNeverBlocked_A, !late_req[l] || late_in_ready[lane_src[l]])
+    `LPW_ASSERT(LateNeverBlocked_A, !late_req[l] || late_room_q[lane_src[l]])
   end
 
   // LATE ABORTS
   // One late abort a cycle, taken round robin over the lanes. The choice sees
-  // only registered FIFO levels, never the execution path's release ready.
+  // only registered room of the queues, never the execution path's release
+  // ready.
   logic         [           NumSessions-1:0] late_eligible;
   logic         [              SessionW-1:0] late_rr_q;
   logic                                      late_found;
   logic         [              SessionW-1:0] late_pick;
-  logic                                      release_in_ready;
   release_req_t                              release_pick;
-  logic         [$clog2(ReleaseDepth+1)-1:0] release_level;
+  release_req_t                              late_desc_q;  // taken in the cycle before
   logic                                      late_abort_q;
-  logic         [                 PortW-1:0] late_abort_port_q;
+  logic                                      release_room_q;
+  logic                                      release_fifo_push;
+  logic                                      release_fifo_in_ready;
+  logic                                      release_fifo_valid;
+  release_req_t                              release_fifo_head;
+  logic         [$clog2(ReleaseDepth+1)-1:0] release_fifo_level;
+  logic         [$clog2(ReleaseDepth+1)-1:0] release_level;
+  logic                                      release_pop;
 
   always_comb begin
     for (int l = 0; l < NumSessions; l++) begin
-      late_eligible[l] = late_req[l] && release_in_ready && |(late_in_ready & lane_src_onehot[l]);
+      late_eligible[l] = late_req[l] && release_room_q && |(late_room_q & lane_src_onehot[l]);
     end
     late_found = 1'b0;
     late_pick  = '0;
@@ -474,23 +517,55 @@ module lpw_egress #(
     end
   end
 
-  // The picked lane's fields are an AND-OR over the one-hot ack, which keeps
-  // the round-robin choice off a multiplexer select on its way into the queues.
+  // The picked lane's fields are an AND-OR over the one-hot ack into one
+  // register, which then feeds every late-abort queue and the release queue.
   always_comb begin
-    release_pick     = '0;
-    late_pick_fields = '0;
+    release_pick = '0;
     for (int l = 0; l < NumSessions; l++) begin
       if (late_ack[l]) begin
-        release_pick.port = release_pick.port | lane_src[l];
-        release_pick.kind = late_kind[l];
+        release_pick.port  = release_pick.port | lane_src[l];
+        release_pick.kind  = late_kind[l];
         release_pick.token = release_pick.token | late_token[l];
-        late_pick_fields.replace = late_pick_fields.replace | (late_kind[l] == KIND_REPLACE);
-        late_pick_fields.token = late_pick_fields.token | late_token[l];
       end
     end
-    release_pick.session     = late_pick;
-    late_pick_fields.session = late_pick;
+    release_pick.session = late_pick;
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      late_rr_q    <= '0;
+      late_abort_q <= 1'b0;
+    end else begin
+      late_abort_q <= late_found;
+      if (late_found) begin
+        late_rr_q <= late_pick + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      late_desc_q <= '0;
+    end else begin
+      late_desc_q <= release_pick;
+    end
+  end
+
+  assign late_held = '{
+          replace: (late_desc_q.kind == KIND_REPLACE),
+          session: late_desc_q.session,
+          token: late_desc_q.token
+      };
+
+  // RELEASE QUEUE
+  // Like the late-abort queues, the release taken in A is offered from the
+  // descriptor register in A+1 and enters the FIFO at the end of A+1 unless
+  // the execution path takes it then.
+  assign release_valid_o = release_fifo_valid || late_abort_q;
+  assign release_o = release_fifo_valid ? release_fifo_head : late_desc_q;
+  assign release_pop = release_valid_o && release_ready_i;
+  assign release_fifo_push = late_abort_q && !(release_pop && !release_fifo_valid);
+  assign release_level = release_fifo_level + ($clog2(ReleaseDepth + 1))'(late_abort_q);
 
   lpw_fifo #(
       .Width($bits(release_req_t)),
@@ -498,31 +573,25 @@ module lpw_egress #(
   ) u_release_queue (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (late_found),
-      .in_ready_o (release_in_ready),
-      .in_data_i  (release_pick),
-      .out_valid_o(release_valid_o),
-      .out_ready_i(release_ready_i),
-      .out_data_o (release_o),
-      .level_o    (release_level)
+      .in_valid_i (release_fifo_push),
+      .in_ready_o (release_fifo_in_ready),
+      .in_data_i  (late_desc_q),
+      .out_valid_o(release_fifo_valid),
+      .out_ready_i(release_pop && release_fifo_valid),
+      .out_data_o (release_fifo_head),
+      .level_o    (release_fifo_level)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      late_rr_q         <= '0;
-      late_abort_q      <= 1'b0;
-      late_abort_port_q <= '0;
+      release_room_q <= 1'b1;
     end else begin
-      late_abort_q <= late_found;
-      if (late_found) begin
-        late_rr_q         <= late_pick + 1'b1;
-        late_abort_port_q <= lane_src[late_pick];
-      end
+      release_room_q <= (32'(release_level) + 32'(late_found) - 32'(release_pop)) < ReleaseDepth;
     end
   end
 
   assign late_abort_o = late_abort_q;
-  assign late_abort_port_o = late_abort_port_q;
+  assign late_abort_port_o = late_desc_q.port;
 
   // Verdict fields used by the core and audit only
   logic unused_verdict;
@@ -533,6 +602,8 @@ module lpw_egress #(
   `LPW_ASSERT_NEXT(ReleaseStable_A, release_valid_o && !release_ready_i,
                    release_valid_o && (release_o == $past(release_o)))
   `LPW_ASSERT(ReleaseLevelBound_A, 32'(release_level) <= ReleaseDepth)
+  `LPW_ASSERT(ReleaseNoOverflow_A, !release_fifo_push || release_fifo_in_ready)
+  `LPW_ASSERT(ReleaseRoomExact_A, release_room_q == (32'(release_level) < ReleaseDepth))
   `LPW_ASSERT(LateKindCut_A, !late_found || (late_kind[late_pick] inside {KIND_NEW, KIND_REPLACE}))
   `LPW_ASSERT_NEXT(GrantNotBackToBack_A, grant_i, !grant_i)
   `LPW_ASSERT(NoCancelReadyInInit_A, !(init_i && (cancel_ready_o != '0)))

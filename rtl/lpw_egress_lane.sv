@@ -113,50 +113,58 @@ module lpw_egress_lane #(
   // popped in that cycle may start again only when its queue already holds the
   // beat behind that final beat. An idle lane loads beat 0 in the start cycle,
   // which keeps beat 0 at G+3 with the grant arriving registered in G+1.
-  logic [NumRequests-1:0] requests;
-  logic                   finishing;
-  logic [   NumPorts-1:0] popping_port;
-  logic                   cancel_req;
-  logic                   pick_valid;
-  logic [   RequestW-1:0] pick;
-  logic [     RequestW:0] index;
+  logic [NumPorts-1:0] port_requests;
+  logic                finishing;
+  logic [NumPorts-1:0] popping_port;
+  logic [  RequestW:0] order_first;  // valid and number of the first requester
+  logic                cancel_first;
+  logic                cancel_req;
+  logic                port_valid;
+  logic [RequestW-1:0] port_pick;
+  logic                pick_cancel;
+  logic                pick_valid;
 
-  assign cancel_req = cancel_head_valid && barrier_ok_i;
-  assign requests   = {cancel_req, start_req_i & ~(popping_port & ~next_valid_i)};
-
-  always_comb begin
-    pick_valid = 1'b0;
-    pick = '0;
-    index = '0;
-    if (kill_active_i && cancel_req) begin
-      pick_valid = 1'b1;
-      pick = CancelRequest;
-    end else begin
-      for (int k = NumRequests - 1; k >= 0; k--) begin
-        index = {1'b0, rr_q} + (RequestW + 1)'(k);
-        if (index >= (RequestW + 1)'(NumRequests)) begin
-          index = index - (RequestW + 1)'(NumRequests);
-        end
-        if (requests[index[RequestW-1:0]]) begin
-          pick_valid = 1'b1;
-          pick = index[RequestW-1:0];
-        end
+  // The round robin runs on the port requests and the cancel queue's head
+  // alone. The barrier, which carries the walker's kill event, only gates the
+  // cancel at the end, because a cancel that is not first in the order never
+  // changes which port is first.
+  function automatic logic [RequestW:0] first_request(input logic [NumRequests-1:0] requests,
+                                                      input logic [RequestW-1:0] rr);
+    logic [RequestW:0] index;
+    logic [RequestW:0] first;
+    first = '0;
+    for (int k = NumRequests - 1; k >= 0; k--) begin
+      index = {1'b0, rr} + (RequestW + 1)'(k);
+      if (index >= (RequestW + 1)'(NumRequests)) begin
+        index = index - (RequestW + 1)'(NumRequests);
+      end
+      if (requests[index[RequestW-1:0]]) begin
+        first = {1'b1, index[RequestW-1:0]};
       end
     end
-  end
+    return first;
+  endfunction
+
+  assign port_requests = start_req_i & ~(popping_port & ~next_valid_i);
+  assign order_first = first_request({1'b1, port_requests}, rr_q);
+  assign cancel_first = kill_active_i || (order_first == {1'b1, CancelRequest});
+  assign {port_valid, port_pick} = first_request({1'b0, port_requests}, rr_q);
+  assign cancel_req = cancel_head_valid && barrier_ok_i;
+  assign pick_cancel = cancel_req && cancel_first;
+  assign pick_valid = pick_cancel || port_valid;
 
   logic start;
   logic start_cancel;
   logic launch;
 
   assign start = ((state_q == LaneIdle) || finishing) && pick_valid;
-  assign start_cancel = start && (pick == CancelRequest);
+  assign start_cancel = start && pick_cancel;
   assign cancel_pop = start_cancel;
 
   always_comb begin
     start_o = '0;
     if (start && !start_cancel) begin
-      start_o[pick[PortW-1:0]] = 1'b1;
+      start_o[port_pick[PortW-1:0]] = 1'b1;
     end
   end
 
@@ -202,9 +210,9 @@ module lpw_egress_lane #(
   assign unused_src_data = ^src_data[31:8];
 
   // An idle lane loads beat 0 from the picked queue in its start cycle
-  assign launch = (state_q == LaneIdle) && pick_valid && (pick != CancelRequest) && can_take;
-  assign launch_data = pay_data_i[pick[PortW-1:0]];
-  assign launch_last = pay_last_i[pick[PortW-1:0]];
+  assign launch = (state_q == LaneIdle) && port_valid && !pick_cancel && can_take;
+  assign launch_data = pay_data_i[port_pick[PortW-1:0]];
+  assign launch_last = pay_last_i[port_pick[PortW-1:0]];
   assign launch_kind = kind_of(launch_data[7:0]);
 
   always_comb begin
@@ -212,7 +220,7 @@ module lpw_egress_lane #(
     discard_o = '0;
     pop_o[src_q] = pop;
     if (launch) begin
-      pop_o[pick[PortW-1:0]] = 1'b1;
+      pop_o[port_pick[PortW-1:0]] = 1'b1;
     end
     discard_o[src_q] = late_cut || stall_cut;
   end
@@ -317,7 +325,7 @@ module lpw_egress_lane #(
       endcase
 
       if (start) begin
-        rr_q   <= (pick == CancelRequest) ? '0 : pick + 1'b1;
+        rr_q   <= pick_cancel ? '0 : port_pick + 1'b1;
         beat_q <= '0;
         if (start_cancel) begin
           state_q <= LaneCancel;
@@ -325,8 +333,8 @@ module lpw_egress_lane #(
         end else begin
           // Beat 0 is never the final beat, whatever its type turns out to be
           state_q         <= LaneStream;
-          src_q           <= pick[PortW-1:0];
-          src_onehot_q    <= NumPorts'(1) << pick[PortW-1:0];
+          src_q           <= port_pick[PortW-1:0];
+          src_onehot_q    <= NumPorts'(1) << port_pick[PortW-1:0];
           final_beat_q    <= '1;
           verdict_known_q <= 1'b0;
           stall_q         <= '0;
