@@ -336,6 +336,12 @@ that head is a dropped message and no lane streams from the queue, the queue ent
 cycle and pops beats until the one with ``tlast``. A forwarded head asks its lane for a start once its beat 0 is
 in the queue.
 
+The head of the start queue is kept in a register of its own, and the FIFO holds only the entries behind it.
+A grant loads the register directly when it is empty, or when it is popped in the same cycle and the FIFO is
+empty, so the head is valid in *G* + 2 as before. The lanes' picks therefore start at this register and not at
+the ``VoqMsgs``:1 read multiplexer of the FIFO, which was the start of the longest lane paths of the placed
+egress.
+
 The port keeps two more queues, pushed in *G* + 1 from the registered grant.
 
 .. list-table::
@@ -369,6 +375,11 @@ hold back the queue's next message beyond the lane's own free cycle.
 The choice is round robin over nine requesters (ports 0 to 7, then the cancel queue), and the pointer moves to
 the chosen requester plus 1. While ``kill_active_i`` is high and the cancel queue may send, the cancel queue
 wins. ``kill_active_i`` is the walker's registered kill state, two cycles after the kill.
+
+The lane forms the round robin over the ports alone and, beside it, whether the cancel queue's head would come
+first. The barrier (below) then only gates that cancel, because removing a requester that is not first does not
+change which port is first. ``kill_event_i`` is part of the barrier, so it passes one gate before the start
+instead of the whole round robin.
 
 A granted message reaches its idle lane as follows, which gives beat 0 on the session port in *G* + 3.
 
@@ -428,6 +439,14 @@ no grant falls in an odd cycle, so the credit equals the rule of the interface s
 cycle. A message counts in flight from *G* + 1, while it is still in the grant register, which also holds for
 the late-abort push below.
 
+``lpw_egress_reject`` keeps a pushed reject in an input register for one cycle, then moves it into a head
+register, or into the FIFO behind an older one. The stream shows the head register, or the input register
+while the head is empty, so beat 0 of a reject pushed into an empty FIFO is still valid in *V* + 1, and the
+head moves up from the FIFO into the register when its beat 1 is taken. The stream thus starts at flops, and
+``verdict_i`` ends at the input register instead of the FIFO words. The FIFO holds ``RejFifoDepth`` - 1
+entries. The reject push, its message and the next credit are each formed for a cycle without a verdict for
+the port and for an accept and a reject, and ``verdict_i`` selects among them last.
+
 Late faults
 ~~~~~~~~~~~
 
@@ -467,6 +486,14 @@ reject FIFO in the first cycle from *A* + 1 in which no verdict for the port arr
 plus the in-flight level is at most ``RejFifoDepth`` - 1. The reject is not pushed in *A* even when the queue is
 empty, and its time field is that of *A* + 1 at the earliest. The margin of one entry is the one the
 credit rule keeps, so a late abort never takes the place of a verdict reject of an earlier grant.
+
+The picked lane's descriptor (port, session, kind and token) is an AND-OR over the one-hot pick into one
+register, ``late_desc_q``, loaded in *A*. In *A* + 1 it is the newest entry of the release queue and of the
+port's late-abort queue. It is offered from the register when the FIFO behind it is empty and enters the FIFO
+at the end of *A* + 1 unless it is taken then. Each queue counts it from *A* + 1, so every level, room and
+cycle above is as if it had been written into the FIFO in *A*, and only this register drives the FIFO words of
+the nine queues. The pick reads the room of each late-abort queue and of the release queue from registers,
+loaded with the level that the next cycle starts with, so they equal the room at the start of the cycle.
 
 The late-abort queue holds ``late_depth(VoqDepth, VoqMsgs, LateSlack)`` entries, 17 with the shipped
 parameters, the smaller of the two bounds derived in the interface specification. Every grant lets one entry
