@@ -119,15 +119,11 @@ module lpw_egress_voq #(
     // START QUEUE
     // Granted messages not yet started or dropped. The oldest is held in a
     // register, so the lane's pick starts at flops and not at the FIFO's read
-    // multiplexer. A grant goes straight to the register only when the register
-    // and the FIFO are both empty, so the push never waits on the pick. A grant
-    // that meets a pop of the last entry therefore reaches the register one
-    // cycle later, which is never seen: a queue that starts or drops a message
-    // in c can neither request nor drop in c + 1, because its lane is streaming
-    // or the queue is discarding.
+    // multiplexer. A grant goes straight to the register when that is empty or
+    // being popped with nothing behind it.
     assign start_push = grant_i && grant_queued_i && (grant_session_i == SessionW'(s));
     assign start_refill = !start_valid || start_pop;
-    assign start_fifo_push = start_push && (start_valid || start_fifo_valid);
+    assign start_fifo_push = start_push && !(start_refill && !start_fifo_valid);
     assign start_level = start_fifo_level + MsgW'(start_valid);
 
     lpw_fifo #(
@@ -150,7 +146,7 @@ module lpw_egress_voq #(
         start_head_valid_q   <= 1'b0;
         start_head_forward_q <= 1'b0;
       end else if (start_refill) begin
-        start_head_valid_q   <= start_fifo_valid || (start_push && !start_valid);
+        start_head_valid_q   <= start_fifo_valid || start_push;
         start_head_forward_q <= start_fifo_valid ? start_fifo_forward : grant_forward_i;
       end
     end
@@ -178,9 +174,7 @@ module lpw_egress_voq #(
 
     `LPW_ASSERT(QueueNoOverflow_A, !push_here || queue_ready[s])
     `LPW_ASSERT(StartQueueNoOverflow_A, !start_fifo_push || start_in_ready)
-    `LPW_ASSERT_NEXT(StartHeadRefilled_A, start_fifo_valid && !start_valid, start_valid)
-    `LPW_ASSERT(StartBubbleUnseen_A,
-                start_valid || !start_fifo_valid || streaming_i[s] || discard_q)
+    `LPW_ASSERT(StartHeadFirst_A, !start_fifo_valid || start_valid)
     `LPW_ASSERT(StartedIsGranted_A, !start_i[s] || (start_valid && start_forward))
     `LPW_ASSERT(PopFromHead_A, !pop_i[s] || (head_valid_o[s] && !discard_q))
     `LPW_ASSERT(NoDiscardWhileStreaming_A, !(discard_q && streaming_i[s] && !discard_i[s]))
