@@ -608,13 +608,15 @@ report is granted. A malformed report is retired in an order cycle, one per cycl
 round-robin pointer, and is counted. It takes no report cycle.
 
 In every odd cycle *A* the candidates are the ports with a staged report that is not held and not in its
-lookup. The report arbiter has its own 3-bit pointer and uses the same round-robin rule as the header arbiter.
-At most one report is granted per odd cycle. A report granted in *A* starts its lookup and is placed in the
-report cycle *R* = *A* + 2, the report cycle of slot (*A* + 1) / 2. When an internal release from egress is
-waiting, is not held and is not in its lookup, it is granted in the odd cycle instead of a session report, and
-the pointer is unchanged. A report stays staged, and a release stays at the head of the release queue, until
-*A* + 2, when its grant becomes final or it is replayed. The port's ``tready`` stays low until then, so a report
-port is granted at most once every four slots.
+lookup, and the internal release from egress at the head of the release queue when it is not held and not in
+its lookup. The report arbiter has its own 3-bit pointer ``rr``, 0 after reset, and takes the candidates in the
+order: the release, then the ports ``rr``, ``rr`` + 1, ..., ``rr`` + 7 (mod 8). Normally the grant goes to the
+first candidate in this order. A candidate can be deferred, as described below, and the grant then goes to the first candidate that is not deferred. After a session report is granted, ``rr`` becomes
+the granted port plus 1 (mod 8). After a release is granted, and in a cycle with no grant, ``rr`` is unchanged.
+At most one report or release is granted per odd cycle. A report granted in *A* starts its lookup and is
+placed in the report cycle *R* = *A* + 2, the report cycle of slot (*A* + 1) / 2. A report stays staged, and a
+release stays at the head of the release queue, until *A* + 2, when its grant becomes final or it is replayed.
+The port's ``tready`` stays low until then, so a report port is granted at most once every four slots.
 
 A replace of key *K* granted in *G* holds every report and release for *K* in the report cycles *G* + 1, *G* + 3,
 *G* + 5, *G* + 7 and *G* + 9 at the report arbiter, that is, until its record write. Every replace opens this
@@ -630,6 +632,28 @@ at the earliest, that is *R* + 10 for its first report cycle *R* = *G* + 1, and 
 Cancels never hold or replay reports, because a cancel writes only its pending bit, and the report takes that bit
 until it decides its record free in *R* + 9.
 
+The report arbiter passes over a candidate that a replace could replay, so that its report cycle goes to
+another report. A replace counts at the report arbiter in odd cycle *A* when all of the following hold.
+
+* Beat 0 of its message at a strategy port names message type 2 (replace). The rest of the message, its
+  framing and its checks do not matter.
+* The second beat of the message was transferred in *A* - 2 or earlier. For a message of one beat, that beat
+  was transferred in *A* - 2 or earlier.
+* Its header is not granted before *A* - 1. A replace granted in *A* - 1 still counts in *A*.
+
+A replace that is granted in *A* + 1 always counts in *A*. A candidate is marked in *A* when a replace that
+counts in *A* carries its key, that is the session byte and the token of beat 0 of the replace equal the
+report's session and token, or the release's session and token. A release is marked only when it was also at
+the head of the release queue in *A* - 1.
+
+A marked candidate is deferred in *A* when it has been passed over fewer than 7 times. The count of a report
+starts at 0 when it is staged and is kept through a replay until its final grant. The count of a release
+starts at 0 when it reaches the head of the release queue. When at least one candidate is not deferred, the
+grant goes to the first candidate in the order above that is not deferred, and every deferred candidate ahead
+of it in that order is passed over, which adds 1 to its count. When every candidate is deferred, the grant
+goes to the first candidate as if none were deferred, and none is passed over. Passing over is not a hold, so a
+pass neither counts as held for REPLACE_HELD nor adds to event REPORT_HOLD.
+
 A staged report counts as held from the first report cycle in which the window blocked it, or from its replay,
 until its final grant, including the cycles of a lookup that runs again. A release counts as held in the same way
 while it waits at the head of the release queue. A replace of *K* granted in *G* is rejected with REPLACE_HELD
@@ -639,12 +663,14 @@ every replace, so a replace that meets it but is rejected with a lower code (NOT
 CANCEL_PENDING) neither opens a window nor replays. A report or release is therefore held or replayed at most
 once.
 
-A staged report waits at most one hold window or one replay, plus the round-robin wait before each of its grants.
-Before each grant a report waits at most for the seven other report ports and for each internal release that
-takes a report cycle ahead of it. With one report port and no release, a report staged when it can first be
-granted in *L* is granted for the last time in *L* + 12 at the latest. The release at the head of the release
-queue waits for no session report, so it is granted for the last time in *L* + 12 at the latest, where *L* is
-the first odd cycle in which it is at the head.
+A staged report waits at most one hold window or one replay, at most 7 passes, and the round-robin wait before
+each of its grants. Before each grant a report waits at most for the seven other report ports, once more for
+the seven other report ports after each time it is passed over, and for each internal release that takes a
+report cycle ahead of it. With one report port and no release, a report is never passed over, and a report
+staged when it can first be granted in *L* is granted for the last time in *L* + 12 at the latest. The release
+at the head of the release queue waits for one session report each time it is passed over and for no other, so
+it is granted for the last time in *L* + 26 at the latest, where *L* is the first odd cycle in which it is at
+the head.
 
 Egress timing
 ~~~~~~~~~~~~~
@@ -1283,8 +1309,9 @@ general the bound is ``LateSlack`` + ``NumSessions`` + min(``VoqMsgs``, ``NumSes
 The depth is 17 with the shipped parameters, 13 for 4-beat queues of 4 messages and 32 for 16-beat queues.
 
 The release is an op of its own. It is granted at the report arbiter in the first odd cycle from *A* + 1 in which
-the report hold does not block it, ahead of session reports, is placed two cycles later, and acts exactly like an
-exchange reject of the cut message's type. It can be replayed like a session report.
+the report hold does not block it and it is not passed over (see report arbiter and report hold), ahead of
+session reports, is placed two cycles later, and acts exactly like an exchange reject of the cut message's type.
+It can be replayed like a session report.
 
 * A cut new order closes, releasing its exposure, and is freed unless an answer is outstanding.
 * A cut replace settles to its old terms.
@@ -1883,7 +1910,8 @@ Requests that meet
    * - Report against a replace of the same key
      - The report is held in the report cycles *G* + 1 to *G* + 9 of the replace at the report arbiter, so it
        applies to the record as the replace left it. A report granted in *G* - 1 is replayed and granted again
-       from *G* + 11. A later replace of the key while the report is held or replayed is rejected with
+       from *G* + 11. The report arbiter passes over such a report in *G* - 1 when another candidate is not
+       deferred, at most 7 times for one report. A later replace of the key while the report is held or replayed is rejected with
        REPLACE_HELD.
    * - Cancel ack, unsolicited cancel or exchange reject of the new order while a replace is pending
      - The order closes at once and releases *L* and *C* of both terms. Its record and key stay until the
