@@ -20,6 +20,10 @@ module lpw_exec_path
     input  logic                                           release_valid_i,
     input  release_req_t                                   release_i,
     output logic                                           release_ready_o,
+    // replaces staged or in assembly at the strategy ports
+    input  logic         [ 2*NumPorts-1:0]                 replace_valid_i,
+    input  logic         [ 2*NumPorts-1:0][  SessionW-1:0] replace_session_i,
+    input  logic         [ 2*NumPorts-1:0][    TokenW-1:0] replace_token_i,
     // report lookup (R-2), report or release op (R-1) and replay (R)
     output logic                                           rpt_lookup_valid_o,
     output logic         [            1:0][IdxBucketW-1:0] rpt_lookup_bucket_o,
@@ -31,6 +35,9 @@ module lpw_exec_path
 );
 
   localparam int unsigned HoldDepth = 4;  // replaces granted R-3 to R-9
+  localparam int unsigned ReplaceKeys = 2 * NumPorts;
+  localparam int unsigned PassW = 3;
+  localparam logic [PassW-1:0] PassLimit = 3'd7;
 
   typedef enum logic [2:0] {
     ST_COLLECT,
@@ -270,35 +277,88 @@ module lpw_exec_path
       hold_now, hold_q, release_i.session, release_i.token
   );
 
+  // REPLACE MATCH
+  // The keys are compared in the even cycle ahead, so the odd-cycle pick
+  // reads one registered bit per candidate. A report's token is stable from
+  // its beat 0 until it leaves the staging, and the release at the head
+  // stays there through an even cycle.
+  logic [NumSessions-1:0] marked_d;
+  logic [NumSessions-1:0] marked_q;
+  logic                   release_marked_d;
+  logic                   release_marked_q;
+
+  always_comb begin
+    marked_d = '0;
+    release_marked_d = 1'b0;
+    for (int k = 0; k < ReplaceKeys; k++) begin
+      for (int p = 0; p < NumSessions; p++) begin
+        if (replace_valid_i[k] && (replace_session_i[k] == SessionW'(p)) &&
+            (replace_token_i[k] == staged_q[p].token)) begin
+          marked_d[p] = 1'b1;
+        end
+      end
+      if (release_valid_i && replace_valid_i[k] && (replace_session_i[k] == release_i.session) &&
+          (replace_token_i[k] == release_i.token)) begin
+        release_marked_d = 1'b1;
+      end
+    end
+  end
+
   // ARBITRATION
-  logic                   report_cycle;
-  logic                   release_grant;
-  logic [   SessionW-1:0] rr_q;
-  logic [   SessionW-1:0] bad_rr_q;
-  logic                   any_good;
-  logic [   SessionW-1:0] good_port;
-  logic                   any_bad;
-  logic [   SessionW-1:0] bad_port;
-  logic [NumSessions-1:0] eligible;
+  // A marked candidate is deferred while another candidate is not, up to
+  // PassLimit passes, so a replace granted next cycle does not replay it.
+  logic                              report_cycle;
+  logic                              release_candidate;
+  logic                              release_deferred;
+  logic                              release_grant;
+  logic [   SessionW-1:0]            rr_q;
+  logic [   SessionW-1:0]            bad_rr_q;
+  logic                              any_good;
+  logic [   SessionW-1:0]            good_port;
+  logic                              any_bad;
+  logic [   SessionW-1:0]            bad_port;
+  logic [NumSessions-1:0]            eligible;
+  logic [NumSessions-1:0]            deferred;
+  logic [NumSessions-1:0]            clear;
+  logic                              any_clear;
+  logic [   SessionW-1:0]            clear_port;
+  logic [   SessionW-1:0]            eligible_port;
+  logic [NumSessions-1:0][PassW-1:0] passes_q;
+  logic [      PassW-1:0]            release_passes_q;
 
   assign report_cycle = running_q && !init_i && phase_i;
   assign eligible = good & ~blocked;
-  assign release_grant = report_cycle && release_valid_i && !release_blocked && !release_in_lookup;
+
+  for (genvar p = 0; p < NumSessions; p++) begin : g_deferred
+    assign deferred[p] = eligible[p] && marked_q[p] && (passes_q[p] != PassLimit);
+  end
+
+  assign clear = eligible & ~deferred;
+  assign release_candidate = report_cycle && release_valid_i && !release_blocked &&
+      !release_in_lookup;
+  assign release_deferred = release_marked_q && (release_passes_q != PassLimit);
+  assign release_grant = release_candidate && (!release_deferred || !any_clear);
 
   // A release leaves the queue only when its grant is final
   assign release_ready_o = decide_q.valid && decide_q.release_op && !rpt_replay_o;
 
   always_comb begin
-    any_good  = 1'b0;
-    good_port = '0;
-    any_bad   = 1'b0;
-    bad_port  = '0;
+    any_clear     = 1'b0;
+    clear_port    = '0;
+    any_good      = 1'b0;
+    eligible_port = '0;
+    any_bad       = 1'b0;
+    bad_port      = '0;
     for (int i = NumSessions - 1; i >= 0; i--) begin
       logic [SessionW-1:0] p;
       p = rr_q + SessionW'(i);
+      if (clear[p]) begin
+        any_clear  = 1'b1;
+        clear_port = p;
+      end
       if (eligible[p]) begin
-        any_good  = 1'b1;
-        good_port = p;
+        any_good      = 1'b1;
+        eligible_port = p;
       end
       p = bad_rr_q + SessionW'(i);
       if (bad[p]) begin
@@ -306,6 +366,11 @@ module lpw_exec_path
         bad_port = p;
       end
     end
+  end
+
+  assign good_port = any_clear ? clear_port : eligible_port;
+
+  always_comb begin
     grant_good = '0;
     grant_bad  = '0;
     if (report_cycle && !release_grant && any_good) begin
@@ -364,6 +429,60 @@ module lpw_exec_path
     end
     if (decide_q.valid && decide_q.release_op) begin
       release_held_next = rpt_replay_o;
+    end
+  end
+
+  // PASS COUNTS
+  // Every deferred port ahead of the granted clear port in round-robin order
+  // is passed over, and so is a deferred release.
+  logic                   pass_cycle;
+  logic [NumSessions-1:0] passed;
+  logic                   release_passed;
+
+  always_comb begin
+    logic clear_seen;
+    clear_seen = 1'b0;
+    passed = '0;
+    for (int i = 0; i < NumSessions; i++) begin
+      logic [SessionW-1:0] p;
+      p = rr_q + SessionW'(i);
+      if (deferred[p] && !clear_seen) begin
+        passed[p] = 1'b1;
+      end
+      if (clear[p]) begin
+        clear_seen = 1'b1;
+      end
+    end
+    pass_cycle = report_cycle && !release_grant && any_clear;
+    if (!pass_cycle) begin
+      passed = '0;
+    end
+    release_passed = pass_cycle && release_candidate && release_deferred;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      marked_q         <= '0;
+      release_marked_q <= 1'b0;
+      passes_q         <= '0;
+      release_passes_q <= '0;
+    end else begin
+      marked_q         <= marked_d;
+      release_marked_q <= release_marked_d;
+      for (int p = 0; p < NumSessions; p++) begin
+        if (passed[p]) begin
+          passes_q[p] <= passes_q[p] + 1'b1;
+        end
+      end
+      if (decide_port != '0 && !rpt_replay_o) begin
+        passes_q[decide_q.port] <= '0;
+      end
+      if (release_passed) begin
+        release_passes_q <= release_passes_q + 1'b1;
+      end
+      if (release_ready_o) begin
+        release_passes_q <= '0;
+      end
     end
   end
 
@@ -465,6 +584,19 @@ module lpw_exec_path
                    !grant_good[decide_q.port])
   `LPW_ASSERT_IMPL(ReleaseDecidedOnHead_A, decide_q.valid && decide_q.release_op, release_valid_i)
   `LPW_ASSERT_IMPL(OpInReportCycle_A, op_valid_i, phase_i)
+  `LPW_ASSERT_IMPL(DeferredOnlyWithoutClear_A, grant_good != '0 && (grant_good & deferred) != '0,
+                   clear == '0)
+  `LPW_ASSERT_IMPL(ReleaseDeferredOnlyWithoutClear_A, release_grant && release_deferred,
+                   clear == '0)
+  `LPW_ASSERT_IMPL(PassedNotGranted_A, passed != '0, (passed & grant_good) == '0)
+  `LPW_ASSERT_IMPL(PassedMarked_A, passed != '0, (passed & marked_q) == passed)
+  for (genvar p = 0; p < NumSessions; p++) begin : g_assert_pass
+    `LPW_ASSERT_IMPL(PassesBelowLimit_A, passed[p], passes_q[p] != PassLimit)
+  end
+  `LPW_ASSERT_IMPL(ReleasePassesBelowLimit_A, release_passed, release_passes_q != PassLimit)
+  `LPW_COVER(ReportPassed_C, passed != '0)
+  `LPW_COVER(ReleasePassed_C, release_passed)
+  `LPW_COVER(PassLimitReached_C, report_cycle && (eligible & marked_q & ~deferred) != '0)
   `LPW_ASSERT_KNOWN(ReadyKnown_A, rpt_tready_o)
 
 endmodule

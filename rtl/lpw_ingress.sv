@@ -35,6 +35,10 @@ module lpw_ingress (
     // order op, in G+1
     output logic                                                           op_valid_o,
     output lpw_pkg::op_t                                                   op_o,
+    // keys of the replaces staged or in assembly, toward the report arbiter
+    output logic         [ 2*lpw_pkg::NumPorts-1:0]                        replace_valid_o,
+    output logic         [ 2*lpw_pkg::NumPorts-1:0][lpw_pkg::SessionW-1:0] replace_session_o,
+    output logic         [ 2*lpw_pkg::NumPorts-1:0][  lpw_pkg::TokenW-1:0] replace_token_o,
     // payload toward the egress queues
     output logic         [   lpw_pkg::NumPorts-1:0]                        pay_valid_o,
     input  logic         [   lpw_pkg::NumPorts-1:0]                        pay_ready_i,
@@ -86,6 +90,9 @@ module lpw_ingress (
         .staged_idx_bucket_o (staged_idx_bucket[p]),
         .staged_cfg_o        (staged_cfg[p]),
         .staged_pos_set_o    (staged_pos_set[p]),
+        .replace_valid_o     (replace_valid_o[2*p+:2]),
+        .replace_session_o   (replace_session_o[2*p+:2]),
+        .replace_token_o     (replace_token_o[2*p+:2]),
         .pay_valid_o    (pay_valid_o[p]),
         .pay_ready_i    (pay_ready_i[p]),
         .pay_data_o     (pay_data_o[p]),

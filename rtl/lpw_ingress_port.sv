@@ -24,6 +24,10 @@ module lpw_ingress_port (
     output logic                  [1:0][ lpw_pkg::IdxBucketW-1:0] staged_idx_bucket_o,
     output lpw_pkg::session_cfg_t [1:0]                           staged_cfg_o,
     output logic                  [1:0][    lpw_pkg::PosSetW-1:0] staged_pos_set_o,
+    // replaces the report arbiter counts in the next cycle: staged, then assembled
+    output logic                  [1:0]                           replace_valid_o,
+    output logic                  [1:0][   lpw_pkg::SessionW-1:0] replace_session_o,
+    output logic                  [1:0][     lpw_pkg::TokenW-1:0] replace_token_o,
     // payload toward the egress queue of its session
     output logic                                        pay_valid_o,
     input  logic                                        pay_ready_i,
@@ -299,6 +303,23 @@ module lpw_ingress_port (
   assign staged_cfg_o         = staged_cfg_q;
   assign staged_pos_set_o     = staged_pos_set_q;
 
+  // REPLACE KEYS
+  // A header in assembly counts from the cycle after its second beat, so both
+  // keys come straight from registers. A session past the last one can match
+  // no report and is dropped here.
+  logic assembling;
+
+  assign assembling = pending_q || (beat_q == 3'd2) || (beat_q == 3'd3);
+
+  assign replace_valid_o[0] = staged_q && (staged_hdr_q.msg_type == MSG_REPLACE) &&
+      (staged_hdr_q.session < 8'(NumSessions));
+  assign replace_session_o[0] = staged_hdr_q.session[SessionW-1:0];
+  assign replace_token_o[0] = staged_hdr_q.token;
+  assign replace_valid_o[1] = assembling && (assembled_hdr.msg_type == MSG_REPLACE) &&
+      (assembled_hdr.session < 8'(NumSessions));
+  assign replace_session_o[1] = assembled_hdr.session[SessionW-1:0];
+  assign replace_token_o[1] = assembled_hdr.token;
+
   // INPUT REGISTER
   logic                first_now;
   logic                queued_now;
@@ -349,8 +370,7 @@ module lpw_ingress_port (
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_bits;
   assign unused_bits = ^{assembled_hdr.client_data, assembled_hdr.price, assembled_hdr.quantity,
-                         assembled_hdr.order_type, assembled_hdr.side, assembled_hdr.msg_type,
-                         assembled_hdr.session[7:SessionW], token_h[31:28], token_h[15:12],
+                         assembled_hdr.order_type, assembled_hdr.side, token_h[31:28], token_h[15:12],
                          inst_h[31:28], inst_h[15:12]};
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -388,7 +408,9 @@ module lpw_ingress_port (
               staged_pos_set_q[1] == staged_pos_h[1][PosSetW-1:0])
   `LPW_ASSERT_KNOWN(StagedPreKnown_A, staged_q ? {staged_idx_bucket_q, staged_inst_bucket_q,
                                                   staged_cfg_q, staged_pos_set_q} : '0)
+  `LPW_ASSERT(AssemblingNotStaged_A, !(pending_q && (beat_q == 3'd2 || beat_q == 3'd3)))
   `LPW_COVER(HeaderParked_C, complete && !stage_free)
+  `LPW_COVER(TwoReplaceKeys_C, replace_valid_o == 2'b11)
   `LPW_COVER(StagedCfgChanged_C, staged_q && !stage_load && (cfg_held != staged_cfg_q))
 
 endmodule

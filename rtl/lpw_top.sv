@@ -164,6 +164,9 @@ module lpw_top #(
   logic                                      release_valid;
   release_req_t                              release_req;
   logic                                      release_ready;
+  logic         [ 2*NumPorts-1:0]            replace_valid;
+  logic         [ 2*NumPorts-1:0][SessionW-1:0] replace_session;
+  logic         [ 2*NumPorts-1:0][TokenW-1:0] replace_token;
   logic                                      late_abort;
   logic         [      PortW-1:0]            late_abort_port;
   logic                                      rpt_valid;
@@ -281,6 +284,9 @@ module lpw_top #(
     .egress_session_o(egress_session),
     .op_valid_o     (op_valid),
     .op_o           (op),
+    .replace_valid_o  (replace_valid),
+    .replace_session_o(replace_session),
+    .replace_token_o  (replace_token),
     .pay_valid_o    (pay_valid),
     .pay_ready_i    (pay_ready),
     .pay_data_o     (pay_data),
@@ -305,6 +311,9 @@ module lpw_top #(
     .release_valid_i(release_valid),
     .release_i      (release_req),
     .release_ready_o(release_ready),
+    .replace_valid_i  (replace_valid),
+    .replace_session_i(replace_session),
+    .replace_token_i  (replace_token),
     .rpt_lookup_valid_o (rpt_lookup_valid),
     .rpt_lookup_bucket_o(rpt_lookup_bucket),
     .rpt_valid_o    (rpt_valid),
