@@ -94,6 +94,8 @@ void Model::reset() {
     rej_valid[p] = false;
     rej_out[p].clear();
     seq_[p] = 0;
+    last_grant_[p] = -1;
+    last_grant_seq_[p] = 0;
   }
   rr_order_ = 0;
   rr_report_ = 0;
@@ -187,6 +189,7 @@ void Model::strat_beat(i64 cycle, int port, u64 data, bool last) {
   }
   int index = int(msg->beats.size());
   msg->beats.push_back(data);
+  if (index == 1) msg->second_cycle = cycle;
   if (index == 0) {
     int kind = msg->kind();
     msg->expect_beats = (kind == kKindNew || kind == kKindReplace) ? 8 : 4;
@@ -470,6 +473,8 @@ void Model::order_grant(i64 cycle) {
   i64 free_grant = is_even(header + 1) ? header + 1 : header + 2;
   msg->granted = true;
   msg->grant_cycle = cycle;
+  last_grant_[chosen] = cycle;
+  last_grant_seq_[chosen] = msg->seq;
   msg->hold = ((cycle - header) & 1) != 0;
   msg->waited = int((cycle - free_grant) / 2);
   msg->verdict_cycle = cycle + timing.verdict_offset + (msg->hold ? 1 : 0);
@@ -538,21 +543,58 @@ bool Model::release_held(const Report &rpt, i64 cycle) const {
   return false;
 }
 
+// Keys of the replaces that count at the report arbiter in A: beat 0 names a replace, its second
+// beat (or its only beat) was taken by A - 2, and it is not granted before A - 1. The key is the
+// session byte and token of beat 0, whatever the framing of the message.
+std::vector<u64> Model::counted_replaces(i64 cycle) const {
+  std::vector<u64> keys;
+  auto consider = [&](const StratMsg &msg) {
+    if (msg.beats.empty() || msg.type() != 2) return;
+    i64 second = msg.beats.size() >= 2 ? msg.second_cycle : (msg.complete ? msg.first_cycle : -1);
+    if (second < 0 || second > cycle - 2) return;
+    if (msg.granted && msg.grant_cycle < cycle - 1) return;
+    keys.push_back(key(msg.session(), msg.token()));
+  };
+  for (int port = 0; port < kPorts; port++) {
+    if (rx_[port]) consider(*rx_[port]);
+    for (const auto &msg : staged_[port]) consider(*msg);
+  }
+  for (const Op &op : inflight_)
+    if (op.is_order && op.grant == cycle - 1) consider(*op.msg);
+  return keys;
+}
+
 // A report granted at the report arbiter in A starts its lookup and is placed in the report cycle
 // A + 2. It stays staged, and a release stays at the head of its queue, until that cycle.
+// Candidates are taken in the order release, then ports from rr. One whose key a counted replace
+// carries is deferred while it has been passed over fewer than 7 times, and the grant goes to the
+// first candidate that is not deferred. Deferred candidates ahead of it are passed over. When
+// every candidate is deferred, the first one is granted and none is passed over.
 void Model::report_grant(i64 cycle) {
-  std::shared_ptr<Report> chosen;
+  const std::vector<u64> replaces = counted_replaces(cycle);
+  auto marked = [&](u64 entry_key) {
+    return std::find(replaces.begin(), replaces.end(), entry_key) != replaces.end();
+  };
+  struct Candidate {
+    std::shared_ptr<Report> rpt;
+    int port;  // -1 for the release
+    bool deferred;
+  };
+  std::vector<Candidate> candidates;
   if (!releases_.empty() && releases_.front().load <= cycle - 1 &&
       releases_.front().rpt->lookup_grant < 0) {
     Report &head = *releases_.front().rpt;
     if (release_held(head, cycle)) {
       head.held = true;
       event_counts_[16]++;
-    } else
-      chosen = releases_.front().rpt;
+    } else {
+      bool mark = releases_.front().head_from <= cycle - 1 &&
+                  marked(key(head.release_session, head.release_token));
+      candidates.push_back({releases_.front().rpt, -1, mark && head.passes < 7});
+    }
   }
-  if (!chosen) {
-    int pick = -1;
+  // Ports are looked at only when the release does not take the cycle outright.
+  if (candidates.empty() || candidates.front().deferred) {
     for (int i = 0; i < kPorts; i++) {
       int port = (rr_report_ + i) % kPorts;
       if (rpt_staged_[port].empty()) continue;
@@ -563,12 +605,33 @@ void Model::report_grant(i64 cycle) {
         event_counts_[16]++;
         continue;
       }
-      if (pick < 0) pick = port;
+      candidates.push_back({rpt, port, marked(key(port, rpt->token())) && rpt->passes < 7});
     }
-    if (pick >= 0) {
-      rr_report_ = (pick + 1) % kPorts;
-      chosen = rpt_staged_[pick].front();
+  }
+  std::shared_ptr<Report> chosen;
+  int chosen_port = -1;
+  size_t pick = candidates.size();
+  for (size_t i = 0; i < candidates.size(); i++) {
+    if (!candidates[i].deferred) {
+      pick = i;
+      break;
     }
+  }
+  if (pick < candidates.size()) {
+    for (size_t i = 0; i < pick; i++) {
+      candidates[i].rpt->passes++;
+      if (timing.trace)
+        printf("model %lld: report arbiter passes over %s %d (count %d)\n", (long long)cycle,
+               candidates[i].port < 0 ? "the release" : "port", candidates[i].port,
+               candidates[i].rpt->passes);
+    }
+  } else if (!candidates.empty()) {
+    pick = 0;
+  }
+  if (pick < candidates.size()) {
+    chosen = candidates[pick].rpt;
+    chosen_port = candidates[pick].port;
+    if (chosen_port >= 0) rr_report_ = (chosen_port + 1) % kPorts;
   }
 
   // grants of two cycles ago become final or are replayed
@@ -586,7 +649,11 @@ void Model::report_grant(i64 cycle) {
     if (!rpt_staged_[port].empty() && settle(*rpt_staged_[port].front()))
       rpt_staged_[port].pop_front();
   }
-  if (!releases_.empty() && settle(*releases_.front().rpt)) releases_.pop_front();
+  if (!releases_.empty() && settle(*releases_.front().rpt)) {
+    releases_.pop_front();
+    if (!releases_.empty())
+      releases_.front().head_from = std::max(releases_.front().head_from, cycle + 1);
+  }
 
   if (!chosen) return;
   chosen->grant_cycle = cycle;

@@ -262,6 +262,7 @@ struct StratMsg {
   u64 seq = 0;
   std::vector<u64> beats;
   i64 first_cycle = -1;
+  i64 second_cycle = -1;      // cycle of beat 1
   i64 header_cycle = -1;
   i64 last_cycle = -1;
   int expect_beats = 4;
@@ -329,6 +330,7 @@ struct Report {
   i64 place_cycle = -1;        // report cycle, its serialization position
   i64 lookup_grant = -1;       // grant whose lookup runs
   i64 replayed_grant = -1;     // grant that a replace behind it replayed
+  int passes = 0;              // times the report arbiter passed it over for a counted replace
   int type() const { return int(beats[0] & 0xFF); }
   int session() const { return int((beats[0] >> 8) & 0xFF); }
   int rejected_type() const { return int((beats[0] >> 16) & 0xFF); }
@@ -442,6 +444,11 @@ class Model {
   u64 reports_granted() const { return reports_granted_; }
   u64 order_slots() const { return order_slots_; }
   u64 busy_order_slots() const { return busy_order_slots_; }
+  // Grant cycle and message number of the latest grant of a port, -1 before its first
+  i64 last_grant(int port, u64 *seq) const {
+    *seq = last_grant_seq_[port];
+    return last_grant_[port];
+  }
   Timing timing;
 
   // control port views (lpw_model_ring.cpp)
@@ -525,6 +532,7 @@ class Model {
   void emit_ready();
   void late_abort(i64 cycle);
   bool release_held(const Report &rpt, i64 cycle) const;
+  std::vector<u64> counted_replaces(i64 cycle) const;
   void release_push(i64 cycle, const StratMsg &msg);
   void abort_rejects(i64 cycle);
   void note_new_grant(const StratMsg &msg);
@@ -650,6 +658,8 @@ class Model {
   i64 cycle_ = 0;
   u64 time_ = 0;
   u64 seq_[kPorts] = {};
+  i64 last_grant_[kPorts] = {};
+  u64 last_grant_seq_[kPorts] = {};
 
   // ingress
   std::shared_ptr<StratMsg> rx_[kPorts];
@@ -668,6 +678,7 @@ class Model {
   struct Release {
     std::shared_ptr<Report> rpt;
     i64 load = 0;
+    i64 head_from = 0;  // first cycle in which it is at the head of the queue
   };
   std::deque<Release> releases_;  // release queue, the head is offered to the report cycles
   size_t releases_at_start_ = 0;

@@ -228,6 +228,13 @@ long long lpw_model_stat(int which) {
   }
 }
 
+long long lpw_model_last_grant(int port, long long *seq) {
+  u64 number;
+  i64 grant = model->last_grant(port, &number);
+  *seq = (long long)number;
+  return (long long)grant;
+}
+
 int lpw_model_position(int index, long long *long_q, long long *short_q, int *live,
                        int *account, int *instrument) {
   const lpw::Position &pos = model->position(index);

@@ -65,6 +65,7 @@ void Model::release_push(i64 cycle, const StratMsg &msg) {
   Release entry;
   entry.rpt = rpt;
   entry.load = cycle;
+  entry.head_from = cycle + 1;
   releases_.push_back(entry);
 }
 
