@@ -264,8 +264,28 @@ module lpw_exec_path
     end
   end
 
+  // For a candidate that op_i matches, replace_held_o reduces to the held
+  // flags of that candidate and of the release, so the window of op_i is
+  // formed per candidate without the session multiplexer of replace_held_o.
+  logic [NumSessions-1:0] window_now;
+  logic                   release_key_held;
+  logic                   release_report_held;
+  logic                   release_window_now;
+
+  assign release_key_held = release_held_q && release_valid_i &&
+      (release_i.session == op_i.hdr.session[SessionW-1:0]) && (release_i.token == op_i.hdr.token);
+  assign release_report_held = held_q[release_i.session] && staged[release_i.session] &&
+      (staged_q[release_i.session].token == release_i.token);
+  assign release_window_now = is_replace && !release_held_q && !release_report_held &&
+      (op_i.hdr.session[SessionW-1:0] == release_i.session) && (op_i.hdr.token == release_i.token);
+
   for (genvar p = 0; p < NumSessions; p++) begin : g_blocked
-    assign blocked[p] = good[p] && key_held(hold_now, hold_q, SessionW'(p), staged_q[p].token);
+    assign window_now[p] = is_replace && !held_q[p] && !release_key_held &&
+        (op_i.hdr.session[SessionW-1:0] == SessionW'(p)) &&
+        (op_i.hdr.token == staged_q[p].token);
+    assign blocked[p] = good[p] && (window_now[p] || key_held(
+        '0, hold_q, SessionW'(p), staged_q[p].token
+    ));
   end
   // A release in its lookup is not counted as blocked, as a report in its
   // lookup is not, so a replay adds no hold cycle of its own.
@@ -273,9 +293,9 @@ module lpw_exec_path
 
   assign release_in_lookup = (lookup_q.valid && lookup_q.release_op) ||
       (decide_q.valid && decide_q.release_op);
-  assign release_blocked = release_valid_i && !release_in_lookup && key_held(
-      hold_now, hold_q, release_i.session, release_i.token
-  );
+  assign release_blocked = release_valid_i && !release_in_lookup && (release_window_now || key_held(
+      '0, hold_q, release_i.session, release_i.token
+  ));
 
   // REPLACE MATCH
   // The keys are compared in the even cycle ahead, so the odd-cycle pick
@@ -287,15 +307,14 @@ module lpw_exec_path
   logic                   release_marked_d;
   logic                   release_marked_q;
 
+  // Each key reads the token staged at the port of its own session, so one
+  // compare serves every report port.
   always_comb begin
     marked_d = '0;
     release_marked_d = 1'b0;
     for (int k = 0; k < ReplaceKeys; k++) begin
-      for (int p = 0; p < NumSessions; p++) begin
-        if (replace_valid_i[k] && (replace_session_i[k] == SessionW'(p)) &&
-            (replace_token_i[k] == staged_q[p].token)) begin
-          marked_d[p] = 1'b1;
-        end
+      if (replace_valid_i[k] && (replace_token_i[k] == staged_q[replace_session_i[k]].token)) begin
+        marked_d[replace_session_i[k]] = 1'b1;
       end
       if (release_valid_i && replace_valid_i[k] && (replace_session_i[k] == release_i.session) &&
           (replace_token_i[k] == release_i.token)) begin
@@ -491,7 +510,7 @@ module lpw_exec_path
 
   always_comb begin
     lookup_next = '0;
-    lookup_next.valid = release_grant || (grant_good != '0);
+    lookup_next.valid = release_candidate || (report_cycle && any_good);
     lookup_next.release_op = release_grant;
     lookup_next.port = good_port;
     lookup_next.session = release_grant ? release_i.session : good_port;
@@ -584,6 +603,13 @@ module lpw_exec_path
                    !grant_good[decide_q.port])
   `LPW_ASSERT_IMPL(ReleaseDecidedOnHead_A, decide_q.valid && decide_q.release_op, release_valid_i)
   `LPW_ASSERT_IMPL(OpInReportCycle_A, op_valid_i, phase_i)
+  for (genvar p = 0; p < NumSessions; p++) begin : g_assert_window
+    `LPW_ASSERT(BlockedIsWindow_A, blocked[p] == (good[p] && key_held(
+                hold_now, hold_q, SessionW'(p), staged_q[p].token)))
+  end
+  `LPW_ASSERT(ReleaseBlockedIsWindow_A,
+              release_blocked == (release_valid_i && !release_in_lookup && key_held(
+              hold_now, hold_q, release_i.session, release_i.token)))
   `LPW_ASSERT_IMPL(DeferredOnlyWithoutClear_A, grant_good != '0 && (grant_good & deferred) != '0,
                    clear == '0)
   `LPW_ASSERT_IMPL(ReleaseDeferredOnlyWithoutClear_A, release_grant && release_deferred,
@@ -593,6 +619,7 @@ module lpw_exec_path
   for (genvar p = 0; p < NumSessions; p++) begin : g_assert_pass
     `LPW_ASSERT_IMPL(PassesBelowLimit_A, passed[p], passes_q[p] != PassLimit)
   end
+  `LPW_ASSERT(LookupIsGrant_A, lookup_next.valid == (release_grant || (grant_good != '0)))
   `LPW_ASSERT_IMPL(ReleasePassesBelowLimit_A, release_passed, release_passes_q != PassLimit)
   `LPW_COVER(ReportPassed_C, passed != '0)
   `LPW_COVER(ReleasePassed_C, release_passed)
