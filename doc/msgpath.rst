@@ -118,6 +118,18 @@ The grant multiplexer is the only logic between these registers and ``pre_o``. I
 the bank of ``bank_i`` in *G*, and drives ``pre_valid_o`` and ``pre_o`` in *G*. The op register takes the same
 value into ``op.pre``, valid from *G* + 1.
 
+Every port also gives the report arbiter in the execution path the keys of its replaces, so that the arbiter can
+pass over a report that a replace granted in the next order cycle would replay. There are two keys a port
+(``replace_valid_o``, ``replace_session_o``, ``replace_token_o``), both taken straight from registers:
+
+* key 0 is the staged header, while it is staged, including the cycle of its grant,
+* key 1 is the header in the assembly registers, from the cycle after its second beat until it moves up, or the
+  parked header.
+
+A key is valid when beat 0 names a replace and its session byte is below 8, whatever the framing of the
+message. The execution path compares the keys in an even cycle and uses the result in the next odd cycle, which
+gives the rule of the interface specification (Report arbiter and report hold).
+
 A header cut short by ``tlast`` before beat 3 keeps the hashes of an earlier header, because its own beats
 never arrived. It is rejected with FRAMING, which ranks above every reason that a table read can give, so no
 check uses them.

@@ -21,6 +21,8 @@ The execution path stages 32-byte reports from the eight session ports, checks
 their framing and grants one of them in every odd cycle. It holds a report
 while a replace of the same key is in flight and replays one whose lookup had
 started when such a replace was granted. This is the only stall of the core.
+To keep replays out of full report cycles, the arbiter passes over a report
+whose key a replace at a strategy port could take in the next order cycle.
 
 Structure
 ---------
@@ -241,6 +243,9 @@ at the hit select.
    * - ``release_valid_i``, ``release_i``, ``release_ready_o``
      - in, in, out
      - late-abort release, taken when ``release_ready_o`` is high at its final grant
+   * - ``replace_valid_i``, ``replace_session_i``, ``replace_token_i``
+     - in x16
+     - replace keys of the strategy ports from ingress, two a port, registered there
    * - ``rpt_lookup_valid_o``, ``rpt_lookup_bucket_o``
      - out
      - grant in *R* - 2 and the report's index buckets, combinational
@@ -527,10 +532,27 @@ With one report port, a report that can first be granted in L is granted for
 the last time in L+12 at the latest. Cancels and new orders neither hold nor
 replay reports. A release is held and replayed in the same way as a report.
 
-A replay leaves its report cycle empty, so under full load the report rate
-falls short of one a slot by the number of replays. In ``top_tb_throughput``
-with the retimed core, 20 replays left 96,959 reports in 96,979 report slots,
-and the test fails (see the known issues).
+Passing over
+------------
+
+A replay leaves its report cycle empty. To keep it out of a full report cycle,
+the arbiter passes over a report whose key a replace may take in the next order
+cycle. In every even cycle the sixteen replace keys from ingress are compared
+with the staged report tokens and with the release at the head of its queue.
+Each key selects the token staged at the port of its session, so sixteen token
+compares serve the eight ports. The results are registered as one mark a
+candidate (``marked_q``, ``release_marked_q``), so the odd-cycle pick reads one
+flop per candidate and no compare.
+
+In the odd cycle a marked candidate is deferred while its pass count is below
+7. Two round-robin picks run side by side from the same pointer, one over the
+candidates that are not deferred and one over all of them, and the first
+gives the grant when it finds one. A deferred release gives way only to a
+session report that is not deferred. The deferred ports ahead of the granted
+one in round-robin order, and a deferred release, add one to their 3-bit pass
+count (``passes_q``, ``release_passes_q``). The count of a port returns to 0 at
+the final grant of its report and the count of the release when it leaves the
+queue. A replay keeps the count.
 
 Execution path
 --------------
@@ -542,7 +564,7 @@ holds a report whose grant is not final, during the init sweep and in reset, so
 a port is granted at most once every four slots. In every odd cycle the release
 request is granted if it is not held and not in its lookup, otherwise the first
 eligible port from the round-robin pointer, which then moves past the granted
-port. A release is taken from egress (``release_ready_o``) in A+2 of its final
+port, with the passing over described above. A release is taken from egress (``release_ready_o``) in A+2 of its final
 grant.
 
 A report is malformed if it is not exactly four beats, its type is outside
