@@ -611,8 +611,9 @@ In every odd cycle *A* the candidates are the ports with a staged report that is
 lookup, and the internal release from egress at the head of the release queue when it is not held and not in
 its lookup. The report arbiter has its own 3-bit pointer ``rr``, 0 after reset, and takes the candidates in the
 order: the release, then the ports ``rr``, ``rr`` + 1, ..., ``rr`` + 7 (mod 8). Normally the grant goes to the
-first candidate in this order. A candidate can be deferred, as described below, and the grant then goes to the first candidate that is not deferred. After a session report is granted, ``rr`` becomes
-the granted port plus 1 (mod 8). After a release is granted, and in a cycle with no grant, ``rr`` is unchanged.
+first candidate in this order. A candidate can be deferred, as described below, and the grant then goes to the
+first candidate that is not deferred. After a session report is granted, ``rr`` becomes the granted port plus 1
+(mod 8). After a release is granted, and in a cycle with no grant, ``rr`` is unchanged.
 At most one report or release is granted per odd cycle. A report granted in *A* starts its lookup and is
 placed in the report cycle *R* = *A* + 2, the report cycle of slot (*A* + 1) / 2. A report stays staged, and a
 release stays at the head of the release queue, until *A* + 2, when its grant becomes final or it is replayed.
