@@ -590,7 +590,8 @@ void Model::report_grant(i64 cycle) {
     } else {
       bool mark = releases_.front().head_from <= cycle - 1 &&
                   marked(key(head.release_session, head.release_token));
-      candidates.push_back({releases_.front().rpt, -1, mark && head.passes < 7});
+      candidates.push_back(
+          {releases_.front().rpt, -1, mark && head.passes < timing.report_passes});
     }
   }
   // Ports are looked at only when the release does not take the cycle outright.
@@ -605,7 +606,8 @@ void Model::report_grant(i64 cycle) {
         event_counts_[16]++;
         continue;
       }
-      candidates.push_back({rpt, port, marked(key(port, rpt->token())) && rpt->passes < 7});
+      bool mark = marked(key(port, rpt->token()));
+      candidates.push_back({rpt, port, mark && rpt->passes < timing.report_passes});
     }
   }
   std::shared_ptr<Report> chosen;

@@ -140,6 +140,7 @@ struct Timing {
   int report_lookup = 2;        // a report granted at the report arbiter in A is placed in A + 2
   int report_blind = 7;         // a report does not see a new order granted R - 1 .. R - 7
   int readback_grants = 4;      // granted even cycles before one is left empty for a readback
+  int report_passes = 7;        // times the report arbiter can pass over one report or release
   int table_arrival = 2;        // a table command written in W reaches its table in W + 2
   int state_read = 4;           // the serializer requests the state of position t in t + 4
   int record_lookup_read = 4;   // an op reads its record four cycles after its lookup starts

@@ -68,6 +68,7 @@ void lpw_model_set_option(const char *name, int value) {
   if (!strcmp(name, "kill_pin_delay")) t.kill_pin_delay = value;
   if (!strcmp(name, "trace")) t.trace = value != 0;
   if (!strcmp(name, "readback_grants")) t.readback_grants = value;
+  if (!strcmp(name, "report_passes")) t.report_passes = value;
 }
 
 void lpw_model_reset() { model->reset(); }

@@ -171,6 +171,7 @@ endtask
 `include "lpw_tb_directed.svh"
 `include "lpw_tb_slots.svh"
 `include "lpw_tb_review.svh"
+`include "lpw_tb_readback.svh"
 
 task automatic run_test(string name);
   case (name)
@@ -214,6 +215,7 @@ task automatic run_test(string name);
     default: begin
       bit found;
       run_review_test(name, found);
+      if (!found) run_readback_test(name, found);
       if (!found) run_directed(name);
     end
   endcase
