@@ -788,6 +788,21 @@ every run.
        data must match the model's state at the slot it predicts. The test also counts the readbacks whose
        data match no state the model held. Known to fail (see the known issues).
      - position readback under full load
+   * - top_tb_readback_alloc
+     - Port 0 sells 4 on a position that is not allocated (A) and port 4 of the same account sells on it too
+       (B), with the short limit at 10 and B selling 7, and again at 2\ :sup:`31` with B selling
+       2,147,483,645. B's delay and a ``POSITION`` readback of way 0 are swept so the readback takes every
+       position around the pair. The first order granted must be accepted and the second rejected with
+       POSITION_LIMIT, a readback between them must show the first order alone, and the readback must take
+       the position right behind A with B granted in the next one.
+     - readback in the slot between an allocating order and the next order of its position
+   * - top_tb_readback_alloc_load_s71, top_tb_readback_alloc_load_s72
+     - The same pair on ports 0 and 1 with the short limit at 10, 64 rounds under full header, report and
+       feed load on the other ports. Fillers for session 9 keep a header staged at ports 0 and 1, and the
+       command is written 0 to 15 cycles after the model grants the filler ahead of A, so the slot that
+       the arbiter leaves empty falls at every distance from A. The readback must take the position right
+       behind A with B next in at least one round.
+     - the same under full load
    * - top_tb_replace_credit_after_fill
      - Orders of 10 at 100 and at -100 on account 1 (credit limit 1,080), filled 4 and replaced to 12 at 90
        (accepted), 13 at 90 (CREDIT_LIMIT) and 6 at 100 (accepted, nothing reserved). The fill takes every
@@ -1283,7 +1298,9 @@ sold 2,147,483,645 on the same position, with a short limit of 2\ :sup:`31`. B s
 POSITION_LIMIT, because short would become 2\ :sup:`31` + 1, but the store accepted B and wrote short =
 2,147,483,645, losing A's 4. The readback had ``way_ok`` set by its own index, so B took the readback's cycle-1
 candidates for its own word, and those missed A's allocation because A had found no hit in its own cycle 1. The
-store now takes no cycle-1 candidates from a position readback.
+store now takes no cycle-1 candidates from a position readback. ``top_tb_readback_alloc`` places the case at the ports of the top
+level, and ``top_tb_readback_alloc_load_s71`` and ``_s72`` under full load. They were not run on the store
+before the fix.
 
 Coverage
 --------

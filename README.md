@@ -82,14 +82,15 @@ Each figure names the target that measured it.
 
 ## Known issues
 
-- Two top-level tests fail and are kept in `dv/known_issues.txt`:
+- Two top-level tests fail on the RTL and are kept in `dv/known_issues.txt`, beside the tests that fail against the report arbiter rule below:
   - `top_tb_throughput` misses the report half of the throughput target by a few slots. A report whose lookup has started when a replace of its key is granted in the next order cycle is replayed (report arbiter and report hold in `doc/interface.rst`), and its report cycle stays empty. On the CI seed 20 replays leave 96,959 reports in 96,979 report slots, and on seeds 2 to 9 (`make soak`) 21 to 37 report slots of about 96,978 stay empty, while every order slot carries a header. Avoiding the replay would need the report arbiter to know the replace of the next order cycle before it grants, which the header staging does not give today.
   - `top_tb_throughput_live_pick` draws each cancel and replace from all live orders of its port, so traffic gathers on a busy session near its line rate, and headers reach 96.5 of 100 order slots on the CI seed. `top_tb_throughput` draws the session first.
 - The RTL follows the retimed schedule, with two items of the plan left open after reading every unit against it: nothing checks that a RAM wrapper's macro group stays near the planned 64 tiles (the record array has 66 a group at full size, each caller picks its group count), and at the order table's lookup entry an op's key is still compared with the stage 10 write in the same cycle, which would need the key a cycle earlier from the header staging.
 - Timing: 600 MHz is not shown for the whole block. Before placement the core misses by up to 1,321.5 ps and the order table by up to 183.2 ps on logic paths of up to 60 cells (full-size synthesis in `doc/timing.rst`): the order table's serializer-stage info and the slot phase fan out into the exposure store's second serializer stage, and the store's write-back register still feeds the position-free event, the verdict's early reasons and the rate buckets through about 40 cells. Placed alone before timing repair, the order table, the core and the egress miss by up to 2,324, 1,981 and 747 ps on internal paths, and their timing repair did not finish within the runs (see Misses in `doc/timing.rst`). None of these paths has had an RTL attempt of its own yet. The payload ready between ingress and egress still carries logic on both sides. Routing (`make pnr`), clock tree synthesis of the 512 clock gates of the payload queues and the gate-level reset test were not run.
 - The late-abort queue holds 17 entries, a bound derived from the reject credit rule and the order in which a port moves its beats (see egress faults in `doc/interface.rst`). `top_tb_late_abort_bound` drives it to 8 + k entries with k rejects ahead of the cuts, up to 15, and the test plan gives a hand argument, not checked by a tool, that no legal stimulus reaches more than 15.
 - Formal: the egress framing proof was unbounded on the earlier lane and is bounded to depth 14 on the lane that takes beat 0 in its start cycle, because abc pdr no longer decides it. The exposure proof is bounded to depth 18 and builds each 32-bit data half from a few free bits; the core tests run the same checker on full-width values.
-- The exposure store returned a stale position word to the order behind a position readback that followed an allocating order. The formal proof found it and the store is fixed; no simulation test reproduces the case, because the core testbench reads back only at quiet points.
+- The exposure store returned a stale position word to the order behind a position readback that followed an allocating order. The formal proof found it and the store is fixed. `top_tb_readback_alloc` places the case at the top level, a `POSITION` readback in the order slot right behind the allocating order and the next order of the position in the slot after it, and passes on the fixed store (8 such placements in each of its two limit cases). It was not run on the store before the fix. Its load variants (`top_tb_readback_alloc_load_s71`, `_s72`) reach the same placement 4 and 7 times in 64 rounds under full load and pass with the report arbiter's pass limit set to 0 in the model.
+- The reference model follows the report arbiter's pass-over rule (report arbiter and report hold in `doc/interface.rst`), which the RTL of this tree does not have yet. Every top-level test whose traffic stages a replace beside a report of its key then sees the design and the model serialize differently and fails; the tests found so far are listed in `dv/known_issues.txt`, and the whole top-level suite was not run against the new rule.
 - Mutants: 61 rows are drawn (`dv/mutants/mutants.tsv`, deliberate test bugs applied to a copy) and every unit's rows run in CI. M014 (mode register address) and M023 (position write enable) survive and are waived in `dv/mutants/waivers.txt` as equivalent, by the arithmetic and reachability arguments given there. Neither was proved with eqy. Rows whose lines the retiming rewrote were drawn again from the changed lines, and the draw no longer takes the argument lines of assertion macros, after a row drawn on an assertion survived.
 - Kill walker: the walker's set cycle cannot be seen at the ports, so the model settles an order closed while the set was possible from later evidence (the audit record of a cancel or replace of its key, a walker cancel, or an idle walker). `LIVE_ORDERS` is compared only at quiet points.
 - The specification leaves open the state code of a closed record that waits for an answer, the new terms of a record with no replace pending and the fields of a free position way in a readback; the tests leave these out.
