@@ -1615,6 +1615,8 @@ module lpw_tb_top #(
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     void'($value$plusargs("max_errors=%d", max_errors));
     if ($value$plusargs("model_trace=%d", option)) lpw_model_set_option("trace", option);
+    if ($value$plusargs("model_report_passes=%d", option))
+      lpw_model_set_option("report_passes", option);
     sim_on = 1;
     // Reset falls after time 0, so flops that start from random values see
     // an edge of the asynchronous reset before the first clock edge.
