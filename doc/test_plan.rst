@@ -801,7 +801,8 @@ every run.
        feed load on the other ports. Fillers for session 9 keep a header staged at ports 0 and 1, and the
        command is written 0 to 15 cycles after the model grants the filler ahead of A, so the slot that
        the arbiter leaves empty falls at every distance from A. The readback must take the position right
-       behind A with B next in at least one round.
+       behind A with B next in at least one round. Known to fail until the RTL has the report arbiter's
+       pass-over rule (see the known issues).
      - the same under full load
    * - top_tb_replace_credit_after_fill
      - Orders of 10 at 100 and at -100 on account 1 (credit limit 1,080), filled 4 and replaced to 12 at 90
@@ -1298,9 +1299,9 @@ sold 2,147,483,645 on the same position, with a short limit of 2\ :sup:`31`. B s
 POSITION_LIMIT, because short would become 2\ :sup:`31` + 1, but the store accepted B and wrote short =
 2,147,483,645, losing A's 4. The readback had ``way_ok`` set by its own index, so B took the readback's cycle-1
 candidates for its own word, and those missed A's allocation because A had found no hit in its own cycle 1. The
-store now takes no cycle-1 candidates from a position readback. ``top_tb_readback_alloc`` places the case at the ports of the top
-level, and ``top_tb_readback_alloc_load_s71`` and ``_s72`` under full load. They were not run on the store
-before the fix.
+store now takes no cycle-1 candidates from a position readback. ``top_tb_readback_alloc`` places the case at
+the ports of the top level, and ``top_tb_readback_alloc_load_s71`` and ``_s72`` under full load. They were not
+run on the store before the fix.
 
 Coverage
 --------
