@@ -90,7 +90,7 @@ Each figure names the target that measured it.
 - The late-abort queue holds 17 entries, a bound derived from the reject credit rule and the order in which a port moves its beats (see egress faults in `doc/interface.rst`). `top_tb_late_abort_bound` drives it to 8 + k entries with k rejects ahead of the cuts, up to 15, and the test plan gives a hand argument, not checked by a tool, that no legal stimulus reaches more than 15.
 - Formal: the egress framing proof was unbounded on the earlier lane and is bounded to depth 14 on the lane that takes beat 0 in its start cycle, because abc pdr no longer decides it. The exposure proof is bounded to depth 18 and builds each 32-bit data half from a few free bits; the core tests run the same checker on full-width values.
 - The exposure store returned a stale position word to the order behind a position readback that followed an allocating order. The formal proof found it and the store is fixed. `top_tb_readback_alloc` places the case at the top level, a `POSITION` readback in the order slot right behind the allocating order and the next order of the position in the slot after it, and passes on the fixed store (8 such placements in each of its two limit cases). It was not run on the store before the fix. Its load variants (`top_tb_readback_alloc_load_s71`, `_s72`) reach the same placement 4 and 7 times in 64 rounds under full load and pass on this tree with the report arbiter's pass limit set to 0 in the model (`+model_report_passes=0`), but fail with the rule itself, below.
-- The reference model follows the report arbiter's pass-over rule (report arbiter and report hold in `doc/interface.rst`), which the RTL of this tree does not have yet. A top-level test whose traffic stages a replace beside a report of its key then sees the design and the model serialize differently and fails. Of 27 existing top-level tests run with the rule in the model, 18 fail (the random, slot and same-key tests among them) and 9 pass, and each of the 18 passes with the rule turned off (`+model_report_passes=0`). They are listed in `dv/known_issues.txt` with the two load variants above. The other top-level tests were not run against the rule.
+- The reference model follows the report arbiter's pass-over rule (report arbiter and report hold in `doc/interface.rst`), which the RTL of this tree does not have yet. A top-level test whose traffic stages a replace beside a report of its key then sees the design and the model serialize differently and fails. Of 51 existing top-level tests run with the rule in the model, 22 fail (the random, slot, same-key and egress random tests among them) and 29 pass, and each of the 22 passes with the rule turned off (`+model_report_passes=0`). They are listed in `dv/known_issues.txt` with the two load variants above. The other top-level tests were not run against the rule.
 - Mutants: 61 rows are drawn (`dv/mutants/mutants.tsv`, deliberate test bugs applied to a copy) and every unit's rows run in CI. M014 (mode register address) and M023 (position write enable) survive and are waived in `dv/mutants/waivers.txt` as equivalent, by the arithmetic and reachability arguments given there. Neither was proved with eqy. Rows whose lines the retiming rewrote were drawn again from the changed lines, and the draw no longer takes the argument lines of assertion macros, after a row drawn on an assertion survived.
 - Kill walker: the walker's set cycle cannot be seen at the ports, so the model settles an order closed while the set was possible from later evidence (the audit record of a cancel or replace of its key, a walker cancel, or an idle walker). `LIVE_ORDERS` is compared only at quiet points.
 - The specification leaves open the state code of a closed record that waits for an answer, the new terms of a record with no replace pending and the fields of a free position way in a readback; the tests leave these out.
