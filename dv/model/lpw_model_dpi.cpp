@@ -68,6 +68,7 @@ void lpw_model_set_option(const char *name, int value) {
   if (!strcmp(name, "kill_pin_delay")) t.kill_pin_delay = value;
   if (!strcmp(name, "trace")) t.trace = value != 0;
   if (!strcmp(name, "readback_grants")) t.readback_grants = value;
+  if (!strcmp(name, "report_passes")) t.report_passes = value;
 }
 
 void lpw_model_reset() { model->reset(); }
@@ -226,6 +227,13 @@ long long lpw_model_stat(int which) {
     case 2: return (long long)model->order_slots();
     default: return (long long)model->busy_order_slots();
   }
+}
+
+long long lpw_model_last_grant(int port, long long *seq) {
+  u64 number;
+  i64 grant = model->last_grant(port, &number);
+  *seq = (long long)number;
+  return (long long)grant;
 }
 
 int lpw_model_position(int index, long long *long_q, long long *short_q, int *live,
