@@ -168,6 +168,10 @@ module lpw_exposure_store #(
     logic [NumWords-1:0][31:0] db_hi;
     logic [NumWords-1:0][31:0] lim_hi;
     logic [NumWords-1:0] chk_en;
+    logic fwd_set;  // the op ahead writes this op's set
+    logic [NumWords-1:0] fwd_word;  // the op ahead writes this op's word
+    logic [NumWords-1:0][31:0] own_hi;  // high halves as left by the ops before the op ahead
+    logic [1:0][1:0] dec_lo_eq;  // [candidate][long, short] a report takes the low half to zero
   } s2_t;
 
   // Resolved result after serializer cycle 2
@@ -176,6 +180,7 @@ module lpw_exposure_store #(
     logic accept;
     logic writes;
     logic [NumWords-1:0] sel;  // the op took its computed value, not the alternative
+    logic [NumWords-1:0][31:0] new_hi;  // high halves of the words the op wrote
     state_set_t pset;
     acct_state_t acct;
     logic signed [WordW-1:0] firm;
@@ -448,6 +453,8 @@ module lpw_exposure_store #(
   logic        [NumWords-1:0][        31:0]       nlim_hi;
   logic        [NumWords-1:0]                     chk_en;
   logic        [NumWords-1:0]                     x_sel;
+  logic        [NumWords-1:0]                     x_word;
+  logic        [NumWords-1:0][        31:0]       own_hi;
   logic                                           x_same_set;
   logic                                           x_same_way;
   logic                                           x_same_acct;
@@ -526,30 +533,30 @@ module lpw_exposure_store #(
     for (int k = 0; k < NumWords; k++) begin
       logic [31:0] x_new;
       logic [31:0] x_alt;
-      logic        from_x;
-      logic [31:0] own_base;
+      logic [63:0] own_base;
       x_new = s2_q.sum1[x_sel[k]?0 : 1][k][31:0];
       x_alt = (s2_q.id.cls == CLS_REPORT) ? 32'd0 : s2_q.base_lo[x_sel[k]?0 : 1][k];
       case (k)
         WLong: begin
-          from_x   = x_same_way;
-          own_base = way_ok_s1 ? base_set.pos[way_s1].long_q[31:0] : 32'd0;
+          x_word[k] = x_same_way;
+          own_base  = way_ok_s1 ? base_set.pos[way_s1].long_q : '0;
         end
         WShort: begin
-          from_x   = x_same_way;
-          own_base = way_ok_s1 ? base_set.pos[way_s1].short_q[31:0] : 32'd0;
+          x_word[k] = x_same_way;
+          own_base  = way_ok_s1 ? base_set.pos[way_s1].short_q : '0;
         end
         WCredit: begin
-          from_x   = x_same_acct;
-          own_base = base_acct.credit[31:0];
+          x_word[k] = x_same_acct;
+          own_base  = base_acct.credit;
         end
         default: begin
-          from_x   = s2_q.id.valid && s2_q.id.cls != CLS_READ;
-          own_base = base_firm[31:0];
+          x_word[k] = s2_q.id.valid && s2_q.id.cls != CLS_READ;
+          own_base  = base_firm;
         end
       endcase
-      cand_lo[0][k] = from_x ? x_new : own_base;
-      cand_lo[1][k] = from_x ? x_alt : own_base;
+      cand_lo[0][k] = x_word[k] ? x_new : own_base[31:0];
+      cand_lo[1][k] = x_word[k] ? x_alt : own_base[31:0];
+      own_hi[k]     = own_base[63:32];
     end
   end
 
@@ -632,6 +639,13 @@ module lpw_exposure_store #(
     s2_d.db_hi      = db_hi;
     s2_d.lim_hi     = nlim_hi;
     s2_d.chk_en     = chk_en;
+    s2_d.fwd_set    = s2_q.id.valid && s2_q.id.pos && s1.pos && s2_q.id.set == s1.set;
+    s2_d.fwd_word   = x_word;
+    s2_d.own_hi     = own_hi;
+    for (int c = 0; c < 2; c++) begin
+      s2_d.dec_lo_eq[c][0] = &(cand_lo[c][WLong] ^ da_lo[WLong]);
+      s2_d.dec_lo_eq[c][1] = &(cand_lo[c][WShort] ^ da_lo[WShort]);
+    end
     for (int c = 0; c < 2; c++) begin
       for (int k = 0; k < NumWords; k++) begin
         s2_d.base_lo[c][k] = cand_lo[c][k];
@@ -679,21 +693,14 @@ module lpw_exposure_store #(
     y_sel = '1;
     if (w1_q.id.valid) y_sel = w1_q.sel;
 
-    set2 = s2_q.base_set;
-    if (w1_q.id.valid && w1_q.writes && w1_q.id.pos && s2_q.id.pos && w1_q.id.set == s2_q.id.set) begin
-      set2 = w1_q.pset;
+    // The key compares against the op ahead were registered in cycle 1, so
+    // its result only passes a two-way select here.
+    set2  = (s2_q.fwd_set && w1_q.writes) ? w1_q.pset : s2_q.base_set;
+    acct2 = (s2_q.fwd_word[WCredit] && w1_q.writes) ? w1_q.acct : s2_q.base_acct;
+    firm2 = (s2_q.fwd_word[WFirm] && w1_q.writes) ? w1_q.firm : s2_q.base_firm;
+    for (int k = 0; k < NumWords; k++) begin
+      base_hi[k] = (s2_q.fwd_word[k] && w1_q.writes) ? w1_q.new_hi[k] : s2_q.own_hi[k];
     end
-    acct2 = s2_q.base_acct;
-    if (w1_q.id.valid && w1_q.writes && w1_q.id.acct && s2_q.id.acct &&
-        w1_q.id.account == s2_q.id.account) begin
-      acct2 = w1_q.acct;
-    end
-    firm2 = (w1_q.id.valid && w1_q.writes) ? w1_q.firm : s2_q.base_firm;
-
-    base_hi[WLong] = s2_q.way_ok ? set2.pos[s2_q.way].long_q[63:32] : 32'd0;
-    base_hi[WShort] = s2_q.way_ok ? set2.pos[s2_q.way].short_q[63:32] : 32'd0;
-    base_hi[WCredit] = acct2.credit[63:32];
-    base_hi[WFirm] = firm2[63:32];
 
     // a replace reserves the larger of its old and new terms
     dn_hi = s2_q.dn_hi + 32'(!s2_q.dn_borrow);
@@ -758,8 +765,11 @@ module lpw_exposure_store #(
     end else if (s2_q.id.cls == CLS_REPORT && s2_q.id.ends && live_new != 16'd0) begin
       live_new = live_new - 16'd1;
     end
-    pos_free = s2_q.id.cls == CLS_REPORT && live_new == 16'd0 && new64[WLong] == '0 &&
-               new64[WShort] == '0;
+    // A report leaves a word at zero exactly when the word equals its
+    // decrement, so the compare does not wait for the sums.
+    pos_free = s2_q.id.cls == CLS_REPORT && live_new == 16'd0 &&
+               s2_q.dec_lo_eq[y_sel[WLong]?0 : 1][0] && &(base_hi[WLong] ^ s2_q.da_hi[WLong]) &&
+               s2_q.dec_lo_eq[y_sel[WShort]?0 : 1][1] && &(base_hi[WShort] ^ s2_q.da_hi[WShort]);
   end
 
   always_comb begin
@@ -770,6 +780,7 @@ module lpw_exposure_store #(
     w1_d.acct   = acct2;
     w1_d.firm   = firm2;
     w1_d.way    = way_s2;
+    for (int k = 0; k < NumWords; k++) w1_d.new_hi[k] = new64[k][WordW-1:32];
     for (int k = 0; k < NumWords; k++) begin
       case (s2_q.id.cls)
         CLS_ORDER: w1_d.sel[k] = accept && !use_d0[k];
