@@ -64,6 +64,26 @@ module lpw_core #(
 
   import lpw_pkg::*;
 
+  // SLOT PHASE
+  // Each unit group runs on its own copy of the phase, which follows the rule
+  // of the top's register from the same reset and init, so no path in the core
+  // starts at the top's phase flop and its thousands of loads.
+  logic phase_limits_q;
+  logic phase_lookup_q;
+  logic phase_store_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase_limits_q <= 1'b0;
+      phase_lookup_q <= 1'b0;
+      phase_store_q  <= 1'b0;
+    end else begin
+      phase_limits_q <= !init_i && !phase_limits_q;
+      phase_lookup_q <= !init_i && !phase_lookup_q;
+      phase_store_q  <= !init_i && !phase_store_q;
+    end
+  end
+
   // LIMITS AND MODES
   logic                                      lim_req;
   logic                                      lim_bank;
@@ -86,7 +106,7 @@ module lpw_core #(
     .rst_ni         (rst_ni),
     .init_i         (init_i),
     .init_addr_i    (init_addr_i),
-    .phase_i        (phase_i),
+    .phase_i        (phase_limits_q),
     .rate_req_i     (rate_req),
     .rate_bank_i    (rate_bank),
     .rate_index_i   (rate_index),
@@ -129,7 +149,7 @@ module lpw_core #(
     .rst_ni         (rst_ni),
     .init_i         (init_i),
     .init_addr_i    (init_addr_i),
-    .phase_i        (phase_i),
+    .phase_i        (phase_lookup_q),
     .pre_valid_i    (pre_valid_i),
     .pre_i          (pre_i),
     .op_valid_i     (op_valid_i),
@@ -295,7 +315,7 @@ module lpw_core #(
     .rst_ni             (rst_ni),
     .init_i             (init_i),
     .init_addr_i        (init_addr_i),
-    .phase_i            (phase_i),
+    .phase_i            (phase_store_q),
     .tag_rd_valid_i     (pre_valid_i && !init_i),
     .tag_rd_set_i       (pre_i.pos_set),
     .ord_rd_valid_i     (ser_rd_valid),
@@ -408,6 +428,8 @@ module lpw_core #(
   `LPW_ASSERT(
     OneTableResponse_A,
     !(lim_rsp_valid && lookup_rsp_valid || lim_rsp_valid && store_rsp_valid || lookup_rsp_valid && store_rsp_valid))
+  `LPW_ASSERT(PhaseCopies_A,
+              phase_limits_q == phase_i && phase_lookup_q == phase_i && phase_store_q == phase_i)
   `LPW_ASSERT(ReportOpsInOddCycles_A, !rpt_valid_i || !phase_i)
   `LPW_ASSERT(OrderOpsInOddCycles_A, !op_valid_i || phase_i)
   `LPW_ASSERT(PreInEvenCycles_A, !pre_valid_i || !phase_i)

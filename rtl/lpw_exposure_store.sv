@@ -164,9 +164,10 @@ module lpw_exposure_store #(
     logic [1:0][NumWords-1:0][33:0] sum1;
     logic [1:0][NumWords-1:0][34:0] chk1;
     logic [1:0][NumWords-1:0][32:0] chk0;
-    logic [NumWords-1:0][31:0] da_hi;
-    logic [NumWords-1:0][31:0] db_hi;
+    logic [NumWords-1:0][33:0] delta_hi;  // both delta terms, high halves
+    logic [NumWords-1:0][34:0] margin_hi;  // both delta terms and the inverted limit, high halves
     logic [NumWords-1:0][31:0] lim_hi;
+    logic [1:0][31:0] dec_hi;  // [long, short] inverted decrement of a report, high half
     logic [NumWords-1:0] chk_en;
     logic fwd_set;  // the op ahead writes this op's set
     logic [NumWords-1:0] fwd_word;  // the op ahead writes this op's word
@@ -294,6 +295,10 @@ module lpw_exposure_store #(
     m = match;
     if (write.valid && write.set == set) m[write.way] = write.tag == key;
     return m;
+  endfunction
+
+  function automatic logic [33:0] sext34(input logic [31:0] value);
+    return {{2{value[31]}}, value};
   endfunction
 
   // The position set of a new order is the full hash, cut to the table here
@@ -515,7 +520,7 @@ module lpw_exposure_store #(
         if (tag_match[w]) way_s1 = PosWayW'(w);
       end
     end
-    way_ok_s1 = s1.pos && (!s1.new_pos || hit_s1);
+    way_ok_s1 = s1_q.id.pos && (!s1.new_pos || hit_s1);
   end
 
   // The op in cycle 2 has not resolved yet. Its candidates are taken both
@@ -524,10 +529,10 @@ module lpw_exposure_store #(
   always_comb begin
     x_sel = '1;
     if (w1_q.id.valid) x_sel = w1_q.sel;
-    x_same_set  = s2_q.id.valid && s2_q.id.cls != CLS_READ && s2_q.id.pos && s2_q.way_ok && s1.pos &&
-                  s2_q.id.set == s1.set;
+    x_same_set  = s2_q.id.valid && s2_q.id.cls != CLS_READ && s2_q.id.pos && s2_q.way_ok &&
+                  s1_q.id.pos && s2_q.id.set == s1.set;
     x_same_way  = x_same_set && way_ok_s1 && s2_q.way == way_s1;
-    x_same_acct = s2_q.id.valid && s2_q.id.cls != CLS_READ && s2_q.id.acct && s1.acct &&
+    x_same_acct = s2_q.id.valid && s2_q.id.cls != CLS_READ && s2_q.id.acct && s1_q.id.acct &&
                   s2_q.id.account == s1.account;
 
     for (int k = 0; k < NumWords; k++) begin
@@ -573,23 +578,23 @@ module lpw_exposure_store #(
     chk_en  = '0;
     case (s1_q.id.cls)
       CLS_ORDER: begin
-        if (ord_apply_i) begin
+        // The account known at the state request stands for the late apply
+        // flag, which selects only the firm word at the end of this cycle.
+        // The record terms are zero unless the op is a replace, and ~0 + 1
+        // adds nothing, so the replace flag selects no operand.
+        if (s1_q.id.pos) begin
           for (int k = 0; k < NumWords; k++) begin
             if (k == WCredit || k == WFirm) begin
               da_lo[k] = ord_notional_i[31:0];
               da_hi[k] = {1'b0, ord_notional_i[WordW-2:32]};
-              if (ord_replace_i) begin
-                db_lo[k] = ~ord_rec_notional_i[31:0];
-                db_hi[k] = ~{1'b0, ord_rec_notional_i[WordW-2:32]};
-                cin[k]   = 1'b1;
-              end
+              db_lo[k] = ~ord_rec_notional_i[31:0];
+              db_hi[k] = ~{1'b0, ord_rec_notional_i[WordW-2:32]};
+              cin[k]   = 1'b1;
             end else if (k == (ord_side_i ? WShort : WLong)) begin
               da_lo[k] = ord_qty_i;
-              if (ord_replace_i) begin
-                db_lo[k] = ~ord_rec_qty_i;
-                db_hi[k] = '1;
-                cin[k]   = 1'b1;
-              end
+              db_lo[k] = ~ord_rec_qty_i;
+              db_hi[k] = '1;
+              cin[k]   = 1'b1;
             end
           end
           nlim_lo[ord_side_i?WShort : WLong] = ~ord_own_lim_i[31:0];
@@ -635,13 +640,17 @@ module lpw_exposure_store #(
     s2_d.base_set   = base_set;
     s2_d.base_acct  = base_acct;
     s2_d.base_firm  = base_firm;
-    s2_d.da_hi      = da_hi;
-    s2_d.db_hi      = db_hi;
     s2_d.lim_hi     = nlim_hi;
+    s2_d.dec_hi     = {da_hi[WShort], da_hi[WLong]};
     s2_d.chk_en     = chk_en;
     s2_d.fwd_set    = s2_q.id.valid && s2_q.id.pos && s1.pos && s2_q.id.set == s1.set;
-    s2_d.fwd_word   = x_word;
+    s2_d.fwd_word   = x_word & {1'b1, s1.acct, s1.pos, s1.pos};
     s2_d.own_hi     = own_hi;
+    for (int k = 0; k < NumWords; k++) begin
+      s2_d.delta_hi[k]  = sext34(da_hi[k]) + sext34(db_hi[k]);
+      s2_d.margin_hi[k] = 35'(signed'(sext34(da_hi[k]))) + 35'(signed'(sext34(db_hi[k]))) +
+                          35'(signed'(sext34(nlim_hi[k])));
+    end
     for (int c = 0; c < 2; c++) begin
       s2_d.dec_lo_eq[c][0] = &(cand_lo[c][WLong] ^ da_lo[WLong]);
       s2_d.dec_lo_eq[c][1] = &(cand_lo[c][WShort] ^ da_lo[WShort]);
@@ -654,6 +663,13 @@ module lpw_exposure_store #(
                           {3'b0, nlim_lo[k]} + 35'(cin[k]);
         s2_d.chk0[c][k] = {1'b0, cand_lo[c][k]} + {1'b0, nlim_lo[k]};
       end
+    end
+
+    // a replace whose record is gone leaves the firm total as it was
+    if (s1_q.id.cls == CLS_ORDER && !ord_apply_i) begin
+      for (int c = 0; c < 2; c++) s2_d.sum1[c][WFirm] = {2'b0, cand_lo[c][WFirm]};
+      s2_d.delta_hi[WFirm] = '0;
+      s2_d.chk_en[WFirm]   = 1'b0;
     end
     if (!s1.valid) s2_d.id = '0;
   end
@@ -674,7 +690,8 @@ module lpw_exposure_store #(
   logic        [NumWords-1:0]            ovf;
   logic        [NumWords-1:0]            lim_fail;
   logic        [NumWords-1:0]            sat;
-  logic        [NumWords-1:0][WordW-1:0] new64;
+  logic        [NumWords-1:0][WordW-1:0] wr64;
+  logic        [   WordW-2:0]            credit_new;
   logic        [        31:0]            dn_hi;
   logic                                  hit_s2;
   logic                                  set_full;
@@ -684,10 +701,6 @@ module lpw_exposure_store #(
   logic        [        15:0]            live_new;
   logic                                  pos_free;
   res_t                                  w1_d;
-
-  function automatic logic [33:0] sext34(input logic [31:0] value);
-    return {{2{value[31]}}, value};
-  endfunction
 
   always_comb begin
     y_sel = '1;
@@ -716,11 +729,8 @@ module lpw_exposure_store #(
       c = y_sel[k] ? 0 : 1;
       base64[k] = {base_hi[k], s2_q.base_lo[c][k]};
       sum66[k][31:0] = s2_q.sum1[c][k][31:0];
-      sum66[k][WordW+1:32] = sext34(base_hi[k]) + sext34(s2_q.da_hi[k]) + sext34(s2_q.db_hi[k]) +
-                             34'(s2_q.sum1[c][k][33:32]);
-      chk1_hi[k] = 35'(signed'(sext34(base_hi[k]))) + 35'(signed'(sext34(s2_q.da_hi[k]))) +
-                   35'(signed'(sext34(s2_q.db_hi[k]))) + 35'(signed'(sext34(s2_q.lim_hi[k]))) +
-                   35'(s2_q.chk1[c][k][34:32]);
+      sum66[k][WordW+1:32] = sext34(base_hi[k]) + s2_q.delta_hi[k] + 34'(s2_q.sum1[c][k][33:32]);
+      chk1_hi[k] = 35'(signed'(sext34(base_hi[k]))) + s2_q.margin_hi[k] + 35'(s2_q.chk1[c][k][34:32]);
       chk0_hi[k] = sext34(base_hi[k]) + sext34(s2_q.lim_hi[k]) + 34'(s2_q.chk0[c][k][32]);
       fail1[k] = !chk1_hi[k][34];
       fail0[k] = !chk0_hi[k][33];
@@ -747,15 +757,19 @@ module lpw_exposure_store #(
   assign accept = s2_q.id.valid && s2_q.id.cls == CLS_ORDER && ord_pass_i && !set_full && !(|ovf) &&
                   !rate_sess_fail_i && (ord_waive_i || (!(|lim_fail) && !rate_acct_fail_i));
 
+  // The write data of an order is formed as if it were accepted, and every
+  // reader of the result register takes it only with the write flag, so the
+  // accept drives a few flags and not the data.
   always_comb begin
     for (int k = 0; k < NumWords; k++) begin
-      new64[k] = base64[k];
+      wr64[k] = base64[k];
       case (s2_q.id.cls)
-        CLS_ORDER: if (accept && !use_d0[k]) new64[k] = sum66[k][WordW-1:0];
-        CLS_REPORT: new64[k] = sat[k] ? WordMin : sum66[k][WordW-1:0];
+        CLS_ORDER: if (!use_d0[k]) wr64[k] = sum66[k][WordW-1:0];
+        CLS_REPORT: wr64[k] = sat[k] ? WordMin : sum66[k][WordW-1:0];
         default: ;
       endcase
     end
+    credit_new = (accept && !use_d0[WCredit]) ? sum66[WCredit][WordW-2:0] : base64[WCredit][WordW-2:0];
   end
 
   always_comb begin
@@ -768,8 +782,8 @@ module lpw_exposure_store #(
     // A report leaves a word at zero exactly when the word equals its
     // decrement, so the compare does not wait for the sums.
     pos_free = s2_q.id.cls == CLS_REPORT && live_new == 16'd0 &&
-               s2_q.dec_lo_eq[y_sel[WLong]?0 : 1][0] && &(base_hi[WLong] ^ s2_q.da_hi[WLong]) &&
-               s2_q.dec_lo_eq[y_sel[WShort]?0 : 1][1] && &(base_hi[WShort] ^ s2_q.da_hi[WShort]);
+               s2_q.dec_lo_eq[y_sel[WLong]?0 : 1][0] && &(base_hi[WLong] ^ s2_q.dec_hi[0]) &&
+               s2_q.dec_lo_eq[y_sel[WShort]?0 : 1][1] && &(base_hi[WShort] ^ s2_q.dec_hi[1]);
   end
 
   always_comb begin
@@ -780,7 +794,7 @@ module lpw_exposure_store #(
     w1_d.acct   = acct2;
     w1_d.firm   = firm2;
     w1_d.way    = way_s2;
-    for (int k = 0; k < NumWords; k++) w1_d.new_hi[k] = new64[k][WordW-1:32];
+    for (int k = 0; k < NumWords; k++) w1_d.new_hi[k] = wr64[k][WordW-1:32];
     for (int k = 0; k < NumWords; k++) begin
       case (s2_q.id.cls)
         CLS_ORDER: w1_d.sel[k] = accept && !use_d0[k];
@@ -790,10 +804,10 @@ module lpw_exposure_store #(
     end
     w1_d.writes = (s2_q.id.cls == CLS_REPORT) || (s2_q.id.cls == CLS_ORDER && accept);
 
-    if (w1_d.writes) begin
+    if (s2_q.id.cls != CLS_READ) begin
       if (s2_q.id.pos && (s2_q.id.cls == CLS_REPORT || s2_q.way_ok || s2_q.id.new_pos)) begin
-        w1_d.pset.pos[way_s2].long_q = new64[WLong];
-        w1_d.pset.pos[way_s2].short_q = new64[WShort];
+        w1_d.pset.pos[way_s2].long_q = wr64[WLong];
+        w1_d.pset.pos[way_s2].short_q = wr64[WShort];
         w1_d.pset.pos[way_s2].live = live_new;
         if (s2_q.id.cls == CLS_ORDER) begin
           // an accepted order always marks its way valid
@@ -802,11 +816,11 @@ module lpw_exposure_store #(
           w1_d.pset.valid[way_s2] = 1'b0;
         end
       end
-      if (s2_q.id.acct) w1_d.acct.credit = new64[WCredit];
+      if (s2_q.id.acct) w1_d.acct.credit = wr64[WCredit];
       if (s2_q.id.acct && s2_q.id.cls == CLS_ORDER && rate_acct_move_i) begin
         w1_d.acct.rate_tat = rate_acct_tat_i;
       end
-      w1_d.firm = new64[WFirm];
+      w1_d.firm = wr64[WFirm];
     end
     if (!s2_q.id.valid) w1_d = '0;
   end
@@ -827,7 +841,7 @@ module lpw_exposure_store #(
     ord_pos_set_o = '0;
     ord_pos_set_o[SetAW-1:0] = s2_q.id.set;
   end
-  assign ord_credit_used_o = s2_q.id.acct ? new64[WCredit][WordW-2:0] : '0;
+  assign ord_credit_used_o = s2_q.id.acct ? credit_new : '0;
 
   // READBACK DATA
   // The tag of a position readback is read one cycle after its state request
@@ -949,6 +963,11 @@ module lpw_exposure_store #(
   `LPW_ASSERT(TagRequestEven_A, !tag_rd_valid_i || !phase_i)
   `LPW_ASSERT(OneTagRead_A, !(tag_rd_valid_i && q1_q.id.valid && q1_q.id.cls == CLS_READ &&
                                 q1_q.id.rb_table == TBL_POSITION))
+  `LPW_ASSERT(RecordTermsOfReplace_A,
+              !(s1_q.id.valid && s1_q.id.cls == CLS_ORDER && !ord_replace_i) ||
+              (ord_rec_qty_i == '0 && ord_rec_notional_i == '0))
+  `LPW_ASSERT(ApplyWithRequest_A,
+              !(s1_q.id.valid && s1_q.id.cls == CLS_ORDER && ord_apply_i) || s1_q.id.pos)
   `LPW_ASSERT(RateAligned_A, rate_valid_i == (s2_q.id.valid && s2_q.id.cls == CLS_ORDER))
   `LPW_ASSERT(ReportEffectAligned_A, !rpt_live || (s1_q.id.valid && s1_q.id.cls == CLS_REPORT))
   `LPW_ASSERT(ReportWayValid_A,

@@ -1741,7 +1741,7 @@ module tb_lpw_core #(
     end
 
     rst_ni = 1'b0;
-    init_i = 1'b0;
+    init_i = 1'b1;  // the top's sweep starts from reset
     init_addr_i = '0;
     phase_i = 1'b0;
     pre_valid_i = 1'b0;
