@@ -632,7 +632,7 @@ module lpw_exposure_store #(
   always_comb begin
     s2_d            = '0;
     s2_d.id         = s1;
-    s2_d.way_ok     = way_ok_s1;
+    s2_d.way_ok     = way_ok_s1 && s1.pos;
     s2_d.way        = way_s1;
     s2_d.use_d0_own = ord_replace_i && ord_qty_i <= ord_rec_qty_i;
     s2_d.dn_hi      = {1'b0, ord_notional_i[WordW-2:32]} + ~{1'b0, ord_rec_notional_i[WordW-2:32]};
