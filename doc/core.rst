@@ -72,7 +72,10 @@ Ports
    * - ``init_i``, ``init_addr_i``, ``phase_i``
      - in
      -
-     - init sweep and phase from the top
+     - init sweep and phase from the top. The core keeps its own copies of the
+       phase, one for the limits, one for the lookup and one for the store,
+       each following the top's rule (cleared by reset and while ``init_i`` is
+       set, toggling after it), and asserts that each equals ``phase_i``
    * - ``pre_valid_i``, ``pre_i``
      - in
      - G
@@ -239,6 +242,9 @@ from the cycle of its request on:
 - In cycle 1 the op in cycle 2 has not resolved. Its candidates are taken both
   ways, and cycle 2 picks one by the registered outcome of that op, whose
   result is in W1 by then and replaces the base words when its key matches.
+  The key compares against that op (same set, same way, same account) are
+  made in cycle 1 and registered, one select for the set and one for each
+  state word, so cycle 2 holds no compare on W1.
 
 The op in cycle 2 is the report of the slot ahead when an order is in cycle 1,
 and the order of the same slot when a report is in cycle 1. So every low-half
@@ -256,6 +262,29 @@ replace reserves the larger of its old and new terms: cycle 1 registers
 whether q' > q and the low-half borrow of N' - N, and cycle 2 picks by sign
 between the sum with the delta and the word unchanged. For a report A is the
 inverted decrement.
+
+Cycle 2 is a loop through W1, so we keep it short:
+
+- Cycle 1 takes the op's own way out of the set word and registers the high
+  halves of its long, short, credit and firm words. W1 carries the high halves
+  of the words the op ahead wrote, so cycle 2 selects between two 32-bit
+  values and never indexes the set word on the path to the adders.
+- The high halves of both delta terms, and of both terms and the inverted
+  limit, are summed in cycle 1, so each high-half sum and limit compare of
+  cycle 2 has two operands and the carry of its low half.
+- The write data in W1 is formed as if the op were accepted, and every reader
+  of W1 (the RAM writes and every forwarding select) takes it only with the
+  write flag. The accept therefore drives a few flags, the verdict and the
+  rate registers, not the data.
+- A report frees its way when each of long and short equals its decrement.
+  Cycle 1 registers the compare of the low halves for both candidates, so
+  cycle 2 compares the high halves and does not wait for the sums.
+- A record's terms are zero unless the op is a replace, which is asserted, and
+  ~0 + 1 adds nothing, so the replace flag selects no operand. The operands
+  follow the account known at the state request (G+4). The known account of
+  G+8, which waits for the record view, only gates the flags registered for
+  cycle 2 and, for a replace whose record is gone, keeps the firm total
+  unchanged.
 
 The reason pick is in cycle 2. Every reason known before the serializer is
 resolved in G+8 and registered, in two sets (with and without the account
