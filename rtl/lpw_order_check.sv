@@ -75,6 +75,7 @@ module lpw_order_check #(
     op_t op;
     logic is_new;
     logic is_replace;
+    logic replace_notional;  // copy of is_replace that gates the record's notional
     logic is_cancel;
     logic side;
     logic unsettled;  // a new order of the same key one or two slots ahead
@@ -273,6 +274,9 @@ module lpw_order_check #(
     p7_d.side_perm_fail = p7_q.side ? !lim_i.sell_allow : !lim_i.buy_allow;
     p7_d.type_perm_fail = !lim_i.type_allow[p7_q.op.hdr.order_type[2:0]];
     p7_d.long_limit     = lim_i.long_limit;
+    // A second flag, formed from the kind, takes half the fanout of the
+    // record gating in G+8, where the view arrives late.
+    p7_d.replace_notional = p7_q.op.kind == KIND_REPLACE;
     p7_d.short_limit    = lim_i.short_limit;
     p7_d.credit_limit   = lim_i.credit_limit;
 
@@ -334,7 +338,7 @@ module lpw_order_check #(
 
   assign acct_ok      = p8_q.acct_known && (p8_q.is_new || ord_view_i.hit);
   assign rec_qty      = p8_q.is_replace ? ord_view_i.rec.qty : '0;
-  assign rec_notional = p8_q.is_replace ? ord_view_i.rec.notional_res : '0;
+  assign rec_notional = p8_q.replace_notional ? ord_view_i.rec.notional_res : '0;
   assign n_lo         = {1'b0, p8_q.notional[31:0]} - {1'b0, rec_notional[31:0]};
 
   always_comb begin
@@ -464,6 +468,7 @@ module lpw_order_check #(
   `LPW_ASSERT(
     RecordPositionMatches_A,
     !(p8_q.valid && p8_q.acct_known && !p8_q.is_new && ord_view_i.hit) || ord_view_i.rec.pos_set == p8_q.pos_set)
+  `LPW_ASSERT(ReplaceCopy_A, !p8_q.valid || p8_q.replace_notional == p8_q.is_replace)
   `LPW_ASSERT(PreWithOp_A, !op_valid_i || $past(pre_valid_i))
   `LPW_ASSERT(UnsettledNeverAccepted_A,
               !(p9_q.valid && p9_q.unsettled && p9_q.is_replace) || vd_nonwaivable_o != RSN_ACCEPT)
