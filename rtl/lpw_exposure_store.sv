@@ -169,8 +169,8 @@ module lpw_exposure_store #(
     logic [NumWords-1:0][31:0] lim_hi;
     logic [1:0][31:0] dec_hi;  // [long, short] inverted decrement of a report, high half
     logic [NumWords-1:0] chk_en;
-    logic take_set;  // the op ahead wrote this op's set
-    logic [NumWords-1:0] take_word;  // the op ahead wrote this op's word
+    logic fwd_set;  // the op ahead writes this op's set
+    logic [NumWords-1:0] fwd_word;  // the op ahead writes this op's word
     logic [NumWords-1:0][31:0] own_hi;  // high halves as left by the ops before the op ahead
     logic [1:0][1:0] dec_lo_eq;  // [candidate][long, short] a report takes the low half to zero
   } s2_t;
@@ -315,7 +315,6 @@ module lpw_exposure_store #(
   rd_stage_t q2_q;
   rd_stage_t q3_q;
   s2_t       s2_q;
-  res_t      w1_d;
 
   assign rb_issue = rb_pending && !phase_i && !ord_rd_valid_i && !init_i;
 
@@ -644,8 +643,8 @@ module lpw_exposure_store #(
     s2_d.lim_hi     = nlim_hi;
     s2_d.dec_hi     = {da_hi[WShort], da_hi[WLong]};
     s2_d.chk_en     = chk_en;
-    s2_d.take_set   = s2_q.id.valid && s2_q.id.pos && s1.pos && s2_q.id.set == s1.set && w1_d.writes;
-    s2_d.take_word  = x_word & {1'b1, s1.acct, s1.pos, s1.pos} & {NumWords{w1_d.writes}};
+    s2_d.fwd_set    = s2_q.id.valid && s2_q.id.pos && s1.pos && s2_q.id.set == s1.set;
+    s2_d.fwd_word   = x_word & {1'b1, s1.acct, s1.pos, s1.pos};
     s2_d.own_hi     = own_hi;
     for (int k = 0; k < NumWords; k++) begin
       s2_d.delta_hi[k]  = sext34(da_hi[k]) + sext34(db_hi[k]);
@@ -701,20 +700,19 @@ module lpw_exposure_store #(
   logic                                  accept;
   logic        [        15:0]            live_new;
   logic                                  pos_free;
+  res_t                                  w1_d;
 
   always_comb begin
     y_sel = '1;
     if (w1_q.id.valid) y_sel = w1_q.sel;
 
-    // The key compares against the op ahead and its write flag were
-    // registered in cycle 1, one select for the set and one for each word, so
-    // its result only passes a two-way select here and no select fans out
-    // over the whole store.
-    set2  = s2_q.take_set ? w1_q.pset : s2_q.base_set;
-    acct2 = s2_q.take_word[WCredit] ? w1_q.acct : s2_q.base_acct;
-    firm2 = s2_q.take_word[WFirm] ? w1_q.firm : s2_q.base_firm;
+    // The key compares against the op ahead were registered in cycle 1, so
+    // its result only passes a two-way select here.
+    set2  = (s2_q.fwd_set && w1_q.writes) ? w1_q.pset : s2_q.base_set;
+    acct2 = (s2_q.fwd_word[WCredit] && w1_q.writes) ? w1_q.acct : s2_q.base_acct;
+    firm2 = (s2_q.fwd_word[WFirm] && w1_q.writes) ? w1_q.firm : s2_q.base_firm;
     for (int k = 0; k < NumWords; k++) begin
-      base_hi[k] = s2_q.take_word[k] ? w1_q.new_hi[k] : s2_q.own_hi[k];
+      base_hi[k] = (s2_q.fwd_word[k] && w1_q.writes) ? w1_q.new_hi[k] : s2_q.own_hi[k];
     end
 
     // a replace reserves the larger of its old and new terms
