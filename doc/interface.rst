@@ -607,14 +607,14 @@ the first beat of the next report while one report is staged and then holds ``tr
 report is granted. A malformed report is retired in an order cycle, one per cycle over all ports by its own
 round-robin pointer, and is counted. It takes no report cycle.
 
-In every odd cycle *A* the candidates are the ports with a staged report that is not held and not in its
-lookup, and the internal release from egress at the head of the release queue when it is not held and not in
-its lookup. The report arbiter has its own 3-bit pointer ``rr``, 0 after reset, and takes the candidates in the
-order: the release, then the ports ``rr``, ``rr`` + 1, ..., ``rr`` + 7 (mod 8). Normally the grant goes to the
-first candidate in this order. A candidate can be deferred, as described below, and the grant then goes to the
-first candidate that is not deferred. After a session report is granted, ``rr`` becomes the granted port plus 1
-(mod 8). After a release is granted, and in a cycle with no grant, ``rr`` is unchanged.
-At most one report or release is granted per odd cycle. A report granted in *A* starts its lookup and is
+In every odd cycle *A* the candidates are the ports with a staged report that no hold window blocks in *A*
+and that is not in its lookup, and the internal release from egress at the head of the release queue when no
+hold window blocks it in *A* and it is not in its lookup. The report arbiter has its own 3-bit pointer ``rr``,
+0 after reset, and takes the candidates in the order: the release, then the ports ``rr``, ``rr`` + 1, ...,
+``rr`` + 7 (mod 8). Normally the grant goes to the first candidate in this order. A candidate can be deferred,
+as described below, and the grant then goes to the first candidate that is not deferred. After a session report
+is granted, ``rr`` becomes the granted port plus 1 (mod 8). After a release is granted, and in a cycle with no
+grant, ``rr`` is unchanged. At most one report or release is granted per odd cycle. A report granted in *A* starts its lookup and is
 placed in the report cycle *R* = *A* + 2, the report cycle of slot (*A* + 1) / 2. A report stays staged, and a
 release stays at the head of the release queue, until *A* + 2, when its grant becomes final or it is replayed.
 The port's ``tready`` stays low until then, so a report port is granted at most once every four slots.
@@ -640,12 +640,18 @@ another report. A replace counts at the report arbiter in odd cycle *A* when all
   framing and its checks do not matter.
 * The second beat of the message was transferred in *A* - 2 or earlier. For a message of one beat, that beat
   was transferred in *A* - 2 or earlier.
-* Its header is not granted before *A* - 1. A replace granted in *A* - 1 still counts in *A*.
+* Its header is not granted in *A* - 1 or earlier.
+* Every earlier header of its strategy port is granted in *A* - 1 or earlier. Only the oldest header of a port
+  that is not yet granted can count, so a replace parked or in assembly behind a staged header counts only
+  from the odd cycle after that header's grant.
 
-A replace that is granted in *A* + 1 always counts in *A*. A candidate is marked in *A* when a replace that
-counts in *A* carries its key, that is the session byte and the token of beat 0 of the replace equal the
-report's session and token, or the release's session and token. A release is marked only when it was also at
-the head of the release queue in *A* - 1.
+A replace granted in *A* - 1 does not count in *A*, because its window already blocks the reports and the
+release of its key in *A*, or it opens no window and replays nothing. A candidate is marked in *A* when a
+replace that counts in *A* carries its key and the candidate does not count as held in *A* (as defined below).
+A replace carries the key of a report when the session byte and the token of its beat 0 equal the report's
+session and token, and the key of a release when they equal the release's session and token. A release is
+marked only when it was also at the head of the release queue in *A* - 1. A candidate that counts as held is
+never marked, so a pass never lengthens a held state and never causes a REPLACE_HELD reject.
 
 A marked candidate is deferred in *A* when it has been passed over fewer than 7 times. The count of a report
 starts at 0 when it is staged and is kept through a replay until its final grant. The count of a release
@@ -655,12 +661,15 @@ of it in that order is passed over, which adds 1 to its count. When every candid
 goes to the first candidate as if none were deferred, and none is passed over. Passing over is not a hold, so a
 pass neither counts as held for REPLACE_HELD nor adds to event REPORT_HOLD.
 
-A staged report counts as held from the first report cycle in which the window blocked it, or from its replay,
-until its final grant, including the cycles of a lookup that runs again. A release counts as held in the same way
-while it waits at the head of the release queue. A replace of *K* granted in *G* is rejected with REPLACE_HELD
-when, in *G* + 1, the report staged at port *s* (the session of *K*) carries the token of *K* and counts as held,
-or when the release at the head of the release queue is for *K* and counts as held. The condition is checked for
-every replace, so a replace that meets it but is rejected with a lower code (NOT_OWNER, REPLACE_PENDING,
+A staged report counts as held from the cycle after the first odd cycle in which a hold window blocked it, or
+from the cycle after its replay, through the cycle *A* + 2 in which its grant in *A* becomes final. It therefore
+still counts as held during the lookup of its final grant, and a report granted again after its hold counts as
+held until that grant is final. A release counts as held in the same way while it is at the head of the release
+queue. A replace of *K* granted in *G* is rejected with REPLACE_HELD when, in *G* + 1, the report staged or in
+its lookup at port *s* (the session of *K*) carries the token of *K* and counts as held, or when the release at
+the head of the release queue is for *K* and counts as held. A report or release first blocked by a window in
+*G* + 1, or replayed in *G* + 1, does not yet count as held in *G* + 1, so a replace is never rejected because
+of its own window or replay. The condition is checked for every replace, so a replace that meets it but is rejected with a lower code (NOT_OWNER, REPLACE_PENDING,
 CANCEL_PENDING) neither opens a window nor replays. A report or release is therefore held or replayed at most
 once.
 
@@ -1911,9 +1920,9 @@ Requests that meet
    * - Report against a replace of the same key
      - The report is held in the report cycles *G* + 1 to *G* + 9 of the replace at the report arbiter, so it
        applies to the record as the replace left it. A report granted in *G* - 1 is replayed and granted again
-       from *G* + 11. The report arbiter passes over such a report in *G* - 1 when another candidate is not
-       deferred, at most 7 times for one report. A later replace of the key while the report is held or replayed is rejected with
-       REPLACE_HELD.
+       from *G* + 11. The report arbiter passes over such a report in *G* - 1 when it does not count as held and
+       another candidate is not deferred, at most 7 times for one report. A later replace of the key while the
+       report is held or replayed is rejected with REPLACE_HELD.
    * - Cancel ack, unsolicited cancel or exchange reject of the new order while a replace is pending
      - The order closes at once and releases *L* and *C* of both terms. Its record and key stay until the
        replace ack or reject, which moves nothing and frees them.
