@@ -120,14 +120,15 @@ value into ``op.pre``, valid from *G* + 1.
 
 Every port also gives the report arbiter in the execution path the keys of its replaces, so that the arbiter can
 pass over a report that a replace granted in the next order cycle would replay. There are two keys a port
-(``replace_valid_o``, ``replace_session_o``, ``replace_token_o``), both taken straight from registers:
+(``replace_valid_o``, ``replace_session_o``, ``replace_token_o``), and at most one of them is valid:
 
-* key 0 is the staged header, while it is staged, including the cycle of its grant,
+* key 0 is the staged header, while it is staged and not granted in this cycle,
 * key 1 is the header in the assembly registers, from the cycle after its second beat until it moves up, or the
-  parked header.
+  parked header, while no header is staged or in the cycle in which the staged header is granted.
 
-A key is valid when beat 0 names a replace and its session byte is below 8, whatever the framing of the
-message. The execution path compares the keys in an even cycle and uses the result in the next odd cycle, which
+So only the oldest header of the port that is still not granted at the end of the cycle gives a key. A key is
+valid when beat 0 names a replace and its session byte is below 8, whatever the framing of the message. The
+session and token come from registers, and the port's grant is the last term of both valids. The execution path compares the keys in an even cycle and uses the result in the next odd cycle, which
 gives the rule of the interface specification (Report arbiter and report hold).
 
 A header cut short by ``tlast`` before beat 3 keeps the hashes of an earlier header, because its own beats

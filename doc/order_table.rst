@@ -542,7 +542,9 @@ with the staged report tokens and with the release at the head of its queue.
 Each key selects the token staged at the port of its session, so sixteen token
 compares serve the eight ports. The results are registered as one mark a
 candidate (``marked_q``, ``release_marked_q``), so the odd-cycle pick reads one
-flop per candidate and no compare.
+flop per candidate and no compare. A report or release that counts as held
+(``held_q``, ``release_held_q``) is not marked, because no replace can replay
+it and a pass would only lengthen its hold.
 
 In the odd cycle a marked candidate is deferred while its pass count is below
 7. Two round-robin picks run side by side from the same pointer, one over the

@@ -308,7 +308,8 @@ module lpw_exec_path
   logic                   release_marked_q;
 
   // Each key reads the token staged at the port of its own session, so one
-  // compare serves every report port.
+  // compare serves every report port. A held candidate is never marked, as no
+  // replace can replay it and a pass would only lengthen its hold.
   always_comb begin
     marked_d = '0;
     release_marked_d = 1'b0;
@@ -321,6 +322,8 @@ module lpw_exec_path
         release_marked_d = 1'b1;
       end
     end
+    marked_d = marked_d & ~held_q;
+    release_marked_d = release_marked_d && !release_held_q;
   end
 
   // ARBITRATION
@@ -616,6 +619,8 @@ module lpw_exec_path
                    clear == '0)
   `LPW_ASSERT_IMPL(PassedNotGranted_A, passed != '0, (passed & grant_good) == '0)
   `LPW_ASSERT_IMPL(PassedMarked_A, passed != '0, (passed & marked_q) == passed)
+  `LPW_ASSERT_IMPL(PassedNotHeld_A, passed != '0, (passed & held_q) == '0)
+  `LPW_ASSERT_IMPL(ReleasePassedNotHeld_A, release_passed, !release_held_q)
   for (genvar p = 0; p < NumSessions; p++) begin : g_assert_pass
     `LPW_ASSERT_IMPL(PassesBelowLimit_A, passed[p], passes_q[p] != PassLimit)
   end

@@ -304,19 +304,24 @@ module lpw_ingress_port (
   assign staged_pos_set_o     = staged_pos_set_q;
 
   // REPLACE KEYS
-  // A header in assembly counts from the cycle after its second beat, so both
-  // keys come straight from registers. A session past the last one can match
-  // no report and is dropped here.
+  // Only the oldest header not granted by the end of this cycle counts, so
+  // the grant is the last term of both valids and the rest comes from
+  // registers. A header in assembly counts from the cycle after its second
+  // beat. A session past the last one can match no report and is dropped.
   logic assembling;
+  logic staged_replace;
+  logic assembled_replace;
 
   assign assembling = pending_q || (beat_q == 3'd2) || (beat_q == 3'd3);
-
-  assign replace_valid_o[0] = staged_q && (staged_hdr_q.msg_type == MSG_REPLACE) &&
+  assign staged_replace = staged_q && (staged_hdr_q.msg_type == MSG_REPLACE) &&
       (staged_hdr_q.session < 8'(NumSessions));
+  assign assembled_replace = assembling && (assembled_hdr.msg_type == MSG_REPLACE) &&
+      (assembled_hdr.session < 8'(NumSessions));
+
+  assign replace_valid_o[0] = staged_replace && !grant_i;
   assign replace_session_o[0] = staged_hdr_q.session[SessionW-1:0];
   assign replace_token_o[0] = staged_hdr_q.token;
-  assign replace_valid_o[1] = assembling && (assembled_hdr.msg_type == MSG_REPLACE) &&
-      (assembled_hdr.session < 8'(NumSessions));
+  assign replace_valid_o[1] = assembled_replace && (!staged_q || grant_i);
   assign replace_session_o[1] = assembled_hdr.session[SessionW-1:0];
   assign replace_token_o[1] = assembled_hdr.token;
 
@@ -410,7 +415,8 @@ module lpw_ingress_port (
                                                   staged_cfg_q, staged_pos_set_q} : '0)
   `LPW_ASSERT(AssemblingNotStaged_A, !(pending_q && (beat_q == 3'd2 || beat_q == 3'd3)))
   `LPW_COVER(HeaderParked_C, complete && !stage_free)
-  `LPW_COVER(TwoReplaceKeys_C, replace_valid_o == 2'b11)
+  `LPW_ASSERT(OneReplaceKey_A, !(replace_valid_o[0] && replace_valid_o[1]))
+  `LPW_COVER(NextReplaceKey_C, replace_valid_o[1] && staged_q)
   `LPW_COVER(StagedCfgChanged_C, staged_q && !stage_load && (cfg_held != staged_cfg_q))
 
 endmodule
