@@ -544,32 +544,30 @@ bool Model::release_held(const Report &rpt, i64 cycle) const {
 }
 
 // Keys of the replaces that count at the report arbiter in A: beat 0 names a replace, its second
-// beat (or its only beat) was taken by A - 2, and it is not granted before A - 1. The key is the
-// session byte and token of beat 0, whatever the framing of the message.
+// beat (or its only beat) was taken by A - 2, and it is the oldest header of its port that is not
+// granted by A - 1. The key is the session byte and token of beat 0, whatever the framing of the
+// message.
 std::vector<u64> Model::counted_replaces(i64 cycle) const {
   std::vector<u64> keys;
-  auto consider = [&](const StratMsg &msg) {
-    if (msg.beats.empty() || msg.type() != 2) return;
-    i64 second = msg.beats.size() >= 2 ? msg.second_cycle : (msg.complete ? msg.first_cycle : -1);
-    if (second < 0 || second > cycle - 2) return;
-    if (msg.granted && msg.grant_cycle < cycle - 1) return;
-    keys.push_back(key(msg.session(), msg.token()));
-  };
   for (int port = 0; port < kPorts; port++) {
-    if (rx_[port]) consider(*rx_[port]);
-    for (const auto &msg : staged_[port]) consider(*msg);
+    const StratMsg *msg = !staged_[port].empty() ? staged_[port].front().get() : rx_[port].get();
+    if (!msg || msg->beats.empty() || msg->type() != 2) continue;
+    if (msg->granted && msg->grant_cycle <= cycle - 1) continue;
+    i64 second =
+        msg->beats.size() >= 2 ? msg->second_cycle : (msg->complete ? msg->first_cycle : -1);
+    if (second < 0 || second > cycle - 2) continue;
+    keys.push_back(key(msg->session(), msg->token()));
   }
-  for (const Op &op : inflight_)
-    if (op.is_order && op.grant == cycle - 1) consider(*op.msg);
   return keys;
 }
 
 // A report granted at the report arbiter in A starts its lookup and is placed in the report cycle
 // A + 2. It stays staged, and a release stays at the head of its queue, until that cycle.
 // Candidates are taken in the order release, then ports from rr. One whose key a counted replace
-// carries is deferred while it has been passed over fewer than 7 times, and the grant goes to the
-// first candidate that is not deferred. Deferred candidates ahead of it are passed over. When
-// every candidate is deferred, the first one is granted and none is passed over.
+// carries, and that does not count as held, is deferred while it has been passed over fewer than
+// 7 times, and the grant goes to the first candidate that is not deferred. Deferred candidates
+// ahead of it are passed over. When every candidate is deferred, the first one is granted and none
+// is passed over.
 void Model::report_grant(i64 cycle) {
   const std::vector<u64> replaces = counted_replaces(cycle);
   auto marked = [&](u64 entry_key) {
@@ -588,7 +586,7 @@ void Model::report_grant(i64 cycle) {
       head.held = true;
       event_counts_[16]++;
     } else {
-      bool mark = releases_.front().head_from <= cycle - 1 &&
+      bool mark = !head.held && releases_.front().head_from <= cycle - 1 &&
                   marked(key(head.release_session, head.release_token));
       candidates.push_back(
           {releases_.front().rpt, -1, mark && head.passes < timing.report_passes});
@@ -606,7 +604,7 @@ void Model::report_grant(i64 cycle) {
         event_counts_[16]++;
         continue;
       }
-      bool mark = marked(key(port, rpt->token()));
+      bool mark = !rpt->held && marked(key(port, rpt->token()));
       candidates.push_back({rpt, port, mark && rpt->passes < timing.report_passes});
     }
   }
