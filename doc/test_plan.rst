@@ -801,8 +801,7 @@ every run.
        feed load on the other ports. Fillers for session 9 keep a header staged at ports 0 and 1, and the
        command is written 0 to 15 cycles after the model grants the filler ahead of A, so the slot that
        the arbiter leaves empty falls at every distance from A. The readback must take the position right
-       behind A with B next in at least one round. Known to fail until the RTL has the report arbiter's
-       pass-over rule (see the known issues).
+       behind A with B next in at least one round.
      - the same under full load
    * - top_tb_replace_credit_after_fill
      - Orders of 10 at 100 and at -100 on account 1 (credit limit 1,080), filled 4 and replaced to 12 at 90

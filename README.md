@@ -70,7 +70,7 @@ Each figure names the target that measured it.
 | --- | --- | --- | --- |
 | Verdict after the last header beat | 12 cycles when the slot is free, 12 + 2n after n waited slots | equal to the reference model's 12 + 2n on every message of every top-level test | `make test` (`top_tb_*`) |
 | First beat in to first beat out, idle lane | at most 8 cycles | 7 or 8 cycles on every such message | `make test` (`top_tb_*`) |
-| Headers and reports, 100,000 random messages, sessions always ready | one header and one report every two cycles, no loss | headers met, reports not met by a few slots: a header in each of the 96,979 order slots of the window on the CI seed, and 96,959 reports in its 96,979 report slots, because 20 reports were replayed behind a replace of their key and left their report cycle empty. On seeds 2 to 9 every order slot has a header and 21 to 37 report slots of about 96,978 stay empty. Nothing is lost. The session of each cancel or replace is drawn first, so every session gets an eighth of the traffic. With cancels and replaces drawn from all live orders of the port instead, traffic gathers on one session near its line rate and headers reach 96.5 of 100 order slots (`top_tb_throughput_live_pick`, a known issue) | `make test` (`top_tb_throughput`), `make soak-order` (seeds 2 to 9) |
+| Headers and reports, 100,000 random messages, sessions always ready | one header and one report every two cycles, no loss | met: a header and a report in each of the 96,976 order slots of the window on the CI seed, and in every slot on seeds 2 to 9 (96,975 to 96,979 slots a run). Nothing is lost. The session of each cancel or replace is drawn first, so every session gets an eighth of the traffic. With cancels and replaces drawn from all live orders of the port instead, traffic gathers on one session near its line rate and headers reach 95.3 of 100 order slots (`top_tb_throughput_live_pick`, a known issue) | `make test` (`top_tb_throughput`), `make soak-order` (seeds 2 to 9) |
 | Full table cancelled after a kill (32,768 orders, eight sessions, every cancel acked as it arrives) | within 36,000 cycles | top level, full-size build: 32,795 cycles interleaved, 33,205 in blocks of 4,096, 32,867 in runs of 512, and 20,697 for a session kill and 32,787 for an account kill (4,096 orders each); walker unit at full size with a lane model of one 4-beat cancel every 5 cycles: 32,794, 33,207 and 32,867. `make test` runs the same five sweeps on the small build (1,024 records) against the scaled limit | `make soak-walker` (top level), `make test-walker_sweep_interleaved`, `make test-walker_sweep_blocks`, `make test-walker_sweep_runs` (unit) |
 | Feed updates with full order and report traffic | one update every two cycles beside them, no loss | at least one update taken every two cycles over 6,000 cycles at full order and report rate | `make test` (`top_tb_feed_full_rate`) |
 | Control-port readback under full load | completes within a bound | the arbiter leaves the fifth order slot empty after four granted slots, and busy reads 0 by 30 cycles after the command in 40 readbacks under full load | `make test` (`top_tb_readback_bound`) |
@@ -82,15 +82,13 @@ Each figure names the target that measured it.
 
 ## Known issues
 
-- Two top-level tests fail on the RTL and are kept in `dv/known_issues.txt`, beside the tests that fail against the report arbiter rule below:
-  - `top_tb_throughput` misses the report half of the throughput target by a few slots. A report whose lookup has started when a replace of its key is granted in the next order cycle is replayed (report arbiter and report hold in `doc/interface.rst`), and its report cycle stays empty. On the CI seed 20 replays leave 96,959 reports in 96,979 report slots, and on seeds 2 to 9 (`make soak`) 21 to 37 report slots of about 96,978 stay empty, while every order slot carries a header. Avoiding the replay would need the report arbiter to know the replace of the next order cycle before it grants, which the header staging does not give today.
-  - `top_tb_throughput_live_pick` draws each cancel and replace from all live orders of its port, so traffic gathers on a busy session near its line rate, and headers reach 96.5 of 100 order slots on the CI seed. `top_tb_throughput` draws the session first.
+- One top-level test fails on the RTL and is kept in `dv/known_issues.txt`. `top_tb_throughput_live_pick` draws each cancel and replace from all live orders of its port, so traffic gathers on a busy session near its line rate, and headers reach 95.3 of 100 order slots on the CI seed. `top_tb_throughput` draws the session first, and it fills every order slot and every report slot on the CI seed and on seeds 2 to 9 (`make soak-order`).
 - The RTL follows the retimed schedule, with two items of the plan left open after reading every unit against it: nothing checks that a RAM wrapper's macro group stays near the planned 64 tiles (the record array has 66 a group at full size, each caller picks its group count), and at the order table's lookup entry an op's key is still compared with the stage 10 write in the same cycle, which would need the key a cycle earlier from the header staging.
 - Timing: 600 MHz is not shown for the whole block. Before placement the core misses by up to 1,321.5 ps and the order table by up to 183.2 ps on logic paths of up to 60 cells (full-size synthesis in `doc/timing.rst`): the order table's serializer-stage info and the slot phase fan out into the exposure store's second serializer stage, and the store's write-back register still feeds the position-free event, the verdict's early reasons and the rate buckets through about 40 cells. Placed alone before timing repair, the order table, the core and the egress miss by up to 2,324, 1,981 and 747 ps on internal paths, and their timing repair did not finish within the runs (see Misses in `doc/timing.rst`). None of these paths has had an RTL attempt of its own yet. The payload ready between ingress and egress still carries logic on both sides. Routing (`make pnr`), clock tree synthesis of the 512 clock gates of the payload queues and the gate-level reset test were not run.
 - The late-abort queue holds 17 entries, a bound derived from the reject credit rule and the order in which a port moves its beats (see egress faults in `doc/interface.rst`). `top_tb_late_abort_bound` drives it to 8 + k entries with k rejects ahead of the cuts, up to 15, and the test plan gives a hand argument, not checked by a tool, that no legal stimulus reaches more than 15.
 - Formal: the egress framing proof was unbounded on the earlier lane and is bounded to depth 14 on the lane that takes beat 0 in its start cycle, because abc pdr no longer decides it. The exposure proof is bounded to depth 18 and builds each 32-bit data half from a few free bits; the core tests run the same checker on full-width values.
-- The exposure store returned a stale position word to the order behind a position readback that followed an allocating order. The formal proof found it and the store is fixed. `top_tb_readback_alloc` places the case at the top level, a `POSITION` readback in the order slot right behind the allocating order and the next order of the position in the slot after it, and passes on the fixed store (8 such placements in each of its two limit cases). It was not run on the store before the fix. Its load variants (`top_tb_readback_alloc_load_s71`, `_s72`) reach the same placement 4 and 7 times in 64 rounds under full load and pass on this tree with the report arbiter's pass limit set to 0 in the model (`+model_report_passes=0`), but fail with the rule itself, below.
-- The reference model follows the report arbiter's pass-over rule (report arbiter and report hold in `doc/interface.rst`), which the RTL of this tree does not have yet. A top-level test whose traffic stages a replace beside a report of its key then sees the design and the model serialize differently and fails. Of 51 existing top-level tests run with the rule in the model, 22 fail (the random, slot, same-key and egress random tests among them) and 29 pass, and each of the 22 passes with the rule turned off (`+model_report_passes=0`). They are listed in `dv/known_issues.txt` with the two load variants above. The other top-level tests were not run against the rule.
+- The exposure store returned a stale position word to the order behind a position readback that followed an allocating order. The formal proof found it and the store is fixed. `top_tb_readback_alloc` places the case at the top level, a `POSITION` readback in the order slot right behind the allocating order and the next order of the position in the slot after it, and passes on the fixed store (8 such placements in each of its two limit cases). It was not run on the store before the fix. Its load variants (`top_tb_readback_alloc_load_s71`, `_s72`) reach the same placement 4 and 7 times in 64 rounds under full load and pass on this tree.
+- The report arbiter passes over a report or release that a replace granted in the next order cycle could replay, at most 7 times, so that a replay does not leave a report cycle empty (report arbiter and report hold in `doc/interface.rst`). Every top-level test except `top_tb_throughput_live_pick` passes with the rule in the RTL and in the model, 143 of the 144 run one by one with `make test-NAME`.
 - Mutants: 61 rows are drawn (`dv/mutants/mutants.tsv`, deliberate test bugs applied to a copy) and every unit's rows run in CI. M014 (mode register address) and M023 (position write enable) survive and are waived in `dv/mutants/waivers.txt` as equivalent, by the arithmetic and reachability arguments given there. Neither was proved with eqy. Rows whose lines the retiming rewrote were drawn again from the changed lines, and the draw no longer takes the argument lines of assertion macros, after a row drawn on an assertion survived.
 - Kill walker: the walker's set cycle cannot be seen at the ports, so the model settles an order closed while the set was possible from later evidence (the audit record of a cancel or replace of its key, a walker cancel, or an idle walker). `LIVE_ORDERS` is compared only at quiet points.
 - The specification leaves open the state code of a closed record that waits for an answer, the new terms of a record with no replace pending and the fields of a free position way in a readback; the tests leave these out.
