@@ -1213,6 +1213,739 @@ unplaced egress (+566.1 ps, 13 cells), and ``walker_write_o`` and
 ``view_raddr_o`` as given for the walker above. No pair has been timed with
 both of its units placed together, so the budgets are targets and not results.
 
+Changes for the misses of the retimed tree
+------------------------------------------
+
+The misses above were taken on in the RTL, unit by unit, without moving any cycle of the interface
+specification or the verdict. Each change was measured on the unplaced netlist of its unit with the
+command given in its section. The placed figures of the changed units are under placed runs of the
+changed RTL below, where a run finished.
+
+Order table changes
+~~~~~~~~~~~~~~~~~~~
+
+We changed the order table for the three paths that missed at 8,192
+records: the hit select into the record group registers, the fanout of the
+stage 10 write into the report decision, and the outputs and phase toward the
+core. Every cycle of the interface specification is kept, and the verdict
+stays at H+12. The changes are these:
+
+- The slot compares and slot pointers of the token index are registered in
+  G+3 once more for each cluster of three record groups (eight copies). Each
+  cluster forms its read enable and address from its own copies and from its
+  own copy of the read condition, and the RAM wrapper takes these as equal
+  read copies (``ReadCopies``), one for each cluster. The hit select of the
+  pipeline now feeds only the view, the walker bit address, the row select and
+  the outputs to the core.
+- The readback slot of the record RAM is chosen one cycle ahead from the op at
+  lookup position 3, so the readback multiplexer in front of the group
+  registers is controlled by a register.
+- A report's stage 10 write is formed in stage 9 and registered. In odd
+  cycles the stage 10 write is always a report write, so the report in its
+  first decision cycle forwards it from that register and the commit logic of
+  the orders is no longer behind the report arithmetic.
+- The order table keeps three local copies of the slot phase, which follow
+  the rule of ``phase_q`` of the top and are compared with ``phase_i`` by an
+  assertion. ``phase_i`` itself now drives nothing but the assertions.
+- ``rpt_state_valid_o`` comes from a register, and ``ord_view_o`` is formed
+  from the record view of the order's cycle without the phase select of
+  stage 8.
+
+Fanout of the record address
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Both figures come from OpenSTA on the unplaced netlists of the commands below,
+for bit 0 of the read address register of every record group
+(``g_group[*].raddr_q``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - RTL
+     - Loads of the net into the register
+     - Cells from the last register
+     - Start point
+   * - before
+     - 25 (every group, the walker bit address, the row select)
+     - 4
+     - ``u_index`` ``match_o``
+   * - after
+     - 3 (the groups of one cluster)
+     - 2
+     - ``u_index`` ``copy_match_o`` of the cluster
+
+The select of each cluster is one AND-OR over the 16 slots of both
+sub-tables and a readback multiplexer. Each slot compare now loads nine
+registers (its own and eight copies) instead of one, and these copies add
+about 4,100 cells to the index. The path into the group registers of the
+placed design was not measured: the lead places the final RTL.
+
+Unit synthesis
+^^^^^^^^^^^^^^
+
+Every row is
+``make synth SYN_DESIGN=lpw_order_table SYN_PARAMS="IdxBuckets 128 NumRecords 8192" SYN_CORES=2``
+on the unplaced netlist, with ``SYN_WORK`` set apart for each attempt. Slack
+is in ps. "Internal" is the worst path launched by a register or macro, and
+the port columns include the 500 ps input and output delays.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RTL
+     - Cells
+     - ``u_report`` internal
+     - ``u_decide`` internal
+     - Worst internal into an output
+     - Worst from an input
+     - Failing endpoints
+   * - before
+     - 116,383
+     - -185.1
+     - +260.0
+     - +59.1
+     - -600.6 (``phase_i``)
+     - 633
+   * - report write registered
+     - 116,992
+     - +150.9
+     - +170.8
+     - +16.3
+     - -489.2 (``phase_i``)
+     - 531
+   * - and address copies, phase copies
+     - 124,675
+     - +251.9
+     - +180.5
+     - +70.2
+     - -244.7 (``ord_commit_i``)
+     - 332
+
+After the second attempt every path launched inside the order table meets
+setup on the unplaced netlist. The worst internal path into an output is
+``ord_view_o`` at +70.2 ps. Hold at the fast corner is as before the changes:
+it fails by up to 2.3 ps at 1,232 endpoints inside the token index and by up
+to 5.8 ps at output ports, and the new copy registers add no failing
+endpoint. These hold paths were not traced.
+
+A third attempt was synthesized the same way and not kept. Stages that hold
+an op in one phase only (the order view of G+8, stage 7, and stage 8 in odd
+cycles) forwarded the order write without the report select, or the
+registered report write. The paths from ``ord_commit_i`` improved (into
+``reason_o`` -75.1 ps, into ``ord_view_o`` -154.5 ps), but the registered
+report write then fed two views without buffering, and the report decision
+fell to +35.7 ps. The free list head from ``ord_commit_i`` moved from +86.7 ps
+to -61.4 ps with no change to its logic, which shows how much these
+input-port figures vary from one synthesis to the next. A copy of the report
+write register for each view would be the next step.
+
+What still misses
+^^^^^^^^^^^^^^^^^
+
+- Paths from ``ord_commit_i`` fail under the 500 ps input delay: into the
+  order decision (``u_decide`` ``reason_o``, -118.3 ps), into ``ord_view_o``
+  (-244.7 ps) and into the G+4 outputs (up to -38.0 ps). The commit of an
+  order still forms its stage 10 write in the cycle it arrives, and that
+  write is forwarded into every view and reaches the record, index, walker
+  view and free list write registers. Only report writes come from a register.
+- ``ord_view_o`` (G+8) and ``ord_hit_o`` with the index fields (G+4) still
+  carry logic: the merge of the record with the writes and walker sets of
+  G+8, and the hit select of G+4. They cannot come from a register without
+  moving them a cycle later, which the core would have to take up. The
+  outputs that the core reads from registers with no logic behind them are
+  ``rpt_state_valid_o`` (newly), ``rpt_state_*``, ``rpt_effect_*``,
+  ``rpt_amount_o`` and ``ord_struct_reason_o``.
+- The order table has not been placed with these changes, and the full-size
+  ``make synth`` of ``lpw_top`` has not been run, so the serializer path from
+  ``info_sp_q`` into the core (-1,321.5 ps) and the phase paths of the
+  full-size netlist are not measured again.
+
+Core serializer changes
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The serializer's second cycle is a loop through the write-back register W1
+(``w1_q``), because the op in cycle 2 needs the result of the op just ahead of
+it. We shortened that loop and the first cycle in four steps, each measured
+on the unplaced netlist of the core alone at the sizes used for its
+placement:
+
+.. code-block:: sh
+
+   make synth SYN_DESIGN=lpw_core SYN_PARAMS="NumAccounts 256 InstBuckets 512 PosSets 1024" \
+     SYN_CORES=2 SYN_WORK=$PWD/build/syn-<step>
+
+Every step keeps the cycle rules of the core and the verdict at H+12, and
+each passed the ten core unit tests and the exposure proof at depth 10.
+
+- Step 1 (commit ``4aecd4d``). The key compares against the op ahead (same
+  set, same way, same account) moved from cycle 2 into cycle 1 and are
+  registered, one select for the set and one for each state word. Cycle 1
+  takes the op's own way out of the set word and registers the high halves of
+  its four words, and W1 carries the high halves of the words the op ahead
+  wrote, so cycle 2 selects between two 32-bit values instead of indexing a
+  forwarded set word. A report frees its way when long and short each equal
+  their decrement, so ``position_free_o`` no longer waits for the sums.
+- Step 2 (commit ``7ef4263``). The high halves of both delta terms, and of
+  both terms and the inverted limit, are summed in cycle 1, so each high-half
+  sum and compare in cycle 2 has two operands. The write data in W1 is formed
+  as if the op were accepted, and every reader takes it only with the write
+  flag, so the accept no longer drives the data. The operands of cycle 1
+  follow the account known at the state request, and the late known account
+  (which waits for the order table's view) only gates registered flags and the
+  firm word. The replace flag no longer selects operands, because a record's
+  terms are zero for any other op. The core gives the limits, the lookup and
+  the store their own copies of the slot phase.
+- Step 3 (commit ``7cfe54c``). The write flag of the op ahead is registered with
+  the key compares, in one register for the set and one for each word, so no
+  select in cycle 2 fans out over the whole store.
+- Step 4 (commit ``83c3d20``). The order checks gate the record's notional in G+8
+  with a second replace flag, formed from the kind in G+7, so the flag that
+  gates the record's quantity drives half the load.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Before
+     - Step 1
+     - Step 2
+     - Step 3
+     - Step 4
+   * - Store, worst internal (cells)
+     - -450.0 (43)
+     - -132.1 (39)
+     - -130.5 (37)
+     - -350.7 (46)
+     - -217.2 (42)
+   * - Cycle 2 loop into ``w1_q`` (cells)
+     - -39.9 (37)
+     - +215.7 (30)
+     - +244.4 (29)
+     - -80.7 (37)
+     - -52.4 (35)
+   * - ``w1_q`` to ``position_free_o`` (cells)
+     - -12.5 (35)
+     - +210.6 (29)
+     - +280.6 (26)
+     - above +299.1
+     - +193.0 (28)
+   * - ``w1_q`` to ``u_verdict.early_q`` (cells)
+     - +38.7 (36)
+     - +192.3 (29)
+     - -4.3 (37)
+     - -231.5 (42)
+     - -242.7 (42)
+   * - ``w1_q`` to the session buckets (cells)
+     - +64.9 (34)
+     - +219.6 (29)
+     - +69.0 (31)
+     - -221.2 (40)
+     - -195.1 (40)
+   * - ``ord_view_i`` to ``s2_q``, under the 500 ps input delay (cells)
+     - -597.1 (37)
+     - -278.0 (33)
+     - above +417.1
+     - -335.5 (31)
+     - -376.5 (35)
+   * - Failing endpoints in the store
+     - 175
+     - 113
+     - 30
+     - 381
+     - 542
+   * - Cells of the core
+     - 176,476
+     - 176,673
+     - 178,390
+     - 177,662
+     - 176,998
+
+All figures are slacks in ps at the slow corner. The loop paths start at
+``w1_q``, in step 3 at the new select registers in ``s2_q``. Up to step 3 the
+worst internal path of the store starts at the order checks' replace flag
+(``ser_replace_o``) and ends in ``s2_q``. Of its 37 cells in step 2, 13 are a
+chain of synthesis buffers on the flag (about 460 ps). After step 4 that
+path is no longer among the worst ten, and the worst internal path starts at
+another stage 8 register of the order checks (``p8_d``, -217.2 ps).
+
+Step 2 gave the best figures. Steps 3 and 4 measured worse on the loop into
+the verdict and the session buckets, although step 3 only moves an AND gate
+across the register and step 4 does not touch the loop. Paths whose logic did
+not change at all moved as much between runs (``rpt_effect_i`` into
+``s2_q``, +43.1 ps after step 2 and -310.3 ps after step 3), so these
+unplaced figures carry a spread of a few hundred picoseconds from synthesis
+alone. Step 3 was reverted, and the tree has steps 1, 2 and 4 together with
+the core unit changes below. The same command on that RTL gives these
+figures.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Slack (ps)
+     - Cells
+   * - worst internal path of the store, stage 8 of the order checks
+       (``p8_d``) into ``s2_q``
+     - -173.6
+     - 39
+   * - ``w1_q`` into ``w1_q``
+     - -30.4
+     - 34
+   * - ``w1_q`` into ``position_free_o``
+     - +83.8
+     - 35
+   * - ``w1_q`` into ``u_verdict.early_q``
+     - -210.0
+     - 41
+   * - ``w1_q`` into the session buckets (``sess_tat_o``)
+     - -131.4
+     - 37
+   * - ``ord_view_i`` into ``s2_q``, under the 500 ps input delay
+     - -317.4
+     - 31
+   * - ``rpt_effect_i`` into ``s2_q``, under the 500 ps input delay
+     - -226.8
+     - 27
+
+The core has 173,545 cells. Failing endpoints are 144 in the store (175
+before the changes), 512 in the rate limiter (none before) and 70 in the
+verdict (none before), and none in the order checks (147 before). Every
+failing loop path starts at one bit of ``w1_q``, the write flag, which now
+gates the write data in every reader since step 2 and reaches them through
+an unbuffered net in this netlist. One copy of the flag per reader, or a
+buffer tree after placement, is what these paths need, and neither was done.
+
+Still to do:
+
+- The core misses before placement on the loop from W1 into the verdict's
+  early register (-210.0 ps) and the session buckets (-131.4 ps), into W1
+  itself (-30.4 ps), and from stage 8 of the order checks into ``s2_q``
+  (-173.6 ps).
+- None of the steps was placed, and the placed misses (``w1_q`` into the
+  forwarding, -1,980.7 ps, and stage 8 and ``w5_q`` into cycle 1) have not
+  been measured again. The held state writes (W2 to W5) still meet in a
+  priority select of whole set words in cycle 1.
+- The order table's view of G+8 (``ord_view_o``: ``hit``, ``rec.qty`` and
+  ``rec.notional_res``) still carries the key compare of stage 9, the stage-9
+  report update, the record write of its cycle and the phase select. The core
+  side now takes it through one AND gate and one three-operand add into
+  ``s2_q``, so the rest of the path from ``info_sp_q`` and ``phase_q`` lies in
+  the order table. Synthesis builds that add, like the others here, largely
+  as a chain of majority gates (about 30 cells for 35 bits). It meets only
+  when these fields come from flops loaded in G+7 with those updates merged
+  there.
+- The full-size synthesis of ``lpw_top`` was not run again.
+
+Core units outside the serializer
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Three paths of the core that missed 600 MHz end in the limit banks, the
+collar and the notional. We changed the RTL of each without moving any cycle
+of the interface specification or of the core notes. The verdict stays at
+exactly H+12, the notional and collar results reach the order checks in the
+same cycles as before, and the bank copy reads and writes each entry in the
+same cycles.
+
+- Notional. The partial products started on the ingress header register
+  (``op_o``), which fans out to every unit, after the sign test and the
+  inversion of a negative price. The notional now registers the inverted
+  price, the quantity and the sign in G+1, and the partial products start in
+  G+2. The cycle is won back at the end. Bits 95:64 of the product only
+  decide whether it reaches 2^63, so their sum is never formed. Beside the
+  add of bits 63:32 we test whether they sum to zero and whether they sum to
+  all ones (a + b is zero exactly when a ^ b equals (a | b) << 1, and all
+  ones exactly when a ^ b is), and the carry out of that add picks the test.
+  The magnitude and its saturation flag still leave in G+6.
+- Collar. The band multiply started on the lookup's instrument and reference
+  price registers (``inst_o``, ``ref_o``), which also feed the lot check and
+  the order checks, after the inversion of a negative price. The collar now
+  registers \|ref\|, the fraction and its other inputs in G+4 and multiplies
+  in G+5. Its final add forms the high half for both carries beside the low
+  half, and the low carry picks the sign, so the result is still registered
+  for G+8.
+- Limits. The copy register between the banks already held the entry, but
+  the write port of each bank chose between it and the host by the bank flag
+  (``bank_o``), and the copy read data was selected by the same flag. The
+  copy register now also holds a write strobe per bank, set when it is loaded
+  from a source bank register of its own, and the write data of a bank takes
+  no bank decode at all, because a RAM keeps write data only with a write
+  request. The copy read data, the firm limit copy and the host read response
+  select by registers of their own. The source bank register is loaded when
+  the copy starts and not at the flip, because Yosys merged it with the bank
+  flag when both were loaded at the flip.
+
+The tests of each change are the core unit tests, which check every verdict
+against the testbench model, including notional saturation at both 64-bit
+limits and collars in both modes. A fault planted by hand in a copy of the
+tree for each of the three units (the zero test picked by the wrong carry,
+the high half of the collar taken without the low carry, the copy written
+into the active bank as well) failed ``core_extreme``, ``core_random`` and
+``core_commit`` in turn, the last through the new assertion that the copy
+writes the shadow bank only.
+
+Figures
+^^^^^^^
+
+Every figure is of ``make synth SYN_DESIGN=lpw_core SYN_PARAMS="NumAccounts
+256 InstBuckets 512 PosSets 1024" SYN_CORES=2`` (``lpw_timing.rpt``, slow
+corner, unplaced netlist), at the sizes of the placed core. The first column
+is the tree before these changes (commit ``56152b3``), the second the final
+RTL of this work. A path that starts at a port carries the 500 ps input
+delay.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Before (ps)
+     - After (ps)
+   * - ``op_i`` (the ingress header register in ``lpw_top``) into the
+       notional
+     - -453.6, 35 cells, into the partial products (``u_notional/pp_q``)
+     - +753.2, 5 cells, into the operand register ``u_notional/price_q``
+   * - worst path into the notional launched inside the core
+     - +162.1, 30 cells, the add of bits 63:32 (``sum2_q`` into ``mid_q``)
+     - +283.2, 27 cells, the partial products (``price_q`` into ``pp_q``)
+   * - add of bits 63:32 and the saturation flag
+     - +162.1 (above), and +478.1, 25 cells, for the add of bits 95:64
+       (``sum3_q`` into ``mag_big_o``)
+     - +480.6, 25 cells, add and zero test together (``carry2_q`` into
+       ``mag_big_o``)
+   * - ``ref_o``, ``inst_o`` into the collar
+     - +206.0, 30 cells, into the partial products (``u_collar/pp_q``)
+     - +1,369.7, 4 cells, into the collar input register ``fix0_q``
+   * - worst path into the collar
+     - +206.0 (above)
+     - +342.7, 29 cells, the partial products (``frac_q`` into ``pp_q``)
+   * - collar final add
+     - +535.2, 24 cells, high half (``carry_hi_q`` into ``fail_o``)
+     - +472.2, 25 cells, both halves with the carry select (``carry_q`` into
+       ``fail_o``)
+   * - bank flag into the write data registers of the limit and rate RAMs
+     - +1,098.9, 12 cells (``bank_o`` into a rate RAM ``wdata_q``)
+     - +1,182.5, 8 cells (``bank_o`` into a rate RAM ``wdata_q``, through the
+       write enable of the host write, which synthesis folds into the data
+       pin of these flop RAMs)
+   * - ``u_order_check`` worst slack and failing endpoints
+     - -453.6 and 147
+     - +283.2 and 0
+   * - ``u_limits`` worst internal slack
+     - +1,017.8
+     - +1,057.5
+
+The placed miss of the limits came from the bank flag's fanout, which the
+unplaced netlist does not show. We counted the endpoints that the flag
+reaches with ``find_timing_paths -from`` in OpenSTA on the ``1_synth.odb`` of
+the same two runs. This query is not a make target.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Endpoints before
+     - Endpoints after
+   * - bank flag (``bank_o``)
+     - 2,146, of them 1,024 RAM write data registers
+     - 356, of them 128 write data registers of the rate RAMs (write enable
+       only)
+   * - copy source bank (``copy_src_q``)
+     - -
+     - 799, of them the same 128
+   * - bank of a host read (``host_bank_q``)
+     - -
+     - 449, none of them write data
+
+The placed figures that named these paths (-678.0 ps from ``bank_o`` into
+the other bank's write data and -285.4 ps from ``inst_o`` and ``ref_o`` into
+the collar's partial products, both in the placed core after design repair)
+and the full-size figure of the notional (-191.8 ps from the ingress
+``op_o``) were not measured again. Neither ``make place
+SYN_DESIGN=lpw_core`` nor the full-size ``make synth`` was run on this RTL.
+
+What still misses
+^^^^^^^^^^^^^^^^^
+
+In the unit synthesis of the final RTL no path of the limits, the lookup,
+the collar, the notional, the lot check or the reference price feed misses
+setup. The core still fails in the exposure store, -530.6 ps worst and
+-421.8 ps internal with 146 failing endpoints, which is not part of this
+work. The account mode read (``mode_raddr_i`` to ``mode_rdata_o``) is still
+combinational, +195.4 ps under the input and output delays. Its loop through
+the control block was estimated about 40 ps over and has not been measured.
+Whether the placed paths now meet is open until the core is placed again.
+
+Egress changes
+~~~~~~~~~~~~~~
+
+The placed egress of commit ``ba9e1a1`` missed on four groups of paths (see
+egress above). We changed the RTL of each so that the cone in front of the
+late flops is shorter, with no cycle of the interface specification changed
+and the late-abort bound left as it was.
+
+- Late-abort pick. The pick reads the room of each late-abort queue and of
+  the release queue from registers (``late_room_q``, ``release_room_q``),
+  loaded with the exact level that the next cycle starts with, so the rule
+  "has room at the start of *A*" is unchanged and the depth stays 17. The
+  AND-OR of the picked descriptor now ends at one register
+  (``late_desc_q``). In *A* + 1 that register is the newest entry of the
+  release queue and of the port's late-abort queue, offered from the register
+  when its FIFO is empty and written into the FIFO at the end of *A* + 1
+  unless it is taken then. Only this register drives the FIFO words of the
+  nine queues.
+- Start queues. Each start queue keeps its oldest entry in a register, so a
+  lane's pick starts at flops instead of the ``VoqMsgs``:1 read multiplexer.
+  A grant loads the register directly when it is empty or being emptied, so
+  the head is still valid in *G* + 2.
+- Reject stream. ``lpw_egress_reject`` takes each push into an input register
+  and shows the head from a register, so ``rej_tdata_o`` is a 2:1 and a beat
+  multiplexer after flops, and beat 0 is still valid in *V* + 1.
+- Kill event and verdict. The lane's round robin runs over the ports alone,
+  and the barrier, which carries ``kill_event_i``, only gates the cancel
+  queue's request at the end, because a cancel that is not first never
+  changes which port is first. The reject push, its message and the next
+  reject credit are formed for each outcome of the port's verdict, and
+  ``verdict_i`` selects last. Its push ends at the reject input register
+  instead of the FIFO words.
+
+The unplaced figures below are of ``make synth SYN_DESIGN=lpw_egress
+SYN_CORES=2`` before and after the change, under the unit's 500 ps input and
+output delays. Path depths are counted in cells on the worst path of each
+group, buffers included. The unplaced netlist has no wire, so the placed misses
+(mostly wire and buffering on high-fanout nets) show here only as depth.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path (worst of the group)
+     - Before (ps, cells)
+     - After (ps, cells)
+   * - Late-abort queue level through the pick into the late-abort queue
+       words (after: late-abort room register into the room register, and
+       lane fields into ``late_desc_q``)
+     - +578.0, 20
+     - +694.5, 17 and +759.4, 17
+   * - Into the late-abort queue words (after: from ``grant_port_i`` under
+       the input delay)
+     - +578.0, 20
+     - +407.5, 18
+   * - Into the release queue words
+     - +651.0, 19
+     - +818.3, 7
+   * - Start queue read pointer into another port's start queue (after:
+       start queue head register)
+     - +254.9, 27
+     - +372.0, 27
+   * - Start queue read pointer into the kill barrier copies
+     - +199.5, 29
+     - no longer the worst, see internal worst
+   * - Internal worst
+     - +199.5, 29
+     - +240.3, 30 (beat queue level through the pick into a start queue)
+   * - Reject FIFO read pointer into ``rej_tdata_o`` (after: head register)
+     - +746.2, 9
+     - +804.1, 7
+   * - ``kill_event_i`` into the start queues
+     - +11.5, 24
+     - +285.5, 18
+   * - ``kill_event_i`` into the barrier copies
+     - -22.1, 25
+     - +376.7, 17
+   * - ``verdict_i`` into the reject FIFOs (after: reject input and level)
+     - +513.3, 14
+     - +624.9, 12
+   * - ``verdict_i`` into the reject credit
+     - +450.9, 17
+     - +630.2, 12
+   * - ``verdict_i`` into the start queues
+     - +20.5, 27
+     - -117.3, 29
+   * - ``verdict_i`` into the barrier copies
+     - -30.3, 29
+     - -33.5, 28
+   * - Grant inputs, worst
+     - +416.2, 16 (into the reject credit)
+     - +138.2, 14 (``grant_port_i`` into ``pay_ready_o``)
+
+Synthesis gives 236,199 cells (39,183 um2) against 231,330 (38,623 um2)
+before. The new registers are the reject head and input registers (128 bits
+each a port), the start queue heads, the room registers and
+``late_desc_q``, and we did not split the growth by module. The synthesized netlist is buffered to a fanout
+of 10, so the fanout of a net shows up as buffer cells in the depths above.
+The fanout of the picked descriptor into the nine queues now starts at
+``late_desc_q`` with a whole cycle in front of it. Before the change the
+unplaced netlist had 8 failing endpoints (-30.3 ps worst, from
+``verdict_valid_i`` into the barrier copies). The full report of
+``syn/timing.tcl`` was not taken on the new netlist, so its failing count is
+not known. The path figures were read with ``find_timing_paths`` on the
+netlists of that command, with the depth rule of ``syn/timing.tcl``. No make
+target reproduces them.
+
+What still misses, or was not measured:
+
+- The egress was not placed again. The placed figures of the paths above are
+  still those of commit ``ba9e1a1``.
+- The verdict releases a held final beat, and the lane starts its next
+  message in the same cycle. That path, from ``verdict_i`` through the
+  in-flight queue head, the lane's verdict select, the start and the pop of
+  the picked start queue, now misses by 117.3 ps before placement under the
+  500 ps input delay (29 cells), where it had +20.5 ps. The start queue head
+  register put the FIFO push behind the pop. A version that kept the push
+  off the pop (commit ``b5d4271``) stopped ``msgpath_egress_backpressure`` on
+  its own refill assertion (``StartHeadRefilled_A``, a ``|=>`` property), and
+  it was taken out. A trace of that run shows the assertion's antecedent
+  never true in the failing queue, so the failure looks like a problem of
+  the simulator's ``|=>`` rather than of the design, but the change was not
+  verified again. A precomputed lane verdict (the port
+  compare against the lane's source as the only term of ``verdict_i``) is
+  the next step on this path.
+- ``verdict_i`` into the barrier copies is unchanged (-33.5 ps, 28 cells),
+  through the same start.
+- The worst internal path (+240.3 ps, 30 cells) now starts at a beat queue
+  level, the payload head valid of a lane's request.
+
+Report arbiter passing over
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The report arbiter now passes over a report whose key a replace at a strategy
+port may take in the next order cycle (interface specification, Report arbiter
+and report hold). Each strategy port gives the execution path two replace keys
+straight from its registers, and the execution path compares them with the
+staged report tokens and the release in the even cycle ahead. The odd-cycle
+pick reads one registered mark a candidate, so no compare is added to it. Two
+round-robin picks run side by side, over the candidates that are not deferred
+and over all of them, and a 2:1 select by the first one's valid joins them.
+
+To keep the pick no deeper than before, the hold window of ``op_i`` is now
+formed per candidate. For a report or release that ``op_i`` matches,
+``replace_held_o`` reduces to the held flags of that candidate and of the
+release, so the session multiplexer of ``replace_held_o`` is no longer on the
+pick.
+
+We synthesized both units alone at full size, before (the tree at commit
+``56152b3``) and after, with the commands below. The figures are of the
+unplaced netlist at the slow corner, under the SDC's 500 ps input and output
+delays.
+
+.. code-block:: sh
+
+   make synth SYN_DESIGN=lpw_exec_path SYN_CORES=2 SYN_WORK=$PWD/build/syn
+   make synth SYN_DESIGN=lpw_ingress SYN_CORES=2 SYN_WORK=$PWD/build/syn
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Worst setup (ps)
+     - Internal (ps)
+     - Worst port path (ps)
+     - Port path from registers (ps)
+   * - ``lpw_exec_path`` before
+     - 17,609
+     - -98.4
+     - +311.9
+     - -566.8
+     - -138.4
+   * - ``lpw_exec_path`` after
+     - 26,429
+     - -78.6
+     - +305.3
+     - -582.5
+     - -140.9
+   * - ``lpw_ingress`` before
+     - 40,553
+     - +134.1
+     - +432.0
+     - -62.1
+     - +288.6
+   * - ``lpw_ingress`` after
+     - 40,951
+     - +108.1
+     - +416.6
+     - -62.1
+     - +288.6
+
+In the execution path the report grant paths between registers keep their
+slack (``lookup_q`` +330.0 to +332.3 ps, ``rpt_o`` +345.5 to +344.9 ps, the
+staging state +368.1 to +351.4 ps). The worst internal path is still the
+bucket hash of beat 0 (+305.3 ps), which did not change. The new paths are
+short: the replace compares into ``marked_q`` have +413.9 ps or more from the
+ingress inputs, and the pass counts +478.5 ps between registers. The worst
+setup path, from ``op_i`` to the lookup register, gained 19.8 ps from the per
+candidate window. It still fails only by the input delay, since ``op_i`` comes
+from the op register of the ingress.
+
+Two port paths got worse. ``release_i`` to ``rpt_lookup_bucket_o`` went from
+-540.0 to -582.5 ps, because the window of ``op_i`` now meets the release's
+held flag before the pick, and ``op_i`` to ``replace_held_o`` from +68.2 to
++11.0 ps under the larger load on ``op_i``. Both ends of the first path are
+registers in ``lpw_top`` (the release queue head in egress and the order
+table's index address registers), and this path was already the worst port
+path before the change. The execution path grew by 8,820 cells, most of them
+the sixteen key compares a report port and the release compares.
+
+The ingress grew by 398 cells. Its new outputs leave registers through at most
+6 cells (+794.8 ps under the 500 ps output delay). The worst path inside a port
+block, from ``rej_credit_ok_i`` through the header arbiter into a port's
+staging registers, went from +134.1 to +108.1 ps, and the worst path between
+registers, the instrument hash into ``inst_term_q``, from +432.0 to +416.6 ps.
+The change adds no logic to either path. We take the difference as a result of
+other synthesis choices and did not look further. The hold figures of both
+units are unchanged (-5.8 ps on the ports under the SDC's minimum delays,
++30.8 ps and +38.1 ps inside).
+
+Revision: oldest ungranted replace, held candidates
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A port now gives a replace key only for its oldest header that is not granted
+at the end of the cycle, so the port's grant from the header arbiter is the
+last term of both key valids, and a held report or release is not marked. The
+grant now reaches the execution path's marks through the ingress outputs, which
+is a new path between the two units. We synthesized both units again with the
+commands above and ``SYN_WORK=$PWD/build/syn2`` (tree at commit ``4acb350``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Worst setup (ps)
+     - Internal (ps)
+     - Worst port path (ps)
+     - Port path from registers (ps)
+   * - ``lpw_exec_path``
+     - 25,879
+     - -111.3
+     - +260.4
+     - -628.0
+     - -186.8
+   * - ``lpw_ingress``
+     - 40,393
+     - +67.6
+     - +380.0
+     - -296.7
+     - +60.9
+
+The new path runs from the header arbiter's pointer to ``replace_valid_o``,
+which it reaches at 1,105.3 ps (+60.9 ps under the 500 ps output delay). In
+the execution path ``replace_valid_i`` reaches ``marked_q`` 426.7 ps after the
+input (+705.3 ps under the 500 ps input delay, taken with a ``report_checks``
+from those inputs on the same netlist). Added up, the path from register to
+register arrives near 1,532 ps against 1,632 ps required, so it meets by about
+100 ps before placement and wires. It must be checked in the placed top level.
+The worst port path of the ingress, ``rej_credit_ok_i`` to ``replace_valid_o``
+(-296.7 ps), is the same path under the 500 ps input delay, and
+``rej_credit_ok_i`` comes from a register in egress.
+
+The other changes against the first version are outside the logic we touched.
+The worst setup paths of the execution path (``release_i`` to ``lookup_q``,
+-111.3 ps) and its worst port path (``release_i`` to ``rpt_lookup_bucket_o``,
+-628.0 ps) start at input ports under the 500 ps input delay, as before. The
+bucket hash of beat 0 (+260.4 ps) and the instrument hash in the ports
+(+380.0 ps) did not change in the RTL. We take these differences as other
+synthesis choices and did not look further. The hold figures are unchanged
+(-5.8 ps on the ports of both units, +30.8 ps and +38.1 ps inside).
+
 Misses
 ------
 
