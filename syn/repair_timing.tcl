@@ -1,0 +1,17 @@
+# LIMITS
+# The flow's post-placement step calls repair_timing with -repair_tns alone,
+# which leaves the resizer at 10,000 passes an endpoint, no iteration limit and
+# a last-gasp sizing pass over every failing endpoint. On the core and the
+# egress that did not finish in 80 minutes, so the call is wrapped here with
+# limits of our own. Endpoints are taken worst first, so the limits cut the
+# long tail of small failures and not the worst paths. The flow sources this
+# file inside a procedure, so the limits live in the wrapper.
+rename repair_timing lpw_stock_repair_timing
+proc repair_timing {args} {
+  set setup_passes 50
+  set setup_iterations 2000
+  set hold_iterations 2000
+  lpw_stock_repair_timing -setup {*}$args -max_passes $setup_passes \
+    -max_iterations $setup_iterations -skip_last_gasp -verbose
+  lpw_stock_repair_timing -hold {*}$args -max_iterations $hold_iterations -verbose
+}
