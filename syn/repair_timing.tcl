@@ -4,14 +4,20 @@
 # a last-gasp sizing pass over every failing endpoint. On the core and the
 # egress that did not finish in 80 minutes, so the call is wrapped here with
 # limits of our own. Endpoints are taken worst first, so the limits cut the
-# long tail of small failures and not the worst paths. The flow sources this
-# file inside a procedure, so the limits live in the wrapper.
+# long tail of small failures and not the worst paths.
+#
+# The share of failing endpoints is given after the flow's -repair_tns, which
+# it overrides, so TNS_END_PERCENT keeps its meaning for the later stages. Past
+# the iteration limit every remaining endpoint of the share still gets one
+# pass. The flow sources this file inside a procedure, so the limits live in
+# the wrapper.
 rename repair_timing lpw_stock_repair_timing
 proc repair_timing {args} {
+  set endpoint_percent 1
   set setup_passes 50
-  set setup_iterations 2000
-  set hold_iterations 2000
-  lpw_stock_repair_timing -setup {*}$args -max_passes $setup_passes \
-    -max_iterations $setup_iterations -skip_last_gasp -verbose
+  set setup_iterations 400
+  set hold_iterations 500
+  lpw_stock_repair_timing -setup {*}$args -repair_tns $endpoint_percent \
+    -max_passes $setup_passes -max_iterations $setup_iterations -skip_last_gasp -verbose
   lpw_stock_repair_timing -hold {*}$args -max_iterations $hold_iterations -verbose
 }
