@@ -52,11 +52,10 @@ export MACRO_PLACE_HALO = 2 2
 export REMOVE_ABC_BUFFERS = 1
 
 # TIMING REPAIR
-# The post-placement timing repair works on the worst 5% of failing endpoints
+# The post-placement timing repair works on the worst 1% of failing endpoints
 # and stops after a fixed number of iterations (syn/repair_timing.tcl). Over
 # every endpoint and without limits it did not finish on the core or the
 # egress.
-export TNS_END_PERCENT ?= 5
 export PRE_REPAIR_TIMING_POST_PLACE_TCL = $(LPW_ROOT)/syn/repair_timing.tcl
 
 # UNIT SETTINGS
