@@ -54,6 +54,23 @@ Flow setup
   were not placed with timing weights. ``SKIP_REPORT_METRICS=1`` skips the
   flow's own metrics reports, which took up to 15 minutes a stage on the core
   and change nothing in the design.
+- Timing repair after detailed placement runs under limits of our own. The
+  flow's step calls ``repair_timing`` with ``-repair_tns`` alone, which lets
+  the resizer make up to 10,000 passes on an endpoint, sets no iteration limit
+  and ends with a sizing pass over every failing endpoint. Its first pass over
+  14,000 to 21,000 failing endpoints did not end in 45 to 82 minutes, and on
+  the loaded machine one iteration on the egress takes about 3 s.
+  ``syn/repair_timing.tcl``, which
+  ``syn/config.mk`` gives to the flow as ``PRE_REPAIR_TIMING_POST_PLACE_TCL``,
+  wraps the call: setup repair takes the worst 1% of failing endpoints, at most
+  50 passes on one endpoint and 400 iterations in all (past that, one pass on
+  each remaining endpoint of the 1%), and skips the last sizing pass. Hold
+  repair follows with at most 500 iterations. Endpoints are taken worst first,
+  and the first one follows the worst path of the design as it moves, so the
+  limits leave the long tail of small failures. ``TNS_END_PERCENT`` keeps its
+  meaning for the later stages. ``SETUP_SLACK_MARGIN``, ``SKIP_LAST_GASP``,
+  ``SKIP_GATE_CLONING`` and ``SKIP_PIN_SWAP`` are read only by the repairs of
+  the later stages, not by this step.
 
 Clock tree synthesis, routing and parasitic extraction (``make pnr``) were not
 run, and neither was the gate-level reset test.
@@ -851,6 +868,98 @@ only if its port's queue can take the descriptor. Taking the room from a
 register with a margin of one entry would cut the path in front of the pick,
 but it moves the depth bound of the late-abort queue (see egress faults in
 ``doc/interface.rst``), so we did not make it here.
+
+Macro groups
+------------
+
+The memory timing rule allows about 64 tiles in one macro group.
+``syn/macro_groups`` elaborates a build with ``LPW_ASAP7_MACROS`` (``lpw_top``
+at full size unless ``--top`` and ``-G`` name a unit and its sizes), counts the
+tiles behind each group register set of the RAM wrappers and fails when a
+group holds more than 64 tiles (``--limit``). At full size it finds 53 tiled
+RAMs with 3,500 tiles, and it fails on the record RAM.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RAM
+     - Macro
+     - Tiles
+     - Groups
+     - Largest group
+   * - records (``u_records.u_records``)
+     - ``fakeregfile_128x64``
+     - 1,536 (256 rows of 6)
+     - 24
+     - 66 (16 groups of 11 rows, 8 of 10)
+   * - free list
+     - ``fakeregfile_128x64``
+     - 64 (64 rows of 1)
+     - 1
+     - 64
+   * - token index slot, 16 RAMs
+     - ``fakeregfile_128x64``
+     - 64 each (32 rows of 2)
+     - 1
+     - 64
+   * - walker view bank, 8 RAMs
+     - ``fakeregfile_128x64``
+     - 32 each
+     - 1
+     - 32
+   * - walker bits, 2 RAMs
+     - ``fakeregfile_128x64``
+     - 32 each
+     - 1
+     - 32
+   * - position state
+     - ``fakeregfile_128x64``
+     - 320 (32 rows of 10)
+     - 8
+     - 40
+   * - position tags, 4 ways
+     - ``fakeregfile_128x64``
+     - 32 each
+     - 2
+     - 16
+   * - account state
+     - ``fakeregfile_128x64``
+     - 8 (4 rows of 2)
+     - 1
+     - 8
+   * - instrument slots, 4 RAMs
+     - ``fakeram7_2048x39``
+     - 10 each (2 rows of 5)
+     - 1
+     - 10
+   * - reference prices, 4 RAMs
+     - ``fakeram7_2048x39``
+     - 4 each
+     - 1
+     - 4
+   * - account limits, 2 banks
+     - ``fakeram7_256x256``
+     - 4 each
+     - 1
+     - 4
+   * - walker cursor bitmap, 8 RAMs
+     - ``fakeregfile_128x64``
+     - 4 each
+     - 1
+     - 4
+   * - audit FIFO
+     - ``fakeregfile_32x46``
+     - 4 (1 row of 4)
+     - 1
+     - 4
+
+The record RAM is two tiles over, because its 256 rows of tiles do not split
+evenly into the 24 groups that ``lpw_record_store`` asks for. With 26 groups
+no group would hold more than 60 tiles, and with 32 groups 48. The read
+latency of a RAM of several groups is the same for any group count, but each
+group adds a register set to the fanout of the hit select. The free list and
+the token index slots hold exactly 64 tiles a group. At 8,192 records (the
+placed order table) the largest record group holds 18 tiles.
 
 Signals between units
 ---------------------
