@@ -65,7 +65,10 @@ Flow setup
   wraps the call: setup repair takes the worst 1% of failing endpoints, at most
   50 passes on one endpoint and 400 iterations in all (past that, one pass on
   each remaining endpoint of the 1%), and skips the last sizing pass. Hold
-  repair follows with at most 500 iterations. Endpoints are taken worst first,
+  repair follows without a limit, because the installed resizer does not apply
+  ``-max_iterations`` to hold. The runs below still passed 500, and the core's
+  hold repair made 4,889 iterations of one buffer each in about 22 minutes.
+  Endpoints are taken worst first,
   and the first one follows the worst path of the design as it moves, so the
   limits leave the long tail of small failures. ``TNS_END_PERCENT`` keeps its
   meaning for the later stages. ``SETUP_SLACK_MARGIN``, ``SKIP_LAST_GASP``,

@@ -9,15 +9,15 @@
 # The share of failing endpoints is given after the flow's -repair_tns, which
 # it overrides, so TNS_END_PERCENT keeps its meaning for the later stages. Past
 # the iteration limit every remaining endpoint of the share still gets one
-# pass. The flow sources this file inside a procedure, so the limits live in
-# the wrapper.
+# pass. Hold repair takes no iteration limit in this resizer and runs as the
+# flow has it. The flow sources this file inside a procedure, so the limits
+# live in the wrapper.
 rename repair_timing lpw_stock_repair_timing
 proc repair_timing {args} {
   set endpoint_percent 1
   set setup_passes 50
   set setup_iterations 400
-  set hold_iterations 500
   lpw_stock_repair_timing -setup {*}$args -repair_tns $endpoint_percent \
     -max_passes $setup_passes -max_iterations $setup_iterations -skip_last_gasp -verbose
-  lpw_stock_repair_timing -hold {*}$args -max_iterations $hold_iterations -verbose
+  lpw_stock_repair_timing -hold {*}$args -verbose
 }
