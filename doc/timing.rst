@@ -133,14 +133,14 @@ multiplexer.
      - 62.9
      - 34
      - 6.3
-   * - ``lpw_core`` (256 accounts, 512 buckets, 1,024 sets), after design
+   * - ``lpw_core`` (256 accounts, 512 buckets, 1,024 sets), after timing
        repair
-     - 261,981
+     - 268,632
      - 176
-     - -1,980.7
-     - -1,980.7
-     - 21,164
-     - -2.1
+     - -1,563.7
+     - -1,397.6
+     - 17,732
+     - 0.0
    * - ``lpw_order_table`` (128 buckets per sub-table, 8,192 records),
        after detailed placement
      - 352,606
@@ -149,13 +149,13 @@ multiplexer.
      - -2,323.9
      - 14,982
      - -1.7
-   * - ``lpw_egress`` (full size), after detailed placement
-     - 243,466
+   * - ``lpw_egress`` (full size), after timing repair
+     - 243,663
      - 0
-     - -1,241.6
-     - -747.0
-     - 20,118
-     - 14.9
+     - -846.5
+     - -752.2
+     - 19,379
+     - 15.1
 
 Every figure comes from ``make place SYN_DESIGN=<unit>`` with ``SYN_CORES=2``,
 and ``syn/timing.tcl`` gives each column: the worst setup slack at the slow
@@ -168,15 +168,14 @@ trees after timing repair. The execution path RTL has not changed since its
 first placement, and a second run gave the same figures. The walker row is of
 an earlier walker RTL (see below).
 
-The core, order table and egress rows are of the RTL of commit ``ba9e1a1``,
-with the macro script and flow settings given under flow setup, and their
-commands are given in their sections. A row taken before timing repair gives
-``syn/timing.tcl`` run on the named stage (``LPW_PLACE_DB``), on a copy of the
-database while the run went on. The worst setup figure of these rows includes
-the recovery checks of flops reset from ``rst_ni``, whose tree is not yet
-buffered for timing, under the 500 ps input delay. The egress hold figure is
-the worst hold path of ``report_checks`` at the fast corner on the same
-database, because the script's hold search over the egress did not finish.
+The core and egress rows are of the RTL of commit ``56152b3`` after the
+limited timing repair, and the order table row is of the RTL of commit
+``ba9e1a1``. All three use the macro script and flow settings given under flow
+setup, and their commands are given in their sections. The order table row,
+taken before timing repair, gives ``syn/timing.tcl`` run on the named stage
+(``LPW_PLACE_DB``), on a copy of the database while the run went on. The worst
+setup figures include the recovery checks of flops reset from ``rst_ni``,
+whose tree is not yet buffered for timing, under the 500 ps input delay.
 
 Ingress, control and audit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -412,8 +411,8 @@ cell.
 
 Timing repair started on the detailed placement, and after 51 minutes it had
 not finished its first pass over the 21,525 failing endpoints. The run was
-stopped there, so the core has no figures after timing repair, and the row and
-the placed paths below are of ``3_4_place_resized.odb``.
+stopped there, so the placed paths below are of ``3_4_place_resized.odb`` of
+that run.
 
 The core misses setup on paths launched inside it before any wire, so these
 misses are in the RTL. On the unplaced netlist (``syn/timing.tcl`` on
@@ -459,6 +458,35 @@ path (-1,980.7 ps), because the net still reaches every state word across the
 serializer, and the resizer's tree is as long as the chain was. The earlier RTL at full size (185,470 cells, 456 macros) failed by
 up to 4,609.9 ps after design repair, mostly on macro read data crossing a
 932 um die. That figure is of the earlier RTL.
+
+The core of commit ``56152b3`` was placed with the same command and the
+limited timing repair of flow setup, and the run finished in 1 hour 55 minutes
+at a load average of about 20 on the machine. Synthesis took 18 minutes, the
+floorplan 10, global placement 18, design repair 16, detailed placement 10,
+timing repair 35 and the report 7, and no stage used more than 2.4 GB. Design
+repair inserted 18,126 buffers in 4,252 nets, and detailed placement moved no
+cell more than 19.2 um. Setup repair took 11 minutes on the worst 177 of
+17,746 failing endpoints. Hold repair then took 22 minutes and inserted 4,889
+buffers, nearly all on the data pins of the position state RAM and the limit
+banks, which failed hold by up to 1.7 ps at the fast corner with an ideal
+clock. The core row of the table is of ``3_6_place_repair_timing.odb``. The
+same report on ``3_5_place_dp.odb`` gives -2,121.1 ps worst, -1,911.5 ps
+internal, 17,746 failing endpoints and -1.7 ps worst hold, so timing
+repair bought about 510 ps on the worst internal path. After timing repair the
+worst internal paths are these.
+
+- The order checks' replace flag (``ser_replace_o``) into serializer cycle 1
+  (``s2_q``), -1,397.6 ps, 53 cells (-1,911.5 ps before timing repair).
+- The write-back register ``w1_q`` into ``w1_q`` itself, -1,379.7 ps, 46
+  cells, into ``position_free_o``, -1,369.3 ps, 44 cells, into
+  ``u_verdict.early_q``, -1,248.9 ps, 48 cells, into ``s2_q``, -1,211.0 ps,
+  47 cells, and into ``sess_tat_o``, -1,093.7 ps, 46 cells.
+- Inside the position state RAM, a group's access register (``g_group[4]``
+  ``access_q``) into the enable of its read data register
+  (``rdata_q``), -640.8 ps, 56 cells.
+
+The worst path overall is ``ord_view_i`` into ``s2_q``, -1,563.7 ps under the
+500 ps input delay.
 
 Walker
 ~~~~~~
@@ -871,6 +899,39 @@ only if its port's queue can take the descriptor. Taking the room from a
 register with a margin of one entry would cut the path in front of the pick,
 but it moves the depth bound of the late-abort queue (see egress faults in
 ``doc/interface.rst``), so we did not make it here.
+
+The egress of commit ``56152b3`` gives the same synthesis, floorplan, design
+repair and detailed placement as above, and with the limited timing repair of
+flow setup the run finished. A first attempt on the worst 5% of failing
+endpoints with 2,000 iterations made one iteration in about 3 s on the loaded
+machine and was stopped after 8 minutes. The run was resumed from
+``3_5_place_dp.odb`` with the limits of ``syn/repair_timing.tcl``, and setup
+repair then took 24 minutes for 593 iterations on the worst 201 of 20,118
+failing endpoints. Hold repair found no violation. Synthesis took 16 minutes,
+the floorplan 7, global placement 18, design repair 9, detailed placement 11,
+timing repair 26 and the report 18, and no stage used more than 2.4 GB.
+
+Timing repair moved the worst slack from BEFORE_WORST to -846.5 ps and the
+failing endpoints from BEFORE_FAIL to 19,379, but left the worst internal path
+where it was (BEFORE_INTERNAL ps before, -752.2 ps after). The worst
+endpoints, which the repair takes first, are reached from ``kill_event_i`` and
+``verdict_i`` under the 500 ps input delay, and the repair spent its
+iterations there.
+After timing repair the worst internal paths are these.
+
+- The room of a port's late-abort queue (``level_o``) into the write data of
+  the late-abort queues, -752.2 ps, 43 cells, and of the release queue,
+  -724.8 ps, 42 cells.
+- The read pointer of a reject FIFO into ``rej_tdata_o``, -535.4 ps, 39 cells,
+  under the 500 ps output delay.
+- The read pointer of a port's in-flight queue (``u_inflight_queue``
+  ``rd_ptr_q``) into the start queue read pointer of another port,
+  -334.2 ps, 25 cells.
+- The read pointer of a start queue into the start queue level of another
+  port, -311.8 ps, 30 cells.
+
+Hold is met at the fast corner, worst +15.1 ps at an output port, from the
+script's own hold search, which took about 13 minutes on this database.
 
 Macro groups
 ------------
@@ -1333,12 +1394,17 @@ Misses
   after detailed placement, on the hit select into the record group
   registers and the fanout of the stage 10 write, both mostly wire. Its report
   decision misses by 185.1 ps before placement. Timing repair did not finish.
-- The core at reduced sizes fails by up to 1,980.7 ps on internal paths after
-  design repair, on the forwarding of the serializer's write-back register,
-  and misses before placement as well. Timing repair did not finish.
-- The egress at full size fails by up to 747.0 ps on internal paths after
-  detailed placement, on the late-abort pick and the lane start pick. Timing
-  repair did not finish.
+- The core at reduced sizes fails by up to 1,397.6 ps on internal paths after
+  the limited timing repair, on the replace flag into the serializer and the
+  forwarding of the serializer's write-back register, and misses before
+  placement as well.
+- The egress at full size fails by up to 752.2 ps on internal paths after the
+  limited timing repair, on the late-abort pick and the lane start pick. The
+  repair worked on input paths under the 500 ps input delay and did not move
+  the internal ones.
+- Timing repair after placement works on the worst 1% of failing endpoints
+  only, so the failing endpoint counts after it are not the least the resizer
+  can reach.
 - The full-size synthesis of the retimed tree fails before placement in the
   core (-1,321.5 ps, 60 cells from the order table's serializer-stage info into
   the exposure store's second serializer stage) and in the order table
