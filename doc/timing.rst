@@ -900,8 +900,8 @@ register with a margin of one entry would cut the path in front of the pick,
 but it moves the depth bound of the late-abort queue (see egress faults in
 ``doc/interface.rst``), so we did not make it here.
 
-The egress of commit ``56152b3`` gives the same synthesis, floorplan, design
-repair and detailed placement as above, and with the limited timing repair of
+The egress of commit ``56152b3`` gives the same floorplan, design repair and
+detailed placement figures as above, and with the limited timing repair of
 flow setup the run finished. A first attempt on the worst 5% of failing
 endpoints with 2,000 iterations made one iteration in about 3 s on the loaded
 machine and was stopped after 8 minutes. The run was resumed from
@@ -911,12 +911,11 @@ failing endpoints. Hold repair found no violation. Synthesis took 16 minutes,
 the floorplan 7, global placement 18, design repair 9, detailed placement 11,
 timing repair 26 and the report 18, and no stage used more than 2.4 GB.
 
-Timing repair moved the worst slack from BEFORE_WORST to -846.5 ps and the
-failing endpoints from BEFORE_FAIL to 19,379, but left the worst internal path
-where it was (BEFORE_INTERNAL ps before, -752.2 ps after). The worst
-endpoints, which the repair takes first, are reached from ``kill_event_i`` and
-``verdict_i`` under the 500 ps input delay, and the repair spent its
-iterations there.
+Timing repair moved the worst slack from -1,241.6 to -846.5 ps and the
+failing endpoints from 20,118 to 19,379, but left the worst internal path
+where it was (-747.0 ps before, -752.2 ps after). The worst endpoints, which
+the repair takes first, are reached from ``kill_event_i`` and ``verdict_i``
+under the 500 ps input delay, and the repair spent its iterations there.
 After timing repair the worst internal paths are these.
 
 - The room of a port's late-abort queue (``level_o``) into the write data of
