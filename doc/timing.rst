@@ -60,20 +60,22 @@ Flow setup
   and ends with a sizing pass over every failing endpoint. Its first pass over
   14,000 to 21,000 failing endpoints did not end in 45 to 82 minutes, and on
   the loaded machine one iteration on the egress takes about 3 s.
-  ``syn/repair_timing.tcl``, which
-  ``syn/config.mk`` gives to the flow as ``PRE_REPAIR_TIMING_POST_PLACE_TCL``,
-  wraps the call: setup repair takes the worst 1% of failing endpoints, at most
-  50 passes on one endpoint and 400 iterations in all (past that, one pass on
-  each remaining endpoint of the 1%), and skips the last sizing pass. Hold
-  repair follows without a limit, because the installed resizer does not apply
-  ``-max_iterations`` to hold. The runs below still passed 500, and the core's
-  hold repair made 4,889 iterations of one buffer each in about 22 minutes.
-  Endpoints are taken worst first,
-  and the first one follows the worst path of the design as it moves, so the
-  limits leave the long tail of small failures. ``TNS_END_PERCENT`` keeps its
-  meaning for the later stages. ``SETUP_SLACK_MARGIN``, ``SKIP_LAST_GASP``,
-  ``SKIP_GATE_CLONING`` and ``SKIP_PIN_SWAP`` are read only by the repairs of
-  the later stages, not by this step.
+  ``syn/repair_timing.tcl``, which ``syn/config.mk`` gives to the flow as
+  ``PRE_REPAIR_TIMING_POST_PLACE_TCL``, wraps the call. Setup repair takes the
+  worst 1% of failing endpoints, at most 50 passes on one endpoint and 400
+  iterations in all (past that, one pass on each remaining endpoint of the
+  1%), and skips the last sizing pass. Hold repair follows without a limit,
+  because the installed resizer does not apply ``-max_iterations`` to hold.
+  The runs below still passed 500, and the core's hold repair made 4,889
+  iterations of one buffer each in about 22 minutes.
+- Endpoints are repaired worst first, and the first one follows the worst path
+  of the design as it moves, so the limits leave the long tail of small
+  failures. Worst first includes the paths from input ports under the 500 ps
+  input delay, and on the egress those took the whole repair (see egress).
+  ``TNS_END_PERCENT`` keeps its meaning for the later stages.
+  ``SETUP_SLACK_MARGIN``, ``SKIP_LAST_GASP``, ``SKIP_GATE_CLONING`` and
+  ``SKIP_PIN_SWAP`` are read only by the repairs of the later stages, not by
+  this step.
 
 Clock tree synthesis, routing and parasitic extraction (``make pnr``) were not
 run, and neither was the gate-level reset test.
