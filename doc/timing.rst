@@ -72,10 +72,11 @@ Flow setup
   of the design as it moves, so the limits leave the long tail of small
   failures. Worst first includes the paths from input ports under the 500 ps
   input delay, and on the egress those took the whole repair (see egress).
-  ``TNS_END_PERCENT`` keeps its meaning for the later stages.
+  ``TNS_END_PERCENT`` keeps its meaning for the other stages.
   ``SETUP_SLACK_MARGIN``, ``SKIP_LAST_GASP``, ``SKIP_GATE_CLONING`` and
-  ``SKIP_PIN_SWAP`` are read only by the repairs of the later stages, not by
-  this step.
+  ``SKIP_PIN_SWAP`` are read by the repairs of the other stages (clock tree
+  synthesis, global routing, and the floorplan when it keeps the synthesis
+  buffers), not by this step.
 
 Clock tree synthesis, routing and parasitic extraction (``make pnr``) were not
 run, and neither was the gate-level reset test.

@@ -7,7 +7,7 @@
 # long tail of small failures and not the worst paths.
 #
 # The share of failing endpoints is given after the flow's -repair_tns, which
-# it overrides, so TNS_END_PERCENT keeps its meaning for the later stages. Past
+# it overrides, so TNS_END_PERCENT keeps its meaning for the other stages. Past
 # the iteration limit every remaining endpoint of the share still gets one
 # pass. Hold repair takes no iteration limit in this resizer and runs as the
 # flow has it. The flow sources this file inside a procedure, so the limits
