@@ -521,3 +521,62 @@ than a replayed report, its replay cycle. The event now counts neither. The seri
      - The restated bound is in the interface specification (Report arbiter and report hold).
        top_tb_report_hold_ports (all eight report ports loaded, replaces of one key swept around each grant
        of its report, wait measured against the restated bound)
+
+Review of the report arbiter's passing over
+-------------------------------------------
+
+The report arbiter passes over a report or release that a replace could replay in the next order cycle, so that
+its report cycle goes to another report (Report arbiter and report hold in ``doc/interface.rst``). One reviewer,
+who had no part in the rule, read the requirements, the order timing and execution path sections of the
+architecture and the first text of the rule, and worked the cases below through it. The bounds of the rule were
+recomputed: a report at one port is still granted for the last time by *L* + 12, and the release by *L* + 26. The
+rule was then revised, and the reference model follows the revised text.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 37 9 27 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R-P1
+     - A replace counted from two cycles after its second beat until its grant, which at full header load can
+       be many slots. Report X for key *K* and report Y are staged in 201, and a replace of *K* is granted only in
+       204. X is passed over in 201 and granted alone in 203, so it is replayed in 205 and report cycle 205 is
+       lost, although without the rule X would have been placed ahead of the replace.
+     - moderate
+     - Only the oldest header of a strategy port that is not yet granted counts, and a replace granted in
+       *A* - 1 no longer counts in *A*. Not fixed in full: a staged replace that waits behind other ports is
+       still the oldest header of its port and still counts, so the case above still defers X. Predicting the
+       header arbiter's pick for *A* + 1 would close it and was not done.
+     - top_tb_throughput (a report in every report slot on the CI seed and on seeds 2 to 9),
+       top_tb_throughput_live_pick (known issue, 99,913 reports against 100,341 without the rule)
+   * - R-P2
+     - A report held by the window of a replace that was rejected on a limit is passed over for the retry of
+       that replace, stays held into the retry's grant and makes the retry REPLACE_HELD, a reject that would not
+       happen without the rule.
+     - moderate
+     - A candidate that counts as held is never marked, so a pass never lengthens a held state.
+     - PassedNotHeld_A and ReleasePassedNotHeld_A in lpw_exec_path, top_tb_report_hold_ports,
+       top_tb_hold_replay_bound, top_tb_same_key_random_s54 to _s56
+   * - R-P3
+     - The text let a report held by a window stop counting as held at its next grant. A second replace granted
+       right after that grant then finds no held report, replays it and the wait grows to *L* + 22.
+     - moderate
+     - The text now states what the RTL already did: a report counts as held through *A* + 2 of its final
+       grant, including that grant's lookup, and it counts from the cycle after the one in which a window first
+       blocked it or it was replayed, so a replace never rejects itself.
+     - top_tb_hold_bound, top_tb_hold_replay_bound, top_tb_release_replay
+   * - R-P4
+     - "A replace that is granted in *A* + 1 always counts in *A*" is false for a replace whose last beat comes
+       early (a framing reject), and a model that takes the sentence as a rule marks differently.
+     - minor
+     - The sentence was removed, so the list of conditions alone decides.
+     - reference model, top_tb_late_framing
+
+Four readings the reviewer found ambiguous were left as they are and are listed here: which cycle the symbol *R*
+names in the conventions table, the conditions of a release left out of the late-abort paragraph (at the head of
+the queue and not in its lookup), from which cycle a newly pushed release is at the head for the marking rule, and
+whether late aborts at one per slot can take every report cycle ahead of session reports.
