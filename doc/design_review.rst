@@ -574,7 +574,8 @@ rule was then revised, and the reference model follows the revised text.
        early (a framing reject), and a model that takes the sentence as a rule marks differently.
      - minor
      - The sentence was removed, so the list of conditions alone decides.
-     - reference model, top_tb_late_framing
+     - The reference model follows the list of conditions. No test places a framing replace beside a report
+       of its key.
 
 Four readings the reviewer found ambiguous were left as they are and are listed here: which cycle the symbol *R*
 names in the conventions table, the conditions of a release left out of the late-abort paragraph (at the head of
