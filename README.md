@@ -19,7 +19,7 @@ Lapwing-PTR is an inline pre-trade risk gate for eight strategy order streams an
 
 - Eight 64-bit AXI4-Stream strategy ports and eight session ports, cut-through, with the final beat held until the verdict and aborted with `tuser`. A rejected message also returns a 16-byte reject with its reason code to its strategy.
 - A payload queue of 8 beats for every (strategy port, session) pair, each read by its session's lane alone, so a message waiting for a busy lane does not hold back the port's messages to other sessions while its own queue has room. The queues are flop words behind clock gates, read through a registered one-hot pointer. Each lane picks round robin among the granted queue heads routed to it and its own walker cancel queue. The grant, the walker's kill event, the reject credit and the audit space cross between the units through registers. A lane that cuts an accepted message pushes it into its port's late-abort queue, sized to the 17 entries a port can have waiting, and is free at once.
-- One order header per even cycle and one execution report per odd cycle through one serializer. Every table is read at a fixed offset from the grant and its read data is registered before any compare, add or select (token index, instrument ways, reference prices and position tags in G+1, records, position state, account state and limits in G+5), and every write from the cycle of an op's RAM access until its data is usable is forwarded into it, so the verdict stays at exactly H+12. A report starts its lookup two cycles ahead of its report cycle, and one whose key is replaced by the order of its own slot is replayed from its staging. Position (long, short, live orders), account credit, firm exposure and the session and account rate buckets are reserved all or nothing, with every in-flight update forwarded from both order and report cycles.
+- One order header per even cycle and one execution report per odd cycle through one serializer. Every table is read at a fixed offset from the grant and its read data is registered before any compare, add or select (token index, instrument ways, reference prices and position tags in G+1, records, position state, account state and limits in G+5), and every write from the cycle of an op's RAM access until its data is usable is forwarded into it, so the verdict stays at exactly H+12. A report starts its lookup two cycles ahead of its report cycle, and one whose key is replaced by the order of its own slot is replayed from its staging. The report arbiter passes over a report whose key the oldest staged replace of a strategy port carries, while another report can take the cycle, so at full load no report cycle is lost to a replay. Position (long, short, live orders), account credit, firm exposure and the session and account rate buckets are reserved all or nothing, with every in-flight update forwarded from both order and report cycles.
 - Verdict exactly 12 cycles after the last header beat when the slot is free (12 + 2n after n waited slots), and first beat out no later than 8 cycles after the first beat in on an idle lane.
 - Checks: quantity, lot size by modular reciprocal, notional from 16x16 partial products with saturation at both 64-bit limits, price collar in ticks or as a fraction of the reference price, restricted instruments, side and order-type permissions, kill (register and pin), account modes (enforce, monitor, drain, killed), position, credit and firm limits, session and account rate limits (virtual-scheduling token buckets refilled from `time_i`), overflow. Reason codes follow one priority order.
 - A cancel or replace is checked against the account in its order's record. A replace within two slots of a new order of its key, whose account is not settled yet, is rejected with its own reason (ACCOUNT_UNSETTLED). Cancels pass a disabled session configuration, drain and kill.
@@ -74,7 +74,7 @@ Each figure names the target that measured it.
 | Full table cancelled after a kill (32,768 orders, eight sessions, every cancel acked as it arrives) | within 36,000 cycles | top level, full-size build: 32,795 cycles interleaved, 33,205 in blocks of 4,096, 32,867 in runs of 512, and 20,697 for a session kill and 32,787 for an account kill (4,096 orders each); walker unit at full size with a lane model of one 4-beat cancel every 5 cycles: 32,794, 33,207 and 32,867. `make test` runs the same five sweeps on the small build (1,024 records) against the scaled limit | `make soak-walker` (top level), `make test-walker_sweep_interleaved`, `make test-walker_sweep_blocks`, `make test-walker_sweep_runs` (unit) |
 | Feed updates with full order and report traffic | one update every two cycles beside them, no loss | at least one update taken every two cycles over 6,000 cycles at full order and report rate | `make test` (`top_tb_feed_full_rate`) |
 | Control-port readback under full load | completes within a bound | the arbiter leaves the fifth order slot empty after four granted slots, and busy reads 0 by 30 cycles after the command in 40 readbacks under full load | `make test` (`top_tb_readback_bound`) |
-| Setup at 600 MHz, slow corner | no negative slack | not met. Full-size synthesis of the retimed tree, timed before placement: every unit but the core and the order table meets setup on every path (ingress +253.3, execution path +129.9, walker +67.4, egress +184.6, control +478.5, audit +186.6 ps), and the core and the order table fail by up to 1,321.5 and 183.2 ps on logic paths of 33 to 60 cells (the earlier tree failed by up to 83 ns on unbuffered RAM nets). Placed alone with the retimed pipeline, before timing repair, which did not finish on any of them: `lpw_order_table` at 128 buckets and 8,192 records fails by up to 2,324 ps on internal paths after detailed placement (the index hit into the record group registers and the stage 10 write fanout, mostly wire across a 740 um die), `lpw_core` at 256 accounts, 512 buckets and 1,024 position sets by up to 1,981 ps after design repair (the serializer's write-back register into its forwarding), and `lpw_egress` at full size by up to 747 ps after detailed placement (the late-abort pick and the lane start pick). `lpw_ingress`, `lpw_ctrl`, `lpw_audit`, `lpw_exec_path` and `lpw_walker` met setup on every internal path when placed alone on earlier trees | `make synth`, `make place`, see `doc/timing.rst` |
+| Setup at 600 MHz, slow corner | no negative slack | not met. Placed alone through the limited timing repair (worst 1% of failing endpoints, see `doc/timing.rst`), the core of the tree before the changes below at 256 accounts, 512 buckets and 1,024 position sets fails by up to 1,397.6 ps on internal paths (the replace flag into the serializer and its write-back register into its forwarding), and the egress at full size by up to 752.2 ps (the late-abort pick). The order table at 128 buckets and 8,192 records failed by up to 2,323.9 ps after detailed placement on an earlier tree. The RTL was then changed for these paths, and the unplaced netlists of the changed units give: order table every internal path met (was -185.1 ps), core -173.6 ps in the serializer and -210.0 ps on the write-back loop (was -450.0 ps), egress every internal path met (+240.3 ps) with -117.3 ps from `verdict_i` under the 500 ps input delay. The changed core and order table were not placed, and the full-size synthesis was last run on the tree before these changes (core -1,321.5 ps, order table -183.2 ps). `lpw_ingress`, `lpw_ctrl`, `lpw_audit`, `lpw_exec_path` and `lpw_walker` met setup on every internal path when placed alone on earlier trees | `make synth`, `make place`, see `doc/timing.rst` |
 | Model checking | no error | order life 2,805,531 states; serializer 4,283,187 states (455 s) and its variants with two tokens in one bucket (136,340), a release with replaces of its key (209,429) and reports ahead of an insert (108,349); all without error | `make model` |
 | Coverage of `rtl/` | 90 % of the line points and 90 % of the branch points, every cover point hit or listed | 99.2 % of 665 line points and 98.8 % of 1,022 branch points, 13 points excluded, 38 of 39 cover points hit and the other listed with its reason | `make coverage` |
 | Formal proofs | decided, a bounded proof with its depth | header arbiter bound unbounded (3 s); egress framing at one lane bounded to depth 14 (742 s) and from strategy port to session port bounded to depth 14 (1,469 s); exposure forwarding bounded to depth 18 (450 s) | `make formal` |
@@ -83,13 +83,13 @@ Each figure names the target that measured it.
 ## Known issues
 
 - One top-level test fails on the RTL and is kept in `dv/known_issues.txt`. `top_tb_throughput_live_pick` draws each cancel and replace from all live orders of its port, so traffic gathers on a busy session near its line rate, and headers reach 95.3 of 100 order slots on the CI seed. `top_tb_throughput` draws the session first, and it fills every order slot and every report slot on the CI seed and on seeds 2 to 9 (`make soak-order`).
-- The RTL follows the retimed schedule, with two items of the plan left open after reading every unit against it: nothing checks that a RAM wrapper's macro group stays near the planned 64 tiles (the record array has 66 a group at full size, each caller picks its group count), and at the order table's lookup entry an op's key is still compared with the stage 10 write in the same cycle, which would need the key a cycle earlier from the header staging.
-- Timing: 600 MHz is not shown for the whole block. Before placement the core misses by up to 1,321.5 ps and the order table by up to 183.2 ps on logic paths of up to 60 cells (full-size synthesis in `doc/timing.rst`): the order table's serializer-stage info and the slot phase fan out into the exposure store's second serializer stage, and the store's write-back register still feeds the position-free event, the verdict's early reasons and the rate buckets through about 40 cells. Placed alone before timing repair, the order table, the core and the egress miss by up to 2,324, 1,981 and 747 ps on internal paths, and their timing repair did not finish within the runs (see Misses in `doc/timing.rst`). None of these paths has had an RTL attempt of its own yet. The payload ready between ingress and egress still carries logic on both sides. Routing (`make pnr`), clock tree synthesis of the 512 clock gates of the payload queues and the gate-level reset test were not run.
+- The RTL follows the retimed schedule, with two items of the plan left open: the record RAM has 66 tiles in its largest macro group at full size, over the planned 64 (`syn/macro_groups` counts them and fails on it; it is not called from the Makefile), and at the order table's lookup entry an op's key is still compared with the stage 10 write in the same cycle, which would need the key a cycle earlier from the header staging.
+- Timing: 600 MHz is not shown for the whole block. The changes of the last round (per-cluster copies of the index compares for the record groups, a registered report write and local phase copies in the order table; forwarding selects registered in serializer cycle 1 and pre-summed high halves in the core; registered operands ahead of the notional and collar multipliers and a bank copy with its own write strobes; registered late-abort room and descriptor, start queue heads and reject stream heads in the egress) were measured only on the unplaced netlists of their units. There the core still misses by up to 317.4 ps: the write flag of the serializer's write-back register gates the data of every reader and reaches them through one net, and the order table's view enters serializer cycle 1 through logic on both sides. The placed figures in `doc/timing.rst` are of the tree before these changes, after a timing repair limited to the worst 1% of failing endpoints. Routing (`make pnr`), clock tree synthesis of the 512 clock gates of the payload queues and the gate-level reset test were not run.
 - The late-abort queue holds 17 entries, a bound derived from the reject credit rule and the order in which a port moves its beats (see egress faults in `doc/interface.rst`). `top_tb_late_abort_bound` drives it to 8 + k entries with k rejects ahead of the cuts, up to 15, and the test plan gives a hand argument, not checked by a tool, that no legal stimulus reaches more than 15.
 - Formal: the egress framing proof was unbounded on the earlier lane and is bounded to depth 14 on the lane that takes beat 0 in its start cycle, because abc pdr no longer decides it. The exposure proof is bounded to depth 18 and builds each 32-bit data half from a few free bits; the core tests run the same checker on full-width values.
 - The exposure store returned a stale position word to the order behind a position readback that followed an allocating order. The formal proof found it and the store is fixed. `top_tb_readback_alloc` places the case at the top level, a `POSITION` readback in the order slot right behind the allocating order and the next order of the position in the slot after it, and passes on the fixed store (8 such placements in each of its two limit cases). It was not run on the store before the fix. Its load variants (`top_tb_readback_alloc_load_s71`, `_s72`) reach the same placement 4 and 7 times in 64 rounds under full load and pass on this tree.
 - The report arbiter passes over a report or release that a replace granted in the next order cycle could replay, at most 7 times, so that a replay does not leave a report cycle empty (report arbiter and report hold in `doc/interface.rst`). Every top-level test except `top_tb_throughput_live_pick` passes with the rule in the RTL and in the model, 143 of the 144 run one by one with `make test-NAME`.
-- Mutants: 61 rows are drawn (`dv/mutants/mutants.tsv`, deliberate test bugs applied to a copy) and every unit's rows run in CI. M014 (mode register address) and M023 (position write enable) survive and are waived in `dv/mutants/waivers.txt` as equivalent, by the arithmetic and reachability arguments given there. Neither was proved with eqy. Rows whose lines the retiming rewrote were drawn again from the changed lines, and the draw no longer takes the argument lines of assertion macros, after a row drawn on an assertion survived.
+- Mutants: 66 rows are drawn (`dv/mutants/mutants.tsv`, deliberate test bugs applied to a copy) and every unit's rows run in CI. M014 (mode register address) and M023 (position write enable) survive and are waived in `dv/mutants/waivers.txt` as equivalent, by the arithmetic and reachability arguments given there. Neither was proved with eqy. Rows whose lines the retiming rewrote were drawn again from the changed lines, and the draw no longer takes the argument lines of assertion macros, after a row drawn on an assertion survived. M030, M043 and M069 left the table when the timing changes removed their lines, and eight rows (M078 to M085) were drawn from the changed lines of the egress, the order table and the core.
 - Kill walker: the walker's set cycle cannot be seen at the ports, so the model settles an order closed while the set was possible from later evidence (the audit record of a cancel or replace of its key, a walker cancel, or an idle walker). `LIVE_ORDERS` is compared only at quiet points.
 - The specification leaves open the state code of a closed record that waits for an answer, the new terms of a record with no replace pending and the fields of a free position way in a readback; the tests leave these out.
 - Coverage: one cover point is not hit and is listed in `dv/coverage/cover_points.txt`: `BackToBack_C` in the feed cannot occur. `VoidLate_C` in the order checks is now hit with the retimed order table, and which tests reach it was not traced.
