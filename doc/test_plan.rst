@@ -786,7 +786,7 @@ every run.
      - Sixty ``POSITION`` readbacks of positions in use while every port offers a header in every cycle on
        two instruments and four accounts, with reports in most report cycles and the feed at full rate. The
        data must match the model's state at the slot it predicts. The test also counts the readbacks whose
-       data match no state the model held. Known to fail (see the known issues).
+       data match no state the model held.
      - position readback under full load
    * - top_tb_readback_alloc
      - Port 0 sells 4 on a position that is not allocated (A) and port 4 of the same account sells on it too
@@ -971,6 +971,10 @@ the grant and staging cycles read back from the model's grant cycles and from th
        finish within the bound of Report arbiter and report hold (seven report cycles of round robin before
        each grant and one replay) plus the 6 cycles its last beats take after the first fill's last grant.
        Runs with a held or replayed fill and runs past the one-port bound of 12 cycles are required.
+       Since the report arbiter passes over a report that a staged replace could replay, no run of this
+       test replays the fill, because another port's report can always take the cycle. Its runs are held only,
+       which the model's ``REPORT_HOLD`` count shows, and no test replays a report with every report port
+       loaded.
      - R-T6, report wait with every report port loaded
    * - top_tb_reset_inflight_reuse
      - Two passes of cut orders on one session with an order of another port behind each, so the first-beat
