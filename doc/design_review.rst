@@ -520,7 +520,8 @@ than a replayed report, its replay cycle. The event now counts neither. The seri
        take report cycles ahead of session reports.
      - The restated bound is in the interface specification (Report arbiter and report hold).
        top_tb_report_hold_ports (all eight report ports loaded, replaces of one key swept around each grant
-       of its report, wait measured against the restated bound)
+       of its report, wait measured against the restated bound). Since the report arbiter passes over a report that a
+       staged replace could replay, this test holds its fill but no longer replays it (see R-P1 to R-P4)
 
 Review of the report arbiter's passing over
 -------------------------------------------

@@ -1349,9 +1349,14 @@ one file, followed by the reason. Two constant functions are excluded, ``sweep_d
 ``pick_shape`` in the RAM wrappers. Verilator evaluates them while elaborating, so they never run in
 simulation (13 points).
 
-One ``LPW_COVER`` point is not hit, and it is listed in ``dv/coverage/cover_points.txt``. ``BackToBack_C`` in
+Two ``LPW_COVER`` points are not hit, and they are listed in ``dv/coverage/cover_points.txt``. ``BackToBack_C`` in
 ``lpw_refprice`` cannot occur. A price is loaded only on the second beat of an update and ``ref_tready_o`` stays
 low while an update waits, so the next load comes after the waiting update has been taken.
+
+``PassLimitReached_C`` in ``lpw_exec_path`` is not reached. A report is passed over at most seven times, and
+the seventh pass needs a replace of its key staged at a strategy port and not granted for seven slots while
+another report is clear in each of them. No test builds that case, so no test exercises the pass limit. In the
+CI run a report was passed over 812 times and a release once (``ReportPassed_C``, ``ReleasePassed_C``).
 
 ``VoidLate_C`` in ``lpw_order_check`` was not reached on the earlier pipeline, where the record view at *G* + 6
 already showed a close by the report cycle before a cancel's grant. With the retimed order table it is hit (367

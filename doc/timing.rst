@@ -159,6 +159,14 @@ multiplexer.
      - -752.2
      - 19,379
      - 15.1
+   * - ``lpw_egress`` (full size) with the egress changes below, after
+       timing repair
+     - 249,768
+     - 0
+     - -795.0
+     - -568.4
+     - 7,761
+     - 15.4
 
 Every figure comes from ``make place SYN_DESIGN=<unit>`` with ``SYN_CORES=2``,
 and ``syn/timing.tcl`` gives each column: the worst setup slack at the slow
@@ -171,8 +179,9 @@ trees after timing repair. The execution path RTL has not changed since its
 first placement, and a second run gave the same figures. The walker row is of
 an earlier walker RTL (see below).
 
-The core and egress rows are of the RTL of commit ``56152b3`` after the
-limited timing repair, and the order table row is of the RTL of commit
+The core and the first egress row are of the RTL of commit ``56152b3`` after
+the limited timing repair, the second egress row is of the egress changes
+below, and the order table row is of the RTL of commit
 ``ba9e1a1``. All three use the macro script and flow settings given under flow
 setup, and their commands are given in their sections. The order table row,
 taken before timing repair, gives ``syn/timing.tcl`` run on the named stage
@@ -1955,10 +1964,59 @@ not known. The path figures were read with ``find_timing_paths`` on the
 netlists of that command, with the depth rule of ``syn/timing.tcl``. No make
 target reproduces them.
 
-What still misses, or was not measured:
+The changed egress was placed at full size with the same command as the
+placed egress above and the limited timing repair of flow setup, in 1 hour 17
+minutes and at most 2.4 GB:
 
-- The egress was not placed again. The placed figures of the paths above are
-  still those of commit ``ba9e1a1``.
+.. code-block:: sh
+
+   make place SYN_DESIGN=lpw_egress SYN_CORES=2 GPL_TIMING_DRIVEN=0 \
+     GPL_ROUTABILITY_DRIVEN=0 SKIP_REPORT_METRICS=1
+
+.. list-table::
+   :header-rows: 1
+
+   * - RTL
+     - Cells
+     - Worst setup (ps)
+     - Internal (ps)
+     - Failing endpoints
+     - Worst hold (ps)
+   * - before the change (commit ``56152b3``)
+     - 243,663
+     - -846.5
+     - -752.2
+     - 19,379
+     - 15.1
+   * - after the change
+     - 249,768
+     - -795.0
+     - -568.4
+     - 7,761
+     - 15.4
+
+The late-abort pick now meets after placement (the room register into the
+descriptor register, +72.2 ps), and so does the reject stream
+(``rej_tdata_o`` from the reject head register, +364.5 ps under the output
+delay). The worst internal paths now start at the beat queue level of a
+lane's request, which gates the lane's pick:
+
+- into the start queue of another port on the same session, through the
+  pick and the pop of the picked start queue, -568.4 ps, 32 cells;
+- into the kill barrier copies (``before_kill_q``, ``waiting_q``), -379.8
+  ps, 32 cells;
+- into the lane's own registers (``late_token_o``, ``tdata_o``), -313.7 ps,
+  33 cells.
+
+The worst path overall, -795.0 ps, runs from ``verdict_i`` under the 500 ps
+input delay into a start queue, the path that the change made longer (see
+below). Hold is met at the fast corner on every path. The five worst internal
+paths are within 32 cells of one register, so the next step is to take the
+pick's requests from registers, which moves the start of a message and is a
+change of the lane start rule.
+
+What still misses:
+
 - The verdict releases a held final beat, and the lane starts its next
   message in the same cycle. That path, from ``verdict_i`` through the
   in-flight queue head, the lane's verdict select, the start and the pop of
@@ -2125,22 +2183,29 @@ Misses
 ------
 
 - 600 MHz is not shown for the whole block.
-- The order table at 8,192 records fails by up to 2,323.9 ps on internal paths
-  after detailed placement, on the hit select into the record group
-  registers and the fanout of the stage 10 write, both mostly wire. Its report
-  decision misses by 185.1 ps before placement. Timing repair did not finish.
+- The order table at 8,192 records failed by up to 2,323.9 ps on internal
+  paths after detailed placement, on the hit select into the record group
+  registers and the fanout of the stage 10 write, both mostly wire. With the
+  order table changes every internal path meets before placement, but the
+  changed order table was not placed, and its timing repair never ran.
 - The core at reduced sizes fails by up to 1,397.6 ps on internal paths after
   the limited timing repair, on the replace flag into the serializer and the
   forwarding of the serializer's write-back register, and misses before
   placement as well.
-- The egress at full size fails by up to 752.2 ps on internal paths after the
-  limited timing repair, on the late-abort pick and the lane start pick. The
-  repair worked on input paths under the 500 ps input delay and did not move
-  the internal ones.
+- The egress at full size fails by up to 568.4 ps on internal paths after the
+  limited timing repair, from the beat queue level of a lane's request through
+  the lane's pick into the start queues, the kill barrier copies and the
+  lane's registers (752.2 ps before the egress changes, on the late-abort
+  pick, which now meets).
+- The core with the serializer changes was not placed. Its unplaced netlist
+  misses by up to 317.4 ps (``ord_view_i`` into serializer cycle 1 under the
+  input delay) and by 210.0 ps inside (the write-back register's write flag
+  into the verdict's early register).
 - Timing repair after placement works on the worst 1% of failing endpoints
   only, so the failing endpoint counts after it are not the least the resizer
   can reach.
-- The full-size synthesis of the retimed tree fails before placement in the
+- The full-size synthesis was not run on the tree with these changes. On the
+  retimed tree before them it failed before placement in the
   core (-1,321.5 ps, 60 cells from the order table's serializer-stage info into
   the exposure store's second serializer stage) and in the order table
   (-183.2 ps, from the slot phase into the report calculation). The grant path

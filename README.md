@@ -74,7 +74,7 @@ Each figure names the target that measured it.
 | Full table cancelled after a kill (32,768 orders, eight sessions, every cancel acked as it arrives) | within 36,000 cycles | top level, full-size build: 32,795 cycles interleaved, 33,205 in blocks of 4,096, 32,867 in runs of 512, and 20,697 for a session kill and 32,787 for an account kill (4,096 orders each); walker unit at full size with a lane model of one 4-beat cancel every 5 cycles: 32,794, 33,207 and 32,867. `make test` runs the same five sweeps on the small build (1,024 records) against the scaled limit | `make soak-walker` (top level), `make test-walker_sweep_interleaved`, `make test-walker_sweep_blocks`, `make test-walker_sweep_runs` (unit) |
 | Feed updates with full order and report traffic | one update every two cycles beside them, no loss | at least one update taken every two cycles over 6,000 cycles at full order and report rate | `make test` (`top_tb_feed_full_rate`) |
 | Control-port readback under full load | completes within a bound | the arbiter leaves the fifth order slot empty after four granted slots, and busy reads 0 by 30 cycles after the command in 40 readbacks under full load | `make test` (`top_tb_readback_bound`) |
-| Setup at 600 MHz, slow corner | no negative slack | not met. Placed alone through the limited timing repair (worst 1% of failing endpoints, see `doc/timing.rst`), the core of the tree before the changes below at 256 accounts, 512 buckets and 1,024 position sets fails by up to 1,397.6 ps on internal paths (the replace flag into the serializer and its write-back register into its forwarding), and the egress at full size by up to 752.2 ps (the late-abort pick). The order table at 128 buckets and 8,192 records failed by up to 2,323.9 ps after detailed placement on an earlier tree. The RTL was then changed for these paths, and the unplaced netlists of the changed units give: order table every internal path met (was -185.1 ps), core -173.6 ps in the serializer and -210.0 ps on the write-back loop (was -450.0 ps), egress every internal path met (+240.3 ps) with -117.3 ps from `verdict_i` under the 500 ps input delay. The changed core and order table were not placed, and the full-size synthesis was last run on the tree before these changes (core -1,321.5 ps, order table -183.2 ps). `lpw_ingress`, `lpw_ctrl`, `lpw_audit`, `lpw_exec_path` and `lpw_walker` met setup on every internal path when placed alone on earlier trees | `make synth`, `make place`, see `doc/timing.rst` |
+| Setup at 600 MHz, slow corner | no negative slack | not met. Placed alone through the limited timing repair (worst 1% of failing endpoints, see `doc/timing.rst`), the core of the tree before the changes below at 256 accounts, 512 buckets and 1,024 position sets fails by up to 1,397.6 ps on internal paths (the replace flag into the serializer and its write-back register into its forwarding), and the egress at full size by up to 752.2 ps (the late-abort pick); with the egress changes below it places at -568.4 ps internal and 7,761 failing endpoints against 19,379, the late-abort pick and the reject stream meet, and the worst paths run from a lane request's beat queue level through the lane pick. The order table at 128 buckets and 8,192 records failed by up to 2,323.9 ps after detailed placement on an earlier tree. The RTL was then changed for these paths, and the unplaced netlists of the changed units give: order table every internal path met (was -185.1 ps), core -173.6 ps in the serializer and -210.0 ps on the write-back loop (was -450.0 ps), egress every internal path met (+240.3 ps) with -117.3 ps from `verdict_i` under the 500 ps input delay. The changed core and order table were not placed, and the full-size synthesis was last run on the tree before these changes (core -1,321.5 ps, order table -183.2 ps). `lpw_ingress`, `lpw_ctrl`, `lpw_audit`, `lpw_exec_path` and `lpw_walker` met setup on every internal path when placed alone on earlier trees | `make synth`, `make place`, see `doc/timing.rst` |
 | Model checking | no error | order life 2,805,531 states; serializer 4,283,187 states (455 s) and its variants with two tokens in one bucket (136,340), a release with replaces of its key (209,429) and reports ahead of an insert (108,349); all without error | `make model` |
 | Coverage of `rtl/` | 90 % of the line points and 90 % of the branch points, every cover point hit or listed | 99.2 % of 665 line points and 98.8 % of 1,022 branch points, 13 points excluded, 38 of 39 cover points hit and the other listed with its reason | `make coverage` |
 | Formal proofs | decided, a bounded proof with its depth | header arbiter bound unbounded (3 s); egress framing at one lane bounded to depth 14 (742 s) and from strategy port to session port bounded to depth 14 (1,469 s); exposure forwarding bounded to depth 18 (450 s) | `make formal` |
@@ -84,7 +84,7 @@ Each figure names the target that measured it.
 
 - One top-level test fails on the RTL and is kept in `dv/known_issues.txt`. `top_tb_throughput_live_pick` draws each cancel and replace from all live orders of its port, so traffic gathers on a busy session near its line rate, and headers reach 95.3 of 100 order slots on the CI seed. `top_tb_throughput` draws the session first, and it fills every order slot and every report slot on the CI seed and on seeds 2 to 9 (`make soak-order`).
 - The RTL follows the retimed schedule, with two items of the plan left open: the record RAM has 66 tiles in its largest macro group at full size, over the planned 64 (`syn/macro_groups` counts them and fails on it; it is not called from the Makefile), and at the order table's lookup entry an op's key is still compared with the stage 10 write in the same cycle, which would need the key a cycle earlier from the header staging.
-- Timing: 600 MHz is not shown for the whole block. The changes of the last round (per-cluster copies of the index compares for the record groups, a registered report write and local phase copies in the order table; forwarding selects registered in serializer cycle 1 and pre-summed high halves in the core; registered operands ahead of the notional and collar multipliers and a bank copy with its own write strobes; registered late-abort room and descriptor, start queue heads and reject stream heads in the egress) were measured only on the unplaced netlists of their units. There the core still misses by up to 317.4 ps: the write flag of the serializer's write-back register gates the data of every reader and reaches them through one net, and the order table's view enters serializer cycle 1 through logic on both sides. The placed figures in `doc/timing.rst` are of the tree before these changes, after a timing repair limited to the worst 1% of failing endpoints. Routing (`make pnr`), clock tree synthesis of the 512 clock gates of the payload queues and the gate-level reset test were not run.
+- Timing: 600 MHz is not shown for the whole block. The changes of the last round (per-cluster copies of the index compares for the record groups, a registered report write and local phase copies in the order table; forwarding selects registered in serializer cycle 1 and pre-summed high halves in the core; registered operands ahead of the notional and collar multipliers and a bank copy with its own write strobes; registered late-abort room and descriptor, start queue heads and reject stream heads in the egress) were measured on the unplaced netlists of their units. There the core still misses by up to 317.4 ps: the write flag of the serializer's write-back register gates the data of every reader and reaches them through one net, and the order table's view enters serializer cycle 1 through logic on both sides. Of the changed units only the egress was placed again (-568.4 ps internal, from a lane request's beat queue level through the lane pick); the placed core figures are of the tree before these changes, both after a timing repair limited to the worst 1% of failing endpoints, and the changed order table was not placed. Routing (`make pnr`), clock tree synthesis of the 512 clock gates of the payload queues and the gate-level reset test were not run.
 - The late-abort queue holds 17 entries, a bound derived from the reject credit rule and the order in which a port moves its beats (see egress faults in `doc/interface.rst`). `top_tb_late_abort_bound` drives it to 8 + k entries with k rejects ahead of the cuts, up to 15, and the test plan gives a hand argument, not checked by a tool, that no legal stimulus reaches more than 15.
 - Formal: the egress framing proof was unbounded on the earlier lane and is bounded to depth 14 on the lane that takes beat 0 in its start cycle, because abc pdr no longer decides it. The exposure proof is bounded to depth 18 and builds each 32-bit data half from a few free bits; the core tests run the same checker on full-width values.
 - The exposure store returned a stale position word to the order behind a position readback that followed an allocating order. The formal proof found it and the store is fixed. `top_tb_readback_alloc` places the case at the top level, a `POSITION` readback in the order slot right behind the allocating order and the next order of the position in the slot after it, and passes on the fixed store (8 such placements in each of its two limit cases). It was not run on the store before the fix. Its load variants (`top_tb_readback_alloc_load_s71`, `_s72`) reach the same placement 4 and 7 times in 64 rounds under full load and pass on this tree.
@@ -92,4 +92,4 @@ Each figure names the target that measured it.
 - Mutants: 66 rows are drawn (`dv/mutants/mutants.tsv`, deliberate test bugs applied to a copy) and every unit's rows run in CI. M014 (mode register address) and M023 (position write enable) survive and are waived in `dv/mutants/waivers.txt` as equivalent, by the arithmetic and reachability arguments given there. Neither was proved with eqy. Rows whose lines the retiming rewrote were drawn again from the changed lines, and the draw no longer takes the argument lines of assertion macros, after a row drawn on an assertion survived. M030, M043 and M069 left the table when the timing changes removed their lines, and eight rows (M078 to M085) were drawn from the changed lines of the egress, the order table and the core.
 - Kill walker: the walker's set cycle cannot be seen at the ports, so the model settles an order closed while the set was possible from later evidence (the audit record of a cancel or replace of its key, a walker cancel, or an idle walker). `LIVE_ORDERS` is compared only at quiet points.
 - The specification leaves open the state code of a closed record that waits for an answer, the new terms of a record with no replace pending and the fields of a free position way in a readback; the tests leave these out.
-- Coverage: one cover point is not hit and is listed in `dv/coverage/cover_points.txt`: `BackToBack_C` in the feed cannot occur. `VoidLate_C` in the order checks is now hit with the retimed order table, and which tests reach it was not traced.
+- Coverage: two cover points are not hit and are listed in `dv/coverage/cover_points.txt`: `BackToBack_C` in the feed cannot occur, and `PassLimitReached_C` in the execution path (a report passed over seven times) is not reached, because no test holds a replace of a report's key staged for seven slots while other reports are clear, so no test exercises the report arbiter's pass limit. `VoidLate_C` in the order checks is now hit with the retimed order table, and which tests reach it was not traced.
