@@ -756,6 +756,12 @@ module tb_lpw_core #(
     e = '0;
     sat = 1'b0;
     if (what == RPT_DO_DEAD) begin
+      // amounts of a report that is not live are not applied, so drive noise
+      e.ends = 1'($urandom);
+      e.overfill = 1'($urandom);
+      e.own_dec = 32'($urandom);
+      e.other_dec = 32'($urandom);
+      e.credit_dec = 63'({$urandom, $urandom});
       ring[at(g+5)].rst_v = 1'($urandom);
       ring[at(g+9)].eff_v = 1'b1;
       ring[at(g+9)].eff   = e;
