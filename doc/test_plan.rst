@@ -1369,8 +1369,10 @@ Results
 ~~~~~~~
 
 The coverage report of a clean ``.ci/run`` (``make ci``, which runs ``make coverage``'s report on the data of its
-tests) on the retimed tree counted 660 of 665 line points (99.2 %) and 1,010 of 1,022 branch points (98.8 %) hit,
-13 points excluded, and 38 of the 39 cover points. Earlier, on the tree with the registered egress inputs, the gated payload queues, the reset tests and the clock
+tests) on the tree with the timing changes and the report arbiter's passing over counted 700 of 705 line points
+(99.3 %) and 1,080 of 1,092 branch points (98.9 %) hit, 13 points excluded, and 42 of the 44 cover points. The
+retimed tree before it counted 660 of 665 line points (99.2 %) and 1,010 of 1,022 branch points (98.8 %), and 38 of
+the 39 cover points. Earlier, on the tree with the registered egress inputs, the gated payload queues, the reset tests and the clock
 gate's own test counted 565 of 570 line points (99.1 %) and 860 of 872 branch points (98.6 %) hit, and 31 of the
 33 cover points. The table below is of the tree before those changes, where the same report counted 551 of 558
 line points (98.7 %) and 835 of 848 branch points (98.5 %), and 29 of the 31 cover points.

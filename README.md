@@ -60,7 +60,7 @@ Every stated target is measured in CI. The verdict cycle is checked on every mes
 
 Verilator only writes the C++, and the Makefile compiles it with a recursive make, so the compile jobs of every build come from the one pool of `JOBS`. The tests of one configuration share its build. The top-level build and its tests, the longest path, run in a make of their own beside the rest, with `top_tb_throughput` first. The C++ is compiled at `-O1`, and generated files over 4 MB at `-O0` (`dv/vl_build.mk`). The one such file holds the top-level testbench's initial block with every test task, on which gcc spent 774 CPU seconds at `-Os` and under 70 at `-O0`. A mutant row waits for its test to pass on the unmutated tree and then builds its copy through ccache, so only the files its fault touches are compiled again.
 
-With coverage and formal in CI, a clean `.ci/run` of the retimed tree in a fresh clone with an empty HOME passed in 24 minutes 34 seconds on all 8 cores, with a synthesis timing run on two of them: lint and elab passed, 250 tests passed with two known issues, 59 mutants were killed and 2 waived, the four proofs passed and coverage passed. The longest part is the bounded proof of the egress path (1,469 s), which starts at once and runs beside the tests. The tests run once, in builds with coverage counters, which double the simulation time and add about a sixth to a build. The mutant copies run without counters, from a compile cache that plain builds of the testbench configurations they use fill first (see Coverage in `doc/test_plan.rst`). Earlier trees passed in 24 minutes 4 seconds (193 tests, with coverage and formal), 11 minutes 46 seconds (168 tests, before them) and 9 minutes 6 seconds (155 tests, on an otherwise idle machine).
+With coverage and formal in CI, a clean `.ci/run` of this tree in a fresh clone with an empty HOME passed in 25 minutes 19 seconds on all 8 cores: lint and elab passed, 254 tests passed with one known issue, 64 mutants were killed and 2 waived, the four proofs passed and coverage passed. The longest part is the bounded proof of the egress path (1,512 s), which starts at once and runs beside the tests. The tests run once, in builds with coverage counters, which double the simulation time and add about a sixth to a build. The mutant copies run without counters, from a compile cache that plain builds of the testbench configurations they use fill first (see Coverage in `doc/test_plan.rst`). Earlier trees passed in 24 minutes 34 seconds (250 tests) and 24 minutes 4 seconds (193 tests, with coverage and formal), 11 minutes 46 seconds (168 tests, before them) and 9 minutes 6 seconds (155 tests, on an otherwise idle machine).
 
 ## Measured results
 
@@ -76,9 +76,9 @@ Each figure names the target that measured it.
 | Control-port readback under full load | completes within a bound | the arbiter leaves the fifth order slot empty after four granted slots, and busy reads 0 by 30 cycles after the command in 40 readbacks under full load | `make test` (`top_tb_readback_bound`) |
 | Setup at 600 MHz, slow corner | no negative slack | not met. Placed alone through the limited timing repair (worst 1% of failing endpoints, see `doc/timing.rst`), the core of the tree before the changes below at 256 accounts, 512 buckets and 1,024 position sets fails by up to 1,397.6 ps on internal paths (the replace flag into the serializer and its write-back register into its forwarding), and the egress at full size by up to 752.2 ps (the late-abort pick); with the egress changes below it places at -568.4 ps internal and 7,761 failing endpoints against 19,379, the late-abort pick and the reject stream meet, and the worst paths run from a lane request's beat queue level through the lane pick. The order table at 128 buckets and 8,192 records failed by up to 2,323.9 ps after detailed placement on an earlier tree. The RTL was then changed for these paths, and the unplaced netlists of the changed units give: order table every internal path met (was -185.1 ps), core -173.6 ps in the serializer and -210.0 ps on the write-back loop (was -450.0 ps), egress every internal path met (+240.3 ps) with -117.3 ps from `verdict_i` under the 500 ps input delay. The changed core and order table were not placed, and the full-size synthesis was last run on the tree before these changes (core -1,321.5 ps, order table -183.2 ps). `lpw_ingress`, `lpw_ctrl`, `lpw_audit`, `lpw_exec_path` and `lpw_walker` met setup on every internal path when placed alone on earlier trees | `make synth`, `make place`, see `doc/timing.rst` |
 | Model checking | no error | order life 2,805,531 states; serializer 4,283,187 states (455 s) and its variants with two tokens in one bucket (136,340), a release with replaces of its key (209,429) and reports ahead of an insert (108,349); all without error | `make model` |
-| Coverage of `rtl/` | 90 % of the line points and 90 % of the branch points, every cover point hit or listed | 99.2 % of 665 line points and 98.8 % of 1,022 branch points, 13 points excluded, 38 of 39 cover points hit and the other listed with its reason | `make coverage` |
-| Formal proofs | decided, a bounded proof with its depth | header arbiter bound unbounded (3 s); egress framing at one lane bounded to depth 14 (742 s) and from strategy port to session port bounded to depth 14 (1,469 s); exposure forwarding bounded to depth 18 (450 s) | `make formal` |
-| CI time | half an hour with coverage, formal and mutants | met: 24 minutes 34 seconds for a clean run in a fresh clone with an empty HOME on all 8 cores (see CI time above) | `.ci/run` |
+| Coverage of `rtl/` | 90 % of the line points and 90 % of the branch points, every cover point hit or listed | 99.3 % of 705 line points and 98.9 % of 1,092 branch points, 13 points excluded, 42 of 44 cover points hit and the other two listed with their reasons | `make coverage` |
+| Formal proofs | decided, a bounded proof with its depth | header arbiter bound unbounded (4 s); egress framing at one lane bounded to depth 14 (663 s) and from strategy port to session port bounded to depth 14 (1,512 s); exposure forwarding bounded to depth 18 (353 s) | `make formal` |
+| CI time | half an hour with coverage, formal and mutants | met: 25 minutes 19 seconds for a clean run in a fresh clone with an empty HOME on all 8 cores (see CI time above) | `.ci/run` |
 
 ## Known issues
 
