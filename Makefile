@@ -107,8 +107,17 @@ include $(wildcard dv/*/tests.mk dv/unit/*/tests.mk)
 all: lint test elab
 
 # LINT
+# Every RTL file must equal the formatter's output under rtl/verible.flags.
+VERIBLE_FORMAT ?= verible-verilog-format
+FORMAT_SRCS := $(wildcard rtl/*.sv rtl/*.svh)
+
 lint:
-	@fail=0; for b in $(LINT_BUILDS); do $(split_build); \
+	@fail=0; command -v $(VERIBLE_FORMAT) > /dev/null || { echo "lint: $(VERIBLE_FORMAT) not found"; exit 1; }; \
+	for f in $(FORMAT_SRCS); do \
+	  $(VERIBLE_FORMAT) --flagfile=rtl/verible.flags $$f | cmp -s - $$f \
+	    || { echo "lint: $$f differs from the formatter's output (rtl/verible.flags)"; fail=1; }; \
+	done; \
+	for b in $(LINT_BUILDS); do $(split_build); \
 	  echo "lint $$top $$list $$flags"; \
 	  $(VERILATOR) --lint-only -Wall rtl/lint.vlt -f $$list $$extra --top-module $$top $$flags || fail=1; \
 	  $(SLANG) $(SLANG_FLAGS) -f $$list $$extra --top $$top $$flags || fail=1; \

@@ -2,22 +2,22 @@
 `include "lpw_assert.svh"
 
 module lpw_audit #(
-  parameter int unsigned AuditDepth = lpw_pkg::AuditDepth
+    parameter int unsigned AuditDepth = lpw_pkg::AuditDepth
 ) (
-  input  logic                     clk_i,
-  input  logic                     rst_ni,
-  input  logic                     init_i,
-  input  logic              [63:0] time_i,
-  input  logic                     grant_i,
-  input  logic                     verdict_valid_i,
-  input  lpw_pkg::verdict_t        verdict_i,
-  input  logic              [15:0] high_water_i,
-  output logic                     audit_ok_o,
-  output logic                     fail_closed_o,
-  output logic                     aud_tvalid_o,
-  input  logic                     aud_tready_i,
-  output logic              [63:0] aud_tdata_o,
-  output logic                     aud_tlast_o
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
+    input  logic                     init_i,
+    input  logic              [63:0] time_i,
+    input  logic                     grant_i,
+    input  logic                     verdict_valid_i,
+    input  lpw_pkg::verdict_t        verdict_i,
+    input  logic              [15:0] high_water_i,
+    output logic                     audit_ok_o,
+    output logic                     fail_closed_o,
+    output logic                     aud_tvalid_o,
+    input  logic                     aud_tready_i,
+    output logic              [63:0] aud_tdata_o,
+    output logic                     aud_tlast_o
 );
 
   import lpw_pkg::*;
@@ -129,18 +129,18 @@ module lpw_audit #(
   end
 
   lpw_fifo #(
-    .Width($bits(entry_t)),
-    .Depth(AuditDepth)
+      .Width($bits(entry_t)),
+      .Depth(AuditDepth)
   ) u_fifo (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .in_valid_i (verdict_valid_i),
-    .in_ready_o (fifo_in_ready),
-    .in_data_i  (push_entry),
-    .out_valid_o(fifo_out_valid),
-    .out_ready_i(pop),
-    .out_data_o (head),
-    .level_o    (fifo_level)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (verdict_valid_i),
+      .in_ready_o (fifo_in_ready),
+      .in_data_i  (push_entry),
+      .out_valid_o(fifo_out_valid),
+      .out_ready_i(pop),
+      .out_data_o (head),
+      .level_o    (fifo_level)
   );
 
   // OUTPUT BEATS

@@ -2,16 +2,16 @@
 `include "lpw_assert.svh"
 
 module lpw_collar (
-  input  logic                            clk_i,
-  input  logic                            rst_ni,
-  input  logic                            side_i,
-  input  logic                     [63:0] price_i,
-  input  lpw_pkg::refprice_entry_t        ref_i,
-  input  lpw_pkg::collar_mode_e           mode_i,
-  input  logic                     [31:0] ticks_i,
-  input  logic                     [15:0] frac_i,
-  output logic                            fail_o,
-  output logic                            no_ref_o
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    input  logic                            side_i,
+    input  logic                     [63:0] price_i,
+    input  lpw_pkg::refprice_entry_t        ref_i,
+    input  lpw_pkg::collar_mode_e           mode_i,
+    input  logic                     [31:0] ticks_i,
+    input  logic                     [15:0] frac_i,
+    output logic                            fail_o,
+    output logic                            no_ref_o
 );
 
   import lpw_pkg::*;

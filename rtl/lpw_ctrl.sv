@@ -2,70 +2,70 @@
 `include "lpw_assert.svh"
 
 module lpw_ctrl #(
-  parameter int unsigned NumAccounts = lpw_pkg::NumAccounts,
-  parameter int unsigned AuditDepth = lpw_pkg::AuditDepth,
-  parameter int unsigned NumEventSources = 4,
-  parameter int unsigned StallLimitReset = 256,
-  localparam int unsigned EventsW = NumEventSources * lpw_pkg::NumEvents
+    parameter int unsigned NumAccounts = lpw_pkg::NumAccounts,
+    parameter int unsigned AuditDepth = lpw_pkg::AuditDepth,
+    parameter int unsigned NumEventSources = 4,
+    parameter int unsigned StallLimitReset = 256,
+    localparam int unsigned EventsW = NumEventSources * lpw_pkg::NumEvents
 ) (
-  input  logic                                         clk_i,
-  input  logic                                         rst_ni,
-  input  logic                                         init_i,
-  // AXI4-Lite slave
-  input  logic                                         axil_awvalid_i,
-  output logic                                         axil_awready_o,
-  input  logic              [                    15:0] axil_awaddr_i,
-  input  logic              [                     2:0] axil_awprot_i,
-  input  logic                                         axil_wvalid_i,
-  output logic                                         axil_wready_o,
-  input  logic              [                    31:0] axil_wdata_i,
-  input  logic              [                     3:0] axil_wstrb_i,
-  output logic                                         axil_bvalid_o,
-  input  logic                                         axil_bready_i,
-  output logic              [                     1:0] axil_bresp_o,
-  input  logic                                         axil_arvalid_i,
-  output logic                                         axil_arready_o,
-  input  logic              [                    15:0] axil_araddr_i,
-  input  logic              [                     2:0] axil_arprot_i,
-  output logic                                         axil_rvalid_o,
-  input  logic                                         axil_rready_i,
-  output logic              [                    31:0] axil_rdata_o,
-  output logic              [                     1:0] axil_rresp_o,
-  // indirect table access
-  output logic                                         tbl_req_valid_o,
-  output lpw_pkg::tbl_req_t                            tbl_req_o,
-  input  logic                                         tbl_rsp_valid_i,
-  input  lpw_pkg::tbl_rsp_t                            tbl_rsp_i,
-  // counter sources
-  input  logic                                         verdict_valid_i,
-  input  lpw_pkg::verdict_t                            verdict_i,
-  input  logic              [             EventsW-1:0] events_i,
-  // kill
-  output logic                                         kill_global_o,
-  output logic              [lpw_pkg::NumSessions-1:0] kill_session_o,
-  input  logic                                         kill_global_active_i,
-  input  logic              [lpw_pkg::NumSessions-1:0] kill_session_active_i,
-  // commit
-  output logic                                         commit_req_o,
-  input  logic                                         commit_busy_i,
-  input  logic                                         bank_i,
-  // account modes
-  output logic                                         mode_we_o,
-  output logic              [   lpw_pkg::AccountW-1:0] mode_addr_o,
-  output lpw_pkg::mode_e                               mode_wdata_o,
-  output logic              [   lpw_pkg::AccountW-1:0] mode_raddr_o,
-  input  lpw_pkg::mode_e                               mode_rdata_i,
-  // settings and status
-  output logic              [                    15:0] high_water_o,
-  output logic              [                    31:0] stall_limit_o,
-  input  logic                                         fail_closed_i,
-  input  logic              [      lpw_pkg::RecPtrW:0] live_count_i,
-    input  logic              [      lpw_pkg::RecPtrW:0] free_count_i,
+    input logic clk_i,
+    input logic rst_ni,
+    input logic init_i,
+    // AXI4-Lite slave
+    input logic axil_awvalid_i,
+    output logic axil_awready_o,
+    input logic [15:0] axil_awaddr_i,
+    input logic [2:0] axil_awprot_i,
+    input logic axil_wvalid_i,
+    output logic axil_wready_o,
+    input logic [31:0] axil_wdata_i,
+    input logic [3:0] axil_wstrb_i,
+    output logic axil_bvalid_o,
+    input logic axil_bready_i,
+    output logic [1:0] axil_bresp_o,
+    input logic axil_arvalid_i,
+    output logic axil_arready_o,
+    input logic [15:0] axil_araddr_i,
+    input logic [2:0] axil_arprot_i,
+    output logic axil_rvalid_o,
+    input logic axil_rready_i,
+    output logic [31:0] axil_rdata_o,
+    output logic [1:0] axil_rresp_o,
+    // indirect table access
+    output logic tbl_req_valid_o,
+    output lpw_pkg::tbl_req_t tbl_req_o,
+    input logic tbl_rsp_valid_i,
+    input lpw_pkg::tbl_rsp_t tbl_rsp_i,
+    // counter sources
+    input logic verdict_valid_i,
+    input lpw_pkg::verdict_t verdict_i,
+    input logic [EventsW-1:0] events_i,
+    // kill
+    output logic kill_global_o,
+    output logic [lpw_pkg::NumSessions-1:0] kill_session_o,
+    input logic kill_global_active_i,
+    input logic [lpw_pkg::NumSessions-1:0] kill_session_active_i,
+    // commit
+    output logic commit_req_o,
+    input logic commit_busy_i,
+    input logic bank_i,
+    // account modes
+    output logic mode_we_o,
+    output logic [lpw_pkg::AccountW-1:0] mode_addr_o,
+    output lpw_pkg::mode_e mode_wdata_o,
+    output logic [lpw_pkg::AccountW-1:0] mode_raddr_o,
+    input lpw_pkg::mode_e mode_rdata_i,
+    // settings and status
+    output logic [15:0] high_water_o,
+    output logic [31:0] stall_limit_o,
+    input logic fail_closed_i,
+    input logic [lpw_pkg::RecPtrW:0] live_count_i,
+    input logic [lpw_pkg::RecPtrW:0] free_count_i,
     // walker status
-    input  logic                                         walker_busy_i,
-    input  logic              [lpw_pkg::NumSessions-1:0] walker_lane_busy_i,
-    input  logic              [lpw_pkg::NumSessions-1:0] walker_pass_end_i,
-    input  logic                                         walker_cancel_i  // registered in the walker
+    input logic walker_busy_i,
+    input logic [lpw_pkg::NumSessions-1:0] walker_lane_busy_i,
+    input logic [lpw_pkg::NumSessions-1:0] walker_pass_end_i,
+    input logic walker_cancel_i  // registered in the walker
 );
 
   import lpw_pkg::*;

@@ -215,8 +215,7 @@ module lpw_egress #(
       assign incoming = verdict_here[p] && inflight_head[p].forward &&
           (inflight_head[p].session == SessionW'(s));
       assign offered_accept[p][s] = queued_valid ? queued_accept : verdict_i.accept;
-      assign deliver[p][s] = (queued_valid || incoming) && lane_wait[s] &&
-          lane_src_onehot[s][p];
+      assign deliver[p][s] = (queued_valid || incoming) && lane_wait[s] && lane_src_onehot[s][p];
       assign queue_push = incoming && !(deliver[p][s] && !queued_valid);
 
       lpw_fifo #(

@@ -58,29 +58,29 @@ module lpw_egress_lane #(
 
   localparam logic [RequestW-1:0] CancelRequest = RequestW'(NumPorts);
 
-  lane_state_e                                  state_q;
-  logic        [                     PortW-1:0] src_q;
-  logic        [                  NumPorts-1:0] src_onehot_q;  // copy of src_q for the per-port matches
-  logic        [                           2:0] beat_q;
-  logic        [                           2:0] final_beat_q;
-  msg_kind_e                                    kind_q;
-  logic        [                    TokenW-1:0] token_q;
-  logic                                         verdict_known_q;
-  logic                                         accept_q;
-  logic        [                          31:0] stall_q;
-  logic        [                  RequestW-1:0] rr_q;
-  logic                                         out_valid_q;
-  logic        [                     BeatW-1:0] out_data_q;
-  logic                                         out_last_q;
-  logic                                         out_user_q;
-  logic                                         enable_q;
+  lane_state_e state_q;
+  logic [PortW-1:0] src_q;
+  logic [NumPorts-1:0] src_onehot_q;  // copy of src_q for the per-port matches
+  logic [2:0] beat_q;
+  logic [2:0] final_beat_q;
+  msg_kind_e kind_q;
+  logic [TokenW-1:0] token_q;
+  logic verdict_known_q;
+  logic accept_q;
+  logic [31:0] stall_q;
+  logic [RequestW-1:0] rr_q;
+  logic out_valid_q;
+  logic [BeatW-1:0] out_data_q;
+  logic out_last_q;
+  logic out_user_q;
+  logic enable_q;
 
   // CANCEL QUEUE
-  logic                                         cancel_in_ready;
-  logic                                         cancel_head_valid;
-  logic        [                    TokenW-1:0] cancel_head;
-  logic                                         cancel_pop;
-  logic        [$clog2(CancelQueueDepth+1)-1:0] cancel_level;
+  logic cancel_in_ready;
+  logic cancel_head_valid;
+  logic [TokenW-1:0] cancel_head;
+  logic cancel_pop;
+  logic [$clog2(CancelQueueDepth+1)-1:0] cancel_level;
 
   lpw_fifo #(
       .Width(TokenW),

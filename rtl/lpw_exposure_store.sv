@@ -2,81 +2,81 @@
 `include "lpw_assert.svh"
 
 module lpw_exposure_store #(
-  parameter  int unsigned NumAccounts = lpw_pkg::NumAccounts,
-  parameter  int unsigned PosSets     = lpw_pkg::PosSets,
-  localparam int unsigned SetAW       = (PosSets > 1) ? $clog2(PosSets) : 1,
-  localparam int unsigned AcctAW      = (NumAccounts > 1) ? $clog2(NumAccounts) : 1
+    parameter  int unsigned NumAccounts = lpw_pkg::NumAccounts,
+    parameter  int unsigned PosSets     = lpw_pkg::PosSets,
+    localparam int unsigned SetAW       = (PosSets > 1) ? $clog2(PosSets) : 1,
+    localparam int unsigned AcctAW      = (NumAccounts > 1) ? $clog2(NumAccounts) : 1
 ) (
-  input  logic                                                     clk_i,
-  input  logic                                                     rst_ni,
-  input  logic                                                     init_i,
-  input  logic                   [                           11:0] init_addr_i,
-  input  logic                                                     phase_i,
-  // position tags of a new order (G)
-  input  logic                                                     tag_rd_valid_i,
-  input  logic                   [           lpw_pkg::PosSetW-1:0] tag_rd_set_i,
-  // order, state request (G+4)
-  input  logic                                                     ord_rd_valid_i,
-  input  logic                                                     ord_rd_new_i,
-  input  logic                                                     ord_rd_pos_i,
-  input  logic                   [           lpw_pkg::PosSetW-1:0] ord_rd_set_i,
-  input  logic                   [           lpw_pkg::PosWayW-1:0] ord_rd_way_i,
-  input  lpw_pkg::position_tag_t                                   ord_rd_tag_i,
-  input  logic                                                     ord_rd_acct_i,
-  input  logic                   [          lpw_pkg::AccountW-1:0] ord_rd_account_i,
-  // report, state request (R+4)
-  input  logic                                                     rpt_rd_valid_i,
-  input  logic                   [          lpw_pkg::AccountW-1:0] rpt_rd_account_i,
-  input  logic                   [           lpw_pkg::PosSetW-1:0] rpt_rd_set_i,
-  input  logic                   [           lpw_pkg::PosWayW-1:0] rpt_rd_way_i,
-  // order, serializer cycle 1 (G+8)
-  input  logic                                                     ord_acct_i,
-  input  logic                                                     ord_apply_i,
-  input  logic                                                     ord_replace_i,
-  input  logic                                                     ord_side_i,
-  input  logic                   [              lpw_pkg::QtyW-1:0] ord_qty_i,
-  input  logic                   [              lpw_pkg::QtyW-1:0] ord_rec_qty_i,
-  input  logic                   [             lpw_pkg::WordW-2:0] ord_notional_i,
-  input  logic                   [             lpw_pkg::WordW-2:0] ord_rec_notional_i,
-  input  logic                   [             lpw_pkg::WordW-1:0] ord_own_lim_i,
-  input  logic                   [             lpw_pkg::WordW-1:0] ord_credit_lim_i,
-  input  logic                   [             lpw_pkg::WordW-1:0] ord_firm_lim_i,
-  // order, serializer cycle 2 (G+9)
-  input  logic                                                     ord_pass_i,
-  input  logic                                                     ord_waive_i,
-  // rate limiter, account bucket in cycle 1 and results in cycle 2
-  output logic                   [             lpw_pkg::TimeW-1:0] rate_acct_tat_o,
-  input  logic                                                     rate_valid_i,
-  input  logic                                                     rate_sess_fail_i,
-  input  logic                                                     rate_acct_fail_i,
-  input  logic                                                     rate_acct_move_i,
-  input  logic                   [             lpw_pkg::TimeW-1:0] rate_acct_tat_i,
-  input  logic                   [lpw_pkg::NumSessions-1:0][lpw_pkg::TimeW-1:0] rate_sess_tat_i,
-  // order result in serializer cycle 2 (G+9)
-  output logic                                                     ord_res_valid_o,
-  output logic                                                     ord_accept_o,
-  output logic                                                     ord_set_full_o,
-  output logic                                                     ord_overflow_o,
-  output logic                                                     ord_pos_limit_o,
-  output logic                                                     ord_credit_limit_o,
-  output logic                                                     ord_firm_limit_o,
-  output logic                                                     ord_rate_session_o,
-  output logic                                                     ord_rate_account_o,
-  output logic                   [           lpw_pkg::PosSetW-1:0] ord_pos_set_o,
-  output logic                   [           lpw_pkg::PosWayW-1:0] ord_pos_way_o,
-  output logic                   [             lpw_pkg::WordW-2:0] ord_credit_used_o,
-  // report effect and amounts, serializer cycle 1 (R+8)
-  input  logic                                                     rpt_effect_valid_i,
-  input  lpw_pkg::rpt_effect_t                                     rpt_effect_i,
-  input  lpw_pkg::rpt_amount_t                                     rpt_amount_i,
-  // table access
-  input  logic                                                     tbl_req_valid_i,
-  input  lpw_pkg::tbl_req_t                                        tbl_req_i,
-  output logic                                                     tbl_rsp_valid_o,
-  output lpw_pkg::tbl_rsp_t                                        tbl_rsp_o,
-  // events
-  output logic                                                     saturation_o,
-  output logic                                                     position_free_o
+    input logic clk_i,
+    input logic rst_ni,
+    input logic init_i,
+    input logic [11:0] init_addr_i,
+    input logic phase_i,
+    // position tags of a new order (G)
+    input logic tag_rd_valid_i,
+    input logic [lpw_pkg::PosSetW-1:0] tag_rd_set_i,
+    // order, state request (G+4)
+    input logic ord_rd_valid_i,
+    input logic ord_rd_new_i,
+    input logic ord_rd_pos_i,
+    input logic [lpw_pkg::PosSetW-1:0] ord_rd_set_i,
+    input logic [lpw_pkg::PosWayW-1:0] ord_rd_way_i,
+    input lpw_pkg::position_tag_t ord_rd_tag_i,
+    input logic ord_rd_acct_i,
+    input logic [lpw_pkg::AccountW-1:0] ord_rd_account_i,
+    // report, state request (R+4)
+    input logic rpt_rd_valid_i,
+    input logic [lpw_pkg::AccountW-1:0] rpt_rd_account_i,
+    input logic [lpw_pkg::PosSetW-1:0] rpt_rd_set_i,
+    input logic [lpw_pkg::PosWayW-1:0] rpt_rd_way_i,
+    // order, serializer cycle 1 (G+8)
+    input logic ord_acct_i,
+    input logic ord_apply_i,
+    input logic ord_replace_i,
+    input logic ord_side_i,
+    input logic [lpw_pkg::QtyW-1:0] ord_qty_i,
+    input logic [lpw_pkg::QtyW-1:0] ord_rec_qty_i,
+    input logic [lpw_pkg::WordW-2:0] ord_notional_i,
+    input logic [lpw_pkg::WordW-2:0] ord_rec_notional_i,
+    input logic [lpw_pkg::WordW-1:0] ord_own_lim_i,
+    input logic [lpw_pkg::WordW-1:0] ord_credit_lim_i,
+    input logic [lpw_pkg::WordW-1:0] ord_firm_lim_i,
+    // order, serializer cycle 2 (G+9)
+    input logic ord_pass_i,
+    input logic ord_waive_i,
+    // rate limiter, account bucket in cycle 1 and results in cycle 2
+    output logic [lpw_pkg::TimeW-1:0] rate_acct_tat_o,
+    input logic rate_valid_i,
+    input logic rate_sess_fail_i,
+    input logic rate_acct_fail_i,
+    input logic rate_acct_move_i,
+    input logic [lpw_pkg::TimeW-1:0] rate_acct_tat_i,
+    input logic [lpw_pkg::NumSessions-1:0][lpw_pkg::TimeW-1:0] rate_sess_tat_i,
+    // order result in serializer cycle 2 (G+9)
+    output logic ord_res_valid_o,
+    output logic ord_accept_o,
+    output logic ord_set_full_o,
+    output logic ord_overflow_o,
+    output logic ord_pos_limit_o,
+    output logic ord_credit_limit_o,
+    output logic ord_firm_limit_o,
+    output logic ord_rate_session_o,
+    output logic ord_rate_account_o,
+    output logic [lpw_pkg::PosSetW-1:0] ord_pos_set_o,
+    output logic [lpw_pkg::PosWayW-1:0] ord_pos_way_o,
+    output logic [lpw_pkg::WordW-2:0] ord_credit_used_o,
+    // report effect and amounts, serializer cycle 1 (R+8)
+    input logic rpt_effect_valid_i,
+    input lpw_pkg::rpt_effect_t rpt_effect_i,
+    input lpw_pkg::rpt_amount_t rpt_amount_i,
+    // table access
+    input logic tbl_req_valid_i,
+    input lpw_pkg::tbl_req_t tbl_req_i,
+    output logic tbl_rsp_valid_o,
+    output lpw_pkg::tbl_rsp_t tbl_rsp_o,
+    // events
+    output logic saturation_o,
+    output logic position_free_o
 );
 
   import lpw_pkg::*;
@@ -189,87 +189,87 @@ module lpw_exposure_store #(
   } res_t;
 
   // STATE RAMS
-  logic                                          tag_re;
-  logic        [          SetAW-1:0]             tag_raddr;
-  position_tag_t [PosWays-1:0]                   tag_rdata;
-  logic        [        PosWays-1:0]             tag_rvalid;
-  logic                                          state_re;
-  logic        [          SetAW-1:0]             state_raddr;
-  state_set_t                                    state_rdata;
-  logic                                          state_rvalid;
-  logic                                          acct_re;
-  logic        [         AcctAW-1:0]             acct_raddr;
-  acct_state_t                                   acct_rdata;
-  logic                                          acct_rvalid;
-  logic signed [          WordW-1:0]             firm_q;
-  logic                                          rb_pending;
-  tbl_req_t                                      rb_req;
-  logic                                          rb_issue;
-  res_t                                          w1_q;
-  res_t                                          w2_q;
-  res_t                                          w3_q;
-  res_t                                          w4_q;
-  res_t                                          w5_q;
-  tag_write_t                                    tag_write;
-  logic                                          rb_done_q;
-  logic        [TblDataWords*32-1:0]             rb_data_q;
+  logic                                tag_re;
+  logic          [          SetAW-1:0] tag_raddr;
+  position_tag_t [        PosWays-1:0] tag_rdata;
+  logic          [        PosWays-1:0] tag_rvalid;
+  logic                                state_re;
+  logic          [          SetAW-1:0] state_raddr;
+  state_set_t                          state_rdata;
+  logic                                state_rvalid;
+  logic                                acct_re;
+  logic          [         AcctAW-1:0] acct_raddr;
+  acct_state_t                         acct_rdata;
+  logic                                acct_rvalid;
+  logic signed   [          WordW-1:0] firm_q;
+  logic                                rb_pending;
+  tbl_req_t                            rb_req;
+  logic                                rb_issue;
+  res_t                                w1_q;
+  res_t                                w2_q;
+  res_t                                w3_q;
+  res_t                                w4_q;
+  res_t                                w5_q;
+  tag_write_t                          tag_write;
+  logic                                rb_done_q;
+  logic          [TblDataWords*32-1:0] rb_data_q;
 
   // Every write comes from the result register, so order writes land in even
   // cycles and report writes in odd cycles.
   assign tag_write = '{
-      valid: w1_q.id.valid && w1_q.writes && w1_q.id.cls == CLS_ORDER && w1_q.id.new_pos,
-      set: w1_q.id.set,
-      way: w1_q.way,
-      tag: w1_q.id.tag
-  };
+          valid: w1_q.id.valid && w1_q.writes && w1_q.id.cls == CLS_ORDER && w1_q.id.new_pos,
+          set: w1_q.id.set,
+          way: w1_q.way,
+          tag: w1_q.id.tag
+      };
 
   lpw_exposure_rams #(
-    .NumAccounts(NumAccounts),
-    .PosSets    (PosSets),
-    .TagW       ($bits(position_tag_t)),
-    .StateW     ($bits(state_set_t)),
-    .AcctW      ($bits(acct_state_t)),
-    .TagGroups  (TagGroups),
-    .StateGroups(StateGroups)
+      .NumAccounts(NumAccounts),
+      .PosSets    (PosSets),
+      .TagW       ($bits(position_tag_t)),
+      .StateW     ($bits(state_set_t)),
+      .AcctW      ($bits(acct_state_t)),
+      .TagGroups  (TagGroups),
+      .StateGroups(StateGroups)
   ) u_rams (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_ni),
-    .init_i         (init_i),
-    .init_addr_i    (init_addr_i),
-    .tag_re_i       (tag_re),
-    .tag_raddr_i    (tag_raddr),
-    .tag_rdata_o    (tag_rdata),
-    .tag_rvalid_o   (tag_rvalid),
-    .state_re_i     (state_re),
-    .state_raddr_i  (state_raddr),
-    .state_rdata_o  (state_rdata),
-    .state_rvalid_o (state_rvalid),
-    .acct_re_i      (acct_re),
-    .acct_raddr_i   (acct_raddr),
-    .acct_rdata_o   (acct_rdata),
-    .acct_rvalid_o  (acct_rvalid),
-    .firm_q_o       (firm_q),
-    .tag_we_i       (tag_write.valid && !init_i),
-    .tag_waddr_i    (tag_write.set),
-    .tag_wway_i     (tag_write.way),
-    .tag_wdata_i    (tag_write.tag),
-    .state_we_i     (w1_q.id.valid && w1_q.writes && w1_q.id.pos && !init_i),
-    .state_waddr_i  (w1_q.id.set),
-    .state_wdata_i  (w1_q.pset),
-    .acct_we_i      (w1_q.id.valid && w1_q.writes && w1_q.id.acct && !init_i),
-    .acct_waddr_i   (w1_q.id.account),
-    .acct_wdata_i   (w1_q.acct),
-    .firm_we_i      (w1_q.id.valid && w1_q.writes && !init_i),
-    .firm_wdata_i   (w1_q.firm),
-    .tbl_req_valid_i(tbl_req_valid_i),
-    .tbl_req_i      (tbl_req_i),
-    .tbl_rsp_valid_o(tbl_rsp_valid_o),
-    .tbl_rsp_o      (tbl_rsp_o),
-    .rb_pending_o   (rb_pending),
-    .rb_req_o       (rb_req),
-    .rb_issue_i     (rb_issue),
-    .rb_done_i      (rb_done_q),
-    .rb_rdata_i     (rb_data_q)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .init_i         (init_i),
+      .init_addr_i    (init_addr_i),
+      .tag_re_i       (tag_re),
+      .tag_raddr_i    (tag_raddr),
+      .tag_rdata_o    (tag_rdata),
+      .tag_rvalid_o   (tag_rvalid),
+      .state_re_i     (state_re),
+      .state_raddr_i  (state_raddr),
+      .state_rdata_o  (state_rdata),
+      .state_rvalid_o (state_rvalid),
+      .acct_re_i      (acct_re),
+      .acct_raddr_i   (acct_raddr),
+      .acct_rdata_o   (acct_rdata),
+      .acct_rvalid_o  (acct_rvalid),
+      .firm_q_o       (firm_q),
+      .tag_we_i       (tag_write.valid && !init_i),
+      .tag_waddr_i    (tag_write.set),
+      .tag_wway_i     (tag_write.way),
+      .tag_wdata_i    (tag_write.tag),
+      .state_we_i     (w1_q.id.valid && w1_q.writes && w1_q.id.pos && !init_i),
+      .state_waddr_i  (w1_q.id.set),
+      .state_wdata_i  (w1_q.pset),
+      .acct_we_i      (w1_q.id.valid && w1_q.writes && w1_q.id.acct && !init_i),
+      .acct_waddr_i   (w1_q.id.account),
+      .acct_wdata_i   (w1_q.acct),
+      .firm_we_i      (w1_q.id.valid && w1_q.writes && !init_i),
+      .firm_wdata_i   (w1_q.firm),
+      .tbl_req_valid_i(tbl_req_valid_i),
+      .tbl_req_i      (tbl_req_i),
+      .tbl_rsp_valid_o(tbl_rsp_valid_o),
+      .tbl_rsp_o      (tbl_rsp_o),
+      .rb_pending_o   (rb_pending),
+      .rb_req_o       (rb_req),
+      .rb_issue_i     (rb_issue),
+      .rb_done_i      (rb_done_q),
+      .rb_rdata_i     (rb_data_q)
   );
 
   // TAG WRITE HISTORY
@@ -287,10 +287,9 @@ module lpw_exposure_store #(
   end
 
   // Applies one tag write to the match vector of a key
-  function automatic logic [PosWays-1:0] tag_merge(input logic [PosWays-1:0] match,
-                                                    input tag_write_t write,
-                                                    input logic [SetAW-1:0] set,
-                                                    input position_tag_t key);
+  function automatic logic [PosWays-1:0] tag_merge(
+      input logic [PosWays-1:0] match, input tag_write_t write, input logic [SetAW-1:0] set,
+      input position_tag_t key);
     logic [PosWays-1:0] m;
     m = match;
     if (write.valid && write.set == set) m[write.way] = write.tag == key;
@@ -365,13 +364,13 @@ module lpw_exposure_store #(
 
   assign tag_re      = tag_rd_valid_i || (q1_q.id.valid && q1_q.id.cls == CLS_READ &&
                                           q1_q.id.rb_table == TBL_POSITION);
-  assign tag_raddr   = tag_rd_valid_i ? set_index(tag_rd_set_i) : q1_q.id.set;
+  assign tag_raddr = tag_rd_valid_i ? set_index(tag_rd_set_i) : q1_q.id.set;
   // Orders and reports read whether or not their account is known, so the
   // read enables wait for no check.
-  assign state_re    = rd_id.valid && rd_id.cls != CLS_READ || rd_id.pos;
+  assign state_re = rd_id.valid && rd_id.cls != CLS_READ || rd_id.pos;
   assign state_raddr = rd_id.set;
-  assign acct_re     = rd_id.valid && rd_id.cls != CLS_READ || rd_id.acct;
-  assign acct_raddr  = rd_id.account;
+  assign acct_re = rd_id.valid && rd_id.cls != CLS_READ || rd_id.acct;
+  assign acct_raddr = rd_id.account;
 
   // READ PIPELINE
   // Each stage takes the tag write of its own cycle, and the key compares
@@ -395,10 +394,10 @@ module lpw_exposure_store #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
-    q1_d       = rd;
-    q2_d       = q1_q;
+    q1_d = rd;
+    q2_d = q1_q;
     q2_d.match = tag_merge(q1_q.match, tag_write, q1_q.id.set, q1_q.id.tag);
-    q3_d       = q2_q;
+    q3_d = q2_q;
     q3_d.match = tag_merge(q2_q.match, tag_write, q2_q.id.set, q2_q.id.tag);
 
     // account compares for the merge in q3
@@ -424,14 +423,14 @@ module lpw_exposure_store #(
   logic      s1_tag_key_q;
 
   always_comb begin
-    s1_d       = q3_q;
+    s1_d = q3_q;
     s1_d.match = tag_merge(q3_q.match, tag_write, q3_q.id.set, q3_q.id.tag);
     s1_d.state_hit[1] = s2_q.id.valid && s2_q.id.pos && q3_q.id.pos && s2_q.id.set == q3_q.id.set;
     s1_d.state_hit[2] = same_set(w1_q, q3_q.id);
     s1_d.state_hit[3] = same_set(w2_q, q3_q.id);
     s1_d.state_hit[4] = same_set(w3_q, q3_q.id);
     s1_d.state_hit[5] = same_set(w4_q, q3_q.id);
-    s1_d.acct_hit     = '0;
+    s1_d.acct_hit = '0;
     s1_d.acct_hit[1]  = s2_q.id.valid && s2_q.id.acct && q3_q.id.acct &&
                         s2_q.id.account == q3_q.id.account;
     s1_tag_key = s2_q.id.cls == CLS_ORDER && s2_q.id.new_pos && s2_q.id.tag == q3_q.id.tag;
@@ -531,7 +530,7 @@ module lpw_exposure_store #(
     if (w1_q.id.valid) x_sel = w1_q.sel;
     x_same_set  = s2_q.id.valid && s2_q.id.cls != CLS_READ && s2_q.id.pos && s2_q.way_ok &&
                   s1_q.id.pos && s2_q.id.set == s1.set;
-    x_same_way  = x_same_set && way_ok_s1 && s2_q.way == way_s1;
+    x_same_way = x_same_set && way_ok_s1 && s2_q.way == way_s1;
     x_same_acct = s2_q.id.valid && s2_q.id.cls != CLS_READ && s2_q.id.acct && s1_q.id.acct &&
                   s2_q.id.account == s1.account;
 
@@ -647,9 +646,9 @@ module lpw_exposure_store #(
     s2_d.fwd_word   = x_word & {1'b1, s1.acct, s1.pos, s1.pos};
     s2_d.own_hi     = own_hi;
     for (int k = 0; k < NumWords; k++) begin
-      s2_d.delta_hi[k]  = sext34(da_hi[k]) + sext34(db_hi[k]);
+      s2_d.delta_hi[k] = sext34(da_hi[k]) + sext34(db_hi[k]);
       s2_d.margin_hi[k] = 35'(signed'(sext34(da_hi[k]))) + 35'(signed'(sext34(db_hi[k]))) +
-                          35'(signed'(sext34(nlim_hi[k])));
+          35'(signed'(sext34(nlim_hi[k])));
     end
     for (int c = 0; c < 2; c++) begin
       s2_d.dec_lo_eq[c][0] = &(cand_lo[c][WLong] ^ da_lo[WLong]);
@@ -716,12 +715,12 @@ module lpw_exposure_store #(
     end
 
     // a replace reserves the larger of its old and new terms
-    dn_hi = s2_q.dn_hi + 32'(!s2_q.dn_borrow);
+    dn_hi  = s2_q.dn_hi + 32'(!s2_q.dn_borrow);
     use_d0 = '0;
     if (s2_q.id.cls == CLS_ORDER) begin
-      use_d0[s2_q.id.side ? WShort : WLong] = s2_q.use_d0_own;
+      use_d0[s2_q.id.side?WShort : WLong] = s2_q.use_d0_own;
       use_d0[WCredit] = dn_hi[31];
-      use_d0[WFirm]   = dn_hi[31];
+      use_d0[WFirm] = dn_hi[31];
     end
 
     for (int k = 0; k < NumWords; k++) begin
@@ -730,7 +729,8 @@ module lpw_exposure_store #(
       base64[k] = {base_hi[k], s2_q.base_lo[c][k]};
       sum66[k][31:0] = s2_q.sum1[c][k][31:0];
       sum66[k][WordW+1:32] = sext34(base_hi[k]) + s2_q.delta_hi[k] + 34'(s2_q.sum1[c][k][33:32]);
-      chk1_hi[k] = 35'(signed'(sext34(base_hi[k]))) + s2_q.margin_hi[k] + 35'(s2_q.chk1[c][k][34:32]);
+      chk1_hi[k] = 35'(signed'(sext34(base_hi[k]))) + s2_q.margin_hi[k] +
+          35'(s2_q.chk1[c][k][34:32]);
       chk0_hi[k] = sext34(base_hi[k]) + sext34(s2_q.lim_hi[k]) + 34'(s2_q.chk0[c][k][32]);
       fail1[k] = !chk1_hi[k][34];
       fail0[k] = !chk0_hi[k][33];
@@ -846,8 +846,8 @@ module lpw_exposure_store #(
   // READBACK DATA
   // The tag of a position readback is read one cycle after its state request
   // and arrives in its cycle 2, where the tag writes held since then are merged.
-  logic [TblDataWords*32-1:0] rb_data_d;
-  position_tag_t              rb_tag;
+  logic          [TblDataWords*32-1:0] rb_data_d;
+  position_tag_t                       rb_tag;
 
   always_comb begin
     rb_tag = tag_rdata[s2_q.id.way];
@@ -946,9 +946,9 @@ module lpw_exposure_store #(
   `LPW_ASSERT_STATIC(TagsUsableAtStateRequest_A, TagLatency == 4)
   `LPW_ASSERT(NewOrderTagsOnTime_A,
               !(rd_id.valid && rd_id.cls == CLS_ORDER && rd_id.new_pos) || (&tag_rvalid))
-  `LPW_ASSERT(ReadbackTagOnTime_A,
-              !(s2_q.id.valid && s2_q.id.cls == CLS_READ && s2_q.id.rb_table == TBL_POSITION) ||
-              (&tag_rvalid))
+  `LPW_ASSERT(
+      ReadbackTagOnTime_A,
+      !(s2_q.id.valid && s2_q.id.cls == CLS_READ && s2_q.id.rb_table == TBL_POSITION) || (&tag_rvalid))
   `LPW_ASSERT(StateOnTime_A,
               !(s1_q.id.valid && (s1_q.id.cls != CLS_READ || s1_q.id.pos)) || state_rvalid)
   `LPW_ASSERT(AccountOnTime_A,
@@ -961,26 +961,27 @@ module lpw_exposure_store #(
   `LPW_ASSERT(OrderRequestEven_A, !ord_rd_valid_i || !phase_i)
   `LPW_ASSERT(ReportRequestOdd_A, !rpt_rd_valid_i || phase_i)
   `LPW_ASSERT(TagRequestEven_A, !tag_rd_valid_i || !phase_i)
-  `LPW_ASSERT(OneTagRead_A, !(tag_rd_valid_i && q1_q.id.valid && q1_q.id.cls == CLS_READ &&
-                                q1_q.id.rb_table == TBL_POSITION))
-  `LPW_ASSERT(RecordTermsOfReplace_A,
-              !(s1_q.id.valid && s1_q.id.cls == CLS_ORDER && !ord_replace_i) ||
-              (ord_rec_qty_i == '0 && ord_rec_notional_i == '0))
+  `LPW_ASSERT(
+      OneTagRead_A,
+      !(tag_rd_valid_i && q1_q.id.valid && q1_q.id.cls == CLS_READ && q1_q.id.rb_table == TBL_POSITION))
+  `LPW_ASSERT(
+      RecordTermsOfReplace_A,
+      !(s1_q.id.valid && s1_q.id.cls == CLS_ORDER && !ord_replace_i) || (ord_rec_qty_i == '0 && ord_rec_notional_i == '0))
   `LPW_ASSERT(ApplyWithRequest_A,
               !(s1_q.id.valid && s1_q.id.cls == CLS_ORDER && ord_apply_i) || s1_q.id.pos)
   `LPW_ASSERT(RateAligned_A, rate_valid_i == (s2_q.id.valid && s2_q.id.cls == CLS_ORDER))
   `LPW_ASSERT(ReportEffectAligned_A, !rpt_live || (s1_q.id.valid && s1_q.id.cls == CLS_REPORT))
   `LPW_ASSERT(ReportWayValid_A,
               !(s2_q.id.valid && s2_q.id.cls == CLS_REPORT) || set2.valid[s2_q.way])
-  `LPW_ASSERT(
-    NoAllocOnHit_A,
-    !(s2_q.id.valid && s2_q.id.new_pos && !hit_s2 && !set_full) || !set2.valid[alloc_way])
+  `LPW_ASSERT(NoAllocOnHit_A,
+              !(s2_q.id.valid && s2_q.id.new_pos && !hit_s2 && !set_full) || !set2.valid[alloc_way])
   `LPW_ASSERT_KNOWN(ResultKnown_A, {ord_res_valid_o, tbl_rsp_valid_o})
   `LPW_COVER(SetFull_C, s2_q.id.valid && set_full)
   `LPW_COVER(FreeRacingHit_C, s2_q.id.valid && s2_q.id.new_pos && s2_q.way_ok && !hit_s2)
   `LPW_COVER(ReportAfterOrderSameWay_C, s1_q.id.valid && s1_q.id.cls == CLS_REPORT && x_same_way)
   `LPW_COVER(HeldStateWrite_C, s1_q.id.valid && s1_q.state_hit[5] && w5_q.writes)
-  `LPW_COVER(HeldTagWrite_C, rd_id.valid && rd_id.new_pos && tag_hist_q[TagLatency-1].valid &&
-                             tag_hist_q[TagLatency-1].set == rd_id.set)
+  `LPW_COVER(
+      HeldTagWrite_C,
+      rd_id.valid && rd_id.new_pos && tag_hist_q[TagLatency-1].valid && tag_hist_q[TagLatency-1].set == rd_id.set)
 
 endmodule

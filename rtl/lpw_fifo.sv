@@ -4,19 +4,19 @@
 // A full FIFO takes no input in the cycle it is read, so in_ready_o never
 // depends on out_ready_i. Depth 2 or more sustains one transfer per cycle.
 module lpw_fifo #(
-  parameter  int unsigned Width  = 32,
-  parameter  int unsigned Depth  = 4,
-  localparam int unsigned LevelW = $clog2(Depth + 1)
+    parameter  int unsigned Width  = 32,
+    parameter  int unsigned Depth  = 4,
+    localparam int unsigned LevelW = $clog2(Depth + 1)
 ) (
-  input  logic              clk_i,
-  input  logic              rst_ni,
-  input  logic              in_valid_i,
-  output logic              in_ready_o,
-  input  logic [ Width-1:0] in_data_i,
-  output logic              out_valid_o,
-  input  logic              out_ready_i,
-  output logic [ Width-1:0] out_data_o,
-  output logic [LevelW-1:0] level_o
+    input  logic              clk_i,
+    input  logic              rst_ni,
+    input  logic              in_valid_i,
+    output logic              in_ready_o,
+    input  logic [ Width-1:0] in_data_i,
+    output logic              out_valid_o,
+    input  logic              out_ready_i,
+    output logic [ Width-1:0] out_data_o,
+    output logic [LevelW-1:0] level_o
 );
 
   localparam int unsigned PtrW = (Depth > 1) ? $clog2(Depth) : 1;
@@ -97,18 +97,18 @@ module lpw_fifo #(
     assign ram_read = (ram_count_q != '0) && (stage_used <= 3'd1 + {2'b0, pop});
 
     lpw_ram_1r1w #(
-      .Depth(Depth),
-      .Width(Width)
+        .Depth(Depth),
+        .Width(Width)
     ) u_ram (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .re_i    (ram_read),
-      .raddr_i (rd_ptr_q),
-      .rdata_o (ram_rdata),
-      .rvalid_o(ram_rvalid),
-      .we_i    (ram_write),
-      .waddr_i (wr_ptr_q),
-      .wdata_i (in_data_i)
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .re_i    (ram_read),
+        .raddr_i (rd_ptr_q),
+        .rdata_o (ram_rdata),
+        .rvalid_o(ram_rvalid),
+        .we_i    (ram_write),
+        .waddr_i (wr_ptr_q),
+        .wdata_i (in_data_i)
     );
 
     always_ff @(posedge clk_i or negedge rst_ni) begin

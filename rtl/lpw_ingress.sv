@@ -2,67 +2,67 @@
 `include "lpw_assert.svh"
 
 module lpw_ingress (
-    input  logic                                                           clk_i,
-    input  logic                                                           rst_ni,
-    input  logic                                                           init_i,
-    input  logic                                                           phase_i,
+    input logic clk_i,
+    input logic rst_ni,
+    input logic init_i,
+    input logic phase_i,
     // strategy order in
-    input  logic         [   lpw_pkg::NumPorts-1:0]                        strat_tvalid_i,
-    output logic         [   lpw_pkg::NumPorts-1:0]                        strat_tready_o,
-    input  logic         [   lpw_pkg::NumPorts-1:0][   lpw_pkg::BeatW-1:0] strat_tdata_i,
-    input  logic         [   lpw_pkg::NumPorts-1:0]                        strat_tlast_i,
+    input logic [lpw_pkg::NumPorts-1:0] strat_tvalid_i,
+    output logic [lpw_pkg::NumPorts-1:0] strat_tready_o,
+    input logic [lpw_pkg::NumPorts-1:0][lpw_pkg::BeatW-1:0] strat_tdata_i,
+    input logic [lpw_pkg::NumPorts-1:0] strat_tlast_i,
     // admission
-    input  logic         [   lpw_pkg::NumPorts-1:0]                        rej_credit_ok_i,
-    input  logic                                                           audit_ok_i,
-    input  logic                                                           readback_i,
+    input logic [lpw_pkg::NumPorts-1:0] rej_credit_ok_i,
+    input logic audit_ok_i,
+    input logic readback_i,
     // sampled at grant
-    input  logic                                                           kill_global_i,
-    input  logic         [lpw_pkg::NumSessions-1:0]                        kill_session_i,
-    input  logic                                                           bank_i,
+    input logic kill_global_i,
+    input logic [lpw_pkg::NumSessions-1:0] kill_session_i,
+    input logic bank_i,
     // session configuration, both banks, as it stands next cycle
-    input  lpw_pkg::session_cfg_t [1:0][lpw_pkg::NumPorts*lpw_pkg::NumSessions-1:0] cfg_next_i,
+    input lpw_pkg::session_cfg_t [1:0][lpw_pkg::NumPorts*lpw_pkg::NumSessions-1:0] cfg_next_i,
     // grant toward audit, in G
-    output logic                                                           grant_o,
+    output logic grant_o,
     // precomputed addresses of the granted header, in G
-    output logic                                                           pre_valid_o,
-    output lpw_pkg::op_pre_t                                               pre_o,
+    output logic pre_valid_o,
+    output lpw_pkg::op_pre_t pre_o,
     // grant toward egress, in G+1
-    output logic                                                           egress_grant_o,
-    output logic         [      lpw_pkg::PortW-1:0]                        egress_port_o,
-    output logic                                                           egress_queued_o,
-    output logic                                                           egress_forward_o,
-    output logic         [   lpw_pkg::SessionW-1:0]                        egress_session_o,
+    output logic egress_grant_o,
+    output logic [lpw_pkg::PortW-1:0] egress_port_o,
+    output logic egress_queued_o,
+    output logic egress_forward_o,
+    output logic [lpw_pkg::SessionW-1:0] egress_session_o,
     // order op, in G+1
-    output logic                                                           op_valid_o,
-    output lpw_pkg::op_t                                                   op_o,
+    output logic op_valid_o,
+    output lpw_pkg::op_t op_o,
     // keys of the replaces staged or in assembly, toward the report arbiter
-    output logic         [ 2*lpw_pkg::NumPorts-1:0]                        replace_valid_o,
-    output logic         [ 2*lpw_pkg::NumPorts-1:0][lpw_pkg::SessionW-1:0] replace_session_o,
-    output logic         [ 2*lpw_pkg::NumPorts-1:0][  lpw_pkg::TokenW-1:0] replace_token_o,
+    output logic [2*lpw_pkg::NumPorts-1:0] replace_valid_o,
+    output logic [2*lpw_pkg::NumPorts-1:0][lpw_pkg::SessionW-1:0] replace_session_o,
+    output logic [2*lpw_pkg::NumPorts-1:0][lpw_pkg::TokenW-1:0] replace_token_o,
     // payload toward the egress queues
-    output logic         [   lpw_pkg::NumPorts-1:0]                        pay_valid_o,
-    input  logic         [   lpw_pkg::NumPorts-1:0]                        pay_ready_i,
-    output logic         [   lpw_pkg::NumPorts-1:0][   lpw_pkg::BeatW-1:0] pay_data_o,
-    output logic         [   lpw_pkg::NumPorts-1:0]                        pay_last_o,
-    output logic         [   lpw_pkg::NumPorts-1:0]                        pay_first_o,
-    output logic         [   lpw_pkg::NumPorts-1:0]                        pay_queued_o,
-    output logic         [   lpw_pkg::NumPorts-1:0][lpw_pkg::SessionW-1:0] pay_session_o
+    output logic [lpw_pkg::NumPorts-1:0] pay_valid_o,
+    input logic [lpw_pkg::NumPorts-1:0] pay_ready_i,
+    output logic [lpw_pkg::NumPorts-1:0][lpw_pkg::BeatW-1:0] pay_data_o,
+    output logic [lpw_pkg::NumPorts-1:0] pay_last_o,
+    output logic [lpw_pkg::NumPorts-1:0] pay_first_o,
+    output logic [lpw_pkg::NumPorts-1:0] pay_queued_o,
+    output logic [lpw_pkg::NumPorts-1:0][lpw_pkg::SessionW-1:0] pay_session_o
 );
 
   import lpw_pkg::*;
-  logic       [NumPorts-1:0] staged;
-  order_hdr_t [NumPorts-1:0] staged_hdr;
-  reason_e    [NumPorts-1:0] staged_reason;
-  logic       [NumPorts-1:0] staged_hold;
-  logic       [NumPorts-1:0] grant_onehot;
-  logic       [   PortW-1:0] grant_port;
-  logic                      grant_queued;
-  logic                      grant_forward;
-  logic       [SessionW-1:0] grant_session;
-  logic       [NumPorts-1:0][1:0][InstBucketW-1:0] staged_inst_bucket;
-  logic       [NumPorts-1:0][1:0][ IdxBucketW-1:0] staged_idx_bucket;
-  session_cfg_t [NumPorts-1:0][1:0]                staged_cfg;
-  logic       [NumPorts-1:0][1:0][    PosSetW-1:0] staged_pos_set;
+  logic         [NumPorts-1:0]                       staged;
+  order_hdr_t   [NumPorts-1:0]                       staged_hdr;
+  reason_e      [NumPorts-1:0]                       staged_reason;
+  logic         [NumPorts-1:0]                       staged_hold;
+  logic         [NumPorts-1:0]                       grant_onehot;
+  logic         [   PortW-1:0]                       grant_port;
+  logic                                              grant_queued;
+  logic                                              grant_forward;
+  logic         [SessionW-1:0]                       grant_session;
+  logic         [NumPorts-1:0][1:0][InstBucketW-1:0] staged_inst_bucket;
+  logic         [NumPorts-1:0][1:0][ IdxBucketW-1:0] staged_idx_bucket;
+  session_cfg_t [NumPorts-1:0][1:0]                  staged_cfg;
+  logic         [NumPorts-1:0][1:0][    PosSetW-1:0] staged_pos_set;
 
   // STRATEGY PORTS
   for (genvar p = 0; p < NumPorts; p++) begin : g_port
@@ -72,19 +72,19 @@ module lpw_ingress (
     assign port_cfg_next[1] = cfg_next_i[1][p*NumSessions+:NumSessions];
 
     lpw_ingress_port u_port (
-        .clk_i          (clk_i),
-        .rst_ni         (rst_ni),
-        .init_i         (init_i),
-        .phase_i        (phase_i),
-        .tvalid_i       (strat_tvalid_i[p]),
-        .tready_o       (strat_tready_o[p]),
-        .tdata_i        (strat_tdata_i[p]),
-        .tlast_i        (strat_tlast_i[p]),
-        .staged_o       (staged[p]),
-        .staged_hdr_o   (staged_hdr[p]),
-        .staged_reason_o(staged_reason[p]),
-        .staged_hold_o  (staged_hold[p]),
-        .grant_i        (grant_onehot[p]),
+        .clk_i               (clk_i),
+        .rst_ni              (rst_ni),
+        .init_i              (init_i),
+        .phase_i             (phase_i),
+        .tvalid_i            (strat_tvalid_i[p]),
+        .tready_o            (strat_tready_o[p]),
+        .tdata_i             (strat_tdata_i[p]),
+        .tlast_i             (strat_tlast_i[p]),
+        .staged_o            (staged[p]),
+        .staged_hdr_o        (staged_hdr[p]),
+        .staged_reason_o     (staged_reason[p]),
+        .staged_hold_o       (staged_hold[p]),
+        .grant_i             (grant_onehot[p]),
         .cfg_next_i          (port_cfg_next),
         .staged_inst_bucket_o(staged_inst_bucket[p]),
         .staged_idx_bucket_o (staged_idx_bucket[p]),
@@ -93,13 +93,13 @@ module lpw_ingress (
         .replace_valid_o     (replace_valid_o[2*p+:2]),
         .replace_session_o   (replace_session_o[2*p+:2]),
         .replace_token_o     (replace_token_o[2*p+:2]),
-        .pay_valid_o    (pay_valid_o[p]),
-        .pay_ready_i    (pay_ready_i[p]),
-        .pay_data_o     (pay_data_o[p]),
-        .pay_last_o     (pay_last_o[p]),
-        .pay_first_o    (pay_first_o[p]),
-        .pay_queued_o   (pay_queued_o[p]),
-        .pay_session_o  (pay_session_o[p])
+        .pay_valid_o         (pay_valid_o[p]),
+        .pay_ready_i         (pay_ready_i[p]),
+        .pay_data_o          (pay_data_o[p]),
+        .pay_last_o          (pay_last_o[p]),
+        .pay_first_o         (pay_first_o[p]),
+        .pay_queued_o        (pay_queued_o[p]),
+        .pay_session_o       (pay_session_o[p])
     );
   end
 

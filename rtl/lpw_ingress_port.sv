@@ -2,40 +2,40 @@
 `include "lpw_assert.svh"
 
 module lpw_ingress_port (
-    input  logic                                        clk_i,
-    input  logic                                        rst_ni,
-    input  logic                                        init_i,
-    input  logic                                        phase_i,
+    input logic clk_i,
+    input logic rst_ni,
+    input logic init_i,
+    input logic phase_i,
     // strategy order in
-    input  logic                                        tvalid_i,
-    output logic                                        tready_o,
-    input  logic                [   lpw_pkg::BeatW-1:0] tdata_i,
-    input  logic                                        tlast_i,
+    input logic tvalid_i,
+    output logic tready_o,
+    input logic [lpw_pkg::BeatW-1:0] tdata_i,
+    input logic tlast_i,
     // staged header
-    output logic                                        staged_o,
-    output lpw_pkg::order_hdr_t                         staged_hdr_o,
-    output lpw_pkg::reason_e                            staged_reason_o,
-    output logic                                        staged_hold_o,
-    input  logic                                        grant_i,
+    output logic staged_o,
+    output lpw_pkg::order_hdr_t staged_hdr_o,
+    output lpw_pkg::reason_e staged_reason_o,
+    output logic staged_hold_o,
+    input logic grant_i,
     // session configuration of this port, both banks, as it stands next cycle
-    input  lpw_pkg::session_cfg_t [1:0][lpw_pkg::NumSessions-1:0] cfg_next_i,
+    input lpw_pkg::session_cfg_t [1:0][lpw_pkg::NumSessions-1:0] cfg_next_i,
     // addresses precomputed for the staged header
-    output logic                  [1:0][lpw_pkg::InstBucketW-1:0] staged_inst_bucket_o,
-    output logic                  [1:0][ lpw_pkg::IdxBucketW-1:0] staged_idx_bucket_o,
-    output lpw_pkg::session_cfg_t [1:0]                           staged_cfg_o,
-    output logic                  [1:0][    lpw_pkg::PosSetW-1:0] staged_pos_set_o,
+    output logic [1:0][lpw_pkg::InstBucketW-1:0] staged_inst_bucket_o,
+    output logic [1:0][lpw_pkg::IdxBucketW-1:0] staged_idx_bucket_o,
+    output lpw_pkg::session_cfg_t [1:0] staged_cfg_o,
+    output logic [1:0][lpw_pkg::PosSetW-1:0] staged_pos_set_o,
     // replaces the report arbiter counts in the next cycle: staged, then assembled
-    output logic                  [1:0]                           replace_valid_o,
-    output logic                  [1:0][   lpw_pkg::SessionW-1:0] replace_session_o,
-    output logic                  [1:0][     lpw_pkg::TokenW-1:0] replace_token_o,
+    output logic [1:0] replace_valid_o,
+    output logic [1:0][lpw_pkg::SessionW-1:0] replace_session_o,
+    output logic [1:0][lpw_pkg::TokenW-1:0] replace_token_o,
     // payload toward the egress queue of its session
-    output logic                                        pay_valid_o,
-    input  logic                                        pay_ready_i,
-    output logic                [   lpw_pkg::BeatW-1:0] pay_data_o,
-    output logic                                        pay_last_o,
-    output logic                                        pay_first_o,
-    output logic                                        pay_queued_o,
-    output logic                [lpw_pkg::SessionW-1:0] pay_session_o
+    output logic pay_valid_o,
+    input logic pay_ready_i,
+    output logic [lpw_pkg::BeatW-1:0] pay_data_o,
+    output logic pay_last_o,
+    output logic pay_first_o,
+    output logic pay_queued_o,
+    output logic [lpw_pkg::SessionW-1:0] pay_session_o
 );
 
   import lpw_pkg::*;
@@ -248,18 +248,18 @@ module lpw_ingress_port (
   // account, so the grant only selects. Both the staged header and the one
   // that may replace it get their entry and position set, and the stage load
   // picks one at the end, to keep the grant off the account hash.
-  logic                                        stage_load;
-  logic       [SessionW-1:0]                   session_new;
-  logic       [SessionW-1:0]                   session_held;
-  session_cfg_t [       1:0]                   cfg_new;
-  session_cfg_t [       1:0]                   cfg_held;
-  logic       [         1:0][PosSetW-1:0]      pos_set_new;
-  logic       [         1:0][PosSetW-1:0]      pos_set_held;
-  logic       [         1:0][IdxBucketW-1:0]   staged_idx_bucket_q;
-  logic       [         1:0][InstBucketW-1:0]  staged_inst_bucket_q;
-  logic       [ PosSetW-1:0]                   staged_inst_term_q;
-  session_cfg_t [       1:0]                   staged_cfg_q;
-  logic       [         1:0][PosSetW-1:0]      staged_pos_set_q;
+  logic                                         stage_load;
+  logic         [SessionW-1:0]                  session_new;
+  logic         [SessionW-1:0]                  session_held;
+  session_cfg_t [         1:0]                  cfg_new;
+  session_cfg_t [         1:0]                  cfg_held;
+  logic         [         1:0][    PosSetW-1:0] pos_set_new;
+  logic         [         1:0][    PosSetW-1:0] pos_set_held;
+  logic         [         1:0][ IdxBucketW-1:0] staged_idx_bucket_q;
+  logic         [         1:0][InstBucketW-1:0] staged_inst_bucket_q;
+  logic         [ PosSetW-1:0]                  staged_inst_term_q;
+  session_cfg_t [         1:0]                  staged_cfg_q;
+  logic         [         1:0][    PosSetW-1:0] staged_pos_set_q;
 
   assign stage_load = (complete || pending_q) && stage_free;
 
@@ -387,8 +387,8 @@ module lpw_ingress_port (
   logic [1:0][31:0] staged_pos_h;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign staged_token_h = token_hash(staged_hdr_q.token, staged_hdr_q.session[SessionW-1:0]);
-  assign staged_inst_h = inst_hash(staged_hdr_q.instrument);
+  assign staged_token_h  = token_hash(staged_hdr_q.token, staged_hdr_q.session[SessionW-1:0]);
+  assign staged_inst_h   = inst_hash(staged_hdr_q.instrument);
   assign staged_pos_h[0] = pos_hash(staged_hdr_q.instrument, staged_cfg_q[0].account);
   assign staged_pos_h[1] = pos_hash(staged_hdr_q.instrument, staged_cfg_q[1].account);
 
@@ -399,20 +399,24 @@ module lpw_ingress_port (
                    ) && (tlast_i == $past(tlast_i)))
   `LPW_ASSERT_KNOWN(InputValidKnown_A, tvalid_i)
   `LPW_ASSERT_STATIC(SessionsFillIndex_A, NumSessions == 2 ** SessionW)
-  `LPW_ASSERT(NewSessionIsHeader_A, !stage_load || session_new == (complete ?
-              hdr_now.session[SessionW-1:0] : assembled_hdr.session[SessionW-1:0]))
-  `LPW_ASSERT(StagedIdxBucket_A,
-              !staged_q || staged_reason_q != RSN_ACCEPT ||
-              staged_idx_bucket_q == {staged_token_h[16+:IdxBucketW], staged_token_h[0+:IdxBucketW]})
-  `LPW_ASSERT(StagedInstBucket_A,
-              !staged_q || staged_reason_q != RSN_ACCEPT ||
-              staged_inst_bucket_q == {staged_inst_h[16+:InstBucketW], staged_inst_h[0+:InstBucketW]})
-  `LPW_ASSERT(StagedPosSet0_A, !staged_q || staged_reason_q != RSN_ACCEPT ||
-              staged_pos_set_q[0] == staged_pos_h[0][PosSetW-1:0])
-  `LPW_ASSERT(StagedPosSet1_A, !staged_q || staged_reason_q != RSN_ACCEPT ||
-              staged_pos_set_q[1] == staged_pos_h[1][PosSetW-1:0])
-  `LPW_ASSERT_KNOWN(StagedPreKnown_A, staged_q ? {staged_idx_bucket_q, staged_inst_bucket_q,
-                                                  staged_cfg_q, staged_pos_set_q} : '0)
+  `LPW_ASSERT(
+      NewSessionIsHeader_A,
+      !stage_load || session_new == (complete ? hdr_now.session[SessionW-1:0] : assembled_hdr.session[SessionW-1:0]))
+  `LPW_ASSERT(
+      StagedIdxBucket_A,
+      !staged_q || staged_reason_q != RSN_ACCEPT || staged_idx_bucket_q == {staged_token_h[16+:IdxBucketW], staged_token_h[0+:IdxBucketW]})
+  `LPW_ASSERT(
+      StagedInstBucket_A,
+      !staged_q || staged_reason_q != RSN_ACCEPT || staged_inst_bucket_q == {staged_inst_h[16+:InstBucketW], staged_inst_h[0+:InstBucketW]})
+  `LPW_ASSERT(
+      StagedPosSet0_A,
+      !staged_q || staged_reason_q != RSN_ACCEPT || staged_pos_set_q[0] == staged_pos_h[0][PosSetW-1:0])
+  `LPW_ASSERT(
+      StagedPosSet1_A,
+      !staged_q || staged_reason_q != RSN_ACCEPT || staged_pos_set_q[1] == staged_pos_h[1][PosSetW-1:0])
+  `LPW_ASSERT_KNOWN(
+      StagedPreKnown_A,
+      staged_q ? {staged_idx_bucket_q, staged_inst_bucket_q, staged_cfg_q, staged_pos_set_q} : '0)
   `LPW_ASSERT(AssemblingNotStaged_A, !(pending_q && (beat_q == 3'd2 || beat_q == 3'd3)))
   `LPW_COVER(HeaderParked_C, complete && !stage_free)
   `LPW_ASSERT(OneReplaceKey_A, !(replace_valid_o[0] && replace_valid_o[1]))

@@ -2,43 +2,43 @@
 `include "lpw_assert.svh"
 
 module lpw_limits #(
-  parameter  int unsigned NumAccounts = lpw_pkg::NumAccounts,
-  localparam int unsigned AcctAW      = (NumAccounts > 1) ? $clog2(NumAccounts) : 1
+    parameter  int unsigned NumAccounts = lpw_pkg::NumAccounts,
+    localparam int unsigned AcctAW      = (NumAccounts > 1) ? $clog2(NumAccounts) : 1
 ) (
-  input  logic                                                                 clk_i,
-  input  logic                                                                 rst_ni,
-  input  logic                                                                 init_i,
-  input  logic                     [                 11:0]                     init_addr_i,
-  input  logic                                                                 phase_i,
-  // session rate read (G+2, data in G+5)
-  input  logic                                                                 rate_req_i,
-  input  logic                                                                 rate_bank_i,
-  input  logic                     [ lpw_pkg::SessionW-1:0]                     rate_index_i,
-  output lpw_pkg::session_rate_t                                               rate_o,
-  // account limits read (G+4, data in G+7)
-  input  logic                                                                 lim_req_i,
-  input  logic                                                                 lim_bank_i,
-  input  logic                     [lpw_pkg::AccountW-1:0]                     lim_account_i,
-  output lpw_pkg::account_limits_t                                             lim_o,
-  output logic                     [                  1:0][lpw_pkg::WordW-1:0] firm_limit_o,
-  // account mode
-  input  logic                     [lpw_pkg::AccountW-1:0]                     mode_account_i,
-  output lpw_pkg::mode_e                                                       mode_o,
-  input  logic                                                                 mode_we_i,
-  input  logic                     [lpw_pkg::AccountW-1:0]                     mode_addr_i,
-  input  lpw_pkg::mode_e                                                       mode_wdata_i,
-  input  logic                     [lpw_pkg::AccountW-1:0]                     mode_raddr_i,
-  output lpw_pkg::mode_e                                                       mode_rdata_o,
+    input  logic                                                                 clk_i,
+    input  logic                                                                 rst_ni,
+    input  logic                                                                 init_i,
+    input  logic                     [                 11:0]                     init_addr_i,
+    input  logic                                                                 phase_i,
+    // session rate read (G+2, data in G+5)
+    input  logic                                                                 rate_req_i,
+    input  logic                                                                 rate_bank_i,
+    input  logic                     [lpw_pkg::SessionW-1:0]                     rate_index_i,
+    output lpw_pkg::session_rate_t                                               rate_o,
+    // account limits read (G+4, data in G+7)
+    input  logic                                                                 lim_req_i,
+    input  logic                                                                 lim_bank_i,
+    input  logic                     [lpw_pkg::AccountW-1:0]                     lim_account_i,
+    output lpw_pkg::account_limits_t                                             lim_o,
+    output logic                     [                  1:0][lpw_pkg::WordW-1:0] firm_limit_o,
+    // account mode
+    input  logic                     [lpw_pkg::AccountW-1:0]                     mode_account_i,
+    output lpw_pkg::mode_e                                                       mode_o,
+    input  logic                                                                 mode_we_i,
+    input  logic                     [lpw_pkg::AccountW-1:0]                     mode_addr_i,
+    input  lpw_pkg::mode_e                                                       mode_wdata_i,
+    input  logic                     [lpw_pkg::AccountW-1:0]                     mode_raddr_i,
+    output lpw_pkg::mode_e                                                       mode_rdata_o,
     output logic                     [      NumAccounts-1:0]                     killed_o,
-  // commit
-  input  logic                                                                 commit_req_i,
-  output logic                                                                 commit_busy_o,
-  output logic                                                                 bank_o,
-  // table access
-  input  logic                                                                 tbl_req_valid_i,
-  input  lpw_pkg::tbl_req_t                                                    tbl_req_i,
-  output logic                                                                 tbl_rsp_valid_o,
-  output lpw_pkg::tbl_rsp_t                                                    tbl_rsp_o
+    // commit
+    input  logic                                                                 commit_req_i,
+    output logic                                                                 commit_busy_o,
+    output logic                                                                 bank_o,
+    // table access
+    input  logic                                                                 tbl_req_valid_i,
+    input  lpw_pkg::tbl_req_t                                                    tbl_req_i,
+    output logic                                                                 tbl_rsp_valid_o,
+    output lpw_pkg::tbl_rsp_t                                                    tbl_rsp_o
 );
 
   import lpw_pkg::*;
@@ -62,38 +62,38 @@ module lpw_limits #(
     COMMIT_COPY
   } commit_state_e;
 
-  commit_state_e             commit_q;
-  logic                      commit_pend_q;
-  logic                      bank_q;
-  logic          [CopyW-1:0] copy_q;
-  logic                      copy_read;
-  logic                      copy_write_q;
-  logic          [LimLatency:1]            copy_pipe_q;  // copy reads of limits and rates in flight
-  logic          [LimLatency:1][CopyW-1:0] copy_pipe_addr_q;
-  logic                      flip;
-  logic                      copy_src_q;  // active bank, loaded for the copy only
-  logic          [1:0]       copy_we_q;  // copy register writes into this bank
-  logic                      copy_lim_valid;  // copy register of limits and rates holds an entry
-  logic          [CopyW-1:0] copy_lim_addr_q;
-  account_limits_t           copy_lim_q;
-  session_rate_t             copy_rate_q;
+  commit_state_e commit_q;
+  logic commit_pend_q;
+  logic bank_q;
+  logic [CopyW-1:0] copy_q;
+  logic copy_read;
+  logic copy_write_q;
+  logic [LimLatency:1] copy_pipe_q;  // copy reads of limits and rates in flight
+  logic [LimLatency:1][CopyW-1:0] copy_pipe_addr_q;
+  logic flip;
+  logic copy_src_q;  // active bank, loaded for the copy only
+  logic [1:0] copy_we_q;  // copy register writes into this bank
+  logic copy_lim_valid;  // copy register of limits and rates holds an entry
+  logic [CopyW-1:0] copy_lim_addr_q;
+  account_limits_t copy_lim_q;
+  session_rate_t copy_rate_q;
 
   assign flip = commit_q == COMMIT_IDLE && phase_i && (commit_req_i || commit_pend_q) && !init_i;
   assign copy_read = commit_q == COMMIT_COPY && phase_i && 32'(copy_q) < CopyLen;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      commit_q      <= COMMIT_IDLE;
-      commit_pend_q <= 1'b0;
-      bank_q        <= 1'b0;
-      copy_q        <= '0;
-      copy_write_q  <= 1'b0;
-      copy_pipe_q   <= '0;
+      commit_q         <= COMMIT_IDLE;
+      commit_pend_q    <= 1'b0;
+      bank_q           <= 1'b0;
+      copy_q           <= '0;
+      copy_write_q     <= 1'b0;
+      copy_pipe_q      <= '0;
       copy_pipe_addr_q <= '0;
-      copy_src_q    <= 1'b0;
+      copy_src_q       <= 1'b0;
     end else begin
       copy_write_q <= copy_read;
-      copy_pipe_q  <= {copy_pipe_q[LimLatency-1:1], copy_read};
+      copy_pipe_q <= {copy_pipe_q[LimLatency-1:1], copy_read};
       copy_pipe_addr_q <= {copy_pipe_addr_q[LimLatency-1:1], copy_q};
       if (commit_req_i && !flip) commit_pend_q <= 1'b1;
       case (commit_q)
@@ -129,18 +129,18 @@ module lpw_limits #(
   // HOST REQUESTS
   // Banked tables are written in the shadow bank. A request waits while a
   // commit is in progress.
-  logic     host_pend_q;
-  tbl_req_t host_req_q;
-  logic     host_go;
+  logic                    host_pend_q;
+  tbl_req_t                host_req_q;
+  logic                    host_go;
   logic     [LimLatency:1] host_pipe_q;  // host reads of limits and rates in flight
-  tbl_id_e  host_table_q;
-  logic     host_bank_q;  // shadow bank of a host read in flight
-  logic     banked;
-  logic     req_bad;
-  logic     shadow;
+  tbl_id_e                 host_table_q;
+  logic                    host_bank_q;  // shadow bank of a host read in flight
+  logic                    banked;
+  logic                    req_bad;
+  logic                    shadow;
 
-  assign shadow = !bank_q;
-  assign banked = host_req_q.table_id inside {TBL_ACCOUNT_LIM, TBL_SESSION_RATE, TBL_FIRM_LIM};
+  assign shadow  = !bank_q;
+  assign banked  = host_req_q.table_id inside {TBL_ACCOUNT_LIM, TBL_SESSION_RATE, TBL_FIRM_LIM};
   assign host_go = host_pend_q && !(banked && commit_busy_o) && !init_i;
 
   always_comb begin
@@ -234,35 +234,35 @@ module lpw_limits #(
 
   for (genvar b = 0; b < 2; b++) begin : g_bank
     lpw_ram_1p #(
-      .Depth      (NumAccounts),
-      .Width      (LimW),
-      .Pipelined  (1'b1),
-      .MacroGroups(1)
+        .Depth      (NumAccounts),
+        .Width      (LimW),
+        .Pipelined  (1'b1),
+        .MacroGroups(1)
     ) u_lim_ram (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .req_i   (lim_req[b]),
-      .we_i    (lim_we[b]),
-      .addr_i  (lim_addr[b]),
-      .wdata_i (lim_wdata[b]),
-      .rdata_o (lim_rdata[b]),
-      .rvalid_o(lim_rvalid[b])
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .req_i   (lim_req[b]),
+        .we_i    (lim_we[b]),
+        .addr_i  (lim_addr[b]),
+        .wdata_i (lim_wdata[b]),
+        .rdata_o (lim_rdata[b]),
+        .rvalid_o(lim_rvalid[b])
     );
 
     lpw_ram_1p #(
-      .Depth      (RateDepth),
-      .Width      (RateW),
-      .Pipelined  (1'b1),
-      .MacroGroups(1)
+        .Depth      (RateDepth),
+        .Width      (RateW),
+        .Pipelined  (1'b1),
+        .MacroGroups(1)
     ) u_rate_ram (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .req_i   (rate_req[b]),
-      .we_i    (rate_we[b]),
-      .addr_i  (rate_addr[b]),
-      .wdata_i (rate_wdata[b]),
-      .rdata_o (rate_rdata[b]),
-      .rvalid_o(rate_rvalid[b])
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .req_i   (rate_req[b]),
+        .we_i    (rate_we[b]),
+        .addr_i  (rate_addr[b]),
+        .wdata_i (rate_wdata[b]),
+        .rdata_o (rate_rdata[b]),
+        .rvalid_o(rate_rvalid[b])
     );
   end
 
@@ -312,7 +312,7 @@ module lpw_limits #(
     end
   end
 
-  assign lim_o  = lim_rdata[lim_bank_q[LimLatency]];
+  assign lim_o = lim_rdata[lim_bank_q[LimLatency]];
   assign rate_o = rate_rdata[rate_bank_q[LimLatency]];
   assign firm_limit_o = firm_lim_q;
 
@@ -387,8 +387,11 @@ module lpw_limits #(
           end
         end
       end
-      host_pipe_q <= {host_pipe_q[LimLatency-1:1], host_go && !host_req_q.write &&
-                      host_req_q.table_id inside {TBL_ACCOUNT_LIM, TBL_SESSION_RATE}};
+      host_pipe_q <= {
+        host_pipe_q[LimLatency-1:1],
+        host_go && !host_req_q.write &&
+                      host_req_q.table_id inside {TBL_ACCOUNT_LIM, TBL_SESSION_RATE}
+      };
       if (host_pipe_q[LimLatency]) begin
         tbl_rsp_valid_o <= 1'b1;
         tbl_rsp_o       <= '0;
@@ -410,22 +413,21 @@ module lpw_limits #(
   `LPW_ASSERT(OrderRateEven_A, !rate_req_i || !phase_i)
   `LPW_ASSERT(CopyReadOdd_A, !copy_read || phase_i)
   `LPW_ASSERT(
-    NoOrderReadOfShadowDuringCopy_A,
-    !(commit_q == COMMIT_COPY && (lim_req_i && lim_bank_i == shadow || rate_req_i && rate_bank_i == shadow)))
+      NoOrderReadOfShadowDuringCopy_A,
+      !(commit_q == COMMIT_COPY && (lim_req_i && lim_bank_i == shadow || rate_req_i && rate_bank_i == shadow)))
   `LPW_ASSERT(
-    HostNotOnOrderRead_A,
-    !(host_go && (lim_req_i && lim_bank_i == shadow || rate_req_i && rate_bank_i == shadow)))
+      HostNotOnOrderRead_A,
+      !(host_go && (lim_req_i && lim_bank_i == shadow || rate_req_i && rate_bank_i == shadow)))
   `LPW_ASSERT(OrderLimitsOnTime_A, !lim_read_q[LimLatency] || lim_rvalid[lim_bank_q[LimLatency]])
   `LPW_ASSERT(OrderRateOnTime_A, !rate_read_q[LimLatency] || rate_rvalid[rate_bank_q[LimLatency]])
-  `LPW_ASSERT(CopyReadOnTime_A,
-              !copy_pipe_q[LimLatency] || 32'(copy_pipe_addr_q[LimLatency]) >= NumAccounts ||
-              lim_rvalid[copy_src_q])
+  `LPW_ASSERT(
+      CopyReadOnTime_A,
+      !copy_pipe_q[LimLatency] || 32'(copy_pipe_addr_q[LimLatency]) >= NumAccounts || lim_rvalid[copy_src_q])
   `LPW_ASSERT(CopySourceActive_A, commit_q != COMMIT_COPY || copy_src_q == bank_q)
   `LPW_ASSERT(CopyWriteIntoShadow_A, !copy_lim_valid || copy_we_q[shadow] && !copy_we_q[bank_q])
-  `LPW_ASSERT(HostReadOnTime_A,
-              !host_pipe_q[LimLatency] ||
-              (host_table_q == TBL_ACCOUNT_LIM ? lim_rvalid[host_bank_q] :
-                                                 rate_rvalid[host_bank_q]))
+  `LPW_ASSERT(
+      HostReadOnTime_A,
+      !host_pipe_q[LimLatency] || (host_table_q == TBL_ACCOUNT_LIM ? lim_rvalid[host_bank_q] : rate_rvalid[host_bank_q]))
   `LPW_COVER(CommitWhileBusy_C, commit_req_i && commit_busy_o)
 
 endmodule

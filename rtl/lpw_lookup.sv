@@ -2,36 +2,36 @@
 `include "lpw_assert.svh"
 
 module lpw_lookup #(
-  parameter  int unsigned InstBuckets = lpw_pkg::InstBuckets,
-  localparam int unsigned BucketAW    = (InstBuckets > 1) ? $clog2(InstBuckets) : 1
+    parameter  int unsigned InstBuckets = lpw_pkg::InstBuckets,
+    localparam int unsigned BucketAW    = (InstBuckets > 1) ? $clog2(InstBuckets) : 1
 ) (
-  input  logic                                             clk_i,
-  input  logic                                             rst_ni,
-  input  logic                                             init_i,
-  input  logic                     [                 11:0] init_addr_i,
-  input  logic                                             phase_i,
-  // precomputed addresses (G)
-  input  logic                                             pre_valid_i,
-  input  lpw_pkg::op_pre_t                                 pre_i,
-  // order op (G+1)
-  input  logic                                             op_valid_i,
-  input  lpw_pkg::op_t                                     op_i,
-  // results
-  output logic                                             inst_found_o,      // G+4
-  output lpw_pkg::inst_entry_t                             inst_o,
-  output lpw_pkg::refprice_entry_t                         ref_o,
-  // table access
-  input  logic                                             tbl_req_valid_i,
-  input  lpw_pkg::tbl_req_t                                tbl_req_i,
-  output logic                                             tbl_rsp_valid_o,
-  output lpw_pkg::tbl_rsp_t                                tbl_rsp_o,
-  // reference price in
-  input  logic                                             ref_tvalid_i,
-  output logic                                             ref_tready_o,
-  input  logic                     [   lpw_pkg::BeatW-1:0] ref_tdata_i,
-  input  logic                                             ref_tlast_i,
-  output logic                                             feed_malformed_o,
-  output logic                                             feed_unknown_o
+    input  logic                                          clk_i,
+    input  logic                                          rst_ni,
+    input  logic                                          init_i,
+    input  logic                     [              11:0] init_addr_i,
+    input  logic                                          phase_i,
+    // precomputed addresses (G)
+    input  logic                                          pre_valid_i,
+    input  lpw_pkg::op_pre_t                              pre_i,
+    // order op (G+1)
+    input  logic                                          op_valid_i,
+    input  lpw_pkg::op_t                                  op_i,
+    // results
+    output logic                                          inst_found_o,      // G+4
+    output lpw_pkg::inst_entry_t                          inst_o,
+    output lpw_pkg::refprice_entry_t                      ref_o,
+    // table access
+    input  logic                                          tbl_req_valid_i,
+    input  lpw_pkg::tbl_req_t                             tbl_req_i,
+    output logic                                          tbl_rsp_valid_o,
+    output lpw_pkg::tbl_rsp_t                             tbl_rsp_o,
+    // reference price in
+    input  logic                                          ref_tvalid_i,
+    output logic                                          ref_tready_o,
+    input  logic                     [lpw_pkg::BeatW-1:0] ref_tdata_i,
+    input  logic                                          ref_tlast_i,
+    output logic                                          feed_malformed_o,
+    output logic                                          feed_unknown_o
 );
 
   import lpw_pkg::*;
@@ -132,28 +132,28 @@ module lpw_lookup #(
   assign host_go   = phase_i && !feed_in_flight;
 
   lpw_refprice #(
-    .InstBuckets(InstBuckets),
-    .ReadLatency(ReadLatency)
+      .InstBuckets(InstBuckets),
+      .ReadLatency(ReadLatency)
   ) u_refprice (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_ni),
-    .init_i         (init_i),
-    .phase_i        (phase_i),
-    .host_busy_i    (host_busy),
-    .ref_tvalid_i   (ref_tvalid_i),
-    .ref_tready_o   (ref_tready_o),
-    .ref_tdata_i    (ref_tdata_i),
-    .ref_tlast_i    (ref_tlast_i),
-    .lookup_o       (feed_lookup),
-    .lookup_bucket_o(feed_bucket),
-    .inst_rdata_i   (inst_rdata),
-    .write_o        (feed_write),
-    .write_ram_o    (feed_ram),
-    .write_bucket_o (feed_write_bucket),
-    .write_entry_o  (feed_entry),
-    .in_flight_o    (feed_in_flight),
-    .malformed_o    (feed_malformed_o),
-    .unknown_o      (feed_unknown_o)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .init_i         (init_i),
+      .phase_i        (phase_i),
+      .host_busy_i    (host_busy),
+      .ref_tvalid_i   (ref_tvalid_i),
+      .ref_tready_o   (ref_tready_o),
+      .ref_tdata_i    (ref_tdata_i),
+      .ref_tlast_i    (ref_tlast_i),
+      .lookup_o       (feed_lookup),
+      .lookup_bucket_o(feed_bucket),
+      .inst_rdata_i   (inst_rdata),
+      .write_o        (feed_write),
+      .write_ram_o    (feed_ram),
+      .write_bucket_o (feed_write_bucket),
+      .write_entry_o  (feed_entry),
+      .in_flight_o    (feed_in_flight),
+      .malformed_o    (feed_malformed_o),
+      .unknown_o      (feed_unknown_o)
   );
 
   always_comb begin
@@ -223,35 +223,35 @@ module lpw_lookup #(
 
   for (genvar r = 0; r < NumRams; r++) begin : g_ram
     lpw_ram_1p #(
-      .Depth      (InstBuckets),
-      .Width      (InstW),
-      .Pipelined  (1'b1),
-      .MacroGroups(MacroGroups)
+        .Depth      (InstBuckets),
+        .Width      (InstW),
+        .Pipelined  (1'b1),
+        .MacroGroups(MacroGroups)
     ) u_inst_ram (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .req_i   (inst_req[r]),
-      .we_i    (inst_we[r]),
-      .addr_i  (inst_addr[r]),
-      .wdata_i (inst_wdata[r]),
-      .rdata_o (inst_rdata[r]),
-      .rvalid_o(inst_rvalid[r])
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .req_i   (inst_req[r]),
+        .we_i    (inst_we[r]),
+        .addr_i  (inst_addr[r]),
+        .wdata_i (inst_wdata[r]),
+        .rdata_o (inst_rdata[r]),
+        .rvalid_o(inst_rvalid[r])
     );
 
     lpw_ram_1p #(
-      .Depth      (InstBuckets),
-      .Width      (RefW),
-      .Pipelined  (1'b1),
-      .MacroGroups(MacroGroups)
+        .Depth      (InstBuckets),
+        .Width      (RefW),
+        .Pipelined  (1'b1),
+        .MacroGroups(MacroGroups)
     ) u_ref_ram (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .req_i   (ref_req[r]),
-      .we_i    (ref_we[r]),
-      .addr_i  (ref_addr[r]),
-      .wdata_i (ref_wdata[r]),
-      .rdata_o (ref_rdata[r]),
-      .rvalid_o(ref_rvalid[r])
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .req_i   (ref_req[r]),
+        .we_i    (ref_we[r]),
+        .addr_i  (ref_addr[r]),
+        .wdata_i (ref_wdata[r]),
+        .rdata_o (ref_rdata[r]),
+        .rvalid_o(ref_rvalid[r])
     );
   end
 
@@ -290,9 +290,9 @@ module lpw_lookup #(
         end
         HOST_WAIT: begin
           if (host_go) begin
-            host_ram_q   <= req_ram;
+            host_ram_q <= req_ram;
             host_count_q <= 2'(ReadLatency - 1);
-            host_q       <= (req_q.write && req_q.table_id != TBL_MOVE_INST) ? HOST_DONE : HOST_READ;
+            host_q <= (req_q.write && req_q.table_id != TBL_MOVE_INST) ? HOST_DONE : HOST_READ;
           end
         end
         HOST_READ: begin

@@ -2,13 +2,13 @@
 `include "lpw_assert.svh"
 
 module lpw_lot_check (
-  input  logic        clk_i,
-  input  logic        rst_ni,
-  input  logic [31:0] qty_i,
-  input  logic [ 4:0] lot_shift_i,
-  input  logic [31:0] lot_inv_i,
-  input  logic [31:0] lot_max_i,
-  output logic        fail_o
+    input  logic        clk_i,
+    input  logic        rst_ni,
+    input  logic [31:0] qty_i,
+    input  logic [ 4:0] lot_shift_i,
+    input  logic [31:0] lot_inv_i,
+    input  logic [31:0] lot_max_i,
+    output logic        fail_o
 );
 
   // SHIFT

@@ -2,15 +2,15 @@
 `include "lpw_assert.svh"
 
 module lpw_notional #(
-  localparam int unsigned ProdW = 96
+    localparam int unsigned ProdW = 96
 ) (
-  input  logic        clk_i,
-  input  logic        rst_ni,
-  input  logic [63:0] price_i,
-  input  logic [31:0] qty_i,
-  output logic [63:0] mag_o,
-  output logic        mag_big_o,
-  output logic        negative_o
+    input  logic        clk_i,
+    input  logic        rst_ni,
+    input  logic [63:0] price_i,
+    input  logic [31:0] qty_i,
+    output logic [63:0] mag_o,
+    output logic        mag_big_o,
+    output logic        negative_o
 );
 
   import lpw_pkg::*;
@@ -55,7 +55,7 @@ module lpw_notional #(
 
   // CARRY-SAVE REDUCTION
   function automatic logic [1:0][ProdW-1:0] csa(
-    input logic [ProdW-1:0] a, input logic [ProdW-1:0] b, input logic [ProdW-1:0] c);
+      input logic [ProdW-1:0] a, input logic [ProdW-1:0] b, input logic [ProdW-1:0] c);
     logic [1:0][ProdW-1:0] r;
     r[0] = a ^ b ^ c;
     r[1] = ((a & b) | (a & c) | (b & c)) << 1;

@@ -2,68 +2,68 @@
 `include "lpw_assert.svh"
 
 module lpw_order_check #(
-  parameter int unsigned NumAccounts = lpw_pkg::NumAccounts
+    parameter int unsigned NumAccounts = lpw_pkg::NumAccounts
 ) (
-  input logic clk_i,
-  input logic rst_ni,
-  input logic init_i,
-  // precomputed header addresses (G) and order op (G+1)
-  input logic pre_valid_i,
-  input lpw_pkg::op_pre_t pre_i,
-  input logic op_valid_i,
-  input lpw_pkg::op_t op_i,
-  // lookup (G+4)
-  input logic inst_found_i,
-  input lpw_pkg::inst_entry_t inst_i,
-  input lpw_pkg::refprice_entry_t ref_i,
-  // order table
-  input logic [lpw_pkg::AccountW-1:0] ord_account_i,
-  input logic [lpw_pkg::PosSetW-1:0] ord_pos_set_i,
-  input logic [lpw_pkg::PosWayW-1:0] ord_pos_way_i,
-  input logic ord_hit_i,
-  input lpw_pkg::otab_view_t ord_view_i,
-  input lpw_pkg::reason_e ord_struct_reason_i,
-  input logic fail_closed_i,
-  // account limits (request in G+4, data in G+7) and mode (G+5)
-  output logic lim_req_o,
-  output logic lim_bank_o,
-  output logic [lpw_pkg::AccountW-1:0] lim_account_o,
-  input lpw_pkg::account_limits_t lim_i,
-  output logic [lpw_pkg::AccountW-1:0] mode_account_o,
-  input lpw_pkg::mode_e mode_i,
-  input logic [1:0][lpw_pkg::WordW-1:0] firm_limit_i,
-  // serializer, state request (G+4)
-  output logic ser_rd_valid_o,
-  output logic ser_rd_new_o,
-  output logic ser_rd_pos_o,
-  output logic [lpw_pkg::PosSetW-1:0] ser_rd_set_o,
-  output logic [lpw_pkg::PosWayW-1:0] ser_rd_way_o,
-  output lpw_pkg::position_tag_t ser_rd_tag_o,
-  output logic ser_rd_acct_o,
-  output logic [lpw_pkg::AccountW-1:0] ser_rd_account_o,
-  // serializer cycle 1 (G+8)
-  output logic ser_acct_o,
-  output logic ser_apply_o,
-  output logic ser_replace_o,
-  output logic ser_side_o,
-  output logic [lpw_pkg::QtyW-1:0] ser_qty_o,
-  output logic [lpw_pkg::QtyW-1:0] ser_rec_qty_o,
-  output logic [lpw_pkg::WordW-2:0] ser_notional_o,
-  output logic [lpw_pkg::WordW-2:0] ser_rec_notional_o,
-  output logic [lpw_pkg::WordW-1:0] ser_own_lim_o,
-  output logic [lpw_pkg::WordW-1:0] ser_credit_lim_o,
-  output logic [lpw_pkg::WordW-1:0] ser_firm_lim_o,
-  // serializer cycle 2 and verdict (G+9)
-  output logic ser_pass_o,
-  output logic ser_waive_o,
-  output logic vd_valid_o,
-  output lpw_pkg::op_t vd_op_o,
-  output lpw_pkg::reason_e vd_nonwaivable_o,
-  output lpw_pkg::reason_e vd_waivable_o,
-  output logic vd_monitor_o,
-  output logic vd_acct_void_o,
-  output logic [lpw_pkg::AccountW-1:0] vd_account_o,
-  output logic [lpw_pkg::WordW-2:0] vd_notional_o
+    input logic clk_i,
+    input logic rst_ni,
+    input logic init_i,
+    // precomputed header addresses (G) and order op (G+1)
+    input logic pre_valid_i,
+    input lpw_pkg::op_pre_t pre_i,
+    input logic op_valid_i,
+    input lpw_pkg::op_t op_i,
+    // lookup (G+4)
+    input logic inst_found_i,
+    input lpw_pkg::inst_entry_t inst_i,
+    input lpw_pkg::refprice_entry_t ref_i,
+    // order table
+    input logic [lpw_pkg::AccountW-1:0] ord_account_i,
+    input logic [lpw_pkg::PosSetW-1:0] ord_pos_set_i,
+    input logic [lpw_pkg::PosWayW-1:0] ord_pos_way_i,
+    input logic ord_hit_i,
+    input lpw_pkg::otab_view_t ord_view_i,
+    input lpw_pkg::reason_e ord_struct_reason_i,
+    input logic fail_closed_i,
+    // account limits (request in G+4, data in G+7) and mode (G+5)
+    output logic lim_req_o,
+    output logic lim_bank_o,
+    output logic [lpw_pkg::AccountW-1:0] lim_account_o,
+    input lpw_pkg::account_limits_t lim_i,
+    output logic [lpw_pkg::AccountW-1:0] mode_account_o,
+    input lpw_pkg::mode_e mode_i,
+    input logic [1:0][lpw_pkg::WordW-1:0] firm_limit_i,
+    // serializer, state request (G+4)
+    output logic ser_rd_valid_o,
+    output logic ser_rd_new_o,
+    output logic ser_rd_pos_o,
+    output logic [lpw_pkg::PosSetW-1:0] ser_rd_set_o,
+    output logic [lpw_pkg::PosWayW-1:0] ser_rd_way_o,
+    output lpw_pkg::position_tag_t ser_rd_tag_o,
+    output logic ser_rd_acct_o,
+    output logic [lpw_pkg::AccountW-1:0] ser_rd_account_o,
+    // serializer cycle 1 (G+8)
+    output logic ser_acct_o,
+    output logic ser_apply_o,
+    output logic ser_replace_o,
+    output logic ser_side_o,
+    output logic [lpw_pkg::QtyW-1:0] ser_qty_o,
+    output logic [lpw_pkg::QtyW-1:0] ser_rec_qty_o,
+    output logic [lpw_pkg::WordW-2:0] ser_notional_o,
+    output logic [lpw_pkg::WordW-2:0] ser_rec_notional_o,
+    output logic [lpw_pkg::WordW-1:0] ser_own_lim_o,
+    output logic [lpw_pkg::WordW-1:0] ser_credit_lim_o,
+    output logic [lpw_pkg::WordW-1:0] ser_firm_lim_o,
+    // serializer cycle 2 and verdict (G+9)
+    output logic ser_pass_o,
+    output logic ser_waive_o,
+    output logic vd_valid_o,
+    output lpw_pkg::op_t vd_op_o,
+    output lpw_pkg::reason_e vd_nonwaivable_o,
+    output lpw_pkg::reason_e vd_waivable_o,
+    output logic vd_monitor_o,
+    output logic vd_acct_void_o,
+    output logic [lpw_pkg::AccountW-1:0] vd_account_o,
+    output logic [lpw_pkg::WordW-2:0] vd_notional_o
 );
 
   import lpw_pkg::*;
@@ -129,20 +129,20 @@ module lpw_order_check #(
   // G+1 HEADER DECODE
   // A configured account beyond the table is treated as a disabled session.
   always_comb begin
-    p2_d            = '0;
-    p2_d.valid      = op_valid_i && !init_i;
-    p2_d.op         = op_i;
-    p2_d.is_new     = op_i.kind == KIND_NEW;
+    p2_d = '0;
+    p2_d.valid = op_valid_i && !init_i;
+    p2_d.op = op_i;
+    p2_d.is_new = op_i.kind == KIND_NEW;
     p2_d.is_replace = op_i.kind == KIND_REPLACE;
-    p2_d.is_cancel  = op_i.kind == KIND_CANCEL;
-    p2_d.side       = op_i.hdr.side[0];
-    p2_d.qty_zero   = op_i.hdr.quantity == '0;
-    p2_d.side_bad   = op_i.hdr.side > 8'd1;
-    p2_d.type_bad   = op_i.hdr.order_type >= 8'(NumOrderTypes);
+    p2_d.is_cancel = op_i.kind == KIND_CANCEL;
+    p2_d.side = op_i.hdr.side[0];
+    p2_d.qty_zero = op_i.hdr.quantity == '0;
+    p2_d.side_bad = op_i.hdr.side > 8'd1;
+    p2_d.type_bad = op_i.hdr.order_type >= 8'(NumOrderTypes);
     p2_d.cfg_ok     = pre_q.cfg_enable && 32'(pre_q.account) < NumAccounts &&
                       op_i.hdr.session < 8'(NumSessions);
-    p2_d.account    = pre_q.account;
-    p2_d.pos_set    = pre_q.pos_set;
+    p2_d.account = pre_q.account;
+    p2_d.pos_set = pre_q.pos_set;
   end
 
   // G+3 UNSETTLED ACCOUNT
@@ -161,7 +161,7 @@ module lpw_order_check #(
   always_comb begin
     p3_d = p3_q;
     p3_d.unsettled = p3_q.valid && (p3_q.is_replace || p3_q.is_cancel) &&
-                     (new_with_key(p5_q, p3_q) || new_with_key(p7_q, p3_q));
+        (new_with_key(p5_q, p3_q) || new_with_key(p7_q, p3_q));
   end
 
   // G+4 ACCOUNT AND STATE REQUESTS
@@ -189,12 +189,12 @@ module lpw_order_check #(
   logic [AccountW-1:0] rd_account;
   logic [ PosSetW-1:0] rd_set;
 
-  assign rd_account = p4_q.is_new ? p4_q.account : ord_account_i;
-  assign rd_set     = p4_q.is_new ? p4_q.pos_set : ord_pos_set_i;
+  assign rd_account       = p4_q.is_new ? p4_q.account : ord_account_i;
+  assign rd_set           = p4_q.is_new ? p4_q.pos_set : ord_pos_set_i;
 
-  assign lim_req_o     = p4_q.valid;
-  assign lim_bank_o    = p4_q.op.bank;
-  assign lim_account_o = rd_account;
+  assign lim_req_o        = p4_q.valid;
+  assign lim_bank_o       = p4_q.op.bank;
+  assign lim_account_o    = rd_account;
 
   assign ser_rd_valid_o   = p4_q.valid;
   assign ser_rd_new_o     = p4_q.is_new;
@@ -206,7 +206,7 @@ module lpw_order_check #(
   assign ser_rd_account_o = rd_account;
 
   // G+5 MODE AND FIRM LIMIT
-  assign mode_account_o = p5_q.account;
+  assign mode_account_o   = p5_q.account;
 
   always_comb begin
     p5_d            = p5_q;
@@ -223,36 +223,36 @@ module lpw_order_check #(
   logic        no_ref;
 
   lpw_notional u_notional (
-    .clk_i     (clk_i),
-    .rst_ni    (rst_ni),
-    .price_i   (op_i.hdr.price),
-    .qty_i     (op_i.hdr.quantity),
-    .mag_o     (mag),
-    .mag_big_o (mag_big),
-    .negative_o(negative)
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .price_i   (op_i.hdr.price),
+      .qty_i     (op_i.hdr.quantity),
+      .mag_o     (mag),
+      .mag_big_o (mag_big),
+      .negative_o(negative)
   );
 
   lpw_lot_check u_lot (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .qty_i      (p4_q.op.hdr.quantity),
-    .lot_shift_i(inst_i.lot_shift),
-    .lot_inv_i  (inst_i.lot_inv),
-    .lot_max_i  (inst_i.lot_max),
-    .fail_o     (lot_fail)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .qty_i      (p4_q.op.hdr.quantity),
+      .lot_shift_i(inst_i.lot_shift),
+      .lot_inv_i  (inst_i.lot_inv),
+      .lot_max_i  (inst_i.lot_max),
+      .fail_o     (lot_fail)
   );
 
   lpw_collar u_collar (
-    .clk_i   (clk_i),
-    .rst_ni  (rst_ni),
-    .side_i  (p4_q.side),
-    .price_i (p4_q.op.hdr.price),
-    .ref_i   (ref_i),
-    .mode_i  (inst_i.collar_mode),
-    .ticks_i (inst_i.collar_ticks),
-    .frac_i  (inst_i.collar_frac),
-    .fail_o  (collar_fail),
-    .no_ref_o(no_ref)
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .side_i  (p4_q.side),
+      .price_i (p4_q.op.hdr.price),
+      .ref_i   (ref_i),
+      .mode_i  (inst_i.collar_mode),
+      .ticks_i (inst_i.collar_ticks),
+      .frac_i  (inst_i.collar_frac),
+      .fail_o  (collar_fail),
+      .no_ref_o(no_ref)
   );
 
   // G+6 NOTIONAL
@@ -269,16 +269,16 @@ module lpw_order_check #(
   logic [33:0] gt_lo, lt_lo;
 
   always_comb begin
-    p7_d                = p7_q;
-    p7_d.qty_max_fail   = p7_q.op.hdr.quantity > lim_i.max_qty;
+    p7_d = p7_q;
+    p7_d.qty_max_fail = p7_q.op.hdr.quantity > lim_i.max_qty;
     p7_d.side_perm_fail = p7_q.side ? !lim_i.sell_allow : !lim_i.buy_allow;
     p7_d.type_perm_fail = !lim_i.type_allow[p7_q.op.hdr.order_type[2:0]];
-    p7_d.long_limit     = lim_i.long_limit;
+    p7_d.long_limit = lim_i.long_limit;
     // A second flag, formed from the kind, takes half the fanout of the
     // record gating in G+8, where the view arrives late.
     p7_d.replace_notional = p7_q.op.kind == KIND_REPLACE;
-    p7_d.short_limit    = lim_i.short_limit;
-    p7_d.credit_limit   = lim_i.credit_limit;
+    p7_d.short_limit = lim_i.short_limit;
+    p7_d.credit_limit = lim_i.credit_limit;
 
     // notional above maximum: SN + ~max >= 0
     gt_row0 = p7_q.negative ? ~{2'b00, p7_q.mag_neg} : {3'b000, p7_q.notional};
@@ -299,15 +299,15 @@ module lpw_order_check #(
   // G+8 SERIALIZER CYCLE 1, RECORD VIEW AND REASONS KNOWN BEFORE THE SERIALIZER
   // Each reason is also formed without the account checks, for a cancel or
   // replace whose record turns out to be freed at the serialization point.
-  logic             acct_ok;
-  logic [QtyW-1:0]  rec_qty;
-  logic [WordW-2:0] rec_notional;
-  logic [32:0]      n_lo;
-  logic [33:0]      gt_hi_sum;
-  logic [33:0]      lt_hi_sum;
-  logic             notional_fail;
-  reason_e          nonwaivable_void;
-  reason_e          nonwaivable;
+  logic                acct_ok;
+  logic    [ QtyW-1:0] rec_qty;
+  logic    [WordW-2:0] rec_notional;
+  logic    [     32:0] n_lo;
+  logic    [     33:0] gt_hi_sum;
+  logic    [     33:0] lt_hi_sum;
+  logic                notional_fail;
+  reason_e             nonwaivable_void;
+  reason_e             nonwaivable;
 
   // The helper reads a few fields of the stage
   /* verilator lint_off UNUSEDSIGNAL */
@@ -367,21 +367,21 @@ module lpw_order_check #(
       else if (p8_q.mode == MODE_DRAIN && p8_q.is_new) nonwaivable = RSN_DRAIN;
     end
 
-    p8_d                  = p8_q;
-    p8_d.acct_ok          = acct_ok;
-    p8_d.qty_up           = p8_q.op.hdr.quantity > rec_qty;
-    p8_d.n_new_hi         = p8_q.notional[WordW-2:32];
-    p8_d.n_rec_hi         = rec_notional[WordW-2:32];
-    p8_d.n_borrow         = n_lo[32];
-    p8_d.n_lo_nonzero     = n_lo[31:0] != '0;
+    p8_d = p8_q;
+    p8_d.acct_ok = acct_ok;
+    p8_d.qty_up = p8_q.op.hdr.quantity > rec_qty;
+    p8_d.n_new_hi = p8_q.notional[WordW-2:32];
+    p8_d.n_rec_hi = rec_notional[WordW-2:32];
+    p8_d.n_borrow = n_lo[32];
+    p8_d.n_lo_nonzero = n_lo[31:0] != '0;
     p8_d.drain_late       = acct_ok && p8_q.is_replace && p8_q.mode == MODE_DRAIN &&
                             !fail_closed_i && (nonwaivable_void == RSN_ACCEPT ||
                                                nonwaivable_void == RSN_UNKNOWN_INSTRUMENT);
-    p8_d.nonwaivable      = with_fail_closed(nonwaivable, fail_closed_i);
+    p8_d.nonwaivable = with_fail_closed(nonwaivable, fail_closed_i);
     p8_d.nonwaivable_void = with_fail_closed(nonwaivable_void, fail_closed_i);
-    p8_d.waivable         = static_reason(p8_q, acct_ok, notional_fail, lot_fail, collar_fail, no_ref);
-    p8_d.waivable_void    = static_reason(p8_q, 1'b0, notional_fail, lot_fail, collar_fail, no_ref);
-    p8_d.monitor          = acct_ok && p8_q.mode == MODE_MONITOR && !p8_q.is_cancel;
+    p8_d.waivable = static_reason(p8_q, acct_ok, notional_fail, lot_fail, collar_fail, no_ref);
+    p8_d.waivable_void = static_reason(p8_q, 1'b0, notional_fail, lot_fail, collar_fail, no_ref);
+    p8_d.monitor = acct_ok && p8_q.mode == MODE_MONITOR && !p8_q.is_cancel;
   end
 
   assign ser_acct_o         = acct_ok;
@@ -419,16 +419,16 @@ module lpw_order_check #(
     end
   end
 
-  assign vd_valid_o       = p9_q.valid;
-  assign vd_op_o          = p9_q.op;
+  assign vd_valid_o = p9_q.valid;
+  assign vd_op_o = p9_q.op;
   assign vd_nonwaivable_o = (nonwaivable_late != RSN_ACCEPT) ? nonwaivable_late : struct_reason;
-  assign vd_waivable_o    = void_late ? p9_q.waivable_void : p9_q.waivable;
-  assign vd_monitor_o     = p9_q.monitor && !void_late;
-  assign vd_acct_void_o   = !p9_q.acct_ok || void_late;
-  assign vd_account_o     = p9_q.account;
-  assign vd_notional_o    = p9_q.notional;
+  assign vd_waivable_o = void_late ? p9_q.waivable_void : p9_q.waivable;
+  assign vd_monitor_o = p9_q.monitor && !void_late;
+  assign vd_acct_void_o = !p9_q.acct_ok || void_late;
+  assign vd_account_o = p9_q.account;
+  assign vd_notional_o = p9_q.notional;
   assign ser_pass_o       = vd_nonwaivable_o == RSN_ACCEPT && (vd_monitor_o || vd_waivable_o == RSN_ACCEPT);
-  assign ser_waive_o      = vd_monitor_o;
+  assign ser_waive_o = vd_monitor_o;
 
   // PIPELINE
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -463,11 +463,11 @@ module lpw_order_check #(
 
   // ASSERTIONS
   `LPW_ASSERT(
-    RecordAccountMatches_A,
-    !(p8_q.valid && p8_q.acct_known && !p8_q.is_new && ord_view_i.hit) || ord_view_i.rec.account == p8_q.account)
+      RecordAccountMatches_A,
+      !(p8_q.valid && p8_q.acct_known && !p8_q.is_new && ord_view_i.hit) || ord_view_i.rec.account == p8_q.account)
   `LPW_ASSERT(
-    RecordPositionMatches_A,
-    !(p8_q.valid && p8_q.acct_known && !p8_q.is_new && ord_view_i.hit) || ord_view_i.rec.pos_set == p8_q.pos_set)
+      RecordPositionMatches_A,
+      !(p8_q.valid && p8_q.acct_known && !p8_q.is_new && ord_view_i.hit) || ord_view_i.rec.pos_set == p8_q.pos_set)
   `LPW_ASSERT(ReplaceCopy_A, !p8_q.valid || p8_q.replace_notional == p8_q.is_replace)
   `LPW_ASSERT(PreWithOp_A, !op_valid_i || $past(pre_valid_i))
   `LPW_ASSERT(UnsettledNeverAccepted_A,

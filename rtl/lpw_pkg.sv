@@ -292,14 +292,14 @@ package lpw_pkg;
 
   typedef struct packed {
     logic [AccountW-1:0] account;
-    logic [InstIdW-1:0] instrument;
+    logic [InstIdW-1:0]  instrument;
   } position_tag_t;
 
   // Order record
   typedef enum logic [1:0] {
-    REC_FREE     = 2'd0,
-    REC_LIVE     = 2'd1,
-    REC_ENDING   = 2'd2  // closed, exposure released, waiting for answers
+    REC_FREE   = 2'd0,
+    REC_LIVE   = 2'd1,
+    REC_ENDING = 2'd2   // closed, exposure released, waiting for answers
   } rec_state_e;
 
   typedef struct packed {
@@ -365,7 +365,7 @@ package lpw_pkg;
   typedef enum logic [1:0] {
     OP_ORDER   = 2'd0,
     OP_REPORT  = 2'd1,
-    OP_RELEASE = 2'd2  // internal release after a late abort
+    OP_RELEASE = 2'd2   // internal release after a late abort
   } op_class_e;
 
   typedef struct packed {
@@ -443,15 +443,15 @@ package lpw_pkg;
   // Indirect table access from the control port
   typedef enum logic [7:0] {
     TBL_NONE         = 8'd0,
-    TBL_INSTRUMENT   = 8'd1,  // instrument slot, index = way * InstBuckets * 2 + bucket * 2 + slot
-    TBL_REFPRICE     = 8'd2,  // reference price of an instrument slot
-    TBL_SESSION_CFG  = 8'd3,  // shadow bank, index = port * 8 + session
-    TBL_ACCOUNT_LIM  = 8'd4,  // shadow bank, index = account
-    TBL_SESSION_RATE = 8'd5,  // shadow bank, index = session
-    TBL_ACCOUNT_ST   = 8'd6,  // read only: credit used, rate state
-    TBL_POSITION     = 8'd7,  // read only: tag, long, short, live; index = set * 4 + way
-    TBL_RECORD       = 8'd8,  // read only: order record by pointer
-    TBL_MOVE_INST    = 8'd9,  // write: move instrument slot (data word 0 = destination slot index)
+    TBL_INSTRUMENT   = 8'd1,   // instrument slot, index = way * InstBuckets * 2 + bucket * 2 + slot
+    TBL_REFPRICE     = 8'd2,   // reference price of an instrument slot
+    TBL_SESSION_CFG  = 8'd3,   // shadow bank, index = port * 8 + session
+    TBL_ACCOUNT_LIM  = 8'd4,   // shadow bank, index = account
+    TBL_SESSION_RATE = 8'd5,   // shadow bank, index = session
+    TBL_ACCOUNT_ST   = 8'd6,   // read only: credit used, rate state
+    TBL_POSITION     = 8'd7,   // read only: tag, long, short, live; index = set * 4 + way
+    TBL_RECORD       = 8'd8,   // read only: order record by pointer
+    TBL_MOVE_INST    = 8'd9,   // write: move instrument slot (data word 0 = destination slot index)
     TBL_FIRM_LIM     = 8'd10,  // shadow bank, index 0: firm limit in data words 0 and 1
     TBL_FIRM_ST      = 8'd11,  // read only, index 0: firm used in data words 0 and 1
     TBL_MODE         = 8'd12,  // account mode, index = account (also mapped at RegMode)
@@ -501,8 +501,8 @@ package lpw_pkg;
     EVT_REPLACE_ACK    = 5'd2,
     EVT_EXCH_REJECT    = 5'd3,
     EVT_UNSOL_CANCEL   = 5'd4,
-    EVT_UNKNOWN_TOKEN  = 5'd5,  // report for a token that is not live
-    EVT_UNEXPECTED     = 5'd6,  // report its record state does not expect
+    EVT_UNKNOWN_TOKEN  = 5'd5,   // report for a token that is not live
+    EVT_UNEXPECTED     = 5'd6,   // report its record state does not expect
     EVT_MALFORMED_RPT  = 5'd7,
     EVT_OVERFILL       = 5'd8,
     EVT_SATURATION     = 5'd9,
@@ -512,7 +512,7 @@ package lpw_pkg;
     EVT_FEED_UNKNOWN   = 5'd13,
     EVT_ORDER_END      = 5'd14,
     EVT_POSITION_FREE  = 5'd15,
-    EVT_REPORT_HOLD    = 5'd16  // report arbiter cycles with a held report
+    EVT_REPORT_HOLD    = 5'd16   // report arbiter cycles with a held report
   } event_e;
 
   localparam int unsigned NumEvents = 17;
@@ -562,8 +562,8 @@ package lpw_pkg;
   // next message but one is granted only after its current one has left,
   // unless its last header beat waits in the input register, which one message
   // of the port can do at a time.
-  function automatic int unsigned late_depth(input int unsigned voq_depth, input int unsigned voq_msgs,
-                                             input int unsigned late_slack);
+  function automatic int unsigned late_depth(
+      input int unsigned voq_depth, input int unsigned voq_msgs, input int unsigned late_slack);
     int unsigned waiting;
     int unsigned by_slack;
     int unsigned by_lane;

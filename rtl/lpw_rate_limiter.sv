@@ -2,33 +2,33 @@
 `include "lpw_assert.svh"
 
 module lpw_rate_limiter #(
-  parameter int unsigned NumSessions = lpw_pkg::NumSessions
+    parameter int unsigned NumSessions = lpw_pkg::NumSessions
 ) (
-  input  logic                                                                 clk_i,
-  input  logic                                                                 rst_ni,
-  input  logic                     [   lpw_pkg::TimeW-1:0]                     time_i,
-  // order op (G+1)
-  input  logic                                                                 op_valid_i,
-  input  lpw_pkg::op_t                                                         op_i,
-  // session rate read (request in G+2, data in G+5)
-  output logic                                                                 rate_req_o,
-  output logic                                                                 rate_bank_o,
-  output logic                     [lpw_pkg::SessionW-1:0]                     rate_index_o,
-  input  lpw_pkg::session_rate_t                                               rate_i,
-  // account limits of the op (G+7)
-  input  lpw_pkg::account_limits_t                                             lim_i,
-  // serializer cycle 1 (G+8)
-  input  logic                                                                 check_i,
-  input  logic                     [   lpw_pkg::TimeW-1:0]                     acct_tat_i,
-  // serializer cycle 2 (G+9)
-  input  logic                                                                 accept_i,
-  output logic                                                                 valid_o,
-  output logic                                                                 sess_fail_o,
-  output logic                                                                 acct_fail_o,
-  output logic                                                                 acct_move_o,
-  output logic                     [   lpw_pkg::TimeW-1:0]                     acct_tat_o,
-  // session bucket state for readback
-  output logic                     [      NumSessions-1:0][lpw_pkg::TimeW-1:0] sess_tat_o
+    input  logic                                                                 clk_i,
+    input  logic                                                                 rst_ni,
+    input  logic                     [   lpw_pkg::TimeW-1:0]                     time_i,
+    // order op (G+1)
+    input  logic                                                                 op_valid_i,
+    input  lpw_pkg::op_t                                                         op_i,
+    // session rate read (request in G+2, data in G+5)
+    output logic                                                                 rate_req_o,
+    output logic                                                                 rate_bank_o,
+    output logic                     [lpw_pkg::SessionW-1:0]                     rate_index_o,
+    input  lpw_pkg::session_rate_t                                               rate_i,
+    // account limits of the op (G+7)
+    input  lpw_pkg::account_limits_t                                             lim_i,
+    // serializer cycle 1 (G+8)
+    input  logic                                                                 check_i,
+    input  logic                     [   lpw_pkg::TimeW-1:0]                     acct_tat_i,
+    // serializer cycle 2 (G+9)
+    input  logic                                                                 accept_i,
+    output logic                                                                 valid_o,
+    output logic                                                                 sess_fail_o,
+    output logic                                                                 acct_fail_o,
+    output logic                                                                 acct_move_o,
+    output logic                     [   lpw_pkg::TimeW-1:0]                     acct_tat_o,
+    // session bucket state for readback
+    output logic                     [      NumSessions-1:0][lpw_pkg::TimeW-1:0] sess_tat_o
 );
 
   import lpw_pkg::*;
@@ -188,15 +188,15 @@ module lpw_rate_limiter #(
   loop_t                                      l2_q;
 
   always_comb begin
-    acct_param                 = p8_q.acct;
-    acct_param.time_burst.hi   = {1'b0, p8_q.t[63:32]} + 33'(p8_q.acct.time_burst.lo[32]);
-    acct_param.time_step.hi    = {1'b0, p8_q.t[63:32]} + 33'(p8_q.acct.time_step.lo[32]);
-    l1_d         = '0;
-    l1_d.valid   = p8_q.valid;
-    l1_d.check   = p8_q.valid && check_i;
-    l1_d.session = p8_q.session;
-    l1_d.sess    = loop_low(p8_q.sess, p8_q.t, sess_tat_q[p8_q.session]);
-    l1_d.acct    = loop_low(acct_param, p8_q.t, acct_tat_i);
+    acct_param               = p8_q.acct;
+    acct_param.time_burst.hi = {1'b0, p8_q.t[63:32]} + 33'(p8_q.acct.time_burst.lo[32]);
+    acct_param.time_step.hi  = {1'b0, p8_q.t[63:32]} + 33'(p8_q.acct.time_step.lo[32]);
+    l1_d                     = '0;
+    l1_d.valid               = p8_q.valid;
+    l1_d.check               = p8_q.valid && check_i;
+    l1_d.session             = p8_q.session;
+    l1_d.sess                = loop_low(p8_q.sess, p8_q.t, sess_tat_q[p8_q.session]);
+    l1_d.acct                = loop_low(acct_param, p8_q.t, acct_tat_i);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -2,37 +2,37 @@
 `include "lpw_assert.svh"
 
 module lpw_refprice #(
-  parameter  int unsigned InstBuckets = lpw_pkg::InstBuckets,
-  parameter  int unsigned ReadLatency = lpw_pkg::ram_read_latency(1),  // request to read data
-  localparam int unsigned BucketAW    = (InstBuckets > 1) ? $clog2(InstBuckets) : 1,
-  localparam int unsigned NumWays     = 2,
-  localparam int unsigned NumRams     = NumWays * lpw_pkg::InstSlots,
-  localparam int unsigned RamW        = $clog2(NumRams)
+    parameter int unsigned InstBuckets = lpw_pkg::InstBuckets,
+    parameter int unsigned ReadLatency = lpw_pkg::ram_read_latency(1),  // request to read data
+    localparam int unsigned BucketAW = (InstBuckets > 1) ? $clog2(InstBuckets) : 1,
+    localparam int unsigned NumWays = 2,
+    localparam int unsigned NumRams = NumWays * lpw_pkg::InstSlots,
+    localparam int unsigned RamW = $clog2(NumRams)
 ) (
-  input  logic                                                        clk_i,
-  input  logic                                                        rst_ni,
-  input  logic                                                        init_i,
-  input  logic                                                        phase_i,
-  input  logic                                                        host_busy_i,
-  // reference price in
-  input  logic                                                        ref_tvalid_i,
-  output logic                                                        ref_tready_o,
-  input  logic                     [lpw_pkg::BeatW-1:0]               ref_tdata_i,
-  input  logic                                                        ref_tlast_i,
-  // instrument slot read requested in X, data in X + ReadLatency
-  output logic                                                        lookup_o,
-  output logic                     [       NumWays-1:0][BucketAW-1:0] lookup_bucket_o,
-  input  lpw_pkg::inst_entry_t     [       NumRams-1:0]               inst_rdata_i,
-  // price write requested in X + ReadLatency + 1
-  output logic                                                        write_o,
-  output logic                     [          RamW-1:0]               write_ram_o,
-  output logic                     [      BucketAW-1:0]               write_bucket_o,
-  output lpw_pkg::refprice_entry_t                                    write_entry_o,
-  // an update is between its lookup and its price write
-  output logic                                                        in_flight_o,
-  // events
-  output logic                                                        malformed_o,
-  output logic                                                        unknown_o
+    input  logic                                                        clk_i,
+    input  logic                                                        rst_ni,
+    input  logic                                                        init_i,
+    input  logic                                                        phase_i,
+    input  logic                                                        host_busy_i,
+    // reference price in
+    input  logic                                                        ref_tvalid_i,
+    output logic                                                        ref_tready_o,
+    input  logic                     [lpw_pkg::BeatW-1:0]               ref_tdata_i,
+    input  logic                                                        ref_tlast_i,
+    // instrument slot read requested in X, data in X + ReadLatency
+    output logic                                                        lookup_o,
+    output logic                     [       NumWays-1:0][BucketAW-1:0] lookup_bucket_o,
+    input  lpw_pkg::inst_entry_t     [       NumRams-1:0]               inst_rdata_i,
+    // price write requested in X + ReadLatency + 1
+    output logic                                                        write_o,
+    output logic                     [          RamW-1:0]               write_ram_o,
+    output logic                     [      BucketAW-1:0]               write_bucket_o,
+    output lpw_pkg::refprice_entry_t                                    write_entry_o,
+    // an update is between its lookup and its price write
+    output logic                                                        in_flight_o,
+    // events
+    output logic                                                        malformed_o,
+    output logic                                                        unknown_o
 );
 
   import lpw_pkg::*;
@@ -158,7 +158,7 @@ module lpw_refprice #(
     end
   end
 
-  assign match_now = match_valid_q[ReadLatency-1];
+  assign match_now  = match_valid_q[ReadLatency-1];
   assign match_inst = match_inst_q[ReadLatency-1];
 
   always_comb begin

@@ -2,9 +2,9 @@
 `include "lpw_assert.svh"
 
 module lpw_reset_sync (
-  input  logic clk_i,
-  input  logic rst_ni,
-  output logic rst_no
+    input  logic clk_i,
+    input  logic rst_ni,
+    output logic rst_no
 );
 
   logic [1:0] release_q;

@@ -2,21 +2,21 @@
 `include "lpw_assert.svh"
 
 module lpw_session_cfg #(
-  localparam int unsigned CfgDepth = lpw_pkg::NumPorts * lpw_pkg::NumSessions
+    localparam int unsigned CfgDepth = lpw_pkg::NumPorts * lpw_pkg::NumSessions
 ) (
-  input  logic                                        clk_i,
-  input  logic                                        rst_ni,
-  input  logic                                        init_i,
-  // active bank and commit from the limits
-  input  logic                                        bank_i,
-  input  logic                                        commit_busy_i,
-  // table access
-  input  logic                                        tbl_req_valid_i,
-  input  lpw_pkg::tbl_req_t                           tbl_req_i,
-  output logic                                        tbl_rsp_valid_o,
-  output lpw_pkg::tbl_rsp_t                           tbl_rsp_o,
-  // entries as they will stand in the next cycle
-  output lpw_pkg::session_cfg_t [1:0][CfgDepth-1:0]   cfg_next_o
+    input  logic                                      clk_i,
+    input  logic                                      rst_ni,
+    input  logic                                      init_i,
+    // active bank and commit from the limits
+    input  logic                                      bank_i,
+    input  logic                                      commit_busy_i,
+    // table access
+    input  logic                                      tbl_req_valid_i,
+    input  lpw_pkg::tbl_req_t                         tbl_req_i,
+    output logic                                      tbl_rsp_valid_o,
+    output lpw_pkg::tbl_rsp_t                         tbl_rsp_o,
+    // entries as they will stand in the next cycle
+    output lpw_pkg::session_cfg_t [1:0][CfgDepth-1:0] cfg_next_o
 );
 
   import lpw_pkg::*;
@@ -27,13 +27,13 @@ module lpw_session_cfg #(
   // HOST REQUESTS
   // A request waits while a commit or its copy is in progress, as for the
   // other banked tables.
-  logic                host_pend_q;
-  logic                host_write_q;
-  logic [IndexW-1:0]   host_index_q;
-  session_cfg_t        host_wdata_q;
-  logic                host_go;
-  logic                shadow;
-  logic                own_request;
+  logic                      host_pend_q;
+  logic                      host_write_q;
+  logic         [IndexW-1:0] host_index_q;
+  session_cfg_t              host_wdata_q;
+  logic                      host_go;
+  logic                      shadow;
+  logic                      own_request;
 
   assign shadow = !bank_i;
   assign own_request = tbl_req_valid_i && tbl_req_i.table_id == TBL_SESSION_CFG;

@@ -2,35 +2,35 @@
 `include "lpw_assert.svh"
 
 module lpw_verdict (
-  input  logic                                          clk_i,
-  input  logic                                          rst_ni,
-  // order checks and serializer cycle 2 (G+9)
-  input  logic                                          vd_valid_i,
-  input  lpw_pkg::op_t                                  vd_op_i,
-  input  lpw_pkg::reason_e                              vd_nonwaivable_i,
-  input  lpw_pkg::reason_e                              vd_waivable_i,
-  input  logic                                          vd_monitor_i,
-  input  logic                                          vd_acct_void_i,
-  input  logic                  [lpw_pkg::AccountW-1:0] vd_account_i,
-  input  logic                  [   lpw_pkg::WordW-2:0] vd_notional_i,
-  input  logic                                          ser_valid_i,
-  input  logic                                          ser_accept_i,
-  input  logic                                          ser_set_full_i,
-  input  logic                                          ser_overflow_i,
-  input  logic                                          ser_pos_limit_i,
-  input  logic                                          ser_credit_limit_i,
-  input  logic                                          ser_firm_limit_i,
-  input  logic                                          ser_rate_session_i,
-  input  logic                                          ser_rate_account_i,
-  input  logic                  [ lpw_pkg::PosSetW-1:0] ser_pos_set_i,
-  input  logic                  [ lpw_pkg::PosWayW-1:0] ser_pos_way_i,
-  input  logic                  [   lpw_pkg::WordW-2:0] ser_credit_used_i,
-  // order table commit (G+10)
-  output logic                                          ord_commit_valid_o,
-  output lpw_pkg::otab_commit_t                         ord_commit_o,
-  // verdict (V)
-  output logic                                          verdict_valid_o,
-  output lpw_pkg::verdict_t                             verdict_o
+    input  logic                                          clk_i,
+    input  logic                                          rst_ni,
+    // order checks and serializer cycle 2 (G+9)
+    input  logic                                          vd_valid_i,
+    input  lpw_pkg::op_t                                  vd_op_i,
+    input  lpw_pkg::reason_e                              vd_nonwaivable_i,
+    input  lpw_pkg::reason_e                              vd_waivable_i,
+    input  logic                                          vd_monitor_i,
+    input  logic                                          vd_acct_void_i,
+    input  logic                  [lpw_pkg::AccountW-1:0] vd_account_i,
+    input  logic                  [   lpw_pkg::WordW-2:0] vd_notional_i,
+    input  logic                                          ser_valid_i,
+    input  logic                                          ser_accept_i,
+    input  logic                                          ser_set_full_i,
+    input  logic                                          ser_overflow_i,
+    input  logic                                          ser_pos_limit_i,
+    input  logic                                          ser_credit_limit_i,
+    input  logic                                          ser_firm_limit_i,
+    input  logic                                          ser_rate_session_i,
+    input  logic                                          ser_rate_account_i,
+    input  logic                  [ lpw_pkg::PosSetW-1:0] ser_pos_set_i,
+    input  logic                  [ lpw_pkg::PosWayW-1:0] ser_pos_way_i,
+    input  logic                  [   lpw_pkg::WordW-2:0] ser_credit_used_i,
+    // order table commit (G+10)
+    output logic                                          ord_commit_valid_o,
+    output lpw_pkg::otab_commit_t                         ord_commit_o,
+    // verdict (V)
+    output logic                                          verdict_valid_o,
+    output lpw_pkg::verdict_t                             verdict_o
 );
 
   import lpw_pkg::*;
@@ -150,8 +150,8 @@ module lpw_verdict (
   `LPW_ASSERT(SerializerAligned_A, vd_valid_i == ser_valid_i)
   `LPW_ASSERT(OneVerdictPerCycle_A, !(early_valid_q && !early_hold_q && held_valid_q))
   `LPW_ASSERT(
-    AcceptHasNoBlockingReason_A,
-    !(vd_valid_i && ser_accept_i) || (nonwaivable == RSN_ACCEPT && (vd_monitor_i || waivable == RSN_ACCEPT)))
+      AcceptHasNoBlockingReason_A,
+      !(vd_valid_i && ser_accept_i) || (nonwaivable == RSN_ACCEPT && (vd_monitor_i || waivable == RSN_ACCEPT)))
   `LPW_ASSERT(RejectHasReason_A, !(vd_valid_i && !ser_accept_i) || reason != RSN_ACCEPT)
 
 endmodule
