@@ -4,10 +4,12 @@
 module lpw_lot_check (
     input  logic        clk_i,
     input  logic        rst_ni,
+    input  logic        valid_i,
     input  logic [31:0] qty_i,
     input  logic [ 4:0] lot_shift_i,
     input  logic [31:0] lot_inv_i,
     input  logic [31:0] lot_max_i,
+    output logic        valid_o,
     output logic        fail_o
 );
 
@@ -51,12 +53,48 @@ module lpw_lot_check (
     max3_q      <= max2_q;
   end
 
+  // OUTPUT AND STAGE VALIDS
+  logic [2:0] valid_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fail_o <= 1'b0;
+      valid_q <= '0;
+      valid_o <= 1'b0;
+      fail_o  <= 1'b0;
     end else begin
-      fail_o <= low_bits3_q || (prod_q > max3_q);
+      valid_q <= {valid_q[1:0], valid_i};
+      valid_o <= valid_q[2];
+      fail_o  <= low_bits3_q || (prod_q > max3_q);
     end
   end
+
+  // ASSERTIONS
+  // The check is formed again from its formula. Where the entry is
+  // consistent (lot_max x odd part below 2^32, with the odd part recovered from lot_inv by
+  // Newton steps), a pass must leave a remainder of zero: the quotient times
+  // the lot gives the quantity back.
+  logic [31:0] remainder_bits;
+  logic [31:0] quotient;
+  logic [31:0] odd_part;
+  logic        consistent;
+  logic        fail_expect;
+  logic        remainder_zero;
+
+  always_comb begin
+    remainder_bits = qty_i & ((32'd1 << lot_shift_i) - 32'd1);
+    quotient = (qty_i >> lot_shift_i) * lot_inv_i;
+    odd_part = lot_inv_i;
+    for (int i = 0; i < 4; i++) begin
+      odd_part = odd_part * (32'd2 - lot_inv_i * odd_part);
+    end
+    consistent = lot_inv_i[0] && ((64'(lot_max_i) * 64'(odd_part)) >> 32) == '0;
+    fail_expect = (remainder_bits != '0) || (quotient > lot_max_i);
+    remainder_zero = ((64'(quotient) * 64'(odd_part)) << lot_shift_i) == 64'(qty_i);
+  end
+
+  `LPW_ASSERT_IMPL(FailAsFormula_A, valid_o, fail_o == $past(fail_expect, 4))
+  `LPW_ASSERT_IMPL(PassLeavesNoRemainder_A, valid_o && !fail_o && $past(consistent, 4),
+                   $past(remainder_zero, 4))
+  `LPW_ASSERT_KNOWN(ValidKnown_A, valid_o)
 
 endmodule

@@ -6,8 +6,10 @@ module lpw_notional #(
 ) (
     input  logic        clk_i,
     input  logic        rst_ni,
+    input  logic        valid_i,
     input  logic [63:0] price_i,
     input  logic [31:0] qty_i,
+    output logic        valid_o,
     output logic [63:0] mag_o,
     output logic        mag_big_o,
     output logic        negative_o
@@ -19,6 +21,7 @@ module lpw_notional #(
   localparam int unsigned QtyChunks = 2;
   localparam int unsigned Rows = PriceChunks * QtyChunks + 1;
   localparam int unsigned Delay = 4;  // stages behind the operand registers
+  localparam int unsigned Latency = Delay + 1;
 
   // OPERAND REGISTERS
   // The header register fans out to every unit, so the multiplier starts on
@@ -116,14 +119,43 @@ module lpw_notional #(
     mag_big_o  <= mid_d[31] || !(mid_d[32] ? hi_zero_carry : hi_zero);
   end
 
+  // SIGN AND STAGE VALIDS
+  logic [Delay-1:0] valid_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      valid_q    <= '0;
+      valid_o    <= 1'b0;
       sign_q     <= '0;
       negative_o <= 1'b0;
     end else begin
+      valid_q    <= {valid_q[Delay-2:0], valid_i};
+      valid_o    <= valid_q[Delay-1];
       sign_q     <= {sign_q[Delay-2:0], sign};
       negative_o <= sign_q[Delay-1];
     end
   end
+
+  // ASSERTIONS
+  // The whole product is formed again, so the magnitude must be exact below
+  // 2^63 and flagged from 2^63 up, the limit at which both signs saturate.
+  logic [63:0] price_abs;
+  logic [95:0] product;
+  logic        product_big;
+  logic        negative_expect;
+
+  always_comb begin
+    price_abs       = price_i[63] ? -price_i : price_i;
+    product         = 96'(price_abs) * 96'(qty_i);
+    product_big     = product[95:63] != '0;
+    negative_expect = price_i[63] && (qty_i != '0);
+  end
+
+  `LPW_ASSERT_IMPL(BigOnlyFromLimit_A, valid_o, mag_big_o == $past(product_big, Latency))
+  `LPW_ASSERT_IMPL(MagnitudeExact_A, valid_o && !mag_big_o, mag_o == $past(product[63:0], Latency))
+  `LPW_ASSERT_IMPL(NegativeAsInputs_A, valid_o, negative_o == $past(negative_expect, Latency))
+  `LPW_COVER(SaturatedPositive_C, valid_o && mag_big_o && !negative_o)
+  `LPW_COVER(SaturatedNegative_C, valid_o && mag_big_o && negative_o)
+  `LPW_ASSERT_KNOWN(ValidKnown_A, valid_o)
 
 endmodule

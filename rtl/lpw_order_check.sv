@@ -215,6 +215,9 @@ module lpw_order_check #(
   end
 
   // NOTIONAL, LOT AND COLLAR UNITS
+  logic        notional_valid;
+  logic        lot_valid;
+  logic        collar_valid;
   logic [63:0] mag;
   logic        mag_big;
   logic        negative;
@@ -225,8 +228,10 @@ module lpw_order_check #(
   lpw_notional u_notional (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
+      .valid_i   (p2_d.valid),
       .price_i   (op_i.hdr.price),
       .qty_i     (op_i.hdr.quantity),
+      .valid_o   (notional_valid),
       .mag_o     (mag),
       .mag_big_o (mag_big),
       .negative_o(negative)
@@ -235,22 +240,26 @@ module lpw_order_check #(
   lpw_lot_check u_lot (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
+      .valid_i    (p4_q.valid),
       .qty_i      (p4_q.op.hdr.quantity),
       .lot_shift_i(inst_i.lot_shift),
       .lot_inv_i  (inst_i.lot_inv),
       .lot_max_i  (inst_i.lot_max),
+      .valid_o    (lot_valid),
       .fail_o     (lot_fail)
   );
 
   lpw_collar u_collar (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
+      .valid_i (p4_q.valid),
       .side_i  (p4_q.side),
       .price_i (p4_q.op.hdr.price),
       .ref_i   (ref_i),
       .mode_i  (inst_i.collar_mode),
       .ticks_i (inst_i.collar_ticks),
       .frac_i  (inst_i.collar_frac),
+      .valid_o (collar_valid),
       .fail_o  (collar_fail),
       .no_ref_o(no_ref)
   );
@@ -468,6 +477,9 @@ module lpw_order_check #(
   `LPW_ASSERT(
       RecordPositionMatches_A,
       !(p8_q.valid && p8_q.acct_known && !p8_q.is_new && ord_view_i.hit) || ord_view_i.rec.pos_set == p8_q.pos_set)
+  `LPW_ASSERT(NotionalInStep_A, notional_valid == p6_q.valid)
+  `LPW_ASSERT(LotInStep_A, lot_valid == p8_q.valid)
+  `LPW_ASSERT(CollarInStep_A, collar_valid == p8_q.valid)
   `LPW_ASSERT(ReplaceCopy_A, !p8_q.valid || p8_q.replace_notional == p8_q.is_replace)
   `LPW_ASSERT(PreWithOp_A, !op_valid_i || $past(pre_valid_i))
   `LPW_ASSERT(UnsettledNeverAccepted_A,
