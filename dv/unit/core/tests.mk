@@ -20,6 +20,17 @@ endef
 $(eval $(call core_build,small,-GNumAccounts=4 -GInstBuckets=2 -GPosSets=4))
 $(eval $(call core_build,one_set,-GNumAccounts=4 -GInstBuckets=2 -GPosSets=1))
 
+# The notional, lot and collar units alone, against wide arithmetic in the testbench
+UNITS_FILES := rtl/lpw_pkg.sv rtl/lpw_notional.sv rtl/lpw_lot_check.sv rtl/lpw_collar.sv \
+  dv/unit/core/tb_lpw_check_units.sv
+
+$(BUILD)/core/check_units/tb_lpw_check_units: $(RTL_SRCS) dv/unit/core/tb_lpw_check_units.sv
+	$(call vl_binary,$(@D),tb_lpw_check_units,+incdir+rtl $(UNITS_FILES),)
+
+TESTS += core_check_units
+test-core_check_units: $(BUILD)/core/check_units/tb_lpw_check_units
+	$(call vl_run,core_check_units,$<,+seed=1 +cycles=100000)
+
 $(eval $(call core_test,core_random,small,+seed=1 +slots=6000 +scenario=random))
 $(eval $(call core_test,core_one_position,small,+seed=2 +slots=4000 +scenario=one_position))
 $(eval $(call core_test,core_set_full,one_set,+seed=3 +slots=4000 +scenario=sets))
