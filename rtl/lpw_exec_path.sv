@@ -329,24 +329,47 @@ module lpw_exec_path
   // ARBITRATION
   // A marked candidate is deferred while another candidate is not, up to
   // PassLimit passes, so a replace granted next cycle does not replay it.
-  logic                              report_cycle;
-  logic                              release_candidate;
-  logic                              release_deferred;
-  logic                              release_grant;
-  logic [   SessionW-1:0]            rr_q;
-  logic [   SessionW-1:0]            bad_rr_q;
-  logic                              any_good;
-  logic [   SessionW-1:0]            good_port;
-  logic                              any_bad;
-  logic [   SessionW-1:0]            bad_port;
-  logic [NumSessions-1:0]            eligible;
-  logic [NumSessions-1:0]            deferred;
-  logic [NumSessions-1:0]            clear;
-  logic                              any_clear;
-  logic [   SessionW-1:0]            clear_port;
-  logic [   SessionW-1:0]            eligible_port;
-  logic [NumSessions-1:0][PassW-1:0] passes_q;
-  logic [      PassW-1:0]            release_passes_q;
+  // Every pick walks the ports once in round-robin order from its pointer and
+  // also returns the ports it passed before the pick.
+  typedef struct packed {
+    logic any;
+    logic [SessionW-1:0] port;
+    logic [NumSessions-1:0] ahead;
+  } rr_pick_t;
+
+  function automatic rr_pick_t rr_first(logic [NumSessions-1:0] request,
+                                        logic [SessionW-1:0] start);
+    rr_pick_t pick;
+    pick = '0;
+    for (int i = 0; i < NumSessions; i++) begin
+      logic [SessionW-1:0] p;
+      p = start + SessionW'(i);
+      if (request[p] && !pick.any) begin
+        pick.any  = 1'b1;
+        pick.port = p;
+      end
+      if (!pick.any) begin
+        pick.ahead[p] = 1'b1;
+      end
+    end
+    return pick;
+  endfunction
+
+  logic                                  report_cycle;
+  logic                                  release_candidate;
+  logic                                  release_deferred;
+  logic                                  release_grant;
+  logic     [   SessionW-1:0]            rr_q;
+  logic     [   SessionW-1:0]            bad_rr_q;
+  logic     [   SessionW-1:0]            good_port;
+  logic     [NumSessions-1:0]            eligible;
+  logic     [NumSessions-1:0]            deferred;
+  logic     [NumSessions-1:0]            clear;
+  rr_pick_t                              clear_pick;
+  rr_pick_t                              eligible_pick;
+  rr_pick_t                              bad_pick;
+  logic     [NumSessions-1:0][PassW-1:0] passes_q;
+  logic     [      PassW-1:0]            release_passes_q;
 
   assign report_cycle = running_q && !init_i && phase_i;
   assign eligible = good & ~blocked;
@@ -359,48 +382,26 @@ module lpw_exec_path
   assign release_candidate = report_cycle && release_valid_i && !release_blocked &&
       !release_in_lookup;
   assign release_deferred = release_marked_q && (release_passes_q != PassLimit);
-  assign release_grant = release_candidate && (!release_deferred || !any_clear);
+  assign release_grant = release_candidate && (!release_deferred || !clear_pick.any);
 
   // A release leaves the queue only when its grant is final
   assign release_ready_o = decide_q.valid && decide_q.release_op && !rpt_replay_o;
 
-  always_comb begin
-    any_clear     = 1'b0;
-    clear_port    = '0;
-    any_good      = 1'b0;
-    eligible_port = '0;
-    any_bad       = 1'b0;
-    bad_port      = '0;
-    for (int i = NumSessions - 1; i >= 0; i--) begin
-      logic [SessionW-1:0] p;
-      p = rr_q + SessionW'(i);
-      if (clear[p]) begin
-        any_clear  = 1'b1;
-        clear_port = p;
-      end
-      if (eligible[p]) begin
-        any_good      = 1'b1;
-        eligible_port = p;
-      end
-      p = bad_rr_q + SessionW'(i);
-      if (bad[p]) begin
-        any_bad  = 1'b1;
-        bad_port = p;
-      end
-    end
-  end
+  assign clear_pick = rr_first(clear, rr_q);
+  assign eligible_pick = rr_first(eligible, rr_q);
+  assign bad_pick = rr_first(bad, bad_rr_q);
 
-  assign good_port = any_clear ? clear_port : eligible_port;
+  assign good_port = clear_pick.any ? clear_pick.port : eligible_pick.port;
 
   always_comb begin
     grant_good = '0;
     grant_bad  = '0;
-    if (report_cycle && !release_grant && any_good) begin
+    if (report_cycle && !release_grant && eligible_pick.any) begin
       grant_good[good_port] = 1'b1;
     end
     // Malformed reports are retired in order cycles, one per cycle, so each is counted
-    if (running_q && !init_i && !phase_i && any_bad) begin
-      grant_bad[bad_port] = 1'b1;
+    if (running_q && !init_i && !phase_i && bad_pick.any) begin
+      grant_bad[bad_pick.port] = 1'b1;
     end
   end
 
@@ -461,26 +462,9 @@ module lpw_exec_path
   logic [NumSessions-1:0] passed;
   logic                   release_passed;
 
-  always_comb begin
-    logic clear_seen;
-    clear_seen = 1'b0;
-    passed = '0;
-    for (int i = 0; i < NumSessions; i++) begin
-      logic [SessionW-1:0] p;
-      p = rr_q + SessionW'(i);
-      if (deferred[p] && !clear_seen) begin
-        passed[p] = 1'b1;
-      end
-      if (clear[p]) begin
-        clear_seen = 1'b1;
-      end
-    end
-    pass_cycle = report_cycle && !release_grant && any_clear;
-    if (!pass_cycle) begin
-      passed = '0;
-    end
-    release_passed = pass_cycle && release_candidate && release_deferred;
-  end
+  assign pass_cycle = report_cycle && !release_grant && clear_pick.any;
+  assign passed = pass_cycle ? (deferred & clear_pick.ahead) : '0;
+  assign release_passed = pass_cycle && release_candidate && release_deferred;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -513,7 +497,7 @@ module lpw_exec_path
 
   always_comb begin
     lookup_next = '0;
-    lookup_next.valid = release_candidate || (report_cycle && any_good);
+    lookup_next.valid = release_candidate || (report_cycle && eligible_pick.any);
     lookup_next.release_op = release_grant;
     lookup_next.port = good_port;
     lookup_next.session = release_grant ? release_i.session : good_port;
@@ -545,7 +529,7 @@ module lpw_exec_path
       if (report_cycle) begin
         hold_q <= {hold_q[HoldDepth-2:0], hold_now};
         events_o[EVT_REPORT_HOLD] <= (blocked != '0) || release_blocked;
-        if (!release_grant && any_good) begin
+        if (!release_grant && eligible_pick.any) begin
           rr_q <= good_port + 1'b1;
         end
       end
@@ -568,7 +552,7 @@ module lpw_exec_path
       end
 
       if (grant_bad != '0) begin
-        bad_rr_q <= bad_port + 1'b1;
+        bad_rr_q <= bad_pick.port + 1'b1;
         events_o[EVT_MALFORMED_RPT] <= 1'b1;
       end
     end
@@ -588,6 +572,10 @@ module lpw_exec_path
                            op_i.hdr.price, op_i.hdr.quantity, op_i.hdr.instrument,
                            op_i.hdr.order_type, op_i.hdr.side, op_i.hdr.session[7:SessionW],
                            op_i.hdr.msg_type, op_i.pre, staged_unused};
+
+  // Only the clear pick counts the ports it passes
+  logic unused_picks;
+  assign unused_picks = ^{eligible_pick.ahead, bad_pick.ahead};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ASSERTIONS
