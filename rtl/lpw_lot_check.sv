@@ -70,9 +70,9 @@ module lpw_lot_check (
 
   // ASSERTIONS
   // The check is formed again from its formula. Where the entry is
-  // consistent (lot_max x odd part below 2^32, with the odd part recovered from lot_inv by
-  // Newton steps), a pass must leave a remainder of zero: the quotient times
-  // the lot gives the quantity back.
+  // consistent (lot_max times the odd part below 2^32, the odd part recovered
+  // from lot_inv by Newton steps), a pass must leave a remainder of zero, so
+  // the quotient times the lot gives the quantity back.
   logic [31:0] remainder_bits;
   logic [31:0] quotient;
   logic [31:0] odd_part;
@@ -87,7 +87,7 @@ module lpw_lot_check (
     for (int i = 0; i < 4; i++) begin
       odd_part = odd_part * (32'd2 - lot_inv_i * odd_part);
     end
-    consistent = lot_inv_i[0] && ((64'(lot_max_i) * 64'(odd_part)) >> 32) == '0;
+    consistent = lot_inv_i[0] && (((64'(lot_max_i) * 64'(odd_part)) >> 32) == '0);
     fail_expect = (remainder_bits != '0) || (quotient > lot_max_i);
     remainder_zero = ((64'(quotient) * 64'(odd_part)) << lot_shift_i) == 64'(qty_i);
   end
