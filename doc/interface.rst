@@ -1686,9 +1686,9 @@ op's lookup starts, *t* for an order and *t* - 2 for a report.
 * No op at a position from *s* - 10 to *s* - 7 wrote the record of its key.
 
 The readback reads in the first cycle *c* ≥ *W* + 2 in which no op reads the record RAM. It returns the record
-as the ops at positions up to *c* - 11 left it. The live bit, session and account come from the walker view as
-the ops at positions up to *c* - 10 left it, and cancel pending includes every walker set written before *c* + 1.
-The two differ only when the op at position *c* - 10 allocates or frees the record that is read.
+([322:0]) as the ops at positions up to *c* - 11 left it, and the walker entry ([365:352]) as the ops at positions
+up to *c* - 10 left the walker view. The cancel pending bits of both include every walker set written before
+*c* + 1. The two parts differ only when the op at position *c* - 10 writes the record that is read.
 
 Under full load every position is used, so the header arbiter makes room. For a command of one of these five
 tables written in *W*, whatever its index and whether it is a read or a write, the arbiter looks at the even
@@ -1785,9 +1785,21 @@ words. The read-only order record is packed, and its fields cross word boundarie
      - RO
      - [63:0] session rate bucket arrival time (ns)
 
-A record read with ``RECORD`` has the layout below. A pointer whose order is not live reads as all zero. The
-walker entry holds the account in [360:352], the session in [363:361],
-cancel pending in [364] and live in [365].
+A ``POSITION`` read of a free way (valid clear) returns zero in every bit, including the instrument ID and
+account of a position that the way held before it was freed.
+
+A record read with ``RECORD`` has the layout below. The record part follows these rules.
+
+* A pointer that holds no record, because no order has taken it since reset or its order was freed, reads as
+  zero in [322:0].
+* A live record reads with state 1.
+* A closed record, which still waits for an answer, reads with state 2 and its fields as stored, so both terms
+  read as (*F*, 0) and the pending bits show the answers it waits for.
+* In every state, a record with no replace pending has new terms equal to its current terms (new quantity equal
+  to quantity and new credit equal to credit).
+
+The walker entry holds the account in [360:352], the session in [363:361], cancel pending in [364] and live in
+[365]. It reads as zero unless the order is live in the walker view, so a closed record has a zero walker entry.
 
 .. list-table::
    :header-rows: 1
@@ -1801,10 +1813,10 @@ cancel pending in [364] and live in [365].
      - *F*
    * - [94:32]
      - new credit
-     - *N'* of the pending replace
+     - *N'* of the pending replace, else *N*
    * - [126:95]
      - new quantity
-     - *q'* of the pending replace
+     - *q'* of the pending replace, else *q*
    * - [189:127]
      - credit
      - *N* of the current terms
@@ -1846,7 +1858,7 @@ cancel pending in [364] and live in [365].
      -
    * - [322:321]
      - state
-     - 0 free, 1 live
+     - 0 free, 1 live, 2 closed
 
 Control timing
 ~~~~~~~~~~~~~~

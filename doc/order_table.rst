@@ -493,7 +493,7 @@ a live record is:
      - 0
      - reservation minus N' (all if it closes)
    * - reject or release of replace
-     - terms kept, clears replace pending, closes if q <= F
+     - terms kept and copied to the new terms, clears replace pending, closes if q <= F
      - as above with q
      - 0
      - reservation minus N (all if it closes)
@@ -530,8 +530,7 @@ A fill above the leaves sets ``overfill``. A replace ack or replace reject with
 no replace pending, and a cancel reject with no cancel pending, set
 ``unexpected`` and change nothing. A report whose key has no record gives
 ``live = 0`` and an all-zero effect, and counts as an unknown token. The walker
-entry is live only while the record is live, so the walker skips closed orders
-and a ``TBL_RECORD`` read of a closed record returns zero.
+entry is live only while the record is live, so the walker skips closed orders.
 
 Report hold
 -----------
@@ -651,7 +650,13 @@ Readback and events
 
 A ``TBL_RECORD`` read of pointer *i* returns ``order_record_t`` in data bits
 322:0 and the walker entry from bit 352 (data word 11). A write or an index at
-or above ``NumRecords`` returns an error. The record read takes a cycle in
+or above ``NumRecords`` returns an error. The record part is returned when its
+state is live or closed (``REC_ENDING``, read as 2) and the walker entry when
+the view entry is live. The record RAM is not swept, so the record part also
+reads as zero for a pointer at or above the free list's next never-used
+pointer, sampled in the cycle of the record read. A new order writes its terms
+into the new terms as well, and a replace reject copies the current terms
+back, so a record with no replace pending always has equal terms. The record read takes a cycle in
 which no valid cancel, replace or report is at the hit select, because only
 such an op can read the record RAM. The cycle is chosen one cycle ahead from
 the op at lookup position 3, so the address select of every group copy is

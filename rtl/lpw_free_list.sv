@@ -14,7 +14,9 @@ module lpw_free_list #(
     input  logic              free_i,
     input  logic [  PtrW-1:0] free_ptr_i,
     input  logic              free_tag_i,
-    output logic [CountW-1:0] free_count_o
+    output logic [CountW-1:0] free_count_o,
+    output logic              fresh_left_o,  // a pointer was never handed out
+    output logic [  PtrW-1:0] fresh_ptr_o    // lowest such pointer
 );
 
   // Freed pointers are packed four to a RAM word, so the full-size queue is
@@ -165,6 +167,11 @@ module lpw_free_list #(
       end
     end
   end
+
+  // Never-used pointers are handed out from 0 upward, so every pointer below
+  // fresh_ptr_o has had a record written since reset.
+  assign fresh_left_o = (never_count_q != '0);
+  assign fresh_ptr_o = never_ptr_q;
 
   assign free_count_o = never_count_q + CountW'(tail_count_q) + CountW'(head_count_q) +
                         (CountW'(words_q) << SlotW) + (fetching_q ? CountW'(PerWord) : '0);

@@ -581,6 +581,9 @@ module lpw_order_table #(
   assign ord_view_o.rec     = core_view.rec;
 
   // RECORD STORE
+  logic            fresh_left;
+  logic [PtrW-1:0] fresh_ptr;
+
   lpw_record_store #(
       .NumRecords(NumRecords)
   ) u_records (
@@ -593,6 +596,8 @@ module lpw_order_table #(
       .copy_re_i      (copy_re),
       .copy_raddr_i   (copy_raddr),
       .read_next_i    (read_next),
+      .fresh_left_i   (fresh_left),
+      .fresh_ptr_i    (fresh_ptr),
       .rdata_o        (rec_rdata),
       .walker_bit_o   (rec_wbit),
       .we_i           (wr.valid),
@@ -623,7 +628,9 @@ module lpw_order_table #(
       .free_i      (write_next.valid && write_next.release_ptr),
       .free_ptr_i  (write_next.ptr[PtrW-1:0]),
       .free_tag_i  (write_next.wbit),
-      .free_count_o(free_list_count)
+      .free_count_o(free_list_count),
+      .fresh_left_o(fresh_left),
+      .fresh_ptr_o (fresh_ptr)
   );
 
   always_comb begin

@@ -201,6 +201,8 @@ module lpw_otab_decide #(
           order_write.rec.order_type = info.order_type;
           order_write.rec.qty = info.qty;
           order_write.rec.notional_res = ord_commit_i.notional_res;
+          order_write.rec.new_qty = info.qty;
+          order_write.rec.new_notional_res = ord_commit_i.notional_res;
         end
         KIND_CANCEL: begin
           order_write.rec.cancel_pending = 1'b1;

@@ -199,6 +199,8 @@ package lpw_otab_pkg;
         result.rec.replace_pending = 1'b0;
       end
       if (mod.settle_old) begin
+        result.rec.new_qty = result.rec.qty;
+        result.rec.new_notional_res = result.rec.notional_res;
         result.rec.replace_pending = 1'b0;
       end
       if (mod.clear_cancel) begin

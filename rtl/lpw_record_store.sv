@@ -17,6 +17,9 @@ module lpw_record_store #(
     input  logic                   [Copies-1:0]           copy_re_i,
     input  logic                   [Copies-1:0][PtrW-1:0] copy_raddr_i,
     input  logic                                          read_next_i,      // a read may follow
+    // pointers below fresh_ptr_i have held a record
+    input  logic                                          fresh_left_i,
+    input  logic                   [  PtrW-1:0]           fresh_ptr_i,
     output lpw_pkg::order_record_t                        rdata_o,
     output logic                                          walker_bit_o,
     // record write with the walker bit its cancel pending was formed with
@@ -61,6 +64,8 @@ module lpw_record_store #(
   logic readback_issue;
   logic [RecordLatency+1:1] readback_q;  // readback read in flight
   logic readback_error_q;
+  logic readback_used_q;  // the pointer had held a record when it was read
+  logic readback_wbit_q;
   logic [RecordLatency:1][2:0] read_sel_q;
   logic bits_re_q;
   logic [PtrW-1:0] bits_raddr_q;
@@ -275,6 +280,10 @@ module lpw_record_store #(
     end
     if (readback_q[RecordLatency]) begin
       readback_record_q <= rdata_o;
+      readback_wbit_q   <= walker_bit_o;
+    end
+    if (readback_issue) begin
+      readback_used_q <= !fresh_left_i || (readback_ptr_q < fresh_ptr_i);
     end
   end
 
@@ -316,16 +325,23 @@ module lpw_record_store #(
   logic     rsp_valid_q;
   tbl_rsp_t rsp_q;
 
+  // The record part shows a live or closed record and the walker entry only a
+  // live view entry. The record RAM is not swept, so a pointer never handed
+  // out since reset reads as free.
+  logic     record_held;
+  assign record_held = readback_used_q && (readback_record_q.state != REC_FREE);
+
   always_comb begin
     rsp_valid_next = readback_q[RecordLatency+1] || readback_error_q;
     rsp_next       = '0;
     rsp_next.error = readback_error_q;
-    // The record RAM is not swept, so a pointer whose walker entry is not live reads as zero
+    if (readback_q[RecordLatency+1] && record_held) begin
+      rsp_next.rdata[RecordW-1:0] = readback_record_q;
+    end
     if (readback_q[RecordLatency+1] && readback_entry.live) begin
-      rsp_next.rdata[RecordW-1:0]                  = readback_record_q;
       rsp_next.rdata[EntryBit+:AccountW]           = readback_entry.account;
       rsp_next.rdata[EntryBit+AccountW+:SessionW]  = readback_entry.session;
-      rsp_next.rdata[EntryBit+AccountW+SessionW]   = readback_record_q.cancel_pending;
+      rsp_next.rdata[EntryBit+AccountW+SessionW]   = readback_entry.order_bit ^ readback_wbit_q;
       rsp_next.rdata[EntryBit+AccountW+SessionW+1] = 1'b1;
     end
   end
@@ -351,7 +367,7 @@ module lpw_record_store #(
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
   assign unused_inputs = ^{tbl_req_i.wdata, tbl_req_i.index, readback_entry.token,
-                           readback_entry.order_bit, view_rvalid[Banks-1:1]};
+                           view_rvalid[Banks-1:1]};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ASSERTIONS

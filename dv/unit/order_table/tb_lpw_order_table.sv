@@ -328,10 +328,10 @@ module tb_lpw_order_table #(
             side: o.hdr.side[0],
             instrument: o.hdr.instrument,
             qty: o.hdr.quantity,
-            new_qty: 0,
+            new_qty: o.hdr.quantity,
             filled: 0,
             notional: c.notional_res,
-            new_notional: 0,
+            new_notional: c.notional_res,
             replace_pending: 0,
             cancel_pending: 0,
             ins_slot: slot,
@@ -411,6 +411,9 @@ module tb_lpw_order_table #(
             after.qty = r.new_qty;
             after.notional = r.new_notional;
           end
+          // with no replace pending the new terms are the current ones
+          after.new_qty = after.qty;
+          after.new_notional = after.notional;
           e.own_dec = leaves(r) - leaves(after);
           e.credit_dec = credit_res(r) - after.notional;
           model[key] = after;
@@ -943,6 +946,7 @@ module tb_lpw_order_table #(
   int readback_ptr = 0;
   bit readback_busy = 0;
   int readback_live = 0;
+  int readback_closed = 0;
 
   // Walker entry fields of a record readback, as the register map lays them out
   typedef struct packed {
@@ -952,16 +956,32 @@ module tb_lpw_order_table #(
     logic [AccountW-1:0] account;
   } readback_entry_t;
 
+  function automatic bit record_matches(order_record_t r, model_rec_t m, key_t key);
+    return r.qty == m.qty && r.new_qty == m.new_qty && r.filled == m.filled &&
+        64'(r.notional_res) == m.notional && 64'(r.new_notional_res) == m.new_notional &&
+        r.owner == 3'(m.owner) && r.account == 9'(m.account) && r.pos_set == PosSetW'(m.pos_set) &&
+        r.pos_way == PosWayW'(m.pos_way) && r.side == m.side && r.instrument == m.instrument &&
+        r.replace_pending == m.replace_pending && r.cancel_pending == m.cancel_pending &&
+        {r.session, r.token} == key;
+  endfunction
+
   task automatic readback();
     tbl_req_valid <= 1'b0;
     if (readback_busy && tbl_rsp_valid && readback_ptr == int'(NumRecords)) begin
       // one read past the last pointer must be refused
       int model_open = 0;
+      int model_closed = 0;
       readback_busy = 0;
       if (!tbl_rsp.error) fail("readback past the last record pointer gave no error");
-      foreach (model[key]) if (model[key].live && !model[key].closed) model_open++;
+      foreach (model[key]) begin
+        if (model[key].live && !model[key].closed) model_open++;
+        if (model[key].live && model[key].closed) model_closed++;
+      end
       if (readback_live != model_open)
         fail($sformatf("readback found %0d live records, model %0d", readback_live, model_open));
+      if (readback_closed != model_closed)
+        fail($sformatf("readback found %0d closed records, model %0d", readback_closed,
+                       model_closed));
       readback_ptr++;
       finish_test();
     end else if (readback_busy && tbl_rsp_valid) begin
@@ -970,20 +990,25 @@ module tb_lpw_order_table #(
       key_t key = {r.session, r.token};
       readback_busy = 0;
       if (tbl_rsp.error) fail("readback error");
-      if (r.state == REC_LIVE) begin
-        readback_live++;
-        if (!visible(key) || model[key].closed)
-          fail($sformatf("record %0d live for key %0h, model free or closed", readback_ptr, key));
-        else begin
-          model_rec_t m = model[key];
-          if (r.qty != m.qty || r.filled != m.filled || r.owner != 3'(m.owner) ||
-              r.account != 9'(m.account) || r.replace_pending != m.replace_pending ||
-              r.cancel_pending != m.cancel_pending || 64'(r.notional_res) != m.notional)
+      case (r.state)
+        REC_LIVE, REC_ENDING: begin
+          bit closed = (r.state == REC_ENDING);
+          if (closed) readback_closed++;
+          else readback_live++;
+          if (!visible(key) || model[key].closed != closed)
+            fail($sformatf("record %0d in state %0d for key %0h, model %s", readback_ptr,
+                           r.state, key, !visible(key) ? "free" : closed ? "live" : "closed"));
+          else if (!record_matches(r, model[key], key))
             fail($sformatf("record %0d fields differ from the model", readback_ptr));
         end
-      end
-      if (w.live != (r.state == REC_LIVE) || (w.live && (w.session != r.session ||
-          w.account != r.account || w.cancel_pending != r.cancel_pending)))
+        REC_FREE: begin
+          if (r != '0) fail($sformatf("record %0d free but not zero", readback_ptr));
+        end
+        default: fail($sformatf("record %0d in state %0d", readback_ptr, r.state));
+      endcase
+      if (w.live != (r.state == REC_LIVE) || (!w.live && w != '0) ||
+          (w.live && (w.session != r.session || w.account != r.account ||
+                      w.cancel_pending != r.cancel_pending)))
         fail($sformatf("walker entry %0d differs from its record", readback_ptr));
       readback_ptr++;
     end else if (!readback_busy && readback_ptr <= int'(NumRecords)) begin
@@ -1892,6 +1917,7 @@ module tb_lpw_order_table #(
         cover_reuse, reset_count);
     $display("cases: late %0d late_free %0d closed_dup %0d fill_then_below %0d", cover_late,
              cover_late_free, cover_closed_dup, cover_fill_then_below);
+    $display("readback: %0d live and %0d closed records", readback_live, readback_closed);
     $display("cases: walker sets %0d behind a fill %0d replays %0d", cover_walker_sets,
              cover_walker_fill, cover_replay);
     $display("cases: views behind a new order that failed the session check %0d",
