@@ -68,7 +68,7 @@ Memories
      - 3
      - lookup start, *G* or *R* - 2
    * - record
-     - 32,768 x 323
+     - 32,768 x 320
      - 24
      - 4
      - hit select, *G* + 4 or *R* + 2, and readback
@@ -102,10 +102,14 @@ position set and way. These are written once, when the order is inserted.
 Because each slot has its own RAM, an insert or delete writes one slot without
 reading the bucket.
 
-The record array is 256 rows of six ``fakeregfile_128x64`` macros in 24 groups
-of ten or eleven rows, placed as one compact block around their group
-registers. The data returns through one registered select across the groups
-in *G* + 8.
+The record array is 256 rows of five ``fakeregfile_128x64`` macros in 24 groups
+of ten or eleven rows, so no group holds more than 55 macros, placed as one
+compact block around their group registers. The data returns through one
+registered select across the groups in *G* + 8. The RAM word is the record
+without its session, which brings it from 323 to 320 bits and from six macros
+a row to five. An op that reads its record knows the session from its key, and
+a readback takes it from the walker view entry, which every record write
+updates with the same key.
 
 The read address does not come from the hit select of the pipeline. Each slot
 compare and slot pointer is registered in *G* + 3 once beside its slot RAM and

@@ -401,8 +401,9 @@ module lpw_order_table #(
     end
     view8 = view_lk_q[LookupRecord];
     if (from_ram_q[LookupRecord]) begin
-      view8.rec  = rec_rdata;
-      view8.wbit = rec_wbit;
+      view8.rec         = rec_rdata;
+      view8.rec.session = info_lk_q[LookupRecord].session;
+      view8.wbit        = rec_wbit;
       for (int h = 3; h >= 1; h--) begin
         view8 = apply_set(view8, set_hist_q[h]);
       end
@@ -694,9 +695,9 @@ module lpw_order_table #(
   assign state_selected = info_lk_q[6].valid && info_lk_q[6].report && view_lk_q[6].selected;
   `LPW_ASSERT(StateValidRegistered_A, rpt_state_valid_q == state_selected)
   `LPW_ASSERT_IMPL(ReplayOfReportInLookup_A, rpt_replay_i, info_lk_q[2].report)
-  `LPW_ASSERT_IMPL(RecordMatchesIndex_A, from_ram_q[LookupRecord],
-                   (rec_rdata.state != REC_FREE) && (rec_key(rec_rdata) == info_key(
-                   info_lk_q[LookupRecord])))
+  `LPW_ASSERT_IMPL(
+      RecordMatchesIndex_A, from_ram_q[LookupRecord],
+      (rec_rdata.state != REC_FREE) && (rec_rdata.token == info_lk_q[LookupRecord].token))
   `LPW_ASSERT_IMPL(WriteKeyOfStage10_A, wr.valid, rec_key(wr.rec) == info_key(info_sp_q[LastStage]))
   `LPW_ASSERT_IMPL(FreeByReport_A, wr.valid && wr.release_ptr,
                    info_sp_q[LastStage].report && (wr.rec.state == REC_FREE))

@@ -12,9 +12,9 @@ package lpw_otab_pkg;
   localparam int unsigned LookupSelect = 4;  // hit select and record read request
   localparam int unsigned LookupRecord = 8;  // record usable
 
-  // The full-size record array is 256 rows of six macros, so 24 groups of ten
-  // or eleven rows keep each group near 64 macros. The hit select is repeated
-  // for each cluster of three groups.
+  // The full-size record array is 256 rows of five macros, so 24 groups of ten
+  // or eleven rows keep each group within 55 macros. The hit select is
+  // repeated for each cluster of three groups.
   localparam int unsigned RecordGroups = 24;
   localparam int unsigned RecordCopies = 8;
 

@@ -20,7 +20,7 @@ module lpw_record_store #(
     // pointers below fresh_ptr_i have held a record
     input  logic                                          fresh_left_i,
     input  logic                   [  PtrW-1:0]           fresh_ptr_i,
-    output lpw_pkg::order_record_t                        rdata_o,
+    output lpw_pkg::order_record_t                        rdata_o,          // session reads as 0
     output logic                                          walker_bit_o,
     // record write with the walker bit its cancel pending was formed with
     input  logic                                          we_i,
@@ -48,12 +48,80 @@ module lpw_record_store #(
   localparam int unsigned BankDepth = NumRecords / Banks;
   localparam int unsigned BankAddrW = (BankDepth > 1) ? $clog2(BankDepth) : 1;
   localparam int unsigned RecordW = $bits(order_record_t);
+  localparam int unsigned StoredW = RecordW - SessionW;
   localparam int unsigned EntryW = $bits(walker_entry_t);
   localparam int unsigned EntryBit = 32 * ((RecordW + 31) / 32);  // readback position of the entry
   localparam int unsigned RecordGroups = lpw_otab_pkg::RecordGroups;
   localparam int unsigned RecordLatency = ram_read_latency(RecordGroups);
   localparam int unsigned BitsLatency = ram_read_latency(1);
   localparam int unsigned ViewLatency = ram_read_latency(Banks);  // bank groups and their select
+
+  // The record RAM keeps no session, which every reader knows from its key
+  // or from the walker view, so a row is five macros wide at full size.
+  typedef struct packed {
+    rec_state_e state;
+    logic replace_pending;
+    logic cancel_pending;
+    logic [PortW-1:0] owner;
+    logic [TokenW-1:0] token;
+    logic [AccountW-1:0] account;
+    logic [PosSetW-1:0] pos_set;
+    logic [PosWayW-1:0] pos_way;
+    logic [InstIdW-1:0] instrument;
+    logic side;
+    logic [2:0] order_type;
+    logic [QtyW-1:0] qty;
+    logic [WordW-2:0] notional_res;
+    logic [QtyW-1:0] new_qty;
+    logic [WordW-2:0] new_notional_res;
+    logic [QtyW-1:0] filled;
+  } stored_record_t;
+
+  // The session of the record is left out
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic stored_record_t stored_of(order_record_t rec);
+    stored_record_t stored;
+    stored.state            = rec.state;
+    stored.replace_pending  = rec.replace_pending;
+    stored.cancel_pending   = rec.cancel_pending;
+    stored.owner            = rec.owner;
+    stored.token            = rec.token;
+    stored.account          = rec.account;
+    stored.pos_set          = rec.pos_set;
+    stored.pos_way          = rec.pos_way;
+    stored.instrument       = rec.instrument;
+    stored.side             = rec.side;
+    stored.order_type       = rec.order_type;
+    stored.qty              = rec.qty;
+    stored.notional_res     = rec.notional_res;
+    stored.new_qty          = rec.new_qty;
+    stored.new_notional_res = rec.new_notional_res;
+    stored.filled           = rec.filled;
+    return stored;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic order_record_t record_of(stored_record_t stored);
+    order_record_t rec;
+    rec                  = '0;
+    rec.state            = stored.state;
+    rec.replace_pending  = stored.replace_pending;
+    rec.cancel_pending   = stored.cancel_pending;
+    rec.owner            = stored.owner;
+    rec.token            = stored.token;
+    rec.account          = stored.account;
+    rec.pos_set          = stored.pos_set;
+    rec.pos_way          = stored.pos_way;
+    rec.instrument       = stored.instrument;
+    rec.side             = stored.side;
+    rec.order_type       = stored.order_type;
+    rec.qty              = stored.qty;
+    rec.notional_res     = stored.notional_res;
+    rec.new_qty          = stored.new_qty;
+    rec.new_notional_res = stored.new_notional_res;
+    rec.filled           = stored.filled;
+    return rec;
+  endfunction
 
   // The cancel pending bit of a record is the XOR of an order bit and a walker
   // bit. The order table writes the order bit with every record write and the
@@ -75,8 +143,8 @@ module lpw_record_store #(
   order_record_t readback_record_q;
   logic [Banks-1:0][EntryW-1:0] view_rdata;
   walker_entry_t view_wdata;
-  order_record_t rec_rdata;
-  order_record_t rec_wdata;
+  stored_record_t rec_rdata;
+  stored_record_t rec_wdata;
   logic [7:0] bits_order_rdata;
   logic [7:0] bits_walker_rdata;
   logic view_re;
@@ -109,13 +177,13 @@ module lpw_record_store #(
   end
 
   always_comb begin
-    rec_wdata = wdata_i;
+    rec_wdata = stored_of(wdata_i);
     rec_wdata.cancel_pending = wdata_i.cancel_pending ^ walker_bit_i;
   end
 
   lpw_ram_1r1w #(
       .Depth      (NumRecords),
-      .Width      (RecordW),
+      .Width      (StoredW),
       .Pipelined  (1'b1),
       .MacroGroups(RecordGroups),
       .ReadCopies (Copies)
@@ -208,7 +276,7 @@ module lpw_record_store #(
   end
 
   always_comb begin
-    rdata_o                = rec_rdata;
+    rdata_o                = record_of(rec_rdata);
     walker_bit_o           = bits_order_rdata[read_sel_q[RecordLatency]];
     rdata_o.cancel_pending = rec_rdata.cancel_pending ^ walker_bit_o;
   end
@@ -320,23 +388,30 @@ module lpw_record_store #(
 
   // The response is registered, because the walker view's row multiplexer
   // leaves too little of the cycle for the control block behind the port.
-  logic     rsp_valid_next;
-  tbl_rsp_t rsp_next;
-  logic     rsp_valid_q;
-  tbl_rsp_t rsp_q;
+  logic          rsp_valid_next;
+  tbl_rsp_t      rsp_next;
+  logic          rsp_valid_q;
+  tbl_rsp_t      rsp_q;
 
   // The record part shows a live or closed record and the walker entry only a
   // live view entry. The record RAM is not swept, so a pointer never handed
   // out since reset reads as free.
-  logic     record_held;
+  logic          record_held;
+  order_record_t readback_record;
+
   assign record_held = readback_used_q && (readback_record_q.state != REC_FREE);
+
+  always_comb begin
+    readback_record         = readback_record_q;
+    readback_record.session = readback_entry.session;
+  end
 
   always_comb begin
     rsp_valid_next = readback_q[RecordLatency+1] || readback_error_q;
     rsp_next       = '0;
     rsp_next.error = readback_error_q;
     if (readback_q[RecordLatency+1] && record_held) begin
-      rsp_next.rdata[RecordW-1:0] = readback_record_q;
+      rsp_next.rdata[RecordW-1:0] = readback_record;
     end
     if (readback_q[RecordLatency+1] && readback_entry.live) begin
       rsp_next.rdata[EntryBit+:AccountW]           = readback_entry.account;
@@ -372,6 +447,7 @@ module lpw_record_store #(
 
   // ASSERTIONS
   `LPW_ASSERT_STATIC(RecordsPowerOfTwo_A, NumRecords == (1 << PtrW))
+  `LPW_ASSERT_STATIC(StoredRecordComplete_A, $bits(stored_record_t) == StoredW)
   `LPW_ASSERT_STATIC(WalkerSweepFits_A, (BankDepth <= 4096) && (BankDepth >= 1))
   `LPW_ASSERT_IMPL(NoWriteDuringSweep_A, init_i, !we_i && !walker_set_i.valid)
   `LPW_ASSERT_IMPL(ReadbackNotDuringRead_A, readback_issue, !re_i)
