@@ -68,7 +68,7 @@ Memories
      - 3
      - lookup start, *G* or *R* - 2
    * - record
-     - 32,768 x 323
+     - 32,768 x 320
      - 24
      - 4
      - hit select, *G* + 4 or *R* + 2, and readback
@@ -102,10 +102,14 @@ position set and way. These are written once, when the order is inserted.
 Because each slot has its own RAM, an insert or delete writes one slot without
 reading the bucket.
 
-The record array is 256 rows of six ``fakeregfile_128x64`` macros in 24 groups
-of ten or eleven rows, placed as one compact block around their group
-registers. The data returns through one registered select across the groups
-in *G* + 8.
+The record array is 256 rows of five ``fakeregfile_128x64`` macros in 24 groups
+of ten or eleven rows, so no group holds more than 55 macros, placed as one
+compact block around their group registers. The data returns through one
+registered select across the groups in *G* + 8. The RAM word is the record
+without its session, which brings it from 323 to 320 bits and from six macros
+a row to five. An op that reads its record knows the session from its key, and
+a readback takes it from the walker view entry, which every record write
+updates with the same key.
 
 The read address does not come from the hit select of the pipeline. Each slot
 compare and slot pointer is registered in *G* + 3 once beside its slot RAM and
@@ -493,7 +497,7 @@ a live record is:
      - 0
      - reservation minus N' (all if it closes)
    * - reject or release of replace
-     - terms kept, clears replace pending, closes if q <= F
+     - terms kept and copied to the new terms, clears replace pending, closes if q <= F
      - as above with q
      - 0
      - reservation minus N (all if it closes)
@@ -530,8 +534,7 @@ A fill above the leaves sets ``overfill``. A replace ack or replace reject with
 no replace pending, and a cancel reject with no cancel pending, set
 ``unexpected`` and change nothing. A report whose key has no record gives
 ``live = 0`` and an all-zero effect, and counts as an unknown token. The walker
-entry is live only while the record is live, so the walker skips closed orders
-and a ``TBL_RECORD`` read of a closed record returns zero.
+entry is live only while the record is live, so the walker skips closed orders.
 
 Report hold
 -----------
@@ -651,7 +654,13 @@ Readback and events
 
 A ``TBL_RECORD`` read of pointer *i* returns ``order_record_t`` in data bits
 322:0 and the walker entry from bit 352 (data word 11). A write or an index at
-or above ``NumRecords`` returns an error. The record read takes a cycle in
+or above ``NumRecords`` returns an error. The record part is returned when its
+state is live or closed (``REC_ENDING``, read as 2) and the walker entry when
+the view entry is live. The record RAM is not swept, so the record part also
+reads as zero for a pointer at or above the free list's next never-used
+pointer, sampled in the cycle of the record read. A new order writes its terms
+into the new terms as well, and a replace reject copies the current terms
+back, so a record with no replace pending always has equal terms. The record read takes a cycle in
 which no valid cancel, replace or report is at the hit select, because only
 such an op can read the record RAM. The cycle is chosen one cycle ahead from
 the op at lookup position 3, so the address select of every group copy is

@@ -401,8 +401,9 @@ module lpw_order_table #(
     end
     view8 = view_lk_q[LookupRecord];
     if (from_ram_q[LookupRecord]) begin
-      view8.rec  = rec_rdata;
-      view8.wbit = rec_wbit;
+      view8.rec         = rec_rdata;
+      view8.rec.session = info_lk_q[LookupRecord].session;
+      view8.wbit        = rec_wbit;
       for (int h = 3; h >= 1; h--) begin
         view8 = apply_set(view8, set_hist_q[h]);
       end
@@ -581,6 +582,9 @@ module lpw_order_table #(
   assign ord_view_o.rec     = core_view.rec;
 
   // RECORD STORE
+  logic            fresh_left;
+  logic [PtrW-1:0] fresh_ptr;
+
   lpw_record_store #(
       .NumRecords(NumRecords)
   ) u_records (
@@ -593,6 +597,8 @@ module lpw_order_table #(
       .copy_re_i      (copy_re),
       .copy_raddr_i   (copy_raddr),
       .read_next_i    (read_next),
+      .fresh_left_i   (fresh_left),
+      .fresh_ptr_i    (fresh_ptr),
       .rdata_o        (rec_rdata),
       .walker_bit_o   (rec_wbit),
       .we_i           (wr.valid),
@@ -623,7 +629,9 @@ module lpw_order_table #(
       .free_i      (write_next.valid && write_next.release_ptr),
       .free_ptr_i  (write_next.ptr[PtrW-1:0]),
       .free_tag_i  (write_next.wbit),
-      .free_count_o(free_list_count)
+      .free_count_o(free_list_count),
+      .fresh_left_o(fresh_left),
+      .fresh_ptr_o (fresh_ptr)
   );
 
   always_comb begin
@@ -687,9 +695,9 @@ module lpw_order_table #(
   assign state_selected = info_lk_q[6].valid && info_lk_q[6].report && view_lk_q[6].selected;
   `LPW_ASSERT(StateValidRegistered_A, rpt_state_valid_q == state_selected)
   `LPW_ASSERT_IMPL(ReplayOfReportInLookup_A, rpt_replay_i, info_lk_q[2].report)
-  `LPW_ASSERT_IMPL(RecordMatchesIndex_A, from_ram_q[LookupRecord],
-                   (rec_rdata.state != REC_FREE) && (rec_key(rec_rdata) == info_key(
-                   info_lk_q[LookupRecord])))
+  `LPW_ASSERT_IMPL(
+      RecordMatchesIndex_A, from_ram_q[LookupRecord],
+      (rec_rdata.state != REC_FREE) && (rec_rdata.token == info_lk_q[LookupRecord].token))
   `LPW_ASSERT_IMPL(WriteKeyOfStage10_A, wr.valid, rec_key(wr.rec) == info_key(info_sp_q[LastStage]))
   `LPW_ASSERT_IMPL(FreeByReport_A, wr.valid && wr.release_ptr,
                    info_sp_q[LastStage].report && (wr.rec.state == REC_FREE))
