@@ -35,6 +35,7 @@ LINT_BUILDS ?= $(if $(wildcard rtl/lpw.f),lpw_top:rtl/lpw.f) \
   lpw_ram_1r1w:rtl/lpw_prims.f \
   lpw_fifo:rtl/lpw_prims.f \
   lpw_fifo:rtl/lpw_prims.f:-GDepth=512,-GWidth=64 \
+  lpw_fifo:rtl/lpw_prims.f:-GDepth=512,-GWidth=64,-GHeadReg=1 \
   lpw_fifo_gated:rtl/lpw_prims.f:-GDepth=8,-GWidth=65 \
   lpw_fifo_gated:rtl/lpw_prims.f:-DLPW_ASAP7_MACROS,-GDepth=8,-GWidth=65 \
   lpw_sync:rtl/lpw_prims.f \

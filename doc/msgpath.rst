@@ -349,11 +349,10 @@ that head is a dropped message and no lane streams from the queue, the queue ent
 cycle and pops beats until the one with ``tlast``. A forwarded head asks its lane for a start once its beat 0 is
 in the queue.
 
-The head of the start queue is kept in a register of its own, and the FIFO holds only the entries behind it.
-A grant loads the register directly when it is empty, or when it is popped in the same cycle and the FIFO is
-empty, so the head is valid in *G* + 2 as before. The lanes' picks therefore start at this register and not at
-the ``VoqMsgs``:1 read multiplexer of the FIFO, which was the start of the longest lane paths of the placed
-egress.
+The start queue is an ``lpw_fifo`` with its head register option (``HeadReg``). The oldest entry is kept in a
+register of its own and the storage holds only the entries behind it. A grant loads the register directly when
+it is empty, or when it is popped in the same cycle and the storage is empty, so the head is valid in *G* + 2.
+The lanes' picks therefore start at this register and not at the read multiplexer of the storage.
 
 The port keeps two more queues, pushed in *G* + 1 from the registered grant.
 
@@ -452,12 +451,11 @@ no grant falls in an odd cycle, so the credit equals the rule of the interface s
 cycle. A message counts in flight from *G* + 1, while it is still in the grant register, which also holds for
 the late-abort push below.
 
-``lpw_egress_reject`` keeps a pushed reject in an input register for one cycle, then moves it into a head
-register, or into the FIFO behind an older one. The stream shows the head register, or the input register
-while the head is empty, so beat 0 of a reject pushed into an empty FIFO is still valid in *V* + 1, and the
-head moves up from the FIFO into the register when its beat 1 is taken. The stream thus starts at flops, and
-``verdict_i`` ends at the input register instead of the FIFO words. The FIFO holds ``RejFifoDepth`` - 1
-entries. The reject push, its message and the next credit are each formed for a cycle without a verdict for
+``lpw_egress_reject`` keeps a pushed reject in an input register for one cycle, then moves it into an
+``lpw_fifo`` of ``RejFifoDepth`` entries with the head register option. The stream shows the FIFO's head
+register, or the input register while the FIFO is empty, so beat 0 of a reject pushed into an empty FIFO is
+still valid in *V* + 1, and the next reject moves up into the head register when beat 1 is taken. The stream
+thus starts at flops, and ``verdict_i`` ends at the input register instead of the FIFO words. The reject push, its message and the next credit are each formed for a cycle without a verdict for
 the port and for an accept and a reject, and ``verdict_i`` selects among them last.
 
 Late faults

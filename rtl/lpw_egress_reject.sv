@@ -19,31 +19,25 @@ module lpw_egress_reject #(
 
   import lpw_pkg::*;
 
-  localparam int unsigned FifoDepth = RejFifoDepth - 1;
-
   // A pushed reject spends its first cycle in the input register and then
-  // moves to the head register or, behind an older one, into the FIFO. The
-  // push and the stream therefore both end and start at flops, and beat 0 is
-  // still shown in the cycle after the push.
-  logic                                  in_valid_q;
-  reject_msg_t                           in_msg_q;
-  logic                                  head_valid_q;
-  reject_msg_t                           head_q;
-  logic                                  beat_q;
-  logic        [             LevelW-1:0] level_q;  // messages until their beat 1 is taken
+  // moves into the FIFO, whose head sits in a register. The push and the
+  // stream therefore both end and start at flops, and beat 0 is still shown
+  // in the cycle after the push.
+  logic                     in_valid_q;
+  reject_msg_t              in_msg_q;
+  logic                     beat_q;
+  logic        [LevelW-1:0] level_q;  // messages until their beat 1 is taken
 
-  reject_msg_t                           shown;
-  logic                                  pop;
-  logic                                  fifo_push;
-  logic                                  fifo_in_ready;
-  logic                                  fifo_valid;
-  logic                                  fifo_pop;
-  reject_msg_t                           fifo_head;
-  logic        [$clog2(FifoDepth+1)-1:0] fifo_level;
+  reject_msg_t              shown;
+  logic                     pop;
+  logic                     fifo_in_ready;
+  logic                     head_valid;
+  reject_msg_t              head;
+  logic        [LevelW-1:0] fifo_level;
 
   // STREAM
-  assign shown = head_valid_q ? head_q : in_msg_q;
-  assign tvalid_o = head_valid_q || in_valid_q;
+  assign shown = head_valid ? head : in_msg_q;
+  assign tvalid_o = head_valid || in_valid_q;
   assign tdata_o = beat_q ? shown.time_ns : shown[BeatW-1:0];
   assign tlast_o = beat_q;
   assign pop = tvalid_o && tready_i && beat_q;
@@ -70,38 +64,22 @@ module lpw_egress_reject #(
     in_msg_q <= push_msg_i;
   end
 
-  // HEAD REGISTER AND FIFO
-  assign fifo_pop  = head_valid_q && pop && fifo_valid;
-  assign fifo_push = in_valid_q && head_valid_q && !(pop && !fifo_valid);
-
+  // FIFO WITH HEAD REGISTER
   lpw_fifo #(
-      .Width($bits(reject_msg_t)),
-      .Depth(FifoDepth)
+      .Width  ($bits(reject_msg_t)),
+      .Depth  (RejFifoDepth),
+      .HeadReg(1'b1)
   ) u_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (fifo_push),
+      .in_valid_i (in_valid_q),
       .in_ready_o (fifo_in_ready),
       .in_data_i  (in_msg_q),
-      .out_valid_o(fifo_valid),
-      .out_ready_i(fifo_pop),
-      .out_data_o (fifo_head),
+      .out_valid_o(head_valid),
+      .out_ready_i(pop),
+      .out_data_o (head),
       .level_o    (fifo_level)
   );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      head_valid_q <= 1'b0;
-    end else if (!head_valid_q || pop) begin
-      head_valid_q <= fifo_valid || in_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (!head_valid_q || pop) begin
-      head_q <= fifo_valid ? fifo_head : in_msg_q;
-    end
-  end
 
   // LEVEL
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -118,10 +96,9 @@ module lpw_egress_reject #(
   // ASSERTIONS
   `LPW_ASSERT_STATIC(DepthForStages_A, RejFifoDepth >= 2)
   `LPW_ASSERT(NoOverflow_A, !push_i || (32'(level_q) < RejFifoDepth))
-  `LPW_ASSERT(FifoNoOverflow_A, !fifo_push || fifo_in_ready)
-  `LPW_ASSERT(FifoBehindHead_A, !fifo_valid || head_valid_q)
-  `LPW_ASSERT(SecondBeatOfHead_A, !beat_q || head_valid_q)
-  `LPW_ASSERT(LevelSum_A, 32'(level_q) == 32'(head_valid_q) + 32'(fifo_level) + 32'(in_valid_q))
+  `LPW_ASSERT(FifoNoOverflow_A, !in_valid_q || fifo_in_ready)
+  `LPW_ASSERT(SecondBeatOfHead_A, !beat_q || head_valid)
+  `LPW_ASSERT(LevelSum_A, 32'(level_q) == 32'(fifo_level) + 32'(in_valid_q))
   `LPW_ASSERT_NEXT(OutStable_A, tvalid_o && !tready_i, tvalid_o && (tdata_o == $past(tdata_o)
                    ) && (tlast_o == $past(tlast_o)))
 

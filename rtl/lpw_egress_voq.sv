@@ -84,14 +84,7 @@ module lpw_egress_voq #(
     logic            start_in_ready;
     logic            start_pop;
     logic [MsgW-1:0] start_level;
-    logic            start_head_valid_q;
-    logic            start_head_forward_q;
     logic            start_push;
-    logic            start_refill;
-    logic            start_fifo_push;
-    logic            start_fifo_valid;
-    logic            start_fifo_forward;
-    logic [MsgW-1:0] start_fifo_level;
     logic            drop;
     logic            discard_q;
 
@@ -117,42 +110,26 @@ module lpw_egress_voq #(
     );
 
     // START QUEUE
-    // Granted messages not yet started or dropped. The oldest is held in a
-    // register, so the lane's pick starts at flops and not at the FIFO's read
-    // multiplexer. A grant goes straight to the register when that is empty or
-    // being popped with nothing behind it.
+    // Granted messages not yet started or dropped. The oldest is held in the
+    // FIFO's head register, so the lane's pick starts at flops and not at a
+    // read multiplexer.
     assign start_push = grant_i && grant_queued_i && (grant_session_i == SessionW'(s));
-    assign start_refill = !start_valid || start_pop;
-    assign start_fifo_push = start_push && !(start_refill && !start_fifo_valid);
-    assign start_level = start_fifo_level + MsgW'(start_valid);
 
     lpw_fifo #(
-        .Width(1),
-        .Depth(VoqMsgs)
+        .Width  (1),
+        .Depth  (VoqMsgs),
+        .HeadReg(1'b1)
     ) u_start_queue (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
-        .in_valid_i (start_fifo_push),
+        .in_valid_i (start_push),
         .in_ready_o (start_in_ready),
         .in_data_i  (grant_forward_i),
-        .out_valid_o(start_fifo_valid),
-        .out_ready_i(start_refill),
-        .out_data_o (start_fifo_forward),
-        .level_o    (start_fifo_level)
+        .out_valid_o(start_valid),
+        .out_ready_i(start_pop),
+        .out_data_o (start_forward),
+        .level_o    (start_level)
     );
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        start_head_valid_q   <= 1'b0;
-        start_head_forward_q <= 1'b0;
-      end else if (start_refill) begin
-        start_head_valid_q   <= start_fifo_valid || start_push;
-        start_head_forward_q <= start_fifo_valid ? start_fifo_forward : grant_forward_i;
-      end
-    end
-
-    assign start_valid = start_head_valid_q;
-    assign start_forward = start_head_forward_q;
 
     // A message that is not forwarded is dropped once the one ahead has left
     assign drop = start_valid && !start_forward && !discard_q && !streaming_i[s];
@@ -173,8 +150,7 @@ module lpw_egress_voq #(
     end
 
     `LPW_ASSERT(QueueNoOverflow_A, !push_here || queue_ready[s])
-    `LPW_ASSERT(StartQueueNoOverflow_A, !start_fifo_push || start_in_ready)
-    `LPW_ASSERT(StartHeadFirst_A, !start_fifo_valid || start_valid)
+    `LPW_ASSERT(StartQueueNoOverflow_A, !start_push || start_in_ready)
     `LPW_ASSERT(StartedIsGranted_A, !start_i[s] || (start_valid && start_forward))
     `LPW_ASSERT(PopFromHead_A, !pop_i[s] || (head_valid_o[s] && !discard_q))
     `LPW_ASSERT(NoDiscardWhileStreaming_A, !(discard_q && streaming_i[s] && !discard_i[s]))

@@ -3,7 +3,8 @@ module tb_lpw_fifo #(
   parameter int unsigned Width = 16,
   parameter int unsigned Depth = 4,
   parameter int Cycles = 30000,
-  parameter bit Gated = 1'b0  // lpw_fifo_gated in place of lpw_fifo
+  parameter bit Gated = 1'b0,  // lpw_fifo_gated in place of lpw_fifo
+  parameter bit HeadReg = 1'b0
 );
 
   localparam int unsigned LevelW = $clog2(Depth + 1);
@@ -36,8 +37,9 @@ module tb_lpw_fifo #(
     );
   end else begin : g_plain
     lpw_fifo #(
-      .Width(Width),
-      .Depth(Depth)
+      .Width  (Width),
+      .Depth  (Depth),
+      .HeadReg(HeadReg)
     ) dut (
       .clk_i      (clk),
       .rst_ni     (rst_ni),
