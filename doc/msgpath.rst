@@ -378,6 +378,11 @@ A lane is idle, streaming, waiting for the verdict of a held final beat, resolvi
 cancel. An idle lane chooses in each cycle among the queues of its session, one per port, whose start-queue
 head is a forwarded message, which is not discarding, and whose payload head is valid, plus its own cancel
 queue. The queues of one port are independent, so a port can stream on several lanes at once.
+Each queue gives its lane the request and the flag of a second beat (``next_valid_o``) from registers. They
+are loaded from the state that the next cycle starts with, that is after this cycle's push, pop, start and
+discard, so the pick starts at flops and a message starts in the same cycle as it would from the queue state
+itself. In the cycle after a start the request is held low, which costs nothing, because the lane streams the
+started message in that cycle and cannot start again.
 A drop entry at the head of a start queue is popped in the first cycle in which its port is not streaming on the
 lane and the queue is not discarding. The queue then discards one payload beat per cycle, as beats are present,
 up to the drop's ``tlast``, and may request again from the cycle after that beat.

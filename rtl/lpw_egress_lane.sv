@@ -202,10 +202,7 @@ module lpw_egress_lane #(
   assign finishing = ((state_q == LaneStream) && pop && src_last && at_final && verdict_now) ||
       ((state_q == LaneFinal) && verdict_valid_i);
 
-  always_comb begin
-    popping_port = '0;
-    popping_port[src_q] = (state_q == LaneStream);
-  end
+  assign popping_port = src_onehot_q & {NumPorts{state_q == LaneStream}};
   assign src_kind = kind_of(src_data[7:0]);
   assign unused_src_data = ^src_data[31:8];
 

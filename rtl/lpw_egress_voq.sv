@@ -86,10 +86,16 @@ module lpw_egress_voq #(
     logic [MsgW-1:0] start_level;
     logic            start_push;
     logic            drop;
+    logic            discard_d;
     logic            discard_q;
+    logic            beats_d;
+    logic            more_d;
+    logic            request_d;
+    logic            request_q;
+    logic            more_q;
+    logic            started_q;
 
     assign push_here = push && (in_session_i == SessionW'(s));
-    assign next_valid_o[s] = (count_q[s] > LevelW'(1));
     assign take[s] = pop_i[s] || (discard_q && head_valid_o[s]);
     assign msg_out[s] = take[s] && head_valid_o[s] && head_last_o[s];
 
@@ -134,20 +140,43 @@ module lpw_egress_voq #(
     // A message that is not forwarded is dropped once the one ahead has left
     assign drop = start_valid && !start_forward && !discard_q && !streaming_i[s];
     assign start_pop = drop || start_i[s];
-    assign start_req_o[s] = start_valid && start_forward && !discard_q && head_valid_o[s];
+    assign discard_d = discard_i[s] || drop || (discard_q && !(head_valid_o[s] && head_last_o[s]));
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         discard_q <= 1'b0;
       end else begin
-        if (discard_q && head_valid_o[s] && head_last_o[s]) begin
-          discard_q <= 1'b0;
-        end
-        if (discard_i[s] || drop) begin
-          discard_q <= 1'b1;
-        end
+        discard_q <= discard_d;
       end
     end
+
+    // LANE REQUEST
+    // The request and the flag of a beat behind the head are registers,
+    // loaded from the state that the next cycle starts with, so the lane's
+    // pick starts at flops. The lane's own start and pop arrive last and only
+    // gate the final terms. A start leaves the request low in the next cycle,
+    // in which the lane streams the started message and cannot start again.
+    assign beats_d = push_here || (count_q[s] > LevelW'(1)) || (head_valid_o[s] && !take[s]);
+    assign more_d = (count_q[s] > LevelW'(2)) ||
+        ((count_q[s] == LevelW'(2)) && (push_here || !take[s])) ||
+        ((count_q[s] == LevelW'(1)) && push_here && !take[s]);
+    assign request_d = !start_i[s] && !discard_d && beats_d &&
+        (start_valid ? start_forward : (start_push && grant_forward_i));
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        request_q <= 1'b0;
+        more_q    <= 1'b0;
+        started_q <= 1'b0;
+      end else begin
+        request_q <= request_d;
+        more_q    <= more_d;
+        started_q <= start_i[s];
+      end
+    end
+
+    assign start_req_o[s]  = request_q;
+    assign next_valid_o[s] = more_q;
 
     `LPW_ASSERT(QueueNoOverflow_A, !push_here || queue_ready[s])
     `LPW_ASSERT(StartQueueNoOverflow_A, !start_push || start_in_ready)
@@ -155,6 +184,11 @@ module lpw_egress_voq #(
     `LPW_ASSERT(PopFromHead_A, !pop_i[s] || (head_valid_o[s] && !discard_q))
     `LPW_ASSERT(NoDiscardWhileStreaming_A, !(discard_q && streaming_i[s] && !discard_i[s]))
     `LPW_ASSERT(StartLevelBound_A, 32'(start_level) <= VoqMsgs)
+    `LPW_ASSERT(
+        RequestExact_A,
+        started_q || (request_q == (start_valid && start_forward && !discard_q && head_valid_o[s])))
+    `LPW_ASSERT(StreamingAfterStart_A, !started_q || streaming_i[s])
+    `LPW_ASSERT(MoreExact_A, more_q == (count_q[s] > LevelW'(1)))
     `LPW_COVER(QueueFull_C, 32'(count_q[s]) == VoqDepth)
     `LPW_COVER(FullQueueStopsPort_C,
                in_valid_i && in_queued_i && (in_session_i == SessionW'(s)) && !queue_ready[s])
