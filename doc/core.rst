@@ -45,16 +45,29 @@ Structure
    * - ``lpw_collar``
      - price collar in ticks or as a fraction of the reference price
    * - ``lpw_exposure_store``
-     - the serializer, the forwarding over the read latency, result register,
-       readback data
+     - wiring of the four modules below and the RAM writes from W1
    * - ``lpw_exposure_rams``
      - position tag RAMs (one per way), position state and account state RAMs,
-       firm register, init sweep, readback requests and responses
+       firm register, init sweep
+   * - ``lpw_exposure_read``
+     - state requests, tag write history, the read pipeline up to serializer
+       cycle 1 with the tag merges, the account merge and the key compares
+       registered for cycle 1
+   * - ``lpw_exposure_serializer``
+     - serializer cycles 1 and 2, the result register W1 and the held writes
+       W2 to W5, order results and events
+   * - ``lpw_exposure_readback``
+     - readback requests, the readback data of cycle 2 and the responses
    * - ``lpw_rate_limiter``
      - time at grant, rate parameter sums, session bucket registers, the rate
        compares and next arrival times of both buckets in the serializer
    * - ``lpw_verdict``
      - reason selection, order table commit register, verdict register and hold
+
+The exposure store modules share their op, state and result types and the
+forwarding helpers through the package ``lpw_exposure_pkg``. The set and
+account of an op take the full-size widths there, and a smaller build keeps
+their upper bits at zero.
 
 Ports
 -----

@@ -1,6 +1,7 @@
 +incdir+rtl
 rtl/lpw_pkg.sv
 rtl/lpw_otab_pkg.sv
+rtl/lpw_exposure_pkg.sv
 rtl/lpw_ram_1p.sv
 rtl/lpw_ram_1r1w.sv
 rtl/lpw_fifo.sv
@@ -18,6 +19,9 @@ rtl/lpw_egress_lane.sv
 rtl/lpw_egress_reject.sv
 rtl/lpw_exec_path.sv
 rtl/lpw_exposure_rams.sv
+rtl/lpw_exposure_read.sv
+rtl/lpw_exposure_serializer.sv
+rtl/lpw_exposure_readback.sv
 rtl/lpw_exposure_store.sv
 rtl/lpw_free_list.sv
 rtl/lpw_hdr_arbiter.sv

@@ -1,4 +1,4 @@
-// Two-cycle serializer for position, account and firm exposure.
+// Exposure store: state RAMs, read pipeline, serializer and readback.
 `include "lpw_assert.svh"
 
 module lpw_exposure_store #(
@@ -80,149 +80,39 @@ module lpw_exposure_store #(
 );
 
   import lpw_pkg::*;
-
-  // TYPES
-  localparam int unsigned NumWords = 4;  // long, short, credit, firm
-  localparam int unsigned WLong = 0;
-  localparam int unsigned WShort = 1;
-  localparam int unsigned WCredit = 2;
-  localparam int unsigned WFirm = 3;
-
-  // Macro groups of the full-size tables. They fix the read latency in every build.
-  localparam int unsigned TagGroups = 2;
-  localparam int unsigned StateGroups = 8;
-  localparam int unsigned TagLatency = ram_read_latency(TagGroups);
-  localparam int unsigned StateLatency = ram_read_latency(StateGroups);
-  localparam int unsigned AcctLatency = ram_read_latency(1);
-
-  typedef enum logic [1:0] {
-    CLS_ORDER  = 2'd0,
-    CLS_REPORT = 2'd1,
-    CLS_READ   = 2'd2
-  } cls_e;
-
-  // The valid bits of a set live in its state word, so the tag RAMs hold
-  // keys only and are written one way at a time.
-  typedef struct packed {
-    logic [PosWays-1:0] valid;
-    position_state_t [PosWays-1:0] pos;
-  } state_set_t;
-
-  typedef struct packed {
-    logic [63:0] rate_tat;
-    logic signed [WordW-1:0] credit;
-  } acct_state_t;
-
-  // Identity of an op in the loop
-  typedef struct packed {
-    logic valid;
-    cls_e cls;
-    logic new_pos;  // position found by tag, allocated on accept
-    logic pos;
-    logic [SetAW-1:0] set;
-    logic [PosWayW-1:0] way;
-    position_tag_t tag;
-    logic acct;
-    logic [AcctAW-1:0] account;
-    logic side;
-    logic ends;
-    logic [QtyW-1:0] own_dec;
-    logic [QtyW-1:0] other_dec;
-    logic [WordW-2:0] credit_dec;
-    tbl_id_e rb_table;
-    logic [SessionW-1:0] rb_session;
-  } op_id_t;
-
-  // Tag write of an accepted new order
-  typedef struct packed {
-    logic valid;
-    logic [SetAW-1:0] set;
-    logic [PosWayW-1:0] way;
-    position_tag_t tag;
-  } tag_write_t;
-
-  // Op between its state request and serializer cycle 1
-  typedef struct packed {
-    op_id_t id;
-    logic [PosWays-1:0] match;  // ways whose tag equals the key, with every tag write merged
-    logic [5:1] state_hit;  // key compares against the result registers, made a cycle early
-    logic [4:1] acct_hit;
-  } rd_stage_t;
-
-  // Serializer cycle 2 entry
-  typedef struct packed {
-    op_id_t id;
-    logic way_ok;
-    logic [PosWayW-1:0] way;
-    logic use_d0_own;  // a replace that does not raise its quantity
-    logic [31:0] dn_hi;  // N' - N, high half without the borrow
-    logic dn_borrow;
-    state_set_t base_set;
-    acct_state_t base_acct;
-    logic signed [WordW-1:0] base_firm;
-    logic [1:0][NumWords-1:0][31:0] base_lo;  // [candidate][word]
-    logic [1:0][NumWords-1:0][33:0] sum1;
-    logic [1:0][NumWords-1:0][34:0] chk1;
-    logic [1:0][NumWords-1:0][32:0] chk0;
-    logic [NumWords-1:0][33:0] delta_hi;  // both delta terms, high halves
-    logic [NumWords-1:0][34:0] margin_hi;  // both delta terms and the inverted limit, high halves
-    logic [NumWords-1:0][31:0] lim_hi;
-    logic [1:0][31:0] dec_hi;  // [long, short] inverted decrement of a report, high half
-    logic [NumWords-1:0] chk_en;
-    logic fwd_set;  // the op ahead writes this op's set
-    logic [NumWords-1:0] fwd_word;  // the op ahead writes this op's word
-    logic [NumWords-1:0][31:0] own_hi;  // high halves as left by the ops before the op ahead
-    logic [1:0][1:0] dec_lo_eq;  // [candidate][long, short] a report takes the low half to zero
-  } s2_t;
-
-  // Resolved result after serializer cycle 2
-  typedef struct packed {
-    op_id_t id;
-    logic accept;
-    logic writes;
-    logic [NumWords-1:0] sel;  // the op took its computed value, not the alternative
-    logic [NumWords-1:0][31:0] new_hi;  // high halves of the words the op wrote
-    state_set_t pset;
-    acct_state_t acct;
-    logic signed [WordW-1:0] firm;
-    logic [PosWayW-1:0] way;
-  } res_t;
+  import lpw_exposure_pkg::*;
 
   // STATE RAMS
-  logic                                tag_re;
-  logic          [          SetAW-1:0] tag_raddr;
-  position_tag_t [        PosWays-1:0] tag_rdata;
-  logic          [        PosWays-1:0] tag_rvalid;
-  logic                                state_re;
-  logic          [          SetAW-1:0] state_raddr;
-  state_set_t                          state_rdata;
-  logic                                state_rvalid;
-  logic                                acct_re;
-  logic          [         AcctAW-1:0] acct_raddr;
-  acct_state_t                         acct_rdata;
-  logic                                acct_rvalid;
-  logic signed   [          WordW-1:0] firm_q;
-  logic                                rb_pending;
-  tbl_req_t                            rb_req;
-  logic                                rb_issue;
-  res_t                                w1_q;
-  res_t                                w2_q;
-  res_t                                w3_q;
-  res_t                                w4_q;
-  res_t                                w5_q;
-  tag_write_t                          tag_write;
-  logic                                rb_done_q;
-  logic          [TblDataWords*32-1:0] rb_data_q;
+  logic                           tag_re;
+  logic          [     SetAW-1:0] tag_raddr;
+  position_tag_t [   PosWays-1:0] tag_rdata;
+  logic          [   PosWays-1:0] tag_rvalid;
+  logic                           state_re;
+  logic          [     SetAW-1:0] state_raddr;
+  state_set_t                     state_rdata;
+  logic                           state_rvalid;
+  logic                           acct_re;
+  logic          [    AcctAW-1:0] acct_raddr;
+  acct_state_t                    acct_rdata;
+  logic                           acct_rvalid;
+  logic signed   [     WordW-1:0] firm_q;
+  res_t                           w1;
+  res_t                           w2;
+  res_t                           w3;
+  res_t                           w4;
+  tag_write_t                     tag_write;
+  tag_write_t    [TagLatency-1:0] tag_hist;
+  logic                           rb_issue;
+  tbl_req_t                       rb_req;
+  rd_stage_t                      s1_d;
+  acct_state_t                    acct_q3;
+  logic                           s1_tag_key;
+  op_id_t                         s2_id;
+  state_set_t                     set2;
+  acct_state_t                    acct2;
+  logic signed   [     WordW-1:0] firm2;
 
-  // Every write comes from the result register, so order writes land in even
-  // cycles and report writes in odd cycles.
-  assign tag_write = '{
-          valid: w1_q.id.valid && w1_q.writes && w1_q.id.cls == CLS_ORDER && w1_q.id.new_pos,
-          set: w1_q.id.set,
-          way: w1_q.way,
-          tag: w1_q.id.tag
-      };
-
+  // Every write comes from the result register
   lpw_exposure_rams #(
       .NumAccounts(NumAccounts),
       .PosSets    (PosSets),
@@ -232,756 +122,166 @@ module lpw_exposure_store #(
       .TagGroups  (TagGroups),
       .StateGroups(StateGroups)
   ) u_rams (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .init_i        (init_i),
+      .init_addr_i   (init_addr_i),
+      .tag_re_i      (tag_re),
+      .tag_raddr_i   (tag_raddr),
+      .tag_rdata_o   (tag_rdata),
+      .tag_rvalid_o  (tag_rvalid),
+      .state_re_i    (state_re),
+      .state_raddr_i (state_raddr),
+      .state_rdata_o (state_rdata),
+      .state_rvalid_o(state_rvalid),
+      .acct_re_i     (acct_re),
+      .acct_raddr_i  (acct_raddr),
+      .acct_rdata_o  (acct_rdata),
+      .acct_rvalid_o (acct_rvalid),
+      .firm_q_o      (firm_q),
+      .tag_we_i      (tag_write.valid && !init_i),
+      .tag_waddr_i   (tag_write.set[SetAW-1:0]),
+      .tag_wway_i    (tag_write.way),
+      .tag_wdata_i   (tag_write.tag),
+      .state_we_i    (w1.id.valid && w1.writes && w1.id.pos && !init_i),
+      .state_waddr_i (w1.id.set[SetAW-1:0]),
+      .state_wdata_i (w1.pset),
+      .acct_we_i     (w1.id.valid && w1.writes && w1.id.acct && !init_i),
+      .acct_waddr_i  (w1.id.account[AcctAW-1:0]),
+      .acct_wdata_i  (w1.acct),
+      .firm_we_i     (w1.id.valid && w1.writes && !init_i),
+      .firm_wdata_i  (w1.firm)
+  );
+
+  // READ PIPELINE
+  lpw_exposure_read #(
+      .NumAccounts(NumAccounts),
+      .PosSets    (PosSets)
+  ) u_read (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .phase_i         (phase_i),
+      .tag_rd_valid_i  (tag_rd_valid_i),
+      .tag_rd_set_i    (tag_rd_set_i),
+      .ord_rd_valid_i  (ord_rd_valid_i),
+      .ord_rd_new_i    (ord_rd_new_i),
+      .ord_rd_pos_i    (ord_rd_pos_i),
+      .ord_rd_set_i    (ord_rd_set_i),
+      .ord_rd_way_i    (ord_rd_way_i),
+      .ord_rd_tag_i    (ord_rd_tag_i),
+      .ord_rd_acct_i   (ord_rd_acct_i),
+      .ord_rd_account_i(ord_rd_account_i),
+      .rpt_rd_valid_i  (rpt_rd_valid_i),
+      .rpt_rd_account_i(rpt_rd_account_i),
+      .rpt_rd_set_i    (rpt_rd_set_i),
+      .rpt_rd_way_i    (rpt_rd_way_i),
+      .rb_issue_i      (rb_issue),
+      .rb_req_i        (rb_req),
+      .tag_re_o        (tag_re),
+      .tag_raddr_o     (tag_raddr),
+      .tag_rdata_i     (tag_rdata),
+      .tag_rvalid_i    (tag_rvalid),
+      .state_re_o      (state_re),
+      .state_raddr_o   (state_raddr),
+      .acct_re_o       (acct_re),
+      .acct_raddr_o    (acct_raddr),
+      .acct_rdata_i    (acct_rdata),
+      .acct_rvalid_i   (acct_rvalid),
+      .s2_id_i         (s2_id),
+      .w1_i            (w1),
+      .w2_i            (w2),
+      .w3_i            (w3),
+      .w4_i            (w4),
+      .tag_write_i     (tag_write),
+      .s1_d_o          (s1_d),
+      .acct_q3_o       (acct_q3),
+      .s1_tag_key_o    (s1_tag_key),
+      .tag_hist_o      (tag_hist)
+  );
+
+  // SERIALIZER
+  lpw_exposure_serializer u_serializer (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .phase_i           (phase_i),
+      .s1_d_i            (s1_d),
+      .acct_q3_i         (acct_q3),
+      .s1_tag_key_i      (s1_tag_key),
+      .state_rdata_i     (state_rdata),
+      .state_rvalid_i    (state_rvalid),
+      .firm_i            (firm_q),
+      .ord_acct_i        (ord_acct_i),
+      .ord_apply_i       (ord_apply_i),
+      .ord_replace_i     (ord_replace_i),
+      .ord_side_i        (ord_side_i),
+      .ord_qty_i         (ord_qty_i),
+      .ord_rec_qty_i     (ord_rec_qty_i),
+      .ord_notional_i    (ord_notional_i),
+      .ord_rec_notional_i(ord_rec_notional_i),
+      .ord_own_lim_i     (ord_own_lim_i),
+      .ord_credit_lim_i  (ord_credit_lim_i),
+      .ord_firm_lim_i    (ord_firm_lim_i),
+      .ord_pass_i        (ord_pass_i),
+      .ord_waive_i       (ord_waive_i),
+      .rate_acct_tat_o   (rate_acct_tat_o),
+      .rate_valid_i      (rate_valid_i),
+      .rate_sess_fail_i  (rate_sess_fail_i),
+      .rate_acct_fail_i  (rate_acct_fail_i),
+      .rate_acct_move_i  (rate_acct_move_i),
+      .rate_acct_tat_i   (rate_acct_tat_i),
+      .ord_res_valid_o   (ord_res_valid_o),
+      .ord_accept_o      (ord_accept_o),
+      .ord_set_full_o    (ord_set_full_o),
+      .ord_overflow_o    (ord_overflow_o),
+      .ord_pos_limit_o   (ord_pos_limit_o),
+      .ord_credit_limit_o(ord_credit_limit_o),
+      .ord_firm_limit_o  (ord_firm_limit_o),
+      .ord_rate_session_o(ord_rate_session_o),
+      .ord_rate_account_o(ord_rate_account_o),
+      .ord_pos_set_o     (ord_pos_set_o),
+      .ord_pos_way_o     (ord_pos_way_o),
+      .ord_credit_used_o (ord_credit_used_o),
+      .rpt_effect_valid_i(rpt_effect_valid_i),
+      .rpt_effect_i      (rpt_effect_i),
+      .rpt_amount_i      (rpt_amount_i),
+      .s2_id_o           (s2_id),
+      .set2_o            (set2),
+      .acct2_o           (acct2),
+      .firm2_o           (firm2),
+      .w1_o              (w1),
+      .w2_o              (w2),
+      .w3_o              (w3),
+      .w4_o              (w4),
+      .tag_write_o       (tag_write),
+      .saturation_o      (saturation_o),
+      .position_free_o   (position_free_o)
+  );
+
+  // READBACK
+  lpw_exposure_readback #(
+      .NumAccounts(NumAccounts),
+      .PosSets    (PosSets)
+  ) u_readback (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .init_i         (init_i),
-      .init_addr_i    (init_addr_i),
-      .tag_re_i       (tag_re),
-      .tag_raddr_i    (tag_raddr),
-      .tag_rdata_o    (tag_rdata),
-      .tag_rvalid_o   (tag_rvalid),
-      .state_re_i     (state_re),
-      .state_raddr_i  (state_raddr),
-      .state_rdata_o  (state_rdata),
-      .state_rvalid_o (state_rvalid),
-      .acct_re_i      (acct_re),
-      .acct_raddr_i   (acct_raddr),
-      .acct_rdata_o   (acct_rdata),
-      .acct_rvalid_o  (acct_rvalid),
-      .firm_q_o       (firm_q),
-      .tag_we_i       (tag_write.valid && !init_i),
-      .tag_waddr_i    (tag_write.set),
-      .tag_wway_i     (tag_write.way),
-      .tag_wdata_i    (tag_write.tag),
-      .state_we_i     (w1_q.id.valid && w1_q.writes && w1_q.id.pos && !init_i),
-      .state_waddr_i  (w1_q.id.set),
-      .state_wdata_i  (w1_q.pset),
-      .acct_we_i      (w1_q.id.valid && w1_q.writes && w1_q.id.acct && !init_i),
-      .acct_waddr_i   (w1_q.id.account),
-      .acct_wdata_i   (w1_q.acct),
-      .firm_we_i      (w1_q.id.valid && w1_q.writes && !init_i),
-      .firm_wdata_i   (w1_q.firm),
+      .phase_i        (phase_i),
+      .ord_rd_valid_i (ord_rd_valid_i),
       .tbl_req_valid_i(tbl_req_valid_i),
       .tbl_req_i      (tbl_req_i),
       .tbl_rsp_valid_o(tbl_rsp_valid_o),
       .tbl_rsp_o      (tbl_rsp_o),
-      .rb_pending_o   (rb_pending),
+      .rb_issue_o     (rb_issue),
       .rb_req_o       (rb_req),
-      .rb_issue_i     (rb_issue),
-      .rb_done_i      (rb_done_q),
-      .rb_rdata_i     (rb_data_q)
+      .tag_rdata_i    (tag_rdata),
+      .tag_rvalid_i   (tag_rvalid),
+      .tag_hist_i     (tag_hist),
+      .tag_write_i    (tag_write),
+      .s2_id_i        (s2_id),
+      .set2_i         (set2),
+      .acct2_i        (acct2),
+      .firm2_i        (firm2),
+      .rate_sess_tat_i(rate_sess_tat_i)
   );
-
-  // TAG WRITE HISTORY
-  // A tag read returns none of the writes issued from its own cycle on, so
-  // the last TagLatency writes are kept for the ops whose tag data is still
-  // in the RAM pipeline.
-  tag_write_t [TagLatency-1:0] tag_hist_q;  // [0] issued one cycle ago
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tag_hist_q <= '0;
-    end else begin
-      tag_hist_q <= {tag_hist_q[TagLatency-2:0], tag_write};
-    end
-  end
-
-  // Applies one tag write to the match vector of a key
-  function automatic logic [PosWays-1:0] tag_merge(
-      input logic [PosWays-1:0] match, input tag_write_t write, input logic [SetAW-1:0] set,
-      input position_tag_t key);
-    logic [PosWays-1:0] m;
-    m = match;
-    if (write.valid && write.set == set) m[write.way] = write.tag == key;
-    return m;
-  endfunction
-
-  function automatic logic [33:0] sext34(input logic [31:0] value);
-    return {{2{value[31]}}, value};
-  endfunction
-
-  // The position set of a new order is the full hash, cut to the table here
-  function automatic logic [SetAW-1:0] set_index(input logic [PosSetW-1:0] set);
-    return (PosSets > 1) ? set[SetAW-1:0] : '0;
-  endfunction
-
-  // STATE REQUEST
-  // Orders request in even cycles and reports in odd cycles. A readback takes
-  // an even cycle without an order, and reads its tag one cycle later.
-  op_id_t    rd_id;
-  rd_stage_t rd;
-  rd_stage_t q1_q;
-  rd_stage_t q2_q;
-  rd_stage_t q3_q;
-  s2_t       s2_q;
-
-  assign rb_issue = rb_pending && !phase_i && !ord_rd_valid_i && !init_i;
-
-  always_comb begin
-    rd_id = '0;
-    rd_id.rb_table = TBL_NONE;
-    if (ord_rd_valid_i) begin
-      rd_id.valid   = 1'b1;
-      rd_id.cls     = CLS_ORDER;
-      rd_id.new_pos = ord_rd_new_i && ord_rd_pos_i;
-      rd_id.pos     = ord_rd_pos_i;
-      rd_id.set     = set_index(ord_rd_set_i);
-      rd_id.way     = ord_rd_way_i;
-      rd_id.tag     = ord_rd_tag_i;
-      rd_id.acct    = ord_rd_acct_i;
-      rd_id.account = ord_rd_account_i[AcctAW-1:0];
-    end else if (rpt_rd_valid_i) begin
-      rd_id.valid   = 1'b1;
-      rd_id.cls     = CLS_REPORT;
-      rd_id.pos     = 1'b1;
-      rd_id.set     = set_index(rpt_rd_set_i);
-      rd_id.way     = rpt_rd_way_i;
-      rd_id.acct    = 1'b1;
-      rd_id.account = rpt_rd_account_i[AcctAW-1:0];
-    end else if (rb_issue) begin
-      rd_id.valid      = 1'b1;
-      rd_id.cls        = CLS_READ;
-      rd_id.rb_table   = rb_req.table_id;
-      rd_id.pos        = rb_req.table_id == TBL_POSITION;
-      rd_id.set        = SetAW'(rb_req.index >> PosWayW);
-      rd_id.way        = rb_req.index[PosWayW-1:0];
-      rd_id.acct       = rb_req.table_id == TBL_ACCOUNT_ST;
-      rd_id.account    = AcctAW'(rb_req.index);
-      rd_id.rb_session = SessionW'(rb_req.index);
-    end
-  end
-
-  // tags of a new order, read in G, merged with the writes held since then
-  always_comb begin
-    rd    = '0;
-    rd.id = rd_id;
-    for (int w = 0; w < PosWays; w++) rd.match[w] = tag_rdata[w] == rd_id.tag;
-    for (int k = TagLatency - 1; k >= 0; k--) begin
-      rd.match = tag_merge(rd.match, tag_hist_q[k], rd_id.set, rd_id.tag);
-    end
-    rd.match = tag_merge(rd.match, tag_write, rd_id.set, rd_id.tag);
-  end
-
-  assign tag_re      = tag_rd_valid_i || (q1_q.id.valid && q1_q.id.cls == CLS_READ &&
-                                          q1_q.id.rb_table == TBL_POSITION);
-  assign tag_raddr = tag_rd_valid_i ? set_index(tag_rd_set_i) : q1_q.id.set;
-  // Orders and reports read whether or not their account is known, so the
-  // read enables wait for no check.
-  assign state_re = rd_id.valid && rd_id.cls != CLS_READ || rd_id.pos;
-  assign state_raddr = rd_id.set;
-  assign acct_re = rd_id.valid && rd_id.cls != CLS_READ || rd_id.acct;
-  assign acct_raddr = rd_id.account;
-
-  // READ PIPELINE
-  // Each stage takes the tag write of its own cycle, and the key compares
-  // against the result registers are registered a cycle before the words
-  // they select arrive.
-  rd_stage_t   q1_d;
-  rd_stage_t   q2_d;
-  rd_stage_t   q3_d;
-  acct_state_t acct_q3;
-  acct_state_t acct_s1_q;
-
-  // The helpers read a few fields of the result and the op
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic same_set(input res_t w, input op_id_t id);
-    return w.id.valid && w.id.pos && id.pos && w.id.set == id.set;
-  endfunction
-
-  function automatic logic same_acct(input res_t w, input op_id_t id);
-    return w.id.valid && w.id.acct && id.acct && w.id.account == id.account;
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  always_comb begin
-    q1_d = rd;
-    q2_d = q1_q;
-    q2_d.match = tag_merge(q1_q.match, tag_write, q1_q.id.set, q1_q.id.tag);
-    q3_d = q2_q;
-    q3_d.match = tag_merge(q2_q.match, tag_write, q2_q.id.set, q2_q.id.tag);
-
-    // account compares for the merge in q3
-    q3_d.acct_hit[1] = s2_q.id.valid && s2_q.id.acct && q2_q.id.acct &&
-                       s2_q.id.account == q2_q.id.account;
-    q3_d.acct_hit[2] = same_acct(w1_q, q2_q.id);
-    q3_d.acct_hit[3] = same_acct(w2_q, q2_q.id);
-    q3_d.acct_hit[4] = same_acct(w3_q, q2_q.id);
-  end
-
-  // The account word is usable in q3 and takes the writes held since its request
-  always_comb begin
-    acct_q3 = acct_rdata;
-    if (q3_q.acct_hit[4] && w4_q.writes) acct_q3 = w4_q.acct;
-    if (q3_q.acct_hit[3] && w3_q.writes) acct_q3 = w3_q.acct;
-    if (q3_q.acct_hit[2] && w2_q.writes) acct_q3 = w2_q.acct;
-    if (q3_q.acct_hit[1] && w1_q.writes) acct_q3 = w1_q.acct;
-  end
-
-  // compares for the merges in serializer cycle 1
-  rd_stage_t s1_d;
-  logic      s1_tag_key;  // the order in cycle 2 writes this op's key
-  logic      s1_tag_key_q;
-
-  always_comb begin
-    s1_d = q3_q;
-    s1_d.match = tag_merge(q3_q.match, tag_write, q3_q.id.set, q3_q.id.tag);
-    s1_d.state_hit[1] = s2_q.id.valid && s2_q.id.pos && q3_q.id.pos && s2_q.id.set == q3_q.id.set;
-    s1_d.state_hit[2] = same_set(w1_q, q3_q.id);
-    s1_d.state_hit[3] = same_set(w2_q, q3_q.id);
-    s1_d.state_hit[4] = same_set(w3_q, q3_q.id);
-    s1_d.state_hit[5] = same_set(w4_q, q3_q.id);
-    s1_d.acct_hit = '0;
-    s1_d.acct_hit[1]  = s2_q.id.valid && s2_q.id.acct && q3_q.id.acct &&
-                        s2_q.id.account == q3_q.id.account;
-    s1_tag_key = s2_q.id.cls == CLS_ORDER && s2_q.id.new_pos && s2_q.id.tag == q3_q.id.tag;
-  end
-
-  // SERIALIZER CYCLE 1
-  rd_stage_t                                      s1_q;
-  op_id_t                                         s1;
-  state_set_t                                     base_set;
-  acct_state_t                                    base_acct;
-  logic signed [   WordW-1:0]                     base_firm;
-  logic        [ PosWays-1:0]                     match_s1;
-  logic        [ PosWays-1:0]                     tag_match;
-  logic                                           hit_s1;
-  logic        [ PosWayW-1:0]                     way_s1;
-  logic                                           way_ok_s1;
-  logic        [         1:0][NumWords-1:0][31:0] cand_lo;
-  logic        [NumWords-1:0][        31:0]       da_lo;
-  logic        [NumWords-1:0][        31:0]       db_lo;
-  logic        [NumWords-1:0][        31:0]       da_hi;
-  logic        [NumWords-1:0][        31:0]       db_hi;
-  logic        [NumWords-1:0]                     cin;
-  logic        [NumWords-1:0][        31:0]       nlim_lo;
-  logic        [NumWords-1:0][        31:0]       nlim_hi;
-  logic        [NumWords-1:0]                     chk_en;
-  logic        [NumWords-1:0]                     x_sel;
-  logic        [NumWords-1:0]                     x_word;
-  logic        [NumWords-1:0][        31:0]       own_hi;
-  logic                                           x_same_set;
-  logic                                           x_same_way;
-  logic                                           x_same_acct;
-  logic                                           rpt_live;
-  logic        [        32:0]                     dn_lo_full;
-  s2_t                                            s2_d;
-
-  // A report whose record is not live at R+8 leaves the loop here
-  assign rpt_live = rpt_effect_valid_i && rpt_effect_i.live && !rpt_effect_i.unexpected;
-
-  always_comb begin
-    s1 = s1_q.id;
-    if (s1_q.id.cls == CLS_ORDER) begin
-      s1.side = ord_side_i;
-      if (!ord_acct_i) begin
-        s1.pos  = 1'b0;
-        s1.acct = 1'b0;
-      end
-    end
-    if (s1_q.id.cls == CLS_REPORT) begin
-      if (!rpt_live) s1.valid = 1'b0;
-      s1.side       = rpt_effect_i.side;
-      s1.ends       = rpt_amount_i.ends;
-      s1.own_dec    = rpt_amount_i.own_dec;
-      s1.other_dec  = rpt_amount_i.other_dec;
-      s1.credit_dec = rpt_amount_i.credit_dec;
-    end
-  end
-
-  // state words merged newest first: the write of this cycle, then the ones
-  // held since the request
-  always_comb begin
-    base_set = state_rdata;
-    if (s1_q.state_hit[5] && w5_q.writes) base_set = w5_q.pset;
-    if (s1_q.state_hit[4] && w4_q.writes) base_set = w4_q.pset;
-    if (s1_q.state_hit[3] && w3_q.writes) base_set = w3_q.pset;
-    if (s1_q.state_hit[2] && w2_q.writes) base_set = w2_q.pset;
-    if (s1_q.state_hit[1] && w1_q.writes) base_set = w1_q.pset;
-
-    base_acct = acct_s1_q;
-    if (s1_q.acct_hit[1] && w1_q.writes) base_acct = w1_q.acct;
-
-    rate_acct_tat_o = base_acct.rate_tat;
-
-    base_firm = (w1_q.id.valid && w1_q.writes) ? w1_q.firm : firm_q;
-  end
-
-  // position way as known in cycle 1, from the match vector and the valid bits
-  always_comb begin
-    match_s1 = s1_q.match;
-    if (tag_write.valid && s1_q.state_hit[1]) match_s1[tag_write.way] = s1_tag_key_q;
-    tag_match = match_s1 & base_set.valid;
-    hit_s1 = |tag_match;
-    way_s1 = s1.way;
-    if (s1.new_pos) begin
-      way_s1 = '0;
-      for (int w = PosWays - 1; w >= 0; w--) begin
-        if (tag_match[w]) way_s1 = PosWayW'(w);
-      end
-    end
-    way_ok_s1 = s1_q.id.pos && (!s1.new_pos || hit_s1);
-  end
-
-  // The op in cycle 2 has not resolved yet. Its candidates are taken both
-  // ways and this op resolves them in its own cycle 2. A readback is never a
-  // source here, because it writes nothing.
-  always_comb begin
-    x_sel = '1;
-    if (w1_q.id.valid) x_sel = w1_q.sel;
-    x_same_set  = s2_q.id.valid && s2_q.id.cls != CLS_READ && s2_q.id.pos && s2_q.way_ok &&
-                  s1_q.id.pos && s2_q.id.set == s1.set;
-    x_same_way = x_same_set && way_ok_s1 && s2_q.way == way_s1;
-    x_same_acct = s2_q.id.valid && s2_q.id.cls != CLS_READ && s2_q.id.acct && s1_q.id.acct &&
-                  s2_q.id.account == s1.account;
-
-    for (int k = 0; k < NumWords; k++) begin
-      logic [31:0] x_new;
-      logic [31:0] x_alt;
-      logic [63:0] own_base;
-      x_new = s2_q.sum1[x_sel[k]?0 : 1][k][31:0];
-      x_alt = (s2_q.id.cls == CLS_REPORT) ? 32'd0 : s2_q.base_lo[x_sel[k]?0 : 1][k];
-      case (k)
-        WLong: begin
-          x_word[k] = x_same_way;
-          own_base  = way_ok_s1 ? base_set.pos[way_s1].long_q : '0;
-        end
-        WShort: begin
-          x_word[k] = x_same_way;
-          own_base  = way_ok_s1 ? base_set.pos[way_s1].short_q : '0;
-        end
-        WCredit: begin
-          x_word[k] = x_same_acct;
-          own_base  = base_acct.credit;
-        end
-        default: begin
-          x_word[k] = s2_q.id.valid && s2_q.id.cls != CLS_READ;
-          own_base  = base_firm;
-        end
-      endcase
-      cand_lo[0][k] = x_word[k] ? x_new : own_base[31:0];
-      cand_lo[1][k] = x_word[k] ? x_alt : own_base[31:0];
-      own_hi[k]     = own_base[63:32];
-    end
-  end
-
-  // Every delta is A + ~B + 1 with both terms from registers, so the record's
-  // terms of a replace enter the carry-save sums straight from the view.
-  always_comb begin
-    da_lo   = '0;
-    db_lo   = '0;
-    da_hi   = '0;
-    db_hi   = '0;
-    cin     = '0;
-    nlim_lo = '0;
-    nlim_hi = '0;
-    chk_en  = '0;
-    case (s1_q.id.cls)
-      CLS_ORDER: begin
-        // The account known at the state request stands for the late apply
-        // flag, which selects only the firm word at the end of this cycle.
-        // The record terms are zero unless the op is a replace, and ~0 + 1
-        // adds nothing, so the replace flag selects no operand.
-        if (s1_q.id.pos) begin
-          for (int k = 0; k < NumWords; k++) begin
-            if (k == WCredit || k == WFirm) begin
-              da_lo[k] = ord_notional_i[31:0];
-              da_hi[k] = {1'b0, ord_notional_i[WordW-2:32]};
-              db_lo[k] = ~ord_rec_notional_i[31:0];
-              db_hi[k] = ~{1'b0, ord_rec_notional_i[WordW-2:32]};
-              cin[k]   = 1'b1;
-            end else if (k == (ord_side_i ? WShort : WLong)) begin
-              da_lo[k] = ord_qty_i;
-              db_lo[k] = ~ord_rec_qty_i;
-              db_hi[k] = '1;
-              cin[k]   = 1'b1;
-            end
-          end
-          nlim_lo[ord_side_i?WShort : WLong] = ~ord_own_lim_i[31:0];
-          nlim_hi[ord_side_i?WShort : WLong] = ~ord_own_lim_i[63:32];
-          nlim_lo[WCredit] = ~ord_credit_lim_i[31:0];
-          nlim_hi[WCredit] = ~ord_credit_lim_i[63:32];
-          nlim_lo[WFirm] = ~ord_firm_lim_i[31:0];
-          nlim_hi[WFirm] = ~ord_firm_lim_i[63:32];
-          chk_en[ord_side_i?WShort : WLong] = s1.pos;
-          chk_en[WCredit] = s1.acct;
-          chk_en[WFirm] = 1'b1;
-        end
-      end
-      CLS_REPORT: begin
-        // a report subtracts, as the inverse plus one
-        logic [WordW-1:0] long_dec;
-        logic [WordW-1:0] short_dec;
-        logic [WordW-1:0] credit_dec;
-        long_dec = WordW'(s1.side ? s1.other_dec : s1.own_dec);
-        short_dec = WordW'(s1.side ? s1.own_dec : s1.other_dec);
-        credit_dec = WordW'(s1.credit_dec);
-        cin = '1;
-        {da_hi[WLong], da_lo[WLong]} = ~long_dec;
-        {da_hi[WShort], da_lo[WShort]} = ~short_dec;
-        {da_hi[WCredit], da_lo[WCredit]} = ~credit_dec;
-        {da_hi[WFirm], da_lo[WFirm]} = ~credit_dec;
-      end
-      default: ;
-    endcase
-  end
-
-  // sign of N' - N, low half
-  assign dn_lo_full = {1'b0, ord_notional_i[31:0]} + {1'b0, ~ord_rec_notional_i[31:0]} + 33'd1;
-
-  always_comb begin
-    s2_d            = '0;
-    s2_d.id         = s1;
-    s2_d.way_ok     = way_ok_s1 && s1.pos;
-    s2_d.way        = way_s1;
-    s2_d.use_d0_own = ord_replace_i && ord_qty_i <= ord_rec_qty_i;
-    s2_d.dn_hi      = {1'b0, ord_notional_i[WordW-2:32]} + ~{1'b0, ord_rec_notional_i[WordW-2:32]};
-    s2_d.dn_borrow  = !dn_lo_full[32];
-    s2_d.base_set   = base_set;
-    s2_d.base_acct  = base_acct;
-    s2_d.base_firm  = base_firm;
-    s2_d.lim_hi     = nlim_hi;
-    s2_d.dec_hi     = {da_hi[WShort], da_hi[WLong]};
-    s2_d.chk_en     = chk_en;
-    s2_d.fwd_set    = s2_q.id.valid && s2_q.id.pos && s1.pos && s2_q.id.set == s1.set;
-    s2_d.fwd_word   = x_word & {1'b1, s1.acct, s1.pos, s1.pos};
-    s2_d.own_hi     = own_hi;
-    for (int k = 0; k < NumWords; k++) begin
-      s2_d.delta_hi[k] = sext34(da_hi[k]) + sext34(db_hi[k]);
-      s2_d.margin_hi[k] = 35'(signed'(sext34(da_hi[k]))) + 35'(signed'(sext34(db_hi[k]))) +
-          35'(signed'(sext34(nlim_hi[k])));
-    end
-    for (int c = 0; c < 2; c++) begin
-      s2_d.dec_lo_eq[c][0] = &(cand_lo[c][WLong] ^ da_lo[WLong]);
-      s2_d.dec_lo_eq[c][1] = &(cand_lo[c][WShort] ^ da_lo[WShort]);
-    end
-    for (int c = 0; c < 2; c++) begin
-      for (int k = 0; k < NumWords; k++) begin
-        s2_d.base_lo[c][k] = cand_lo[c][k];
-        s2_d.sum1[c][k] = {2'b0, cand_lo[c][k]} + {2'b0, da_lo[k]} + {2'b0, db_lo[k]} + 34'(cin[k]);
-        s2_d.chk1[c][k] = {3'b0, cand_lo[c][k]} + {3'b0, da_lo[k]} + {3'b0, db_lo[k]} +
-                          {3'b0, nlim_lo[k]} + 35'(cin[k]);
-        s2_d.chk0[c][k] = {1'b0, cand_lo[c][k]} + {1'b0, nlim_lo[k]};
-      end
-    end
-
-    // a replace whose record is gone leaves the firm total as it was
-    if (s1_q.id.cls == CLS_ORDER && !ord_apply_i) begin
-      for (int c = 0; c < 2; c++) s2_d.sum1[c][WFirm] = {2'b0, cand_lo[c][WFirm]};
-      s2_d.delta_hi[WFirm] = '0;
-      s2_d.chk_en[WFirm]   = 1'b0;
-    end
-    if (!s1.valid) s2_d.id = '0;
-  end
-
-  // SERIALIZER CYCLE 2
-  state_set_t                            set2;
-  acct_state_t                           acct2;
-  logic signed [   WordW-1:0]            firm2;
-  logic        [NumWords-1:0]            y_sel;
-  logic        [NumWords-1:0][     31:0] base_hi;
-  logic        [NumWords-1:0][WordW-1:0] base64;
-  logic        [NumWords-1:0][WordW+1:0] sum66;
-  logic        [NumWords-1:0][     34:0] chk1_hi;
-  logic        [NumWords-1:0][     33:0] chk0_hi;
-  logic        [NumWords-1:0]            fail1;
-  logic        [NumWords-1:0]            fail0;
-  logic        [NumWords-1:0]            use_d0;
-  logic        [NumWords-1:0]            ovf;
-  logic        [NumWords-1:0]            lim_fail;
-  logic        [NumWords-1:0]            sat;
-  logic        [NumWords-1:0][WordW-1:0] wr64;
-  logic        [   WordW-2:0]            credit_new;
-  logic        [        31:0]            dn_hi;
-  logic                                  hit_s2;
-  logic                                  set_full;
-  logic        [ PosWayW-1:0]            alloc_way;
-  logic        [ PosWayW-1:0]            way_s2;
-  logic                                  accept;
-  logic        [        15:0]            live_new;
-  logic                                  pos_free;
-  res_t                                  w1_d;
-
-  always_comb begin
-    y_sel = '1;
-    if (w1_q.id.valid) y_sel = w1_q.sel;
-
-    // The key compares against the op ahead were registered in cycle 1, so
-    // its result only passes a two-way select here.
-    set2  = (s2_q.fwd_set && w1_q.writes) ? w1_q.pset : s2_q.base_set;
-    acct2 = (s2_q.fwd_word[WCredit] && w1_q.writes) ? w1_q.acct : s2_q.base_acct;
-    firm2 = (s2_q.fwd_word[WFirm] && w1_q.writes) ? w1_q.firm : s2_q.base_firm;
-    for (int k = 0; k < NumWords; k++) begin
-      base_hi[k] = (s2_q.fwd_word[k] && w1_q.writes) ? w1_q.new_hi[k] : s2_q.own_hi[k];
-    end
-
-    // a replace reserves the larger of its old and new terms
-    dn_hi  = s2_q.dn_hi + 32'(!s2_q.dn_borrow);
-    use_d0 = '0;
-    if (s2_q.id.cls == CLS_ORDER) begin
-      use_d0[s2_q.id.side?WShort : WLong] = s2_q.use_d0_own;
-      use_d0[WCredit] = dn_hi[31];
-      use_d0[WFirm] = dn_hi[31];
-    end
-
-    for (int k = 0; k < NumWords; k++) begin
-      int unsigned c;
-      c = y_sel[k] ? 0 : 1;
-      base64[k] = {base_hi[k], s2_q.base_lo[c][k]};
-      sum66[k][31:0] = s2_q.sum1[c][k][31:0];
-      sum66[k][WordW+1:32] = sext34(base_hi[k]) + s2_q.delta_hi[k] + 34'(s2_q.sum1[c][k][33:32]);
-      chk1_hi[k] = 35'(signed'(sext34(base_hi[k]))) + s2_q.margin_hi[k] +
-          35'(s2_q.chk1[c][k][34:32]);
-      chk0_hi[k] = sext34(base_hi[k]) + sext34(s2_q.lim_hi[k]) + 34'(s2_q.chk0[c][k][32]);
-      fail1[k] = !chk1_hi[k][34];
-      fail0[k] = !chk0_hi[k][33];
-      ovf[k] = s2_q.chk_en[k] && !use_d0[k] && !sum66[k][WordW+1] &&
-               (sum66[k][WordW] || sum66[k][WordW-1]);
-      lim_fail[k] = s2_q.chk_en[k] && (use_d0[k] ? fail0[k] : fail1[k]);
-      sat[k] = s2_q.id.cls == CLS_REPORT && sum66[k][WordW+1] && !(sum66[k][WordW] && sum66[k][WordW-1]);
-    end
-  end
-
-  // position way, allocation and set full
-  always_comb begin
-    hit_s2 = s2_q.way_ok && set2.valid[s2_q.way];
-    alloc_way = '0;
-    for (int w = PosWays - 1; w >= 0; w--) begin
-      if (!set2.valid[w]) alloc_way = PosWayW'(w);
-    end
-    set_full = s2_q.id.new_pos && !hit_s2 && (&set2.valid);
-    way_s2   = (s2_q.id.new_pos && !hit_s2) ? alloc_way : s2_q.way;
-    if (!s2_q.id.new_pos) hit_s2 = 1'b1;
-  end
-
-  // RATE_SESSION is never waived
-  assign accept = s2_q.id.valid && s2_q.id.cls == CLS_ORDER && ord_pass_i && !set_full && !(|ovf) &&
-                  !rate_sess_fail_i && (ord_waive_i || (!(|lim_fail) && !rate_acct_fail_i));
-
-  // The write data of an order is formed as if it were accepted, and every
-  // reader of the result register takes it only with the write flag, so the
-  // accept drives a few flags and not the data.
-  always_comb begin
-    for (int k = 0; k < NumWords; k++) begin
-      wr64[k] = base64[k];
-      case (s2_q.id.cls)
-        CLS_ORDER: if (!use_d0[k]) wr64[k] = sum66[k][WordW-1:0];
-        CLS_REPORT: wr64[k] = sat[k] ? WordMin : sum66[k][WordW-1:0];
-        default: ;
-      endcase
-    end
-    credit_new = (accept && !use_d0[WCredit]) ? sum66[WCredit][WordW-2:0] : base64[WCredit][WordW-2:0];
-  end
-
-  always_comb begin
-    live_new = set2.pos[way_s2].live;
-    if (s2_q.id.cls == CLS_ORDER && s2_q.id.new_pos) begin
-      live_new = (hit_s2 ? set2.pos[way_s2].live : 16'd0) + 16'd1;
-    end else if (s2_q.id.cls == CLS_REPORT && s2_q.id.ends && live_new != 16'd0) begin
-      live_new = live_new - 16'd1;
-    end
-    // A report leaves a word at zero exactly when the word equals its
-    // decrement, so the compare does not wait for the sums.
-    pos_free = s2_q.id.cls == CLS_REPORT && live_new == 16'd0 &&
-               s2_q.dec_lo_eq[y_sel[WLong]?0 : 1][0] && &(base_hi[WLong] ^ s2_q.dec_hi[0]) &&
-               s2_q.dec_lo_eq[y_sel[WShort]?0 : 1][1] && &(base_hi[WShort] ^ s2_q.dec_hi[1]);
-  end
-
-  always_comb begin
-    w1_d        = '0;
-    w1_d.id     = s2_q.id;
-    w1_d.accept = accept;
-    w1_d.pset   = set2;
-    w1_d.acct   = acct2;
-    w1_d.firm   = firm2;
-    w1_d.way    = way_s2;
-    for (int k = 0; k < NumWords; k++) w1_d.new_hi[k] = wr64[k][WordW-1:32];
-    for (int k = 0; k < NumWords; k++) begin
-      case (s2_q.id.cls)
-        CLS_ORDER: w1_d.sel[k] = accept && !use_d0[k];
-        CLS_REPORT: w1_d.sel[k] = !sat[k];
-        default: w1_d.sel[k] = 1'b1;
-      endcase
-    end
-    w1_d.writes = (s2_q.id.cls == CLS_REPORT) || (s2_q.id.cls == CLS_ORDER && accept);
-
-    if (s2_q.id.cls != CLS_READ) begin
-      if (s2_q.id.pos && (s2_q.id.cls == CLS_REPORT || s2_q.way_ok || s2_q.id.new_pos)) begin
-        w1_d.pset.pos[way_s2].long_q = wr64[WLong];
-        w1_d.pset.pos[way_s2].short_q = wr64[WShort];
-        w1_d.pset.pos[way_s2].live = live_new;
-        if (s2_q.id.cls == CLS_ORDER) begin
-          // an accepted order always marks its way valid
-          w1_d.pset.valid[way_s2] = 1'b1;
-        end else if (pos_free) begin
-          w1_d.pset.valid[way_s2] = 1'b0;
-        end
-      end
-      if (s2_q.id.acct) w1_d.acct.credit = wr64[WCredit];
-      if (s2_q.id.acct && s2_q.id.cls == CLS_ORDER && rate_acct_move_i) begin
-        w1_d.acct.rate_tat = rate_acct_tat_i;
-      end
-      w1_d.firm = wr64[WFirm];
-    end
-    if (!s2_q.id.valid) w1_d = '0;
-  end
-
-  // ORDER RESULT
-  assign ord_res_valid_o    = s2_q.id.valid && s2_q.id.cls == CLS_ORDER;
-  assign ord_accept_o       = accept;
-  assign ord_set_full_o     = set_full;
-  assign ord_overflow_o     = |ovf;
-  assign ord_pos_limit_o    = lim_fail[WLong] || lim_fail[WShort];
-  assign ord_credit_limit_o = lim_fail[WCredit];
-  assign ord_firm_limit_o   = lim_fail[WFirm];
-  assign ord_rate_session_o = rate_sess_fail_i;
-  assign ord_rate_account_o = rate_acct_fail_i;
-  assign ord_pos_way_o      = way_s2;
-
-  always_comb begin
-    ord_pos_set_o = '0;
-    ord_pos_set_o[SetAW-1:0] = s2_q.id.set;
-  end
-  assign ord_credit_used_o = s2_q.id.acct ? credit_new : '0;
-
-  // READBACK DATA
-  // The tag of a position readback is read one cycle after its state request
-  // and arrives in its cycle 2, where the tag writes held since then are merged.
-  logic          [TblDataWords*32-1:0] rb_data_d;
-  position_tag_t                       rb_tag;
-
-  always_comb begin
-    rb_tag = tag_rdata[s2_q.id.way];
-    for (int k = TagLatency - 1; k >= 0; k--) begin
-      if (tag_hist_q[k].valid && tag_hist_q[k].set == s2_q.id.set && tag_hist_q[k].way == s2_q.id.way) begin
-        rb_tag = tag_hist_q[k].tag;
-      end
-    end
-    if (tag_write.valid && tag_write.set == s2_q.id.set && tag_write.way == s2_q.id.way) begin
-      rb_tag = tag_write.tag;
-    end
-  end
-
-  always_comb begin
-    rb_data_d = '0;
-    case (s2_q.id.rb_table)
-      TBL_POSITION: begin
-        position_state_t st;
-        st = set2.pos[s2_q.id.way];
-        rb_data_d[63:0] = st.long_q;
-        rb_data_d[127:64] = st.short_q;
-        rb_data_d[143:128] = st.live;
-        rb_data_d[191:160] = rb_tag.instrument;
-        rb_data_d[192+:AccountW] = rb_tag.account;
-        rb_data_d[224] = set2.valid[s2_q.id.way];
-      end
-      TBL_ACCOUNT_ST: begin
-        rb_data_d[63:0]   = acct2.credit;
-        rb_data_d[127:64] = acct2.rate_tat;
-      end
-      TBL_SESSION_ST: rb_data_d[63:0] = rate_sess_tat_i[s2_q.id.rb_session];
-      default: rb_data_d[63:0] = firm2;
-    endcase
-  end
-
-  // REGISTERS
-  logic saturation_q;
-  logic pos_free_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      q1_q         <= '0;
-      q2_q         <= '0;
-      q3_q         <= '0;
-      s1_q         <= '0;
-      s2_q         <= '0;
-      w1_q         <= '0;
-      w2_q         <= '0;
-      w3_q         <= '0;
-      w4_q         <= '0;
-      w5_q         <= '0;
-      s1_tag_key_q <= 1'b0;
-      rb_done_q    <= 1'b0;
-      saturation_q <= 1'b0;
-      pos_free_q   <= 1'b0;
-    end else begin
-      q1_q         <= q1_d;
-      q2_q         <= q2_d;
-      q3_q         <= q3_d;
-      s1_q         <= s1_d;
-      s2_q         <= s2_d;
-      w1_q         <= w1_d;
-      w2_q         <= w1_q;
-      w3_q         <= w2_q;
-      w4_q         <= w3_q;
-      w5_q         <= w4_q;
-      s1_tag_key_q <= s1_tag_key;
-      rb_done_q    <= s2_q.id.valid && s2_q.id.cls == CLS_READ;
-      saturation_q <= s2_q.id.valid && s2_q.id.cls == CLS_REPORT && (|sat);
-      pos_free_q   <= pos_free && s2_q.id.valid && s2_q.id.pos;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    acct_s1_q <= acct_q3;
-    rb_data_q <= rb_data_d;
-  end
-
-  // EVENTS
-  assign saturation_o    = saturation_q;
-  assign position_free_o = pos_free_q;
-
-  // UNUSED BITS
-  // The over-fill flag of a report is counted by the order table, and small
-  // builds use the low bits of each index only.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_bits;
-  assign unused_bits = ^{rpt_effect_i, rpt_amount_i.overfill, rb_req, chk1_hi, chk0_hi, sum66, ord_rd_set_i,
-                        ord_rd_account_i, rpt_rd_set_i, rpt_rd_account_i, tag_rd_set_i, rate_valid_i,
-                        dn_lo_full, dn_hi, w5_q, s1_q.acct_hit[4:2]};
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // ASSERTIONS
-  `LPW_ASSERT_STATIC(StateUsableInCycle1_A, StateLatency == 4)
-  `LPW_ASSERT_STATIC(AccountUsableInQ3_A, AcctLatency == 3)
-  `LPW_ASSERT_STATIC(TagsUsableAtStateRequest_A, TagLatency == 4)
-  `LPW_ASSERT(NewOrderTagsOnTime_A,
-              !(rd_id.valid && rd_id.cls == CLS_ORDER && rd_id.new_pos) || (&tag_rvalid))
-  `LPW_ASSERT(
-      ReadbackTagOnTime_A,
-      !(s2_q.id.valid && s2_q.id.cls == CLS_READ && s2_q.id.rb_table == TBL_POSITION) || (&tag_rvalid))
-  `LPW_ASSERT(StateOnTime_A,
-              !(s1_q.id.valid && (s1_q.id.cls != CLS_READ || s1_q.id.pos)) || state_rvalid)
-  `LPW_ASSERT(AccountOnTime_A,
-              !(q3_q.id.valid && (q3_q.id.cls != CLS_READ || q3_q.id.acct)) || acct_rvalid)
-  `LPW_ASSERT(OrderWriteEven_A,
-              !(w1_q.id.valid && w1_q.writes && w1_q.id.cls == CLS_ORDER) || !phase_i)
-  `LPW_ASSERT(ReportWriteOdd_A,
-              !(w1_q.id.valid && w1_q.writes && w1_q.id.cls == CLS_REPORT) || phase_i)
-  `LPW_ASSERT(ReadbackNeverWrites_A, !(w1_q.id.valid && w1_q.id.cls == CLS_READ && w1_q.writes))
-  `LPW_ASSERT(OrderRequestEven_A, !ord_rd_valid_i || !phase_i)
-  `LPW_ASSERT(ReportRequestOdd_A, !rpt_rd_valid_i || phase_i)
-  `LPW_ASSERT(TagRequestEven_A, !tag_rd_valid_i || !phase_i)
-  `LPW_ASSERT(
-      OneTagRead_A,
-      !(tag_rd_valid_i && q1_q.id.valid && q1_q.id.cls == CLS_READ && q1_q.id.rb_table == TBL_POSITION))
-  `LPW_ASSERT(
-      RecordTermsOfReplace_A,
-      !(s1_q.id.valid && s1_q.id.cls == CLS_ORDER && !ord_replace_i) || (ord_rec_qty_i == '0 && ord_rec_notional_i == '0))
-  `LPW_ASSERT(ApplyWithRequest_A,
-              !(s1_q.id.valid && s1_q.id.cls == CLS_ORDER && ord_apply_i) || s1_q.id.pos)
-  `LPW_ASSERT(RateAligned_A, rate_valid_i == (s2_q.id.valid && s2_q.id.cls == CLS_ORDER))
-  `LPW_ASSERT(ReportEffectAligned_A, !rpt_live || (s1_q.id.valid && s1_q.id.cls == CLS_REPORT))
-  `LPW_ASSERT(ReportWayValid_A,
-              !(s2_q.id.valid && s2_q.id.cls == CLS_REPORT) || set2.valid[s2_q.way])
-  `LPW_ASSERT(NoAllocOnHit_A,
-              !(s2_q.id.valid && s2_q.id.new_pos && !hit_s2 && !set_full) || !set2.valid[alloc_way])
-  `LPW_ASSERT_KNOWN(ResultKnown_A, {ord_res_valid_o, tbl_rsp_valid_o})
-  `LPW_COVER(SetFull_C, s2_q.id.valid && set_full)
-  `LPW_COVER(FreeRacingHit_C, s2_q.id.valid && s2_q.id.new_pos && s2_q.way_ok && !hit_s2)
-  `LPW_COVER(ReportAfterOrderSameWay_C, s1_q.id.valid && s1_q.id.cls == CLS_REPORT && x_same_way)
-  `LPW_COVER(HeldStateWrite_C, s1_q.id.valid && s1_q.state_hit[5] && w5_q.writes)
-  `LPW_COVER(
-      HeldTagWrite_C,
-      rd_id.valid && rd_id.new_pos && tag_hist_q[TagLatency-1].valid && tag_hist_q[TagLatency-1].set == rd_id.set)
 
 endmodule

@@ -1033,15 +1033,15 @@ module tb_lpw_core #(
   end
 
   always @(negedge clk_i) begin
-    if (debug && dut.u_exposure_store.w1_q.id.valid) begin
+    if (debug && dut.u_exposure_store.u_serializer.w1_q.id.valid) begin
       $display(
         "%0d   rtl w1 cls %0d set %0d way %0d acc %0b long %0d short %0d live %0d credit %0d sel %b",
-        cyc, dut.u_exposure_store.w1_q.id.cls, dut.u_exposure_store.w1_q.id.set,
-        dut.u_exposure_store.w1_q.way, dut.u_exposure_store.w1_q.accept,
-        $signed(dut.u_exposure_store.w1_q.pset.pos[dut.u_exposure_store.w1_q.way].long_q),
-        $signed(dut.u_exposure_store.w1_q.pset.pos[dut.u_exposure_store.w1_q.way].short_q),
-        dut.u_exposure_store.w1_q.pset.pos[dut.u_exposure_store.w1_q.way].live,
-        $signed(dut.u_exposure_store.w1_q.acct.credit), dut.u_exposure_store.w1_q.sel);
+        cyc, dut.u_exposure_store.u_serializer.w1_q.id.cls, dut.u_exposure_store.u_serializer.w1_q.id.set,
+        dut.u_exposure_store.u_serializer.w1_q.way, dut.u_exposure_store.u_serializer.w1_q.accept,
+        $signed(dut.u_exposure_store.u_serializer.w1_q.pset.pos[dut.u_exposure_store.u_serializer.w1_q.way].long_q),
+        $signed(dut.u_exposure_store.u_serializer.w1_q.pset.pos[dut.u_exposure_store.u_serializer.w1_q.way].short_q),
+        dut.u_exposure_store.u_serializer.w1_q.pset.pos[dut.u_exposure_store.u_serializer.w1_q.way].live,
+        $signed(dut.u_exposure_store.u_serializer.w1_q.acct.credit), dut.u_exposure_store.u_serializer.w1_q.sel);
     end
   end
 
@@ -1065,28 +1065,28 @@ module tb_lpw_core #(
   int alloc_freed_ahead = 0;
 
   always @(posedge clk_i) begin
-    if (dut.u_exposure_store.s2_q.id.valid && dut.u_exposure_store.s2_q.id.new_pos &&
-        dut.u_exposure_store.s2_q.way_ok && !dut.u_exposure_store.hit_s2)
+    if (dut.u_exposure_store.u_serializer.s2_q.id.valid && dut.u_exposure_store.u_serializer.s2_q.id.new_pos &&
+        dut.u_exposure_store.u_serializer.s2_q.way_ok && !dut.u_exposure_store.u_serializer.hit_s2)
       free_racing_hit++;
-    if (dut.u_exposure_store.s2_q.id.valid && dut.u_exposure_store.s2_q.id.new_pos &&
-        !dut.u_exposure_store.s2_q.way_ok && dut.u_exposure_store.w2_q.id.valid &&
-        dut.u_exposure_store.w2_q.id.new_pos && dut.u_exposure_store.w2_q.accept &&
-        dut.u_exposure_store.w2_q.id.set == dut.u_exposure_store.s2_q.id.set &&
-        dut.u_exposure_store.w2_q.id.tag != dut.u_exposure_store.s2_q.id.tag)
+    if (dut.u_exposure_store.u_serializer.s2_q.id.valid && dut.u_exposure_store.u_serializer.s2_q.id.new_pos &&
+        !dut.u_exposure_store.u_serializer.s2_q.way_ok && dut.u_exposure_store.u_serializer.w2_q.id.valid &&
+        dut.u_exposure_store.u_serializer.w2_q.id.new_pos && dut.u_exposure_store.u_serializer.w2_q.accept &&
+        dut.u_exposure_store.u_serializer.w2_q.id.set == dut.u_exposure_store.u_serializer.s2_q.id.set &&
+        dut.u_exposure_store.u_serializer.w2_q.id.tag != dut.u_exposure_store.u_serializer.s2_q.id.tag)
       miss_after_alloc++;
     if (dut.u_order_check.p9_q.valid && dut.u_order_check.p9_q.unsettled) begin
       if (dut.u_order_check.p9_q.is_replace) unsettled_replaces++;
       if (dut.u_order_check.p9_q.is_cancel) unsettled_cancels++;
     end
     // a new position takes the way that the report of the slot before freed
-    if (dut.u_exposure_store.s2_q.id.valid && dut.u_exposure_store.s2_q.id.new_pos &&
-        !dut.u_exposure_store.hit_s2 && !dut.u_exposure_store.set_full &&
-        dut.u_exposure_store.w1_q.id.valid && dut.u_exposure_store.w1_q.id.cls == 1 &&
-        dut.u_exposure_store.w1_q.id.set == dut.u_exposure_store.s2_q.id.set &&
-        dut.u_exposure_store.s2_q.base_set.valid[dut.u_exposure_store.alloc_way])
+    if (dut.u_exposure_store.u_serializer.s2_q.id.valid && dut.u_exposure_store.u_serializer.s2_q.id.new_pos &&
+        !dut.u_exposure_store.u_serializer.hit_s2 && !dut.u_exposure_store.u_serializer.set_full &&
+        dut.u_exposure_store.u_serializer.w1_q.id.valid && dut.u_exposure_store.u_serializer.w1_q.id.cls == 1 &&
+        dut.u_exposure_store.u_serializer.w1_q.id.set == dut.u_exposure_store.u_serializer.s2_q.id.set &&
+        dut.u_exposure_store.u_serializer.s2_q.base_set.valid[dut.u_exposure_store.u_serializer.alloc_way])
       alloc_freed_ahead++;
-    if (dut.u_exposure_store.s1_q.id.valid && dut.u_exposure_store.x_same_way &&
-        dut.u_exposure_store.s1_q.id.cls == 1)
+    if (dut.u_exposure_store.u_serializer.s1_q.id.valid && dut.u_exposure_store.u_serializer.x_same_way &&
+        dut.u_exposure_store.u_serializer.s1_q.id.cls == 1)
       report_after_order++;
   end
 

@@ -1,6 +1,7 @@
-CORE_FILES := rtl/lpw_pkg.sv rtl/lpw_prims.f rtl/lpw_notional.sv rtl/lpw_lot_check.sv \
+CORE_FILES := rtl/lpw_pkg.sv rtl/lpw_exposure_pkg.sv rtl/lpw_prims.f rtl/lpw_notional.sv rtl/lpw_lot_check.sv \
   rtl/lpw_collar.sv rtl/lpw_lookup.sv rtl/lpw_refprice.sv rtl/lpw_limits.sv rtl/lpw_order_check.sv \
-  rtl/lpw_exposure_rams.sv rtl/lpw_exposure_store.sv rtl/lpw_rate_limiter.sv rtl/lpw_verdict.sv rtl/lpw_core.sv \
+  rtl/lpw_exposure_rams.sv rtl/lpw_exposure_read.sv rtl/lpw_exposure_serializer.sv \
+  rtl/lpw_exposure_readback.sv rtl/lpw_exposure_store.sv rtl/lpw_rate_limiter.sv rtl/lpw_verdict.sv rtl/lpw_core.sv \
   dv/formal/exposure/lpw_exposure_check.sv dv/unit/core/lpw_exposure_bind.sv dv/unit/core/tb_lpw_core.sv
 CORE_SRCS := $(RTL_SRCS) $(filter-out %.f,$(CORE_FILES))
 
