@@ -269,9 +269,13 @@ from the cycle of its request on:
   ways, and cycle 2 picks one by the registered outcome of that op, whose
   result is in W1 by then and replaces the base words when its key matches.
   The key compares against that op (same set, same way, same account) are
-  made in cycle 1 and registered together with its write flag, in one select
-  register for the set and one for each state word, so cycle 2 holds no
-  compare on W1 and no select spans the whole store.
+  made in cycle 1 and registered, so cycle 2 holds no compare on W1.
+- The write flag of W1 gates every forwarding select, so each reader takes
+  its own registered copy, loaded together with W1: the set, account and firm
+  merges of cycle 1, the set word, its valid bits, the account and firm words
+  and each of the four high halves in cycle 2, and the account merge of the
+  read pipeline. The RAM writes and W2 take the flag of W1 itself, and an
+  assertion checks that every copy equals it.
 
 The op in cycle 2 is the report of the slot ahead when an order is in cycle 1,
 and the order of the same slot when a report is in cycle 1. So every low-half

@@ -47,6 +47,7 @@ module lpw_exposure_read #(
     input lpw_exposure_pkg::res_t w2_i,
     input lpw_exposure_pkg::res_t w3_i,
     input lpw_exposure_pkg::res_t w4_i,
+    input logic w1_writes_i,  // own copy of the write flag of W1
     input lpw_exposure_pkg::tag_write_t tag_write_i,
     output lpw_exposure_pkg::rd_stage_t s1_d_o,
     output lpw_exposure_pkg::acct_state_t acct_q3_o,
@@ -177,7 +178,7 @@ module lpw_exposure_read #(
     if (q3_q.acct_hit[4] && w4_i.writes) acct_q3_o = w4_i.acct;
     if (q3_q.acct_hit[3] && w3_i.writes) acct_q3_o = w3_i.acct;
     if (q3_q.acct_hit[2] && w2_i.writes) acct_q3_o = w2_i.acct;
-    if (q3_q.acct_hit[1] && w1_i.writes) acct_q3_o = w1_i.acct;
+    if (q3_q.acct_hit[1] && w1_writes_i) acct_q3_o = w1_i.acct;
   end
 
   // compares for the merges in serializer cycle 1

@@ -60,6 +60,7 @@ module lpw_exposure_serializer (
     output lpw_exposure_pkg::res_t w2_o,
     output lpw_exposure_pkg::res_t w3_o,
     output lpw_exposure_pkg::res_t w4_o,
+    output logic w1_writes_o,  // copy of the write flag of W1 for the read pipeline
     output lpw_exposure_pkg::tag_write_t tag_write_o,
     // events
     output logic saturation_o,
@@ -85,6 +86,25 @@ module lpw_exposure_serializer (
           way: w1_q.way,
           tag: w1_q.id.tag
       };
+
+  // WRITE FLAG COPIES
+  // The write flag of W1 gates the write data in every forwarding select, so
+  // each reader takes its own copy, loaded with W1, to keep the flag off one
+  // net with hundreds of loads. The original drives the RAM writes and W2.
+  localparam int unsigned FlagSet1 = 0;  // cycle 1 merges
+  localparam int unsigned FlagAcct1 = 1;
+  localparam int unsigned FlagFirm1 = 2;
+  localparam int unsigned FlagSet2 = 3;  // cycle 2 selects
+  localparam int unsigned FlagValid2 = 4;
+  localparam int unsigned FlagAcct2 = 5;
+  localparam int unsigned FlagFirm2 = 6;
+  localparam int unsigned FlagHigh2 = 7;  // one for each word
+  localparam int unsigned FlagRead = FlagHigh2 + NumWords;  // account merge of the read pipeline
+  localparam int unsigned FlagCopies = FlagRead + 1;
+
+  logic [FlagCopies-1:0] writes_q;
+
+  assign w1_writes_o = writes_q[FlagRead];
 
   // SERIALIZER CYCLE 1
   rd_stage_t s1_q;
@@ -148,14 +168,14 @@ module lpw_exposure_serializer (
     if (s1_q.state_hit[4] && w4_q.writes) base_set = w4_q.pset;
     if (s1_q.state_hit[3] && w3_q.writes) base_set = w3_q.pset;
     if (s1_q.state_hit[2] && w2_q.writes) base_set = w2_q.pset;
-    if (s1_q.state_hit[1] && w1_q.writes) base_set = w1_q.pset;
+    if (s1_q.state_hit[1] && writes_q[FlagSet1]) base_set = w1_q.pset;
 
     base_acct = acct_s1_q;
-    if (s1_q.acct_hit[1] && w1_q.writes) base_acct = w1_q.acct;
+    if (s1_q.acct_hit[1] && writes_q[FlagAcct1]) base_acct = w1_q.acct;
 
     rate_acct_tat_o = base_acct.rate_tat;
 
-    base_firm = (w1_q.id.valid && w1_q.writes) ? w1_q.firm : firm_i;
+    base_firm = (w1_q.id.valid && writes_q[FlagFirm1]) ? w1_q.firm : firm_i;
   end
 
   // position way as known in cycle 1, from the match vector and the valid bits
@@ -359,11 +379,12 @@ module lpw_exposure_serializer (
 
     // The key compares against the op ahead were registered in cycle 1, so
     // its result only passes a two-way select here.
-    set2  = (s2_q.fwd_set && w1_q.writes) ? w1_q.pset : s2_q.base_set;
-    acct2 = (s2_q.fwd_word[WCredit] && w1_q.writes) ? w1_q.acct : s2_q.base_acct;
-    firm2 = (s2_q.fwd_word[WFirm] && w1_q.writes) ? w1_q.firm : s2_q.base_firm;
+    set2 = (s2_q.fwd_set && writes_q[FlagSet2]) ? w1_q.pset : s2_q.base_set;
+    set2.valid = (s2_q.fwd_set && writes_q[FlagValid2]) ? w1_q.pset.valid : s2_q.base_set.valid;
+    acct2 = (s2_q.fwd_word[WCredit] && writes_q[FlagAcct2]) ? w1_q.acct : s2_q.base_acct;
+    firm2 = (s2_q.fwd_word[WFirm] && writes_q[FlagFirm2]) ? w1_q.firm : s2_q.base_firm;
     for (int k = 0; k < NumWords; k++) begin
-      base_hi[k] = (s2_q.fwd_word[k] && w1_q.writes) ? w1_q.new_hi[k] : s2_q.own_hi[k];
+      base_hi[k] = (s2_q.fwd_word[k] && writes_q[FlagHigh2+k]) ? w1_q.new_hi[k] : s2_q.own_hi[k];
     end
 
     // a replace reserves the larger of its old and new terms
@@ -538,6 +559,17 @@ module lpw_exposure_serializer (
     acct_s1_q <= acct_q3_i;
   end
 
+  for (genvar c = 0; c < FlagCopies; c++) begin : g_writes
+    (* keep *)
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        writes_q[c] <= 1'b0;
+      end else begin
+        writes_q[c] <= w1_d.writes;
+      end
+    end
+  end
+
   // EVENTS
   assign saturation_o    = saturation_q;
   assign position_free_o = pos_free_q;
@@ -558,6 +590,7 @@ module lpw_exposure_serializer (
               !(w1_q.id.valid && w1_q.writes && w1_q.id.cls == CLS_ORDER) || !phase_i)
   `LPW_ASSERT(ReportWriteOdd_A,
               !(w1_q.id.valid && w1_q.writes && w1_q.id.cls == CLS_REPORT) || phase_i)
+  `LPW_ASSERT(WriteFlagCopies_A, writes_q == {FlagCopies{w1_q.writes}})
   `LPW_ASSERT(ReadbackNeverWrites_A, !(w1_q.id.valid && w1_q.id.cls == CLS_READ && w1_q.writes))
   `LPW_ASSERT(
       RecordTermsOfReplace_A,

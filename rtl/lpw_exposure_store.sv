@@ -100,6 +100,7 @@ module lpw_exposure_store #(
   res_t                           w2;
   res_t                           w3;
   res_t                           w4;
+  logic                           w1_writes;
   tag_write_t                     tag_write;
   tag_write_t    [TagLatency-1:0] tag_hist;
   logic                           rb_issue;
@@ -192,6 +193,7 @@ module lpw_exposure_store #(
       .w2_i            (w2),
       .w3_i            (w3),
       .w4_i            (w4),
+      .w1_writes_i     (w1_writes),
       .tag_write_i     (tag_write),
       .s1_d_o          (s1_d),
       .acct_q3_o       (acct_q3),
@@ -252,6 +254,7 @@ module lpw_exposure_store #(
       .w2_o              (w2),
       .w3_o              (w3),
       .w4_o              (w4),
+      .w1_writes_o       (w1_writes),
       .tag_write_o       (tag_write),
       .saturation_o      (saturation_o),
       .position_free_o   (position_free_o)
