@@ -45,16 +45,29 @@ Structure
    * - ``lpw_collar``
      - price collar in ticks or as a fraction of the reference price
    * - ``lpw_exposure_store``
-     - the serializer, the forwarding over the read latency, result register,
-       readback data
+     - wiring of the four modules below and the RAM writes from W1
    * - ``lpw_exposure_rams``
      - position tag RAMs (one per way), position state and account state RAMs,
-       firm register, init sweep, readback requests and responses
+       firm register, init sweep
+   * - ``lpw_exposure_read``
+     - state requests, tag write history, the read pipeline up to serializer
+       cycle 1 with the tag merges, the account merge and the key compares
+       registered for cycle 1
+   * - ``lpw_exposure_serializer``
+     - serializer cycles 1 and 2, the result register W1 and the held writes
+       W2 to W5, order results and events
+   * - ``lpw_exposure_readback``
+     - readback requests, the readback data of cycle 2 and the responses
    * - ``lpw_rate_limiter``
      - time at grant, rate parameter sums, session bucket registers, the rate
        compares and next arrival times of both buckets in the serializer
    * - ``lpw_verdict``
      - reason selection, order table commit register, verdict register and hold
+
+The exposure store modules share their op, state and result types and the
+forwarding helpers through the package ``lpw_exposure_pkg``. The set and
+account of an op take the full-size widths there, and a smaller build keeps
+their upper bits at zero.
 
 Ports
 -----
@@ -256,9 +269,13 @@ from the cycle of its request on:
   ways, and cycle 2 picks one by the registered outcome of that op, whose
   result is in W1 by then and replaces the base words when its key matches.
   The key compares against that op (same set, same way, same account) are
-  made in cycle 1 and registered together with its write flag, in one select
-  register for the set and one for each state word, so cycle 2 holds no
-  compare on W1 and no select spans the whole store.
+  made in cycle 1 and registered, so cycle 2 holds no compare on W1.
+- The write flag of W1 gates every forwarding select, so each reader takes
+  its own registered copy, loaded together with W1: the set, account and firm
+  merges of cycle 1, the set word, its valid bits, the account and firm words
+  and each of the four high halves in cycle 2, and the account merge of the
+  read pipeline. The RAM writes and W2 take the flag of W1 itself, and an
+  assertion checks that every copy equals it.
 
 The op in cycle 2 is the report of the slot ahead when an order is in cycle 1,
 and the order of the same slot when a report is in cycle 1. So every low-half
