@@ -1268,55 +1268,55 @@ The port's late-abort queue pushes its oldest LATE_ABORT reject into the reject 
 credit rule). The reject carries the session, message type and token bytes of the cut message as received, and
 ``time_i`` of the cycle in which it is pushed.
 
-The late-abort queue holds 17 entries, and no more than 17 late aborts of a port can wait in it, so its room
-never holds back a late abort. Several lanes can therefore cut messages of one port at once while its reject
-stream is stalled, and every one is free at once. Two rules bound the queue, and its depth is the smaller bound.
+The late-abort queue holds 17 entries. No more than 17 late aborts of a port can wait in it, so its room never
+holds back a late abort, and several lanes can cut messages of one port at once while its reject stream is
+stalled and every one of them is free at once. The bound follows from the reject credit rule, the order in
+which a port moves its beats, and the messages that a lane can hold.
 
-The first comes from the reject credit. Take a cycle *p* and the last cycle *t* ≤ *p* at whose start the port's
-late-abort queue was empty, so the queue holds an entry at the start of every cycle from *t* + 1 to *p*. On each
-lane, number the port's messages late-aborted from *t* to *p* in lane order.
+Take a cycle *p* and the last cycle *t* ≤ *p* at whose start the port's late-abort queue was empty, so the queue
+holds an entry at the start of every cycle from *t* + 1 to *p*. On each lane, number the port's messages
+late-aborted from *t* to *p* in lane order.
 
-* Every grant in a cycle *G* from *t* + 1 on lets one entry leave the queue in *G* or *G* + 1. The credit rule held
-  ``rej_level`` + ``inflight`` ≤ 6 at the start of *G*. A port cannot get a verdict in both *G* and *G* + 1,
-  because both would have to come from its grant in *G* - 10. In whichever of the two cycles has no verdict,
-  ``rej_level`` + ``inflight`` + 1 is at most 8 and the queue holds an older entry, so it pushes one into the
-  reject FIFO. Grants are two cycles apart, so each grant has its own push.
-* Message *j* ≥ 3 on a lane is granted after message *j* - 2 was late-aborted, with one exception. While message
-  *j* - 2 holds the lane, message *j* - 1 has not started, and the port moves its beats in order, so message
-  *j* - 1 is in the lane's 8-beat queue up to its cut beat before the first beat of message *j* moves. When
-  message *j* - 1 is cut by a ``tlast`` on beat 4, 5 or 6 or by beat 7 without ``tlast``, that is at least 5
-  beats. When it is cut on a stalled tail, no beat of message *j* moves before that cut, which comes after
+* Every grant of the port in a cycle *G* from *t* + 1 on lets one entry leave the queue in *G* or *G* + 1. The
+  credit rule held ``rej_level`` + ``inflight`` ≤ 6 at the start of *G*. A port cannot get a verdict in both
+  *G* and *G* + 1, because both would have to come from its grant in *G* - 10. In whichever of the two cycles
+  has no verdict, ``rej_level`` + ``inflight`` + 1 is at most 8 and the queue holds an older entry, so it pushes
+  one into the reject FIFO. Grants are two cycles apart, so each grant has its own push.
+* Message *j* ≥ 3 on a lane is granted after message *j* - 2 was late-aborted, with one exception. While
+  message *j* - 2 holds the lane, message *j* - 1 has not started, and the port moves its beats in order, so
+  message *j* - 1 is in the lane's 8-beat queue up to its cut beat before the first beat of message *j* moves.
+  When message *j* - 1 is cut by a ``tlast`` on beat 4, 5 or 6 or by beat 7 without ``tlast``, that is at least
+  5 beats. When it is cut on a stalled tail, no beat of message *j* moves before that cut, which comes after
   message *j* - 2 has left the lane.
 * The exception is a header completed with its beats 0 to 2 in the queue beside exactly 5 beats of message
-  *j* - 1 and beat 3 in the port's input register. Beat 3 stays there until message *j* - 1 starts, and no later
-  beat of the port moves meanwhile, so at most one such message is waiting at a time. Message *j* ≥ 4 is always
-  granted after message *j* - 3 was late-aborted, because two unstarted messages already fill the queue.
+  *j* - 1 and beat 3 in the port's input register. Beat 3 stays there until message *j* - 1 starts, and no
+  later beat of the port moves meanwhile, so at most one such message is waiting at a time. Message *j* ≥ 4 is
+  always granted after message *j* - 3 was late-aborted, because two unstarted messages already fill the queue.
 
 Messages 3 and later of each lane were therefore granted after *t* and each let one entry leave by *p*, except
-message 3 of at most one lane. Granted by the exception before *t*, its beat 3 is still in the input register in
-*t*, because message 1 of its lane is late-aborted in *t* or later, and only one beat fits there. Each lane leaves
-at most 2 entries unmatched and one lane at most 3, so the queue holds at most 2 × 8 + 1 = 17 entries in *p*. In general this bound is
-``NumSessions`` × (⌊(``VoqDepth`` - 4) / 5⌋ + 2), plus 1 when ⌊(``VoqDepth`` - 3) / 5⌋ is larger than
-⌊(``VoqDepth`` - 4) / 5⌋, which is when a header with one beat in the input register fits where a whole one
-does not.
+message 3 of at most one lane. Granted by the exception before *t*, its beat 3 is still in the input register
+in *t*, because message 1 of its lane is late-aborted in *t* or later, and only one beat fits there. Each lane
+leaves at most 2 entries unmatched and one lane at most 3, so the queue holds at most 2 × 8 + 1 = 17 entries
+in *p*. With other parameters the bound is ``NumSessions`` × (⌊(``VoqDepth`` - 4) / 5⌋ + 2), plus 1 when
+⌊(``VoqDepth`` - 3) / 5⌋ is larger than ⌊(``VoqDepth`` - 4) / 5⌋, which is when a header with one beat in the
+input register fits where a whole one does not.
 
-The second comes from the admission of beat 0, which moves into the buffer only while the queue holds at most 4
-entries. Take the last cycle *t* at whose start the queue held at most 4. Every late abort taken from *t* on
-belongs to a message whose beat 0 had moved by the end of *t* and that had not been late-aborted, and a port has
-at most 17 such messages.
+The count takes every late-abort reject as blocked, but the reject FIFO still has room for some of them, so the
+cases that it names stay below 17. Take the reject stream stalled, with *k* rejects in the FIFO ahead of the
+cuts.
 
-* At most 8 have started: each lane holds one message until its final beat or its late abort.
-* At most 8 have not started and are complete in their queues, one a queue. A message that is complete in its
-  queue can be cut only by a ``tlast`` on beat 4, 5 or 6, since a stall needs a missing beat and a message
-  without ``tlast`` on beat 7 does not fit, so it holds at least 5 of the queue's 8 beats.
-* At most one is not complete: the port moves its beats in order, so only its newest message can be partly
-  moved, and when a beat 0 moves in *t* every earlier message is complete.
+* Two cut messages on every lane and no exception leave 16 - (8 - *k*) entries. The last reject was granted
+  with at most 6 counted, so *k* ≤ 7 and the queue reaches 15.
+* The exception needs message 1 of its lane to hold the lane after its cut until message 3 is granted, so
+  message 1 has its verdict or its late abort still to come. When it waits for its verdict, messages 1 and 2
+  of that lane are in flight at the grant of message 3, the credit rule then lets at most 4 rejects in ahead
+  of them, and 17 cuts leave 17 - (8 - 4) = 13 entries. When it waits for room in the release queue, message 3
+  is the port's last grant before the cuts and is itself accepted, so the entry that the credit rule kept at
+  that grant and the entry that its verdict frees both go to late-abort rejects, and the queue reaches at most
+  17 - 2 = 15.
 
-At most one late abort is taken per cycle, so by this rule the queue holds at most 4 + 17 = 21 entries. In
-general the bound is ``LateSlack`` + ``NumSessions`` + min(``VoqMsgs``, ``NumSessions`` × ⌊``VoqDepth`` / 5⌋ +
-1).
-
-The depth is 17 with the shipped parameters, 13 for 4-beat queues of 4 messages and 32 for 16-beat queues.
+These counts assume the queue empty at the port's last grant before the cuts. We have not found a stimulus that
+reaches 16 or 17, nor shown that none exists, so the queue is sized to the bound.
 
 The release is an op of its own. It is granted at the report arbiter in the first odd cycle from *A* + 1 in which
 the report hold does not block it and it is not passed over (see report arbiter and report hold), ahead of
