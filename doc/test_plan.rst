@@ -986,9 +986,24 @@ the grant and staging cycles read back from the model's grant cycles and from th
    * - top_tb_late_abort_bound
      - Port 2 stops its reject stream and gets two accepted orders cut on beat 4 granted on every held
        session and then *k* rejects, for *k* = 0 to 7. Once the sessions run, all 16 are late-aborted, 8 -
-       *k* entries leave for the reject FIFO, and the model's late-abort queue must reach 8 + *k*. Every cut
-       must leave, and every LATE_ABORT reject and release must arrive once the stream runs.
-     - late-abort queue against the reject credit, V5
+       *k* entries leave for the reject FIFO, and the model's late-abort queue must reach 8 + *k*, up to 15.
+       Five more rounds drive the case with three messages on one lane that the bound of the specification
+       counts: that session runs, and A, B and C go to it back to back behind *k* = 0 to 4 rejects, so C is
+       granted while A waits for its verdict on the lane, which the test checks from C's grant and A's late
+       abort. A and B are in flight at that grant, so no more than 4 rejects get in, and the 17 cuts must
+       take the queue to 9 + *k*, up to 13. Every cut must leave, and every LATE_ABORT reject and release must
+       arrive once the stream runs.
+     - late-abort queue against the reject credit, the bound's case of three messages on a lane, V5
+   * - top_tb_pass_limit
+     - Port 3 owns key K on session 0 and stops its reject stream behind seven rejects, so its replace of K
+       stays staged without reject credit and counts at the report arbiter. A fill of K waits at report port
+       0 while sessions 1 to 7 keep 40 reports each of keys that are not live coming. The arbiter passes the
+       fill over each time its pointer reaches port 0 and grants it at the seventh pass, which the model must
+       reach. The replace, to a quantity below the fill, is then let through while the other reports still
+       come and must get REPLACE_BELOW_FILLED, so an arbiter that kept deferring the fill would fail. Credit
+       used, firm used and the position are read back with the replace staged and after the fill, and the
+       whole state, the fill, unknown-token and hold counters at the end.
+     - report arbiter pass limit (``PassLimitReached_C``)
 
 Walker unit testbench
 ---------------------
@@ -1349,14 +1364,13 @@ one file, followed by the reason. Two constant functions are excluded, ``sweep_d
 ``pick_shape`` in the RAM wrappers. Verilator evaluates them while elaborating, so they never run in
 simulation (13 points).
 
-Two ``LPW_COVER`` points are not hit, and they are listed in ``dv/coverage/cover_points.txt``. ``BackToBack_C`` in
+One ``LPW_COVER`` point is not hit, and it is listed in ``dv/coverage/cover_points.txt``. ``BackToBack_C`` in
 ``lpw_refprice`` cannot occur. A price is loaded only on the second beat of an update and ``ref_tready_o`` stays
 low while an update waits, so the next load comes after the waiting update has been taken.
 
-``PassLimitReached_C`` in ``lpw_exec_path`` is not reached. A report is passed over at most seven times, and
-the seventh pass needs a replace of its key staged at a strategy port and not granted for seven slots while
-another report is clear in each of them. No test builds that case, so no test exercises the pass limit. In the
-CI run a report was passed over 812 times and a release once (``ReportPassed_C``, ``ReleasePassed_C``).
+``PassLimitReached_C`` in ``lpw_exec_path`` is reached by top_tb_pass_limit, which holds a replace of a
+report's key staged behind its port's stalled reject stream while seven other report ports stay loaded, so the
+report is passed over seven times and then granted.
 
 ``VoidLate_C`` in ``lpw_order_check`` was not reached on the earlier pipeline, where the record view at *G* + 6
 already showed a close by the report cycle before a cancel's grant. With the retimed order table it is hit (367
@@ -1584,15 +1598,7 @@ Not covered
   ``POSITION``.
 * The model-checking case of a replace held on a stalled lane when its account is killed is covered for new
   orders only (top_tb_walker_stalled_lane).
-* The late-abort queue is not driven to the 17 entries that the specification allows, because no legal
-  stimulus reaches more than 15 with the shipped parameters. Take the port's last grant *G* before the deepest
-  point. The credit rule left at least two free entries in the reject FIFO at the start of *G*, and only that
-  grant and late-abort rejects take them, so at least one late abort after *G* moves straight into the FIFO,
-  and one more for each accepted order in flight at *G*, which is late-aborted only after its verdict. The
-  orders not yet late-aborted at *G* and the entries still queued then (only those late-aborted in *G* - 1)
-  number at most two a lane, 16 in all. A lane holds a third only when the order granted in *G* is its third,
-  either the exception in the bound of the specification (whose beat 3 holds every later beat of the port) or
-  the one behind an order late-aborted in *G* - 1, and that order is then in flight. Either way the queue
-  reaches at most 15. A reject stream that runs only adds room. top_tb_late_abort_bound shows the count for
-  every number of rejects from 0 to 7, and top_tb_egress_abort_fill reaches 15 with the lane and port checks
-  of the egress tests.
+* The late-abort queue is not driven past 15 entries, against the 17 that the specification gives. The
+  specification counts the cases that could reach 17 and says why the ones it names stop at 15 and 13, and
+  top_tb_late_abort_bound and top_tb_egress_abort_fill reach those figures. No stimulus that reaches 16 or 17
+  is known, and none is excluded by a proof.

@@ -579,6 +579,7 @@ void Model::report_grant(i64 cycle) {
     bool deferred;
   };
   std::vector<Candidate> candidates;
+  bool at_limit = false;
   if (!releases_.empty() && releases_.front().load <= cycle - 1 &&
       releases_.front().rpt->lookup_grant < 0) {
     Report &head = *releases_.front().rpt;
@@ -588,6 +589,7 @@ void Model::report_grant(i64 cycle) {
     } else {
       bool mark = !head.held && releases_.front().head_from <= cycle - 1 &&
                   marked(key(head.release_session, head.release_token));
+      at_limit |= mark && head.passes >= timing.report_passes;
       candidates.push_back(
           {releases_.front().rpt, -1, mark && head.passes < timing.report_passes});
     }
@@ -605,9 +607,11 @@ void Model::report_grant(i64 cycle) {
         continue;
       }
       bool mark = !rpt->held && marked(key(port, rpt->token()));
+      at_limit |= mark && rpt->passes >= timing.report_passes;
       candidates.push_back({rpt, port, mark && rpt->passes < timing.report_passes});
     }
   }
+  if (at_limit) pass_limit_cycles_++;
   std::shared_ptr<Report> chosen;
   int chosen_port = -1;
   size_t pick = candidates.size();

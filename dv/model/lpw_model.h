@@ -445,6 +445,7 @@ class Model {
   u64 reports_granted() const { return reports_granted_; }
   u64 order_slots() const { return order_slots_; }
   u64 busy_order_slots() const { return busy_order_slots_; }
+  u64 pass_limit_cycles() const { return pass_limit_cycles_; }
   // Grant cycle and message number of the latest grant of a port, -1 before its first
   i64 last_grant(int port, u64 *seq) const {
     *seq = last_grant_seq_[port];
@@ -753,6 +754,7 @@ class Model {
   u64 reports_granted_ = 0;
   u64 order_slots_ = 0;
   u64 busy_order_slots_ = 0;
+  u64 pass_limit_cycles_ = 0;  // report cycles with a marked candidate passed over the limit
 
   // kill walker
   u64 kill_epoch_ = 0;

@@ -225,6 +225,7 @@ long long lpw_model_stat(int which) {
     case 0: return (long long)model->ops_granted();
     case 1: return (long long)model->reports_granted();
     case 2: return (long long)model->order_slots();
+    case 4: return (long long)model->pass_limit_cycles();
     default: return (long long)model->busy_order_slots();
   }
 }

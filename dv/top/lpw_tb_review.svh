@@ -562,21 +562,29 @@ endtask
 // LATE-ABORT QUEUE AGAINST THE REJECT CREDIT
 // Port 2 stops its reject stream and gets two accepted orders cut on beat 4 granted on every held
 // session, A with its beats 0 to 2 taken by the session and B whole behind it, and then k rejects.
-// Once the sessions run, all 16 are cut and late-aborted. An entry leaves the late-abort queue
-// whenever the reject FIFO has room beyond the port's verdicts in flight, and nothing else drains
-// that FIFO, so 8 - k entries leave and the queue must reach 16 - (8 - k) = 8 + k. The credit rule
-// lets at most 7 rejects in ahead of the cuts, so the deepest is 15 at k = 7.
-task automatic late_abort_round(int rejects, output int deepest);
+// Once the sessions run, every cut is late-aborted. An entry leaves the late-abort queue whenever
+// the reject FIFO has room beyond the port's verdicts in flight, and nothing else drains that FIFO,
+// so 8 - k entries leave and the queue must reach cuts - (8 - k).
+// In the rounds with a third lane, that session runs instead, and port 2 sends its A, B and C back
+// to back behind the rejects. A streams whole and waits for its verdict on the lane while B and the
+// first three beats of C fill the lane's queue, so C is granted while A still holds the lane. That
+// is the one lane with three messages that the bound of the specification counts. A and B are in
+// flight at C's grant, so the credit rule lets at most 4 rejects in ahead of them, and the queue
+// reaches 17 - (8 - k) = 9 + k.
+task automatic late_abort_round(int rejects, int third_lane, output int deepest);
   longint a_seqs[8];
   longint b_seqs[8];
+  longint c_seq;
   longint rejected[$];
+  int cuts;
   rej_ready_pct[2] = 0;
-  for (int s = 0; s < 8; s++) hold_session(s, 1);
+  for (int s = 0; s < 8; s++) hold_session(s, s != third_lane);
   repeat (4) @(negedge clk);
 
-  // A on each lane with beats 0 to 2 taken, then B
+  // A on each held lane with beats 0 to 2 taken, then B
   for (int s = 0; s < 8; s++) begin
     int waited;
+    if (s == third_lane) continue;
     a_seqs[s] = send_msg(2, tail_cut(2, s, dir_token++, 4, 5));
     waited = 0;
     while (!sess_tvalid[s] && waited < 200) begin
@@ -592,16 +600,35 @@ task automatic late_abort_round(int rejects, output int deepest);
       error($sformatf("late abort bound: lane %0d does not hold beat 3 of port 2's order (%0d beats taken)",
                       s, sess[s].rx_beats.size()));
   end
-  for (int s = 0; s < 8; s++) b_seqs[s] = send_msg(2, tail_cut(2, s, dir_token++, 4, 5));
+  for (int s = 0; s < 8; s++)
+    if (s != third_lane) b_seqs[s] = send_msg(2, tail_cut(2, s, dir_token++, 4, 5));
   for (int i = 0; i < rejects; i++) rejected.push_back(send_cancel(2, 9, dir_token++));
+
+  // A, B and C on the running lane, queued back to back behind the rejects
+  if (third_lane >= 0) begin
+    a_seqs[third_lane] = send_msg(2, tail_cut(2, third_lane, dir_token++, 4, 5));
+    b_seqs[third_lane] = send_msg(2, tail_cut(2, third_lane, dir_token++, 4, 5));
+    c_seq = send_msg(2, tail_cut(2, third_lane, dir_token++, 4, 5));
+  end
   repeat (300) @(negedge clk);
-  foreach (b_seqs[i])
-    if (!grant_seen.exists(key_of(2, b_seqs[i])))
-      error($sformatf("late abort bound: port 2's second order to session %0d was not granted", i));
+  for (int s = 0; s < 8; s++)
+    if (!grant_seen.exists(key_of(2, b_seqs[s])))
+      error($sformatf("late abort bound: port 2's second order to session %0d was not granted", s));
   foreach (rejected[i])
     if (!dut_reason.exists(key_of(2, rejected[i])))
       error($sformatf("late abort bound: reject %0d of %0d has no verdict", i, rejects));
-  if (lpw_model_abort_level(2) != 0) error("late abort bound: a late abort before the sessions ran");
+  if (third_lane >= 0) begin
+    longint first_abort;
+    first_abort = abort_cycle_of(2, a_seqs[third_lane]);
+    if (!grant_seen.exists(key_of(2, c_seq)) || first_abort < 0)
+      error($sformatf("late abort bound: lane %0d did not late-abort A and grant C", third_lane));
+    else if (grant_seen[key_of(2, c_seq)] >= first_abort)
+      error($sformatf("late abort bound: C granted in %0d, after A left lane %0d in %0d",
+                      grant_seen[key_of(2, c_seq)] - start_cycle, third_lane,
+                      first_abort - start_cycle));
+  end
+  if (third_lane < 0 && lpw_model_abort_level(2) != 0)
+    error("late abort bound: a late abort before the sessions ran");
 
   // every cut late-aborted into the stopped reject stream
   deepest = 0;
@@ -610,35 +637,161 @@ task automatic late_abort_round(int rejects, output int deepest);
     @(negedge clk);
     if (lpw_model_abort_level(2) > deepest) deepest = lpw_model_abort_level(2);
   end
-  foreach (a_seqs[i])
-    if (!left_lane(2, a_seqs[i]) || !left_lane(2, b_seqs[i]))
-      error($sformatf("late abort bound: a cut order of port 2 on session %0d never left", i));
+  for (int s = 0; s < 8; s++)
+    if (!left_lane(2, a_seqs[s]) || !left_lane(2, b_seqs[s]))
+      error($sformatf("late abort bound: a cut order of port 2 on session %0d never left", s));
+  if (third_lane >= 0 && !left_lane(2, c_seq))
+    error($sformatf("late abort bound: C on session %0d never left", third_lane));
 
   // every LATE_ABORT reject and release arrives once the stream runs
   rej_ready_pct[2] = 100;
   drain();
-  foreach (a_seqs[i]) expect_reason(2, a_seqs[i], RSN_ACCEPT, 1);
-  foreach (b_seqs[i]) expect_reason(2, b_seqs[i], RSN_ACCEPT, 1);
+  cuts = 16;
+  for (int s = 0; s < 8; s++) begin
+    expect_reason(2, a_seqs[s], RSN_ACCEPT, 1);
+    expect_reason(2, b_seqs[s], RSN_ACCEPT, 1);
+  end
+  if (third_lane >= 0) begin
+    expect_reason(2, c_seq, RSN_ACCEPT, 1);
+    cuts = 17;
+  end
   foreach (rejected[i]) expect_reason(2, rejected[i], RSN_BAD_SESSION, 0);
   if (lpw_model_abort_level(2) != 0) error("late abort bound: late-abort queue not empty at the end");
+  if (deepest != cuts - (8 - rejects))
+    error($sformatf("late abort bound: %0d cuts, %0d rejects ahead, deepest late-abort queue %0d, expected %0d",
+                    cuts, rejects, deepest, cuts - (8 - rejects)));
 endtask
 
 task automatic test_late_abort_bound();
-  int deepest[8];
+  int deepest;
+  longint late_aborts;
   string line;
   directed_setup(4);
   egress_monitor_start();
+  late_aborts = 0;
+
+  // two cuts on every lane, up to the 7 rejects that the credit rule lets in
   line = "";
   for (int k = 0; k <= 7; k++) begin
-    late_abort_round(k, deepest[k]);
-    line = {line, $sformatf(" %0d:%0d", k, deepest[k])};
-    if (deepest[k] != 8 + k)
-      error($sformatf("late abort bound: %0d rejects ahead, deepest late-abort queue %0d, expected %0d",
-                      k, deepest[k], 8 + k));
-    expect_late_aborts(16 * (k + 1), "late abort bound");
+    late_abort_round(k, -1, deepest);
+    late_aborts += 16;
+    line = {line, $sformatf(" %0d:%0d", k, deepest)};
+    expect_late_aborts(late_aborts, "late abort bound");
     check_state(4);
   end
-  $display("late abort bound: rejects ahead and deepest late-abort queue%s (specified depth 17)", line);
+  $display("late abort bound: two cuts a lane, rejects ahead and deepest late-abort queue%s", line);
+
+  // a third cut on one lane, up to the 4 rejects that A and B in flight leave room for
+  line = "";
+  for (int k = 0; k <= 4; k++) begin
+    late_abort_round(k, (3 * k + 1) % 8, deepest);
+    late_aborts += 17;
+    line = {line, $sformatf(" %0d:%0d", k, deepest)};
+    expect_late_aborts(late_aborts, "late abort bound");
+    check_state(4);
+  end
+  $display("late abort bound: three cuts on one lane, rejects ahead and deepest late-abort queue%s (specified depth 17)",
+           line);
+  close_all();
+  check_state(4);
+endtask
+
+// REPORT PASSED OVER UP TO THE PASS LIMIT
+// Port 3 owns key K on session 0 and stops its reject stream behind seven rejects, so its replace
+// of K stays staged without reject credit and counts at the report arbiter. A fill of K then waits
+// at report port 0 while sessions 1 to 7 keep reports of keys that are not live staged, and the
+// arbiter passes the fill over each time its pointer comes round to port 0, until the seventh
+// pass. The replace goes to a quantity below the fill, so it is REPLACE_BELOW_FILLED only when the
+// fill was applied ahead of it. The reject stream runs again while the other reports still come,
+// so an arbiter that kept deferring the fill would grant the replace first and accept it.
+localparam int PassLoaders = 40;  // reports of keys that are not live on each of sessions 1 to 7
+
+// Reads credit used, firm used and one position and compares them with the model.
+task automatic check_exposure(int account, int position, string where);
+  logic [511:0] data;
+  longint long_q, short_q;
+  int live, owner_account, instrument;
+  axil.results.delete();
+  software.tbl_read_q(TBL_ACCOUNT_ST, account, 2);
+  software.tbl_read_q(TBL_FIRM_ST, 0, 2);
+  software.tbl_read_q(TBL_POSITION, position, 5);
+  axil_sync();
+  data = software.pop_words(2);
+  if (data[62:0] != 63'(lpw_model_credit(account)))
+    error($sformatf("%s: account %0d credit used %0d, expected %0d", where, account, data[62:0],
+                    lpw_model_credit(account)));
+  data = software.pop_words(2);
+  if (data[62:0] != 63'(lpw_model_firm()))
+    error($sformatf("%s: firm used %0d, expected %0d", where, data[62:0], lpw_model_firm()));
+  data = software.pop_words(5);
+  if (!lpw_model_position(position, long_q, short_q, live, owner_account, instrument))
+    error($sformatf("%s: position %0d is free in the model", where, position));
+  else if (data[63:0] != long_q || data[127:64] != short_q || data[143:128] != 16'(live))
+    error($sformatf("%s: position %0d long %0d short %0d live %0d, expected %0d %0d %0d", where,
+                    position, $signed(data[63:0]), $signed(data[127:64]), data[143:128], long_q,
+                    short_q, live));
+endtask
+
+task automatic test_pass_limit();
+  int unsigned token;
+  int position;
+  longint order_seq, replace_seq, limit0, fills0, waited;
+  longint rejects[$];
+  bit loaders_busy;
+  directed_setup(4);
+  token = dir_token++;
+  order_seq = send_new(3, 0, 0, 0, token, 100, 50, 10);
+  drain();
+  expect_reason(3, order_seq, RSN_ACCEPT, 1);
+  position = lpw_model_find_position(3, 100);
+  check_state(4);
+
+  // seven rejects take port 3's reject credit, and its replace of K stays staged
+  rej_ready_pct[3] = 0;
+  for (int i = 0; i < 7; i++) rejects.push_back(send_cancel(3, 9, dir_token++));
+  foreach (rejects[i]) begin
+    wait_verdict(3, rejects[i]);
+    expect_reason(3, rejects[i], RSN_BAD_SESSION, 0);
+  end
+  replace_seq = send_replace(3, 0, 0, token, 100, 30, 10);
+  repeat (60) @(negedge clk);
+  if (grant_seen.exists(key_of(3, replace_seq)))
+    error("pass limit: the replace was granted with the reject stream stopped");
+  check_exposure(3, position, "pass limit, replace staged");
+
+  // fill of K behind the other sessions' reports
+  limit0 = lpw_model_stat(4);
+  fills0 = lpw_model_event_count(EVT_FILL);
+  for (int s = 1; s < 8; s++)
+    for (int i = 0; i < PassLoaders; i++)
+      report(s, RPT_FILL, 0, 32'h0C00_0000 + 256 * s + i, 1, 0);
+  repeat (16) @(negedge clk);
+  report(0, RPT_FILL, 0, token, 40, 0);
+  waited = 0;
+  while (lpw_model_stat(4) == limit0 && waited < 2000) begin
+    @(negedge clk);
+    waited++;
+  end
+  if (lpw_model_stat(4) == limit0) error("pass limit: the model never reached the pass limit");
+  repeat (8) @(negedge clk);
+  if (lpw_model_event_count(EVT_FILL) == fills0)
+    error("pass limit: the fill was not applied at the pass limit");
+  check_exposure(3, position, "pass limit, fill applied");
+
+  // the replace is granted behind the fill while the other reports still come
+  rej_ready_pct[3] = 100;
+  wait_verdict(3, replace_seq, 600);
+  loaders_busy = 0;
+  for (int s = 1; s < 8; s++) loaders_busy |= sess[s].busy();
+  if (!loaders_busy) error("pass limit: the other sessions ran dry before the replace was granted");
+  drain();
+  expect_reason(3, replace_seq, RSN_REPLACE_BELOW_FILLED, 0);
+  $display("pass limit: %0d report cycles with a report at the pass limit, the first %0d cycles after the fill was sent",
+           lpw_model_stat(4) - limit0, waited);
+  check_event(EVT_FILL, "FILL");
+  check_event(EVT_UNKNOWN_TOKEN, "UNKNOWN_TOKEN");
+  check_event(EVT_REPORT_HOLD, "REPORT_HOLD");
+  check_state(4);
   close_all();
   check_state(4);
 endtask
@@ -652,6 +805,7 @@ task automatic run_review_test(string name, output bit found);
     "release_replay": test_release_replay();
     "feed_phase_full_load": test_feed_phase_full_load();
     "late_abort_bound": test_late_abort_bound();
+    "pass_limit": test_pass_limit();
     default: found = 0;
   endcase
 endtask

@@ -5,4 +5,5 @@ TOP_TESTS += \
   top_tb_report_hold_ports:small:+test=report_hold_ports \
   top_tb_release_replay:small:+test=release_replay \
   top_tb_feed_phase_full_load:small:+test=feed_phase_full_load,+seed=61 \
-  top_tb_late_abort_bound:small:+test=late_abort_bound
+  top_tb_late_abort_bound:small:+test=late_abort_bound \
+  top_tb_pass_limit:small:+test=pass_limit
