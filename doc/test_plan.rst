@@ -694,12 +694,20 @@ Tests
      - One hundred readbacks of ``ACCOUNT_ST``, ``POSITION``, ``FIRM_ST``, ``SESSION_ST`` and ``RECORD`` under
        full load with rate limits and feed traffic. The model places each readback by the readback rule of the
        specification (the first free position, or for a record the first cycle its RAM is free) and takes the
-       state at that point, and the data words must match it. A record that is closed and waits for an answer
-       is left out, because the specification gives it no state code, and so is a record that the walker view
-       shows live before the record RAM does. The new terms of a record without a pending replace and the
-       instrument and account of a free position way are not compared. When the data differ, the test prints
-       the positions whose state they match.
+       state at that point, and the data words must match it in every bit. Records are compared in every
+       state, a closed one with state 2 and a record without a pending replace with new terms equal to its
+       current terms, and every other position readback picks a free way, which must read as zero. At least
+       one record without a pending replace and one free way must be compared. When the data differ, the test
+       prints the positions whose state they match.
      - readback values under load
+   * - top_tb_readback_record_states
+     - Quiet readbacks of one record after its new order, an accepted replace, the replace ack, an exchange
+       reject of a second replace, a close by fills with a cancel pending and the cancel ack that frees it, of
+       a second record closed by an unsolicited cancel with a replace pending, and of a position way before
+       and after its only order is cancelled. Each is compared with the model, and the test also checks the
+       state code (1 live, 2 closed, 0 freed), new terms equal to the current terms without a replace
+       pending, a zero walker entry on a closed record, and a freed way that reads zero in every bit.
+     - readback of closed records, new terms and free ways
    * - top_tb_cover_registers
      - Every read-write control register written and read back with ``bready`` and ``rready`` random, kill
        registers with an order of a killed and of a live session, writes to an unmapped and to two read-only

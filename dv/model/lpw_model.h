@@ -480,6 +480,10 @@ class Model {
   bool walker_target(int session, u32 token) const;
   void walker_race_settle(int port, u64 seq, int session, u32 token, bool rejected);
   int record_session(int ptr) const { return records_[ptr].live ? records_[ptr].session : -1; }
+  int record_ptr(int session, u32 token) const {
+    auto found = index_.find(key(session, token));
+    return found == index_.end() ? -1 : found->second;
+  }
   std::deque<WalkerRace> walker_races;
   // A cancel or replace of a record in doubt, with the audit record and reject it gets if the
   // walker had not set the cancel pending before the order closed

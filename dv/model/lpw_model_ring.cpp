@@ -471,10 +471,8 @@ void Model::table_words(TableRead &read) const {
         put(read, 64, 64, pos.valid ? u64(pos.short_q) : 0);
         put(read, 128, 16, pos.valid ? u64(pos.live) : 0);
         put(read, 224, 1, pos.valid);
-        if (pos.valid) {
-          put(read, 160, 32, pos.instrument);
-          put(read, 192, 9, u64(pos.account));
-        }
+        put(read, 160, 32, pos.valid ? pos.instrument : 0);
+        put(read, 192, 9, pos.valid ? u64(pos.account) : 0);
       }
       break;
     case kTblRecord:
@@ -493,38 +491,35 @@ void Model::record_words(TableRead &read, const Record &r, const Record &view) c
   }
   read.specified = true;
 
-  // A closed record waits for an answer, and the state field has no code for it. A record that
-  // the walker view shows live before the record RAM does holds whatever its pointer held before.
-  if ((r.live && r.closed) || (view.live && view.closed) || (view.live && !r.live)) {
-    read.specified = false;
-    return;
-  }
+  // Record part as the ops up to c - 11 left it. A pointer without a record reads as zero, and
+  // a record with no replace pending shows its current terms as its new terms.
+  bool held = r.live;
+  u32 new_qty = r.replace_pending ? r.new_qty : r.qty;
+  i64 new_credit = r.replace_pending ? r.new_notional_res : r.notional_res;
+  put(read, 0, 32, held ? r.filled : 0);
+  put(read, 32, 63, held ? u64(new_credit) : 0);
+  put(read, 95, 32, held ? new_qty : 0);
+  put(read, 127, 63, held ? u64(r.notional_res) : 0);
+  put(read, 190, 32, held ? r.qty : 0);
+  put(read, 222, 3, held ? u64(r.order_type & 7) : 0);
+  put(read, 225, 1, held ? u64(r.side & 1) : 0);
+  put(read, 226, 32, held ? r.instrument : 0);
+  put(read, 258, 2, held ? u64(r.pos_way) : 0);
+  put(read, 260, 12, held ? u64(r.pos_set) : 0);
+  put(read, 272, 9, held ? u64(r.account) : 0);
+  put(read, 281, 32, held ? r.token : 0);
+  put(read, 313, 3, held ? u64(r.session) : 0);
+  put(read, 316, 3, held ? u64(r.owner) : 0);
+  put(read, 319, 1, held && r.cancel_pending);
+  put(read, 320, 1, held && r.replace_pending);
+  put(read, 321, 2, !held ? 0 : (r.closed ? 2 : 1));
 
-  // A pointer that the walker view shows free reads as all zero.
-  bool live = r.live && view.live;
-  put(read, 0, 32, live ? r.filled : 0);
-  if (!live || r.replace_pending) {
-    put(read, 32, 63, live ? u64(r.new_notional_res) : 0);
-    put(read, 95, 32, live ? r.new_qty : 0);
-  }
-  put(read, 127, 63, live ? u64(r.notional_res) : 0);
-  put(read, 190, 32, live ? r.qty : 0);
-  put(read, 222, 3, live ? u64(r.order_type & 7) : 0);
-  put(read, 225, 1, live ? u64(r.side & 1) : 0);
-  put(read, 226, 32, live ? r.instrument : 0);
-  put(read, 258, 2, live ? u64(r.pos_way) : 0);
-  put(read, 260, 12, live ? u64(r.pos_set) : 0);
-  put(read, 272, 9, live ? u64(r.account) : 0);
-  put(read, 281, 32, live ? r.token : 0);
-  put(read, 313, 3, live ? u64(r.session) : 0);
-  put(read, 316, 3, live ? u64(r.owner) : 0);
-  put(read, 319, 1, live && r.cancel_pending);
-  put(read, 320, 1, live && r.replace_pending);
-  put(read, 321, 2, live ? 1 : 0);
-  put(read, 352, 9, view.live ? u64(view.account) : 0);
-  put(read, 361, 3, view.live ? u64(view.session) : 0);
-  put(read, 364, 1, view.live && view.cancel_pending);
-  put(read, 365, 1, view.live);
+  // Walker entry as the ops up to c - 10 left the view, zero unless the order is live there
+  bool open = view.live && !view.closed;
+  put(read, 352, 9, open ? u64(view.account) : 0);
+  put(read, 361, 3, open ? u64(view.session) : 0);
+  put(read, 364, 1, open && view.cancel_pending);
+  put(read, 365, 1, open);
 }
 
 // Register contents at a quiet point. Returns false for a register the model does not predict.

@@ -573,4 +573,7 @@ int lpw_model_walker_settle_idle() {
 }
 
 int lpw_model_record_session(int ptr) { return lpw_model_instance()->record_session(ptr); }
+int lpw_model_record_ptr(int session, int token) {
+  return lpw_model_instance()->record_ptr(session, lpw::u32(token));
+}
 }

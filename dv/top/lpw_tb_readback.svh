@@ -297,11 +297,132 @@ task automatic test_readback_alloc_load();
   check_state(NumAccounts < 8 ? NumAccounts : 8);
 endtask
 
+// RECORD AND POSITION READBACK THROUGH AN ORDER'S LIFE
+// Quiet readbacks, each compared with the model: a new order, whose new terms equal its current
+// ones, an accepted replace, its ack, an exchange reject of a second replace, a close by a fill
+// while a cancel is pending and a close by an unsolicited cancel while a replace is pending (state
+// 2, both terms (F, 0), walker entry zero), the pointer once freed, and a position way before and
+// after its only order is cancelled, when it must read as zero in every bit.
+import "DPI-C" function int lpw_model_record_ptr(
+  int session,
+  int token
+);
+
+task automatic model_readback(string name, int table_id, int index, output logic [511:0] data);
+  int model_table, model_index, specified, words;
+  longint last_cycle;
+  string text;
+  readback_flush();
+  words = table_words_of(table_id);
+  axil.results.delete();
+  axil.write(RegTblSel, table_id);
+  axil.write(RegTblIndex, index);
+  readback_command_q(words);
+  axil_sync();
+  data = software.pop_words(words);
+  model_table = -1;
+  for (int wait_cycles = 0; wait_cycles < 40; wait_cycles++) begin
+    if (lpw_model_readback_pop(model_table, model_index, last_cycle, specified)) break;
+    model_table = -1;
+    @(negedge clk);
+  end
+  if (model_table != table_id || model_index != index) begin
+    error($sformatf("%s: table %0d index %0d, the model took %0d of table %0d", name, table_id,
+                    index, model_index, model_table));
+    return;
+  end
+  text = entry_diff(words, data);
+  if (text != "") error($sformatf("%s: table %0d index %0d:%s", name, table_id, index, text));
+endtask
+
+task automatic record_state_check(string name, int ptr, int state);
+  logic [511:0] data;
+  model_readback(name, TBL_RECORD, ptr, data);
+  if (data[322:321] != 2'(state))
+    error($sformatf("%s: record %0d reads state %0d, expected %0d", name, ptr, data[322:321],
+                    state));
+  if (state != 0 && !data[320] && (data[126:95] != data[221:190] || data[94:32] != data[189:127]))
+    error($sformatf("%s: record %0d without a replace pending reads new terms (%0d, %0d), terms (%0d, %0d)",
+                    name, ptr, data[126:95], data[94:32], data[221:190], data[189:127]));
+  if (state == 2 && data[365:352] != '0)
+    error($sformatf("%s: closed record %0d reads walker entry %h", name, ptr, data[365:352]));
+endtask
+
+task automatic test_readback_record_states();
+  int unsigned first, second, third;
+  int ptr, ptr_third, position;
+  logic [511:0] data;
+  directed_setup(4);
+
+  // new order, replace, ack, rejected replace
+  first = dir_token++;
+  void'(send_new(0, 0, 0, 0, first, 100, 50, 10));
+  drain();
+  ptr = lpw_model_record_ptr(0, int'(first));
+  if (ptr < 0) error("record states: the first order is not live in the model");
+  record_state_check("record states, new order", ptr, 1);
+  void'(send_replace(0, 0, 0, first, 100, 70, 12));
+  drain();
+  record_state_check("record states, replace pending", ptr, 1);
+  report(0, RPT_REPLACE_ACK, 0, first, 0, 0);
+  drain();
+  record_state_check("record states, replace acked", ptr, 1);
+  void'(send_replace(0, 0, 0, first, 100, 60, 9));
+  drain();
+  report(0, RPT_EXCH_REJECT, MSG_REPLACE, first, 0, 0);
+  drain();
+  record_state_check("record states, replace rejected", ptr, 1);
+
+  // closed by fills with a cancel pending, then freed by the cancel ack
+  report(0, RPT_FILL, 0, first, 10, 0);
+  void'(send_cancel(0, 0, first));
+  drain();
+  report(0, RPT_FILL, 0, first, 60, 0);
+  drain();
+  record_state_check("record states, closed with a cancel pending", ptr, 2);
+  report(0, RPT_CANCEL_ACK, 0, first, 0, 0);
+  drain();
+  record_state_check("record states, freed", ptr, 0);
+
+  // closed by an unsolicited cancel with a replace pending, then freed by the replace ack
+  third = dir_token++;
+  void'(send_new(2, 2, 1, 0, third, 114, 20, 10));
+  drain();
+  ptr_third = lpw_model_record_ptr(2, int'(third));
+  void'(send_replace(2, 2, 1, third, 114, 30, 10));
+  drain();
+  report(2, RPT_UNSOL_CANCEL, 0, third, 0, 0);
+  drain();
+  record_state_check("record states, closed with a replace pending", ptr_third, 2);
+  report(2, RPT_REPLACE_ACK, 0, third, 0, 0);
+  drain();
+  record_state_check("record states, freed after the replace ack", ptr_third, 0);
+
+  // a position way before and after its only order ends
+  second = dir_token++;
+  void'(send_new(1, 1, 0, 0, second, 107, 5, 10));
+  drain();
+  position = lpw_model_find_position(1, 107);
+  if (position < 0) error("record states: the second order has no position in the model");
+  model_readback("record states, position in use", TBL_POSITION, position, data);
+  void'(send_cancel(1, 1, second));
+  drain();
+  report(1, RPT_CANCEL_ACK, 0, second, 0, 0);
+  drain();
+  model_readback("record states, position freed", TBL_POSITION, position, data);
+  if (data[255:0] != '0)
+    error($sformatf("record states: free way %0d reads %h", position, data[255:0]));
+  check_state(4);
+  close_all();
+  check_state(4);
+endtask
+
 task automatic run_readback_test(string name, output bit found);
   found = 1;
   case (name)
     "readback_alloc": test_readback_alloc();
     "readback_alloc_load": test_readback_alloc_load();
+    "readback_record_states": test_readback_record_states();
     default: found = 0;
   endcase
 endtask

@@ -826,10 +826,13 @@ endtask
 // READBACK VALUES UNDER FULL LOAD
 // Each readback of exposure, rate state or a record takes the state after every op serialized
 // ahead of its slot. The model takes the same state at the slot it predicts, and the data words
-// must match it while orders, reports and feed updates run at full rate.
+// must match it while orders, reports and feed updates run at full rate. Every other position
+// readback picks a free way, which must read as zero, and records are compared in every state,
+// closed ones and new terms without a replace pending included.
 task automatic test_readback_values();
   int tables[5] = '{TBL_ACCOUNT_ST, TBL_POSITION, TBL_FIRM_ST, TblSessionSt, TBL_RECORD};
-  int table_id, index, words, model_table, model_index, specified, compared, open_records, moved;
+  int table_id, index, words, model_table, model_index, specified, compared, moved;
+  int closed_records, settled_terms, free_ways;
   longint skips0, last_cycle, seen_short, seen_long, written;
   logic [511:0] data;
   string text;
@@ -849,18 +852,22 @@ task automatic test_readback_values();
   set_traffic(1);
   repeat (1000) @(negedge clk);
   compared = 0;
-  open_records = 0;
+  closed_records = 0;
+  settled_terms = 0;
+  free_ways = 0;
   moved = 0;
   for (int i = 0; i < 100; i++) begin
     int live, account, instrument;
+    bit want_valid;
     table_id = tables[i % 5];
     case (table_id)
       TBL_ACCOUNT_ST: index = (i / 5) % (NumAccounts < 8 ? NumAccounts : 8);
       TBL_POSITION: begin
+        want_valid = (i / 5) % 2 == 0;
         index = $urandom_range(PosSets * 4 - 1);
         for (int k = 0; k < PosSets * 4; k++) begin
           if (lpw_model_position((index + k) % (PosSets * 4), seen_long, seen_short, live, account,
-                                 instrument)) begin
+                                 instrument) == int'(want_valid)) begin
             index = (index + k) % (PosSets * 4);
             break;
           end
@@ -906,7 +913,8 @@ task automatic test_readback_values();
       continue;
     end
     if (!specified) begin
-      open_records++;
+      error($sformatf("readback %0d: table %0d index %0d is not specified in the model", i,
+                      table_id, index));
       continue;
     end
     text = entry_diff(words, data);
@@ -920,13 +928,18 @@ task automatic test_readback_values();
     end
     compared++;
     if (data[127:0] != 0) moved++;
+    if (table_id == TBL_RECORD && data[322:321] == 2) closed_records++;
+    if (table_id == TBL_RECORD && data[322:321] != 0 && !data[320]) settled_terms++;
+    if (table_id == TBL_POSITION && !data[224]) free_ways++;
     repeat ($urandom_range(30)) @(negedge clk);
   end
   set_traffic(0);
   feed.rate_pct = 0;
   drain();
-  $display("readback values: %0d compared, %0d non-zero, %0d closed records left out, %0d slots left empty",
-           compared, moved, open_records, lpw_model_ring_stat(0) - skips0);
+  $display("readback values: %0d compared, %0d non-zero, %0d closed records, %0d records without a replace pending, %0d free ways, %0d slots left empty",
+           compared, moved, closed_records, settled_terms, free_ways, lpw_model_ring_stat(0) - skips0);
+  if (settled_terms == 0) error("readback values: no record without a replace pending was compared");
+  if (free_ways == 0) error("readback values: no free position way was compared");
   if (lpw_model_ring_stat(0) == skips0)
     error("readback values: the load never made the arbiter wait");
   if (moved < 40) error("readback values: fewer than 40 readbacks returned a non-zero entry");
