@@ -694,11 +694,12 @@ Tests
      - One hundred readbacks of ``ACCOUNT_ST``, ``POSITION``, ``FIRM_ST``, ``SESSION_ST`` and ``RECORD`` under
        full load with rate limits and feed traffic. The model places each readback by the readback rule of the
        specification (the first free position, or for a record the first cycle its RAM is free) and takes the
-       state at that point, and the data words must match it in every bit. Records are compared in every
-       state, a closed one with state 2 and a record without a pending replace with new terms equal to its
-       current terms, and every other position readback picks a free way, which must read as zero. At least
-       one record without a pending replace and one free way must be compared. When the data differ, the test
-       prints the positions whose state they match.
+       state at that point, and the data words must match it in every bit. A record is compared in whatever
+       state it is read, a closed one with state 2 and one without a pending replace with new terms equal to
+       its current terms, and every other position readback picks a free way, which must read as zero. At
+       least one record without a pending replace and one free way must be compared. The random load seldom
+       leaves a closed record to read, so top_tb_readback_record_states drives that state. When the data
+       differ, the test prints the positions whose state they match.
      - readback values under load
    * - top_tb_readback_record_states
      - Quiet readbacks of one record after its new order, an accepted replace, the replace ack, an exchange
