@@ -445,6 +445,7 @@ class Model {
   u64 reports_granted() const { return reports_granted_; }
   u64 order_slots() const { return order_slots_; }
   u64 busy_order_slots() const { return busy_order_slots_; }
+  u64 pass_limit_cycles() const { return pass_limit_cycles_; }
   // Grant cycle and message number of the latest grant of a port, -1 before its first
   i64 last_grant(int port, u64 *seq) const {
     *seq = last_grant_seq_[port];
@@ -479,6 +480,10 @@ class Model {
   bool walker_target(int session, u32 token) const;
   void walker_race_settle(int port, u64 seq, int session, u32 token, bool rejected);
   int record_session(int ptr) const { return records_[ptr].live ? records_[ptr].session : -1; }
+  int record_ptr(int session, u32 token) const {
+    auto found = index_.find(key(session, token));
+    return found == index_.end() ? -1 : found->second;
+  }
   std::deque<WalkerRace> walker_races;
   // A cancel or replace of a record in doubt, with the audit record and reject it gets if the
   // walker had not set the cancel pending before the order closed
@@ -753,6 +758,7 @@ class Model {
   u64 reports_granted_ = 0;
   u64 order_slots_ = 0;
   u64 busy_order_slots_ = 0;
+  u64 pass_limit_cycles_ = 0;  // report cycles with a marked candidate passed over the limit
 
   // kill walker
   u64 kill_epoch_ = 0;
