@@ -79,15 +79,18 @@ module lpw_exposure_readback #(
   always_comb begin
     rb_data_d = '0;
     case (s2_id_i.rb_table)
+      // a free way reads as zero, whatever its stale tag and state hold
       TBL_POSITION: begin
         position_state_t st;
         st = set2_i.pos[s2_id_i.way];
-        rb_data_d[63:0] = st.long_q;
-        rb_data_d[127:64] = st.short_q;
-        rb_data_d[143:128] = st.live;
-        rb_data_d[191:160] = rb_tag.instrument;
-        rb_data_d[192+:AccountW] = rb_tag.account;
-        rb_data_d[224] = set2_i.valid[s2_id_i.way];
+        if (set2_i.valid[s2_id_i.way]) begin
+          rb_data_d[63:0] = st.long_q;
+          rb_data_d[127:64] = st.short_q;
+          rb_data_d[143:128] = st.live;
+          rb_data_d[191:160] = rb_tag.instrument;
+          rb_data_d[192+:AccountW] = rb_tag.account;
+          rb_data_d[224] = 1'b1;
+        end
       end
       TBL_ACCOUNT_ST: begin
         rb_data_d[63:0]   = acct2_i.credit;
