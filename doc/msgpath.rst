@@ -511,17 +511,15 @@ cycle above is as if it had been written into the FIFO in *A*, and only this reg
 the nine queues. The pick reads the room of each late-abort queue and of the release queue from registers,
 loaded with the level that the next cycle starts with, so they equal the room at the start of the cycle.
 
-The late-abort queue holds ``late_depth(VoqDepth, VoqMsgs, LateSlack)`` entries, 17 with the shipped
-parameters, the smaller of the two bounds derived in the interface specification. Every grant lets one entry
-into the reject FIFO, and a lane's third cut message is granted only after its first has left the lane, unless
-its last header beat waits in the input register, which one message of the port can do at a time. So each lane
-adds at most two entries, and one lane three. Beat 0 of a new message also enters only while the queue holds at
-most ``LateSlack`` entries, which gives the smaller bound for short queues. The queue never fills, so several
-lanes can cut messages of one port while its strategy reads no rejects, and each is free at once. Assertions check that no lane ever waits on a
-full late-abort queue and that the level stays within the bound. An entry holds only what the reject needs
-beside the port: a replace flag, the 3-bit session and the token. A cut message is always a forwarded new order
-or replace, so its type and session bytes as received follow from those, and the release queue takes port,
-session, kind and token from the lane directly.
+The late-abort queue holds ``late_depth(VoqDepth)`` entries, 17 with the shipped parameters, the bound derived in
+the interface specification. Every grant lets one entry into the reject FIFO, and a lane's third cut message is
+granted only after its first has left the lane, unless its last header beat waits in the input register, which one
+message of the port can do at a time. So each lane adds at most two entries, and one lane three. The queue never
+fills, so several lanes can cut messages of one port while its strategy reads no rejects, and each is free at
+once. Assertions check that no lane ever waits on a full late-abort queue and that the level stays within the
+bound. An entry holds only what the reject needs beside the port: a replace flag, the 3-bit session and the token.
+A cut message is always a forwarded new order or replace, so its type and session bytes as received follow from
+those, and the release queue takes port, session, kind and token from the lane directly.
 
 The bound is not reached in practice. While the reject stream is stalled the credit rule stops grants to the
 port once its reject FIFO is nearly full, so fewer messages can wait to be cut than the bound allows. The

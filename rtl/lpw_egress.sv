@@ -60,7 +60,7 @@ module lpw_egress #(
 
   import lpw_pkg::*;
 
-  localparam int unsigned LateDepth = late_depth(VoqDepth, VoqMsgs, LateSlack);
+  localparam int unsigned LateDepth = late_depth(VoqDepth);
   localparam int unsigned RejLevelW = $clog2(RejFifoDepth + 1);
   localparam int unsigned LateLevelW = $clog2(LateDepth + 1);
   localparam int unsigned WaitingW = $clog2(VoqMsgs + 1);

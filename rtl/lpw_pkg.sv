@@ -554,31 +554,20 @@ package lpw_pkg;
   endfunction
 
   // MESSAGE HELPERS
-  // Late aborts a port can have waiting, the smaller of two bounds. Past
-  // LateSlack no beat 0 moves, so the rest come from one started message per
-  // lane, the complete messages a lane can cut (a tlast on beat 4 or later, so
-  // five beats at least) in each session queue, and the port's one partial
-  // message. Apart from that, every grant lets one entry drain, and a lane's
-  // next message but one is granted only after its current one has left,
-  // unless its last header beat waits in the input register, which one message
-  // of the port can do at a time.
-  function automatic int unsigned late_depth(
-      input int unsigned voq_depth, input int unsigned voq_msgs, input int unsigned late_slack);
-    int unsigned waiting;
-    int unsigned by_slack;
+  // Late aborts a port can have waiting. Every grant lets one entry drain, and
+  // a lane's next message but one is granted only after its current one has
+  // left, unless its last header beat waits in the input register, which one
+  // message of the port can do at a time.
+  function automatic int unsigned late_depth(input int unsigned voq_depth);
     int unsigned by_lane;
-    waiting = NumSessions * (voq_depth / (HeaderBeats + 1)) + 1;
-    if (waiting > voq_msgs) waiting = voq_msgs;
-    by_slack = late_slack + NumSessions + waiting;
-
-    by_lane  = 2 * NumSessions;
+    by_lane = 2 * NumSessions;
     if (voq_depth >= HeaderBeats) begin
       by_lane = NumSessions * ((voq_depth - HeaderBeats) / (HeaderBeats + 1) + 2);
       if ((voq_depth - HeaderBeats + 1) / (HeaderBeats + 1) > (voq_depth - HeaderBeats) / (HeaderBeats + 1)) begin
         by_lane = by_lane + 1;
       end
     end
-    return (by_lane < by_slack) ? by_lane : by_slack;
+    return by_lane;
   endfunction
 
   function automatic msg_kind_e kind_of(input logic [7:0] msg_type);

@@ -1044,7 +1044,7 @@ module tb_lpw_msgpath;
         if (late_queue_max[2] <= LateSlack)
           fail($sformatf("late-abort queue reached only %0d", late_queue_max[2]));
         $display("latefill: late-abort queue of port 2 reached %0d of %0d entries",
-                 late_queue_max[2], late_depth(VoqDepth, VoqMsgs, LateSlack));
+                 late_queue_max[2], late_depth(VoqDepth));
       end
       default: ;
     endcase
