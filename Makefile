@@ -207,7 +207,8 @@ model:
 # Every dv/formal/NAME/*.sby is one proof, or one per task when it has a [tasks]
 # section. Each runs from its own directory, so its [files] paths are relative to
 # it. A proof in prove mode is unbounded, and one in bmc mode must state its depth.
-# Anything but PASS fails, a time-out too.
+# A task in cover mode passes only when every cover point is reached within its
+# depth. Anything but PASS fails, a time-out too.
 SBY ?= sby
 FORMAL_TIMEOUT ?= 3000
 FORMAL_JOBS ?= 2
@@ -252,10 +253,14 @@ $(filter-out formal-none,$(FORMAL_GOALS)): formal-%:
 	  depth=$$(sed -n 's/^depth \+//p' $$dir/config.sby 2>/dev/null); \
 	  if [ $$rc = 124 ]; then line="not decided, time-out after $(FORMAL_TIMEOUT) s"; \
 	  elif [ "$$status" = FAIL ]; then \
-	    line="FAIL $$(grep -m1 -o 'failed assertion .*' $$dir.log) (see $$dir.log)"; \
+	    line="FAIL $$(grep -m1 -o -E 'failed assertion .*|Unreached cover statement at [^ ]*' $$dir.log) (see $$dir.log)"; \
 	  elif [ $$rc != 0 ] || [ "$$status" != PASS ]; then line="not decided, status $${status:-none} (see $$dir.log)"; \
 	  elif [ "$$mode" = prove ]; then line="PASS unbounded ($$secs s)"; \
 	  elif [ "$$mode" = bmc ] && [ -n "$$depth" ]; then line="PASS bounded depth $$depth ($$secs s)"; \
+	  elif [ "$$mode" = cover ] && [ -n "$$depth" ]; then \
+	    covers=$$(grep -c 'Reached cover statement' $$dir.log); \
+	    step=$$(sed -n 's/.*Reached cover statement .* in step \([0-9]\+\).*/\1/p' $$dir.log | sort -n | tail -n 1); \
+	    line="PASS $$covers covers reached within depth $$depth, the last in step $$step ($$secs s)"; \
 	  else line="FAIL mode '$$mode' without a stated depth is not a proof"; fi; \
 	fi; \
 	echo "$$line" > $$result; echo "formal $*: $$line"; case "$$line" in PASS*) ;; *) exit 1;; esac

@@ -1,12 +1,12 @@
 [options]
-mode bmc
-depth 14
+mode prove
+depth 6
 
 [engines]
-abc bmc3
+smtbmc yices
 
 [script]
-read_slang -G CheckPath=0 --no-synthesis-define -DFORMAL -I rtl lpw_pkg.sv lpw_fifo.sv lpw_fifo_gated.sv lpw_egress_voq.sv lpw_egress_lane.sv lpw_egress_lane_check.sv lpw_egress_formal.sv --top lpw_egress_formal
+read_slang --no-synthesis-define -DFORMAL -I rtl lpw_pkg.sv lpw_fifo.sv lpw_fifo_gated.sv lpw_egress_voq.sv lpw_egress_lane.sv lpw_egress_lane_check.sv lpw_egress_formal.sv --top lpw_egress_formal
 prep -top lpw_egress_formal
 flatten
 memory_map

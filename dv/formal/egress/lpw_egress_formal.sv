@@ -46,7 +46,7 @@ module lpw_egress_formal #(
     logic [IndexW-1:0] index;
     logic              last;
     logic [2:0]        final_index;
-    logic              spare;
+    logic              forward;
   } tag_t;
 
   // RESET AT THE START
@@ -103,6 +103,17 @@ module lpw_egress_formal #(
     assume (!verdict_valid_i || wait_verdict);  // verdicts go to a lane that waits for one
     assume (!late_ack_i || late_req);  // a late abort is taken only when requested
   end
+
+  // Lane states, for the invariants
+  localparam logic [2:0] StateIdle = 3'd0;
+  localparam logic [2:0] StateStream = 3'd1;
+  localparam logic [2:0] StateFinal = 3'd2;
+  localparam logic [2:0] StateCut = 3'd3;
+  localparam logic [2:0] StateCancel = 3'd4;
+
+  logic [2:0] lane_state;
+
+  assign lane_state = u_lane.state_q;
 
   // STRATEGY PORTS AND THEIR QUEUES
   logic [NumPorts-1:0][SeqW-1:0] started_q;  // forwarded messages started, per port
@@ -171,8 +182,10 @@ module lpw_egress_formal #(
       tag.index       = index_q;
       tag.last        = in_last;
       tag.final_index = final_index;
+      tag.forward     = forward;
       in_data         = '0;
       in_data[31:16]  = tag;
+      in_data[35:32]  = {1'b0, message_q};
       if (in_first) begin
         in_data[7:0]  = msg_type;
         in_data[15:8] = 8'(Session);
@@ -325,6 +338,187 @@ module lpw_egress_formal #(
                        head_tag.marker && (head_tag.port == PortW'(p)) &&
                        (head_tag.number == expect_number) && (head_tag.index == expect_index))
     end
+
+    // PORT INVARIANTS
+    // Beats in the lane's queue are consecutive beats of the port's messages,
+    // from the oldest message not yet wholly taken (left_q) to the beat at the
+    // input, and the start queue holds the granted messages behind the one
+    // that the lane streams or the queue discards.
+    localparam int unsigned Depth = VoqDepth;
+    localparam int unsigned LevelW = $clog2(VoqDepth + 1);
+
+    logic [SeqW-1:0] left_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        left_q <= '0;
+      end else if (u_voq.take[Session] && head_valid[p] && head_last[p]) begin
+        left_q <= left_q + 1'b1;
+      end
+    end
+
+    for (genvar s = 0; s < NumSessions; s++) begin : g_queue_inv
+      logic [Depth-1:0] write_select;
+      logic [Depth-1:0] read_select;
+      logic [LevelW-1:0] level;
+
+      assign write_select = u_voq.g_queue[s].u_beat_queue.write_select_q;
+      assign read_select = u_voq.g_queue[s].u_beat_queue.read_select_q;
+      assign level = u_voq.g_queue[s].u_beat_queue.level_q;
+
+      `LPW_ASSERT(InvBeatPointers_A,
+                  (32'(level) <= Depth) &&
+                  (write_select == Depth'({read_select, read_select} >> (Depth - 32'(level) % Depth))))
+      `LPW_ASSERT(InvStartPointers_A,
+                  u_voq.g_queue[s].u_start_queue.g_flops.wr_ptr_q ==
+                  1'(u_voq.g_queue[s].u_start_queue.g_flops.rd_ptr_q +
+                     u_voq.g_queue[s].u_start_queue.level_q))
+      if ((s != Session) || !ActivePorts[p]) begin : g_unused
+        `LPW_ASSERT(InvUnusedEmpty_A,
+                    (level == '0) && (u_voq.g_queue[s].u_start_queue.level_q == '0) &&
+                    !u_voq.g_queue[s].start_head_valid_q && !u_voq.g_queue[s].discard_q &&
+                    !u_voq.msg_out_q[s])
+      end
+    end
+
+    if (ActivePorts[p]) begin : g_active
+      localparam int unsigned EntryW = BeatW + 1;
+
+      logic [Depth-1:0][EntryW-1:0] words;
+      logic [LevelW-1:0] level;
+      logic [1:0] head_word;
+      logic [Depth-1:0][EntryW-1:0] entry;  // from the head
+      logic [Depth-1:0] entry_last;
+      tag_t [Depth-1:0] entry_tag;
+      logic [Depth-1:0][SeqW-1:0] entry_message;
+      logic [Depth-1:0] entry_valid;
+      logic busy;  // the lane streams, or the queue discards, message left_q
+      logic [SeqW-1:0] start_level;
+      logic [SeqW-1:0] start_first;  // message at the start queue head
+      logic start_read;
+      logic [1:0] start_words;
+      logic [SeqW-1:0] granted_ahead;
+      logic [SeqW-1:0] entered_ahead;
+      logic stream;
+      logic cancel_waits;
+
+      assign words = u_voq.g_queue[Session].u_beat_queue.words;
+      assign level = u_voq.g_queue[Session].u_beat_queue.level_q;
+      assign head_word = u_voq.g_queue[Session].u_beat_queue.read_select_q[1] ? 2'd1 :
+          u_voq.g_queue[Session].u_beat_queue.read_select_q[2] ? 2'd2 : 2'd0;
+
+      for (genvar k = 0; k < Depth; k++) begin : g_entry
+        assign entry[k] = words[(32'(head_word) + k) % Depth];
+        assign entry_last[k] = entry[k][BeatW];
+        assign entry_tag[k] = tag_t'(entry[k][31:16]);
+        assign entry_message[k] = entry[k][32+:SeqW];
+        assign entry_valid[k] = (32'(level) > k);
+
+        `LPW_ASSERT_IMPL(InvEntry_A, entry_valid[k],
+                         entry_tag[k].marker && (entry_tag[k].port == PortW'(p)) &&
+                         (entry_tag[k].last == entry_last[k]) &&
+                         (32'(entry_tag[k].index) <= LastIndex) &&
+                         ((32'(entry_tag[k].index) != LastIndex) || entry_last[k]) &&
+                         (entry[k][BeatW-1:32+SeqW] == '0) &&
+                         (entry_tag[k].forward == forward_q[entry_message[k]]) &&
+                         ((entry_tag[k].index == '0) ?
+                          ((entry[k][15:8] == 8'(Session)) &&
+                           (3'(beats_of(kind_of(entry[k][7:0])) - 1) == entry_tag[k].final_index) &&
+                           (!entry_tag[k].forward ||
+                            ((kind_of(entry[k][7:0]) != KIND_INVALID) && !entry_last[k]))) :
+                          (entry[k][15:0] == '0)) &&
+                         (!entry_tag[k].forward || (entry_tag[k].final_index != 3'(CancelBeats - 1)) ||
+                          (entry_last[k] == (entry_tag[k].index == IndexW'(CancelBeats - 1)))))
+
+        if (k + 1 < Depth) begin : g_next
+          `LPW_ASSERT_IMPL(InvEntryNext_A, entry_valid[k+1],
+                           entry_last[k] ?
+                           ((entry_tag[k+1].index == '0) &&
+                            (entry_message[k+1] == entry_message[k] + 1'b1) &&
+                            (entry_tag[k+1].number == entry_tag[k].number + SeqW'(entry_tag[k].forward))) :
+                           ((entry_tag[k+1].index == entry_tag[k].index + 1'b1) &&
+                            (entry_message[k+1] == entry_message[k]) &&
+                            (entry_tag[k+1].number == entry_tag[k].number) &&
+                            (entry_tag[k+1].final_index == entry_tag[k].final_index) &&
+                            (entry_tag[k+1].forward == entry_tag[k].forward)))
+        end
+
+        `LPW_ASSERT_IMPL(InvEntryNewest_A, entry_valid[k] && (32'(level) == k + 1),
+                         entry_last[k] ?
+                         ((index_q == '0) && (message_q == entry_message[k] + 1'b1) &&
+                          (number_q == entry_tag[k].number + SeqW'(entry_tag[k].forward))) :
+                         ((index_q == entry_tag[k].index + 1'b1) && (message_q == entry_message[k]) &&
+                          (number_q == entry_tag[k].number) && (final_q == entry_tag[k].final_index) &&
+                          (forward_cur_q == entry_tag[k].forward)))
+      end
+
+      assign stream = (lane_state == StateStream) && (u_lane.src_q == PortW'(p));
+      assign busy = stream || u_voq.g_queue[Session].discard_q;
+      assign start_level = SeqW'(u_voq.g_queue[Session].u_start_queue.level_q) +
+          SeqW'(u_voq.g_queue[Session].start_head_valid_q);
+      assign start_first = granted_q - start_level;
+      assign start_read = u_voq.g_queue[Session].u_start_queue.g_flops.rd_ptr_q;
+      assign start_words[0] = u_voq.g_queue[Session].u_start_queue.g_flops.mem_q[0];
+      assign start_words[1] = u_voq.g_queue[Session].u_start_queue.g_flops.mem_q[1];
+      assign granted_ahead = granted_q - left_q;
+      assign entered_ahead = entered_q - left_q;
+
+      // message counts
+      `LPW_ASSERT(InvEntered_A, entered_q == message_q + SeqW'(index_q != '0))
+      `LPW_ASSERT(InvMessages_A,
+                  (entered_ahead == SeqW'(u_voq.msgs_q) - SeqW'(u_voq.msg_out_q[Session])) &&
+                  (32'(entered_ahead) <= VoqMsgs) && (granted_ahead <= entered_ahead))
+      `LPW_ASSERT(InvStartFirst_A, start_first == left_q + SeqW'(busy))
+      `LPW_ASSERT_IMPL(InvStartHead_A, u_voq.g_queue[Session].start_head_valid_q,
+                       u_voq.g_queue[Session].start_head_forward_q == forward_q[start_first])
+      `LPW_ASSERT_IMPL(InvStartQueue_A, u_voq.g_queue[Session].u_start_queue.level_q != '0,
+                       start_words[start_read] == forward_q[start_first + 1'b1])
+      `LPW_ASSERT_IMPL(InvStartQueueSecond_A, u_voq.g_queue[Session].u_start_queue.level_q == 2'd2,
+                       start_words[!start_read] == forward_q[start_first + 2'd2])
+
+      // queue head and the input
+      `LPW_ASSERT_IMPL(InvHeadMessage_A, level != '0,
+                       (entry_message[0] == left_q) &&
+                       (busy || (entry_tag[0].index == '0)))
+      `LPW_ASSERT_IMPL(InvEmptyInput_A, level == '0,
+                       (message_q == left_q) && (busy || (index_q == '0)))
+      `LPW_ASSERT_IMPL(InvInput_A, index_q != '0,
+                       (forward_cur_q == forward_q[message_q]) && (32'(index_q) <= LastIndex) &&
+                       (!forward_cur_q || (final_q == 3'(CancelBeats - 1)) || (final_q == 3'(NewBeats - 1))))
+      `LPW_ASSERT_IMPL(InvHeaderHeld_A, header_held_q,
+                       (index_q == IndexW'(CancelBeats - 1)) && forward_cur_q &&
+                       (final_q == 3'(CancelBeats - 1)))
+      `LPW_ASSERT_IMPL(InvDiscard_A, u_voq.g_queue[Session].discard_q, !stream)
+      `LPW_ASSERT_IMPL(InvStreamForward_A, stream, forward_q[left_q])
+
+      // A granted cancel waits only for its beat 3, which is held at the input
+      assign cancel_waits = (index_q != '0) && forward_cur_q && (final_q == 3'(CancelBeats - 1)) &&
+          ((message_q - left_q) < granted_ahead);
+
+      `LPW_ASSERT_IMPL(InvCancelWaits_A, cancel_waits,
+                       header_held_q && (index_q == IndexW'(CancelBeats - 1)) && (level >= 2'd2))
+
+      // message the lane streams
+      `LPW_ASSERT_IMPL(InvStreamHead_A, stream && (level != '0),
+                       (entry_tag[0].index == IndexW'(u_lane.beat_q)) &&
+                       ((u_lane.beat_q == '0) ||
+                        ((u_lane.final_beat_q == entry_tag[0].final_index) &&
+                         entry_tag[0].forward)))
+      `LPW_ASSERT_IMPL(InvStreamInput_A, stream && (level == '0),
+                       (index_q == IndexW'(u_lane.beat_q)) &&
+                       ((u_lane.beat_q == '0) || ((u_lane.final_beat_q == final_q) && forward_cur_q)))
+      if (CheckPath) begin : g_path
+        `LPW_ASSERT_IMPL(InvTaken_A, stream, taken_q == IndexW'(u_lane.beat_q))
+        `LPW_ASSERT_IMPL(InvHeadNumber_A, level != '0,
+                         entry_tag[0].number == started_q[p] - SeqW'(busy && entry_tag[0].forward))
+        `LPW_ASSERT_IMPL(InvInputNumber_A, level == '0,
+                         number_q == started_q[p] - SeqW'(busy && forward_cur_q))
+      end
+
+      `LPW_ASSERT_IMPL(InvStreamKind_A, stream && (u_lane.beat_q != '0),
+                       (u_lane.kind_q != KIND_INVALID) &&
+                       ((u_lane.kind_q == KIND_CANCEL) == (u_lane.final_beat_q == 3'(CancelBeats - 1))))
+    end
   end
 
   // DESIGN
@@ -392,6 +586,77 @@ module lpw_egress_formal #(
       .tlast_i         (tlast),
       .tuser_i         (tuser)
   );
+
+  // INVARIANTS
+  // They tie the lane's registers to the checker's account of the current
+  // message and of the next beat out, and hold the unused queues empty, so
+  // that k-induction starts only from states that reset can reach.
+  logic       fresh_beat;
+  logic       fresh_cancel;
+
+  assign fresh_beat   = u_lane.out_valid_q && !u_check.held_q;
+  assign fresh_cancel = fresh_beat && !u_check.next_valid_q;
+
+  // current message
+  `LPW_ASSERT(InvLaneState_A, (lane_state <= StateCancel) && (32'(u_lane.rr_q) <= NumPorts))
+  `LPW_ASSERT(InvOpen_A, u_check.open_q == (lane_state == StateStream))
+  `LPW_ASSERT_IMPL(InvOpenNotCut_A, lane_state inside {StateStream, StateFinal},
+                   !u_check.cut_q && !u_check.freed_q && !u_check.freed_once_q)
+  `LPW_ASSERT_IMPL(InvBeat_A, u_check.open_q,
+                   (u_check.index_q == u_lane.beat_q) && (u_check.final_q == u_lane.final_beat_q) &&
+                   (u_lane.beat_q <= u_lane.final_beat_q) &&
+                   ((u_lane.beat_q != '0) || (u_lane.final_beat_q == '1)) &&
+                   ((u_lane.final_beat_q == 3'(CancelBeats - 1)) ||
+                    (u_lane.final_beat_q == 3'(NewBeats - 1))))
+  `LPW_ASSERT(InvVerdict_A,
+              (u_check.verdict_q == u_lane.verdict_known_q) && (u_check.accept_q == u_lane.accept_q))
+  `LPW_ASSERT(InvFinal_A, u_check.next_wait_q == (lane_state == StateFinal))
+  `LPW_ASSERT(InvCut_A, (lane_state == StateCut) ==
+              (u_check.cut_q && !u_check.open_q && !u_check.freed_q && !u_check.freed_once_q))
+  `LPW_ASSERT_IMPL(InvFreed_A, u_check.freed_q, lane_state == StateIdle)
+  `LPW_ASSERT_IMPL(InvSource_A, lane_state inside {StateStream, StateFinal, StateCut},
+                   u_check.started_q && (u_check.source_q == u_lane.src_q) &&
+                   ActivePorts[u_lane.src_q])
+  `LPW_ASSERT_IMPL(InvCutKind_A, lane_state == StateCut,
+                   u_lane.kind_q inside {KIND_NEW, KIND_REPLACE})
+
+  // next beat out
+  `LPW_ASSERT_IMPL(InvHeld_A, u_check.held_q, u_lane.out_valid_q)
+  `LPW_ASSERT_IMPL(InvNextBeat_A, u_check.next_valid_q && !u_check.next_wait_q,
+                   fresh_beat && (u_lane.out_data_q == u_check.next_data_q) &&
+                   (u_lane.out_last_q == u_check.next_last_q) &&
+                   (u_lane.out_user_q == u_check.next_user_q))
+  `LPW_ASSERT_IMPL(InvWaitBeat_A, u_check.next_wait_q,
+                   u_check.next_valid_q && !u_lane.out_valid_q && u_lane.out_last_q &&
+                   (u_lane.out_data_q == u_check.next_data_q) && u_check.next_last_q)
+
+  // walker cancels
+  logic [1:0] cancel_taken;
+
+  assign cancel_taken = 2'(u_lane.cancel_level) +
+      2'((lane_state == StateCancel) &&
+         ((u_lane.beat_q == '0) || ((u_lane.beat_q == 3'd1) && fresh_cancel)));
+
+  `LPW_ASSERT(InvCancelPointers_A,
+              u_lane.u_cancel_queue.g_flops.wr_ptr_q ==
+              1'(u_lane.u_cancel_queue.g_flops.rd_ptr_q + u_lane.u_cancel_queue.level_q))
+  `LPW_ASSERT(InvCancelCount_A, 32'(u_check.cancels_q) == 32'(cancel_taken))
+  `LPW_ASSERT(InvCancelOpen_A, u_check.cancel_open_q == (u_check.cancel_beat_q != '0))
+  `LPW_ASSERT_IMPL(InvCancelBeat_A, lane_state == StateCancel,
+                   (u_lane.beat_q <= 3'(CancelBeats - 1)) &&
+                   (u_lane.beat_q == u_check.cancel_beat_q + 3'(fresh_cancel)))
+  `LPW_ASSERT_IMPL(InvCancelOut_A, fresh_cancel,
+                   !u_lane.out_user_q && (u_lane.out_last_q == (u_check.cancel_beat_q == 3'd3)) &&
+                   (u_lane.out_data_q[31:0] ==
+                    ((u_check.cancel_beat_q == '0) ? {16'd0, 8'(Session), MSG_CANCEL} : 32'd0)) &&
+                   ((u_check.cancel_beat_q == '0) || (u_lane.out_data_q[63:32] == '0)) &&
+                   ((lane_state == StateCancel) || (u_check.cancel_beat_q == 3'd3)))
+  `LPW_ASSERT_IMPL(InvCancelFrame_A, u_check.cancel_beat_q != '0,
+                   !u_check.strategy_open_q && ((lane_state == StateCancel) ||
+                   (fresh_cancel && (u_check.cancel_beat_q == 3'(CancelBeats - 1)))))
+  `LPW_ASSERT_IMPL(InvStrategyOpen_A,
+                   u_check.strategy_open_q && !(u_check.next_valid_q && u_check.next_last_q),
+                   (lane_state == StateStream) && (u_lane.beat_q != '0))
 
   // MESSAGES ON THE SESSION PORT
   // Frames of one port leave in the order of its forwarded messages, and walker
@@ -471,6 +736,78 @@ module lpw_egress_formal #(
                      tuser)
     `LPW_COVER(WholeOrderLeaves_C,
                strategy_beat && tlast && out_tag.last && (out_tag.index == 4'd7))
+  end
+
+  // PATH INVARIANTS
+  // The beat in the checker's output register carries the tag that the session
+  // port must show next, and the walker tokens queued are consecutive.
+  if (CheckPath) begin : g_path_inv
+    tag_t             next_tag;
+    logic             next_strategy;
+    logic [SeqW-1:0]  cancel_ahead;  // taken by the lane, beat 0 not yet out
+    logic [TokenW-1:0] cancel_word[2];
+    logic             cancel_read;
+
+    assign next_tag = tag_t'(u_check.next_data_q[31:16]);
+    assign next_strategy = u_check.next_valid_q && (u_check.next_data_q != '0);
+    assign cancel_ahead = SeqW'(cancel_taken) - SeqW'(u_lane.cancel_level);
+    assign cancel_read = u_lane.u_cancel_queue.g_flops.rd_ptr_q;
+    assign cancel_word[0] = u_lane.u_cancel_queue.g_flops.mem_q[0];
+    assign cancel_word[1] = u_lane.u_cancel_queue.g_flops.mem_q[1];
+
+    for (genvar p = 0; p < NumPorts; p++) begin : g_port_path
+      logic beat0_unseen;
+
+      assign beat0_unseen = ((lane_state == StateStream) && (u_lane.src_q == PortW'(p)) &&
+                             (u_lane.beat_q == '0)) ||
+          (next_strategy && (next_tag.index == '0) && (next_tag.port == PortW'(p)));
+
+      `LPW_ASSERT(InvOutSequence_A, out_sequence_q[p] == started_q[p] - SeqW'(beat0_unseen))
+    end
+
+    `LPW_ASSERT(InvFrameOpen_A,
+                (frame_open_q == (u_check.strategy_open_q || u_check.cancel_open_q)) &&
+                (!frame_open_q || (frame_cancel_q == u_check.cancel_open_q)) &&
+                (!u_check.cancel_open_q || (frame_index_q == IndexW'(u_check.cancel_beat_q))))
+    `LPW_ASSERT_IMPL(InvNextFiller_A, u_check.next_valid_q && (u_check.next_data_q == '0),
+                     u_check.next_last_q && u_check.next_user_q && u_check.strategy_open_q &&
+                     !u_check.next_wait_q)
+    `LPW_ASSERT_IMPL(InvNextTag_A, next_strategy,
+                     next_tag.marker && next_tag.forward &&
+                     ((next_tag.final_index == 3'(CancelBeats - 1)) ||
+                      (next_tag.final_index == 3'(NewBeats - 1))) &&
+                     (next_tag.index <= IndexW'(next_tag.final_index)) &&
+                     ((next_tag.index != '0) || !u_check.next_last_q) &&
+                     (!u_check.next_wait_q ||
+                      (next_tag.last && (next_tag.index == IndexW'(next_tag.final_index)))) &&
+                     (u_check.next_last_q == (next_tag.last || (next_tag.index == IndexW'(next_tag.final_index)))) &&
+                     (!u_check.next_last_q || (next_tag.last && (next_tag.index == IndexW'(next_tag.final_index))) ||
+                      u_check.next_user_q) &&
+                     ((next_tag.index == '0) ?
+                      (!frame_open_q && (next_tag.number == out_sequence_q[next_tag.port])) :
+                      (frame_open_q && !frame_cancel_q && (next_tag.port == frame_port_q) &&
+                       (next_tag.number == out_sequence_q[next_tag.port] - 1'b1) &&
+                       (next_tag.index == frame_index_q))))
+    `LPW_ASSERT_IMPL(InvStreamFrame_A, (lane_state == StateStream) && (u_lane.beat_q != '0),
+                     u_check.next_valid_q ?
+                     (next_strategy && (next_tag.port == u_lane.src_q) &&
+                      (next_tag.index == IndexW'(u_lane.beat_q - 1'b1)) && !u_check.next_last_q &&
+                      (next_tag.number == started_q[u_lane.src_q] - 1'b1)) :
+                     (frame_open_q && !frame_cancel_q && (frame_port_q == u_lane.src_q) &&
+                      (frame_index_q == IndexW'(u_lane.beat_q))))
+
+    // walker tokens
+    `LPW_ASSERT(InvCancelIssued_A, cancel_count_q == cancel_out_q + SeqW'(u_check.cancels_q))
+    `LPW_ASSERT_IMPL(InvCancelHead_A, u_lane.cancel_level != '0,
+                     cancel_word[cancel_read] ==
+                     {1'b1, (TokenW - 1 - SeqW)'(0), cancel_out_q + cancel_ahead})
+    `LPW_ASSERT_IMPL(InvCancelSecond_A, u_lane.cancel_level == 2'd2,
+                     cancel_word[!cancel_read] ==
+                     {1'b1, (TokenW - 1 - SeqW)'(0), cancel_out_q + cancel_ahead + 1'b1})
+    `LPW_ASSERT_IMPL(InvCancelToken_A, (lane_state == StateCancel) && (u_lane.beat_q == '0),
+                     u_lane.token_q == {1'b1, (TokenW - 1 - SeqW)'(0), cancel_out_q})
+    `LPW_ASSERT_IMPL(InvCancelFirst_A, fresh_cancel && (u_check.cancel_beat_q == '0),
+                     u_lane.out_data_q[63:32] == {1'b1, (TokenW - 1 - SeqW)'(0), cancel_out_q})
   end
 
 endmodule
