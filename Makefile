@@ -253,7 +253,7 @@ $(filter-out formal-none,$(FORMAL_GOALS)): formal-%:
 	  depth=$$(sed -n 's/^depth \+//p' $$dir/config.sby 2>/dev/null); \
 	  if [ $$rc = 124 ]; then line="not decided, time-out after $(FORMAL_TIMEOUT) s"; \
 	  elif [ "$$status" = FAIL ]; then \
-	    line="FAIL $$(grep -m1 -o -E 'failed assertion .*|Unreached cover statement at [^ ]*' $$dir.log) (see $$dir.log)"; \
+	    line="FAIL $$(grep -m1 -o -E 'failed assertion .*|Unreached cover statement at [^ ]* [^ ]*' $$dir.log) (see $$dir.log)"; \
 	  elif [ $$rc != 0 ] || [ "$$status" != PASS ]; then line="not decided, status $${status:-none} (see $$dir.log)"; \
 	  elif [ "$$mode" = prove ]; then line="PASS unbounded ($$secs s)"; \
 	  elif [ "$$mode" = bmc ] && [ -n "$$depth" ]; then line="PASS bounded depth $$depth ($$secs s)"; \

@@ -588,9 +588,9 @@ module lpw_egress_formal #(
   );
 
   // INVARIANTS
-  // They tie the lane's registers to the checker's account of the current
-  // message and of the next beat out, and hold the unused queues empty, so
-  // that k-induction starts only from states that reset can reach.
+  // The lane's registers agree with the checker's account of the current
+  // message and of the next beat out. With the port invariants above they let
+  // k-induction start only from states that reset can reach.
   logic       fresh_beat;
   logic       fresh_cancel;
 

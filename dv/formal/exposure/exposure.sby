@@ -1,5 +1,10 @@
+[tasks]
+proof
+covers
+
 [options]
-mode bmc
+proof: mode bmc
+covers: mode cover
 depth 18
 multiclock off
 
@@ -9,6 +14,7 @@ smtbmc bitwuzla
 [script]
 read_slang --no-synthesis-define -DFORMAL -I rtl lpw_pkg.sv lpw_ram_1r1w.sv lpw_exposure_rams.sv lpw_exposure_store.sv lpw_exposure_check.sv lpw_exposure_fv.sv --top lpw_exposure_fv
 prep -top lpw_exposure_fv
+covers: chformal -cover -remove c:u_store.* c:u_store.HeldStateWrite_C %d
 
 [files]
 rtl/lpw_assert.svh ../../../rtl/lpw_assert.svh

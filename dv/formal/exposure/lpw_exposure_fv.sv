@@ -482,4 +482,85 @@ module lpw_exposure_fv #(
   `LPW_ASSUME_AT(ReplaceTarget_M, replace_target_ok, clk_i, rst_ni)
   `LPW_ASSUME_AT(LiveCount_M, new_count_ok, clk_i, rst_ni)
 
+  // FORWARDING COVERS
+  // A new order keeps which tag writes of its own key reached it, counted from
+  // its tag read in G, until its results in serializer cycle 2. Orders write
+  // their tags in even offsets only: G and G+2 come through the write history
+  // at the state request, G+4 with the request, G+6 in the read pipeline and
+  // G+8 in cycle 1.
+  localparam int unsigned FwdStages = 5;  // state request to cycle 2
+
+  logic                        tag_we;
+  logic          [SetAW-1:0]   tag_waddr;
+  position_tag_t               tag_wdata;
+  logic          [3:0]         hist_we_q;  // [0] one cycle ago
+  logic          [SetAW-1:0]   hist_set_q[4];
+  position_tag_t               hist_tag_q[4];
+  logic          [FwdStages:0] fwd_valid;
+  logic          [SetAW-1:0]   fwd_set  [FwdStages+1];
+  position_tag_t               fwd_key  [FwdStages+1];
+  logic          [8:0]         fwd_seen [FwdStages+1];  // bit d: a write of the key in G+d
+  logic          [FwdStages:1] fwd_valid_q;
+  logic          [SetAW-1:0]   fwd_set_q [1:FwdStages];
+  position_tag_t               fwd_key_q [1:FwdStages];
+  logic          [8:0]         fwd_seen_q[1:FwdStages];
+
+  assign tag_we    = u_store.u_rams.tag_we_i;
+  assign tag_waddr = u_store.u_rams.tag_waddr_i;
+  assign tag_wdata = position_tag_t'(u_store.u_rams.tag_wdata_i);
+
+  always_comb begin
+    fwd_valid[0] = ord_rd_valid && is_new && rd_pos;
+    fwd_set[0]   = SetAW'(rd_set);
+    fwd_key[0]   = rd_tag;
+    fwd_seen[0]  = '0;
+    for (int k = 0; k < 4; k++) begin
+      fwd_seen[0][3-k] = hist_we_q[k] && (hist_set_q[k] == fwd_set[0]) && (hist_tag_q[k] == rd_tag);
+    end
+    fwd_seen[0][4] = tag_we && (tag_waddr == fwd_set[0]) && (tag_wdata == rd_tag);
+    for (int k = 1; k <= FwdStages; k++) begin
+      fwd_valid[k] = fwd_valid_q[k];
+      fwd_set[k]   = fwd_set_q[k];
+      fwd_key[k]   = fwd_key_q[k];
+      fwd_seen[k]  = fwd_seen_q[k];
+      if (k < FwdStages) begin
+        fwd_seen[k][4+k] = tag_we && (tag_waddr == fwd_set_q[k]) && (tag_wdata == fwd_key_q[k]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hist_we_q   <= '0;
+      fwd_valid_q <= '0;
+    end else begin
+      hist_we_q   <= {hist_we_q[2:0], tag_we};
+      fwd_valid_q <= fwd_valid[FwdStages-1:0];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    hist_set_q[0] <= tag_waddr;
+    hist_tag_q[0] <= tag_wdata;
+    for (int k = 1; k < 4; k++) begin
+      hist_set_q[k] <= hist_set_q[k-1];
+      hist_tag_q[k] <= hist_tag_q[k-1];
+    end
+    for (int k = 1; k <= FwdStages; k++) begin
+      fwd_set_q[k]  <= fwd_set[k-1];
+      fwd_key_q[k]  <= fwd_key[k-1];
+      fwd_seen_q[k] <= fwd_seen[k-1];
+    end
+  end
+
+  logic fwd_result;
+
+  assign fwd_result = fwd_valid[FwdStages] && ord_res_valid;
+
+  `LPW_COVER_AT(TagWriteAtRead_C, fwd_result && fwd_seen[FwdStages][0], clk_i, rst_ni)
+  `LPW_COVER_AT(TagWriteHeld_C, fwd_result && fwd_seen[FwdStages][2], clk_i, rst_ni)
+  `LPW_COVER_AT(TagWriteAtRequest_C, fwd_result && fwd_seen[FwdStages][4], clk_i, rst_ni)
+  `LPW_COVER_AT(TagWriteInPipeline_C, fwd_result && fwd_seen[FwdStages][6], clk_i, rst_ni)
+  `LPW_COVER_AT(TagWriteInCycle1_C, fwd_result && fwd_seen[FwdStages][8], clk_i, rst_ni)
+
 endmodule
