@@ -1059,8 +1059,11 @@ section, and each proof writes its log to ``build/formal/`` under the file's nam
 prints one line per proof: ``PASS unbounded``, ``PASS bounded depth N``, ``FAIL`` with the first failed
 assertion, or ``not decided`` for a time-out (``FORMAL_TIMEOUT``, 3,000 s a proof) or any other status. A proof in
 ``prove`` mode is unbounded, one in ``bmc`` mode must state its depth, and anything but a pass fails the target.
+A task in ``cover`` mode passes only when every cover point in it is reached within its depth. It prints the
+number of cover points and the step of the last one reached, or ``FAIL`` with the first one not reached.
 ``make ci`` runs the proofs in its job pool. The run times below were taken with two proofs at a time on the
-shared machine at a load average of about 25, where the whole target took about four and a half minutes.
+shared machine at a load average of 25 to 35, where the whole target took 415 s and failed on the ``covers``
+task of the exposure proof (see Exposure forwarding).
 
 Every property is written once, in a checker module that uses the assertion macros, so the proof reads it as a
 one-expression assertion and Verilator runs it as concurrent SVA. ``dv/unit/msgpath/msgpath_binds.sv`` binds
@@ -1093,35 +1096,45 @@ both checkers into every ``lpw_hdr_arbiter`` and ``lpw_egress_lane`` of the mess
        of it follows. ``tuser`` is set on the last beat exactly when the message is cut or rejected, and only on
        a last beat. The final beat of a whole message waits for its verdict. A walker cancel is four beats of
        the lane's own format and never enters a message. Once a cut message has a reject verdict, or its late
-       abort is taken, the lane starts a waiting request in the next cycle.
-     - see below, ``CheckPath`` = 0
-     - bounded, depth 14 (abc bmc3)
-   * - ``egress_path``
-     - The same, plus tags carried in bits [31:16] of every beat from the strategy port to the session port:
-       each beat a lane takes is the next beat of the message it started (beat 0 of the new message when the
-       lane starts from idle and takes a beat in the start cycle), a port's forwarded messages begin on
-       the session port in order with beat 0 and none is skipped or sent twice, every beat of a frame is the
-       next beat of that message, the frame ends where the message's length and type say, and a cut frame has
-       ``tuser`` set. Walker cancels leave in the order the lane took them.
-     - see below, ``CheckPath`` = 1
-     - bounded, depth 14 (abc bmc3), 1,319 s
+       abort is taken, the lane starts a waiting request in the next cycle. Tags carried in every beat from
+       the strategy port to the session port show that each beat a lane takes is the next beat of the message
+       it started (beat 0 of the new message when the lane starts from idle and takes a beat in the start
+       cycle), that a port's forwarded messages begin on the session port in order with beat 0 and none is
+       skipped or sent twice, that every beat of a frame is the next beat of that message, that the frame ends
+       where the message's length and type say and that a cut frame has ``tuser`` set. Walker cancels leave in
+       the order the lane took them.
+     - see below
+     - unbounded (k-induction of depth 6, smtbmc yices), 193 to 206 s
    * - ``exposure``
      - After every op, each position, account and firm word equals the shadow that applies the ops one at a
        time in serialization order, and so does every order result and readback (see below).
      - ``lpw_exposure_store``, 4 accounts, 4 sets of 4 ways, four instruments
-     - bounded, depth 18 (smtbmc bitwuzla), 232 s
+     - bounded, depth 18 (smtbmc bitwuzla), 410 to 475 s. The ``covers`` task fails (see below)
 
-Both egress proofs passed on the lane that took beat 0 in the cycle after its start, ``egress`` unbounded with
-abc pdr in 73 to 138 s and ``egress_path`` to depth 14 in 245 to 260 s. With the lane that takes beat 0 in its
-start cycle and the checker restated for it, abc pdr did not decide ``egress`` in about 27 minutes at a load
-average of about 10. It ran ``pdr -l``, which proves each assertion on its own, and had proved 110 of its 122.
-The open ones were the checker's ``PopFromSource_A``, ``PopOnlyInMessage_A``, ``LaunchOnIdleStart_A``,
-``BeatInOrder_A``, ``AbortExactly_A``, ``FinalHeldForVerdict_A`` and ``CutFreesLane_A``, the lane's
-``LaunchBeatNotLast_A`` and ``LateKindIsOrder_A``, and the payload buffers' ``StartQueueNoOverflow_A``.
-``egress`` is therefore now a bounded proof to depth 14 with abc bmc3, like ``egress_path``, and the restated
-checker is covered past that depth only by the ``msgpath_*`` tests, which all pass with it bound in.
+The egress proof is unbounded by k-induction of depth 6. The induction step holds because the harness
+(``lpw_egress_formal``) asserts invariants that tie the lane, the payload queues and the checker together.
+They rule out the unreachable states from which six steps that keep every assertion could still end in a
+failure, and they are proved with the rest:
 
-The egress proofs build lane 5 (``lpw_egress_lane``, cancel queue of 2) and the payload buffers of all eight
+* the lane's state, beat count, final beat, kind, verdict and source agree with the checker's account of the
+  current message, and its output register holds the beat that the checker expects next,
+* the walker cancels taken by the lane, its cancel queue and the cancel frame on the session port agree, and
+  the queued tokens are consecutive,
+* every beat queue, start queue and cancel queue keeps its pointers in step with its level, and the queues of
+  the other sessions and of the ports that do not send stay empty,
+* the beats in the lane's queue of a sending port are consecutive beats of the port's messages, from the
+  oldest message not yet wholly taken to the beat at the port's input, and each carries the length, type and
+  forward flag of its message,
+* the start queue holds the granted messages behind the one that the lane streams or the queue discards, with
+  their forward flags, and the buffer's message count agrees with the messages in it,
+* a granted cancel waits only for its beat 3, which is held at the input while the queue is full,
+* the message numbers at the queue head, in the output register and in the frame open on the session port
+  follow the starts of each port.
+
+So that the invariants can name every message, the harness writes the message number and the forward flag of
+each message into its beats beside the tag (bits [35:32] and bit 16), which the lane does not decode.
+
+The egress proof builds lane 5 (``lpw_egress_lane``, cancel queue of 2) and the payload buffers of all eight
 ports (``lpw_egress_voq``, ``VoqDepth`` = 3, ``VoqMsgs`` = 2), of which ports 0, 1 and 7 send. The lane's other
 inputs are free within these assumptions:
 
@@ -1142,29 +1155,20 @@ inputs are free within these assumptions:
   active, walker cancels and the late-abort room are free in every cycle.
 * Reset is asserted in the first cycle and is free after it.
 
-The proofs leave out the verdict routing (the in-flight queue and the verdict queues of each port and session),
+The egress proof leaves out the verdict routing (the in-flight queue and the verdict queues of each port and session),
 the late-abort and release queues, the reject streams, the kill barrier counters, messages for an invalid
 session, the other seven lanes, and a one-beat message granted before its beat 0 has moved into its queue, which
 ingress allows. Those are covered by the ``msgpath_*`` and top-level tests.
-
-A new order or a replace leaves whole within depth 14. Its beat 0 must reach the queue and be granted, the lane
-starts it in the next cycle and takes beat 0 in that same cycle and one beat a cycle after it, and the final beat
-shows once its verdict is known (``WholeOrderLeaves_C``). When the depth was chosen, the lane took beat 0 in the
-cycle after the start and the final beat showed in step 13 at the earliest. The lane now takes it one cycle
-earlier, so depth 14 reaches one step past the first whole message. This follows from the lane's timing and was
-not measured again with a cover run. A second whole message behind it on the lane is out of reach, apart from
-walker cancels and messages cut early, and each further step roughly doubles the run time. The unbounded
-``egress`` proof covers the lane's framing past that depth, and the ``msgpath_*`` scoreboards check the order
-and content of every message on long runs.
 
 Each checker was shown to fail in simulation on a copy of the tree with a planted fault: with the readback slot
 taken after three grants, ``msgpath_arb_readback`` stops on ``EmptyOnlyForReadback_A``. With ``tuser``
 cleared on the final beat of a rejected message, ``msgpath_egress_random`` stops on ``AbortExactly_A``, and with
 the pop of beat 0 left out when a lane starts from idle, it stops on ``LaunchOnIdleStart_A``. Both egress faults
-were planted again on the lane that takes beat 0 in the start cycle. On the lane before that change, the
-proofs failed on faults of the same kind: ``arbiter`` within ten steps when the pointer is not advanced past the
-granted port, ``egress`` on ``AbortExactly_A`` with the ``tuser`` fault above, and ``egress_path`` in step 7 on
-``PopIsNextBeat_A`` when a queue stops discarding the rest of a dropped message after its first beat.
+were planted again on the lane that takes beat 0 in the start cycle. The ``arbiter`` proof fails within ten
+steps when the pointer is not advanced past the granted port. With the ``tuser`` fault above, the unbounded
+``egress`` proof is not decided: its base case of six steps is too short to reach a rejected final beat, and
+its induction step stops on ``AbortExactly_A`` and ``InvNextBeat_A``, so ``make formal`` fails.
+
 Exposure forwarding
 ~~~~~~~~~~~~~~~~~~~
 
@@ -1251,22 +1255,65 @@ into ``lpw_exposure_store`` in every ``core_*`` test, where the assertions are c
 Faults planted by hand in a copy of the store are listed under verification in :doc:`core`.
 
 The proof is bounded, and its depth is 18 steps (steps 0 to 17): reset, the four sweep cycles and thirteen
-cycles of ops. The first order requests its state in step 5 and reaches serializer cycle 2 in step 10, and the
-first new order on a position reads its tags in step 5 and requests its state in step 9. An op that requests
-six cycles after an order writes is the first to merge a write held since its request (W5): it requests in
-step 11, its results are checked in step 16 and its RAM write in step 17. A new order that requests in step 11
-takes the tag write of the new order ahead from the key compare made before its cycle 1. So every forwarding
-path of the state and account words, and the tag write of the order in cycle 2, is checked at the result ports
-and the RAM write ports. The tag writes that a new order takes from G+5 to G+7, and those held between its tag
-read and G+4, first reach cycle 2 in steps 18 and 22, past the bound. They are checked in simulation, where
-``core_set_full`` fails with the held tag writes removed. A run to depth 22 passed steps 0 to 20 and was
-still on step 21 when it was stopped after 50 minutes.
-k-induction was tried to a depth of 6 on the earlier schedule and failed on a start state whose pipeline
-registers disagree with the shadow, which reset cannot reach. An unbounded proof needs invariants that tie the
-read pipeline, ``s2_q`` and the result registers to the shadow, and these have not been written.
+cycles of ops. The first order can request its state in step 5 and reach serializer cycle 2 in step 10, and the
+first new order on a position can read its tags in step 5 and request its state in step 9. The cover points
+below show which forwarding paths this depth reaches. A new order that takes the tag write of the new order one
+slot ahead, from the key compare made before its cycle 1, is reached, and so are the state and account words
+forwarded in cycle 1 and cycle 2. The position state write held since an op's request (the store's
+``HeldStateWrite_C``, the write of an op three slots ahead) is first reached in step 20, and the tag writes
+that a new order takes from G+5 to G+7, and those held between its tag read and G+4, only from step 19 on, all
+past the bound.
 
-The proof uses bitwuzla through smtbmc, one solver thread. These runs were made on the shared machine at a load
-average between 13 and 27:
+The ``covers`` task of ``exposure.sby`` runs the same environment in cover mode to the same depth, with the
+store's own cover points removed apart from ``HeldStateWrite_C``. ``lpw_exposure_fv`` follows every new order
+from its state request to its cycle 2 and notes each tag write of its own key by its offset from the order's
+tag read. New orders write their tags two
+cycles apart, so five offsets can occur, one cover point each:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 44 28
+
+   * - Cover point
+     - Tag write of the order's key, taken by
+     - First reached in
+   * - ``TagWriteInCycle1_C``
+     - G+8, the key compare before cycle 1 (the order one slot ahead)
+     - step 17
+   * - ``TagWriteInPipeline_C``
+     - G+6, the read pipeline between G+5 and G+7 (two slots ahead)
+     - step 19
+   * - ``TagWriteAtRequest_C``
+     - G+4, the merge at the state request (three slots ahead)
+     - step 21
+   * - ``TagWriteHeld_C``
+     - G+2, the write history (four slots ahead)
+     - step 23
+   * - ``TagWriteAtRead_C``
+     - G, the write history (five slots ahead)
+     - not measured, step 25 by the same spacing
+   * - ``HeldStateWrite_C`` (store)
+     - a position state write held from the request to cycle 1 (three slots ahead)
+     - step 20
+
+The steps of the tag cover points were found by one cover run to depth 26 with every data value below 8 (a
+local change that was not committed), which was stopped after 17 minutes, before it reached ``TagWriteAtRead_C``, and that of ``HeldStateWrite_C`` by a run of it alone in the committed environment. A cover
+point first reached in step N needs a depth of N + 1. At depth 18 only ``TagWriteInCycle1_C`` is reached, so
+``make formal-exposure-covers`` fails, and with it ``make formal``. The other paths are checked in simulation
+only, where ``core_set_full`` fails with the held tag writes removed.
+
+Two ways out were tried and neither fits in CI. The solver time per step grows quickly past step 14: at a
+load average of 25, steps 15, 16 and 17 took 74 s, 61 s and about six minutes, and a run with every data value
+below 8 and new orders only reached step 17 only a third sooner, so depth 26 is far outside the CI budget.
+k-induction of depth 12 with the present assertions was stopped undecided after six minutes in its induction
+step. k-induction
+needs invariants that tie the read pipeline (``q1_q`` to ``q3_q``, ``s1_q``, ``s2_q``), the result registers
+(``w1_q`` to ``w5_q``), the tag write history (``tag_hist_q``), ``acct_s1_q`` and ``s1_tag_key_q`` to the
+shadow, and these have not been written.
+
+The proof uses bitwuzla through smtbmc, one solver thread. yices through smtbmc took as long to step 14
+(79 s against 75 s), and abc bmc3 stops on this design with "Does not work for combinational networks". These
+runs were made on the shared machine at a load average between 13 and 35:
 
 .. list-table::
    :header-rows: 1
@@ -1292,9 +1339,15 @@ average between 13 and 27:
      - FAIL in step 17 (``ExpWriteWay_A``): a report acted on the way that the order of its own slot
        allocated, which no report can do, because its new order is at least three slots ahead
      - 5 min 22 s
-   * - ``exposure.sby`` as committed, depth 18 (``make formal-exposure``)
+   * - ``exposure.sby`` at depth 18 before the cover points were added
      - PASS, bounded depth 18
-     - 3 min 52 s
+     - 3 min 52 s, and 10 min 30 s at a load average of 25
+   * - ``proof`` task, depth 18 (``make formal-exposure-proof``)
+     - PASS, bounded depth 18
+     - 7 min 55 s at a load average of 35
+   * - ``covers`` task, depth 18 (``make formal-exposure-covers``)
+     - FAIL, only ``TagWriteInCycle1_C`` reached (step 17)
+     - 110 to 124 s at a load average of 30 to 35
 
 The proof found a fault in the store. A new order (A) sold 4 on a position that was not allocated yet and took
 way 0 of its set. A ``POSITION`` readback of that way took the report cycle of A's slot, and the next order (B)
