@@ -167,6 +167,7 @@ module lpw_collar (
   // ASSERTIONS
   // The band and both compares are formed again in plain arithmetic on the
   // inputs, and the outputs must match them four cycles later.
+`ifndef SYNTHESIS
   logic               on_expect;
   logic        [63:0] ref_abs;
   logic        [63:0] band_fraction;
@@ -192,5 +193,6 @@ module lpw_collar (
   `LPW_ASSERT_IMPL(NoRefAsMode_A, valid_o, no_ref_o == $past(no_ref_expect, 4))
   `LPW_ASSERT(FailNeedsReference_A, !(fail_o && no_ref_o))
   `LPW_ASSERT_KNOWN(ValidKnown_A, valid_o)
+`endif
 
 endmodule

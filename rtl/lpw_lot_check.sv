@@ -73,6 +73,7 @@ module lpw_lot_check (
   // consistent (lot_max times the odd part below 2^32, the odd part recovered
   // from lot_inv by Newton steps), a pass must leave a remainder of zero, so
   // the quotient times the lot gives the quantity back.
+`ifndef SYNTHESIS
   logic [31:0] remainder_bits;
   logic [31:0] quotient;
   logic [31:0] odd_part;
@@ -96,5 +97,6 @@ module lpw_lot_check (
   `LPW_ASSERT_IMPL(PassLeavesNoRemainder_A, valid_o && !fail_o && $past(consistent, 4),
                    $past(remainder_zero, 4))
   `LPW_ASSERT_KNOWN(ValidKnown_A, valid_o)
+`endif
 
 endmodule

@@ -139,6 +139,7 @@ module lpw_notional #(
   // ASSERTIONS
   // The whole product is formed again, so the magnitude must be exact below
   // 2^63 and flagged from 2^63 up, the limit at which both signs saturate.
+`ifndef SYNTHESIS
   logic [63:0] price_abs;
   logic [95:0] product;
   logic        product_big;
@@ -157,5 +158,6 @@ module lpw_notional #(
   `LPW_COVER(SaturatedPositive_C, valid_o && mag_big_o && !negative_o)
   `LPW_COVER(SaturatedNegative_C, valid_o && mag_big_o && negative_o)
   `LPW_ASSERT_KNOWN(ValidKnown_A, valid_o)
+`endif
 
 endmodule
