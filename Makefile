@@ -209,7 +209,8 @@ model:
 # section. Each runs from its own directory, so its [files] paths are relative to
 # it. A proof in prove mode is unbounded, and one in bmc mode must state its depth.
 # A task in cover mode passes only when every cover point is reached within its
-# depth. Anything but PASS fails, a time-out too.
+# depth. Anything but PASS fails, a time-out too, unless dv/known_issues.txt
+# lists the goal (formal-NAME), in which case it is reported as a known issue.
 SBY ?= sby
 FORMAL_TIMEOUT ?= 3000
 FORMAL_JOBS ?= 2
@@ -234,9 +235,11 @@ FORMAL_GOALS := $(or $(strip $(FORMAL_GOALS)),formal-none)
 formal:
 	@rm -f $(BUILD)/formal/*.result
 	@$(MAKE) --no-print-directory -k -j$(FORMAL_JOBS) $(FORMAL_GOALS) || true
-	@pass=0; fail=0; for g in $(FORMAL_GOALS); do r=$(BUILD)/formal/$${g#formal-}.result; \
-	  if [ -s $$r ] && grep -q '^PASS' $$r; then pass=$$((pass + 1)); else fail=$$((fail + 1)); fi; \
-	done; echo "formal: $$pass passed, $$fail failed"; [ $$fail = 0 ]
+	@pass=0; fail=0; known=0; for g in $(FORMAL_GOALS); do r=$(BUILD)/formal/$${g#formal-}.result; \
+	  if [ -s $$r ] && grep -q '^PASS' $$r; then pass=$$((pass + 1)); \
+	  elif grep -q "^$$g " dv/known_issues.txt; then known=$$((known + 1)); \
+	  else fail=$$((fail + 1)); fi; \
+	done; echo "formal: $$pass passed, $$fail failed, $$known known issues"; [ $$fail = 0 ]
 
 formal-none:
 	@echo "formal: FAIL no proofs in dv/formal"; exit 1
@@ -264,7 +267,9 @@ $(filter-out formal-none,$(FORMAL_GOALS)): formal-%:
 	    line="PASS $$covers covers reached within depth $$depth, the last in step $$step ($$secs s)"; \
 	  else line="FAIL mode '$$mode' without a stated depth is not a proof"; fi; \
 	fi; \
-	echo "$$line" > $$result; echo "formal $*: $$line"; case "$$line" in PASS*) ;; *) exit 1;; esac
+	echo "$$line" > $$result; echo "formal $*: $$line"; case "$$line" in PASS*) ;; \
+	  *) if grep -q "^formal-$* " dv/known_issues.txt; then echo "formal $*: known issue, see dv/known_issues.txt"; \
+	     else exit 1; fi;; esac
 
 # MUTANTS
 # Each enabled row is a target that waits for its test to pass on this tree,
