@@ -1306,6 +1306,44 @@ store now takes no cycle-1 candidates from a position readback. ``top_tb_readbac
 the ports of the top level, and ``top_tb_readback_alloc_load_s71`` and ``_s72`` under full load. They were not
 run on the store before the fix.
 
+Mutants
+-------
+
+``dv/mutants/mutants.tsv`` holds one-line faults drawn by ``scripts/mutant_draw`` (the commands are in
+``dv/mutants/draws.txt``). ``make mutants`` applies each row of the units in ``dv/mutants/ci_units`` to a
+copy and runs the row's test there. A row is killed when the test fails. A row with a config in
+``dv/mutants/proofs/ID.eqy`` is decided by eqy instead: the config reads the original RTL from ``gold/rtl``
+and the mutated copy from ``gate/rtl``, and the row counts as proved only when eqy reports every partition
+equivalent. A failed, undecided or timed-out proof (``MUTANT_PROOF_TIMEOUT``, 900 s) fails the target, as
+does a missing ``eqy``. The summary counts killed, proved and surviving rows apart, and at most two surviving
+rows may be waived in ``dv/mutants/waivers.txt``, each with its reason.
+
+The test rows let three faults pass, and we decide them as follows:
+
+* M014 adds ``RegMode`` (0x1000) to the address where the original subtracts it, which moves the mode index
+  by exactly 0x800 before it is cut to 10 bits. eqy proves ``lpw_ctrl`` with the fault equivalent to the
+  original, with the sat strategy at the shipped parameters.
+* M042 loads ``left_q`` with a cast one bit wider than the register, so the value is cut back to
+  ``NumWords``. eqy proves ``lpw_walker`` with the fault equivalent at the shipped parameters, with the
+  RAM and FIFO wrappers read in.
+* M023 is waived. An op that reaches cycle 2 with its position bit set is a report, has ``way_ok`` or takes
+  a new position, so the fault changes the set word only of a result whose position bit is clear. Every
+  reader of that word (the state RAM write and the forwarding into cycles 1 and 2) takes it only from a result
+  whose position bit is set. No eqy partition can show this, because the set words of the write-back stages
+  differ between the two designs, and we did not build a sequential proof.
+
+``make mutant-M014`` proved its 291 partitions in 232 s and ``make mutant-M042`` its 882 partitions in
+208 s, each with ``JOBS=2`` on a shared machine at a load average of about 35. Run by hand, the two configs
+took about 150 and 105 CPU seconds. To show that a config can fail, we ran M042's config on M041, a walker
+row that its test kills, and eqy left the eight ``left_q`` partitions unproved.
+
+M042 left the table once, with its waiver, when its line was reworded to name the word count. It is back
+with its own fault on the line that loads ``left_q`` at the start of a pass, since that logic is still in the
+design. The other rows that left the table (M005, M006, M010, M016, M019, M020, M027 to M030, M032, M039,
+M040, M043, M045, M048 and M069) left when their lines were removed, and the mutant runs recorded before each
+removal killed every one of them. M070, drawn on the argument of an assertion, was replaced by M077, and the
+draw now skips such lines.
+
 Coverage
 --------
 
