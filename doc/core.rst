@@ -144,7 +144,9 @@ Ports
    * - ``mode_raddr_i``, ``mode_rdata_o``
      - in, out
      - any
-     - account mode read, combinational
+     - account mode read, registered: ``mode_rdata_o`` holds in cycle *c* + 1
+       the mode of the account addressed in *c*, as the array holds it in
+       *c* + 1 (a mode write of cycle *c* included)
    * - ``tbl_req_valid_i``, ``tbl_req_i``, ``tbl_rsp_valid_o``, ``tbl_rsp_o``
      - in, out
      - any

@@ -446,8 +446,10 @@ module lpw_ctrl #(
   end
 
   // READ CHANNEL
-  // The address is held for two cycles before the data is taken, so the mode
-  // array may answer combinationally or one cycle after its address.
+  // The address is held for two cycles before the data is taken, so the
+  // core's mode read register, loaded a cycle after its address, is sampled in
+  // the cycle after. The mode address skips the decode, because the mode
+  // block is aligned to its size, so it comes straight from the address flops.
   logic           read_fire;
   logic    [15:2] rd_addr_q;
   logic           rd_wait_q;
@@ -462,7 +464,7 @@ module lpw_ctrl #(
   assign axil_arready_o = !init_i && axil_arvalid_i && !rd_wait_q && !rd_take_q && !rvalid_q;
   assign read_fire = axil_arready_o;
   assign rd_dec = decode(rd_addr_q);
-  assign mode_raddr_o = AccountW'(rd_dec.index);
+  assign mode_raddr_o = rd_addr_q[AccountW+1:2];
 
   always_comb begin
     status = '0;
@@ -541,6 +543,7 @@ module lpw_ctrl #(
   // ASSERTIONS
   `LPW_ASSERT_STATIC(EventSourcesPositive_A, NumEventSources > 0)
   `LPW_ASSERT_STATIC(AccountsFitModeSpace_A, NumAccounts <= 1024)
+  `LPW_ASSERT_STATIC(ModeBlockAligned_A, RegMode[AccountW+1:0] == '0)
   `LPW_ASSERT_KNOWN(AxiValidKnown_A, {axil_awvalid_i, axil_wvalid_i, axil_arvalid_i, axil_bready_i,
                                       axil_rready_i})
   `LPW_ASSERT_IMPL(NoAcceptDuringInit_A, init_i, !axil_awready_o && !axil_arready_o)

@@ -320,7 +320,6 @@ module lpw_limits #(
   mode_e [NumAccounts-1:0] mode_q;
 
   assign mode_o = mode_q[mode_account_i[AcctAW-1:0]];
-  assign mode_rdata_o = mode_q[mode_raddr_i[AcctAW-1:0]];
 
   always_comb begin
     for (int a = 0; a < NumAccounts; a++) begin
@@ -401,6 +400,37 @@ module lpw_limits #(
     end
   end
 
+  // MODE READ
+  // The control port samples the mode a cycle after its address. The read
+  // register takes the mode write of the address cycle, so it equals the array
+  // in the cycle it is sampled.
+  logic  [AcctAW-1:0] mode_raddr;
+  mode_e              mode_rdata_d;
+  mode_e              mode_rdata_q;
+
+  assign mode_raddr = mode_raddr_i[AcctAW-1:0];
+
+  always_comb begin
+    mode_rdata_d = mode_q[mode_raddr];
+    if (mode_we_i && 32'(mode_addr_i) < NumAccounts && mode_addr_i[AcctAW-1:0] == mode_raddr) begin
+      mode_rdata_d = mode_wdata_i;
+    end
+    if (host_go && host_req_q.write && host_req_q.table_id == TBL_MODE &&
+        AcctAW'(host_req_q.index) == mode_raddr) begin
+      mode_rdata_d = mode_e'(host_req_q.wdata[1:0]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mode_rdata_q <= MODE_ENFORCE;
+    end else begin
+      mode_rdata_q <= mode_rdata_d;
+    end
+  end
+
+  assign mode_rdata_o = mode_rdata_q;
+
   // UNUSED BITS
   // Small builds use the low bits of each account number only
   /* verilator lint_off UNUSEDSIGNAL */
@@ -428,6 +458,8 @@ module lpw_limits #(
   `LPW_ASSERT(
       HostReadOnTime_A,
       !host_pipe_q[LimLatency] || (host_table_q == TBL_ACCOUNT_LIM ? lim_rvalid[host_bank_q] : rate_rvalid[host_bank_q]))
+  `LPW_ASSERT_NEXT(ModeReadFollowsArray_A, 1'b1, mode_rdata_q == mode_q[$past(mode_raddr)])
+  `LPW_COVER(ModeReadOfWrite_C, mode_we_i && mode_addr_i[AcctAW-1:0] == mode_raddr)
   `LPW_COVER(CommitWhileBusy_C, commit_req_i && commit_busy_o)
 
 endmodule

@@ -888,6 +888,8 @@ module tb_lpw_core #(
   // here once per order cycle so that its code is elaborated once.
   sched_t s_prev = '0;  // schedule of the previous cycle, for inputs one cycle later
 
+  int mode_read_account = -1;  // account of the mode read, random below zero
+
   always @(negedge clk_i) begin : cycle_step
     sched_t s;
     if (!stepping) disable cycle_step;
@@ -1030,6 +1032,10 @@ module tb_lpw_core #(
     mode_we_i = s.mode_v;
     mode_addr_i = AccountW'(s.mode_acct);
     mode_wdata_i = s.mode_val;
+    // the mode read often names the account written in the same cycle
+    if (mode_read_account >= 0) mode_raddr_i = AccountW'(mode_read_account);
+    else if (s.mode_v && $urandom_range(0, 1)) mode_raddr_i = AccountW'(s.mode_acct);
+    else mode_raddr_i = AccountW'($urandom_range(0, NumAccounts - 1));
   end
 
   always @(negedge clk_i) begin
@@ -1806,10 +1812,12 @@ module tb_lpw_core #(
     idle(20);
     check_state();
 
-    mode_raddr_i = '0;
-    step();
-    step();
-    if (mode_rdata_o !== mmode[0]) fail("mode readback");
+    for (int a = 0; a < NumAccounts; a++) begin
+      mode_read_account = a;
+      step();
+      step();
+      if (mode_rdata_o !== mmode[a]) fail($sformatf("mode readback of account %0d", a));
+    end
     table_access(1'b0, TBL_POSITION, PosSets * PosWays, '0, rsp);
     if (!rsp.error) fail("position index beyond the table gave no error");
 
