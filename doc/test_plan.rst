@@ -1128,7 +1128,7 @@ both checkers into every ``lpw_hdr_arbiter`` and ``lpw_egress_lane`` of the mess
        where the message's length and type say and that a cut frame has ``tuser`` set. Walker cancels leave in
        the order the lane took them.
      - see below
-     - unbounded (k-induction of depth 6, smtbmc yices), 193 to 206 s
+     - unbounded (k-induction of depth 6, smtbmc yices), 69 to 97 s, run alone at a load average of 17 to 22
    * - ``exposure``
      - After every op, each position, account and firm word equals the shadow that applies the ops one at a
        time in serialization order, and so does every order result and readback (see below).
@@ -1140,17 +1140,23 @@ The egress proof is unbounded by k-induction of depth 6. The induction step hold
 They rule out the unreachable states from which six steps that keep every assertion could still end in a
 failure, and they are proved with the rest:
 
-* the lane's state, beat count, final beat, kind, verdict and source agree with the checker's account of the
+* the lane's state, beat count, final beat, kind, verdict and source (``src_q`` and its one-hot copy) agree with the checker's account of the
   current message, and its output register holds the beat that the checker expects next,
 * the walker cancels taken by the lane, its cancel queue and the cancel frame on the session port agree, and
   the queued tokens are consecutive,
-* every beat queue, start queue and cancel queue keeps its pointers in step with its level, and the queues of
-  the other sessions and of the ports that do not send stay empty,
+* every beat queue and cancel queue keeps its pointers in step with its level, every start queue holds its
+  oldest entry in the FIFO's head register (``HeadReg``) with the storage pointers in step with the entries
+  behind it, and the queues of the other sessions and of the ports that do not send stay empty with their
+  request registers low,
+* the request register of a queue is low in the cycle after the lane starts it, and in the other cycles the
+  design's own ``RequestExact_A`` and ``MoreExact_A``, proved with the rest, tie the request and the
+  second-beat flag to the queue state,
 * the beats in the lane's queue of a sending port are consecutive beats of the port's messages, from the
   oldest message not yet wholly taken to the beat at the port's input, and each carries the length, type and
   forward flag of its message,
 * the start queue holds the granted messages behind the one that the lane streams or the queue discards, with
-  their forward flags, and the buffer's message count agrees with the messages in it,
+  their forward flags in the head register and then in the storage, and the buffer's message count agrees
+  with the messages in it,
 * a granted cancel waits only for its beat 3, which is held at the input while the queue is full,
 * the message numbers at the queue head, in the output register and in the frame open on the session port
   follow the starts of each port.
@@ -1191,7 +1197,9 @@ the pop of beat 0 left out when a lane starts from idle, it stops on ``LaunchOnI
 were planted again on the lane that takes beat 0 in the start cycle. The ``arbiter`` proof fails within ten
 steps when the pointer is not advanced past the granted port. With the ``tuser`` fault above, the unbounded
 ``egress`` proof is not decided: its base case of six steps is too short to reach a rejected final beat, and
-its induction step stops on ``AbortExactly_A`` and ``InvNextBeat_A``, so ``make formal`` fails.
+its induction step stops on ``AbortExactly_A`` and ``InvNextBeat_A``, so ``make formal`` fails. The same
+holds with the start queues on the FIFO's head register and the lane requests from registers of each queue,
+where the ``tuser`` fault was planted once more.
 
 Exposure forwarding
 ~~~~~~~~~~~~~~~~~~~

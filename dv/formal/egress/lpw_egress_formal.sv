@@ -369,15 +369,38 @@ module lpw_egress_formal #(
       `LPW_ASSERT(InvBeatPointers_A,
                   (32'(level) <= Depth) &&
                   (write_select == Depth'({read_select, read_select} >> (Depth - 32'(level) % Depth))))
+
+      // The start queue keeps its oldest entry in the FIFO's head register
+      // and the rest in a storage of VoqMsgs - 1 entries behind it.
+      localparam int unsigned StartStore = VoqMsgs - 1;
+      localparam int unsigned StartW = $clog2(VoqMsgs + 1);
+
+      logic start_head_valid;
+      logic [StartW-1:0] start_total;
+      logic [StartW-1:0] start_stored;
+      logic start_write;
+      logic start_read;
+
+      assign start_head_valid = u_voq.g_queue[s].u_start_queue.g_head.head_valid_q;
+      assign start_total = u_voq.g_queue[s].u_start_queue.level_q;
+      assign start_stored = start_total - StartW'(start_head_valid);
+      assign start_write = u_voq.g_queue[s].u_start_queue.g_flops.wr_ptr_q;
+      assign start_read = u_voq.g_queue[s].u_start_queue.g_flops.rd_ptr_q;
+
       `LPW_ASSERT(InvStartPointers_A,
-                  u_voq.g_queue[s].u_start_queue.g_flops.wr_ptr_q ==
-                  1'(u_voq.g_queue[s].u_start_queue.g_flops.rd_ptr_q +
-                     u_voq.g_queue[s].u_start_queue.level_q))
+                  (start_head_valid == (start_total != '0)) && (32'(start_stored) <= StartStore) &&
+                  (32'(start_write) < StartStore) && (32'(start_read) < StartStore) &&
+                  (32'(start_write) == (32'(start_read) + 32'(start_stored)) % StartStore))
+
+      // lane request registers
+      `LPW_ASSERT_IMPL(InvRequestStarted_A, u_voq.g_queue[s].started_q, !u_voq.g_queue[s].request_q)
+
       if ((s != Session) || !ActivePorts[p]) begin : g_unused
         `LPW_ASSERT(InvUnusedEmpty_A,
-                    (level == '0) && (u_voq.g_queue[s].u_start_queue.level_q == '0) &&
-                    !u_voq.g_queue[s].start_head_valid_q && !u_voq.g_queue[s].discard_q &&
-                    !u_voq.msg_out_q[s])
+                    (level == '0) && (start_total == '0) && !start_head_valid &&
+                    !u_voq.g_queue[s].discard_q && !u_voq.msg_out_q[s] &&
+                    !u_voq.g_queue[s].request_q && !u_voq.g_queue[s].more_q &&
+                    !u_voq.g_queue[s].started_q)
       end
     end
 
@@ -395,8 +418,10 @@ module lpw_egress_formal #(
       logic busy;  // the lane streams, or the queue discards, message left_q
       logic [SeqW-1:0] start_level;
       logic [SeqW-1:0] start_first;  // message at the start queue head
+      logic start_head_valid;
+      logic start_head;
       logic start_read;
-      logic [1:0] start_words;
+      logic [$clog2(VoqMsgs+1)-1:0] start_stored;
       logic [SeqW-1:0] granted_ahead;
       logic [SeqW-1:0] entered_ahead;
       logic stream;
@@ -454,12 +479,12 @@ module lpw_egress_formal #(
 
       assign stream = (lane_state == StateStream) && (u_lane.src_q == PortW'(p));
       assign busy = stream || u_voq.g_queue[Session].discard_q;
-      assign start_level = SeqW'(u_voq.g_queue[Session].u_start_queue.level_q) +
-          SeqW'(u_voq.g_queue[Session].start_head_valid_q);
+      assign start_level = SeqW'(u_voq.g_queue[Session].u_start_queue.level_q);
       assign start_first = granted_q - start_level;
+      assign start_head_valid = u_voq.g_queue[Session].u_start_queue.g_head.head_valid_q;
+      assign start_head = u_voq.g_queue[Session].u_start_queue.g_head.head_q;
       assign start_read = u_voq.g_queue[Session].u_start_queue.g_flops.rd_ptr_q;
-      assign start_words[0] = u_voq.g_queue[Session].u_start_queue.g_flops.mem_q[0];
-      assign start_words[1] = u_voq.g_queue[Session].u_start_queue.g_flops.mem_q[1];
+      assign start_stored = g_queue_inv[Session].start_stored;
       assign granted_ahead = granted_q - left_q;
       assign entered_ahead = entered_q - left_q;
 
@@ -469,12 +494,18 @@ module lpw_egress_formal #(
                   (entered_ahead == SeqW'(u_voq.msgs_q) - SeqW'(u_voq.msg_out_q[Session])) &&
                   (32'(entered_ahead) <= VoqMsgs) && (granted_ahead <= entered_ahead))
       `LPW_ASSERT(InvStartFirst_A, start_first == left_q + SeqW'(busy))
-      `LPW_ASSERT_IMPL(InvStartHead_A, u_voq.g_queue[Session].start_head_valid_q,
-                       u_voq.g_queue[Session].start_head_forward_q == forward_q[start_first])
-      `LPW_ASSERT_IMPL(InvStartQueue_A, u_voq.g_queue[Session].u_start_queue.level_q != '0,
-                       start_words[start_read] == forward_q[start_first + 1'b1])
-      `LPW_ASSERT_IMPL(InvStartQueueSecond_A, u_voq.g_queue[Session].u_start_queue.level_q == 2'd2,
-                       start_words[!start_read] == forward_q[start_first + 2'd2])
+      `LPW_ASSERT_IMPL(InvStartHead_A, start_head_valid, start_head == forward_q[start_first])
+
+      // entries stored behind the head, oldest first
+      logic [VoqMsgs-2:0] start_words;
+
+      for (genvar k = 0; k < VoqMsgs - 1; k++) begin : g_start_entry
+        assign start_words[k] = u_voq.g_queue[Session].u_start_queue.g_flops.mem_q[k];
+
+        `LPW_ASSERT_IMPL(InvStartQueue_A, 32'(start_stored) > k,
+                         start_words[(32'(start_read) + k) % (VoqMsgs - 1)] ==
+                         forward_q[start_first + SeqW'(k + 1)])
+      end
 
       // queue head and the input
       `LPW_ASSERT_IMPL(InvHeadMessage_A, level != '0,
@@ -616,6 +647,7 @@ module lpw_egress_formal #(
   `LPW_ASSERT_IMPL(InvFreed_A, u_check.freed_q, lane_state == StateIdle)
   `LPW_ASSERT_IMPL(InvSource_A, lane_state inside {StateStream, StateFinal, StateCut},
                    u_check.started_q && (u_check.source_q == u_lane.src_q) &&
+                   (u_lane.src_onehot_q == (NumPorts'(1) << u_lane.src_q)) &&
                    ActivePorts[u_lane.src_q])
   `LPW_ASSERT_IMPL(InvCutKind_A, lane_state == StateCut,
                    u_lane.kind_q inside {KIND_NEW, KIND_REPLACE})
