@@ -1061,6 +1061,123 @@ has a cancel pending.
        are printed and must stay within 36,000.
      - R4, S4, V1
 
+Core unit testbenches
+---------------------
+
+``dv/unit/core/tb_lpw_core.sv`` drives ``lpw_core`` as ingress and the order table would, and checks every
+commit, every verdict (to the cycle, reason and credit used), the saturation event and, at quiescent points,
+every account, position and the firm total through table readback. Its expected values come from a behavioural
+model of the rules of the risk core notes, written in the testbench with 128-bit arithmetic, a bit-serial CRC
+and plain modulo for the lot. The testbench gives ``pre_i`` in *G*, ``ord_account_i`` and the record position
+in *G* + 4 and ``ord_view_i`` in *G* + 8 as ingress and the order table do, with account, position and
+reservation zero for a record that a new order granted two (for the account also four) cycles before has not
+written yet. A report's state request comes in *R* + 4 and its effect in *R* + 8, and a report that finds no
+record sometimes requests state all the same. Reports are issued at least 14 cycles after the order or replace
+they answer, as an exchange would. The model follows the active bank in every order cycle.
+
+In every cycle the testbench reads the mode of one account through ``mode_raddr_i``, half the time the account
+written in that cycle when there is a mode write and otherwise a random one. ``ModeReadFollowsArray_A`` in
+``lpw_limits`` checks every such read against the mode array a cycle later, and ``ModeReadOfWrite_C`` counts
+the reads of an account written in the same cycle. At the end of every test each account's mode is read
+and compared with the model, and a position index beyond the table must give an error.
+
+Assertions are on in every run, every table response must answer a request from the first cycle after reset,
+and a test fails if no verdict was checked or if the case it is named after never occurred. Every core test
+also binds ``lpw_exposure_check``, the shadow of the exposure proof, into the store (see Exposure forwarding).
+Tests and seeds are in ``dv/unit/core/tests.mk``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 60
+
+   * - Test
+     - Build
+     - Stimulus
+   * - core_random
+     - 4 accounts, 2 buckets, 4 sets
+     - 6,000 random slots on every port and instrument
+   * - core_one_position
+     - same
+     - back-to-back orders and replaces on one position and account with fills between them (fails if no
+       report meets an order on its position)
+   * - core_set_full
+     - 1 set
+     - misses into one set, set full, frees racing hits, a way freed by the report of one slot taken by the
+       order of the next (fails if any of these is never seen)
+   * - core_modes
+     - 4 sets
+     - replaces that add nothing passing drain (same terms, and a lower quantity at a higher price with the
+       same notional), then random slots with frequent mode changes, kills and fail closed with a monitor
+       account (fails unless DRAIN, KILL_ACCOUNT and FAIL_CLOSED are seen). The mode read above runs here
+       against the most mode writes.
+   * - core_extreme
+     - 4 sets
+     - notional at both 64-bit limits, overflow in monitor mode, report saturation (fails unless OVERFLOW and
+       a saturation are seen)
+   * - core_commit
+     - 4 sets
+     - limit commits between orders of one port, and a port moved to another account while its orders are
+       live (a replace still uses the account of its record)
+   * - core_commit_twice
+     - 4 sets
+     - as core_commit, with a second commit requested while the first one copies the bank, which must wait
+       for the copy (fails if no commit is requested while busy)
+   * - core_move
+     - 4 sets
+     - instrument moves between candidate slots while orders look them up, then every slot read back
+   * - core_ahead
+     - 4 sets
+     - new orders followed in the next slot or the one after by their own replace (rejected with
+       ACCOUNT_UNSETTLED, or UNKNOWN_TOKEN behind a rejected new order) or cancel (zero credit used), four
+       rounds with both hold values, then random slots (fails below eight ACCOUNT_UNSETTLED rejects or four
+       unsettled cancels)
+   * - core_rate
+     - 4 sets
+     - session and account rate buckets with new rate parameters committed every 500 slots, mode changes
+       including monitor, and every bucket read back after each round (fails unless RATE_SESSION and
+       RATE_ACCOUNT are seen)
+   * - core_check_units
+     - units alone
+     - ``lpw_notional``, ``lpw_lot_check`` and ``lpw_collar`` driven with random operands in about seven of
+       eight cycles for 100,000 cycles (``dv/unit/core/tb_lpw_check_units.sv``). Each result is checked, to the cycle of its
+       ``valid_o``, against wide arithmetic in the testbench. Fails unless it reaches products of exactly
+       2\ :sup:`63` - 1 and 2\ :sup:`63`, saturation of both signs, lot passes and fails, a multiple of the lot
+       plus or minus one, a price exactly on the band, collar fails on a buy and on a sell, and a fraction
+       collar fail on a negative reference price.
+
+``dv/unit/rate/tb_lpw_rate_limiter.sv`` drives the stage inputs of ``lpw_rate_limiter`` as the core does,
+answers its session rate reads from two banks that flip between orders, plays the serializer's account word
+and accept, and checks every rate result, every next account arrival time and the session registers in every
+cycle against a bucket model written from the specification. ``time_i`` moves a few nanoseconds a cycle with
+jumps in both directions. Each test fails if a session reject, an account reject, a waived account reject or a
+bucket behind the time was never seen.
+
+``dv/unit/feed/tb_lpw_feed.sv`` drives ``lpw_lookup`` with 4 buckets a way. It sends random feed messages
+(updates of twelve instrument IDs, updates of random IDs, wrong types, one-beat and long messages) with random
+``tvalid`` gaps, random host reads, writes and moves of instrument and price slots, and an order lookup in most
+order cycles. A model in the testbench, written from the interface specification with its own CRC, predicts
+``ref_tready_o`` in every cycle, the cycle of every feed event, the host read data and the entry and price that
+every order sees in *G* + 4. Each phase of the run ends by reading back every slot and price, so a price that
+is lost or written to the wrong slot is seen even when no order looked at it. Orders give their buckets in *G*
+and their op in *G* + 1, as the ingress does. The run includes a stretch at full update and order rate, where
+``tready`` must be high in 99 of 100 cycles, and a reset in mid-traffic. A test fails unless host commands
+waited behind an update between its lookup and its price write, and updates were held by a move of their own
+instrument, at least ten times each.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - Stimulus
+   * - rate_random
+     - 20,000 slots with small intervals and bursts (seed 1)
+   * - rate_extreme
+     - 20,000 slots with the time starting 4,096 ns below 2\ :sup:`64`, so it wraps, and intervals and bursts
+       near 2\ :sup:`32` (seed 2)
+   * - feed_random, feed_random_s2
+     - traffic in four phases of a 20,000-cycle setting on seeds 1 and 2
+
 Cover points
 ------------
 
@@ -1535,14 +1652,30 @@ line points (98.7 %) and 835 of 848 branch points (98.5 %), and 29 of the 31 cov
      - 32 of 32 (100.0 %)
      - 47 of 48 (97.9 %)
      - 0
+   * - ``lpw_exposure_pkg.sv``
+     - not measured
+     - not measured
+     - not measured
    * - ``lpw_exposure_rams.sv``
      - 10 of 10 (100.0 %)
      - 14 of 14 (100.0 %)
      - 0
+   * - ``lpw_exposure_read.sv``
+     - not measured
+     - not measured
+     - not measured
+   * - ``lpw_exposure_readback.sv``
+     - not measured
+     - not measured
+     - not measured
+   * - ``lpw_exposure_serializer.sv``
+     - not measured
+     - not measured
+     - not measured
    * - ``lpw_exposure_store.sv``
-     - 46 of 46 (100.0 %)
-     - 98 of 98 (100.0 %)
-     - 0
+     - not measured
+     - not measured
+     - not measured
    * - ``lpw_fifo.sv``
      - 6 of 6 (100.0 %)
      - 36 of 36 (100.0 %)
@@ -1647,6 +1780,13 @@ line points (98.7 %) and 835 of 848 branch points (98.5 %), and 29 of the 31 cov
      - 551 of 558 (98.7 %)
      - 835 of 848 (98.5 %)
      - 13
+
+The exposure store is now four modules and a package: ``lpw_exposure_read`` (state requests and read pipeline),
+``lpw_exposure_serializer`` (serializer cycles and result registers), ``lpw_exposure_readback`` (table
+readback) and ``lpw_exposure_pkg`` (types and the forwarding functions), with ``lpw_exposure_store`` keeping the
+wiring and ``lpw_exposure_rams`` the RAMs. The table counts the same code as one ``lpw_exposure_store.sv`` (46
+line and 98 branch points), and no coverage run has been made on the split files, so their rows stay open until
+the next ``make coverage``.
 
 The 20 points not hit fall into these groups:
 
