@@ -34,12 +34,14 @@ Structure
        position set of ``op.pre`` delayed to the checks
    * - ``lpw_limits``
      - account limits and session rate parameters in two banks of single-port
-       RAMs, firm limit registers, account modes, commit and background copy
+       RAMs, firm limit registers, account modes and the mode read register,
+       commit and background copy
    * - ``lpw_order_check``
      - stage registers G+2 to G+9, static checks, kill and mode, the reasons
        known before the serializer and the reason pick
    * - ``lpw_notional``
-     - \|price\| x quantity from eight 16x16 partial products
+     - \|price\| x quantity from eight 16x16 partial products (see Check
+       units)
    * - ``lpw_lot_check``
      - lot size by the inverse of the odd part of the lot
    * - ``lpw_collar``
@@ -144,9 +146,10 @@ Ports
    * - ``mode_raddr_i``, ``mode_rdata_o``
      - in, out
      - any
-     - account mode read, registered: ``mode_rdata_o`` holds in cycle *c* + 1
-       the mode of the account addressed in *c*, as the array holds it in
-       *c* + 1 (a mode write of cycle *c* included)
+     - account mode read for the control port. ``mode_rdata_o`` is a register
+       in ``lpw_limits`` and holds in cycle *c* + 1 the mode of the account
+       addressed in *c* as the array holds it in *c* + 1, so a mode write of
+       cycle *c* to that account is included
    * - ``tbl_req_valid_i``, ``tbl_req_i``, ``tbl_rsp_valid_o``, ``tbl_rsp_o``
      - in, out
      - any
@@ -222,24 +225,106 @@ Stages
      - R+10: position, account and firm writes
 
 The three-input compares (limit, notional and collar) are a carry-save layer
-followed by one 32-bit add, low half first. No multiply starts on a RAM output
-or on a register that fans out to other units:
+followed by one 32-bit add, low half first. The record stores the credit
+reservation of its terms, so a replace needs no multiply on record fields.
 
-- The notional registers its operands from the header register in G+1, with
-  the price already inverted when it is negative, and its partial products
-  start in G+2. The add of bits 63:32 in G+5 also tests whether bits 95:64
-  are zero, once for each carry into them, without adding them, so the
-  notional is still ready in G+6.
-- The collar registers the reference price (inverted when negative), the
-  fraction and its other inputs from the lookup registers in G+4, and its
-  partial products start in G+5. Its final add in G+7 forms the high half
-  for both carries beside the low half, so its result is still registered
-  for G+8.
-- The lot check registers the shifted quantity in G+4, and its products start
-  in G+5.
+Check units
+-----------
 
-The record stores the credit reservation of its terms, so a replace needs no
-multiply on record fields.
+The notional, lot and collar units are fixed pipelines. Each carries a
+``valid_i`` beside its operands and returns ``valid_o`` with its result, and
+``lpw_order_check`` asserts that every ``valid_o`` is in step with its own
+stage register (``NotionalInStep_A``, ``LotInStep_A``, ``CollarInStep_A``).
+No multiply starts on a RAM output or on a register that fans out to other
+units, so each unit first registers copies of its operands and gives that
+cycle back in its final add.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 10 10 64
+
+   * - Unit
+     - ``valid_i``
+     - ``valid_o``
+     - Result
+   * - ``lpw_notional``
+     - G+1
+     - G+6
+     - ``mag_o`` = \|p\| x q, exact below 2^63. ``mag_big_o`` is set when the
+       product is 2^63 or more. ``negative_o`` is set for a negative price
+       and a quantity other than zero
+   * - ``lpw_lot_check``
+     - G+4
+     - G+8
+     - ``fail_o`` when q[s-1:0] is not zero or ((q >> s) x lot_inv mod 2^32) >
+       lot_max, with s the lot shift
+   * - ``lpw_collar``
+     - G+4
+     - G+8
+     - ``fail_o`` when the price is outside the band, ``no_ref_o`` when the
+       collar is on and the reference price is not valid
+
+The notional takes price and quantity from ``op_i`` in G+1 and registers them,
+with a negative price already inverted, so its partial products start in G+2. The magnitude of a negative price is its inverse plus
+one, so one more partial-product row adds q. The add of bits 63:32 in G+5 also
+tests whether bits 95:64 are zero, once for each carry into them, without
+adding them, so the notional is ready in G+6. The order checks turn the
+magnitude into N = min(\|p\| x q, 2^63-1) for the exposure words, and into a
+signed notional saturated to [-2^63, 2^63-1] for the NOTIONAL check.
+
+The lot check registers the shifted quantity in G+4, and its products start in
+G+5. Only the low 32 bits of the product are formed.
+
+The collar band is ``collar_ticks``, or floor(\|ref\| x ``collar_frac`` / 2^16)
+in fraction mode. A buy fails when p > ref + band and a sell when p < ref -
+band, in 68-bit signed arithmetic. Modes 0 and 3 are off. A collar that is on
+without a valid reference price gives NO_REF_PRICE and never a collar failure.
+The collar registers the reference price (inverted when negative), the
+fraction and its other inputs from the lookup registers in G+4, its partial
+products start in G+5, and its final add in G+7 forms the high half for both
+carries beside the low half. A side byte above 1 gives SIDE_NOT_PERMITTED and
+skips the collar.
+
+Each unit forms its result again in plain wide arithmetic on the inputs it was
+given, in simulation only, and asserts that the output matches it when
+``valid_o`` is set:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 34 50
+
+   * - Unit
+     - Property
+     - Checks
+   * - ``lpw_notional``
+     - ``MagnitudeExact_A``
+     - ``mag_o`` equals the 96-bit product when ``mag_big_o`` is clear
+   * -
+     - ``BigOnlyFromLimit_A``
+     - ``mag_big_o`` is set exactly when the product is 2^63 or more
+   * -
+     - ``NegativeAsInputs_A``
+     - ``negative_o`` as the price sign and a quantity other than zero
+   * -
+     - ``SaturatedPositive_C``, ``SaturatedNegative_C``
+     - cover saturation of both signs
+   * - ``lpw_lot_check``
+     - ``FailAsFormula_A``
+     - ``fail_o`` as the formula above
+   * -
+     - ``PassLeavesNoRemainder_A``
+     - for a consistent entry (``lot_inv`` odd and ``lot_max`` times the odd
+       part of the lot below 2^32), a pass gives the quantity back as quotient
+       x lot
+   * - ``lpw_collar``
+     - ``FailAsBand_A``, ``NoRefAsMode_A``
+     - ``fail_o`` and ``no_ref_o`` as the band compare and the mode
+   * -
+     - ``FailNeedsReference_A``
+     - ``fail_o`` and ``no_ref_o`` are never set together
+
+Every unit also asserts that ``valid_o`` is known. The reference arithmetic
+is kept out of synthesis (``ifndef SYNTHESIS``).
 
 Serializer
 ----------
@@ -272,12 +357,14 @@ from the cycle of its request on:
   result is in W1 by then and replaces the base words when its key matches.
   The key compares against that op (same set, same way, same account) are
   made in cycle 1 and registered, so cycle 2 holds no compare on W1.
-- The write flag of W1 gates every forwarding select, so each reader takes
-  its own registered copy, loaded together with W1: the set, account and firm
-  merges of cycle 1, the set word, its valid bits, the account and firm words
-  and each of the four high halves in cycle 2, and the account merge of the
-  read pipeline. The RAM writes and W2 take the flag of W1 itself, and an
-  assertion checks that every copy equals it.
+- The write flag of W1 gates every forwarding select. To keep it off one net
+  with hundreds of loads, every forwarding reader takes its own registered
+  copy, loaded together with W1. There are twelve copies: the set, account
+  and firm merges of cycle 1, the set word, its valid bits, the account and
+  firm words and each of the four high halves in cycle 2, and the account
+  merge of the read pipeline in ``lpw_exposure_read``. The RAM writes, the tag
+  write and W2 take the flag of W1 itself. ``WriteFlagCopies_A`` checks that
+  every copy equals it.
 
 The op in cycle 2 is the report of the slot ahead when an order is in cycle 1,
 and the order of the same slot when a report is in cycle 1. So every low-half
@@ -441,27 +528,16 @@ Reasons:
   reasons only. Kill and drain pass it.
 - Drain rejects a new order and a replace with a positive quantity or credit
   delta.
-- A side byte above 1 gives SIDE_NOT_PERMITTED and skips the collar. Order types
-  above 7 give TYPE_NOT_PERMITTED.
+- Order types above 7 give TYPE_NOT_PERMITTED.
 - ``verdict_o.fail_closed`` is set exactly when the reason is FAIL_CLOSED.
-
-Arithmetic:
-
-- Notional N = min(\|p\| x q, 2^63-1). The magnitude of a negative price is
-  its inverse plus one, so one more partial-product row adds q. The signed
-  notional for the NOTIONAL check saturates to [-2^63, 2^63-1].
-- Lot: q[s-1:0] = 0 and ((q >> s) x lot_inv mod 2^32) <= lot_max.
-- Collar: band = collar_ticks, or floor(\|ref\| x collar_frac / 2^16). A buy
-  fails when p > ref + band and a sell when p < ref - band, in 68-bit signed
-  arithmetic. Collar mode 3 is off. A valid collar mode without a valid
-  reference price gives NO_REF_PRICE.
 
 Table access
 ------------
 
 Host accesses to the instrument and reference price RAMs use odd cycles, since
 orders read them in even cycles. A readback of position, account, session or firm
-state enters the serializer as a read-only op. It takes the first even cycle
+state enters the serializer as a read-only op. A write to one of these tables,
+or an index outside it, is answered at once with an error. It takes the first even cycle
 in which no order requests its state, which is G+4 of an even cycle G without
 a grant, so it passes the serializer at the place of that missing order and
 sees every update ahead of it. Its position tag is read in the next cycle,
@@ -488,7 +564,8 @@ answered within 28 cycles of its request.
    * - ``TBL_POSITION`` (read only)
      - set x 4 + way
      - 0-1 long, 2-3 short, 4 [15:0] live, 5 instrument, 6 [8:0] account,
-       7 [0] valid
+       7 [0] valid. A free way reads as zero in every word, whatever its
+       stale tag and state hold
    * - ``TBL_ACCOUNT_ST`` (read only)
      - account
      - 0-1 credit used, 2-3 rate bucket arrival time
@@ -588,125 +665,25 @@ event vector.
 Verification
 ------------
 
-The unit testbench ``dv/unit/core/tb_lpw_core.sv`` drives ``lpw_core`` as
-ingress and the order table would, and checks every commit, every verdict (to
-the cycle, reason and credit used), the saturation event and, at quiescent
-points, every account, position and the firm total through table readback. Its
-expected values come from a behavioural model of the rules above, written in
-the testbench with 128-bit arithmetic, a bit-serial CRC and plain modulo for the
-lot. The testbench gives ``pre_i`` in G, ``ord_account_i`` and the record
-position in G+4 and ``ord_view_i`` in G+8 as ingress and the order table do,
-with account, position and reservation zero for a record that a new order
-granted two (for the account also four) cycles before has not written yet. A
-report's state request comes in R+4 and its effect in R+8, and a report that
-finds no record sometimes requests state all the same. Reports are issued at
-least 14 cycles after the order or replace they answer, as an exchange would.
-The model follows the active bank in every order cycle. Assertions are on in
-every run, every table response must answer a request from the first cycle
-after reset, and every test also fails if the case it is named after never
-occurred. All ten tests pass with the seeds in ``dv/unit/core/tests.mk``. Three
-faults planted by hand in a copy of the store were caught: the state write
-held since the request (W5) left out of the merge (``core_random`` and
-``core_one_position``), the tag writes held between the tag read and G+4 left
-out, and the tag write of the order in cycle 2 left out of cycle 1 (both by
-``core_set_full``). Every core test also binds ``lpw_exposure_check``, the
-shadow of the exposure proof (see the test plan), into the store, which checks
-the results of every op and every state word against its shadow.
+Every module of the core carries assertions on what it guarantees (the cycle
+of each table read, order writes in even and report writes in odd cycles, the
+write flag copies, stage valids in step), and they are on in every simulation.
+The exposure proof and its shadow checker are described in the test plan
+(Formal proofs, Exposure forwarding), and the unit testbenches of the core,
+the rate limiter and the reference price feed in the test plan (Core unit
+testbenches).
+
+Three forwarding faults planted by hand in a copy of the store are caught by
+the core tests:
 
 .. list-table::
    :header-rows: 1
 
-   * - Test
-     - Build
-     - Content
-   * - ``core_random``
-     - 4 accounts, 2 buckets, 4 sets
-     - 6,000 random slots on every port and instrument
-   * - ``core_one_position``
-     - same
-     - back-to-back orders and replaces on one position and account with fills
-       between them
-   * - ``core_set_full``
-     - 1 set
-     - misses into one set, set full, frees racing hits, a way freed by the
-       report of one slot taken by the order of the next (the test fails if
-       any of these is never seen)
-   * - ``core_modes``
-     - 4 sets
-     - replaces that add nothing passing drain (same terms, and a lower
-       quantity at a higher price with the same notional), then mode changes,
-       kills and fail closed with a monitor account
-   * - ``core_extreme``
-     - 4 sets
-     - notional at both 64-bit limits, overflow in monitor mode, report
-       saturation
-   * - ``core_commit``
-     - 4 sets
-     - limit commits between orders of one port, and a port moved to another
-       account while its orders are live (a replace still uses the account of
-       its record)
-   * - ``core_commit_twice``
-     - 4 sets
-     - as ``core_commit``, with a second commit requested while the first
-       one copies the bank, which must wait for the copy (the test fails if
-       no commit is requested while busy)
-   * - ``core_move``
-     - 4 sets
-     - instrument moves between candidate slots while orders look them up,
-       then every slot read back
-   * - ``core_ahead``
-     - 4 sets
-     - new orders followed in the next slot or the one after by their own
-       replace (rejected with ACCOUNT_UNSETTLED, or UNKNOWN_TOKEN behind a
-       rejected new order) or cancel (zero credit used), four rounds with both
-       hold values, then random slots
-   * - ``core_rate``
-     - 4 sets
-     - session and account rate buckets with new rate parameters committed in
-       the middle of traffic every 500 slots, mode changes including monitor,
-       and every bucket read back after each round (the test fails if
-       RATE_SESSION or RATE_ACCOUNT is never seen)
-
-The rate limiter has a unit testbench of its own,
-``dv/unit/rate/tb_lpw_rate_limiter.sv``. It drives the stage inputs of
-``lpw_rate_limiter`` as the core does, answers its session rate reads from two
-banks that flip between orders, plays the serializer's account word and accept,
-and checks every rate result, every next account arrival time and the session
-registers in every cycle against a bucket model written from the
-specification. ``time_i`` moves a few nanoseconds a cycle with jumps in both
-directions. ``rate_random`` uses small intervals and bursts, and
-``rate_extreme`` starts the time 4,096 ns below 2^64, so it wraps, with
-intervals and bursts near 2^32. Each fails if a session reject, an account
-reject, a waived account reject or a bucket behind the time was never seen.
-
-
-The feed has its own testbench, ``dv/unit/feed/tb_lpw_feed.sv``, which drives
-``lpw_lookup`` with 4 buckets a way. It sends random feed messages (updates of
-twelve instrument IDs, updates of random IDs, wrong types, one-beat and long
-messages) with random ``tvalid`` gaps, random host reads, writes and moves of
-instrument and price slots, and an order lookup in most order cycles. A model
-in the testbench, written from the interface specification with its own CRC,
-predicts ``ref_tready_o`` in every cycle, the cycle of every feed event, the
-host read data and the entry and price that every order sees in *G* + 4. Each
-phase of the run ends by reading back every slot and price, so a price that is
-lost or written to the wrong slot is seen even when no order looked at it. The
-test fails unless host commands waited behind an update between its lookup
-and its price write, and updates were held by a move of their own instrument,
-at least ten times each. Orders give their buckets in *G* and their op in
-*G* + 1, as the ingress does. The run
-includes a stretch at full update and order rate, where ``tready`` must be
-high in 99 of 100 cycles, and a reset in mid-traffic.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - Seed
-     - Content
-   * - ``feed_random``
-     - 1
-     - 28,000 cycles of traffic, about 2,650 prices written and 4,000 orders
-       that read a valid price
-   * - ``feed_random_s2``
-     - 2
-     - the same with another seed
+   * - Fault
+     - Caught by
+   * - the state write held since the request (W5) left out of the merge
+     - ``core_random``, ``core_one_position``
+   * - the tag writes held between the tag read and G+4 left out
+     - ``core_set_full``
+   * - the tag write of the order in cycle 2 left out of cycle 1
+     - ``core_set_full``
