@@ -94,7 +94,8 @@ Ports
    * - ``pre_valid_i``, ``pre_i``
      - in
      - G
-     - precomputed addresses of the granted header (see the message path)
+     - precomputed addresses of the granted header (see the message path
+       notes)
    * - ``op_valid_i``, ``op_i``
      - in
      - G+1
@@ -265,10 +266,11 @@ cycle back in its final add.
        collar is on and the reference price is not valid
 
 The notional takes price and quantity from ``op_i`` in G+1 and registers them,
-with a negative price already inverted, so its partial products start in G+2. The magnitude of a negative price is its inverse plus
-one, so one more partial-product row adds q. The add of bits 63:32 in G+5 also
-tests whether bits 95:64 are zero, once for each carry into them, without
-adding them, so the notional is ready in G+6. The order checks turn the
+with a negative price already inverted, so its partial products start in G+2.
+The magnitude of a negative price is its inverse plus one, so one more
+partial-product row adds q. The add of bits 63:32 in G+5 also tests whether
+bits 95:64 are zero, once for each carry into them, without adding them, so
+the notional is ready in G+6. The order checks turn the
 magnitude into N = min(\|p\| x q, 2^63-1) for the exposure words, and into a
 signed notional saturated to [-2^63, 2^63-1] for the NOTIONAL check.
 
@@ -418,13 +420,17 @@ registers of their own, loaded from cycle 2.
 Rules
 -----
 
+Limits
+~~~~~~
+
 Checks on a state word fail when state + delta > limit, and an order overflows
 when state + delta > 2^63-1 on its own word, credit or firm total. The limit
 check is made for every new order and replace whose account is known, also when
 its delta is zero. A report subtracts and saturates at -2^63, which is counted
 with ``EVT_SATURATION``. A report is never rejected.
 
-Positions:
+Positions
+~~~~~~~~~
 
 - A new order hits the valid way whose tag (account, instrument) equals its
   key. The match vector comes from the tag read of G with every tag write
@@ -439,11 +445,12 @@ Positions:
   clearing its valid bit. The tag stays in the way RAM. The way is free for
   the order of the next slot: a report placed in R frees the way in its cycle 2
   (R+9), and the order granted in R+1 allocates in its own cycle 2 (R+10) from
-  the set in W1. The order granted in R-1 still finds the way taken. An
-  invalid way always holds zero, so an order that hit a way freed just ahead of
-  it computes the same sums.
+  the set in W1. The order granted in R-1 still finds the way taken. The
+  state of an invalid way is always zero (its tag may be stale), so an order
+  that hit a way freed just ahead of it computes the same sums.
 
-Account and mode:
+Account and mode
+~~~~~~~~~~~~~~~~
 
 - A new order takes the account and the enable bit of the session
   configuration entry (port, session) of bank ``op.bank`` from ``pre_i``. A
@@ -463,7 +470,8 @@ Account and mode:
   no longer live (UNKNOWN_TOKEN) takes the second set. This covers a record
   that a report frees after the index slot showed it live.
 
-Unsettled account:
+Unsettled account
+~~~~~~~~~~~~~~~~~
 
 The order table writes a new order's record in its G+10, after a cancel or
 replace granted two or four cycles later has read its account. Which order
@@ -483,7 +491,8 @@ guess:
 So the serializer never works on a record that a new order ahead has not
 written, and no forwarding from the order of the slot ahead is needed.
 
-State request address:
+State request address
+~~~~~~~~~~~~~~~~~~~~~
 
 The state request of G+4 takes the record's account, position set and way from
 the index slot of the hit (``ord_*_i``), through one multiplexer with the new
@@ -494,34 +503,41 @@ last two slots makes the account unsettled. Whether the key is still live at
 G+8 only masks the op in serializer cycle 1, so the forwarded record view never
 reaches a RAM address.
 
-Sampling:
+Sampling
+~~~~~~~~
 
 - Kill flags come with the op (captured at grant), and the bank is ``op.bank``.
 - The mode array is read combinationally at G+5 with the registered account,
   so a mode write in cycle W is seen by ops with G+5 >= W+1.
 - ``fail_closed_i`` is sampled at G+8 and ``ord_struct_reason_i`` at G+9.
+
+Limit banks
+~~~~~~~~~~~
+
 - A commit in cycle W flips ``bank_o`` at the end of the first odd cycle at or
-  after W, so the first even cycle E >= W+1 grants with the new bank. Eight
-  cycles later the copy of the new active bank into the shadow starts. It
-  requests one entry of every banked RAM in each odd cycle, for
+  after W, so the first even cycle E >= W+1 grants with the new bank.
+- Eight cycles later the copy of the new active bank into the shadow starts.
+  It requests one entry of every banked RAM in each odd cycle, for
   max(``NumAccounts``, 64) entries. Limits and session rates arrive three
   cycles later, wait one cycle in the copy register between the banks and are
   written in the next odd cycle. The copy register also holds the bank to be
   written, decided when it is loaded, so the shadow bank's write port is fed
-  from registers and the bank flag reaches no write data. ``commit_busy_o`` covers the wait, the copy
-  up to its last write and a commit that arrived while busy, which flips after
-  the copy. Table requests to banked tables wait until the copy is done.
+  from registers and the bank flag reaches no write data.
+- ``commit_busy_o`` covers the wait, the copy up to its last write and a
+  commit that arrived while busy, which flips after the copy. Table requests
+  to banked tables wait until the copy is done.
 - Orders request limits in even cycles (G+4) and session rates in G+2, so the
   macros of the active bank are read in odd cycles. The copy takes the other
-  cycles of the active bank and host accesses go to the shadow bank only.
+  cycles of the active bank, and host accesses go to the shadow bank only.
 
-Reasons:
+Reasons
+~~~~~~~
 
 - Non-waivable: framing group (``op.framing_reason``, BAD_TYPE for an invalid
   kind, SESSION_DISABLED), FAIL_CLOSED, the kills, DRAIN, UNKNOWN_INSTRUMENT,
   the order table reasons, POSITION_SET_FULL and OVERFLOW.
-- Waivable in monitor mode: QTY_ZERO to TYPE_NOT_PERMITTED and POSITION_LIMIT to
-  FIRM_LIMIT.
+- Waivable in monitor mode: QTY_ZERO to TYPE_NOT_PERMITTED and
+  POSITION_LIMIT to FIRM_LIMIT.
 - In enforce mode the lowest code of both wins. In monitor mode a reject gives
   the lowest non-waivable code and an accept the lowest waived code.
 - A cancel is checked for the framing group, fail closed and the order table
@@ -535,25 +551,27 @@ Table access
 ------------
 
 Host accesses to the instrument and reference price RAMs use odd cycles, since
-orders read them in even cycles. A readback of position, account, session or firm
-state enters the serializer as a read-only op. A write to one of these tables,
-or an index outside it, is answered at once with an error. It takes the first even cycle
-in which no order requests its state, which is G+4 of an even cycle G without
-a grant, so it passes the serializer at the place of that missing order and
-sees every update ahead of it. Its position tag is read in the next cycle,
-which no order uses, and is merged with the tag writes held since then in its
-cycle 2. A record readback likewise takes the first cycle in which the record
-RAM is not read.
+orders read them in even cycles.
 
-Under full load no even cycle is free, so the header arbiter bounds the
-wait. ``lpw_top`` flags every command of ``TBL_ACCOUNT_ST``, ``TBL_POSITION``,
-``TBL_FIRM_ST``, ``TBL_SESSION_ST`` and ``TBL_RECORD`` to the arbiter, which counts the order slots
-granted after it. After four granted slots in a row the arbiter grants nothing
-in the next even cycle, and the readback takes that slot's read cycle. A slot
-without a grant ends the count early, because it leaves a read cycle free on its
-own. The empty slot is not counted by the arbiter's round robin or by its
-waiting bound. An assertion in ``lpw_top`` checks that every such readback is
-answered within 28 cycles of its request.
+A readback of position, account, session or firm state enters the serializer
+as a read-only op. It takes the first even cycle in which no order requests
+its state, which is G+4 of an even cycle G without a grant, so it passes the
+serializer at the place of that missing order and sees every update ahead of
+it. Its position tag is read in the next cycle, which no order uses, and is
+merged with the tag writes held since then in its cycle 2. The session bucket
+register is sampled in the same cycle 2. A record readback likewise takes the
+first cycle in which the record RAM is not read. A write to a read-only table,
+or an index outside the table, is answered at once with an error.
+
+Under full load no even cycle is free, so the header arbiter bounds the wait.
+``lpw_top`` flags every command of ``TBL_ACCOUNT_ST``, ``TBL_POSITION``,
+``TBL_FIRM_ST``, ``TBL_SESSION_ST`` and ``TBL_RECORD`` to the arbiter, which
+counts the order slots granted after it. After four granted slots in a row the
+arbiter grants nothing in the next even cycle, and the readback takes that
+slot's read cycle. A slot without a grant ends the count early, because it
+leaves a read cycle free on its own. The empty slot is not counted by the
+arbiter's round robin or by its waiting bound. An assertion in ``lpw_top``
+checks that every such readback is answered within 28 cycles of its request.
 
 .. list-table::
    :header-rows: 1
@@ -591,8 +609,8 @@ destination in *X* + 4, and the clear of the source in *X* + 6. A lookup in
 between finds both copies and takes the lower slot, which holds the same entry.
 The response comes after the clear.
 
-The init sweep clears every core RAM of both banks, so limits read as zero until
-software writes them and commits. The firm total and the modes are reset.
+The init sweep clears every core RAM of both banks, so limits read as zero
+until software writes them and commits. The firm total and the modes are reset.
 
 Rate limiter
 ------------
@@ -603,8 +621,8 @@ eight session buckets are registers in ``lpw_rate_limiter``. Reports never
 change a bucket, and two orders are always two cycles apart, so when an order
 is in cycle 1 the order ahead of it has resolved. Its account bucket is then in
 the account word as forwarded to cycle 1, and its session bucket in the
-register, which is written at the end of cycle 2. No bucket needs the two-candidate forwarding of the
-exposure words.
+register, which is written at the end of cycle 2. No bucket needs the
+two-candidate forwarding of the exposure words.
 
 ``time_i`` is registered every cycle, so the order takes the value of its grant
 cycle at G+1. The sums that do not depend on *T* are formed ahead of the loop,
@@ -612,8 +630,9 @@ low half then high half: *t* + *B* and *t* + *I* for the session bucket at G+5
 and G+6, after the session rate request at G+2, and for the account bucket at
 G+7, from the account limits, and in cycle 1 beside the loop. In cycle 1 the
 loop compares the low halves of *t* + *B* against *T* and of *T* against *t*,
-and adds *I* to the low half of *T*. In cycle 2 it finishes each compare and the high half of *T* + *I*, and
-selects max(*T*, *t*) + *I* as *T* + *I* or *t* + *I*. Each step is one 32-bit
+and adds *I* to the low half of *T*. In cycle 2 it finishes each compare and
+the high half of *T* + *I*, and selects max(*T*, *t*) + *I* as *T* + *I* or
+*t* + *I*. Each step is one 32-bit
 add or compare, like the exposure words.
 
 The rate results enter the accept of cycle 2. A session rate failure blocks the
@@ -622,11 +641,6 @@ limits. An accepted order that was rate checked writes the new account bucket
 into its account word and, when the session bucket is on, the session register.
 ``lpw_verdict`` places RATE_SESSION after OVERFLOW among the codes that are not
 waived, and RATE_ACCOUNT after FIRM_LIMIT among the waivable codes.
-
-``TBL_ACCOUNT_ST`` returns the account bucket in data words 2 and 3, and
-``TBL_SESSION_ST`` (read only, index session) the session bucket in words 0 and
-1. Both pass the serializer as a read-only op, and the session register is
-sampled in that op's cycle 2.
 
 Reference price feed
 --------------------

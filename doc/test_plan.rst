@@ -1082,9 +1082,9 @@ the reads of an account written in the same cycle. At the end of every test each
 and compared with the model, and a position index beyond the table must give an error.
 
 Assertions are on in every run, every table response must answer a request from the first cycle after reset,
-and a test fails if no verdict was checked or if the case it is named after never occurred. Every core test
-also binds ``lpw_exposure_check``, the shadow of the exposure proof, into the store (see Exposure forwarding).
-Tests and seeds are in ``dv/unit/core/tests.mk``.
+and a test fails if no verdict was checked. The table gives the cases that each test must reach. Every test of
+``tb_lpw_core`` also binds ``lpw_exposure_check``, the shadow of the exposure proof, into the store (see Exposure
+forwarding). Tests and seeds are in ``dv/unit/core/tests.mk``.
 
 .. list-table::
    :header-rows: 1
