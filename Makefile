@@ -318,6 +318,8 @@ SYN_PARAMS ?=
 SYN_CORES ?= 2
 SYN_WORK ?= $(abspath $(BUILD)/syn)
 SYN_REPORTS = $(SYN_WORK)/$(SYN_DESIGN)/reports/asap7/$(SYN_DESIGN)/base
+SYN_LOGS = $(SYN_WORK)/$(SYN_DESIGN)/logs/asap7/$(SYN_DESIGN)/base
+SYN_RESULTS = $(SYN_WORK)/$(SYN_DESIGN)/results/asap7/$(SYN_DESIGN)/base
 SYN_SECTIONS := SUMMARY AREA SETUP_WC HOLD_BC END
 ORFS = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk) \
   WORK_HOME=$(SYN_WORK)/$(SYN_DESIGN) DESIGN_NAME=$(SYN_DESIGN) NUM_CORES=$(SYN_CORES) \
@@ -342,6 +344,7 @@ synth: orfs-check
 	@rpt=$(SYN_REPORTS)/lpw_timing.rpt; fail=0; \
 	for s in $(SYN_SECTIONS); do grep -qx "== $${s//_/ }" $$rpt 2>/dev/null || { echo "synth: section $$s missing"; fail=1; }; done; \
 	[ $$fail = 0 ] || exit 1; grep -v -e '^-- ' -e '^ *-\?[0-9.]\+ \+[0-9.]\+ \+[0-9]\+  ' -e '^ slack_ps' $$rpt; echo "synth: report complete"
+	@syn/macro_groups --netlist $(SYN_RESULTS)/1_2_yosys.v || { echo "synth: macro group over 64 tiles"; exit 1; }
 
 # Floorplan, global placement, the resizer's design repair, detailed placement
 # and timing repair, then the same report on the placed design.
@@ -357,10 +360,15 @@ place: orfs-check
 	for s in $(SYN_SECTIONS); do grep -qx "== $${s//_/ }" $$rpt 2>/dev/null || { echo "place: section $$s missing"; fail=1; }; done; \
 	[ $$fail = 0 ] || exit 1; grep -v -e '^-- ' -e '^ *-\?[0-9.]\+ \+[0-9.]\+ \+[0-9]\+  ' -e '^ slack_ps' $$rpt; echo "place: report complete"
 
-# The stock flow up to detailed routing, with the same config and SDC.
+# The stock flow through clock tree synthesis, global and detailed routing and
+# the final report, whose OpenRCX extraction gives the parasitics of the routed
+# timing report. The GDS merge is not run.
 pnr: orfs-check
 	@mkdir -p $(SYN_WORK); log=$(SYN_WORK)/$(SYN_DESIGN)-pnr.log; \
 	echo "pnr $(SYN_DESIGN) -> $$log"; \
-	$(ORFS) route > $$log 2>&1 || { tail -n 30 $$log; echo "pnr: FAILED"; exit 1; }; \
-	cat $(SYN_REPORTS)/5_route_drc.rpt 2>/dev/null | head -n 20; \
-	grep -h -E 'slack|violation' $(SYN_REPORTS)/5_*.rpt 2>/dev/null | head -n 40
+	$(ORFS) $(SYN_LOGS)/6_report.log > $$log 2>&1 || { tail -n 30 $$log; echo "pnr: FAILED"; exit 1; }
+	@rm -f $(SYN_REPORTS)/lpw_route_timing.rpt; log=$(SYN_WORK)/$(SYN_DESIGN)-route-timing.log; \
+	echo "timing $(SYN_DESIGN) -> $(SYN_REPORTS)/lpw_route_timing.rpt"; \
+	$(ORFS) run RUN_SCRIPT=$(abspath syn/timing.tcl) RUN_LOG_NAME_STEM=lpw_route_timing LPW_STAGE=route > $$log 2>&1 \
+	  || { tail -n 30 $$log; echo "pnr: timing report FAILED"; exit 1; }
+	@syn/pnr_report $(SYN_REPORTS) $(SYN_LOGS)

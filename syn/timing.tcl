@@ -7,7 +7,18 @@ set stage [expr {[info exists ::env(LPW_STAGE)] ? $::env(LPW_STAGE) : "synth"}]
 
 # LPW_PLACE_DB names an earlier placement result for a run that did not reach
 # timing repair.
-if {$stage eq "place"} {
+if {$stage eq "route"} {
+  set place_db 6_final.odb
+  load_design 6_final.odb 6_final.sdc
+  set spef $::env(RESULTS_DIR)/6_final.spef
+  if {![file exists $spef]} {
+    error "no extracted parasitics in $spef"
+  }
+  read_spef $spef
+  set_propagated_clock [all_clocks]
+  set parasitics "extracted by OpenRCX, propagated clock"
+  set report_name lpw_route_timing
+} elseif {$stage eq "place"} {
   set place_db [expr {[info exists ::env(LPW_PLACE_DB)] ? $::env(LPW_PLACE_DB) : "3_6_place_repair_timing.odb"}]
   set place_sdc [expr {[file exists $::env(RESULTS_DIR)/3_place.sdc] ? "3_place.sdc" : "2_floorplan.sdc"}]
   load_design $place_db $place_sdc
@@ -246,6 +257,25 @@ collect_endpoints
 collect_internal_starts
 report_paths "SETUP WC" max WC
 report_paths "HOLD BC" min BC
+
+# CLOCK SKEW
+# Only the routed design has a clock tree to report.
+if {$stage eq "route"} {
+  emit ""
+  emit "== CLOCK SKEW"
+  foreach {check corner} {setup WC hold BC} {
+    with_output_to_variable skew_text {
+      report_clock_skew -$check -corner $corner -digits 1
+    }
+    set skew none
+    foreach line [split $skew_text "\n"] {
+      if {[regexp {^\s*(-?[0-9.]+)\s+skew\s*$} $line -> value]} {
+        set skew $value
+      }
+    }
+    emit "$check $corner $skew"
+  }
+}
 
 # WORST PATH PER UNIT
 set detail_file $::env(REPORTS_DIR)/${report_name}_paths.rpt
