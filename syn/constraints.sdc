@@ -20,6 +20,15 @@ source [file join [file dirname $::env(SDC_FILE)] unit_budgets.tcl]
 set design $::env(DESIGN_NAME)
 
 if {[lsearch -exact $lpw_units $design] >= 0} {
+  # The neighbours of a unit are clocked by the same tree at the top, so its
+  # port delays count from the clock at one of its own flops. Once the clock
+  # is propagated, a port then sees the insertion delay that its flops see.
+  set clock_pins {}
+  foreach pin [all_registers -clock_pins] {
+    lappend clock_pins [get_full_name $pin]
+  }
+  set reference_pin [get_pins [lindex [lsort $clock_pins] 0]]
+
   set covered [dict create]
   foreach entry [array names lpw_port_max $design,*] {
     set name [string range $entry [string length $design,] end]
@@ -29,11 +38,11 @@ if {[lsearch -exact $lpw_units $design] >= 0} {
       error "unit_budgets.tcl names $name, which $design does not have"
     }
     if {$direction eq "in"} {
-      set_input_delay -clock core_clock -max $max_delay $ports
-      set_input_delay -clock core_clock -min $lpw_port_min($entry) $ports
+      set_input_delay -clock core_clock -reference_pin $reference_pin -max $max_delay $ports
+      set_input_delay -clock core_clock -reference_pin $reference_pin -min $lpw_port_min($entry) $ports
     } else {
-      set_output_delay -clock core_clock -max $max_delay $ports
-      set_output_delay -clock core_clock -min $lpw_port_min($entry) $ports
+      set_output_delay -clock core_clock -reference_pin $reference_pin -max $max_delay $ports
+      set_output_delay -clock core_clock -reference_pin $reference_pin -min $lpw_port_min($entry) $ports
     }
     dict set covered $name 1
   }
