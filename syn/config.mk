@@ -58,6 +58,12 @@ export REMOVE_ABC_BUFFERS = 1
 # egress.
 export PRE_REPAIR_TIMING_POST_PLACE_TCL = $(LPW_ROOT)/syn/repair_timing.tcl
 
+# The repairs after clock tree synthesis and global routing take the same
+# limits. Unbounded, the one after clock tree synthesis of the execution path
+# went on for hundreds of iterations on output ports short by 600 ps.
+export PRE_CTS_TCL = $(LPW_ROOT)/syn/repair_timing.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(LPW_ROOT)/syn/repair_timing.tcl
+
 # UNIT SETTINGS
 # The hierarchical macro placer found no legal arrangement for the exposure
 # store's state RAM in the core, and in the order table it packed the record
