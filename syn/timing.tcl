@@ -9,7 +9,7 @@ set stage [expr {[info exists ::env(LPW_STAGE)] ? $::env(LPW_STAGE) : "synth"}]
 # timing repair.
 if {$stage eq "route"} {
   set place_db 6_final.odb
-  load_design 6_final.odb 6_final.sdc
+  load_design 6_final.odb 6_1_fill.sdc
   set spef $::env(RESULTS_DIR)/6_final.spef
   if {![file exists $spef]} {
     error "no extracted parasitics in $spef"
