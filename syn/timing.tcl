@@ -264,12 +264,10 @@ if {$stage eq "route"} {
   emit ""
   emit "== CLOCK SKEW"
   foreach {check corner} {setup WC hold BC} {
-    with_output_to_variable skew_text {
-      report_clock_skew -$check -corner $corner -digits 1
-    }
+    with_output_to_variable skew_text [list report_clock_skew -$check -corner $corner -digits 1]
     set skew none
     foreach line [split $skew_text "\n"] {
-      if {[regexp {^\s*(-?[0-9.]+)\s+skew\s*$} $line -> value]} {
+      if {[regexp {^\s*(-?[0-9.]+)\s+(?:setup |hold )?skew\s*$} $line -> value]} {
         set skew $value
       }
     }
