@@ -67,9 +67,13 @@ set dbu [$block getDbUnitsPerMicron]
 array set cell_count {}
 array set macro_count {}
 array set cell_area {}
+# Filler cells of the routed design are left out of cells and area
 foreach inst [$block getInsts] {
   set unit [unit_of [$inst getName]]
   set master [$inst getMaster]
+  if {[$master getType] eq "CORE_SPACER"} {
+    continue
+  }
   set area [expr {double([$master getWidth]) * [$master getHeight] / $dbu / $dbu}]
   if {![info exists cell_count($unit)]} {
     set cell_count($unit) 0
