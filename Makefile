@@ -372,3 +372,44 @@ pnr: orfs-check
 	$(ORFS) run RUN_SCRIPT=$(abspath syn/timing.tcl) RUN_LOG_NAME_STEM=lpw_route_timing LPW_STAGE=route > $$log 2>&1 \
 	  || { tail -n 30 $$log; echo "pnr: timing report FAILED"; exit 1; }
 	@syn/pnr_report $(SYN_REPORTS) $(SYN_LOGS)
+
+# GATE-LEVEL RESET TEST
+# A small build of lpw_top goes through the flow's synthesis and runs in
+# Icarus on the platform's cell models, every flop and RAM bit starting at X.
+# The RTL runs the same testbench in Verilator, and the two transfer logs must
+# match. The macro build does not elaborate at small sizes (a pipelined table
+# there has fewer rows of tiles than macro groups), so the RAM wrappers are
+# synthesized as flops, with the flow's memory limit raised. At the sizes of
+# the top-level tests synthesis of the flop tables had not ended after 50 minutes,
+# so this build also has 8 index buckets and 128 records.
+GLS_WORK := $(abspath $(BUILD)/gls)
+GLS_SIZES := -GNumAccounts=4 -GInstBuckets=4 -GPosSets=8 -GIdxBuckets=8 -GNumRecords=128
+GLS_PARAMS := $(subst =, ,$(patsubst -G%,%,$(GLS_SIZES)))
+GLS_NETLIST := $(GLS_WORK)/syn/results/asap7/lpw_top/base/1_2_yosys.v
+GLS_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+  $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+GLS_TIMEOUT ?= 3600
+
+.PHONY: gls
+
+$(GLS_WORK)/rtl/lpw_gls_tb: $(RTL_SRCS) dv/gls/lpw_gls_tb.sv
+	$(call vl_binary,$(GLS_WORK)/rtl,lpw_gls_tb,rtl/lpw.f dv/gls/lpw_gls_tb.sv,-Wno-lint -Wno-style $(GLS_SIZES))
+
+gls: orfs-check $(GLS_WORK)/rtl/lpw_gls_tb
+	@mkdir -p $(GLS_WORK); log=$(GLS_WORK)/synth.log; echo "gls: synth lpw_top ($(GLS_PARAMS)) -> $$log"; \
+	$(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(GLS_WORK)/syn \
+	  DESIGN_NAME=lpw_top NUM_CORES=$(SYN_CORES) VERILOG_DEFINES= SYNTH_MEMORY_MAX_BITS=2000000 \
+	  VERILOG_TOP_PARAMS="$(GLS_PARAMS)" synth > $$log 2>&1 || { tail -n 30 $$log; echo "gls: synth FAILED"; exit 1; }
+	@echo "gls: netlist in Icarus -> $(GLS_WORK)/netlist.log"; \
+	iverilog -g2012 -DLPW_GLS_NETLIST -s lpw_gls_tb -o $(GLS_WORK)/netlist.vvp dv/gls/lpw_gls_tb.sv \
+	  $(GLS_NETLIST) $(GLS_CELLS) > $(GLS_WORK)/iverilog.log 2>&1 || { tail -n 30 $(GLS_WORK)/iverilog.log; echo "gls: FAILED"; exit 1; }; \
+	cd $(GLS_WORK) && timeout $(GLS_TIMEOUT) vvp -n netlist.vvp +log=netlist_transfers.log > netlist.log 2>&1; \
+	tail -n 3 netlist.log
+	@echo "gls: RTL in Verilator -> $(GLS_WORK)/rtl.log"; \
+	cd $(GLS_WORK) && timeout $(GLS_TIMEOUT) rtl/lpw_gls_tb +verilator+rand+reset+2 +log=rtl_transfers.log > rtl.log 2>&1; \
+	tail -n 3 rtl.log
+	@cd $(GLS_WORK); fail=0; \
+	grep -q '^TEST PASSED' netlist.log || { echo "gls: netlist run failed"; fail=1; }; \
+	grep -q '^TEST PASSED' rtl.log || { echo "gls: RTL run failed"; fail=1; }; \
+	diff -q rtl_transfers.log netlist_transfers.log > /dev/null || { echo "gls: transfers differ"; diff rtl_transfers.log netlist_transfers.log | head -n 20; fail=1; }; \
+	[ $$fail = 0 ] && echo "gls: PASSED, $$(wc -l < rtl_transfers.log) transfers match" || { echo "gls: FAILED"; exit 1; }
