@@ -329,6 +329,8 @@ SYN_PARAMS ?=
 SYN_CORES ?= 2
 SYN_WORK ?= $(abspath $(BUILD)/syn)
 SYN_REPORTS = $(SYN_WORK)/$(SYN_DESIGN)/reports/asap7/$(SYN_DESIGN)/base
+SYN_LOGS = $(SYN_WORK)/$(SYN_DESIGN)/logs/asap7/$(SYN_DESIGN)/base
+SYN_RESULTS = $(SYN_WORK)/$(SYN_DESIGN)/results/asap7/$(SYN_DESIGN)/base
 SYN_SECTIONS := SUMMARY AREA SETUP_WC HOLD_BC END
 ORFS = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk) \
   WORK_HOME=$(SYN_WORK)/$(SYN_DESIGN) DESIGN_NAME=$(SYN_DESIGN) NUM_CORES=$(SYN_CORES) \
@@ -353,6 +355,7 @@ synth: orfs-check
 	@rpt=$(SYN_REPORTS)/lpw_timing.rpt; fail=0; \
 	for s in $(SYN_SECTIONS); do grep -qx "== $${s//_/ }" $$rpt 2>/dev/null || { echo "synth: section $$s missing"; fail=1; }; done; \
 	[ $$fail = 0 ] || exit 1; grep -v -e '^-- ' -e '^ *-\?[0-9.]\+ \+[0-9.]\+ \+[0-9]\+  ' -e '^ slack_ps' $$rpt; echo "synth: report complete"
+	@syn/macro_groups --netlist $(SYN_RESULTS)/1_2_yosys.v || { echo "synth: macro group over 64 tiles"; exit 1; }
 
 # Floorplan, global placement, the resizer's design repair, detailed placement
 # and timing repair, then the same report on the placed design.
@@ -368,10 +371,56 @@ place: orfs-check
 	for s in $(SYN_SECTIONS); do grep -qx "== $${s//_/ }" $$rpt 2>/dev/null || { echo "place: section $$s missing"; fail=1; }; done; \
 	[ $$fail = 0 ] || exit 1; grep -v -e '^-- ' -e '^ *-\?[0-9.]\+ \+[0-9.]\+ \+[0-9]\+  ' -e '^ slack_ps' $$rpt; echo "place: report complete"
 
-# The stock flow up to detailed routing, with the same config and SDC.
+# The stock flow through clock tree synthesis, global and detailed routing and
+# the final report, whose OpenRCX extraction gives the parasitics of the routed
+# timing report. The GDS merge is not run.
 pnr: orfs-check
 	@mkdir -p $(SYN_WORK); log=$(SYN_WORK)/$(SYN_DESIGN)-pnr.log; \
 	echo "pnr $(SYN_DESIGN) -> $$log"; \
-	$(ORFS) route > $$log 2>&1 || { tail -n 30 $$log; echo "pnr: FAILED"; exit 1; }; \
-	cat $(SYN_REPORTS)/5_route_drc.rpt 2>/dev/null | head -n 20; \
-	grep -h -E 'slack|violation' $(SYN_REPORTS)/5_*.rpt 2>/dev/null | head -n 40
+	$(ORFS) $(SYN_LOGS)/6_report.log > $$log 2>&1 || { tail -n 30 $$log; echo "pnr: FAILED"; exit 1; }
+	@rm -f $(SYN_REPORTS)/lpw_route_timing.rpt; log=$(SYN_WORK)/$(SYN_DESIGN)-route-timing.log; \
+	echo "timing $(SYN_DESIGN) -> $(SYN_REPORTS)/lpw_route_timing.rpt"; \
+	$(ORFS) run RUN_SCRIPT=$(abspath syn/timing.tcl) RUN_LOG_NAME_STEM=lpw_route_timing LPW_STAGE=route > $$log 2>&1 \
+	  || { tail -n 30 $$log; echo "pnr: timing report FAILED"; exit 1; }
+	@syn/pnr_report $(SYN_REPORTS) $(SYN_LOGS)
+
+# GATE-LEVEL RESET TEST
+# A small build of lpw_top goes through the flow's synthesis and runs in
+# Icarus on the platform's cell models, every flop and RAM bit starting at X.
+# The RTL runs the same testbench in Verilator, and the two transfer logs must
+# match. The macro build does not elaborate at small sizes (a pipelined table
+# there has fewer rows of tiles than macro groups), so the RAM wrappers are
+# synthesized as flops, with the flow's memory limit raised. At the sizes of
+# the top-level tests synthesis of the flop tables had not ended after 50 minutes,
+# so this build also has 8 index buckets and 128 records.
+GLS_WORK := $(abspath $(BUILD)/gls)
+GLS_SIZES := -GNumAccounts=4 -GInstBuckets=4 -GPosSets=8 -GIdxBuckets=8 -GNumRecords=128
+GLS_PARAMS := $(subst =, ,$(patsubst -G%,%,$(GLS_SIZES)))
+GLS_NETLIST := $(GLS_WORK)/syn/results/asap7/lpw_top/base/1_2_yosys.v
+GLS_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+  $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+GLS_TIMEOUT ?= 3600
+
+.PHONY: gls
+
+$(GLS_WORK)/rtl/lpw_gls_tb: $(RTL_SRCS) dv/gls/lpw_gls_tb.sv
+	$(call vl_binary,$(GLS_WORK)/rtl,lpw_gls_tb,rtl/lpw.f dv/gls/lpw_gls_tb.sv,-Wno-lint -Wno-style $(GLS_SIZES))
+
+gls: orfs-check $(GLS_WORK)/rtl/lpw_gls_tb
+	@mkdir -p $(GLS_WORK); log=$(GLS_WORK)/synth.log; echo "gls: synth lpw_top ($(GLS_PARAMS)) -> $$log"; \
+	$(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(GLS_WORK)/syn \
+	  DESIGN_NAME=lpw_top NUM_CORES=$(SYN_CORES) VERILOG_DEFINES= SYNTH_MEMORY_MAX_BITS=2000000 \
+	  VERILOG_TOP_PARAMS="$(GLS_PARAMS)" synth > $$log 2>&1 || { tail -n 30 $$log; echo "gls: synth FAILED"; exit 1; }
+	@echo "gls: netlist in Icarus -> $(GLS_WORK)/netlist.log"; \
+	iverilog -g2012 -DLPW_GLS_NETLIST -s lpw_gls_tb -o $(GLS_WORK)/netlist.vvp dv/gls/lpw_gls_tb.sv \
+	  $(GLS_NETLIST) $(GLS_CELLS) > $(GLS_WORK)/iverilog.log 2>&1 || { tail -n 30 $(GLS_WORK)/iverilog.log; echo "gls: FAILED"; exit 1; }; \
+	cd $(GLS_WORK) && timeout $(GLS_TIMEOUT) vvp -n netlist.vvp +log=netlist_transfers.log > netlist.log 2>&1; \
+	tail -n 3 netlist.log
+	@echo "gls: RTL in Verilator -> $(GLS_WORK)/rtl.log"; \
+	cd $(GLS_WORK) && timeout $(GLS_TIMEOUT) rtl/lpw_gls_tb +verilator+rand+reset+2 +log=rtl_transfers.log > rtl.log 2>&1; \
+	tail -n 3 rtl.log
+	@cd $(GLS_WORK); fail=0; \
+	grep -q '^TEST PASSED' netlist.log || { echo "gls: netlist run failed"; fail=1; }; \
+	grep -q '^TEST PASSED' rtl.log || { echo "gls: RTL run failed"; fail=1; }; \
+	diff -q rtl_transfers.log netlist_transfers.log > /dev/null || { echo "gls: transfers differ"; diff rtl_transfers.log netlist_transfers.log | head -n 20; fail=1; }; \
+	[ $$fail = 0 ] && echo "gls: PASSED, $$(wc -l < rtl_transfers.log) transfers match" || { echo "gls: FAILED"; exit 1; }
