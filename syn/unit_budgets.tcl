@@ -167,10 +167,10 @@ budget {lpw_walker:busy_o lpw_walker:lane_busy_o lpw_walker:pass_end_o} \
 budget {lpw_ctrl:commit_req_o lpw_ctrl:mode_we_o lpw_ctrl:mode_addr_o lpw_ctrl:mode_wdata_o} \
   {lpw_core:commit_req_i lpw_core:mode_we_i lpw_core:mode_addr_i lpw_core:mode_wdata_i} 900 300 466
 
-# The mode read goes out and back in one cycle: 350 in the control block,
-# 250 of wire, 550 in the core, 250 of wire and 266 in the control block.
-budget {lpw_ctrl:mode_raddr_o} {lpw_core:mode_raddr_i} 350 250 1066
-budget {lpw_core:mode_rdata_o} {lpw_ctrl:mode_rdata_i} 1150 250 266
+# The mode read address leaves the control block from its address flops, and
+# the core returns the mode from its read data register.
+flop {lpw_ctrl:mode_raddr_o} {lpw_core:mode_raddr_i}
+flop {lpw_core:mode_rdata_o} {lpw_ctrl:mode_rdata_i}
 
 # The kill OR in lpw_top takes 100 ps from the clock, so the control
 # register in front of it has less than a flop's usual share.
