@@ -1330,7 +1330,12 @@ The test rows let three faults pass, and we decide them as follows:
   a new position, so the fault changes the set word only of a result whose position bit is clear. Every
   reader of that word (the state RAM write and the forwarding into cycles 1 and 2) takes it only from a result
   whose position bit is set. No eqy partition can show this, because the set words of the write-back stages
-  differ between the two designs, and we did not build a sequential proof.
+  differ between the two designs and the position bits that guard them are cut at other registers. We tried
+  two sequential proofs of the store at two accounts and two position sets, outside CI. An abc pdr proof of
+  a miter of the two stores was undecided after 900 s. A Yosys induction over 8 cycles (``equiv_induct``),
+  with the result registers and the state RAM write data left out of the matching, proved 23,490 of 26,051
+  signal pairs in its first pass and had not finished the rest after another 8 minutes, so it was stopped.
+  Neither fits the time a mutant row may take.
 
 ``make mutant-M014`` proved its 291 partitions in 232 s and ``make mutant-M042`` its 882 partitions in
 208 s, each with ``JOBS=2`` on a shared machine at a load average of about 35. Run by hand, the two configs

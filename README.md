@@ -89,7 +89,7 @@ Each figure names the target that measured it.
 - Formal: the egress framing proof was unbounded on the earlier lane and is bounded to depth 14 on the lane that takes beat 0 in its start cycle, because abc pdr no longer decides it. The exposure proof is bounded to depth 18 and builds each 32-bit data half from a few free bits; the core tests run the same checker on full-width values.
 - The exposure store returned a stale position word to the order behind a position readback that followed an allocating order. The formal proof found it and the store is fixed. `top_tb_readback_alloc` places the case at the top level, a `POSITION` readback in the order slot right behind the allocating order and the next order of the position in the slot after it, and passes on the fixed store (8 such placements in each of its two limit cases). It was not run on the store before the fix. Its load variants (`top_tb_readback_alloc_load_s71`, `_s72`) reach the same placement 4 and 7 times in 64 rounds under full load and pass on this tree.
 - The report arbiter passes over a report or release that a replace granted in the next order cycle could replay, at most 7 times, so that a replay does not leave a report cycle empty (report arbiter and report hold in `doc/interface.rst`). Every top-level test except `top_tb_throughput_live_pick` passes with the rule in the RTL and in the model, 143 of the 144 run one by one with `make test-NAME`.
-- Mutants: 67 rows (`dv/mutants/mutants.tsv`, deliberate test bugs applied to a copy) and every unit's rows run in CI. M042 (the walker's pass length cast) had left the table with its waiver when its line was only reworded, and it is back as an extra row with its own fault on the line that loads the pass length. M014 (mode register address) and M042 survive their tests and are proved equivalent to the design by eqy (`dv/mutants/proofs`). M023 (position write enable) survives and is waived in `dv/mutants/waivers.txt` as equivalent, by the argument given there, because no sequential proof of it was built. Rows whose lines the retiming rewrote were drawn again from the changed lines, and the draw no longer takes the argument lines of assertion macros, after a row drawn on an assertion survived. M030, M043 and M069 left the table when the timing changes removed their lines, and eight rows (M078 to M085) were drawn from the changed lines of the egress, the order table and the core. The CI run above was made before M042 came back and the two proofs were added.
+- Mutants: 67 rows (`dv/mutants/mutants.tsv`, deliberate test bugs applied to a copy) and every unit's rows run in CI. M042 (the walker's pass length cast) had left the table with its waiver when its line was only reworded, and it is back as an extra row with its own fault on the line that loads the pass length. M014 (mode register address) and M042 survive their tests and are proved equivalent to the design by eqy (`dv/mutants/proofs`). M023 (position write enable) survives and is waived in `dv/mutants/waivers.txt` as equivalent, by the argument given there, because the sequential proofs we tried did not finish in the time a mutant row may take (see Mutants in `doc/test_plan.rst`). Rows whose lines the retiming rewrote were drawn again from the changed lines, and the draw no longer takes the argument lines of assertion macros, after a row drawn on an assertion survived. M030, M043 and M069 left the table when the timing changes removed their lines, and eight rows (M078 to M085) were drawn from the changed lines of the egress, the order table and the core. The CI run above was made before M042 came back and the two proofs were added.
 - Kill walker: the walker's set cycle cannot be seen at the ports, so the model settles an order closed while the set was possible from later evidence (the audit record of a cancel or replace of its key, a walker cancel, or an idle walker). `LIVE_ORDERS` is compared only at quiet points.
 - The specification leaves open the state code of a closed record that waits for an answer, the new terms of a record with no replace pending and the fields of a free position way in a readback; the tests leave these out.
 - Coverage: two cover points are not hit and are listed in `dv/coverage/cover_points.txt`: `BackToBack_C` in the feed cannot occur, and `PassLimitReached_C` in the execution path (a report passed over seven times) is not reached, because no test holds a replace of a report's key staged for seven slots while other reports are clear, so no test exercises the report arbiter's pass limit. `VoidLate_C` in the order checks is now hit with the retimed order table, and which tests reach it was not traced.
