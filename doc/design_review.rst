@@ -6,7 +6,7 @@ through it, with operations meeting on the same state, full queues, and errors a
 reported only faults they could show. A second reading of the plan added cases S1 to S5, and the two Murphi
 models of the order life and the serializer added M1 to M6. The review of the per-session egress queues and the
 walker bitmaps added the V rows. The table keeps every finding that held, with the fix that was made and the test
-or run that covers it. A test that does not exist yet is marked as planned.
+or run that covers it. Where a run shows that a fix does not yet meet its target, the row says so.
 
 .. list-table::
    :header-rows: 1
@@ -84,8 +84,13 @@ or run that covers it. A test that does not exist yet is marked as planned.
        in H+6, the record keeps per-term reservations, and the serializer picks the delta by sign. For
        timing, the hit select later moved to H+5 from registered slot compares, with the account kept in the
        index slot for H+6, and this change has not been reviewed.
-     - V - H = 12 + 2n checked on every message of every top-level test, planned: synthesis timing of the
-       replace path
+     - V - H = 12 + 2n checked on every message of every top-level test. For timing, the order table runs in
+       the timing notes: ``make place SYN_DESIGN=lpw_order_table`` at 8,192 records, where the hit select into
+       the record group registers missed by 2,313.6 ps after detailed placement, and ``make synth`` of the same
+       unit after the order table changes, where every path launched inside it meets before placement. The
+       changed order table was not placed, and the placed core (``make place SYN_DESIGN=lpw_core``) misses by
+       up to 1,397.6 ps inside, the replace flag into the serializer among those paths, so the placed
+       replace path does not meet 600 MHz yet
    * - R10
      - Order commits and report writes both land in odd cycles, two writes a cycle to a 1R1W record RAM.
      - serious
@@ -176,7 +181,9 @@ or run that covers it. A test that does not exist yet is marked as planned.
        in one step, holding feed updates meanwhile. A new instrument's slot has its price written before its
        entry.
      - core_move, feed_random (host moves, writes and reads racing feed updates of the same instruments),
-       planned at the top level: a feed update during a move
+       top_tb_feed_move, top_tb_move_feed_race (orders in every slot around a move and two feed updates of its
+       instrument, each order's collar result against the price that the rules give and the model, the later
+       update read back from the new slot)
    * - V2
      - Port 0 sends A1 to session 3 and then B1 to session 5 while lane 3 is held by another port's message.
        B1 starts first. A scoreboard that keeps start order across sessions fails, and a design that keeps it
@@ -301,8 +308,10 @@ the specification.
        in G+3. The hit select and the broadcast to the record, state and limit group registers share G+4, and
        the record array is placed as one compact block around those registers.
      - The top-level scoreboard checks *V* - *H* = 12 + 2\ *n* on every message, so on every cancel and
-       replace of the tests in this table. The timing run of the order table at a reduced size with the G+4
-       path reported by name has not been run yet.
+       replace of the tests in this table. For timing, ``make place SYN_DESIGN=lpw_order_table`` at 8,192
+       records reports the G+4 path by name in the timing notes, 2,313.6 ps short after detailed placement.
+       ``make synth`` of the changed order table meets on it before placement, and the changed table was not
+       placed, so the G+4 path does not meet 600 MHz placed yet.
    * - T2
      - A replace to (q', p') after a fill F. If its new credit were (q' - F) x p', it would need a multiply
        on F, which arrives in G+8.
@@ -575,8 +584,10 @@ rule was then revised, and the reference model follows the revised text.
        early (a framing reject), and a model that takes the sentence as a rule marks differently.
      - minor
      - The sentence was removed, so the list of conditions alone decides.
-     - The reference model follows the list of conditions. No test places a framing replace beside a report
-       of its key.
+     - The reference model follows the list of conditions. top_tb_framing_replace_report (a replace cut on
+       beat 0, 1 or 2 swept around the first candidate cycle of an unsolicited cancel of its key, with and
+       without other headers delaying its grant, checked against the model, with the cancel one report cycle
+       later exactly when the replace counts)
 
 Four readings the reviewer found ambiguous were left as they are and are listed here: which cycle the symbol *R*
 names in the conventions table, the conditions of a release left out of the late-abort paragraph (at the head of

@@ -1013,6 +1013,29 @@ the grant and staging cycles read back from the model's grant cycles and from th
        used, firm used and the position are read back with the replace staged and after the fill, and the
        whole state, the fill, unknown-token and hold counters at the end.
      - report arbiter pass limit (``PassLimitReached_C``)
+   * - top_tb_move_feed_race
+     - Every port sends buys on one instrument in every slot while software moves it to its other bucket
+       (``TBL_MOVE_INST``) and the feed sends two updates of it, the first swept from 6 cycles before to 20
+       cycles after the ``TBL_CMD`` write and the second right behind it. Each buy is priced at one of the
+       three prices of the run, which rise by 10 against a collar of 4 ticks, so it is accepted exactly when
+       its order used that price or a later one, and any reason but ACCEPT or COLLAR fails the run. The test
+       places the move's first step and every feed lookup by Reference price feed and Indirect table access
+       and expects each order to use the last price written before its grant. Both slots are compared with the
+       model, and the new slot must hold the second update's price. Runs in which an update waits for the move
+       and in which the move waits for an update are required.
+     - S5 at the top level, host move against feed updates of its instrument
+   * - top_tb_framing_replace_report
+     - Port 0 owns key K. An unsolicited cancel of K on session 0 and a report of a key that is not live on
+       session 1 are staged for the same first candidate cycle *A*\ :sub:`0`, with the report pointer at
+       port 0. A replace of K with ``tlast`` on beat 0, 1 or 2 is sent from 6 cycles before to 10 after the
+       cancel's first beat, in half the runs beside headers from five other ports that delay its grant.
+       Port 4, on port 0's account, sends orders in every slot it gets, so the credit used in their audit records
+       shows the cancel's report cycle to the scoreboard. The replace must be rejected with FRAMING. The test
+       works out from the replace's second beat (its only beat for one beat) and grant whether it counts in
+       *A*\ :sub:`0`, and requires the cancel to close K one report cycle later exactly when it counts. Runs
+       with the replace granted in *A*\ :sub:`0` + 1 without counting and runs in which it counts are
+       required.
+     - R-P4, a framing replace at the report arbiter
 
 Walker unit testbench
 ---------------------

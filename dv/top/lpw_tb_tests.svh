@@ -172,6 +172,7 @@ endtask
 `include "lpw_tb_slots.svh"
 `include "lpw_tb_review.svh"
 `include "lpw_tb_readback.svh"
+`include "lpw_tb_races.svh"
 
 task automatic run_test(string name);
   case (name)
@@ -216,6 +217,7 @@ task automatic run_test(string name);
       bit found;
       run_review_test(name, found);
       if (!found) run_readback_test(name, found);
+      if (!found) run_race_test(name, found);
       if (!found) run_directed(name);
     end
   endcase
