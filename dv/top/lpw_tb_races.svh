@@ -99,7 +99,7 @@ task automatic test_move_feed_race();
     if (!is_odd(first_step)) first_step++;
     foreach (writes[w]) begin
       lookup = writes[w].cycle - 4;
-      feed_hits[int'(feed_arrivals[w].cycle - write_cycle)]++;
+      if (w == 0) feed_hits[int'(feed_arrivals[w].cycle - write_cycle)]++;
       if (lookup > feed_arrivals[w].cycle + 2) waited_feeds++;
     end
     do begin
