@@ -338,8 +338,9 @@ the specification.
        position tags in G+1, record, set state word, account state and limits in G+5). Orders read in odd
        cycles and reports in even cycles, and the feed, control writes and the bank copy take the even cycles
        of the single-port tables.
-     - top_tb_slot_random_s51, _s52 and _s53, top_tb_feed_grant_offsets, top_tb_commit_one_port. The
-       one-read-per-cycle assertion of the pipelined RAM wrappers is not in this tree yet.
+     - top_tb_slot_random_s51, _s52 and _s53, top_tb_feed_grant_offsets, top_tb_commit_one_port, and the
+       assertions of the RAM wrappers that a cycle reads one macro group and accesses one row of tiles
+       (``OneGroupRead_A``, ``OneRowAccess_A``, ``OneRowRead_A``), on in every test.
    * - T5
      - A fill's lookup starts before its slot, and a replace of the same key is granted after that start but
        serialized ahead of the fill. A hold judged at the report's grant misses it, the fill ends the order on
