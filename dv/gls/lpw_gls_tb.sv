@@ -193,11 +193,60 @@ module lpw_gls_tb #(
     axil_rresp
   };
 
+  // Outputs in the order of the concatenation above, with the bits of each
+  localparam integer NumGroups = 21;
+  integer group_width[NumGroups] = '{8, 8, 512, 8, 8, 512, 8, 8, 8, 1, 1, 64, 1, 1, 1, 1, 2, 1, 1, 32, 2};
+  integer group_x[NumGroups];
+  integer group_first[NumGroups];
+  integer group;
+  integer group_low;
+  reg [1187:0] group_mask;
+
+  function automatic [8*16-1:0] group_name(input integer index);
+    case (index)
+      0: group_name = "strat_tready_o";
+      1: group_name = "rej_tvalid_o";
+      2: group_name = "rej_tdata_o";
+      3: group_name = "rej_tlast_o";
+      4: group_name = "sess_tvalid_o";
+      5: group_name = "sess_tdata_o";
+      6: group_name = "sess_tlast_o";
+      7: group_name = "sess_tuser_o";
+      8: group_name = "rpt_tready_o";
+      9: group_name = "ref_tready_o";
+      10: group_name = "aud_tvalid_o";
+      11: group_name = "aud_tdata_o";
+      12: group_name = "aud_tlast_o";
+      13: group_name = "axil_awready_o";
+      14: group_name = "axil_wready_o";
+      15: group_name = "axil_bvalid_o";
+      16: group_name = "axil_bresp_o";
+      17: group_name = "axil_arready_o";
+      18: group_name = "axil_rvalid_o";
+      19: group_name = "axil_rdata_o";
+      default: group_name = "axil_rresp_o";
+    endcase
+  endfunction
+
+  initial
+    for (group = 0; group < NumGroups; group = group + 1) begin
+      group_x[group] = 0;
+      group_first[group] = -1;
+    end
+
   always @(negedge clk) begin
     #0.5;
     if (out_of_reset && (^outputs) === 1'bx) begin
-      if (x_cycles < 5) $display("X on an output in cycle %0d", cycle);
       x_cycles = x_cycles + 1;
+      group_low = 1188;
+      for (group = 0; group < NumGroups; group = group + 1) begin
+        group_low = group_low - group_width[group];
+        group_mask = ((1188'b1 << group_width[group]) - 1'b1) << group_low;
+        if ((^(outputs & group_mask)) === 1'bx) begin
+          if (group_first[group] < 0) group_first[group] = cycle;
+          group_x[group] = group_x[group] + 1;
+        end
+      end
     end
     for (lane = 0; lane < 8; lane = lane + 1) begin
       if (sess_tvalid[lane] && sess_tready[lane]) begin
@@ -477,6 +526,10 @@ module lpw_gls_tb #(
     end
 
     $fclose(log_file);
+    for (group = 0; group < NumGroups; group = group + 1)
+    if (group_x[group] != 0)
+      $display("X on %0s in %0d cycles from cycle %0d", group_name(group), group_x[group],
+               group_first[group]);
     $display("cycles %0d, session beats %0d, aborted messages %0d, reject beats %0d, audit beats %0d, reads %0d, X cycles %0d",
              cycle, session_beats, aborts, reject_beats, audit_beats, r_count, x_cycles);
     if (x_cycles == 0 && session_beats >= 20 && aborts >= 1 && reject_beats >= 2 && audit_beats >= 8
