@@ -1,0 +1,230 @@
+Flow and constraints
+--------------------
+
+Unit constraints
+~~~~~~~~~~~~~~~~
+
+A unit of ``lpw_top`` run alone (``SYN_DESIGN=<unit>``) takes every port delay
+from ``syn/unit_budgets.tcl``, which ``syn/constraints.sdc`` reads. The file
+holds the table of signals between units, signal by signal, with the sending
+and receiving ports of each. From a budget of *s* ps to send, *w* ps of wire
+and *r* ps to receive, the sender's output gets a maximum output delay of
+*w* + *r* and each receiver's input a maximum input delay of *s* + *w*. Where
+several signals meet on one port (the event inputs of the control block, the
+table responses), the strictest delay is kept, bit by bit where the bits come
+from different units. Any other design, ``lpw_top`` included, keeps the flat
+500 ps of the block SDC.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Kind of port
+     - Max delay (ps)
+     - Min delay (ps)
+   * - Input from a flop of another unit
+     - 450 (150 to leave the sender, 300 of wire)
+     - 35
+   * - Output that a flop drives
+     - 1,516
+     - 15
+   * - Input of a budgeted signal
+     - *s* + *w*
+     - 35
+   * - Output of a budgeted signal
+     - *w* + *r*
+     - 15
+   * - Port of ``lpw_top`` reached through the unit
+     - 500
+     - 50 (input), -50 (output)
+
+The figures for flops are ours, because the table gives no shares for them.
+150 ps covers the launching unit's clock tree and the clock-to-output of a
+``DFFHQNx1`` at the slow corner, and 300 ps is the wire that most budgets of
+the table use. For hold, a flop launches no earlier than 35 ps after its clock
+at the fast corner and a capturing flop needs up to 15 ps there, so a minimum
+output delay of 15 ps assumes no logic at the receiver.
+
+- Every delay counts from the clock at one flop of the unit
+  (``-reference_pin``). Before clock tree synthesis that is the ideal clock.
+  Afterwards a port sees the same insertion delay as the flops, because at the
+  top the neighbours hang off one balanced tree. Without it every input needed
+  hold buffers for the whole insertion delay, and the audit block stopped in
+  clock tree synthesis with ``RSZ-0060`` (buffer limit) on the audit FIFO's
+  write data.
+- The payload ready loop is split as the table gives it: the egress sees the
+  payload fields at 550 ps and ``pay_ready_o`` must leave it by 1,116 ps, and
+  the ingress sees ``pay_ready_i`` at 1,050 ps.
+- The control block's write decode starts at the AXI4-Lite pins (500 ps), so
+  its outputs toward the core leave by 900 ps.
+- The kill OR in ``lpw_top`` has 100 ps from the clock, so the control
+  block's kill registers leave by 100 ps.
+
+Ports that the table does not list are named in the file, each with its delay
+and reason:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Sender to receiver
+     - Budget (send, wire, receive, ps)
+     - Reason
+   * - ``rst_ni``
+     - ``lpw_top`` to every unit
+     - flop
+     - the reset synchronizer's last flop
+   * - ``pre_valid_o``, ``pre_o``
+     - ingress to order table and core
+     - 500, 300, 866
+     - the grant and the select of the granted port's staged fields, taken at
+       the budget of ``grant_o``
+   * - ``replace_valid_o``, ``replace_session_o``, ``replace_token_o``
+     - ingress to execution path
+     - 500, 300, 866
+     - depend on the port's grant in the same cycle
+   * - ``rpt_lookup_valid_o``, ``rpt_lookup_bucket_o``
+     - execution path to order table
+     - 1,150, 300, 216
+     - enter the same lookup start register as the walker view address
+   * - ``rpt_replay_o``
+     - execution path to order table
+     - 900, 300, 466
+     - the token compare of ``replace_held_o``
+   * - ``rpt_state_valid_o``, ``rpt_state_account_o``, ``rpt_state_pos_set_o``,
+       ``rpt_state_pos_way_o``
+     - order table to core
+     - flop
+     - registered in the order table
+   * - ``cfg_next_o``
+     - session configuration to ingress
+     - 800, 300, 566
+     - waits for ``commit_busy_o`` of the core (500 ps) and selects the shadow
+       entry after it
+   * - ``tbl_rsp_valid_o``, ``tbl_rsp_o``
+     - session configuration to control
+     - flop
+     - registered in the session configuration
+
+A unit port that the file does not cover stops the run in synthesis with the
+names of the uncovered ports, and so does an entry that names a port the unit
+does not have.
+
+Synthesis
+~~~~~~~~~
+
+``make synth`` ends with ``syn/macro_groups --netlist`` on the synthesized
+netlist. It takes the tiles whose address pins share one signal as one group,
+so a lost ``keep`` on the group registers shows up as one group of every tile,
+and it fails the run when a group has more than 64 tiles.
+
+Layout
+~~~~~~
+
+``make pnr`` runs the stock flow through floorplan, placement, clock tree
+synthesis (the integrated clock gates of the payload queues are cells of the
+tree), global routing, detailed routing, fill and the flow's final report,
+with the same config and SDC as ``make synth`` and ``make place``. The final
+report extracts the routed parasitics with OpenRCX and the platform's
+``rcx_patterns.rules``. ``syn/timing.tcl`` then times the routed design with
+those parasitics and the propagated clock (``lpw_route_timing.rpt``), and
+``syn/pnr_report`` prints from the flow's reports the worst setup slack at the
+slow corner, the worst hold slack at the fast corner, the router's DRC count,
+the antenna count after detailed routing, cell area, macro count and clock
+skew. It fails when a report or section is missing or cannot be parsed, and
+``make pnr`` fails when any of setup, hold, DRC or antenna misses. The GDS
+merge is not run.
+
+Routed units
+------------
+
+Every routed run below is ``make pnr SYN_DESIGN=<unit> SYN_CORES=2
+SKIP_REPORT_METRICS=1`` on a copy of the tree outside the repository, at full
+size and under the unit constraints above. ``SKIP_REPORT_METRICS=1`` skips only
+the flow's own metrics reports. The figures are those of ``syn/pnr_report``
+and of ``lpw_route_timing.rpt``: setup at the slow corner and hold at the fast
+corner on the extracted parasitics with the propagated clock. Cells exclude
+fillers and include tap cells, tie cells and buffers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Commit
+     - Cells
+     - Worst setup (ps)
+     - Internal (ps)
+     - Failing endpoints
+     - Worst hold (ps)
+     - DRC
+     - Antenna
+     - Clock skew, setup / hold (ps)
+     - Run time
+   * - ``lpw_audit``
+     - ``6375e44``, reports of ``dc4e4e3``
+     - 4,178
+     - -472.0
+     - -98.5
+     - 1
+     - 7.9
+     - 0
+     - 0
+     - 23.7 / -33.0
+     - 52 min
+
+The audit block meets everything but one output. ``fail_closed_o`` compares
+the FIFO level with ``high_water_i``, which is a control register that arrives
+at 450 ps, and the budget gives the whole path from the clock 400 ps. Routed,
+the path from ``high_water_i[0]`` ends 472.0 ps late, and from the audit's own
+``level_q[0]`` 98.5 ps late (642.0 ps arrival against 400 ps plus the clock
+insertion). The table counts the control register into the audit's send
+share, which cannot hold a wire of 300 ps, so the compare must move behind a
+register in the audit block or the pair must get its own budget.
+
+Units not routed to the end
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``lpw_exec_path`` and ``lpw_ingress`` were still in detailed routing when
+these notes were written, and ``lpw_ctrl`` and ``lpw_walker`` had not
+started. Their repairs after clock tree synthesis already show these misses:
+
+- ``lpw_exec_path``: 382 failing endpoints after global routing, the worst on
+  ``rpt_lookup_bucket_o`` at -605 ps. A release from the egress arrives at
+  450 ps, and the token index hash of its token and session is formed in the
+  same cycle before the bucket leaves for the order table's lookup start
+  register (budget 1,150, 300, 216).
+- ``lpw_ingress``: 3,688 failing endpoints after global routing, the worst on
+  ``pre_o`` and ``replace_valid_o`` at -850 to -880 ps under the budget of
+  ``grant_o``. The granted port's staged fields are selected after the
+  arbiter, about 1,360 ps after the clock. Even as a signal captured in a
+  flop (300 ps of wire and 30 ps of setup) it would miss by about 100 ps.
+
+Gate-level reset test
+---------------------
+
+``make gls`` synthesizes a small ``lpw_top`` (4 accounts, 4 instrument
+buckets, 8 position sets, 8 index buckets, 128 records) with the flow's
+synthesis step and the RAM wrappers built as flops, because the macro build
+does not elaborate at these sizes. The netlist has 1,064,789 cells, and Icarus
+compiles it in about 3 minutes with 7.7 GB and runs it in about 10 minutes.
+The testbench (``dv/gls/lpw_gls_tb.sv``) starts every flop and RAM bit at X,
+applies reset for 10 cycles, waits out the init sweep, configures two
+accounts, two sessions and one instrument over AXI4-Lite, and sends two new
+orders that are accepted, one over the quantity limit that is rejected and
+aborted on its session, a cancel, a fill, a cancel acknowledgement and three
+readbacks. Every transfer on the session, reject, audit and register ports is
+logged with its cycle, and the log must equal the log of the RTL run of the
+same testbench in Verilator.
+
+- The 225 transfers of the netlist run equal those of the RTL run, cycle for
+  cycle (28 session beats with one abort, 2 reject beats, 10 audit beats and
+  66 register reads).
+- Some output of the netlist is X in 882 of the 1,209 cycles after reset,
+  from the first cycle after reset ends until the first audit record, so the
+  test fails. A run stopped in cycle 192 showed ``aud_tdata_o`` and
+  ``aud_tlast_o`` as the only X outputs while ``aud_tvalid_o`` was low. The
+  audit block takes ``aud_tlast_o`` from the FIFO head entry, whose storage is
+  not reset, so the last flag must be qualified with the valid or the head
+  entry must be cleared. Every other output, ``aud_tvalid_o`` included, was
+  known in that cycle.
+- The top-level tests' sizes (128 index buckets, 1,024 records) were not run,
+  because synthesis of their flop tables had not ended after 50 minutes.
