@@ -399,15 +399,15 @@ gls: orfs-check $(GLS_WORK)/rtl/lpw_gls_tb
 	@mkdir -p $(GLS_WORK); log=$(GLS_WORK)/synth.log; echo "gls: synth lpw_top ($(GLS_PARAMS)) -> $$log"; \
 	$(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(GLS_WORK)/syn \
 	  DESIGN_NAME=lpw_top NUM_CORES=$(SYN_CORES) VERILOG_DEFINES= SYNTH_MEMORY_MAX_BITS=2000000 \
-	  VERILOG_TOP_PARAMS="$(GLS_PARAMS)" synth > $$log 2>&1 || { tail -n 30 $$log; echo "gls: synth FAILED"; exit 1; }
+	  VERILOG_TOP_PARAMS="$(GLS_PARAMS)" $(GLS_NETLIST) > $$log 2>&1 || { tail -n 30 $$log; echo "gls: synth FAILED"; exit 1; }
 	@echo "gls: netlist in Icarus -> $(GLS_WORK)/netlist.log"; \
 	iverilog -g2012 -DLPW_GLS_NETLIST -s lpw_gls_tb -o $(GLS_WORK)/netlist.vvp dv/gls/lpw_gls_tb.sv \
 	  $(GLS_NETLIST) $(GLS_CELLS) > $(GLS_WORK)/iverilog.log 2>&1 || { tail -n 30 $(GLS_WORK)/iverilog.log; echo "gls: FAILED"; exit 1; }; \
 	cd $(GLS_WORK) && timeout $(GLS_TIMEOUT) vvp -n netlist.vvp +log=netlist_transfers.log > netlist.log 2>&1; \
-	tail -n 3 netlist.log
+	grep -E '^(X on|cycles|TEST)' netlist.log
 	@echo "gls: RTL in Verilator -> $(GLS_WORK)/rtl.log"; \
 	cd $(GLS_WORK) && timeout $(GLS_TIMEOUT) rtl/lpw_gls_tb +verilator+rand+reset+2 +log=rtl_transfers.log > rtl.log 2>&1; \
-	tail -n 3 rtl.log
+	grep -E '^(X on|cycles|TEST)' rtl.log
 	@cd $(GLS_WORK); fail=0; \
 	grep -q '^TEST PASSED' netlist.log || { echo "gls: netlist run failed"; fail=1; }; \
 	grep -q '^TEST PASSED' rtl.log || { echo "gls: RTL run failed"; fail=1; }; \
