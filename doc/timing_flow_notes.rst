@@ -185,18 +185,86 @@ Units not routed to the end
 
 ``lpw_exec_path`` and ``lpw_ingress`` were still in detailed routing when
 these notes were written, and ``lpw_ctrl`` and ``lpw_walker`` had not
-started. Their repairs after clock tree synthesis already show these misses:
+started. The detailed routing of the execution path was stopped once by the
+kernel for lack of memory and resumed from global routing. After clock tree
+synthesis and its timing repair, with the propagated clock and parasitics
+estimated from the placement, both units miss at the slow corner (hold is met
+at the fast corner, worst 23.2 and 15.7 ps):
 
-- ``lpw_exec_path``: 382 failing endpoints after global routing, the worst on
-  ``rpt_lookup_bucket_o`` at -605 ps. A release from the egress arrives at
-  450 ps, and the token index hash of its token and session is formed in the
-  same cycle before the bucket leaves for the order table's lookup start
-  register (budget 1,150, 300, 216).
-- ``lpw_ingress``: 3,688 failing endpoints after global routing, the worst on
-  ``pre_o`` and ``replace_valid_o`` at -850 to -880 ps under the budget of
-  ``grant_o``. The granted port's staged fields are selected after the
-  arbiter, about 1,360 ps after the clock. Even as a signal captured in a
-  flop (300 ps of wire and 30 ps of setup) it would miss by about 100 ps.
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Failing endpoints
+     - Slack (ps)
+     - Start
+     - End
+   * - ``lpw_exec_path``
+     - 384
+     - -623.7
+     - ``release_i[4]``
+     - ``rpt_lookup_bucket_o[11]``
+   * -
+     -
+     - -582.0
+     - ``release_i[4]``
+     - ``rpt_o[353]`` register
+   * -
+     -
+     - -540.6
+     - ``op_i[78]``
+     - ``rpt_replay_o``
+   * -
+     -
+     - -514.8
+     - ``op_i[78]``
+     - ``replace_held_o``
+   * -
+     -
+     - -382.2
+     - ``op_i[78]``
+     - ``release_ready_o``
+   * - ``lpw_ingress``
+     - 3,091
+     - -850.5
+     - ``rej_credit_ok_i[6]``
+     - ``replace_valid_o[4]``
+   * -
+     -
+     - -843.8
+     - ``rej_credit_ok_i[6]``
+     - ``pre_o[43]``
+   * -
+     -
+     - -686.2
+     - ``rej_credit_ok_i[0]``
+     - ``grant_o``
+   * -
+     -
+     - -137.3
+     - ``rej_credit_ok_i[0]``
+     - ``op_o[123]`` register
+   * -
+     -
+     - -96.4
+     - ``pay_ready_i[3]``
+     - ``strat_tready_o[3]``
+
+- The execution path forms the token index hash of a release from the egress
+  in the cycle it arrives (450 ps), and its hold compares on ``op_i`` feed
+  ``rpt_replay_o``, ``replace_held_o`` and ``release_ready_o`` in the same
+  cycle. The hash wants a register after the release queue head, or the
+  bucket carried with the release.
+- In the ingress the arbiter starts from the reject credit (a flop of the
+  egress, 450 ps) and its grant leaves 686 ps after the budget of
+  ``grant_o`` (500 ps to send). The staged fields of the granted port follow
+  it by another 160 ps. Even as signals captured in a flop at the receivers
+  (300 ps of wire and 30 ps of setup), ``pre_o`` and ``replace_valid_o``
+  would miss by about 140 ps.
+- ``strat_tready_o`` is a port of ``lpw_top`` (500 ps) and depends on
+  ``pay_ready_i``, which the payload ready loop delivers at 1,050 ps. The two
+  figures leave 116 ps for the ready's own logic, and it misses by 96 ps, so
+  the loop's budget and the block port delay do not fit together.
 
 Gate-level reset test
 ---------------------
