@@ -260,7 +260,7 @@ at the fast corner, worst 23.2 and 15.7 ps):
   ``grant_o`` (500 ps to send). The staged fields of the granted port follow
   it by another 160 ps. Even as signals captured in a flop at the receivers
   (300 ps of wire and 30 ps of setup), ``pre_o`` and ``replace_valid_o``
-  would miss by about 140 ps.
+  would still miss by 8 and 15 ps.
 - ``strat_tready_o`` is a port of ``lpw_top`` (500 ps) and depends on
   ``pay_ready_i``, which the payload ready loop delivers at 1,050 ps. The two
   figures leave 116 ps for the ready's own logic, and it misses by 96 ps, so
