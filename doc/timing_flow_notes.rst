@@ -115,7 +115,12 @@ Synthesis
 ``make synth`` ends with ``syn/macro_groups --netlist`` on the synthesized
 netlist. It takes the tiles whose address pins share one signal as one group,
 so a lost ``keep`` on the group registers shows up as one group of every tile,
-and it fails the run when a group has more than 64 tiles.
+and it fails the run when a group has more than 64 tiles. On a pipelined
+``lpw_ram_1r1w`` of 4,096 x 64 bits in four groups (``make synth
+SYN_DESIGN=lpw_ram_1r1w SYN_PARAMS="Depth 4096 Width 64 Pipelined 1
+MacroGroups 4"``) it counts 32 tiles in four groups of eight. The whole block
+at full size was not synthesized again, so the record RAM's 66 tiles have not
+been seen through this check.
 
 Layout
 ~~~~~~
