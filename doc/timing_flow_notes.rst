@@ -174,7 +174,7 @@ fillers and include tap cells, tie cells and buffers.
      - 0
      - 0
      - 23.7 / -33.0
-     - 52 min
+     - 48 min
 
 The audit block meets everything but one output. ``fail_closed_o`` compares
 the FIFO level with ``high_water_i``, which is a control register that arrives
