@@ -164,17 +164,22 @@ module lpw_audit #(
     record_beat0.time16 = head.time_ns[15:0];
   end
 
+  // The stream reads zero while it is not valid, because the FIFO storage
+  // behind the head is not reset and would otherwise show at the pins.
   always_comb begin
-    case (beat)
-      BEAT_BASE0: aud_tdata_o = base_beat0;
-      BEAT_BASE1: aud_tdata_o = head.time_ns;
-      BEAT_RECORD0: aud_tdata_o = record_beat0;
-      default: aud_tdata_o = head.beat1;
-    endcase
+    aud_tdata_o = '0;
+    if (fifo_out_valid) begin
+      case (beat)
+        BEAT_BASE0: aud_tdata_o = base_beat0;
+        BEAT_BASE1: aud_tdata_o = head.time_ns;
+        BEAT_RECORD0: aud_tdata_o = record_beat0;
+        default: aud_tdata_o = head.beat1;
+      endcase
+    end
   end
 
   assign aud_tvalid_o = fifo_out_valid;
-  assign aud_tlast_o  = (beat == BEAT_BASE1) || entry_last;
+  assign aud_tlast_o  = fifo_out_valid && ((beat == BEAT_BASE1) || entry_last);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
