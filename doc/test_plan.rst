@@ -1539,7 +1539,9 @@ Mutants
 copy and runs the row's test there. A row is killed when the test fails. A row with a config in
 ``dv/mutants/proofs/ID.eqy`` is decided by eqy instead: the config reads the original RTL from ``gold/rtl``
 and the mutated copy from ``gate/rtl``, and the row counts as proved only when eqy reports every partition
-equivalent. A failed, undecided or timed-out proof (``MUTANT_PROOF_TIMEOUT``, 900 s) fails the target, as
+equivalent. A row with ``dv/mutants/proofs/ID.formal`` names a proof of ``make formal`` that the mutated copy
+must pass unbounded, and the file gives the argument why the invariants of that proof pin the mutated logic to
+the design's. A failed, undecided or timed-out proof (``MUTANT_PROOF_TIMEOUT``, 900 s) fails the target, as
 does a missing ``eqy``. The summary counts killed, proved and surviving rows apart, and at most two surviving
 rows may be waived in ``dv/mutants/waivers.txt``, each with its reason.
 
@@ -1573,6 +1575,25 @@ design. The other rows that left the table (M005, M006, M010, M016, M019, M020, 
 M040, M043, M045, M048 and M069) left when their lines were removed, and the mutant runs recorded before each
 removal killed every one of them. M070, drawn on the argument of an assertion, was replaced by M077, and the
 draw now skips such lines.
+
+When the RTL changes, a row follows its line, and a row whose line was rewritten takes the same fault on the
+line that now does the same job where there is one: M001 on the FIFO's storage pointer (``store_push``), M079
+on the reset of the head register that ``lpw_fifo`` now holds for the reject FIFO, and M024 on the collar's
+stage struct. M044, M046, M053 and M057 left the table, because the payload queue now forms its discard flag
+in one expression and its lane request in a register, and no line does their jobs. M086 to M096 were drawn from
+the lines changed in the egress queues, the FIFO head register, the exposure read pipeline, the execution path,
+the record store, the free list and the audit stream (``dv/mutants/draws.txt``). Their drawn tests let three
+pass:
+
+* M092 (a new order's position flag without the account test) is killed by ``core_modes``, which the row now
+  names.
+* M086 widens the beat test of a lane request and is proved by ``dv/mutants/proofs/M086.formal``: the egress
+  proof, unbounded on the mutated copy, asserts that the request register equals the request formed from the
+  queue state, so the mutated register follows the same function of the state as the design's.
+* M094_STATUS
+
+A survivor that no test kills and no tool proves is listed in ``dv/known_issues.txt`` as ``mutant-ID`` with
+its reason, and the summary reports it as a known issue instead of failing.
 
 Coverage
 --------

@@ -101,10 +101,12 @@ register in the audit block or the pair must get its own budget.
 Units not routed to the end
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``lpw_exec_path`` and ``lpw_ingress`` were still in detailed routing when
-these notes were written, and ``lpw_ctrl`` and ``lpw_walker`` had not
-started. The detailed routing of the execution path was stopped once by the
-kernel for lack of memory and resumed from global routing. After clock tree
+Detailed routing of ``lpw_ingress`` was stopped by the kernel for lack of
+memory after 41 minutes at 14.4 GB, with two other flow runs and the test
+builds on the machine. Detailed routing of ``lpw_exec_path`` was stopped the
+same way once, resumed from global routing and then stopped by hand to leave
+memory for the test runs. Neither was run again, and ``lpw_ctrl`` and
+``lpw_walker`` were not started. After clock tree
 synthesis and its timing repair, with the propagated clock and parasitics
 estimated from the placement, both units miss at the slow corner (hold is met
 at the fast corner, worst 23.2 and 15.7 ps):

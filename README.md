@@ -72,7 +72,7 @@ Each figure names the target that measured it.
 | Mutants | every row killed or proved, at most two waived | CI_MUTANTS | `make mutants` |
 | CI time | half an hour | CI_TIME | `.ci/run` |
 
-Timing (`doc/timing.rst`): routed at full size under the unit budgets, `lpw_audit` has 0 DRC violations, 0 antenna violations and hold met, and misses setup by 472.0 ps on `fail_closed_o`. After clock tree synthesis `lpw_exec_path` misses by 623.7 ps and `lpw_ingress` by 850.5 ps. Before placement the core meets inside (+72.7 ps), the order table at 8,192 records meets inside (+214.6 ps) and the egress meets inside (+316.7 ps). The core, order table and egress were last placed on earlier trees, at -1,397.6, -2,323.9 and -568.4 ps inside. The whole block at full size (932,812 cells and 3,500 macros in its last synthesis, of an earlier tree) does not fit this machine for placement and routing.
+Timing (`doc/timing.rst`): routed at full size under the unit budgets, `lpw_audit` has 0 DRC violations, 0 antenna violations and hold met, and misses setup by 472.0 ps on `fail_closed_o`. After clock tree synthesis `lpw_exec_path` misses by 623.7 ps and `lpw_ingress` by 850.5 ps, and neither finished detailed routing on this machine (`lpw_ingress` ran out of memory at 14.4 GB beside other runs); `lpw_ctrl` and `lpw_walker` were not routed. Before placement the core meets inside (+72.7 ps), the order table at 8,192 records meets inside (+214.6 ps) and the egress meets inside (+316.7 ps). The core, order table and egress were last placed on earlier trees, at -1,397.6, -2,323.9 and -568.4 ps inside. The whole block at full size (932,812 cells and 3,500 macros in its last synthesis, of an earlier tree) does not fit this machine for placement and routing.
 
 ## Known issues
 
