@@ -703,8 +703,8 @@ the kill walker), a cancel request wins over every port.
 
 A lane that is idle at the start of cycle *S* and starts a message in *S* loads beat 0 into its output register
 in *S* when that register is empty or the session port takes its beat in *S*, so beat 0 is valid on the session
-port in *S* + 1. A lane that starts a message in the cycle in which it releases a final beat loads beat 0 in *S*
-+ 1 at the earliest, so the next message's beat 0 is valid one cycle after the final beat at the earliest. The
+port in *S* + 1. A lane that starts a message in the cycle in which it loads a final beat loads beat 0 in *S* + 1
+at the earliest, so the next message's beat 0 is valid one cycle after the final beat at the earliest. The
 earliest start is *S* = *G* + 2, so when neither the lane nor the queue holds anything earlier, beat 0 is valid
 in *G* + 3. With header beats transferred back to back from *F*, this is *F* + 7 or *F* + 8. Later beats follow
 one per cycle as they arrive and as the session accepts them. The lane holds one beat of its message outside
@@ -713,10 +713,13 @@ register is empty or the session port takes its beat. While the session holds ``
 lane therefore hold at most 9 beats, and the port holds one more for that queue in its input register. The
 final beat is held until the verdict. It is
 valid on the session port from *V* + 1, or from the cycle after it reached the lane if that is later, with
-``tuser`` = 1 if the verdict is a reject. A lane starts its next message in the cycle in which the final beat of
-the current one is released, that is, loaded with its verdict known or given its verdict in that cycle. In a
-cycle in which the lane takes the final beat from the queue of port *p*, that queue is a requester only when
-beat 0 of its next message is already in the queue behind that final beat.
+``tuser`` = 1 if the verdict is a reject. When the lane was given the verdict in an earlier cycle, it picks its
+next message in the cycle in which it loads the final beat from the queue. In that cycle the queue of port *p*
+whose final beat is loaded is a requester only when beat 0 of its next message is already in the queue behind
+that final beat. When the verdict is given in the cycle *R* in which the final beat is loaded, or while the
+lane holds it, the lane picks nothing in *R* and is idle from *R* + 1. A port's message that it starts in *R* +
+1 still shows beat 0 in *R* + 2, right behind the final beat, when the session port takes the final beat in *R*
++ 1.
 
 Each port keeps its granted messages in grant order, each with its session or, for a message that is not
 forwarded, as a drop entry. Verdicts come in that order. The verdict of a forwarded message goes to the

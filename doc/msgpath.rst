@@ -422,11 +422,14 @@ is one multiplexer deep.
 
 The final beat (beat 7 of a new order or replace, beat 3 of a cancel) is loaded into the output register with
 ``tvalid`` low until the verdict is known. It is valid from max(load + 1, *V* + 1) with ``tuser`` set for a
-reject. The lane makes its next choice in the cycle in which the final beat is released, loaded with its verdict
-known or given its verdict, so the next message's beat 0 follows the final beat with no idle cycle while the
-session is ready. The queue whose final beat is popped in that cycle takes part in that choice only when it holds
-a beat behind the final beat, which is then beat 0 of its next message. A start in that cycle pops beat 0 one
-cycle later, since the output register holds the final beat. An idle lane whose output register is free pops beat
+reject. A lane whose verdict is known when it loads the final beat makes its next choice in that cycle, so the
+next message's beat 0 follows the final beat with no idle cycle while the session is ready. The queue whose final
+beat is popped in that cycle takes part in that choice only when it holds a beat behind the final beat, which is
+then beat 0 of its next message. A start in that cycle pops beat 0 one cycle later, since the output register
+holds the final beat. A lane whose final beat is released by a verdict of the same cycle makes no choice then and
+chooses in the next cycle as an idle lane, which pops beat 0 in its start cycle, so a port's message still
+follows with no idle cycle and only a walker cancel starts a cycle later. This keeps ``verdict_i``, which
+reaches the lane through the in-flight queue head and the verdict select, off the pick and the start queues. An idle lane whose output register is free pops beat
 0 in the cycle of its choice, so the pick runs on into the 8:1 data multiplexer. That costs one multiplexer select
 on the pick and keeps beat 0 in *G* + 3 with the grant arriving registered. Walker cancels start as before and
 show beat 0 two cycles after their start. Without the early choice a lane lost one cycle in nine on 8-beat

@@ -108,11 +108,16 @@ module lpw_egress_lane #(
   end
 
   // MESSAGE START
-  // The next message starts in the cycle the final beat is released, so the
-  // session sees no idle cycle between messages. The port whose final beat is
-  // popped in that cycle may start again only when its queue already holds the
-  // beat behind that final beat. An idle lane loads beat 0 in the start cycle,
-  // which keeps beat 0 at G+3 with the grant arriving registered in G+1.
+  // The next message starts in the cycle the final beat is loaded with its
+  // verdict already known, so the session sees no idle cycle between messages.
+  // The port whose final beat is popped in that cycle may start again only when
+  // its queue already holds the beat behind that final beat. An idle lane loads
+  // beat 0 in the start cycle, which keeps beat 0 at G+3 with the grant
+  // arriving registered in G+1.
+  // A final beat released by a verdict of this cycle starts nothing, and the
+  // lane picks in the next cycle as an idle lane, to keep verdict_i off the
+  // pick. Beat 0 of a port's message still follows that final beat with no
+  // idle cycle, because the idle lane loads it in its start cycle.
   logic [NumPorts-1:0] port_requests;
   logic                finishing;
   logic [NumPorts-1:0] popping_port;
@@ -199,8 +204,7 @@ module lpw_egress_lane #(
   assign stall_cut = (state_q == LaneStream) && !src_valid && can_take &&
       (stall_limit_i != '0) && (stall_q >= stall_limit_i - 1'b1);
   assign late_cut = pop && !src_last && at_final;
-  assign finishing = ((state_q == LaneStream) && pop && src_last && at_final && verdict_now) ||
-      ((state_q == LaneFinal) && verdict_valid_i);
+  assign finishing = (state_q == LaneStream) && pop && src_last && at_final && verdict_known_q;
 
   assign popping_port = src_onehot_q & {NumPorts{state_q == LaneStream}};
   assign src_kind = kind_of(src_data[7:0]);
