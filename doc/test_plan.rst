@@ -475,6 +475,17 @@ Tests
        while session 6 is held. The lane must pick ports 1 to 7 and then port 0, each first beat valid in the
        cycle after the final beat before it. A second round from port 5 checks the pointer after a pick.
      - lane round robin, back-to-back messages on a lane
+   * - top_tb_lane_release_edge
+     - Port 0 sends an order A to held session 5, port 3 sends an order B right behind it and port 1 an
+       order C from 0 to 11 cycles later, each delay with *V* in an even and in an odd cycle, where *V* is
+       A's verdict. The session is released so that the lane loads A's final beat in *L* = *V* + 1, *V*
+       or *V* - 1. The test expects A's final beat valid in max(*L*, *V*) + 1 and a pick in *L* when *V*
+       < *L* and in max(*L*, *V*) + 1 otherwise. The pointer is 1 after A, so C must win when it requests
+       in the pick cycle and B otherwise. The winner's beat 0 must be valid in the cycle after A's final
+       beat, and the other message must follow it. Every offset must see both winners, and some run with
+       *V* ≥ *L* must have C requesting first in the pick cycle, which the former rule gave to B. Walker
+       cancels behind a held final beat are not covered.
+     - lane pick at a final beat released by its own verdict
    * - top_tb_egress_kill_random
      - An account kill and then a session kill in 2,400 random messages with faults, sessions ready about a
        third of the time and reject streams stopped in runs. The walker must cancel every killed order.
