@@ -709,6 +709,14 @@ Tests
        state code (1 live, 2 closed, 0 freed), new terms equal to the current terms without a replace
        pending, a zero walker entry on a closed record, and a freed way that reads zero in every bit.
      - readback of closed records, new terms and free ways
+   * - top_tb_readback_fresh
+     - From a quiet start, three new orders take pointers 0 to 2, and then each of 33 rounds reads the next
+       never-used pointer with RECORD while the new order that takes it is granted between about 16 cycles
+       before and 16 cycles after the command write *W*. Every data word is compared with the model. No op
+       of a round reads the record RAM, so the readback reads in *W* + 2, and the test also fails when the
+       record is missing with the grant at *W* - 9 or earlier, or shows anything but zero in [322:0] with a
+       later grant. Both outcomes must occur.
+     - readback of a pointer as it is first taken
    * - top_tb_cover_registers
      - Every read-write control register written and read back with ``bready`` and ``rready`` random, kill
        registers with an order of a killed and of a live session, writes to an unmapped and to two read-only

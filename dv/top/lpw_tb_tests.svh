@@ -173,6 +173,7 @@ endtask
 `include "lpw_tb_review.svh"
 `include "lpw_tb_readback.svh"
 `include "lpw_tb_races.svh"
+`include "lpw_tb_fresh.svh"
 
 task automatic run_test(string name);
   case (name)
@@ -218,6 +219,7 @@ task automatic run_test(string name);
       run_review_test(name, found);
       if (!found) run_readback_test(name, found);
       if (!found) run_race_test(name, found);
+      if (!found) run_fresh_test(name, found);
       if (!found) run_directed(name);
     end
   endcase
