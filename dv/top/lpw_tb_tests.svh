@@ -174,6 +174,7 @@ endtask
 `include "lpw_tb_readback.svh"
 `include "lpw_tb_races.svh"
 `include "lpw_tb_lane.svh"
+`include "lpw_tb_fresh.svh"
 
 task automatic run_test(string name);
   case (name)
@@ -220,6 +221,7 @@ task automatic run_test(string name);
       if (!found) run_readback_test(name, found);
       if (!found) run_race_test(name, found);
       if (!found) run_lane_test(name, found);
+      if (!found) run_fresh_test(name, found);
       if (!found) run_directed(name);
     end
   endcase
