@@ -358,6 +358,13 @@ module lpw_record_store #(
   assign walker_entry_o = view_entry_q;
 
   // TABLE ACCESS
+  // A request may take its slot in the cycle after it arrives, so the read
+  // is in W + 2 at the earliest, as for the other readbacks.
+  logic record_request;
+
+  assign record_request = tbl_req_valid_i && (tbl_req_i.table_id == TBL_RECORD) &&
+      !tbl_req_i.write && (32'(tbl_req_i.index) < NumRecords);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       readback_pending_q <= 1'b0;
@@ -368,7 +375,7 @@ module lpw_record_store #(
     end else begin
       readback_q       <= {readback_q[RecordLatency:1], readback_issue};
       readback_error_q <= 1'b0;
-      readback_slot_q  <= readback_pending_q && !readback_issue && !read_next_i;
+      readback_slot_q  <= (readback_pending_q || record_request) && !readback_issue && !read_next_i;
       if (readback_issue) begin
         readback_pending_q <= 1'b0;
       end
