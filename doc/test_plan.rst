@@ -1609,7 +1609,10 @@ pass:
 * M086 widens the beat test of a lane request and is proved by ``dv/mutants/proofs/M086.formal``: the egress
   proof, unbounded on the mutated copy, asserts that the request register equals the request formed from the
   queue state, so the mutated register follows the same function of the state as the design's.
-* M094_STATUS
+* M094 (the readback's used flag loaded in every cycle but the issue cycle) survives otab_random and nine other
+  order table and readback tests, top_tb_readback_fresh among them, and is listed as a known issue. It differs
+  from the design only when the never-used pointer count passes the read pointer between the readback's RAM
+  access and its data, which no test places.
 
 A survivor that no test kills and no tool proves is listed in ``dv/known_issues.txt`` as ``mutant-ID`` with
 its reason, and the summary reports it as a known issue instead of failing.

@@ -81,7 +81,7 @@ Timing (`doc/timing.rst`): routed at full size under the unit budgets, `lpw_audi
 - The gate-level reset test (`make gls`) ran on a small `lpw_top` netlist: all 225 transfers matched the RTL run cycle for cycle, but `aud_tdata_o` and `aud_tlast_o` were X while `aud_tvalid_o` was low. The audit stream now drives zero there, and `make gls` was not run again on that change.
 - Formal: the exposure proof is bounded to depth 18, and its cover task shows that the tag writes held from G+5 to G+7 and between the tag read and G+4, and the held state write, are first reached in steps 19 to 25, so the proof does not cover those forwarding paths (`formal-exposure-covers` in `dv/known_issues.txt`). An unbounded proof needs invariants on the store's read pipeline and result registers.
 - The late-abort queue holds 17 entries, the bound derived in the interface specification. The worst cases the derivation names reach 15, `top_tb_late_abort_bound` drives them, and no stimulus reaching 16 or 17 is known, nor is one ruled out.
-- Mutant M023 (position write enable) survives its test and is waived as equivalent by argument; the two sequential proofs tried did not finish.
+- Mutants: M023 (position write enable) survives its test and is waived as equivalent by argument, because the two sequential proofs tried did not finish. M094 (the record readback's used flag) survives ten order table and readback tests and is listed in `dv/known_issues.txt`.
 - Kill walker: the walker's set cycle cannot be seen at the ports, so the model settles an order closed while the set was possible from later evidence, and `LIVE_ORDERS` is compared only at quiet points.
 - The documents `doc/interface.rst`, `doc/test_plan.rst` and `doc/order_table.rst` still carry some account of earlier revisions beside the rules.
 - The feed cover point `BackToBack_C` cannot occur and is listed in `dv/coverage/cover_points.txt`.
