@@ -48,7 +48,7 @@ This is what CI runs (`.ci/run`, which installs the Debian packages it finds mis
 | `make test` | the unit testbenches (wrappers, message path, core, rate limiter, feed, order table, walker) and the top-level tests on a small build (4 accounts, 4 instrument buckets a way, 8 position sets, 128 index buckets, 1,024 records) of the same RTL; known failing tests are listed in `dv/known_issues.txt` |
 | `make coverage` | every test of `make test` with line, branch and cover point counters; fails below 90 % or on a cover point neither hit nor listed |
 | `make formal` | the SymbiYosys proofs and cover tasks in `dv/formal` |
-| `make mutants` | the rows of `dv/mutants/mutants.tsv` (deliberate test bugs, applied to copies) against their tests, or proved equivalent by eqy |
+| `make mutants` | the rows of `dv/mutants/mutants.tsv` (deliberate test bugs, applied to copies) against their tests, or proved equivalent by eqy or by an unbounded proof of `make formal` on the mutated copy |
 | `make model` | the Murphi models in `dv/murphi` (outside CI) |
 | `make soak`, `make soak-order`, `make soak-walker` | longer top-level runs and the full-size walker sweeps (outside CI) |
 | `make synth`, `make place`, `make pnr`, `make gls` | synthesis, placement and routing in the OpenROAD flow, and the gate-level reset test (outside CI, see `doc/timing.rst`) |
@@ -82,6 +82,7 @@ Timing (`doc/timing.rst`): routed at full size under the unit budgets, `lpw_audi
 - Formal: the exposure proof is bounded to depth 18, and its cover task shows that the tag writes held from G+5 to G+7 and between the tag read and G+4, and the held state write, are first reached in steps 19 to 25, so the proof does not cover those forwarding paths (`formal-exposure-covers` in `dv/known_issues.txt`). An unbounded proof needs invariants on the store's read pipeline and result registers.
 - The late-abort queue holds 17 entries, the bound derived in the interface specification. The worst cases the derivation names reach 15, `top_tb_late_abort_bound` drives them, and no stimulus reaching 16 or 17 is known, nor is one ruled out.
 - Mutants: M023 (position write enable) survives its test and is waived as equivalent by argument, because the two sequential proofs tried did not finish. M094 (the record readback's used flag) survives ten order table and readback tests and is listed in `dv/known_issues.txt`.
+- A lane that releases a final beat with the verdict of the same cycle picks its next message a cycle later (egress timing in `doc/interface.rst`). `top_tb_lane_release_edge` checks it for port messages; no test places a walker cancel at that edge, where its beat 0 comes a cycle later than before.
 - Kill walker: the walker's set cycle cannot be seen at the ports, so the model settles an order closed while the set was possible from later evidence, and `LIVE_ORDERS` is compared only at quiet points.
 - The documents `doc/interface.rst`, `doc/test_plan.rst` and `doc/order_table.rst` still carry some account of earlier revisions beside the rules.
 - The feed cover point `BackToBack_C` cannot occur and is listed in `dv/coverage/cover_points.txt`.
