@@ -1606,6 +1606,9 @@ pass:
 
 * M092 (a new order's position flag without the account test) is killed by ``core_modes``, which the row now
   names.
+* M078 (a release pushed only when the descriptor is not taken) was killed by ``msgpath_egress_small_random``
+  until the lane rule changed the release timing of that seed. ``msgpath_egress_rejstall`` kills it, and the
+  row now names it.
 * M086 widens the beat test of a lane request and is proved by ``dv/mutants/proofs/M086.formal``: the egress
   proof, unbounded on the mutated copy, asserts that the request register equals the request formed from the
   queue state, so the mutated register follows the same function of the state as the design's.
