@@ -67,10 +67,10 @@ Each figure names the target that measured it.
 | Control-port readback under full load | completes within a bound | busy reads 0 by 30 cycles after the command in 40 readbacks | `make test` (`top_tb_readback_bound`) |
 | Setup at 600 MHz, slow corner | no negative slack | not met, see timing below | `make pnr`, `make place`, `make synth` |
 | Model checking | no error | no error in either model and the three serializer variants, on an earlier tree; not run on this one | `make model` |
-| Coverage of `rtl/` | 90 % of line and branch points, every cover point hit or listed | CI_COVERAGE | `make coverage` |
+| Coverage of `rtl/` | 90 % of line and branch points, every cover point hit or listed | 99.3 % of 709 line points and 98.8 % of 1,104 branch points, 13 points excluded, 47 of 48 cover points hit and the other listed with its reason | `make coverage` |
 | Formal | every proof decided, a bounded proof with its depth | header arbiter bound unbounded; egress framing from strategy port to session port at one lane unbounded by k-induction; exposure forwarding bounded to depth 18, with its cover task failing (a known issue) | `make formal` |
-| Mutants | every row killed or proved, at most two waived | CI_MUTANTS | `make mutants` |
-| CI time | half an hour | CI_TIME | `.ci/run` |
+| Mutants | every row killed or proved, at most two waived | 74 rows: 69 killed, 3 proved equivalent (M014 and M042 by eqy, M086 by the egress proof on its mutated copy), M023 waived and M094 a known issue | `make mutants` |
+| CI time | half an hour | 9 minutes 51 seconds for a clean run in a fresh clone with an empty HOME on 8 cores, with 266 tests passed and one known issue | `.ci/run` |
 
 Timing (`doc/timing.rst`): routed at full size under the unit budgets, `lpw_audit` has 0 DRC violations, 0 antenna violations and hold met, and misses setup by 472.0 ps on `fail_closed_o`. After clock tree synthesis `lpw_exec_path` misses by 623.7 ps and `lpw_ingress` by 850.5 ps, and neither finished detailed routing on this machine (`lpw_ingress` ran out of memory at 14.4 GB beside other runs); `lpw_ctrl` and `lpw_walker` were not routed. Before placement the core meets inside (+72.7 ps), the order table at 8,192 records meets inside (+214.6 ps) and the egress meets inside (+316.7 ps). The core, order table and egress were last placed on earlier trees, at -1,397.6, -2,323.9 and -568.4 ps inside. The whole block at full size (932,812 cells and 3,500 macros in its last synthesis, of an earlier tree) does not fit this machine for placement and routing.
 
