@@ -26,12 +26,15 @@ Flow and constraints
   (30% of the period), a minimum input delay of 50 ps and a minimum output delay of -50 ps. The path from each
   asynchronous kill pin into its first synchronizer flop is false.
 - A unit run alone takes every port delay from ``syn/unit_budgets.tcl``, which holds the table of signals
-  between units below, signal by signal. From a budget of *s* ps to send, *w* ps of wire and *r* ps to receive,
-  the sender's output gets a maximum output delay of *w* + *r* and each receiver's input a maximum input delay of
-  *s* + *w*. A signal driven by a flop of its sender gets 150 ps to leave the sender (clock tree and
-  clock-to-output) and 300 ps of wire. For hold, a flop launches no earlier than 35 ps after its clock at the fast
-  corner and a capturing flop needs up to 15 ps. Where several signals meet on one port the strictest delay is
-  kept. A unit port without an entry stops the run, and so does an entry that names a port the unit does not
+  between units below, signal by signal. From a budget of *s* ps to send, *w* ps of wire and *r* ps to receive
+  in a period *P*, the sender's output gets a maximum output delay of *P* - *s* and each receiver's input a
+  maximum input delay of *P* - *r*, so each side is held to its own share. A budget whose shares add up to more
+  than the period stops the run, and one that falls short leaves the remainder to neither side. A signal driven
+  by a flop of its sender gets 150 ps to leave the sender (clock tree and clock-to-output) and 300 ps of wire.
+  For hold, a flop launches no earlier than 35 ps after its clock at the fast corner. Every unit input has a
+  minimum input delay of 35 ps and every unit output a minimum output delay of -35 ps, so the sender is checked
+  for the earliest change that its receivers assume. Where several signals meet on one port the strictest delay
+  is kept. A unit port without an entry stops the run, and so does an entry that names a port the unit does not
   have.
 - Unit port delays count from the clock at one flop of the unit (``-reference_pin``), so after clock tree
   synthesis a port sees the insertion delay that the unit's flops see, as it would beside its neighbours on one

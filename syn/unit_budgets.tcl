@@ -3,13 +3,13 @@
 # (the launching unit's clock tree and a DFFHQNx1 clock-to-output at the slow
 # corner) and 300 ps of wire, the wire most budgets of the timing notes use.
 # For hold, a flop launches no earlier than 35 ps after the clock at the fast
-# corner, and a capturing flop needs up to 15 ps of hold there.
+# corner. Receivers assume no input changes earlier, and senders are held to
+# it by a minimum output delay of the opposite sign.
 set lpw_period 1666
 set lpw_flop_send 150
 set lpw_flop_wire 300
 set lpw_setup 30
 set lpw_launch_min 35
-set lpw_hold 15
 
 # The block SDC's figures, kept on every port of lpw_top
 set lpw_chip_max 500
@@ -38,7 +38,7 @@ proc lpw_port_delay {port direction max_delay reason} {
   if {$direction eq "in"} {
     set min_delay $::lpw_launch_min
   } else {
-    set min_delay $::lpw_hold
+    set min_delay [expr {-$::lpw_launch_min}]
   }
   foreach key $keys {
     set entry $unit,$key
@@ -53,16 +53,18 @@ proc lpw_port_delay {port direction max_delay reason} {
   }
 }
 
-# A budgeted signal: send, wire and receive shares of the period
+# A budgeted signal: send, wire and receive shares of the period. Each side
+# is held to its own share, so a budget short of the period leaves the
+# remainder to neither side.
 proc budget {senders receivers send wire receive} {
   if {$send + $wire + $receive > $::lpw_period} {
     error "budget $send + $wire + $receive is over the period"
   }
   foreach port $senders {
-    lpw_port_delay $port out [expr {$wire + $receive}] "budget $send $wire $receive"
+    lpw_port_delay $port out [expr {$::lpw_period - $send}] "budget $send $wire $receive"
   }
   foreach port $receivers {
-    lpw_port_delay $port in [expr {$send + $wire}] "budget $send $wire $receive"
+    lpw_port_delay $port in [expr {$::lpw_period - $receive}] "budget $send $wire $receive"
   }
 }
 
