@@ -542,6 +542,8 @@ Reasons
   the lowest non-waivable code and an accept the lowest waived code.
 - A cancel is checked for the framing group, fail closed and the order table
   reasons only. Kill and drain pass it.
+- A framing-group reject, SESSION_DISABLED included, carries zero credit used,
+  also for a replace whose record names an account.
 - Drain rejects a new order and a replace with a positive quantity or credit
   delta.
 - Order types above 7 give TYPE_NOT_PERMITTED.

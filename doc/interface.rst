@@ -721,6 +721,10 @@ lane holds it, the lane picks nothing in *R* and is idle from *R* + 1. A port's 
 1 still shows beat 0 in *R* + 2, right behind the final beat, when the session port takes the final beat in *R*
 + 1.
 
+A walker cancel started in *S* loads each beat, from beat 0 in *S* + 1 at the earliest, in a cycle in which the
+output register is empty or the session port takes its beat, and the lane is idle from the cycle after it loads
+beat 3.
+
 Each port keeps its granted messages in grant order, each with its session or, for a message that is not
 forwarded, as a drop entry. Verdicts come in that order. The verdict of a forwarded message goes to the
 (port, session) queue of the message. The lane takes it at once when it holds the message, and otherwise the queue
@@ -879,11 +883,11 @@ Checks
 Which checks apply
 ~~~~~~~~~~~~~~~~~~
 
-A new order is checked by every rule below. A replace is checked by every rule, with the static checks and the
-notional applied to its own quantity *q'*, price *p'*, side byte and order type byte, and with the account and
-position taken from the order's record. A cancel is checked only for FRAMING, BAD_TYPE, BAD_SESSION, fail
-closed, unknown token, owner and cancel pending. It only lowers exposure, so it is accepted with its session
-configuration disabled, in drain and killed mode and under every kill.
+A new order is checked by every rule below. A replace is checked by every rule, with the instrument lookup, the
+static checks and the notional applied to its own instrument ID, quantity *q'*, price *p'*, side byte and order
+type byte, and with the account and position taken from the order's record. A cancel is checked only for
+FRAMING, BAD_TYPE, BAD_SESSION, fail closed, unknown token, owner and cancel pending. It only lowers exposure,
+so it is accepted with its session configuration disabled, in drain and killed mode and under every kill.
 
 The session configuration entry (port × 8 + session) of the bank active at *G* must be enabled, and name an
 account below the number of accounts, for every new order and replace. Otherwise the message is rejected with
@@ -893,11 +897,11 @@ account.
 
 The account is known for a new order that passes the session configuration check and for a replace or cancel
 whose key has a record, live or closed, unless its account is unsettled (below) or it carries a framing reason
-(FRAMING, BAD_SESSION). Such a replace or cancel is rejected before any account check. Checks that need the account
-(KILL_ACCOUNT, DRAIN, QTY_MAX, NOTIONAL, the side and type permissions, OVERFLOW and all limit checks) are
-skipped when it is not known, and no code is waived, because the mode is not known either. The side and type
-checks still fail on a side byte above 1 and an order type byte of 8 or more. The instrument checks (LOT_SIZE,
-COLLAR, NO_REF_PRICE, RESTRICTED) are skipped when the instrument is not found.
+(FRAMING, BAD_SESSION, SESSION_DISABLED). Such a replace or cancel is rejected before any account check.
+Checks that need the account (KILL_ACCOUNT, DRAIN, QTY_MAX, NOTIONAL, the side and type permissions, OVERFLOW
+and all limit checks) are skipped when it is not known, and no code is waived, because the mode is not known
+either. The side and type checks still fail on a side byte above 1 and an order type byte of 8 or more. The
+instrument checks (LOT_SIZE, COLLAR, NO_REF_PRICE, RESTRICTED) are skipped when the instrument is not found.
 
 Unsettled account
 ~~~~~~~~~~~~~~~~~
@@ -1245,12 +1249,12 @@ The lane cuts the message in three cases.
   message is discarded at the port up to its ``tlast``.
 * A stalled tail. Let *T* be the cycle in which the lane took the last beat of the message from its queue.
   Every cycle from *T* + 1 in which the next beat is not in the queue counts, whether or not the output
-  register is free. A beat that is in the queue in the *L*-th such cycle (*L* = ``STALL_LIMIT``) or earlier is
-  taken as usual and the count starts again from it. Otherwise the lane loads one extra beat of zero data as
-  the last beat with ``tuser`` = 1 in *T* + *L*, or in the first later cycle in which its output register is
-  empty or the session port takes its beat. The cut beat is valid from the cycle after it is loaded, so with the
-  session ready it is valid *L* cycles after the session took the last beat. The rest of the message is
-  discarded at the port up to its ``tlast``. An *L* of 0 turns the stall cut off.
+  register is free. Once *L* such cycles have counted (*L* = ``STALL_LIMIT``), the lane loads one extra beat
+  of zero data as the last beat with ``tuser`` = 1 in the first cycle in which its output register is empty or
+  the session port takes its beat and the next beat is still not in the queue. A beat that is in the queue in
+  that cycle is taken as usual, and the count starts again from it. The cut beat is valid from the cycle after
+  it is loaded, so with the session ready it is valid *L* cycles after the session took the last beat. The
+  rest of the message is discarded at the port up to its ``tlast``. An *L* of 0 turns the stall cut off.
 
 A cut message keeps its lane until its verdict is known. If the verdict is a reject, the strategy gets the
 ordinary reject, nothing else happens, and the lane is free from max(*C*, *V*) + 2, where *C* is the cycle in
@@ -1267,9 +1271,10 @@ is shared by all ports and offers its oldest request to the execution path, vali
 was empty.
 
 The port's late-abort queue pushes its oldest LATE_ABORT reject into the reject FIFO in the first cycle from *A* +
-1 in which the port gets no verdict and ``rej_level`` + ``inflight`` + 1 ≤ 8 (the entry kept by the reject
-credit rule). The reject carries the session, message type and token bytes of the cut message as received, and
-``time_i`` of the cycle in which it is pushed.
+1 in which the port gets no verdict and ``rej_level`` + ``inflight`` + 1 ≤ 8, with both counts taken as in the
+reject credit rule, for that cycle in place of *G*. The push uses the entry that the credit rule keeps. The
+reject carries the session, message type and token bytes of the cut message as received, and ``time_i`` of the
+cycle in which it is pushed.
 
 The late-abort queue holds 17 entries. No more than 17 late aborts of a port can wait in it, so its room never
 holds back a late abort, and several lanes can cut messages of one port at once while its reject stream is
@@ -1324,7 +1329,7 @@ reaches 16 or 17, nor shown that none exists, so the queue is sized to the bound
 The release is an op of its own. It is granted at the report arbiter in the first odd cycle from *A* + 1 in which
 the report hold does not block it and it is not passed over (see report arbiter and report hold), ahead of
 session reports, is placed two cycles later, and acts exactly like an exchange reject of the cut message's type.
-It can be replayed like a session report.
+It is counted as ``RELEASE``, not as ``EXCH_REJECT``. It can be replayed like a session report.
 
 * A cut new order closes, releasing its exposure, and is freed unless an answer is outstanding.
 * A cut replace settles to its old terms.
@@ -1580,8 +1585,8 @@ Register map
      - [1:0] mode of account *a* (0 enforce, 1 monitor, 2 drain, 3 killed)
      - 0
 
-REJECT_COUNT exists for *r* = 0 to 38, EVENT_COUNT for *e* = 0 to 16 and MODE for *a* = 0 to 511. Other
-addresses in those ranges are unmapped.
+REJECT_COUNT exists for *r* = 0 to 38, EVENT_COUNT for *e* = 0 to 16 and MODE for *a* below the number of
+accounts (0 to 511 at full size). Other addresses in those ranges are unmapped.
 
 Every counter is 32 bits wide and wraps. WALKER_PASSES and WALKER_CANCELS are counters as well. REJECT_COUNT\ *r* counts verdicts by reason, and a monitor-mode accept
 is counted both in REJECT_COUNT0 and under its waived reason. Late-abort rejects are counted in REJECT_COUNT37.
@@ -1656,9 +1661,9 @@ Indirect table access
 
 Software writes ``TBL_SEL``, ``TBL_INDEX`` and, for a write, the data words, and then writes ``TBL_CMD``. A
 command written in *W* is passed to the owning table in *W* + 1 and sets busy, and busy clears when the table has
-answered. After a read the data words hold the entry. The error bit is set, and the command does nothing, when
-the index is out of range, when a read-only table is written or ``MOVE_INST`` is read, and at once (without busy)
-for an unknown table id.
+answered. After a read the data words hold the entry, and every bit outside its fields reads as zero. The error
+bit is set, and the command does nothing, when the index is out of range, when a read-only table is written or
+``MOVE_INST`` is read, and at once (without busy) for an unknown table id.
 
 Host accesses to the instrument and reference price tables are requested in report cycles, because orders request
 theirs in order cycles, so an order reads a whole old or a whole new entry. A command written in *W* takes its
@@ -1896,11 +1901,13 @@ mode is read five cycles after the grant.
 
 After a commit flips the bank, the gate copies the new active bank into the new shadow bank in the background.
 The copy starts nine cycles after the flip, once every order granted before *E* has read its limits, and copies
-one entry every two cycles (512 entries at full size). The copy reads entry *i* in *C* + 2\ *i*, where *C* is the
-first cycle of the copy, and writes its account limits and session rates in *C* + 2\ *i* + 4. It is done in
-*C* + 2\ *L* + 4, where *L* is the number of entries, and a commit that waited for it flips the bank in that cycle.
-Shadow-bank table commands and further commits wait until it is done. ``STATUS[1]`` is set from the commit write until the copy is done. A commit written while a copy runs
-is not lost. It waits and flips the bank at the first slot boundary after the copy ends.
+one entry every two cycles. The copy reads entry *i* in *C* + 2\ *i*, where *C* is the first cycle of the copy,
+and writes its account limits and session rates in *C* + 2\ *i* + 4. It is done in *C* + 2\ *L* + 4, where *L*
+is the larger of the number of accounts and 64 (512 at full size), and a commit that waited for it flips the
+bank in that cycle. Shadow-bank table commands and further commits wait until it is done. Commits written while
+a copy runs flip the bank once. ``STATUS[1]`` is set from the commit write until the copy is done. A commit
+written while a copy runs is not lost. It waits and flips the bank at the first slot boundary after the copy
+ends.
 
 Reports use no banked table, so a commit never changes the effect of a report.
 

@@ -487,9 +487,9 @@ Egress finds three faults in the tail of a forwarded new order or replace.
 
 The stall counter counts consecutive cycles in which the lane is streaming and its port FIFO shows no beat. It
 is cleared by every pop. With ``stall_limit_i`` = *L*, the cut beat is loaded in the *L*-th such cycle if the
-output register is free then, or in the first later cycle in which it is, and it is valid in the next cycle.
-With the session ready, the cut beat is valid *L* cycles after the last beat taken. *L* = 0 turns the timeout
-off.
+output register is free then, or in the first later cycle in which it is and the FIFO still shows no beat, and it
+is valid in the next cycle. A beat that arrives before then is popped as usual. With the session ready, the cut
+beat is valid *L* cycles after the last beat taken. *L* = 0 turns the timeout off.
 
 A cut lane waits for the message's verdict. If it is a reject, nothing more is sent, because the reject went
 out in *V*, and the lane is idle from max(cut load, *V*) + 2. If it is an accept, the lane asks for a late
@@ -677,6 +677,6 @@ Limitations
 * A strategy that stops reading its rejects while its messages are cut fills its late-abort queue. Its port
   then takes no new message, while its lanes and every other port go on.
 * A stall cut waits for the output register, so it can come later than *L* cycles when the session holds
-  ``tready`` low.
+  ``tready`` low. A beat that arrives in that wait is sent instead, and the count starts again.
 * A kill delays every cancel queued on a lane until the lane's earlier messages have started, even cancels
   queued before the kill, from two cycles after the kill.
