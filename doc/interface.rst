@@ -1276,9 +1276,9 @@ reject credit rule, for that cycle in place of *G*. The push uses the entry that
 reject carries the session, message type and token bytes of the cut message as received, and ``time_i`` of the
 cycle in which it is pushed.
 
-The late-abort queue holds 17 entries. No more than 17 late aborts of a port can wait in it, so its room never
-holds back a late abort, and several lanes can cut messages of one port at once while its reject stream is
-stalled and every one of them is free at once. The bound follows from the reject credit rule, the order in
+No more than 17 late aborts of a port can wait in its late-abort queue, so the queue's room never holds back a
+late abort, and several lanes can cut messages of one port at once while its reject stream is stalled and every
+one of them is free at once. The bound follows from the reject credit rule, the order in
 which a port moves its beats, and the messages that a lane can hold.
 
 Take a cycle *p* and the last cycle *t* ≤ *p* at whose start the port's late-abort queue was empty, so the queue
@@ -1424,9 +1424,8 @@ writes only the price and its valid bit, so the protocol is as follows.
   destination in *X* + 4 and clears the source, entry and price, in *X* + 6. An order with *G* = *X* + 5 sees
   both slots, which hold the same entry and price, so every order sees the instrument and its latest price.
   Feed updates are held while the move is in progress, as stated under reference price feed.
-* Software may still move an instrument by writing the new slot before clearing the old one. A lookup then
-  always finds the key, but the new slot's price is whatever software wrote, and a feed update that lands in
-  between is lost. Software should use ``TBL_MOVE_INST`` instead.
+* If software moves an instrument by writing the new slot and then clearing the old one, a lookup always finds
+  the key, but the new slot's price is whatever software wrote, and a feed update that lands in between is lost.
 * To remove an instrument, software writes its slot with ``valid`` = 0. Orders that read the slot afterwards are
   rejected with UNKNOWN_INSTRUMENT.
 
@@ -1905,9 +1904,7 @@ one entry every two cycles. The copy reads entry *i* in *C* + 2\ *i*, where *C* 
 and writes its account limits and session rates in *C* + 2\ *i* + 4. It is done in *C* + 2\ *L* + 4, where *L*
 is the larger of the number of accounts and 64 (512 at full size), and a commit that waited for it flips the
 bank in that cycle. Shadow-bank table commands and further commits wait until it is done. Commits written while
-a copy runs flip the bank once. ``STATUS[1]`` is set from the commit write until the copy is done. A commit
-written while a copy runs is not lost. It waits and flips the bank at the first slot boundary after the copy
-ends.
+a copy runs flip the bank once. ``STATUS[1]`` is set from the commit write until the copy is done.
 
 Reports use no banked table, so a commit never changes the effect of a report.
 
@@ -1928,7 +1925,7 @@ Requests that meet
        same position, takes the next free way otherwise, or is rejected with POSITION_SET_FULL.
    * - Position free against an order for the same position
      - If the freeing report is ahead of the order, the order finds the position unallocated and allocates it
-       again. If the order is ahead, it hits the position, and the report no longer leaves it empty.
+       again. If the order is ahead, it hits the position, and the report does not free it.
    * - New order and its own cancel
      - Both come from one port and are granted in port order, so the cancel is behind the order. If the order
        was accepted, the cancel finds it live. If it was rejected, the cancel gets UNKNOWN_TOKEN. On the lane
