@@ -106,10 +106,9 @@ The record array is 256 rows of five ``fakeregfile_128x64`` macros in 24 groups
 of ten or eleven rows, so no group holds more than 55 macros, placed as one
 compact block around their group registers. The data returns through one
 registered select across the groups in *G* + 8. The RAM word is the record
-without its session, which brings it from 323 to 320 bits and from six macros
-a row to five. An op that reads its record knows the session from its key, and
-a readback takes it from the walker view entry, which every record write
-updates with the same key.
+without its session, 320 of its 323 bits, so a row fits in five macros. An op
+that reads its record knows the session from its key, and a readback takes it
+from the walker view entry, which every record write updates with the same key.
 
 The read address does not come from the hit select of the pipeline. Each slot
 compare and slot pointer is registered in *G* + 3 once beside its slot RAM and
@@ -586,8 +585,7 @@ queue. A replay keeps the count.
 
 With this rule ``top_tb_throughput`` places a report in each of the 96,976
 report slots of its window on the CI seed (``make test-top_tb_throughput``),
-and in every report slot on seeds 2 to 9 (``make soak-order``), where 20 to
-37 slots a run stayed empty before.
+and in every report slot on seeds 2 to 9 (``make soak-order``).
 
 Execution path
 --------------
