@@ -895,13 +895,13 @@ SESSION_DISABLED. The account of a new order is the one in that entry. The accou
 account in the order's record, never the port's current account, and its limits and mode are read for that
 account.
 
-The account is known for a new order that passes the session configuration check and for a replace or cancel
-whose key has a record, live or closed, unless its account is unsettled (below) or it carries a framing reason
-(FRAMING, BAD_SESSION, SESSION_DISABLED). Such a replace or cancel is rejected before any account check.
-Checks that need the account (KILL_ACCOUNT, DRAIN, QTY_MAX, NOTIONAL, the side and type permissions, OVERFLOW
-and all limit checks) are skipped when it is not known, and no code is waived, because the mode is not known
-either. The side and type checks still fail on a side byte above 1 and an order type byte of 8 or more. The
-instrument checks (LOT_SIZE, COLLAR, NO_REF_PRICE, RESTRICTED) are skipped when the instrument is not found.
+The account is known for a new order that passes the session configuration check and for a replace or cancel whose
+key has a record, live or closed, unless its account is unsettled (below) or it carries a framing reason (FRAMING,
+BAD_SESSION, SESSION_DISABLED). A replace or cancel with a framing reason is rejected before any account check.
+Checks that need the account (KILL_ACCOUNT, DRAIN, QTY_MAX, NOTIONAL, the side and type permissions, OVERFLOW and
+all limit checks) are skipped when it is not known, and no code is waived, because the mode is not known either.
+The side and type checks still fail on a side byte above 1 and an order type byte of 8 or more. The instrument
+checks (LOT_SIZE, COLLAR, NO_REF_PRICE, RESTRICTED) are skipped when the instrument is not found.
 
 Unsettled account
 ~~~~~~~~~~~~~~~~~
