@@ -226,13 +226,12 @@ levels only (the FIFO's ``in_ready_o`` never depends on its ``out_ready_i``), so
 strategy port never passes through a lane. Beats for other sessions wait behind a beat for a full queue,
 because the input register passes the port's beats in order.
 
-The buffer was first built this way with 16 beats per queue, then changed to one buffer of 60 beats per port
-shared by linked queues, because the throughput test missed its target. That miss came from the test's traffic,
-whose cancels and replaces followed the live orders of a busy session until that session carried a quarter of
-all beats (``top_tb_throughput_live_pick``, listed in the known issues). With the session of each cancel and
-replace drawn first, static queues meet the target, and each array again has a single reader, so the static
-organisation came back. The depth was chosen by measurement, as the smallest that gives a header and a report
-in every slot of ``top_tb_throughput`` on seeds 1 to 9.
+Static queues meet the throughput target when the session of each cancel and replace is drawn first, as in
+``top_tb_throughput``. The traffic of ``top_tb_throughput_live_pick`` (listed in the known issues) instead lets
+cancels and replaces follow the live orders of a busy session until that session carries a quarter of all beats.
+It misses the target with every organisation in the table below, a buffer of 60 beats per port shared by linked
+queues included, because the miss comes from the traffic. The depth was chosen by measurement, as the smallest
+that gives a header and a report in every slot of ``top_tb_throughput`` on seeds 1 to 9.
 
 .. list-table::
    :header-rows: 1
@@ -275,7 +274,7 @@ per port or per lane cannot serve the eight reads or the eight writes of a cycle
 ASAP7 has no flop with an enable, and after mapping a flop that holds its value needs about two cells of
 multiplexer beside it. Most of the saving therefore comes from the clock gates. We synthesized one queue of 8
 beats of 65 bits in four organisations with ``make synth SYN_DESIGN=<fifo> SYN_PARAMS="Width 65 Depth 8"``. The
-two that were not kept were built in a scratch copy of the tree in place of ``lpw_fifo``.
+two that are not shipped were built in a scratch copy of the tree in place of ``lpw_fifo``.
 
 .. list-table::
    :header-rows: 1
@@ -292,8 +291,8 @@ two that were not kept were built in a scratch copy of the tree in place of ``lp
    * - ``lpw_fifo_gated`` (one-hot pointers, gated words, AND-OR read)
      - 1,021
 
-``make synth SYN_DESIGN=lpw_egress SYN_CORES=2`` gives these cells per module. Both runs were taken from the
-same tree apart from the payload queue, with late-abort queues of 44 entries.
+``make synth SYN_DESIGN=lpw_egress SYN_CORES=2`` gives these cells per module for the two payload queues, with
+the rest of the egress the same in both and late-abort queues of 44 entries.
 
 .. list-table::
    :header-rows: 1
@@ -324,10 +323,9 @@ same tree apart from the payload queue, with late-abort queues of 44 entries.
      - 405,920
      - 291,699
 
-Each payload buffer still holds its eight start queues of ``VoqMsgs`` entries and its message count. The
-late-abort queues were the largest part of the egress at that point. On the final tree, with the late-abort
-queues cut to 21 entries of 36 bits and the registered grant, kill event and reject credit, the synthesis step of
-``make place SYN_DESIGN=lpw_egress SYN_CORES=2`` gives 237,481 cells for ``lpw_egress``.
+Each payload buffer also holds its eight start queues of ``VoqMsgs`` entries and its message count. With
+late-abort queues of 21 entries of 36 bits and the registered grant, kill event and reject credit, the synthesis
+step of ``make place SYN_DESIGN=lpw_egress SYN_CORES=2`` gives 237,481 cells for ``lpw_egress``.
 
 The 512 clock gates are leaves of the clock tree, which ``make place`` does not build, so the gated clocks have
 not been balanced or timed after clock tree synthesis. The testbenches run the behavioural build. Only the
@@ -337,10 +335,10 @@ no gate-level simulation of the egress has been run.
 No array in egress reaches the flow's 4,096-bit macro size, so the cells are mostly flops and their
 multiplexers.
 
-A spill FIFO of 192 beats in RAM between the input register and the buffer was also tried, with the shared
-buffer. It lowered the header rate of ``top_tb_throughput`` (95.5 of 100 order slots on the CI seed against 98.9
-for the same lanes without it), because the beats for the other sessions waited behind those of the busiest
-session, and their lanes stood idle with granted messages in 40 % of the cycles.
+There is no spill FIFO in RAM between the input register and the buffer. With one, the beats for the other
+sessions wait behind those of the busiest session, and their lanes stand idle with granted messages. A spill FIFO
+of 192 beats in front of the shared buffer of the table above lowered the header rate of ``top_tb_throughput``
+in this way.
 
 Each queue has a start queue of ``VoqMsgs`` entries, pushed in *G* + 1 from the registered grant of every queued
 message with its forward bit. Messages of one (port, session) pair are granted in the order their beats entered
@@ -431,10 +429,10 @@ chooses in the next cycle as an idle lane, which pops beat 0 in its start cycle,
 follows with no idle cycle and only a walker cancel starts a cycle later. This keeps ``verdict_i``, which
 reaches the lane through the in-flight queue head and the verdict select, off the pick and the start queues. An idle lane whose output register is free pops beat
 0 in the cycle of its choice, so the pick runs on into the 8:1 data multiplexer. That costs one multiplexer select
-on the pick and keeps beat 0 in *G* + 3 with the grant arriving registered. Walker cancels start as before and
-show beat 0 two cycles after their start. Without the early choice a lane lost one cycle in nine on 8-beat
-messages and one in five on cancels, and a busy lane of the throughput test backed up into every port. Until the
-same queue could follow itself, a lane fed by one port alone still lost a cycle between its messages.
+on the pick and keeps beat 0 in *G* + 3 with the grant arriving registered. A walker cancel shows beat 0 two
+cycles after its start. Without the early choice a lane would lose one cycle in nine on 8-beat messages and one
+in five on cancels, and a busy lane of the throughput test would back up into every port. Without the queue of
+the final beat in that choice, a lane fed by one port alone would lose a cycle between its messages.
 
 Verdicts
 ~~~~~~~~
