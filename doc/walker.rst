@@ -115,9 +115,9 @@ The kill event and the kill state leave the walker from flops. The first stage r
 global and session kills and, for each group of 32 accounts, the OR of the rises and of the killed bits. The
 second ORs the groups into ``kill_event_o`` and ``kill_active_o``, so egress sees a kill in *k* from *k* + 2 and
 no 512-input OR reaches its barrier or lane picks. The cursors take the event from the first stage in *k* + 1,
-as before, so a pass still starts in *k* + 16. The account killed bits come from the core and pass one
+so a pass starts in *k* + 16. The account killed bits come from the core and pass one
 AND-NOT and a 32-input OR before the first stage.
 
 The check is the longest walker path: the registered walker-view entry, the forwarding multiplexers over five
-writes, two 35-bit key compares and the account kill lookup feed the set register and the queue push. The order table gains one 15-bit
-pointer compare at each forwarding point for the walker set. Neither has been through synthesis yet.
+writes, two 35-bit key compares and the account kill lookup feed the set register and the queue push. The order table has one 15-bit
+pointer compare at each forwarding point for the walker set. Neither has been through synthesis.
