@@ -22,7 +22,7 @@ way on the shared 8-core machine with two threads::
 The checker exits non-zero and prints a trace when a property fails. To
 rerun a counterexample, copy the model, change the one constant named in the
 findings below, and run it the same way. Run times vary with the load on the
-machine, and the table gives the range of our runs. Our runs of the retimed
+machine, and the table gives the range of our runs. Our runs of the
 serializer model and its variants were made with the machine loaded by other
 jobs (load average between 9 and 25 on 8 cores).
 
@@ -65,10 +65,9 @@ Results
 
 Each checker runs under a time-out of 1,800 s (``MODEL_TIMEOUT``) in ``make
 model``, which fails on a run that reaches it. The default serializer model took
-398 s and 521 s in two runs at a load average of 9 to 16, past the earlier
-time-out of 300 s. Most of the 19 minutes of ``make model`` in that run went
-into generating and compiling the five checkers. One variant's checker took
-36 s to compile on its own.
+398 s and 521 s in two runs at a load average of 9 to 16. One of these runs of
+``make model`` took 19 minutes, most of them spent generating and compiling the
+five checkers. One variant's checker took 36 s to compile on its own.
 
 Order life model
 ----------------
@@ -130,13 +129,11 @@ Serializer model
 ----------------
 
 The model (``dv/murphi/serializer.m``) steps the core one clock at a time
-through the retimed pipeline, in which every table read is registered beside
-its macros before it is used. The order table and the execution path
-(:doc:`order_table`) follow this schedule. The previous version of this model
-checked the earlier schedule, with the index read in stage 1, the record in
-stage 3 and the state read in G+6, and found M3 to M6 in
-:doc:`design_review`. Its rules keep their meaning here at the new stage
-numbers (see the rules below).
+through the pipeline, in which every table read is registered beside its
+macros before it is used. The order table and the execution path
+(:doc:`order_table`) follow this schedule. The rules behind M3 to M6 in
+:doc:`design_review` are among the rules below, at the stages of this
+pipeline.
 
 Orders are granted in even cycles. A report is granted at the report arbiter
 two cycles ahead of its own slot, so its lookup starts in R-2 and it is
@@ -267,13 +264,10 @@ below), and bursts longer than two orders and one report. Account state and limi
 read in G+5 with it, so the model merges them in G+8, a cycle later than
 the account's own single-group read allows. The record is keyed by token,
 so a pointer freed and taken by another key in flight is not modelled.
-Token 1 always trades one lot and never replaces. Stages are fixed, so the
-earlier model's variants that moved the record view limit, the report free
-and the report write (``ViewLimit``, ``ReportFree``, ``ReportWrite``) are
-gone, and the rules they found are kept at fixed stages. Its
-``SetDecideAtRead`` and ``CancelsHold`` are now ``TravelTag`` and
-``CancelsReplay``. The instrument slots and reference prices, read in G+1,
-are not modelled.
+Token 1 always trades one lot and never replaces. Stages are fixed, so no
+other stage of the record view limit, the report free or the report write is
+explored. The instrument slots and reference prices, read in G+1, are not
+modelled.
 
 Serializer model variants
 -------------------------
@@ -366,9 +360,7 @@ named in the findings.
   kill sweep is complete after a pass during which no such bit was cleared.
   The walker skips closed orders.
 
-The serializer rules below are stated for the retimed pipeline. Where a rule
-of the earlier schedule (M3 to M6) still holds, it is given here at its new
-stage numbers.
+The rules below are those of the serializer model.
 
 - Every table read takes every write to its key from the cycle of its macro
   access until its data is usable, and merges them in that cycle, newest
@@ -427,8 +419,8 @@ stage numbers.
   hit select in R+2 comes before the insert of the order of R-7 in its G+10,
   and takes the insert of the order of R-9 in R+1.
 
-Some of these were choices rather than fixes, where the architecture leaves
-the detail open. We made them as follows, and the model passes with them:
+Some of these rules are choices rather than fixes, where the architecture
+leaves the detail open. The model passes with these choices:
 
 - The report lead is two cycles. The report's index read in R-1, record read
   in R+3 and state read in R+5 fall in even cycles, and its record is usable
@@ -582,13 +574,13 @@ With ``HoldBound = 6`` the serializer model fails on a fill granted in L and
 replayed behind a replace granted in L+1, which is granted for the last time
 in its seventh report cycle, so the bound of seven is exact.
 
-The cases found by the earlier version of the serializer model keep their
-expected outcome at the ports under the retimed schedule, with one
-exception. ``murphi_hold_bound.txt`` states the hold bound of the current
-schedule, and ``murphi_hold_replay_bound.txt`` gives it for the retimed
-pipeline. In ``murphi_dup_token_next_slot.txt`` the first order's record
-write lands in G+8 of the second, the cycle in which its record becomes
-usable, so no single rule above breaks it in the retimed model.
+The cases of M3 to M6 in the design review give their expected outcome at
+the ports of this pipeline, with one exception. ``murphi_hold_bound.txt``
+states the hold bound of an earlier schedule, and
+``murphi_hold_replay_bound.txt`` gives the bound of this pipeline. In
+``murphi_dup_token_next_slot.txt`` the first order's record write lands in
+G+8 of the second, the cycle in which its record becomes usable, so no single
+rule above breaks it in this model.
 
 With the default rules the order life model also passes when egress may cut
 walker cancels (``CutWalkerCancels``, 2,816,373 states, 223 s) and when the
