@@ -483,7 +483,7 @@ Tests
        < *L* and in max(*L*, *V*) + 1 otherwise. The pointer is 1 after A, so C must win when it requests
        in the pick cycle and B otherwise. The winner's beat 0 must be valid in the cycle after A's final
        beat, and the other message must follow it. Every offset must see both winners, and some run with
-       *V* ≥ *L* must have C requesting first in the pick cycle, which the former rule gave to B. Walker
+       *V* ≥ *L* must have C requesting first in the pick cycle. Walker
        cancels behind a held final beat are not covered.
      - lane pick at a final beat released by its own verdict
    * - top_tb_egress_kill_random
@@ -579,8 +579,10 @@ Tests
        beat 4 reaches the queue after *T* + *L*, with *T* = *G* + 5, its cut beat then valid in *T* + *L* + 1.
        Both outcomes must occur. Then a tail stalls after beat 4 behind a held session, which takes beats 0
        to 3 in *R* to *R* + 3 and beat 4 two cycles before, at and three cycles after *T* + *L*, with
-       *T* = *R* + 3. The cut beat must be valid one cycle after the later of *T* + *L* and the cycle beat 4
-       was taken.
+       *T* = *R* + 3. The strategy offers beat 5 no earlier than *L* + 20 cycles after beat 4 is taken, so
+       beat 5 is still not in the queue in the first cycle from *T* + *L* in which the output register is
+       empty or its beat is taken. The cut beat must be valid one cycle after the later of *T* + *L* and the
+       cycle beat 4 was taken.
      - stall-cut cycle, with the output register free and taken in that cycle
    * - top_tb_egress_lane_hold
      - Three ports each send three messages to a held session: 8-beat orders, cancels, and orders cut on
@@ -749,10 +751,10 @@ traffic before the reset and offers an update in cycle 0 after it.
 Ops a few slots apart
 ~~~~~~~~~~~~~~~~~~~~~
 
-The retimed pipeline registers every table read before its data is used, so an op reads each table several
+The pipeline registers every table read before its data is used, so an op reads each table several
 cycles before it can use the data and must take every write that lands in between. The tests below place two or
-three ops of one key, one position or one set at every distance that these windows span. They run on the
-current RTL against the model like every other test, and each one checks every verdict, reject and audit
+three ops of one key, one position or one set at every distance that these windows span. They run
+against the model like every other test, and each one checks every verdict, reject and audit
 record, the verdict cycle of every message, and the state readbacks at quiescent points. Where a test also expects a reason itself,
 that reason follows from the specification, and a test that must reach a placement fails when it does not. The
 placements are read back from the model's grant cycles, and a report's slot and staging cycle from its last
@@ -893,16 +895,16 @@ with 100,000 messages, since eight more runs of it would not fit the CI time. On
 ``make soak-top_soak_throughput_s3``. It also runs 40,000 random messages with the second ring
 on each of two more seeds (``make soak-ring``).
 
-The figures below were measured with payload queues of 8 beats per (port, session), and the former buffer of 60
-beats per port shared by linked queues gave the same. Each row is one run of 100,000 messages, and the share is of the order slots (headers) and
+The figures below were measured with payload queues of 8 beats per (port, session). Each row is one run of
+100,000 messages, and the share is of the order slots (headers) and
 report slots (reports) in the window. Every seed meets the requirement. The test draws the session of each cancel
 and replace first and then a live order of the port on that session, so each session gets an eighth of the
 traffic whatever the egress delay.
 
-Until this draw the test took a cancel or replace from all live orders of the port. An order that waits at a busy
-session port stays live longer and draws more of them, so the traffic gathered on one session until it carried
-24 to 29 percent of the beats and its queue filled every port's buffer (91.2 headers per 100 order slots on the
-CI seed). That draw is kept as top_tb_throughput_live_pick, which fails and is listed in the known issues.
+top_tb_throughput_live_pick instead takes each cancel or replace from all live orders of the port. An order that
+waits at a busy session port stays live longer and draws more of them, so the traffic gathers on one session until
+it carries 24 to 29 percent of the beats, and that session's queue in every port fills and holds the port's later
+beats. The test fails and is listed in the known issues.
 
 .. list-table::
    :header-rows: 1
@@ -1352,13 +1354,13 @@ ingress allows. Those are covered by the ``msgpath_*`` and top-level tests.
 Each checker was shown to fail in simulation on a copy of the tree with a planted fault: with the readback slot
 taken after three grants, ``msgpath_arb_readback`` stops on ``EmptyOnlyForReadback_A``. With ``tuser``
 cleared on the final beat of a rejected message, ``msgpath_egress_random`` stops on ``AbortExactly_A``, and with
-the pop of beat 0 left out when a lane starts from idle, it stops on ``LaunchOnIdleStart_A``. Both egress faults
-were planted again on the lane that takes beat 0 in the start cycle. The ``arbiter`` proof fails within ten
-steps when the pointer is not advanced past the granted port. With the ``tuser`` fault above, the unbounded
-``egress`` proof is not decided: its base case of six steps is too short to reach a rejected final beat, and
-its induction step stops on ``AbortExactly_A`` and ``InvNextBeat_A``, so ``make formal`` fails. The same
-holds with the start queues on the FIFO's head register and the lane requests from registers of each queue,
-where the ``tuser`` fault was planted once more.
+the pop of beat 0 left out when a lane starts from idle, it stops on ``LaunchOnIdleStart_A``. The ``arbiter``
+proof fails within ten steps when the pointer is not advanced past the granted port. With the ``tuser`` fault
+above, the unbounded ``egress`` proof is not decided: its base case of six steps is too short to reach a
+rejected final beat, and its induction step stops on ``AbortExactly_A`` and ``InvNextBeat_A``, so ``make
+formal`` fails. Both egress faults were planted on a lane that takes beat 0 in the start cycle, and the
+``tuser`` fault also with the start queues on the FIFO's head register and the lane requests from registers of
+each queue, with the same results.
 
 Exposure forwarding
 ~~~~~~~~~~~~~~~~~~~
@@ -1513,26 +1515,14 @@ runs were made on the shared machine at a load average between 13 and 35:
    * - Run
      - Result
      - Time
-   * - ``exposure.sby`` on the store before the fix below
+   * - ``exposure.sby`` on a store with the readback fault below
      - FAIL in step 10 (``ExpAcceptNext_A``), the case below
      - under a minute
-   * - the same with ``POSITION`` readbacks left out of the environment, a local change that was not committed
-     - steps 0 to 13 pass. Step 14 was still undecided after 56 min
-     - 15 min for steps 0 to 13
-   * - ``exposure.sby`` as committed, on the store with the fix
-     - PASS, bounded depth 14
-     - 18 min 38 s
-   * - ``exposure.sby`` on the store with the reads of the memory timing rule, depth 14
-     - PASS, bounded depth 14
-     - 34 s
-   * - the same at depth 18, before the environment required a live report's way to be valid at its state
+   * - ``exposure.sby`` at depth 18 without the requirement that a live report's way be valid at its state
        request
-     - FAIL in step 17 (``ExpWriteWay_A``): a report acted on the way that the order of its own slot
+     - FAIL in step 17 (``ExpWriteWay_A``): a report acts on the way that the order of its own slot
        allocated, which no report can do, because its new order is at least three slots ahead
      - 5 min 22 s
-   * - ``exposure.sby`` at depth 18 before the cover points were added
-     - PASS, bounded depth 18
-     - 3 min 52 s, and 10 min 30 s at a load average of 25
    * - ``proof`` task, depth 18 (``make formal-exposure-proof``)
      - PASS, bounded depth 18
      - 7 min 55 s at a load average of 35
@@ -1540,15 +1530,15 @@ runs were made on the shared machine at a load average between 13 and 35:
      - FAIL, only ``TagWriteInCycle1_C`` reached (step 17)
      - 110 to 124 s at a load average of 30 to 35
 
-The proof found a fault in the store. A new order (A) sold 4 on a position that was not allocated yet and took
-way 0 of its set. A ``POSITION`` readback of that way took the report cycle of A's slot, and the next order (B)
-sold 2,147,483,645 on the same position, with a short limit of 2\ :sup:`31`. B should have been rejected with
-POSITION_LIMIT, because short would become 2\ :sup:`31` + 1, but the store accepted B and wrote short =
-2,147,483,645, losing A's 4. The readback had ``way_ok`` set by its own index, so B took the readback's cycle-1
-candidates for its own word, and those missed A's allocation because A had found no hit in its own cycle 1. The
-store now takes no cycle-1 candidates from a position readback. ``top_tb_readback_alloc`` places the case at
-the ports of the top level, and ``top_tb_readback_alloc_load_s71`` and ``_s72`` under full load. They were not
-run on the store before the fix.
+The store takes no cycle-1 candidates from a position readback. A readback has ``way_ok`` set by its own index, so
+an order right behind it would take the readback's cycle-1 candidates for its own word, and those miss an
+allocation by the order ahead of the readback, which finds no hit in its own cycle 1. The proof found this case. A
+new order (A) sells 4 on a position that is not allocated yet and takes way 0 of its set. A ``POSITION`` readback
+of that way takes the report cycle of A's slot, and the next order (B) sells 2,147,483,645 on the same position,
+with a short limit of 2\ :sup:`31`. B must be rejected with POSITION_LIMIT, because short would become
+2\ :sup:`31` + 1, and the store with the fault accepts B and writes short = 2,147,483,645, losing A's 4.
+``top_tb_readback_alloc`` places the case at the ports of the top level, and ``top_tb_readback_alloc_load_s71``
+and ``_s72`` under full load. None of the three has been run against a store with the fault.
 
 Mutants
 -------
@@ -1588,27 +1578,25 @@ The test rows let three faults pass, and we decide them as follows:
 took about 150 and 105 CPU seconds. To show that a config can fail, we ran M042's config on M041, a walker
 row that its test kills, and eqy left the eight ``left_q`` partitions unproved.
 
-M042 left the table once, with its waiver, when its line was reworded to name the word count. It is back
-with its own fault on the line that loads ``left_q`` at the start of a pass, since that logic is still in the
-design. The other rows that left the table (M005, M006, M010, M016, M019, M020, M027 to M030, M032, M039,
-M040, M043, M045, M048 and M069) left when their lines were removed, and the mutant runs recorded before each
-removal killed every one of them. M070, drawn on the argument of an assertion, was replaced by M077, and the
-draw now skips such lines.
+Rows M005, M006, M010, M016, M019, M020, M027 to M030, M032, M039, M040, M043, M045, M048 and M069 are not
+in the table, because their lines are gone from the RTL, and the mutant runs recorded before each line went
+killed every one of them. M070, drawn on the argument of an assertion, is not in the table either. M077 takes
+its place, and the draw skips such lines.
 
-When the RTL changes, a row follows its line, and a row whose line was rewritten takes the same fault on the
-line that now does the same job where there is one: M001 on the FIFO's storage pointer (``store_push``), M079
-on the reset of the head register that ``lpw_fifo`` now holds for the reject FIFO, and M024 on the collar's
-stage struct. M044, M046, M053 and M057 left the table, because the payload queue now forms its discard flag
-in one expression and its lane request in a register, and no line does their jobs. M086 to M096 were drawn from
+When the RTL changes, a row follows its line, and a row whose line is rewritten takes the same fault on the
+line that does the same job where there is one: M001 on the FIFO's storage pointer (``store_push``), M079 on
+the reset of the head register that ``lpw_fifo`` holds for the reject FIFO, M024 on the collar's stage struct,
+and M042 on the line that loads ``left_q`` at the start of a pass. M044, M046, M053 and M057 are not in the
+table, because the payload queue forms its discard flag in one expression and its lane request in a register,
+and no line does their jobs. M086 to M096 were drawn from
 the lines changed in the egress queues, the FIFO head register, the exposure read pipeline, the execution path,
 the record store, the free list and the audit stream (``dv/mutants/draws.txt``). Their drawn tests let three
 pass:
 
-* M092 (a new order's position flag without the account test) is killed by ``core_modes``, which the row now
+* M092 (a new order's position flag without the account test) is killed by ``core_modes``, which the row
   names.
-* M078 (a release pushed only when the descriptor is not taken) was killed by ``msgpath_egress_small_random``
-  until the lane rule changed the release timing of that seed. ``msgpath_egress_rejstall`` kills it, and the
-  row now names it.
+* M078 (a release pushed only when the descriptor is not taken) passes ``msgpath_egress_small_random`` and is
+  killed by ``msgpath_egress_rejstall``, which the row names.
 * M086 widens the beat test of a lane request and is proved by ``dv/mutants/proofs/M086.formal``: the egress
   proof, unbounded on the mutated copy, asserts that the request register equals the request formed from the
   queue state, so the mutated register follows the same function of the state as the design's.
@@ -1671,9 +1659,8 @@ low while an update waits, so the next load comes after the waiting update has b
 report's key staged behind its port's stalled reject stream while seven other report ports stay loaded, so the
 report is passed over seven times and then granted.
 
-``VoidLate_C`` in ``lpw_order_check`` was not reached on the earlier pipeline, where the record view at *G* + 6
-already showed a close by the report cycle before a cancel's grant. With the retimed order table it is hit (367
-times in the CI run over every test), and it left the list. Which tests reach it was not traced.
+``VoidLate_C`` in ``lpw_order_check`` is hit 367 times in the CI run over every test. Which tests reach it has
+not been traced.
 
 ``CommitWhileBusy_C`` is hit only by ``core_commit_twice``, because at the top level the control block holds a
 commit while the copy runs (``CommitNotWhileBusy_A``).
@@ -1681,14 +1668,11 @@ commit while the copy runs (``CommitNotWhileBusy_A``).
 Results
 ~~~~~~~
 
-The coverage report of a clean ``.ci/run`` (``make ci``, which runs ``make coverage``'s report on the data of its
-tests) on the tree with the timing changes and the report arbiter's passing over counted 700 of 705 line points
-(99.3 %) and 1,080 of 1,092 branch points (98.9 %) hit, 13 points excluded, and 42 of the 44 cover points. The
-retimed tree before it counted 660 of 665 line points (99.2 %) and 1,010 of 1,022 branch points (98.8 %), and 38 of
-the 39 cover points. Earlier, on the tree with the registered egress inputs, the gated payload queues, the reset tests and the clock
-gate's own test counted 565 of 570 line points (99.1 %) and 860 of 872 branch points (98.6 %) hit, and 31 of the
-33 cover points. The table below is of the tree before those changes, where the same report counted 551 of 558
-line points (98.7 %) and 835 of 848 branch points (98.5 %), and 29 of the 31 cover points.
+The coverage report of the last clean ``.ci/run`` (``make ci``, which runs ``make coverage``'s report on the data
+of its tests) counted 700 of 705 line points (99.3 %) and 1,080 of 1,092 branch points (98.9 %) hit, 13 points
+excluded, and 42 of the 44 cover points. The table below is per file, from a report with the exposure store in
+one file, which counted 551 of 558 line points (98.7 %) and 835 of 848 branch points (98.5 %), and 29 of the 31
+cover points.
 
 .. list-table::
    :header-rows: 1
@@ -1863,14 +1847,13 @@ line points (98.7 %) and 835 of 848 branch points (98.5 %), and 29 of the 31 cov
      - 835 of 848 (98.5 %)
      - 13
 
-The exposure store is now four modules and a package: ``lpw_exposure_read`` (state requests and read pipeline),
+The exposure store is four modules and a package: ``lpw_exposure_read`` (state requests and read pipeline),
 ``lpw_exposure_serializer`` (serializer cycles and result registers), ``lpw_exposure_readback`` (table
 readback) and ``lpw_exposure_pkg`` (types and the forwarding functions), with ``lpw_exposure_store`` keeping the
 wiring and ``lpw_exposure_rams`` the RAMs. The table counts the same code as one ``lpw_exposure_store.sv`` (46
-line and 98 branch points), and no coverage run has been made on the split files, so their rows stay open until
-the next ``make coverage``.
+line and 98 branch points), so the rows of the other files are open.
 
-The 20 points not hit fall into these groups:
+The 20 points that this table leaves unhit fall into these groups:
 
 * ``default`` arms of case statements over enumerations whose other items cover every value that can arrive
   (``lpw_order_table``, three; ``lpw_otab_decide`` and ``lpw_egress_lane``, one each),
@@ -1892,8 +1875,8 @@ The counters go into the test builds themselves, so every testbench is built onc
 testbench without counters would add about the build time of the whole run, some 2,000 CPU seconds, while the
 counters add about a sixth to each build (measured on the core unit testbench) and double the simulation time,
 about 130 CPU seconds over the run. We measured ``make test COVERAGE=1`` with ``JOBS=3`` and without a compile
-cache at a load average of about 20, on the tree before ``top_tb_cover_registers``, ``top_tb_cover_close_ahead``
-and ``core_commit_twice`` were added (168 tests). It passed in 34 minutes 44 seconds and used 2,349 CPU seconds,
+cache at a load average of about 20, on a tree of 168 tests without ``top_tb_cover_registers``,
+``top_tb_cover_close_ahead`` and ``core_commit_twice``. It passed in 34 minutes 44 seconds and used 2,349 CPU seconds,
 of which the simulations took 275. A plain run of the same tree, stopped part way, finished 104 of the tests,
 which took 128.7 CPU seconds there and 256.9 with counters. The core unit testbench took 69 CPU seconds to build with counters and 58.5 without.
 
