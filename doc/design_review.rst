@@ -3,9 +3,9 @@ Design review
 
 The plan was reviewed against the requirements before design work began. The reviewers worked concrete cases
 through it, with operations meeting on the same state, full queues, and errors and resets in mid-operation, and
-reported only faults they could show. A second reading of the plan added cases S1 to S5, and the two Murphi
-models of the order life and the serializer added M1 to M6. The review of the per-session egress queues and the
-walker bitmaps added the V rows. The table keeps every finding that held, with the fix that was made and the test
+reported only faults they could show. Cases S1 to S5 come from a second reading of the plan, M1 to M6 from the
+two Murphi models of the order life and the serializer, and the V rows from the review of the per-session egress
+queues and the walker bitmaps. The table keeps every finding that held, with the fix that was made and the test
 or run that covers it. Where a run shows that a fix does not yet meet its target, the row says so.
 
 .. list-table::
@@ -285,10 +285,10 @@ Review of the retimed pipeline
 ------------------------------
 
 Placed timing runs showed that a table read whose data is used in the cycle it arrives cannot meet 600 MHz at
-full size. The plan now registers the group addresses, registers the read data beside each group and selects
-across groups in a further registered stage, and its cycle table keeps the verdict at *H* + 12. One reviewer read
-the changed plan against the requirements. T1 and T3 to T5 were taken into the plan, and T2 is not a fault of
-the specification.
+full size. The plan therefore registers the group addresses, registers the read data beside each group and
+selects across groups in a further registered stage, and its cycle table keeps the verdict at *H* + 12. One
+reviewer read this plan against the requirements. T1 and T3 to T5 were taken into the plan, and T2 is not a fault
+of the specification.
 
 .. list-table::
    :header-rows: 1
@@ -354,13 +354,13 @@ the specification.
 Model of the retimed pipeline
 -----------------------------
 
-The serializer model was rewritten for the retimed pipeline, with table reads registered beside their macros, the
-report lookup started two cycles ahead of its slot and forwarding over the whole read latency. It confirmed T3 and
-T5 (Architecture review findings, Review of the retimed pipeline) and added M7 to M11. The order table and the
-execution path now run the retimed schedule, and the cases that concern them are directed tests of the order table
-testbench (``otab_murphi_*``). The core runs it too: its tag, account and position state reads keep their held
-writes and merge them where the data is usable, and the core tests catch each of these merges removed in a copy
-of the store.
+The serializer model steps the retimed pipeline, with table reads registered beside their macros, the report
+lookup started two cycles ahead of its slot and forwarding over the whole read latency. It confirms T3 and T5
+(Architecture review findings, Review of the retimed pipeline), and M7 to M11 come from it. The order table, the
+execution path and the core run this schedule. The cases that concern the order table and the execution path are
+directed tests of the order table testbench (``otab_murphi_*``). The core's tag, account and position state reads
+keep their held writes and merge them where the data is usable, and the core tests catch each of these merges
+removed in a copy of the store.
 
 .. list-table::
    :header-rows: 1
@@ -423,7 +423,7 @@ model checking notes and the model of the retimed pipeline above, and worked eac
 cycle table. The RTL runs this schedule and the reference model follows it. The top-level tests named below
 run against the model and also expect the outcome that the specification gives, and R-T5 is covered by unit
 tests of the order table. top_tb_release_replay found that a replayed release added one ``REPORT_HOLD`` cycle more
-than a replayed report, its replay cycle. The event now counts neither. The serializer model variants named below are run by ``make model``.
+than a replayed report, its replay cycle. The event counts neither. The serializer model variants named below are run by ``make model``.
 
 .. list-table::
    :header-rows: 1
@@ -537,11 +537,11 @@ Review of the report arbiter's passing over
 -------------------------------------------
 
 The report arbiter passes over a report or release that a replace could replay in the next order cycle, so that
-its report cycle goes to another report (Report arbiter and report hold in ``doc/interface.rst``). One reviewer,
+its report cycle goes to another report (interface specification, Report arbiter and report hold). One reviewer,
 who had no part in the rule, read the requirements, the order timing and execution path sections of the
 architecture and the first text of the rule, and worked the cases below through it. The bounds of the rule were
-recomputed: a report at one port is still granted for the last time by *L* + 12, and the release by *L* + 26. The
-rule was then revised, and the reference model follows the revised text.
+recomputed: a report at one port is granted for the last time by *L* + 12, the same bound as without passing
+over, and the release by *L* + 26. The rule was then revised, and the reference model follows the revised text.
 
 .. list-table::
    :header-rows: 1
