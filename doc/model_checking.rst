@@ -397,7 +397,8 @@ The rules below are those of the serializer model.
   replace of its key granted in G, except one rejected REPLACE_HELD. A report
   whose lookup has started when a replace of its key is granted in R-1, the
   order cycle of its own slot, changes nothing in R and is granted again from
-  staging once the hold of that replace ends, first in R+11. Cancels neither
+  staging once the hold of that replace ends, at the arbiter in R+10 at the
+  earliest and serialized in R+12. Cancels neither
   hold nor replay a report, because the report takes their pending bit
   through forwarding.
 - A replace of a key whose staged report has been held or replayed, whether
@@ -432,7 +433,7 @@ leaves the detail open. The model passes with these choices:
 - A forwarded update replaces the whole word of its key. Among several, the
   one of the op nearest ahead in serialization order wins.
 - A replace's hold ends with the report cycle G+9, so a replayed report is
-  granted again in R+11 at the earliest.
+  granted again at the arbiter in R+10 at the earliest.
 - REPLACE_HELD covers a staged report that has been held or replayed also
   while its lookup runs again, so a replace granted in the cycle after that
   lookup starts does not replay it a second time.

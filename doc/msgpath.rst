@@ -568,7 +568,7 @@ Parameters
    * - ``LateSlack``
      - 4
      - Late-abort queue entries above which a port takes no new beat 0. The late-abort queue holds
-       ``late_depth(VoqDepth, VoqMsgs, LateSlack)`` entries (17), from ``lpw_pkg``.
+       ``late_depth(VoqDepth)`` entries (17), from ``lpw_pkg``.
    * - ``ReleaseDepth``
      - 4
      - Internal releases waiting for a report cycle

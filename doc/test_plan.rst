@@ -893,7 +893,10 @@ every run.
 full-size build. It also runs top_tb_throughput on seeds 2 to 9 (``top_soak_throughput_s2`` to ``_s9``), each
 with 100,000 messages, since eight more runs of it would not fit the CI time. One seed can be run alone with
 ``make soak-top_soak_throughput_s3``. It also runs 40,000 random messages with the second ring
-on each of two more seeds (``make soak-ring``).
+on each of two more seeds (``make soak-ring``), and the five walker sweeps on the full-size build (512 accounts,
+8,192 instruments, 16,384 positions, 32,768 records) as ``make soak-walker``, because filling 32,768 orders
+through the strategy ports takes too long for CI. The CI runs of the same sweeps use the small build with 1,024
+records.
 
 The figures below were measured with payload queues of 8 beats per (port, session). Each row is one run of
 100,000 messages, and the share is of the order slots (headers) and
@@ -950,11 +953,6 @@ beats. The test fails and is listed in the known issues.
      - 9
      - 100
      - 100
-
-``make soak`` runs 60,000 random messages on the small build and a smoke test and 40,000 random messages on the
-full-size build. It also runs the five walker sweeps on the full-size build (512 accounts, 8,192 instruments,
-16,384 positions, 32,768 records), as ``make soak-walker``, because filling 32,768 orders through the strategy
-ports takes too long for CI. The CI runs of the same sweeps use the small build with 1,024 records.
 
 Retimed schedule review
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -1590,8 +1588,8 @@ and M042 on the line that loads ``left_q`` at the start of a pass. M044, M046, M
 table, because the payload queue forms its discard flag in one expression and its lane request in a register,
 and no line does their jobs. M086 to M096 were drawn from
 the lines changed in the egress queues, the FIFO head register, the exposure read pipeline, the execution path,
-the record store, the free list and the audit stream (``dv/mutants/draws.txt``). Their drawn tests let three
-pass:
+the record store, the free list and the audit stream (``dv/mutants/draws.txt``). Four rows are not killed by
+the test they were drawn with:
 
 * M092 (a new order's position flag without the account test) is killed by ``core_modes``, which the row
   names.
