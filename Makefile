@@ -331,7 +331,8 @@ SYN_WORK ?= $(abspath $(BUILD)/syn)
 SYN_REPORTS = $(SYN_WORK)/$(SYN_DESIGN)/reports/asap7/$(SYN_DESIGN)/base
 SYN_LOGS = $(SYN_WORK)/$(SYN_DESIGN)/logs/asap7/$(SYN_DESIGN)/base
 SYN_RESULTS = $(SYN_WORK)/$(SYN_DESIGN)/results/asap7/$(SYN_DESIGN)/base
-SYN_SECTIONS := SUMMARY AREA SETUP_WC HOLD_BC END
+SYN_SECTIONS := SUMMARY AREA SETUP_WC SETUP_WC_ENDPOINTS SETUP_BC SETUP_BC_ENDPOINTS \
+  HOLD_WC HOLD_WC_ENDPOINTS HOLD_BC HOLD_BC_ENDPOINTS END
 ORFS = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(abspath syn/config.mk) \
   WORK_HOME=$(SYN_WORK)/$(SYN_DESIGN) DESIGN_NAME=$(SYN_DESIGN) NUM_CORES=$(SYN_CORES) \
   $(if $(SYN_PARAMS),VERILOG_TOP_PARAMS="$(SYN_PARAMS)")
@@ -343,7 +344,9 @@ orfs-check:
 	  || { echo "FLOW_HOME does not point at the OpenROAD flow"; exit 1; }
 
 # The timing report is taken on the synthesized netlist without placement, so
-# it carries no wire parasitics and no reset or clock tree.
+# it carries no wire parasitics and no reset or clock tree. A report is
+# complete with every section and no endpoint left untimed, apart from the
+# asynchronous pins that the netlist report cuts.
 synth: orfs-check
 	@mkdir -p $(SYN_WORK); log=$(SYN_WORK)/$(SYN_DESIGN)-synth.log; \
 	echo "synth $(SYN_DESIGN) -> $$log"; \
@@ -354,7 +357,9 @@ synth: orfs-check
 	  || { tail -n 30 $$log; echo "synth: timing report FAILED"; exit 1; }
 	@rpt=$(SYN_REPORTS)/lpw_timing.rpt; fail=0; \
 	for s in $(SYN_SECTIONS); do grep -qx "== $${s//_/ }" $$rpt 2>/dev/null || { echo "synth: section $$s missing"; fail=1; }; done; \
-	[ $$fail = 0 ] || exit 1; grep -v -e '^-- ' -e '^ *-\?[0-9.]\+ \+[0-9.]\+ \+[0-9]\+  ' -e '^ slack_ps' $$rpt; echo "synth: report complete"
+	awk '/^== .* ENDPOINTS$$/ { rows = 1; next } /^$$/ { rows = 0 } rows && $$1 != "kind" && $$6 != "0" && $$6 != "cut" \
+	  { print "synth: not timed: " $$0; bad = 1 } END { exit bad }' $$rpt || fail=1; \
+	[ $$fail = 0 ] || exit 1; grep -v -e '^-- ' -e '^ *-\?[0-9.]\+ \+[0-9.]\+ \+[0-9]\+  ' -e '^ slack_ps' $$rpt | cat -s; echo "synth: report complete"
 	@syn/macro_groups --netlist $(SYN_RESULTS)/1_2_yosys.v || { echo "synth: macro group over 64 tiles"; exit 1; }
 
 # Floorplan, global placement, the resizer's design repair, detailed placement
@@ -369,7 +374,9 @@ place: orfs-check
 	  || { tail -n 30 $$log; echo "place: timing report FAILED"; exit 1; }
 	@rpt=$(SYN_REPORTS)/lpw_place_timing.rpt; fail=0; \
 	for s in $(SYN_SECTIONS); do grep -qx "== $${s//_/ }" $$rpt 2>/dev/null || { echo "place: section $$s missing"; fail=1; }; done; \
-	[ $$fail = 0 ] || exit 1; grep -v -e '^-- ' -e '^ *-\?[0-9.]\+ \+[0-9.]\+ \+[0-9]\+  ' -e '^ slack_ps' $$rpt; echo "place: report complete"
+	awk '/^== .* ENDPOINTS$$/ { rows = 1; next } /^$$/ { rows = 0 } rows && $$1 != "kind" && $$6 != "0" \
+	  { print "place: not timed: " $$0; bad = 1 } END { exit bad }' $$rpt || fail=1; \
+	[ $$fail = 0 ] || exit 1; grep -v -e '^-- ' -e '^ *-\?[0-9.]\+ \+[0-9.]\+ \+[0-9]\+  ' -e '^ slack_ps' $$rpt | cat -s; echo "place: report complete"
 
 # The stock flow through clock tree synthesis, global and detailed routing and
 # the final report, whose OpenRCX extraction gives the parasitics of the routed

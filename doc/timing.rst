@@ -11,10 +11,19 @@ The block runs on one 600 MHz clock (1,666 ps) at the slow corner of ASAP7. We t
 - ``make pnr`` takes one unit through clock tree synthesis, global and detailed routing and parasitic
   extraction, and times the routed design with the extracted parasitics and the propagated clock.
 
-The same report script, ``syn/timing.tcl``, gives for each run the worst setup slack at the slow corner (WC), the
-worst slack of paths launched inside the design (registers and macros, as opposed to input ports), the failing
-endpoints, the worst hold slack at the fast corner (BC) and the worst paths. ``syn/pnr_report`` adds the DRC,
-antenna, area, macro and clock skew figures of a routed run.
+The same report script, ``syn/timing.tcl``, searches setup and hold at the slow corner (WC) and at the fast
+corner (BC), one search over every endpoint for each check and corner, and groups the path ends by unit. Setup
+takes the recovery checks of asynchronous set and reset pins and the setup checks of clock gate enables with it,
+and hold takes removal and the hold checks of the gates. For each unit the report gives the worst slack, the
+worst slack of paths launched inside the design (registers and macros, as opposed to input ports), the total
+negative slack, the failing endpoints and the worst paths. The worst path of each unit in each search is
+written in full to a ``_paths.rpt`` file beside the report. For each kind of endpoint (register data pins, asynchronous set and reset pins,
+clock gate enables, macro inputs, output ports and any other check) it counts the pins of the design, those tied
+to a constant, those behind a false path from an input port (the first flop of a synchronizer), and those that
+each search timed. The netlist report cuts recovery and removal and says so, because the reset tree is not
+buffered before placement. The placed and routed reports time them. ``make synth`` and ``make place`` fail
+when a section is missing or an endpoint is left untimed. ``syn/pnr_report`` adds the DRC, antenna, area, macro
+and clock skew figures of a routed run.
 
 Flow and constraints
 --------------------
@@ -49,9 +58,11 @@ Flow and constraints
   worst 1% of failing endpoints, at most 50 passes on one endpoint and 400 iterations in all, and hold repair
   runs without a limit. Over every endpoint and without limits the repair did not finish on the core or the
   egress, so the failing endpoint counts after it are not the least the resizer can reach.
-- ``make pnr`` extracts the routed parasitics with OpenRCX and the platform's ``rcx_patterns.rules``, times the
-  routed design with them (``lpw_route_timing.rpt``), and fails when setup, hold, DRC or antenna misses or when
-  ``syn/pnr_report`` cannot find or parse a report. The GDS merge is not run.
+- ``make pnr`` extracts the routed parasitics with OpenRCX and the platform's ``rcx_patterns.rules`` and times
+  the routed design with them and the propagated clock (``lpw_route_timing.rpt``). It fails when setup or hold
+  misses at either corner, when an endpoint that is neither tied to a constant nor behind a false path from an
+  input port is not timed in one of the four searches, on a DRC or antenna violation, and when
+  ``syn/pnr_report`` cannot find or parse a section or line of the report. The GDS merge is not run.
 - ``make gls`` synthesizes the small build of ``lpw_top`` with the flow's synthesis step and simulates the
   netlist from X in Icarus (see the README for its result).
 
