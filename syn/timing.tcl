@@ -166,11 +166,13 @@ proc macro_pins {} {
 # ENDPOINT KINDS
 # Every pin with a timing check and every output port is sorted into one kind
 # and one unit. Register and macro pins and output ports are taken from the
-# netlist. Any other endpoint is a clock gate enable when its cell drives the
-# clock network, and the gate's other inputs off that network count with it.
-# A path end at a pin found nowhere else counts as other. A pin tied to a
-# constant never switches and is counted apart. The endpoints are read after a
-# first search, when constant pins have dropped out of them.
+# netlist. A macro input on the clock network is a clock, and the register
+# pins that OpenSTA lists for macros count as macro inputs. Any other endpoint
+# is a clock gate enable when its cell drives the clock network, and the
+# gate's other inputs off that network count with it. A path end at a pin
+# found nowhere else counts as other. A pin tied to a constant never switches
+# and is counted apart. The endpoints are read after a first search, when
+# constant pins have dropped out of them.
 set kinds {data async gate_enable macro_input output other}
 proc add_endpoint {pin kind} {
   if {[info exists ::endpoint_kind($pin)]} {
@@ -179,6 +181,17 @@ proc add_endpoint {pin kind} {
   set ::endpoint_kind($pin) $kind
   set ::endpoint_unit($pin) [expr {$kind eq "output" ? "ports" : [unit_of [pin_instance $pin]]}]
   set ::endpoint_constant($pin) [expr {[sta::pin_sim_logic_value $pin] in {0 1}}]
+}
+
+# A pin whose only fanout a constant has disabled is an endpoint to the
+# search as well, but it carries no check.
+proc has_check {pin} {
+  foreach edge [get_timing_edges -to $pin] {
+    if {[sta::timing_role_is_check [$edge role]]} {
+      return 1
+    }
+  }
+  return 0
 }
 
 proc collect_endpoints {} {
@@ -192,8 +205,9 @@ proc collect_endpoints {} {
   foreach pin [all_registers -async_pins] {
     add_endpoint $pin async
   }
+  find_timing_paths -path_delay max -group_path_count 1
   foreach pin [macro_pins] {
-    if {![string match clk [get_property $pin lib_pin_name]]} {
+    if {![sta::is_clock $pin]} {
       add_endpoint $pin macro_input
     }
   }
@@ -201,9 +215,8 @@ proc collect_endpoints {} {
     add_endpoint $pin data
   }
 
-  find_timing_paths -path_delay max -group_path_count 1
   foreach pin [sta::endpoints] {
-    if {[info exists endpoint_kind($pin)]} {
+    if {[info exists endpoint_kind($pin)] || ![has_check $pin]} {
       continue
     }
     set inputs {}
@@ -233,7 +246,7 @@ proc collect_endpoints {} {
 proc collect_internal_starts {} {
   set starts [all_registers -clock_pins]
   foreach pin [macro_pins] {
-    if {[string match clk [get_property $pin lib_pin_name]]} {
+    if {[sta::is_clock $pin]} {
       lappend starts $pin
     }
   }
