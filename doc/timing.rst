@@ -17,13 +17,15 @@ takes the recovery checks of asynchronous set and reset pins and the setup check
 and hold takes removal and the hold checks of the gates. For each unit the report gives the worst slack, the
 worst slack of paths launched inside the design (registers and macros, as opposed to input ports), the total
 negative slack, the failing endpoints and the worst paths. The worst path of each unit in each search is
-written in full to a ``_paths.rpt`` file beside the report. For each kind of endpoint (register data pins, asynchronous set and reset pins,
-clock gate enables, macro inputs, output ports and any other check) it counts the pins of the design, those tied
-to a constant, those behind a false path from an input port (the first flop of a synchronizer), and those that
-each search timed. The netlist report cuts recovery and removal and says so, because the reset tree is not
-buffered before placement. The placed and routed reports time them. ``make synth`` and ``make place`` fail
-when a section is missing or an endpoint is left untimed. ``syn/pnr_report`` adds the DRC, antenna, area, macro
-and clock skew figures of a routed run.
+written in full to a ``_paths.rpt`` file beside the report. ``syn/pnr_report`` adds the DRC, antenna, area,
+macro and clock skew figures of a routed run.
+
+For each kind of endpoint (register data pins, asynchronous set and reset pins, clock gate enables, macro
+inputs, output ports and any other check) the report counts the pins of the design, those tied to a constant,
+those behind a false path from an input port (the first flop of a synchronizer), and those that each search
+timed. The netlist report cuts recovery and removal and says so, because the reset tree is not buffered before
+placement. The placed and routed reports time them. ``make synth`` and ``make place`` fail when a section is
+missing or an endpoint is left untimed.
 
 Flow and constraints
 --------------------
