@@ -721,9 +721,9 @@ lane holds it, the lane picks nothing in *R* and is idle from *R* + 1. A port's 
 1 still shows beat 0 in *R* + 2, right behind the final beat, when the session port takes the final beat in *R*
 + 1.
 
-A walker cancel started in *S* loads each beat, from beat 0 in *S* + 1 at the earliest, in a cycle in which the
-output register is empty or the session port takes its beat, and the lane is idle from the cycle after it loads
-beat 3.
+A walker cancel started in *S* loads beat 0 in the first cycle from *S* + 1, and each later beat in the first
+cycle after the one before, in which the output register is empty or the session port takes its beat. The lane
+is idle from the cycle after it loads beat 3.
 
 Each port keeps its granted messages in grant order, each with its session or, for a message that is not
 forwarded, as a drop entry. Verdicts come in that order. The verdict of a forwarded message goes to the
@@ -1250,8 +1250,8 @@ The lane cuts the message in three cases.
 * A stalled tail. Let *T* be the cycle in which the lane took the last beat of the message from its queue.
   Every cycle from *T* + 1 in which the next beat is not in the queue counts, whether or not the output
   register is free. Once *L* such cycles have counted (*L* = ``STALL_LIMIT``), the lane loads one extra beat
-  of zero data as the last beat with ``tuser`` = 1 in the first cycle in which its output register is empty or
-  the session port takes its beat and the next beat is still not in the queue. A beat that is in the queue in
+  of zero data as the last beat with ``tuser`` = 1 in the first cycle from *T* + *L* in which its output
+  register is empty or the session port takes its beat and the next beat is still not in the queue. A beat that is in the queue in
   that cycle is taken as usual, and the count starts again from it. The cut beat is valid from the cycle after
   it is loaded, so with the session ready it is valid *L* cycles after the session took the last beat. The
   rest of the message is discarded at the port up to its ``tlast``. An *L* of 0 turns the stall cut off.
