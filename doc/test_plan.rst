@@ -484,7 +484,7 @@ Tests
        in the pick cycle and B otherwise. The winner's beat 0 must be valid in the cycle after A's final
        beat, and the other message must follow it. Every offset must see both winners, and some run with
        *V* ≥ *L* must have C requesting first in the pick cycle, which the former rule gave to B. Walker
-       cancels behind a held final beat are not covered.
+       cancels behind a held final beat are covered by top_tb_egress_walker_release_edge.
      - lane pick at a final beat released by its own verdict
    * - top_tb_egress_kill_random
      - An account kill and then a session kill in 2,400 random messages with faults, sessions ready about a
@@ -609,6 +609,34 @@ Tests
        late-aborted while ports 0 and 1 get through, and the model's late-abort queue must reach 15. Every
        release and LATE_ABORT reject must arrive once the stream runs.
      - late-abort queue filled as far as the credit rule allows, V5
+   * - top_tb_egress_stall_late_beat
+     - With ``STALL_LIMIT`` = 1, 2 and 3, port 0's order to held session 5 stops after beat 4 or 6. The
+       session then takes the beats before that one, so the lane takes the last beat from its queue in *T*.
+       The session holds ``tready`` low for 0 to 4 cycles and takes that beat in *X*, and the next beat
+       reaches the queue in *Q* = *X* - 1, *X* or *X* + 1. The order must leave whole, with that beat valid in
+       max(*Q*, *X*) + 1, when *Q* ≤ max(*T* + *L*, *X*), and must otherwise show the zero beat with
+       ``tlast`` and ``tuser`` in max(*T* + *L*, *X*) + 1, discard the rest and be late-aborted when
+       accepted. Port 0's next order must be the next message on the lane, with beat 0 in *G* + 3. Some
+       order must leave whole with its beat in after *T* + *L*, as with *L* = 1, beat 5 sent in *T* and
+       ``tready`` low in *T* + 1.
+     - stall cut decided in the cycle the output register frees, beats after a cut
+   * - top_tb_egress_walker_beats, top_tb_egress_walker_beats_s52
+     - Session 6 holds eight live orders, is held while port 0's cancel takes its lane, and a session kill
+       queues a walker cancel for each. Ports 0 to 7 queue orders for the session, which then runs ready
+       about half of the time, with the kill held and with it cleared. Every start is held to its cycle from
+       the pick cycle *S* and the cycle the session took the beat before: beat 0 of a port message is
+       loaded in *S* and of a walker cancel in *S* + 1 at the earliest, a walker cancel loads beats 1 to 3
+       as the session takes the beat before, and the lane picks again in the cycle after it loads beat 3.
+       Every kind of neighbour must occur, and some walker cancel must start a cycle after a port message
+       would have.
+     - beat cycles of walker cancels under backpressure, start after a walker cancel
+   * - top_tb_egress_walker_release_edge
+     - Port 1's live orders on held session 5 get walker cancels from an account kill, W1 on the lane and
+       W2 in the cancel queue, and the kill is cleared. Port 0's order A starts in the cycle after W1 loads
+       beat 3 and its final beat is loaded in *V* + 2 to *V* - 1, on both phases of *V*. With *V* <
+       *L* the next message must show beat 0 in *L* + 2, and with *V* ≥ *L* W2 must show it in *V* + 3,
+       where port 2's order C in its place shows it in *V* + 2.
+     - walker cancel picked after a final beat released by its own verdict
    * - top_tb_account_new_ahead
      - Session 2 names a different account on ports 0, 1 and 2 (enforce with a tight credit limit, monitor,
        killed). Ports 0 and 1 send new orders for one key in consecutive slots, the first rejected and the
