@@ -637,6 +637,14 @@ Tests
        *L* the next message must show beat 0 in *L* + 2, and with *V* ≥ *L* W2 must show it in *V* + 3,
        where port 2's order C in its place shows it in *V* + 2.
      - walker cancel picked after a final beat released by its own verdict
+   * - top_tb_egress_abort_push
+     - Port 2 stops its reject stream behind six rejects and has two accepted orders cut on beat 4 waiting
+       on held sessions. Its message Y is in flight, so ``rej_level`` + ``inflight`` is 7, and the first
+       late abort, taken in *V* - 6, must push its reject in *A* + 1. The second is taken from *V* - 5 to
+       *V* + 1 and must push in max(*A* + 1, *V* + 1) when Y is accepted, never in *V*, and when Y is
+       rejected only once the first reject has left the FIFO. The push cycles come from the time field of
+       the LATE_ABORT rejects.
+     - late-abort reject push against the reject credit with messages in flight
    * - top_tb_account_new_ahead
      - Session 2 names a different account on ports 0, 1 and 2 (enforce with a tight credit limit, monitor,
        killed). Ports 0 and 1 send new orders for one key in consecutive slots, the first rejected and the

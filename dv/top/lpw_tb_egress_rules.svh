@@ -19,6 +19,7 @@ typedef struct {
 bit rules_log_on = 0;
 rules_beat_t rules_beats[8][$];
 rules_transfer_t rules_strat_log[8][$];  // strategy port transfers
+rules_transfer_t rules_rej_log[8][$];  // reject port transfers
 bit rules_waiting[8];  // a beat was valid and not taken in the previous cycle
 logic [65:0] rules_waiting_beat[8];
 
@@ -50,6 +51,12 @@ always @(negedge clk) begin
         transfer.data  = strat_tdata[s];
         rules_strat_log[s].push_back(transfer);
       end
+      if (rej_tvalid[s] && rej_tready[s]) begin
+        rules_transfer_t transfer;
+        transfer.cycle = cycle;
+        transfer.data  = rej_tdata[s];
+        rules_rej_log[s].push_back(transfer);
+      end
     end
   end
 end
@@ -58,6 +65,7 @@ function automatic void rules_log_clear();
   for (int s = 0; s < 8; s++) begin
     rules_beats[s].delete();
     rules_strat_log[s].delete();
+    rules_rej_log[s].delete();
   end
 endfunction
 
@@ -502,12 +510,146 @@ task automatic test_egress_walker_release_edge();
   check_state(4);
 endtask
 
+// LATE-ABORT REJECT PUSH AT THE CREDIT BOUNDARY
+// Port 2 stops its reject stream and has two accepted orders cut on beat 4 waiting on held sessions
+// 1 and 3 behind six rejects, so its reject FIFO holds six. Its message Y to session 7 is then in
+// flight from G + 1 to V, which makes rej_level + inflight 7. Session 1 runs so that the first late
+// abort is taken in V - 6, and its reject goes in at once in V - 5, since 7 + 1 <= 8. The count is
+// then 8, and the second late abort is taken from V - 5 to V + 1. When Y is accepted, its reject
+// waits while the count is 8, is never pushed in V, the port's verdict cycle, and goes in at
+// max(A + 1, V + 1). When Y is rejected, its reject keeps the count at 8, so the second push waits
+// until the first reject has left the FIFO once the stream runs again. The push cycle is read from
+// the time field of each LATE_ABORT reject.
+localparam int RulesPushPort = 2;
+
+// Cycle in which the port's LATE_ABORT reject for this token was pushed, from its time field
+function automatic longint rules_abort_push(int port, logic [31:0] token);
+  for (int i = 0; i + 1 < rules_rej_log[port].size(); i += 2) begin
+    logic [63:0] beat0;
+    beat0 = rules_rej_log[port][i].data;
+    if (beat0[21:16] == RSN_LATE_ABORT && beat0[63:32] == token)
+      return longint'(rules_rej_log[port][i+1].data) - TimeBase - time_step;
+  end
+  return -1;
+endfunction
+
+task automatic abort_push_round(bit accept_y, int offset, inout int counts[3]);
+  int sessions[2] = '{1, 3};
+  int unsigned tokens[2];
+  longint cut_seqs[2];
+  longint taken[2];
+  longint rejects[$];
+  longint y_seq, header, verdict, resume, first_out, expected, seen;
+  string name;
+  name = $sformatf("abort push, Y %0s, second late abort taken in V %0s %0d",
+                   accept_y ? "accepted" : "rejected", offset - 1 < 0 ? "-" : "+",
+                   offset - 1 < 0 ? 1 - offset : offset - 1);
+  rej_ready_pct[RulesPushPort] = 0;
+  foreach (sessions[i]) hold_session(sessions[i], 1);
+  repeat (4) @(negedge clk);
+  rules_log_clear();
+  rules_log_on = 1;
+  lane_log[7].delete();
+  lane_log_on = 1;
+  foreach (sessions[i]) begin
+    tokens[i] = dir_token++;
+    cut_seqs[i] = send_msg(RulesPushPort, tail_cut(RulesPushPort, sessions[i], tokens[i], 4, 5));
+  end
+  repeat (6) rejects.push_back(send_cancel(RulesPushPort, 9, dir_token++));
+  repeat (150) @(negedge clk);
+  foreach (sessions[i])
+    if (!sess_tvalid[sessions[i]]) error($sformatf("%s: session %0d shows no beat 0", name, sessions[i]));
+  foreach (rejects[i])
+    if (!dut_reason.exists(key_of(RulesPushPort, rejects[i])))
+      error($sformatf("%s: reject %0d has no verdict yet", name, i));
+
+  // Y, then the cuts: the session takes beats 0 to 3 in A - 4 to A - 1
+  header = header_end[RulesPushPort];
+  if (accept_y) y_seq = send_new(RulesPushPort, 7, 0, 0, dir_token++, 100, 5, 10);
+  else y_seq = send_cancel(RulesPushPort, 7, dir_token++);
+  while (header_end[RulesPushPort] == header) @(negedge clk);
+  #0.1;
+  header = header_end[RulesPushPort];
+  verdict = header + 12;
+  taken[0] = verdict - 6;
+  taken[1] = verdict + offset - 1;
+  while (cycle < verdict + 20) begin
+    foreach (sessions[i]) if (cycle == taken[i] - 5) session_ready_next(sessions[i], 1);
+    @(negedge clk);
+    #0.2;
+  end
+  repeat (accept_y ? 40 : 80) @(negedge clk);
+  resume = cycle;
+  rej_ready_pct[RulesPushPort] = 100;
+  drain();
+  lane_log_on = 0;
+  rules_log_on = 0;
+
+  // the stimulus: Y's verdict and the two late aborts from the model
+  expect_reason(RulesPushPort, y_seq, accept_y ? RSN_ACCEPT : RSN_UNKNOWN_TOKEN, accept_y);
+  if (lane_log[7].size() != 1 || lane_log[7][0].verdict_cycle != verdict)
+    error($sformatf("%s: Y's verdict in %0d, the test expects %0d", name,
+                    lane_log[7].size() == 1 ? lane_log[7][0].verdict_cycle : -1, verdict));
+  foreach (sessions[i]) begin
+    expect_reason(RulesPushPort, cut_seqs[i], RSN_ACCEPT, 1);
+    if (abort_cycle_of(RulesPushPort, cut_seqs[i]) != taken[i])
+      error($sformatf("%s: late abort %0d taken in %0d in the model, the test expects %0d", name, i,
+                      abort_cycle_of(RulesPushPort, cut_seqs[i]), taken[i]));
+  end
+
+  // the pushes
+  seen = rules_abort_push(RulesPushPort, tokens[0]);
+  if (seen != taken[0] + 1)
+    error($sformatf("%s: first LATE_ABORT reject pushed in %0d, expected A + 1 = %0d with 7 counted", name,
+                    seen, taken[0] + 1));
+  first_out = -1;
+  foreach (rules_rej_log[RulesPushPort][i])
+    if (first_out < 0 && i % 2 == 1 && rules_rej_log[RulesPushPort][i].cycle >= resume)
+      first_out = rules_rej_log[RulesPushPort][i].cycle;
+  if (accept_y) expected = rules_max(taken[1] + 1, verdict + 1);
+  else expected = first_out + 1;
+  seen = rules_abort_push(RulesPushPort, tokens[1]);
+  if (seen != expected)
+    error($sformatf("%s: second LATE_ABORT reject pushed in %0d, expected %0d (A %0d, V %0d, stream running from %0d)",
+                    name, seen, expected, taken[1], verdict, resume));
+  if (!accept_y) counts[2]++;
+  else if (taken[1] + 1 <= verdict) counts[0]++;
+  else counts[1]++;
+endtask
+
+task automatic test_egress_abort_push();
+  int counts[3];
+  longint late_aborts;
+  foreach (counts[i]) counts[i] = 0;
+  directed_setup(4);
+  for (int s = 0; s < 8; s++) sess[s].ready_pct = 100;
+  drain();
+  late_aborts = lpw_model_reject_count(RSN_LATE_ABORT);
+  for (int offset = -4; offset <= 2; offset++) begin
+    abort_push_round(1, offset, counts);
+    late_aborts += 2;
+  end
+  for (int offset = -2; offset <= 2; offset += 2) begin
+    abort_push_round(0, offset, counts);
+    late_aborts += 2;
+  end
+  $display("abort push: %0d second pushes held until V + 1, %0d pushed at A + 1 after V, %0d held for the stream",
+           counts[0], counts[1], counts[2]);
+  expect_late_aborts(late_aborts, "abort push");
+  check_event(EVT_LATE_ABORT, "LATE_ABORT");
+  check_event(EVT_RELEASE, "RELEASE");
+  check_state(4);
+  close_all();
+  check_state(4);
+endtask
+
 task automatic run_egress_rules_test(string name, output bit found);
   found = 1;
   case (name)
     "egress_stall_late_beat": test_egress_stall_late_beat();
     "egress_walker_beats": test_egress_walker_beats();
     "egress_walker_release_edge": test_egress_walker_release_edge();
+    "egress_abort_push": test_egress_abort_push();
     default: found = 0;
   endcase
 endtask
