@@ -121,6 +121,8 @@ void Model::reset() {
   active_ = 0;
   active_bank_ = std::make_shared<const Bank>(bank_[0]);
   commit_pending_ = false;
+  copy_done_ = -1;
+  shadow_cmds_.clear();
   mode_.assign(sizes_.accounts, 0);
   kill_global_reg_ = false;
   kill_session_reg_ = 0;
@@ -319,7 +321,22 @@ void Model::apply_write(u32 addr, u32 data) {
   } else if (addr >= kRegTblData && addr < kRegTblData + 4 * kTblWords) {
     tbl_data_[(addr - kRegTblData) / 4] = data;
   } else if (addr == kRegTblCmd) {
-    if (!host_command(data & 3) && (data & 3) == 2) table_write();
+    u32 command = data & 3;
+    bool banked = tbl_sel_ == kTblSessionCfg || tbl_sel_ == kTblAccountLim ||
+                  tbl_sel_ == kTblSessionRate || tbl_sel_ == kTblFirmLim;
+    if (host_command(command) || (command != 1 && command != 2)) return;
+    if (banked && commit_busy()) {
+      ShadowCommand shadow;
+      shadow.write = command == 2;
+      shadow.table = tbl_sel_;
+      shadow.index = tbl_index_;
+      std::copy(tbl_data_, tbl_data_ + kTblWords, shadow.data);
+      shadow_cmds_.push_back(shadow);
+    } else if (command == 2) {
+      table_write();
+    } else {
+      table_read();
+    }
   } else if (addr >= kRegMode && addr < kRegMode + 4 * u32(sizes_.accounts)) {
     int account = int((addr - kRegMode) / 4);
     mode_log_.push_back({cycle_, account, mode_[account]});
@@ -399,6 +416,50 @@ void Model::table_write() {
     default:
       break;
   }
+}
+
+// A read of a banked table or of a mode leaves the entry in the data words, with every bit
+// outside its fields zero. Readbacks and instrument reads load them when they read.
+void Model::table_read() {
+  u32 entries;
+  switch (tbl_sel_) {
+    case kTblSessionCfg: entries = u32(kPorts * kSessions); break;
+    case kTblAccountLim:
+    case kTblMode: entries = u32(sizes_.accounts); break;
+    case kTblSessionRate: entries = u32(kSessions); break;
+    case kTblFirmLim: entries = 1; break;
+    default: return;
+  }
+  if (tbl_index_ >= entries) return;
+  TableRead read;
+  read.table = int(tbl_sel_);
+  read.index = tbl_index_;
+  table_words(read);
+  std::copy(read.words, read.words + kTblWords, tbl_data_);
+}
+
+// Shadow-bank commands wait while a commit waits or its copy runs, and then act in order.
+void Model::shadow_drain() {
+  if (shadow_cmds_.empty() || commit_busy()) return;
+  u32 sel = tbl_sel_;
+  u32 index = tbl_index_;
+  u32 data[kTblWords];
+  std::copy(tbl_data_, tbl_data_ + kTblWords, data);
+  for (const ShadowCommand &shadow : shadow_cmds_) {
+    tbl_sel_ = shadow.table;
+    tbl_index_ = shadow.index;
+    if (shadow.write) {
+      std::copy(shadow.data, shadow.data + kTblWords, tbl_data_);
+      table_write();
+    } else {
+      table_read();
+      std::copy(tbl_data_, tbl_data_ + kTblWords, data);
+    }
+  }
+  shadow_cmds_.clear();
+  tbl_sel_ = sel;
+  tbl_index_ = index;
+  std::copy(data, data + kTblWords, tbl_data_);
 }
 
 // Mode as seen in a cycle: every write accepted before that cycle.
@@ -1341,11 +1402,16 @@ void Model::step(i64 cycle, u64 time, u32 rej_tready, bool aud_tready, bool kill
   // grants
   releases_at_start_ = releases_.size();
   if (is_even(cycle)) {
-    if (commit_pending_) {
+    // A commit written while a copy runs waits for it, so commits written during one copy flip
+    // the bank once. The copy itself is taken at once, since software cannot reach the shadow
+    // bank before it is done.
+    if (commit_pending_ && cycle > copy_done_) {
+      int entries = std::max(sizes_.accounts, timing.copy_min_entries);
       active_ ^= 1;
       bank_[active_ ^ 1] = bank_[active_];
       active_bank_ = std::make_shared<const Bank>(bank_[active_]);
       commit_pending_ = false;
+      copy_done_ = cycle + timing.copy_start + 2 * entries + timing.copy_tail;
     }
     order_grant(cycle);
   } else {
@@ -1442,6 +1508,7 @@ void Model::step(i64 cycle, u64 time, u32 rej_tready, bool aud_tready, bool kill
     kill_epoch_++;
     mode_writes_.pop_front();
   }
+  shadow_drain();
   for (auto &write : writes_) apply_write(write.first, write.second);
   writes_.clear();
   if (pin_history_.empty() || pin_history_.back().first != kill_global_pin ||
@@ -1464,8 +1531,8 @@ bool Model::idle() const {
   for (int p = 0; p < kPorts; p++)
     if (!aborts_[p].empty()) return false;
   return inflight_.empty() && cuts_.empty() && releases_.empty() && audit_fifo_.empty() &&
-         writes_.empty() && host_cmds_.empty() && feed_reg_.empty() && feed_writes_.empty() &&
-         ref_rx_.empty();
+         writes_.empty() && shadow_cmds_.empty() && host_cmds_.empty() && feed_reg_.empty() &&
+         feed_writes_.empty() && ref_rx_.empty();
 }
 
 int Model::live_token(int port, u32 pick, u32 *token, int *session, int *side, u32 *instrument,

@@ -148,6 +148,9 @@ struct Timing {
   int walker_view_write = 10;   // and its walker entry, seen by a record readback from t + 10
   int walker_set_seen = 3;      // a report in R sees the set of a walker read up to R + 3
   int feed_write = 4;           // a feed update looked up in X writes its price in X + 4
+  int copy_start = 9;           // the bank copy starts in C = E + 9 after a flip in E
+  int copy_tail = 4;            // and is done in C + 2L + 4
+  int copy_min_entries = 64;    // L is the number of accounts, but at least the 64 session entries
   bool trace = false;
 };
 
@@ -545,6 +548,9 @@ class Model {
   bool account_unsettled(const StratMsg &msg) const;
   void apply_write(u32 addr, u32 data);
   void table_write();
+  void table_read();
+  bool commit_busy() const { return commit_pending_ || cycle_ < copy_done_; }
+  void shadow_drain();
   void close_order(int ptr);
   void free_if_done(int ptr);
   void release_position(int pos_index);
@@ -706,6 +712,14 @@ class Model {
   std::shared_ptr<const Bank> active_bank_;  // what orders granted now read
   int active_ = 0;
   bool commit_pending_ = false;
+  i64 copy_done_ = -1;  // cycle in which the running bank copy is done
+  struct ShadowCommand {
+    bool write;
+    u32 table;
+    u32 index;
+    u32 data[kTblWords];
+  };
+  std::deque<ShadowCommand> shadow_cmds_;  // shadow-bank commands that wait for the copy
   std::vector<int> mode_;
   bool kill_global_reg_ = false;
   u32 kill_session_reg_ = 0;

@@ -177,6 +177,7 @@ void Model::readback_position(i64 position, const Op *op) {
   if (position < readback_position_from_ || !is_even(position) || op) return;
   readback_open_.cycle = position - 1;
   table_words(readback_open_);
+  std::copy(readback_open_.words, readback_open_.words + kTblWords, tbl_data_);
   if (timing.trace)
     printf("model %lld: readback of table %d index %u at position %lld\n", (long long)cycle_,
            readback_open_.table, readback_open_.index, (long long)position);
@@ -209,6 +210,7 @@ void Model::record_readback(i64 position, const Op *op) {
                    record_at(ptr, cycle - timing.walker_view_write));
     else
       table_words(readback_open_);
+    std::copy(readback_open_.words, readback_open_.words + kTblWords, tbl_data_);
     if (timing.trace)
       printf("model %lld: record readback of %u reads in %lld\n", (long long)cycle_,
              readback_open_.index, (long long)cycle);
@@ -357,6 +359,12 @@ void Model::ring_cycle(i64 cycle) {
     int index = int(cmd.index);
     if (cycle == cmd.first_step && cmd.write && cmd.table != kTblMoveInst) {
       host_write(cmd);
+    } else if (cycle == cmd.first_step && !cmd.write) {
+      TableRead read;
+      read.table = cmd.table;
+      read.index = cmd.index;
+      table_words(read);
+      std::copy(read.words, read.words + kTblWords, tbl_data_);
     } else if (cmd.table == kTblMoveInst) {
       int dest = int(cmd.data[0]);
       if (cycle == cmd.first_step) {
@@ -547,7 +555,7 @@ bool Model::reg_value(u32 addr, u32 *value) const {
     case 0x0000: *value = 0x4C505752u; return true;
     case 0x0004: *value = 0x00010000u; return true;
     case 0x000C:
-      *value = (started_ ? 1u : 0u) | (commit_pending_ ? 2u : 0u) |
+      *value = (started_ ? 1u : 0u) | (commit_busy() ? 2u : 0u) |
                (audit_level() >= int(audit_high_) ? 4u : 0u) |
                (kill_global_reg_ || pin_global ? 8u : 0u) | (u32(active_) << 4) |
                (((kill_session_reg_ | pin_session) & 0xFF) << 8) |
