@@ -1056,6 +1056,73 @@ the grant and staging cycles read back from the model's grant cycles and from th
        required.
      - R-P4, a framing replace at the report arbiter
 
+Control, audit and check rules
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests drive one rule each of the control port, the audit record and the checks of a replace. Every
+verdict, reject and audit record is also compared with the model as in every other test, and the values below
+are worked out in each test from the interface specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 50 28
+
+   * - Test
+     - What it checks
+     - Covers
+   * - top_tb_ctrl_release_events
+     - Two accepted new orders, one ending on beat 4 and one without ``tlast`` on beat 7, and an accepted
+       replace ending on beat 5 are cut and released, and one other new order gets an exchange reject.
+       ``EVENT_COUNT`` RELEASE and LATE_ABORT and ``REJECT_COUNT37`` must rise by 3 and EXCH_REJECT by 1.
+     - internal release counted as RELEASE
+   * - top_tb_ctrl_table_read_zero
+     - Every writable table gets an entry written from sixteen words of ones, reserved fields included,
+       and rate buckets, a live order, its position and record give the read-only tables content. Before
+       each read every data word is written with ones. After a read of each table (a used and a written or
+       free entry where the table has both) every bit outside the layout's fields must be zero and all
+       sixteen words must equal the model's. Reads of ``MOVE_INST``, of an unknown table and beyond the
+       session rates must set the error bit and leave the ones. Known to fail on the reserved bits of
+       ``INSTRUMENT`` and ``ACCOUNT_LIM`` (see the known issues).
+     - data words after a table read
+   * - top_tb_ctrl_mode_range
+     - MODE3, the last account of the small build, written and read back. Writes of killed to MODE4 and
+       MODE511 and reads of them must answer SLVERR, the reads with zero data, and a ``TBL_MODE`` write and
+       read of index 4 and 511 must set the error bit. MODE0 to MODE3 must then read enforce and every
+       account must accept an order.
+     - MODE range of the build
+   * - top_tb_ctrl_disabled_credit
+     - Account 0 holds one order with credit used 600. Replaces of it rejected with SESSION_DISABLED, with
+       the entry disabled and with the entry naming account 4, and with FRAMING, and a new order on the
+       entry of account 4, must carry credit used 0 in their audit records. A cancel through the same entry
+       is accepted with 600.
+     - credit used of a framing-group reject
+   * - top_tb_ctrl_commit_once
+     - One, two or three commits written during the copy of a first commit flip the bank once, in the
+       first even cycle after the copy is done in *D*\ :sub:`1` = *E* + 2\ *L* + 13, and a second copy
+       follows. STATUS is read back to back from a swept delay over twelve runs, and ``STATUS[1]`` must read
+       1 from the first commit to *D*\ :sub:`2` - 1 and 0 from *D*\ :sub:`2` + 1, and ``STATUS[4]`` must
+       show the flipped bank from *E* + 1 to *D*\ :sub:`1` - 1 and the first bank again from
+       *D*\ :sub:`1` + 2 to one copy past *D*\ :sub:`2`. STATUS at the end of each run must equal the model's.
+     - commits during a copy
+   * - top_tb_ctrl_copy_length
+     - Ten runs of one commit with STATUS read back to back from a swept delay. ``STATUS[1]`` must read 1
+       up to *D* - 1 and 0 from *D* + 1, with *D* = *C* + 2\ *L* + 4, *C* = *E* + 9 and *L* = 64 in the small
+       build. Then session entry 63 is disabled, session entry 4 moved to account 3 with a credit limit of
+       100, and a rate put on session 7 in the shadow bank, and two commits, the second after the copy, make
+       the copy active. Orders on those entries must get SESSION_DISABLED, CREDIT_LIMIT and RATE_SESSION.
+     - copy length of 64 entries with 4 accounts
+   * - top_tb_ctrl_replace_instrument
+     - Replaces that name another instrument than their order: unknown (UNKNOWN_INSTRUMENT), with a lot of
+       10 (LOT_SIZE), a collar (COLLAR), restricted (RESTRICTED), without a reference price (NO_REF_PRICE) and
+       passing every check (REPLACE_MISMATCH). An order on the lot-10 instrument replaced on a lot-1
+       instrument with 15 gets REPLACE_MISMATCH, and on its own instrument LOT_SIZE.
+     - checks of a replace on its own instrument ID
+
+In the cycle in which the copy is done ``STATUS[1]`` is not checked, because the specification does not say
+whether it still reads 1 there. ``STATUS[4]`` is not checked in the flip cycle *E* and, for a waiting commit,
+in *D*\ :sub:`1` and *D*\ :sub:`1` + 1. The write of each entry in *C* + 2\ *i* + 4 cannot be seen at the
+ports, because shadow-bank commands wait for the copy.
+
 Walker unit testbench
 ---------------------
 

@@ -222,6 +222,7 @@ task automatic run_test(string name);
       if (!found) run_race_test(name, found);
       if (!found) run_lane_test(name, found);
       if (!found) run_fresh_test(name, found);
+      if (!found) run_ctrl_rules_test(name, found);
       if (!found) run_directed(name);
     end
   endcase

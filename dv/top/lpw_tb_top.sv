@@ -1591,6 +1591,7 @@ module lpw_tb_top #(
   `include "lpw_tb_tests.svh"
   `include "lpw_tb_reset.svh"
   `include "lpw_tb_cover.svh"
+  `include "lpw_tb_ctrl_rules.svh"
 
   initial begin
     for (int p = 0; p < 8; p++) begin
