@@ -1115,7 +1115,7 @@ are worked out in each test from the interface specification.
      - Replaces that name another instrument than their order: unknown (UNKNOWN_INSTRUMENT), with a lot of
        10 (LOT_SIZE), a collar (COLLAR), restricted (RESTRICTED), without a reference price (NO_REF_PRICE) and
        passing every check (REPLACE_MISMATCH). An order on the lot-10 instrument replaced on a lot-1
-       instrument with 15 gets REPLACE_MISMATCH, and on its own instrument LOT_SIZE.
+       instrument with a quantity of 15 gets REPLACE_MISMATCH, and on its own instrument LOT_SIZE.
      - checks of a replace on its own instrument ID
 
 In the cycle in which the copy is done ``STATUS[1]`` is not checked, because the specification does not say
