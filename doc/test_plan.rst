@@ -1117,8 +1117,7 @@ are worked out in each test from the interface specification.
        each read every data word is written with ones. After a read of each table (a used and a written or
        free entry where the table has both) every bit outside the layout's fields must be zero and all
        sixteen words must equal the model's. Reads of ``MOVE_INST``, of an unknown table and beyond the
-       session rates must set the error bit and leave the ones. Known to fail on the reserved bits of
-       ``INSTRUMENT`` and ``ACCOUNT_LIM`` (see the known issues).
+       session rates must set the error bit and leave the ones.
      - data words after a table read
    * - top_tb_ctrl_mode_range
      - MODE3, the last account of the small build, written and read back. Writes of killed to MODE4 and

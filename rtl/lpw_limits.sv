@@ -226,7 +226,7 @@ module lpw_limits #(
         lim_wdata[b]  = copy_lim_q;
         rate_wdata[b] = copy_rate_q;
       end else begin
-        lim_wdata[b]  = host_req_q.wdata[LimW-1:0];
+        lim_wdata[b]  = limits_host_entry(host_req_q.wdata[LimW-1:0]);
         rate_wdata[b] = host_req_q.wdata[RateW-1:0];
       end
     end

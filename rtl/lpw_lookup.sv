@@ -197,7 +197,7 @@ module lpw_lookup #(
           default: begin
             inst_req[r]   = req_q.table_id != TBL_REFPRICE;
             inst_we[r]    = req_q.write && req_q.table_id == TBL_INSTRUMENT;
-            inst_wdata[r] = req_q.wdata[InstW-1:0];
+            inst_wdata[r] = inst_host_entry(req_q.wdata[InstW-1:0]);
             ref_req[r]    = req_q.table_id != TBL_INSTRUMENT;
             ref_we[r]     = req_q.write && req_q.table_id == TBL_REFPRICE;
             ref_wdata[r]  = req_q.wdata[RefW-1:0];

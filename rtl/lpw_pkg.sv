@@ -587,4 +587,21 @@ package lpw_pkg;
     endcase
   endfunction
 
+  // TABLE HELPERS
+  // Host writes store zero in reserved fields, so a read shows zero there
+  function automatic inst_entry_t inst_host_entry(input inst_entry_t entry);
+    inst_entry_t cleared;
+    cleared = entry;
+    cleared.reserved = '0;
+    return cleared;
+  endfunction
+
+  function automatic account_limits_t limits_host_entry(input account_limits_t entry);
+    account_limits_t cleared;
+    cleared = entry;
+    cleared.reserved = '0;
+    cleared.reserved_high = '0;
+    return cleared;
+  endfunction
+
 endpackage
