@@ -1901,10 +1901,11 @@ mode is read five cycles after the grant.
 After a commit flips the bank, the gate copies the new active bank into the new shadow bank in the background.
 The copy starts nine cycles after the flip, once every order granted before *E* has read its limits, and copies
 one entry every two cycles. The copy reads entry *i* in *C* + 2\ *i*, where *C* is the first cycle of the copy,
-and writes its account limits and session rates in *C* + 2\ *i* + 4. It is done in *C* + 2\ *L* + 4, where *L*
-is the larger of the number of accounts and 64 (512 at full size), and a commit that waited for it flips the
-bank in that cycle. Shadow-bank table commands and further commits wait until it is done. Commits written while
-a copy runs flip the bank once. ``STATUS[1]`` is set from the commit write until the copy is done.
+and writes its account limits, session configuration and session rates, where each table has an entry *i*, in
+*C* + 2\ *i* + 4. It is done in *C* + 2\ *L* + 4, where *L* is the larger of the number of accounts and 64 (512
+at full size), and a commit that waited for it flips the bank in that cycle. A copy runs from the flip until it
+is done. Shadow-bank table commands and further commits wait until it is done, and commits written while a copy
+runs flip the bank once. ``STATUS[1]`` is set from the commit write until the copy is done.
 
 Reports use no banked table, so a commit never changes the effect of a report.
 
