@@ -71,136 +71,84 @@ Flow and constraints
 Routed units
 ------------
 
-Every routed run below is ``make pnr SYN_DESIGN=<unit> SYN_CORES=2
-SKIP_REPORT_METRICS=1`` on a copy of the tree outside the repository, at full
-size and under the unit constraints above. ``SKIP_REPORT_METRICS=1`` skips only
-the flow's own metrics reports. The figures are those of ``syn/pnr_report``
-and of ``lpw_route_timing.rpt``: setup at the slow corner and hold at the fast
-corner on the extracted parasitics with the propagated clock. Cells exclude
-fillers and include tap cells, tie cells and buffers.
+Every unit but the core, the order table and the egress was taken through ``make place`` and then ``make pnr``
+with ``SYN_CORES=4 SKIP_REPORT_METRICS=1`` at full size, under the unit constraints above, on a copy of the tree
+with the RTL of commit ``5e1c82b``. The host-write change of the instrument and account limit tables that came
+after it was not run through the flow. The reports were taken with ``syn/timing.tcl`` of commit ``2d62018``.
+Setup and hold are given at both corners on the extracted parasitics with the propagated clock, each with the
+recovery, removal and clock gate checks of its kind. Cells exclude fillers and include tap cells, tie cells and
+buffers. Every endpoint that is not tied to a constant was timed in every search.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
-     - Commit
-     - Cells
-     - Worst setup (ps)
-     - Internal (ps)
-     - Failing endpoints
-     - Worst hold (ps)
-     - DRC
-     - Antenna
-     - Clock skew, setup / hold (ps)
-     - Run time
+     - Cells (macros)
+     - Setup WC, worst / internal / failing
+     - Setup BC, worst / failing
+     - Hold WC
+     - Hold BC, worst / failing
+     - DRC, antenna
+     - Clock skew, setup / hold, WC (ps)
    * - ``lpw_audit``
-     - ``6375e44``, reports of ``dc4e4e3``
-     - 4,178
-     - -472.0
-     - -98.5
-     - 1
-     - 7.9
-     - 0
-     - 0
-     - 23.7 / -33.0
-     - 48 min
-
-The audit block meets everything but one output. ``fail_closed_o`` compares
-the FIFO level with ``high_water_i``, which is a control register that arrives
-at 450 ps, and the budget gives the whole path from the clock 400 ps. Routed,
-the path from ``high_water_i[0]`` ends 472.0 ps late, and from the audit's own
-``level_q[0]`` 98.5 ps late (642.0 ps arrival against 400 ps plus the clock
-insertion). The table counts the control register into the audit's send
-share, which cannot hold a wire of 300 ps, so the compare must move behind a
-register in the audit block or the pair must get its own budget.
-
-Units not routed to the end
-~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-Detailed routing of ``lpw_ingress`` was stopped by the kernel for lack of
-memory after 41 minutes at 14.4 GB, with two other flow runs and the test
-builds on the machine. Detailed routing of ``lpw_exec_path`` was stopped the
-same way once, resumed from global routing and then stopped by hand to leave
-memory for the test runs. Neither was run again, and ``lpw_ctrl`` and
-``lpw_walker`` were not started. After clock tree
-synthesis and its timing repair, with the propagated clock and parasitics
-estimated from the placement, both units miss at the slow corner (hold is met
-at the fast corner, worst 23.2 and 15.7 ps):
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Failing endpoints
-     - Slack (ps)
-     - Start
-     - End
+     - 4,014 (4)
+     - -468.4 / -95.7 / 1
+     - -241.0 / 1
+     - +35.1
+     - +2.2 / 0
+     - 0, 0
+     - 20.1 / -24.4
    * - ``lpw_exec_path``
-     - 384
-     - -623.7
-     - ``release_i[4]``
-     - ``rpt_lookup_bucket_o[11]``
-   * -
-     -
-     - -582.0
-     - ``release_i[4]``
-     - ``rpt_o[353]`` register
-   * -
-     -
-     - -540.6
-     - ``op_i[78]``
-     - ``rpt_replay_o``
-   * -
-     -
-     - -514.8
-     - ``op_i[78]``
-     - ``replace_held_o``
-   * -
-     -
-     - -382.2
-     - ``op_i[78]``
-     - ``release_ready_o``
+     - 29,454
+     - -586.5 / -271.8 / 352
+     - -13.9 / 2
+     - +33.9
+     - +23.1 / 0
+     - 0, 0
+     - 27.6 / -35.8
    * - ``lpw_ingress``
-     - 3,091
-     - -850.5
-     - ``rej_credit_ok_i[6]``
-     - ``replace_valid_o[4]``
-   * -
-     -
-     - -843.8
-     - ``rej_credit_ok_i[6]``
-     - ``pre_o[43]``
-   * -
-     -
-     - -686.2
-     - ``rej_credit_ok_i[0]``
-     - ``grant_o``
-   * -
-     -
-     - -137.3
-     - ``rej_credit_ok_i[0]``
-     - ``op_o[123]`` register
-   * -
-     -
-     - -96.4
-     - ``pay_ready_i[3]``
-     - ``strat_tready_o[3]``
+     - 45,522
+     - -857.2 / -463.7 / 6,644
+     - -393.8 / 455
+     - +31.3
+     - +24.6 / 0
+     - 0, 0
+     - 32.7 / -40.3
+   * - ``lpw_walker``
+     - 48,879 (32)
+     - -566.4 / -271.8 / 1,484
+     - -59.6 / 274
+     - +36.0
+     - -156.8 / 10
+     - 0, 0
+     - 295.1 / -303.8
+   * - ``lpw_ctrl``
+     - 23,084
+     - -63.4 / -63.4 / 599
+     - +26.7 / 0
+     - +25.0
+     - +10.5 / 0
+     - 0, 0
+     - 19.5 / -30.6
 
-- The execution path forms the token index hash of a release from the egress
-  in the cycle it arrives (450 ps), and its hold compares on ``op_i`` feed
-  ``rpt_replay_o``, ``replace_held_o`` and ``release_ready_o`` in the same
-  cycle. The hash wants a register after the release queue head, or the
-  bucket carried with the release.
-- In the ingress the arbiter starts from the reject credit (a flop of the
-  egress, 450 ps) and its grant leaves 686 ps after the budget of
-  ``grant_o`` (500 ps to send). The staged fields of the granted port follow
-  it by another 160 ps. Even as signals captured in a flop at the receivers
-  (300 ps of wire and 30 ps of setup), ``pre_o`` and ``replace_valid_o``
-  would still miss by 8 and 15 ps.
-- ``strat_tready_o`` is a port of ``lpw_top`` (500 ps) and depends on
-  ``pay_ready_i``, which the payload ready loop delivers at 1,050 ps. The two
-  figures leave 116 ps for the ready's own logic, and it misses by 96 ps, so
-  the loop's budget and the block port delay do not fit together.
+All units route with no DRC or antenna violation, and none meets setup at the slow corner. Recovery and removal
+of the reset pins meet in every routed unit (worst recovery slack +606.3 ps at WC, in the walker). The worst
+paths are these:
+
+- Audit: ``fail_closed_o`` compares the FIFO level with ``high_water_i``, a control register that arrives at
+  1,516 ps less its 150 ps share, and the budget gives the whole path 400 ps. From ``high_water_i[0]`` it ends
+  468.4 ps late, and from the audit's own ``level_q`` 95.7 ps late.
+- Execution path: ``op_i`` and ``release_i`` through the hold compares and the token index hash into
+  ``rpt_lookup_bucket_o`` (-586.5 ps), ``rpt_replay_o``, ``release_ready_o`` and ``replace_held_o``, and into
+  the report register ``rpt_o`` (-559.0 ps). Inside, the hold registers into ``rpt_o`` miss by 248.8 ps.
+- Ingress: the arbiter from ``rej_credit_ok_i`` into ``grant_o``, ``pre_o`` and ``replace_valid_o`` (-857.2 ps),
+  and ``pay_ready_i``, which the payload ready budget now delivers at 1,366 ps, into the staging registers of
+  each port (-305.6 to -341.3 ps) and into ``strat_tready_o``.
+- Walker: ``view_entry_i`` into the cancel queues (-566.4 ps). Its clock tree has 295 ps of skew around the 32
+  bitmap macros, and hold at the fast corner fails at 10 address and enable pins of one cursor bitmap macro
+  (-156.8 ps), which the hold repair after clock tree synthesis did not reach.
+- Control: flops that drive ``kill_session_o`` and ``mode_raddr_o`` directly arrive up to 63.4 ps after their
+  150 ps share, and ``live_count_i`` and ``free_count_i`` into the read data register miss by 35.5 ps.
 
 Unit synthesis of the current RTL
 ---------------------------------
@@ -249,97 +197,90 @@ Placed units
 ------------
 
 The whole block at full size does not place or route on this machine: its last full-size synthesis gave 932,812
-cells and 3,500 macros (see full-size synthesis). We place unit by unit. The core and the order table run at
-the smallest sizes at which every array that is over 4,096 bits at full size still maps to macros. The figures
-below are the last placed run of each unit. Each names the commit or tree it ran on, and no unit below was placed
-again on the RTL of this release.
+cells and 3,500 macros (see full-size synthesis). The core and the order table run at the smallest sizes at
+which every array that is over 4,096 bits at full size still maps to macros, and with the egress they add
+``GPL_TIMING_DRIVEN=0 GPL_ROUTABILITY_DRIVEN=0``. Every row is ``make place`` on the same copy and RTL as the
+routed units, with the report of ``syn/timing.tcl`` of commit ``2d62018``: parasitics estimated from the
+placement and an ideal clock, after timing repair.
 
 .. list-table::
    :header-rows: 1
 
-   * - Unit (sizes), tree
-     - Cells
-     - Macros
-     - Worst setup (ps)
-     - Internal (ps)
-     - Failing endpoints
-     - Worst hold (ps)
-   * - ``lpw_ingress`` (full size), before the registered grant toward egress
-     - 18,793
-     - 0
-     - -38.6
-     - +255.6
-     - 3
-     - +7.1
-   * - ``lpw_ctrl`` (full size), before the registered mode read
-     - 22,319
-     - 0
-     - +221.9
-     - +440.1
-     - 0
-     - +9.5
-   * - ``lpw_audit`` (full size)
-     - 3,865
-     - 4
-     - +227.3
-     - +362.1
-     - 0
-     - +13.0
-   * - ``lpw_exec_path`` (full size), before the report arbiter passes over
-     - 13,826
-     - 0
-     - -89.1
-     - +268.3
-     - 173
-     - +7.0
-   * - ``lpw_walker`` (full size)
-     - 32,777
-     - 32
-     - -4.4
-     - +62.9
-     - 34
-     - +6.3
-   * - ``lpw_core`` (256 accounts, 512 buckets, 1,024 sets), commit ``56152b3``, after timing repair
-     - 268,632
-     - 176
-     - -1,563.7
-     - -1,397.6
-     - 17,732
+   * - Unit (sizes)
+     - Cells (macros)
+     - Setup WC, worst / internal / failing
+     - Setup BC, worst / failing
+     - Hold WC
+     - Hold BC
+     - Recovery WC, worst
+   * - ``lpw_audit``
+     - 3,829 (4)
+     - -471.5 / -88.3 / 1
+     - -244.5 / 1
+     - +41.1
+     - +12.2
+     - +802.6
+   * - ``lpw_exec_path``
+     - 29,134
+     - -584.4 / -259.2 / 278
+     - -9.8 / 2
+     - +65.8
+     - +21.5
+     - +806.8
+   * - ``lpw_ingress``
+     - 44,751
+     - -851.0 / -463.1 / 5,960
+     - -393.7 / 813
+     - +62.8
+     - +20.8
+     - +682.6
+   * - ``lpw_walker``
+     - 42,395 (32)
+     - -569.4 / -237.5 / 1,481
+     - -38.1 / 259
+     - +58.9
+     - +3.5
+     - +630.6
+   * - ``lpw_ctrl``
+     - 22,784
+     - -57.9 / -57.9 / 502
+     - +30.5 / 0
+     - +48.3
+     - +11.9
+     - +695.5
+   * - ``lpw_egress``
+     - 249,300
+     - -842.2 / -842.2 / 6,386
+     - -676.4 / 144
+     - +57.8
+     - +13.1
+     - -177.9
+   * - ``lpw_core`` (``SYN_PARAMS="NumAccounts 256 InstBuckets 512 PosSets 1024"``)
+     - 265,162 (176)
+     - -1,121.4 / -1,026.8 / 9,589
+     - -373.3 / 1,333
+     - +49.1
      - 0.0
-   * - ``lpw_order_table`` (128 buckets, 8,192 records), commit ``ba9e1a1``, after detailed placement
-     - 352,606
-     - 512
-     - -2,742.8
-     - -2,323.9
-     - 14,982
-     - -1.7
-   * - ``lpw_egress`` (full size), after timing repair, before the registered lane requests
-     - 249,768
-     - 0
-     - -795.0
-     - -568.4
-     - 7,761
-     - +15.4
+     - -674.4
+   * - ``lpw_order_table`` (``SYN_PARAMS="IdxBuckets 128 NumRecords 8192"``)
+     - 328,527 (448)
+     - -2,414.4 / -1,789.3 / 13,517
+     - -1,765.9 / 2,452
+     - +50.9
+     - 0.0
+     - -844.9
 
-Every row is ``make place SYN_DESIGN=<unit> SYN_CORES=2`` under the block SDC's flat 500 ps port delays, before
-the unit budgets existed. The core, order table and egress runs add ``GPL_TIMING_DRIVEN=0
-GPL_ROUTABILITY_DRIVEN=0 SKIP_REPORT_METRICS=1`` and the core and order table their ``SYN_PARAMS``. The order
-table's timing repair did not finish in 82 minutes, so its row is of the detailed placement.
+The egress times its 512 clock gate enables at both corners (worst setup +79.1 ps at WC, hold met). In the three
+large units the reset from ``rst_ni`` (450 ps after the clock) reaches the asynchronous pins of about 14,000
+flops through a buffer tree of up to 30 cells and misses recovery at the slow corner, by up to 674.4 ps in the
+core (4,800 pins) and 844.9 ps in the order table. Earlier reports cut these checks. Their other worst paths:
 
-The worst paths of these runs:
-
-- Core: the order checks' replace flag into serializer cycle 1 (-1,397.6 ps, 53 cells), the write-back
-  register W1 into its own forwarding (-1,379.7 ps) and into the verdict's early register and the session
-  buckets, and inside the position state RAM a group's access register into its read data register
-  (-640.8 ps, 56 cells). ``ord_view_i`` into cycle 1 misses by 1,563.7 ps under the 500 ps input delay.
-- Order table: the index hit into the record group address registers (-2,313.6 ps, 57 cells, of which 3,357 ps
-  of the 3,966 ps arrival are buffers across the die) and the fanout of the stage 10 write into the report
-  decision and the order decision (-1,522.0 and -1,721.9 ps).
-- Egress: the beat queue level of a lane's request through the lane pick into another port's start queue
-  (-568.4 ps, 32 cells), the kill barrier copies and the lane's own registers, and ``verdict_i`` into a start
-  queue (-795.0 ps under the 500 ps input delay).
-- Ingress and execution path: paths from input ports that carry the flat 500 ps input delay where the driver
-  is a register of the neighbouring unit. Every path launched inside them meets.
+- Core: ``ord_pos_set_i`` and ``init_i`` into the exposure store's read and RAM access registers, the order
+  checks into serializer cycle 1 (-1,026.8 ps inside) and ``tbl_req_i`` into the readback response register.
+- Order table: the serializer-stage info register into ``walker_write_o`` (-1,789.3 ps inside), into the
+  order decision's reason register (-1,222.9 ps), the report calculation and the index and record write data,
+  and ``ord_commit_valid_i`` into ``ord_account_o`` and ``ord_pos_set_o``.
+- Egress: the lane pick and kill barrier registers of each lane (-842.2 ps inside).
 
 Full-size synthesis
 -------------------
@@ -787,31 +728,35 @@ not results.
 Misses
 ------
 
-- 600 MHz is not shown for the whole block. No unit has been placed and routed on the RTL of this release with
-  setup met at the slow corner.
-- Routed, the audit block misses on ``fail_closed_o`` (-472.0 ps from ``high_water_i``, -98.5 ps from its own
-  level register). The high-water compare must move behind a register in the audit block, which moves the
-  fail-closed decision by a cycle against the interface specification, so it was not done.
-- After clock tree synthesis the execution path misses by up to 623.7 ps (the token hash of a release formed in
-  the cycle it arrives, and the hold compares on ``op_i``) and the ingress by up to 850.5 ps (the arbiter from
-  the reject credit into ``grant_o``, ``pre_o`` and ``replace_valid_o``). ``strat_tready_o`` depends on
-  ``pay_ready_i``, and the payload ready loop's budget and the block's 500 ps port delay leave 116 ps for it.
-- The core, the order table and the egress were last placed on earlier trees, with internal misses of
-  1,397.6, 2,323.9 and 568.4 ps. Before placement the current core meets inside (+72.7 ps) and misses by
-  53.8 ps from ``ord_view_i``, the order table meets inside and misses by 269.9 ps from ``ord_commit_i``, and
-  the egress meets inside and misses by 32.6 ps from ``verdict_i``, each under the flat 500 ps port delays.
+- 600 MHz is not shown for the whole block. No unit meets setup at the slow corner, placed or routed, and the
+  walker misses hold at the fast corner after routing (-156.8 ps at 10 pins of one bitmap macro).
+- The audit block misses on ``fail_closed_o`` (-468.4 ps from ``high_water_i``, -95.7 ps from its own level
+  register). The high-water compare must move behind a register in the audit block, which moves the fail-closed
+  decision by a cycle against the interface specification, so it was not done.
+- The execution path misses by up to 586.5 ps (the token hash of a release formed in the cycle it arrives, and
+  the hold compares on ``op_i``) and the ingress by up to 857.2 ps (the arbiter from the reject credit into
+  ``grant_o``, ``pre_o`` and ``replace_valid_o``). ``strat_tready_o`` depends on ``pay_ready_i``, which the
+  payload ready budget delivers at 1,366 ps, against the block's 500 ps output delay, so the loop's budget and
+  the port delay do not fit together.
+- The reset from ``rst_ni`` misses recovery at the slow corner in the placed core (-674.4 ps), order table
+  (-844.9 ps) and egress (-177.9 ps). A unit of that size needs its reset release registered on the way to its
+  flops, or a synchronizer of its own, so that the tree spans more than one cycle.
+- The placed core, order table and egress miss inside by 1,026.8, 1,789.3 and 842.2 ps. Before placement the
+  core meets inside (+72.7 ps), the order table meets inside (+214.6 ps) and the egress meets inside
+  (+316.7 ps), each under the flat 500 ps port delays (unit synthesis above).
 - The order table still forms its stage 10 write from ``ord_commit_i`` in the cycle it arrives. A version that
   registers the commit and writes in stage 11 passes the serializer Murphi model and the order table tests,
   but it moves the unsettled and walker windows and the record readback offsets of the interface
   specification and adds two internal misses of its own (-299.3 and -258.5 ps unplaced), so it is not part of
   this tree.
-- Serializer cycle 1 still merges the held writes of W2 to W5 in front of its adds, and the position way is
-  resolved there. The position state RAM's group access register into its read data register missed by
-  640.8 ps placed, and its placement beside the macros was not changed.
+- Serializer cycle 1 merges the held writes of W2 to W5 in front of its adds, and the position way is resolved
+  there.
 - The full-size synthesis is of an earlier tree, and the whole block does not fit this machine for placement.
-- Hold at the fast corner is met in the routed audit block and after clock tree synthesis of the execution
-  path and the ingress. Only those figures are taken with a propagated clock. The placed order table failed hold
-  by 1.7 ps with an ideal clock.
+- At the fast corner OpenSTA warns that the platform's FF library file is named for another library version
+  than the one it holds (STA-1111). Its effect on the fast corner figures was not checked.
+- ``lpw_fifo_gated`` run alone under the block constraints stops in the hold repair after clock tree synthesis
+  (RSZ-0060, maximum buffer count reached, at -121 ps on the word flops), so its clock gates were timed routed
+  only with that repair skipped.
 
 Gate-level reset test
 ---------------------
