@@ -65,24 +65,24 @@ Each figure names the target that measured it.
 | Full table cancelled after a kill (32,768 orders) | within 36,000 cycles | 32,795 cycles interleaved, 33,205 in blocks of 4,096, 32,867 in runs of 512, on an earlier tree at full size and not run again on this one; the same sweeps on the small build against the scaled limit in CI | `make soak-walker`, `make test` (`walker_sweep_*`, `top_tb_walker_sweep_*`) |
 | Feed updates with full order and report traffic | one update every two cycles, no loss | at least one update taken every two cycles over 6,000 cycles | `make test` (`top_tb_feed_full_rate`) |
 | Control-port readback under full load | completes within a bound | busy reads 0 by 30 cycles after the command in 40 readbacks | `make test` (`top_tb_readback_bound`) |
-| Setup at 600 MHz, slow corner | no negative slack | not met, see timing below | `make pnr`, `make place`, `make synth` |
+| Setup and hold at 600 MHz, slow and fast corners | no negative slack | not met: routed, every unit misses setup at the slow corner and the walker misses hold at the fast corner, see timing below | `make pnr`, `make place`, `make synth` |
 | Model checking | no error | no error in either model and the three serializer variants, on an earlier tree; not run on this one | `make model` |
-| Coverage of `rtl/` | 90 % of line and branch points, every cover point hit or listed | 99.3 % of 709 line points and 98.8 % of 1,104 branch points, 13 points excluded, 47 of 48 cover points hit and the other listed with its reason | `make coverage` |
+| Coverage of `rtl/` | 90 % of line and branch points, every cover point hit or listed | 99.3 % of line points and 99.1 % of branch points, 47 of 48 cover points hit and the other listed with its reason | `make coverage` |
 | Formal | every proof decided, a bounded proof with its depth | header arbiter bound unbounded; egress framing from strategy port to session port at one lane unbounded by k-induction; exposure forwarding bounded to depth 18, with its cover task failing (a known issue) | `make formal` |
 | Mutants | every row killed or proved, at most two waived | 74 rows: 69 killed, 3 proved equivalent (M014 and M042 by eqy, M086 by the egress proof on its mutated copy), M023 waived and M094 a known issue | `make mutants` |
-| CI time | half an hour | 9 minutes 51 seconds for a clean run in a fresh clone with an empty HOME on 8 cores, with 266 tests passed and one known issue | `.ci/run` |
+| CI time | half an hour | about 13 minutes for a clean run in a fresh clone with an empty HOME on 8 cores, with 278 tests passed and one known issue | `.ci/run` |
 
-Timing (`doc/timing.rst`): routed at full size under the unit budgets, `lpw_audit` has 0 DRC violations, 0 antenna violations and hold met, and misses setup by 472.0 ps on `fail_closed_o`. After clock tree synthesis `lpw_exec_path` misses by 623.7 ps and `lpw_ingress` by 850.5 ps, and neither finished detailed routing on this machine (`lpw_ingress` ran out of memory at 14.4 GB beside other runs); `lpw_ctrl` and `lpw_walker` were not routed. Before placement the core meets inside (+72.7 ps), the order table at 8,192 records meets inside (+214.6 ps) and the egress meets inside (+316.7 ps). The core, order table and egress were last placed on earlier trees, at -1,397.6, -2,323.9 and -568.4 ps inside. The whole block at full size (932,812 cells and 3,500 macros in its last synthesis, of an earlier tree) does not fit this machine for placement and routing.
+Timing (`doc/timing.rst`): routed at full size under the unit budgets, with setup, recovery and clock gate checks at both corners and every endpoint timed, `lpw_audit`, `lpw_exec_path`, `lpw_ingress`, `lpw_walker` and `lpw_ctrl` have no DRC or antenna violation and miss setup at the slow corner by 468.4, 586.5, 857.2, 566.4 and 63.4 ps. Hold is met at both corners except in the walker, which misses by 156.8 ps at the fast corner at one bitmap macro. Placed, the egress misses by 842.2 ps, the core (256 accounts) by 1,121.4 ps and the order table (8,192 records) by 2,414.4 ps, and the reset tree of these three misses recovery by up to 844.9 ps. The whole block at full size (932,812 cells and 3,500 macros in its last synthesis, of an earlier tree) does not fit this machine for placement and routing.
 
 ## Known issues
 
 - `top_tb_throughput_live_pick` fails: it draws each cancel and replace from all live orders of its port, so traffic gathers on one session near its line rate and headers reach 95.3 of 100 order slots. `top_tb_throughput`, which draws the session first, fills every slot.
-- Timing: 600 MHz is not met. No unit is placed and routed on this tree with setup met. The misses, with their paths, are listed in `doc/timing.rst`. The audit block's high-water compare into `fail_closed_o` and the ingress arbiter from the reject credit miss their budgets after routing or clock tree synthesis. The order table's registered commit is not in this tree, because it moves windows of the interface specification that the reference model does not follow yet.
+- Timing: 600 MHz is not met. No unit is placed and routed on this tree with setup met, the routed walker misses hold at the fast corner, and the reset trees of the placed core, order table and egress miss recovery. The misses, with their paths, are listed in `doc/timing.rst`. The audit block's high-water compare into `fail_closed_o` and the ingress arbiter from the reject credit miss their budgets after routing. The order table's registered commit is not in this tree, because it moves windows of the interface specification that the reference model does not follow yet.
 - The gate-level reset test (`make gls`) ran on a small `lpw_top` netlist: all 225 transfers matched the RTL run cycle for cycle, but `aud_tdata_o` and `aud_tlast_o` were X while `aud_tvalid_o` was low. The audit stream now drives zero there, and `make gls` was not run again on that change.
 - Formal: the exposure proof is bounded to depth 18, and its cover task shows that the tag writes held from G+5 to G+7 and between the tag read and G+4, and the held state write, are first reached in steps 19 to 25, so the proof does not cover those forwarding paths (`formal-exposure-covers` in `dv/known_issues.txt`). An unbounded proof needs invariants on the store's read pipeline and result registers.
 - The late-abort queue holds 17 entries, the bound derived in the interface specification. The worst cases the derivation names reach 15, `top_tb_late_abort_bound` drives them, and no stimulus reaching 16 or 17 is known, nor is one ruled out.
 - Mutants: M023 (position write enable) survives its test and is waived as equivalent by argument, because the two sequential proofs tried did not finish. M094 (the record readback's used flag) survives ten order table and readback tests and is listed in `dv/known_issues.txt`.
-- A lane that releases a final beat with the verdict of the same cycle picks its next message a cycle later (egress timing in `doc/interface.rst`). `top_tb_lane_release_edge` checks it for port messages; no test places a walker cancel at that edge, where its beat 0 comes a cycle later than before.
 - Kill walker: the walker's set cycle cannot be seen at the ports, so the model settles an order closed while the set was possible from later evidence, and `LIVE_ORDERS` is compared only at quiet points.
-- The documents `doc/interface.rst`, `doc/test_plan.rst` and `doc/order_table.rst` still carry some account of earlier revisions beside the rules.
 - The feed cover point `BackToBack_C` cannot occur and is listed in `dv/coverage/cover_points.txt`.
+- Control timing: which shadow-bank table command may run in the cycle a copy ends while another commit waits, and `STATUS[1]` in that cycle, are not tested; shadow-bank commands issued during a copy are not tested at all.
+- Model checking: the default serializer model takes 398 to 521 s, past the five-minute limit the requirements set for a model, and has not been cut down.
