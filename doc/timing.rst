@@ -135,14 +135,14 @@ All units route with no DRC or antenna violation, and none meets setup at the sl
 of the reset pins meet in every routed unit (worst recovery slack +606.3 ps at WC, in the walker). The worst
 paths are these:
 
-- Audit: ``fail_closed_o`` compares the FIFO level with ``high_water_i``, a control register that arrives at
-  1,516 ps less its 150 ps share, and the budget gives the whole path 400 ps. From ``high_water_i[0]`` it ends
+- Audit: ``fail_closed_o`` compares the FIFO level with ``high_water_i``, a control register that arrives
+  450 ps after the clock, and the budget gives the whole path 400 ps. From ``high_water_i[0]`` it ends
   468.4 ps late, and from the audit's own ``level_q`` 95.7 ps late.
 - Execution path: ``op_i`` and ``release_i`` through the hold compares and the token index hash into
   ``rpt_lookup_bucket_o`` (-586.5 ps), ``rpt_replay_o``, ``release_ready_o`` and ``replace_held_o``, and into
   the report register ``rpt_o`` (-559.0 ps). Inside, the hold registers into ``rpt_o`` miss by 248.8 ps.
 - Ingress: the arbiter from ``rej_credit_ok_i`` into ``grant_o``, ``pre_o`` and ``replace_valid_o`` (-857.2 ps),
-  and ``pay_ready_i``, which the payload ready budget now delivers at 1,366 ps, into the staging registers of
+  and ``pay_ready_i``, which the payload ready budget delivers at 1,366 ps, into the staging registers of
   each port (-305.6 to -341.3 ps) and into ``strat_tready_o``.
 - Walker: ``view_entry_i`` into the cancel queues (-566.4 ps). Its clock tree has 295 ps of skew around the 32
   bitmap macros, and hold at the fast corner fails at 10 address and enable pins of one cursor bitmap macro
@@ -273,7 +273,7 @@ placement and an ideal clock, after timing repair.
 The egress times its 512 clock gate enables at both corners (worst setup +79.1 ps at WC, hold met). In the three
 large units the reset from ``rst_ni`` (450 ps after the clock) reaches the asynchronous pins of about 14,000
 flops through a buffer tree of up to 30 cells and misses recovery at the slow corner, by up to 674.4 ps in the
-core (4,800 pins) and 844.9 ps in the order table. Earlier reports cut these checks. Their other worst paths:
+core (4,800 pins) and 844.9 ps in the order table. Their other worst paths:
 
 - Core: ``ord_pos_set_i`` and ``init_i`` into the exposure store's read and RAM access registers, the order
   checks into serializer cycle 1 (-1,026.8 ps inside) and ``tbl_req_i`` into the readback response register.
